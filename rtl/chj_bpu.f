@@ -1,0 +1,17 @@
+rtl/chj_bpu_pkg.sv
+rtl/common/chj_fifo.sv
+rtl/common/chj_rr_arb.sv
+rtl/common/chj_prio_enc.sv
+rtl/common/chj_popcount.sv
+rtl/mem/chj_ram_1p.sv
+rtl/mem/chj_ram_1r1w.sv
+rtl/core/chj_l0_btb.sv
+rtl/core/chj_btb.sv
+rtl/core/chj_tage.sv
+rtl/core/chj_pred_pipe.sv
+rtl/core/chj_ftq.sv
+rtl/core/chj_train.sv
+rtl/core/chj_smt_arb.sv
+rtl/core/chj_iso_ctrl.sv
+rtl/core/chj_apb_regs.sv
+rtl/chj_bpu_top.sv

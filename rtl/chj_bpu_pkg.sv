@@ -1,0 +1,574 @@
+// Chojnice-BPU shared definitions
+
+package chj_bpu_pkg;
+
+  // Threads and addresses
+  localparam int NUM_THREADS = 2;
+  localparam int TID_W = 1;
+  localparam int VA_WIDTH = 39;
+  localparam int PC_W = VA_WIDTH - 1;
+  localparam int FETCH_BYTES = 32;
+  localparam int WINDOW_HW = FETCH_BYTES / 2;
+  localparam int SLOT_W = 4;
+  localparam int WINDOW_W = PC_W - SLOT_W;
+  localparam int LEN_W = 5;
+  localparam int XLEN = 64;
+  localparam int DWORD_ADDR_W = XLEN - 3;
+
+  // Context
+  localparam int PRIV_W = 2;
+  localparam int ASID_W = 16;
+  localparam int CID_W = 3;
+  localparam int CIDS_PER_THREAD = 1 << CID_W;
+  localparam int CTX_W = TID_W + PRIV_W + CID_W;
+
+  // Sequence numbers and queue
+  localparam int FSN_W = 16;
+  localparam int FTQ_DEPTH = 64;
+  localparam int FTQ_IDX_W = $clog2(FTQ_DEPTH);
+  localparam int FTQ_SHARE_SMT = FTQ_DEPTH / NUM_THREADS;
+  localparam int FTQ_CNT_W = FTQ_IDX_W + 1;
+  localparam int RETIRE_LANES = 2;
+  localparam int SNOOP_LANES = 2;
+  localparam int EPOCH_W = 8;
+
+  // L0 BTB
+  localparam int L0_ENTRIES = 64;
+  localparam int L0_IDX_W = $clog2(L0_ENTRIES);
+  localparam int L0_TAG_W = 16;
+
+  // Main BTB
+  localparam int BTB_SETS = 1024;
+  localparam int BTB_WAYS = 4;
+  localparam int BTB_SET_W = $clog2(BTB_SETS);
+  localparam int BTB_WAY_W = $clog2(BTB_WAYS);
+  localparam int BTB_TAG_W = 16;
+  localparam int ALLOC_FILTER_DEPTH = 4;
+
+  // Direction predictor
+  localparam int BR_SLOTS = 2;
+  localparam int BIM_ROWS = 2048;
+  localparam int BIM_IDX_W = $clog2(BIM_ROWS);
+  localparam int TAGE_TABLES = 6;
+  localparam int TAGE_ROWS = 1024;
+  localparam int TAGE_IDX_W = $clog2(TAGE_ROWS);
+  localparam int TAGE_TAG_W = 11;
+  localparam int GHR_LEN = 512;
+  localparam int GHR_PTR_W = $clog2(GHR_LEN);
+  localparam int TAGE_FOLD_W = TAGE_IDX_W + TAGE_TAG_W + TAGE_TAG_W - 1;
+
+  // Indirect predictor
+  localparam int PHR_W = 64;
+  localparam int ITTAGE_TABLES = 4;
+  localparam int ITTAGE_ROWS = 256;
+  localparam int ITTAGE_IDX_W = $clog2(ITTAGE_ROWS);
+  localparam int ITTAGE_TAG_W = 9;
+
+  // Return stack
+  localparam int RAS_DEPTH = 32;
+  localparam int RAS_PTR_W = $clog2(RAS_DEPTH);
+  localparam int RAS_QPTR_W = RAS_PTR_W + 1;
+  localparam int RAS_DEPTH_W = RAS_PTR_W + 1;
+
+  // Dependence predictor, pre-computation and correspondence
+  localparam int PRODUCER_WINDOW = 16;
+  localparam int DEP_SETS = 64;
+  localparam int DEP_WAYS = 4;
+  localparam int CHAINS = 8;
+  localparam int CHAIN_LOADS = 4;
+  localparam int STRIDE_ENTRIES = 32;
+  localparam int POT_ENTRIES = 32;
+  localparam int POT_INSTANCES = 8;
+  localparam int PBT_ENTRIES = 32;
+  localparam int PBT_IDX_W = $clog2(PBT_ENTRIES);
+  localparam int PCL_TAG_W = 4;
+  localparam int CONF_W = 2;
+
+  // Training and walker
+  localparam int UPDATE_QUEUE_DEPTH = 4;
+  localparam int WALK_ROWS = BIM_ROWS;
+  localparam int WALK_ROW_W = $clog2(WALK_ROWS);
+
+  // Arbitration
+  localparam int CREDIT_WINDOW = 32;
+  localparam int CREDIT_MIN = 15;
+
+  // Registers
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+  localparam int WAIT_LIMIT_W = 4;
+  localparam logic [31:0] BPU_ID = 32'h4348_4A01;
+  localparam int COUNTERS_PER_THREAD = 32;
+
+  // Basic types
+  typedef logic [TID_W-1:0] tid_t;
+  typedef logic [PC_W-1:0] pc_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [FSN_W-1:0] fsn_t;
+  typedef logic [PRIV_W-1:0] priv_t;
+  typedef logic [ASID_W-1:0] asid_t;
+  typedef logic [CID_W-1:0] cid_t;
+  typedef logic [FTQ_IDX_W-1:0] ftq_idx_t;
+  typedef logic [FTQ_CNT_W-1:0] ftq_cnt_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [XLEN-1:0] xlen_t;
+  typedef logic [DWORD_ADDR_W-1:0] dword_addr_t;
+  typedef logic [PCL_TAG_W-1:0] pcl_tag_t;
+  typedef logic [WALK_ROW_W-1:0] walk_row_t;
+
+  localparam priv_t PRIV_U = 2'd0;
+  localparam priv_t PRIV_S = 2'd1;
+  localparam priv_t PRIV_M = 2'd3;
+
+  typedef enum logic [2:0] {
+    BR_NONE  = 3'd0,
+    BR_COND  = 3'd1,
+    BR_JAL   = 3'd2,
+    BR_JALR  = 3'd3,
+    BR_CALL  = 3'd4,
+    BR_RET   = 3'd5,
+    BR_ICALL = 3'd6
+  } br_type_e;
+
+  typedef enum logic [1:0] {
+    MODE_SINGLE = 2'd0,
+    MODE_SHARED = 2'd1,
+    MODE_PART   = 2'd2
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    REDIR_MISPREDICT = 2'd0,
+    REDIR_REPLAY     = 2'd1,
+    REDIR_START      = 2'd2
+  } redir_kind_e;
+
+  typedef enum logic {
+    REDIR_SRC_PREDECODE = 1'b0,
+    REDIR_SRC_EXECUTE   = 1'b1
+  } redir_src_e;
+
+  typedef enum logic {
+    PCL_DATA     = 1'b0,
+    PCL_NO_TRANS = 1'b1
+  } pcl_status_e;
+
+  typedef enum logic [2:0] {
+    FLUSH_NONE        = 3'd0,
+    FLUSH_ALL         = 3'd1,
+    FLUSH_THREAD      = 3'd2,
+    FLUSH_THREAD_PRIV = 3'd3,
+    FLUSH_THREAD_ASID = 3'd4
+  } flush_kind_e;
+
+  typedef struct packed {
+    tid_t  tid;
+    priv_t priv;
+    cid_t  cid;
+  } ctx_t;
+
+  // Block prediction: L0 payload, s2 result and FTQ request fields
+  typedef struct packed {
+    slot_t      end_slot;
+    logic       end_rvc;
+    br_type_e   end_type;
+    logic       taken;
+    pc_t        next_pc;
+    logic [1:0] hist_cnt;
+    logic [1:0] hist_dir;
+  } block_pred_t;
+
+  typedef struct packed {
+    pc_t         start_pc;
+    block_pred_t pred;
+  } ftq_req_t;
+
+  typedef struct packed {
+    tid_t     tid;
+    fsn_t     fsn;
+    pc_t      start_pc;
+    len_t     len;
+    logic     taken;
+    slot_t    end_slot;
+    br_type_e end_type;
+    pc_t      next_pc;
+  } fetch_req_t;
+
+  // Redirect as accepted by the FTQ and broadcast to every unit
+  typedef struct packed {
+    logic        valid;
+    tid_t        tid;
+    redir_kind_e kind;
+    redir_src_e  src;
+    fsn_t        fsn;
+    slot_t       slot;
+    br_type_e    br_type;
+    logic        rvc;
+    logic        taken;
+    pc_t         new_pc;
+    logic        ctx_change;
+    ctx_t        ctx;
+  } redirect_t;
+
+  // Port-level redirect before the range check
+  typedef struct packed {
+    logic        valid;
+    tid_t        tid;
+    redir_kind_e kind;
+    fsn_t        fsn;
+    slot_t       slot;
+    br_type_e    br_type;
+    logic        rvc;
+    logic        taken;
+    pc_t         new_pc;
+    priv_t       priv;
+    asid_t       asid;
+  } redirect_in_t;
+
+  typedef struct packed {
+    logic     valid;
+    tid_t     tid;
+    fsn_t     fsn;
+    slot_t    slot;
+    br_type_e br_type;
+    logic     rvc;
+    logic     taken;
+    pc_t      target;
+    logic     block_end;
+  } retire_t;
+
+  typedef struct packed {
+    logic             valid;
+    tid_t             tid;
+    fsn_t             fsn;
+    pc_t              pc;
+    xlen_t            addr;
+    logic [11:0]      imm;
+    logic [1:0]       size;
+    xlen_t            value;
+  } snoop_t;
+
+  // Main BTB entry, one per way and array row
+  typedef struct packed {
+    logic                 valid;
+    logic [BTB_TAG_W-1:0] tag;
+    ctx_t                 ctx;
+    slot_t                slot;
+    logic                 rvc;
+    br_type_e             br_type;
+    pc_t                  target;
+  } btb_entry_t;
+
+  localparam int BTB_ENTRY_W = $bits(btb_entry_t);
+
+  typedef struct packed {
+    logic                 valid;
+    logic [BTB_WAY_W-1:0] way;
+    slot_t                slot;
+    logic                 rvc;
+    br_type_e             br_type;
+    pc_t                  target;
+  } btb_hit_t;
+
+  // Per-way summary kept for training
+  typedef struct packed {
+    logic     valid;
+    logic     hit;
+    slot_t    slot;
+    logic     rvc;
+    br_type_e br_type;
+  } btb_way_meta_t;
+
+  typedef struct packed {
+    btb_hit_t [BTB_WAYS-1:0]      hits;
+    btb_way_meta_t [BTB_WAYS-1:0] ways;
+  } btb_resp_t;
+
+  typedef struct packed {
+    logic [BTB_WAYS-1:0]  way_we;
+    logic [BTB_SET_W-1:0] set;
+    btb_entry_t [BTB_WAYS-1:0] data;
+  } btb_wr_t;
+
+  // Bimodal base row, two branch slots and a context tag
+  typedef struct packed {
+    logic                  valid;
+    ctx_t                  ctx;
+    logic [BR_SLOTS-1:0][1:0] ctr;
+  } bim_row_t;
+
+  localparam int BIM_ROW_W = $bits(bim_row_t);
+  localparam logic [1:0] BIM_CTR_RESET = 2'b10;
+
+  typedef struct packed {
+    logic                 we;
+    logic [BIM_IDX_W-1:0] idx;
+    bim_row_t             row;
+  } bim_wr_t;
+
+  // Read request issued in s0 to every SRAM table
+  typedef struct packed {
+    logic  valid;
+    tid_t  tid;
+    ctx_t  ctx;
+    pc_t   pc;
+    mode_e mode;
+  } pred_req_t;
+
+  typedef struct packed {
+    logic [BIM_IDX_W-1:0] idx;
+    bim_row_t             row;
+    logic [BR_SLOTS-1:0]  ctr_hit;
+  } bim_resp_t;
+
+  // TAGE and ITTAGE provider record per block
+  typedef struct packed {
+    logic                   provider_valid;
+    logic [2:0]             provider;
+    logic [2:0]             provider_ctr;
+    logic [1:0]             provider_u;
+    logic                   alt_dir;
+    logic                   alt_from_bim;
+  } tage_slot_meta_t;
+
+  typedef struct packed {
+    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] idx;
+    logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tag;
+    tage_slot_meta_t [BR_SLOTS-1:0]         slot;
+  } tage_meta_t;
+
+  typedef struct packed {
+    logic [ITTAGE_TABLES-1:0][ITTAGE_IDX_W-1:0] idx;
+    logic [ITTAGE_TABLES-1:0][ITTAGE_TAG_W-1:0] tag;
+    logic                                       provider_valid;
+    logic [1:0]                                 provider;
+    logic [CONF_W-1:0]                          provider_conf;
+    logic                                       provider_u;
+  } ittage_meta_t;
+
+  typedef struct packed {
+    logic                 usable;
+    logic                 used;
+    logic                 lookahead;
+    logic [PBT_IDX_W-1:0] pbt_idx;
+    pc_t                  target;
+  } pce_meta_t;
+
+  // Training metadata stored per block in the FTQ
+  typedef struct packed {
+    epoch_t                       epoch;
+    ctx_t                         ctx;
+    pc_t                          start_pc;
+    btb_way_meta_t [BTB_WAYS-1:0] btb;
+    logic [BIM_IDX_W-1:0]         bim_idx;
+    bim_row_t                     bim_row;
+    logic [BR_SLOTS-1:0]          cond_valid;
+    slot_t [BR_SLOTS-1:0]         cond_slot;
+    logic [BR_SLOTS-1:0]          cond_dir;
+    tage_meta_t                   tage;
+    ittage_meta_t                 ittage;
+    pce_meta_t                    pce;
+  } meta_t;
+
+  localparam int META_W = $bits(meta_t);
+
+  // History and return-stack checkpoint taken before each block
+  typedef struct packed {
+    logic [GHR_PTR_W-1:0]                  ghr_ptr;
+    logic [PHR_W-1:0]                      phr;
+    logic [TAGE_TABLES-1:0][TAGE_FOLD_W-1:0] fold;
+    logic [RAS_QPTR_W-1:0]                 ras_top;
+    logic [RAS_QPTR_W-1:0]                 ras_alloc;
+    logic [RAS_DEPTH_W-1:0]                ras_depth;
+  } ckpt_t;
+
+  localparam int CKPT_W = $bits(ckpt_t);
+
+  // s2 write into the FTQ
+  typedef struct packed {
+    logic     valid;
+    tid_t     tid;
+    ftq_req_t req;
+    ckpt_t    ckpt;
+    meta_t    meta;
+  } ftq_wr_t;
+
+  // Retire record with the block's stored metadata, one cycle after the port
+  typedef struct packed {
+    logic    valid;
+    retire_t rec;
+    meta_t   meta;
+    slot_t   start_slot;
+    logic    redirected;
+    slot_t   redirect_slot;
+  } train_rec_t;
+
+  // L0 lookup result and s2 training write
+  typedef struct packed {
+    logic                hit;
+    logic [L0_IDX_W-1:0] idx;
+    block_pred_t         pred;
+  } l0_resp_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic                hit;
+    logic [L0_IDX_W-1:0] idx;
+    pc_t                 pc;
+    ctx_t                ctx;
+    block_pred_t         pred;
+  } l0_wr_t;
+
+  // Flush selection and walker step
+  typedef struct packed {
+    flush_kind_e kind;
+    tid_t        tid;
+    priv_t       priv;
+    cid_t        cid;
+  } flush_sel_t;
+
+  typedef struct packed {
+    logic       active;
+    logic       clean;
+    logic       rd;
+    logic       wr;
+    walk_row_t  row;
+    flush_sel_t sel;
+  } walk_t;
+
+  // Slot grants
+  typedef struct packed {
+    logic pred_valid;
+    tid_t pred_tid;
+    logic write_valid;
+    tid_t write_tid;
+  } slot_grant_t;
+
+  // Control fields from the registers
+  typedef struct packed {
+    mode_e                   mode_req;
+    logic                    pce_en;
+    logic                    lookahead_en;
+    logic [CONF_W-1:0]       conf_threshold;
+    logic [WAIT_LIMIT_W-1:0] wait_limit;
+  } ctrl_t;
+
+  typedef struct packed {
+    mode_e mode;
+    logic  quiesce;
+    logic  walk_busy;
+    logic  init_done;
+    logic  mode_pending;
+    logic  flush_busy;
+  } status_t;
+
+  // Sticky error flags, one per cause
+  typedef struct packed {
+    logic pcl_tag;
+    logic update_drop;
+    logic retire_order;
+    logic retire_range;
+    logic redirect_range;
+  } err_t;
+
+  localparam int ERR_W = $bits(err_t);
+
+  // Per-thread event increments for the counters
+  typedef struct packed {
+    logic [1:0] pcl_rsp_dropped;
+    logic [1:0] errors;
+    logic [1:0] inputs_dropped;
+    logic [1:0] write_stolen;
+    logic [1:0] ftq_full;
+    logic [1:0] updates_dropped;
+    logic [1:0] snoops_dropped;
+    logic [1:0] pce_correct;
+    logic [1:0] pce_used;
+    logic [1:0] pce_usable;
+    logic [1:0] chain_no_trans;
+    logic [1:0] chain_aborted;
+    logic [1:0] chain_completed;
+    logic [1:0] chain_launched;
+    logic [1:0] ret_mispredict;
+    logic [1:0] ind_mispredict;
+    logic [1:0] cond_mispredict;
+    logic [1:0] retired_ret;
+    logic [1:0] retired_ind;
+    logic [1:0] retired_cond;
+    logic [1:0] redir_start;
+    logic [1:0] redir_replay;
+    logic [1:0] redir_execute;
+    logic [1:0] redir_predecode;
+    logic [1:0] overrides;
+    logic [1:0] l0_hits;
+    logic [1:0] blocks;
+  } events_t;
+
+  localparam int EVENTS = $bits(events_t) / 2;
+
+  // Helpers
+  function automatic window_t pc_window(pc_t pc);
+    return pc[PC_W-1:SLOT_W];
+  endfunction
+
+  function automatic slot_t pc_slot(pc_t pc);
+    return pc[SLOT_W-1:0];
+  endfunction
+
+  function automatic logic br_is_taken_type(br_type_e t);
+    return t inside {BR_JAL, BR_JALR, BR_CALL, BR_RET, BR_ICALL};
+  endfunction
+
+  function automatic logic br_is_indirect(br_type_e t);
+    return t inside {BR_JALR, BR_RET, BR_ICALL};
+  endfunction
+
+  // Age compare of two sequence numbers of one thread, modulo 2^FSN_W
+  function automatic logic fsn_older(fsn_t a, fsn_t b);
+    fsn_t diff;
+    diff = a - b;
+    return diff[FSN_W-1];
+  endfunction
+
+  // Request length in halfwords, straddle halfword included for fall-through blocks
+  function automatic len_t req_length(slot_t start_slot, block_pred_t pred);
+    len_t end_len;
+    if (pred.end_type == BR_NONE) begin
+      end_len = len_t'(2);
+    end else begin
+      end_len = pred.end_rvc ? len_t'(1) : len_t'(2);
+    end
+    return len_t'(pred.end_slot) - len_t'(start_slot) + end_len;
+  endfunction
+
+  function automatic logic [BTB_SET_W-1:0] btb_set(pc_t pc, tid_t tid, mode_e mode);
+    window_t w;
+    w = pc_window(pc);
+    if (mode == MODE_PART) begin
+      return {tid, w[BTB_SET_W-2:0]};
+    end
+    return w[BTB_SET_W-1:0];
+  endfunction
+
+  function automatic logic [BTB_TAG_W-1:0] btb_tag(pc_t pc);
+    window_t w;
+    w = pc_window(pc);
+    return w[BTB_SET_W+BTB_TAG_W-1:BTB_SET_W]
+         ^ {{(2*BTB_TAG_W+BTB_SET_W-WINDOW_W){1'b0}}, w[WINDOW_W-1:BTB_SET_W+BTB_TAG_W]};
+  endfunction
+
+  function automatic logic [BIM_IDX_W-1:0] bim_index(pc_t pc, ctx_t ctx, mode_e mode);
+    logic [BIM_IDX_W-2:0] hash;
+    logic                 top;
+    hash = pc[BIM_IDX_W-2:0] ^ pc[2*BIM_IDX_W-3:BIM_IDX_W-1];
+    top = (mode == MODE_SINGLE) ? pc[2*BIM_IDX_W-2] : ctx.tid;
+    return {top, hash[BIM_IDX_W-2:1], ctx.priv != PRIV_U};
+  endfunction
+
+  function automatic logic [L0_TAG_W-1:0] l0_tag(pc_t pc);
+    return pc[L0_TAG_W-1:0] ^ pc[2*L0_TAG_W-1:L0_TAG_W]
+         ^ {{(3*L0_TAG_W-PC_W){1'b0}}, pc[PC_W-1:2*L0_TAG_W]};
+  endfunction
+
+endpackage

@@ -1,0 +1,381 @@
+// Chojnice-BPU top level
+
+module chj_bpu_top
+  import chj_bpu_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+
+  // Fetch request
+  output logic                                 o_fetch_valid,
+  input  logic                                 i_fetch_ready,
+  output tid_t                                 o_fetch_tid,
+  output fsn_t                                 o_fetch_fsn,
+  output pc_t                                  o_fetch_pc,
+  output len_t                                 o_fetch_len,
+  output logic                                 o_fetch_taken,
+  output slot_t                                o_fetch_end_slot,
+  output br_type_e                             o_fetch_end_type,
+  output pc_t                                  o_fetch_next_pc,
+  input  logic [NUM_THREADS-1:0]               i_icache_stall,
+
+  // Predecode redirect
+  input  logic                                 i_pd_redirect_valid,
+  input  tid_t                                 i_pd_redirect_tid,
+  input  fsn_t                                 i_pd_redirect_fsn,
+  input  slot_t                                i_pd_redirect_slot,
+  input  br_type_e                             i_pd_redirect_type,
+  input  logic                                 i_pd_redirect_rvc,
+  input  logic                                 i_pd_redirect_taken,
+  input  pc_t                                  i_pd_redirect_pc,
+
+  // Execute redirect
+  input  logic                                 i_ex_redirect_valid,
+  input  redir_kind_e                          i_ex_redirect_kind,
+  input  tid_t                                 i_ex_redirect_tid,
+  input  fsn_t                                 i_ex_redirect_fsn,
+  input  slot_t                                i_ex_redirect_slot,
+  input  br_type_e                             i_ex_redirect_type,
+  input  logic                                 i_ex_redirect_rvc,
+  input  logic                                 i_ex_redirect_taken,
+  input  pc_t                                  i_ex_redirect_pc,
+  input  priv_t                                i_ex_redirect_priv,
+  input  asid_t                                i_ex_redirect_asid,
+
+  // Retire, lane 0 older than lane 1
+  input  logic     [RETIRE_LANES-1:0]          i_retire_valid,
+  input  tid_t     [RETIRE_LANES-1:0]          i_retire_tid,
+  input  fsn_t     [RETIRE_LANES-1:0]          i_retire_fsn,
+  input  slot_t    [RETIRE_LANES-1:0]          i_retire_slot,
+  input  br_type_e [RETIRE_LANES-1:0]          i_retire_type,
+  input  logic     [RETIRE_LANES-1:0]          i_retire_rvc,
+  input  logic     [RETIRE_LANES-1:0]          i_retire_taken,
+  input  pc_t      [RETIRE_LANES-1:0]          i_retire_target,
+  input  logic     [RETIRE_LANES-1:0]          i_retire_block_end,
+
+  // Load snoop
+  input  logic     [SNOOP_LANES-1:0]           i_snoop_valid,
+  input  tid_t     [SNOOP_LANES-1:0]           i_snoop_tid,
+  input  fsn_t     [SNOOP_LANES-1:0]           i_snoop_fsn,
+  input  pc_t      [SNOOP_LANES-1:0]           i_snoop_pc,
+  input  xlen_t    [SNOOP_LANES-1:0]           i_snoop_addr,
+  input  logic     [SNOOP_LANES-1:0][11:0]     i_snoop_imm,
+  input  logic     [SNOOP_LANES-1:0][1:0]      i_snoop_size,
+  input  xlen_t    [SNOOP_LANES-1:0]           i_snoop_value,
+
+  // Pre-computation load port
+  output logic                                 o_pcl_req_valid,
+  input  logic                                 i_pcl_req_ready,
+  output pcl_tag_t                             o_pcl_req_tag,
+  output tid_t                                 o_pcl_req_tid,
+  output priv_t                                o_pcl_req_priv,
+  output asid_t                                o_pcl_req_asid,
+  output dword_addr_t                          o_pcl_req_addr,
+  input  logic                                 i_pcl_rsp_valid,
+  input  pcl_tag_t                             i_pcl_rsp_tag,
+  input  pcl_status_e                          i_pcl_rsp_status,
+  input  xlen_t                                i_pcl_rsp_data,
+
+  // APB slave
+  input  logic                                 i_psel,
+  input  logic                                 i_penable,
+  input  logic                                 i_pwrite,
+  input  logic     [APB_ADDR_W-1:0]            i_paddr,
+  input  logic     [APB_DATA_W-1:0]            i_pwdata,
+  input  logic     [APB_DATA_W/8-1:0]          i_pstrb,
+  output logic     [APB_DATA_W-1:0]            o_prdata,
+  output logic                                 o_pready,
+  output logic                                 o_pslverr
+);
+
+  // Port bundles
+  redirect_in_t pd_redirect_in;
+  redirect_in_t ex_redirect_in;
+  retire_t [RETIRE_LANES-1:0] retire_in;
+  fetch_req_t fetch_req;
+
+  // Unit connections
+  mode_e                         mode;
+  ctrl_t                         ctrl;
+  status_t                       status;
+  logic                          mode_write;
+  logic                          flush_valid;
+  flush_sel_t                    flush_sel;
+  asid_t                         flush_asid;
+  walk_t                         walk;
+  logic [NUM_THREADS-1:0]        pred_enable;
+  logic [NUM_THREADS-1:0]        walk_charge;
+  ctx_t [NUM_THREADS-1:0]        thread_ctx;
+  epoch_t [NUM_THREADS-1:0]      epoch;
+  cid_t                          ex_redirect_cid;
+  logic                          ex_redirect_ctx_change;
+  redirect_t                     redirect_pd;
+  redirect_t                     redirect_ex;
+  slot_grant_t                   grant;
+  logic                          cache_grant_valid;
+  tid_t                          cache_grant_tid;
+  logic                          fetch_slot_free;
+  logic [NUM_THREADS-1:0]        cache_ready;
+  logic [NUM_THREADS-1:0]        started;
+  logic [NUM_THREADS-1:0]        recovering;
+  logic [NUM_THREADS-1:0][1:0]   pipe_inflight;
+  ftq_cnt_t [NUM_THREADS-1:0]    ftq_occupancy;
+  fsn_t [NUM_THREADS-1:0]        ftq_tail_fsn;
+  logic                          ftq_empty;
+  logic [NUM_THREADS-1:0]        write_request;
+  logic                          train_idle;
+  pred_req_t                     pred_req;
+  pc_t                           l0_lookup_pc;
+  ctx_t                          l0_lookup_ctx;
+  l0_resp_t                      l0_resp;
+  l0_wr_t                        l0_wr;
+  btb_resp_t                     btb_resp;
+  btb_wr_t                       btb_wr;
+  bim_resp_t                     bim_resp;
+  bim_wr_t                       bim_wr;
+  ftq_wr_t                       ftq_wr;
+  train_rec_t [RETIRE_LANES-1:0] train_rec;
+  err_t                          err_ftq;
+  err_t                          err_train;
+  events_t [NUM_THREADS-1:0]     events_pipe;
+  events_t [NUM_THREADS-1:0]     events_ftq;
+  events_t [NUM_THREADS-1:0]     events_train;
+  events_t [NUM_THREADS-1:0]     events_arb;
+  events_t [NUM_THREADS-1:0]     events;
+
+  // Bundle port signals
+  always_comb begin
+    pd_redirect_in = '0;
+    pd_redirect_in.valid = i_pd_redirect_valid;
+    pd_redirect_in.tid = i_pd_redirect_tid;
+    pd_redirect_in.kind = REDIR_MISPREDICT;
+    pd_redirect_in.fsn = i_pd_redirect_fsn;
+    pd_redirect_in.slot = i_pd_redirect_slot;
+    pd_redirect_in.br_type = i_pd_redirect_type;
+    pd_redirect_in.rvc = i_pd_redirect_rvc;
+    pd_redirect_in.taken = i_pd_redirect_taken;
+    pd_redirect_in.new_pc = i_pd_redirect_pc;
+
+    ex_redirect_in.valid = i_ex_redirect_valid;
+    ex_redirect_in.tid = i_ex_redirect_tid;
+    ex_redirect_in.kind = i_ex_redirect_kind;
+    ex_redirect_in.fsn = i_ex_redirect_fsn;
+    ex_redirect_in.slot = i_ex_redirect_slot;
+    ex_redirect_in.br_type = i_ex_redirect_type;
+    ex_redirect_in.rvc = i_ex_redirect_rvc;
+    ex_redirect_in.taken = i_ex_redirect_taken;
+    ex_redirect_in.new_pc = i_ex_redirect_pc;
+    ex_redirect_in.priv = i_ex_redirect_priv;
+    ex_redirect_in.asid = i_ex_redirect_asid;
+
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      retire_in[lane].valid = i_retire_valid[lane];
+      retire_in[lane].tid = i_retire_tid[lane];
+      retire_in[lane].fsn = i_retire_fsn[lane];
+      retire_in[lane].slot = i_retire_slot[lane];
+      retire_in[lane].br_type = i_retire_type[lane];
+      retire_in[lane].rvc = i_retire_rvc[lane];
+      retire_in[lane].taken = i_retire_taken[lane];
+      retire_in[lane].target = i_retire_target[lane];
+      retire_in[lane].block_end = i_retire_block_end[lane];
+    end
+  end
+
+  // Isolation, modes and walker
+  chj_iso_ctrl u_iso_ctrl (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_ctrl              (ctrl),
+    .i_mode_write        (mode_write),
+    .i_flush_valid       (flush_valid),
+    .i_flush_sel         (flush_sel),
+    .i_flush_asid        (flush_asid),
+    .i_ex_redirect       (ex_redirect_in),
+    .i_redirect_ex       (redirect_ex),
+    .i_ftq_empty         (ftq_empty),
+    .i_train_idle        (train_idle),
+    .i_pcl_idle          (1'b1),
+    .o_mode              (mode),
+    .o_walk              (walk),
+    .o_pred_enable       (pred_enable),
+    .o_walk_charge       (walk_charge),
+    .o_thread_ctx        (thread_ctx),
+    .o_epoch             (epoch),
+    .o_ex_redirect_cid   (ex_redirect_cid),
+    .o_ex_ctx_change     (ex_redirect_ctx_change),
+    .o_status            (status)
+  );
+
+  // Thread choice for prediction, write and cache slots
+  chj_smt_arb u_smt_arb (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_mode              (mode),
+    .i_started           (started),
+    .i_recovering        (recovering),
+    .i_pipe_inflight     (pipe_inflight),
+    .i_ftq_occupancy     (ftq_occupancy),
+    .i_pred_enable       (pred_enable),
+    .i_walk_charge       (walk_charge),
+    .i_write_request     (write_request),
+    .i_icache_stall      (i_icache_stall),
+    .i_cache_ready       (cache_ready),
+    .i_fetch_slot_free   (fetch_slot_free),
+    .o_grant             (grant),
+    .o_cache_grant_valid (cache_grant_valid),
+    .o_cache_grant_tid   (cache_grant_tid),
+    .o_events            (events_arb)
+  );
+
+  // Prediction stages s0 to s2
+  chj_pred_pipe u_pred_pipe (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_mode              (mode),
+    .i_grant             (grant),
+    .i_redirect_pd       (redirect_pd),
+    .i_redirect_ex       (redirect_ex),
+    .i_thread_ctx        (thread_ctx),
+    .i_epoch             (epoch),
+    .i_walk              (walk),
+    .i_tail_fsn          (ftq_tail_fsn),
+    .o_l0_lookup_pc      (l0_lookup_pc),
+    .o_l0_lookup_ctx     (l0_lookup_ctx),
+    .i_l0_resp           (l0_resp),
+    .o_l0_wr             (l0_wr),
+    .o_pred_req          (pred_req),
+    .i_btb_resp          (btb_resp),
+    .i_bim_resp          (bim_resp),
+    .o_ftq_wr            (ftq_wr),
+    .o_started           (started),
+    .o_recovering        (recovering),
+    .o_inflight          (pipe_inflight),
+    .o_events            (events_pipe)
+  );
+
+  // L0 block predictor
+  chj_l0_btb u_l0_btb (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_mode              (mode),
+    .i_lookup_pc         (l0_lookup_pc),
+    .i_lookup_ctx        (l0_lookup_ctx),
+    .o_resp              (l0_resp),
+    .i_wr                (l0_wr),
+    .i_walk              (walk)
+  );
+
+  // Main BTB
+  chj_btb u_btb (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_req               (pred_req),
+    .o_resp              (btb_resp),
+    .i_wr                (btb_wr),
+    .i_walk              (walk)
+  );
+
+  // Direction predictor
+  chj_tage u_tage (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_req               (pred_req),
+    .o_bim_resp          (bim_resp),
+    .i_bim_wr            (bim_wr),
+    .i_walk              (walk)
+  );
+
+  // Fetch target queue
+  chj_ftq u_ftq (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_mode              (mode),
+    .i_wr                (ftq_wr),
+    .o_tail_fsn          (ftq_tail_fsn),
+    .o_occupancy         (ftq_occupancy),
+    .o_empty             (ftq_empty),
+    .i_pd_redirect       (pd_redirect_in),
+    .i_ex_redirect       (ex_redirect_in),
+    .i_ex_redirect_cid   (ex_redirect_cid),
+    .i_ex_ctx_change     (ex_redirect_ctx_change),
+    .o_redirect_pd       (redirect_pd),
+    .o_redirect_ex       (redirect_ex),
+    .i_retire            (retire_in),
+    .o_train_rec         (train_rec),
+    .i_cache_grant_valid (cache_grant_valid),
+    .i_cache_grant_tid   (cache_grant_tid),
+    .o_cache_ready       (cache_ready),
+    .o_fetch_slot_free   (fetch_slot_free),
+    .o_fetch_valid       (o_fetch_valid),
+    .i_fetch_ready       (i_fetch_ready),
+    .o_fetch_req         (fetch_req),
+    .o_err               (err_ftq),
+    .o_events            (events_ftq)
+  );
+
+  // Retire training
+  chj_train u_train (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_mode              (mode),
+    .i_rec               (train_rec),
+    .i_redirect_ex       (redirect_ex),
+    .i_epoch             (epoch),
+    .i_walk              (walk),
+    .i_grant             (grant),
+    .o_write_request     (write_request),
+    .o_btb_wr            (btb_wr),
+    .o_bim_wr            (bim_wr),
+    .o_idle              (train_idle),
+    .o_err               (err_train),
+    .o_events            (events_train)
+  );
+
+  // Registers and counters
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      events[t] = events_pipe[t] | events_ftq[t] | events_train[t] | events_arb[t];
+    end
+  end
+
+  chj_apb_regs u_apb_regs (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .i_psel              (i_psel),
+    .i_penable           (i_penable),
+    .i_pwrite            (i_pwrite),
+    .i_paddr             (i_paddr),
+    .i_pwdata            (i_pwdata),
+    .i_pstrb             (i_pstrb),
+    .o_prdata            (o_prdata),
+    .o_pready            (o_pready),
+    .o_pslverr           (o_pslverr),
+    .o_ctrl              (ctrl),
+    .o_mode_write        (mode_write),
+    .o_flush_valid       (flush_valid),
+    .o_flush_sel         (flush_sel),
+    .o_flush_asid        (flush_asid),
+    .i_status            (status),
+    .i_err               (err_ftq | err_train),
+    .i_events            (events)
+  );
+
+  // Fetch port fields
+  assign o_fetch_tid = fetch_req.tid;
+  assign o_fetch_fsn = fetch_req.fsn;
+  assign o_fetch_pc = fetch_req.start_pc;
+  assign o_fetch_len = fetch_req.len;
+  assign o_fetch_taken = fetch_req.taken;
+  assign o_fetch_end_slot = fetch_req.end_slot;
+  assign o_fetch_end_type = fetch_req.end_type;
+  assign o_fetch_next_pc = fetch_req.next_pc;
+
+  // Pre-computation port idle until the engine is integrated
+  assign o_pcl_req_valid = 1'b0;
+  assign o_pcl_req_tag = '0;
+  assign o_pcl_req_tid = '0;
+  assign o_pcl_req_priv = '0;
+  assign o_pcl_req_asid = '0;
+  assign o_pcl_req_addr = '0;
+
+endmodule
