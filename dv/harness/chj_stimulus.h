@@ -1,0 +1,28 @@
+// Stimulus source interface of the top-level harness
+#pragma once
+
+#include <cstdint>
+#include <string>
+
+#include "chj_ports.h"
+
+namespace chj {
+
+class Stimulus {
+ public:
+  virtual ~Stimulus() = default;
+
+  // Fill the port inputs of cycle `cycle`. `prev` holds the outputs of cycle - 1.
+  virtual void drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) = 0;
+
+  // See the inputs and the checked outputs of cycle `cycle` before the clock edge.
+  virtual void observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) = 0;
+
+  // True once the source has nothing more to do.
+  virtual bool done() const = 0;
+
+  // One-line summary printed at the end of a run.
+  virtual std::string summary() const { return {}; }
+};
+
+}  // namespace chj

@@ -1,0 +1,9 @@
+/* Dispatch over an array in random type order */
+#include "case_support.h"
+#include "vcall.h"
+
+int main(void)
+{
+  result_sink = vcall_run(VCALL_ARRAY, VCALL_RANDOM);
+  return 0;
+}
