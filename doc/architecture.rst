@@ -1,0 +1,876 @@
+Chojnice-BPU architecture
+=========================
+
+Chojnice-BPU is a decoupled branch prediction unit. In every cycle it can choose one thread,
+predict one block of up to 32 bytes for it and write the block into the fetch target queue (FTQ).
+From the FTQ the blocks go to the instruction cache. A block stays in the FTQ until the core
+retires it, so its checkpoint is there for a redirect and its metadata is there for training.
+
+A fast L0 BTB predicts each block in the cycle it starts (stage s0), so a taken branch that hits
+in the L0 costs no bubble. The main BTB and the direction and target predictors deliver their
+result two stages later (s2). When s2 disagrees with the L0, it overrides the L0 prediction and
+the thread loses two cycles. A dependence-based pre-computation engine computes indirect-call
+targets ahead of the calls, after the method of *Improving Virtual Function Call Target Prediction
+via Dependence-Based Pre-Computation* (sections 3.1 to 3.4).
+
+The ports, their contracts and the registers are specified in the interface document. Every rule
+that can change a prediction is stated below exactly, so that you can write the reference model
+from it.
+
+Build status
+------------
+
+The units below marked built exist in RTL and follow this document. The others are specified
+here at the same level of detail and will be built to it. Until then their ports are tied off.
+
+=================  =========================================================================  ==========
+Unit               Owns                                                                        Status
+=================  =========================================================================  ==========
+``chj_bpu_top``    Wiring only                                                                 built
+``chj_pred_pipe``  Stages s0 to s2, thread PC registers, next-line path, override, FTQ write   built
+``chj_l0_btb``     64-entry block predictor in flops                                           built
+``chj_btb``        Main BTB in RAM, hit sorting                                                built
+``chj_tage``       Bimodal base                                                                built
+``chj_tage``       Tagged tables, provider and alternate                                       specified
+``chj_hist``       Global and path histories, folded histories, checkpoint and repair         specified
+``chj_ittage``     Indirect target tables on path history                                      specified
+``chj_ras``        Per-thread return stacks with exact repair                                  specified
+``chj_dep_pred``   Producer windows and the dependence table                                   specified
+``chj_pce``        Chain table, address generators, stride table, load port                    specified
+``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  specified
+``chj_ftq``        Per-thread queues, issue, squash and replay, retire, storage                built
+``chj_train``      Retire records to table updates, write scheduling                           built
+``chj_smt_arb``    Thread choice for prediction, write and cache slots                         built
+``chj_iso_ctrl``   Modes single and shared, quiesce, clean walk, ASID map                      built
+``chj_iso_ctrl``   Partitioned mode, selective walks, flush commands                           specified
+``chj_apb_regs``   Registers and event counters                                                built
+=================  =========================================================================  ==========
+
+Parameters
+----------
+
+The package ``chj_bpu_pkg`` holds every parameter and every struct that crosses a unit boundary.
+
+=======================  =======  ============================================================
+Parameter                Value    Meaning
+=======================  =======  ============================================================
+``NUM_THREADS``          2        Hardware threads
+``VA_WIDTH``             39       Sv39 virtual address, PCs are ``VA[38:1]`` (``PC_W`` = 38)
+``FETCH_BYTES``          32       Fetch window, 16 halfword slots
+``FSN_W``                16       Fetch sequence number per thread
+``FTQ_DEPTH``            64       FTQ entries, 32 per thread in the SMT modes
+``RETIRE_LANES``         2        Retire records per cycle
+``SNOOP_LANES``          2        Snooped loads per cycle
+``EPOCH_W``              8        Walk epoch per thread
+``L0_ENTRIES``           64       L0 BTB entries, ``L0_TAG_W`` = 16
+``BTB_SETS, BTB_WAYS``   1024, 4  Main BTB, ``BTB_TAG_W`` = 16
+``ALLOC_FILTER_DEPTH``   4        BTB allocation filter per thread
+``BR_SLOTS``             2        Conditional branches a block can predict
+``BIM_ROWS``             2048     Bimodal rows
+``TAGE_TABLES``          6        Tagged tables of ``TAGE_ROWS`` = 1024 per slot, ``TAGE_TAG_W`` = 11
+``GHR_LEN``              512      Global history buffer bits
+``PHR_W``                64       Path history bits
+``ITTAGE_TABLES``        4        Tables of ``ITTAGE_ROWS`` = 256, ``ITTAGE_TAG_W`` = 9
+``RAS_DEPTH``            32       Committed stack and speculative queue per thread
+``CID_W``                3        Context ID, eight per thread
+``PRODUCER_WINDOW``      16       Producer window per thread
+``DEP_SETS, DEP_WAYS``   64, 4    Dependence table
+``CHAINS``               8        Chain table entries, ``CHAIN_LOADS`` = 4 loads per chain
+``STRIDE_ENTRIES``       32       Stride table
+``POT_ENTRIES``          32       POT entries of ``POT_INSTANCES`` = 8 instances
+``PBT_ENTRIES``          32       PBT entries
+``PCL_TAG_W``            4        Pre-computation request tag
+``UPDATE_QUEUE_DEPTH``   4        Training updates per thread
+``WALK_ROWS``            2048     Clean walk length
+``CREDIT_WINDOW``        32       Credit window in cycles, ``CREDIT_MIN`` = 15
+=======================  =======  ============================================================
+
+Units and what passes between them
+----------------------------------
+
+====================================  ========================  ==================================================
+Struct                                From and to               Content
+====================================  ========================  ==================================================
+``slot_grant_t``                      arbiter to pipe, train    Prediction slot and write slot of the cycle
+``pred_req_t``                        pipe to RAM tables        s0 read request (thread, context, PC, mode)
+``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result, s2 training write
+``btb_resp_t``                        BTB to pipe               s1 hits sorted by slot and per-way summaries
+``bim_resp_t``                        bimodal to pipe           s1 row, its index and per-slot tag match
+``ftq_wr_t``                          pipe to FTQ               s2 block with request fields, checkpoint, metadata
+``redirect_in_t``                     ports to FTQ, iso ctrl    Redirect before the range check
+``redirect_t``                        FTQ to every unit         Accepted redirect with its context
+``retire_t``                          ports to FTQ              Retire record
+``train_rec_t``                       FTQ to train              Accepted record with the block's metadata
+``btb_wr_t``, ``bim_wr_t``            train to tables           Whole-row writes
+``walk_t``                            iso ctrl to tables        Walker step
+``ctrl_t``, ``status_t``, ``err_t``   registers and units       Control, status and error flags
+``events_t``                          units to registers        Per-thread event increments
+``snoop_t``                           ports to dep pred, pce    Snooped load (specified)
+``ckpt_t``                            hist, RAS to FTQ          Checkpoint before each block
+``meta_t``                            pipe to FTQ to train      Training metadata of a block
+====================================  ========================  ==================================================
+
+Every RAM of more than 4,096 bits sits behind ``chj_ram_1p`` or ``chj_ram_1r1w``. The ASAP7
+macros are single-ported with no write mask, so a row is always written whole from data that the
+writer already holds. A table that would need a partial write is split into narrower arrays.
+
+Threads and contexts
+--------------------
+
+Each thread has a started flag, a PC register ``pc_r``, a context register ``ctx_r`` and three
+FSN counters in the FTQ: head (oldest unretired block), issue (next block for the instruction
+cache) and tail (next FSN to assign). All are 0 after reset. A context ``ctx_t`` is {thread,
+privilege, context ID} (6 bits).
+
+A start redirect of thread T accepted in cycle c is applied after the retire records of cycle c.
+It squashes every in-flight block of T (tail and issue take the value of head), discards T's
+blocks in s0, s1 and s2 in cycle c (the s2 block of T is not written into the FTQ), sets started,
+loads ``pc_r`` with the new PC and loads ``ctx_r`` with {T, priv, cid(asid)}.
+
+Every execute redirect (mispredict, replay or start) sets ``ctx_r[T]`` from its privilege and
+ASID. A predecode redirect never changes the context. An accepted execute redirect is a context
+change when its {priv, cid} differs from ``ctx_r[T]`` or its kind is start.
+
+ASID map
+~~~~~~~~
+
+Each thread maps ASIDs to context IDs through eight entries {valid, asid}, where the entry index
+is the context ID. An execute redirect looks up its ASID in its thread's map in the same cycle.
+On a hit it uses that context ID. On a miss it takes the lowest invalid entry, or else the entry
+at the thread's 3-bit victim pointer, which advances by one after each reuse. The map changes
+only when the redirect is accepted.
+
+A reused context ID is flushed by a selective walk of that thread and context ID before the
+thread predicts again (specified). In this build selective walks are not built, so a reuse simply
+reassigns the entry and the old ASID's entries stay visible to the new one until replaced.
+
+Slot arbitration
+----------------
+
+``chj_smt_arb`` gives each cycle's prediction slot to one thread, either for a prediction or for
+one of its training writes. It decides from the register state at the start of cycle c and the
+stall hints of cycle c. It never looks at the redirects or retire records of cycle c.
+
+A thread T can predict (``pred_ok[T]``) when all of these hold:
+
+* it is started,
+* ``pred_enable[T]`` is set (no walk and no quiesce),
+* it is not recovering,
+* its occupancy (tail minus head) plus its valid blocks in s1 and s2 is below its share.
+
+The share is 64 for thread 0 in single-thread mode and 32 per thread in the other modes. A
+thread is recovering only in cycle c+1 after a mispredict or start redirect of that thread was
+accepted in cycle c. A replay never makes a thread recover. In single-thread mode only thread 0
+is considered.
+
+``write_request[T]`` is set when T's update queue is not empty and no walk is running.
+``want[T]`` is ``pred_ok[T]`` or ``write_request[T]``.
+
+Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
+cycle was charged to the thread, that is when the thread predicted, when one of its writes was
+done, or when a walk covering it ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
+``want[T]`` with ``count[T]`` below 15.
+
+When only one thread wants, it wins. When both want, the cycle is contested:
+
+#. If exactly one is urgent, it wins.
+#. Otherwise, if exactly one has its stall hint set, the other wins.
+#. Otherwise the thread that did not win the previous contested cycle wins. The register
+   ``last_winner`` resets to thread 1, so thread 0 wins the first contest. Only contested cycles
+   update it.
+
+If the winner W has ``write_request[W]`` set, the cycle is a write slot for W and no thread
+predicts. Otherwise W predicts. While a walk is active no slot is granted, and the walk cycle is
+charged to the threads it covers (a clean walk covers both).
+
+Specified additions:
+
+* ``pred_ok[T]`` also requires that T's return-stack queue holds at most 30 unretired pushes,
+  counting one for each valid block of T in s1 and s2, and that T is not waiting for a chain
+  (see the wait rule).
+* An update that allocates in TAGE or ITTAGE and a selective walk step take a two-cycle slot.
+  The winner reads in cycle c, and cycle c+1 belongs to the same thread without arbitration and
+  writes. Both cycles are charged to it and neither predicts. In partitioned mode the write takes
+  the thread's next own cycle instead.
+* A selective walk covering one thread T in shared mode sets ``want[T]`` and takes T's slots one
+  step at a time, so the other thread keeps its minimum share. A clean walk still takes every
+  cycle.
+* In partitioned mode, even cycles belong to thread 0 and odd cycles to thread 1, counted from
+  cycle 0 after reset. A thread uses its own cycles for a prediction, a write or a walk step and
+  never gives one away.
+
+Prediction pipeline
+-------------------
+
+A block of thread T passes s0, s1 and s2 in consecutive cycles.
+
+s0 (cycle c)
+  The granted thread's ``pc_r`` is looked up in the L0 BTB with ``ctx_r[T]``. On a hit the s0
+  prediction is the entry's ``block_pred_t``. On a miss it is the default: end slot 15, end rvc 0,
+  end type none, not taken, next PC ``{window + 1, 4'b0}``, history count 0 and history bits 0.
+  ``pc_r[T]`` takes the s0 next PC at the end of c. The read request ``pred_req_t`` goes to the
+  BTB and the bimodal table (and to the TAGE and ITTAGE tables once built) in cycle c.
+
+s1 (cycle c+1)
+  The RAM data returns, and the BTB compares and sorts its hits.
+
+s2 (cycle c+2)
+  The final prediction is formed and compared with the s0 prediction carried along. If any field
+  of ``block_pred_t`` differs, the s2 block overrides. T's blocks in s0 and s1 are squashed,
+  ``pc_r[T]`` takes the s2 next PC, and T can be granted again in c+3. The block that is not
+  squashed is written into the FTQ with FSN = ``tail[T]``, and tail advances at the end of c+2.
+
+A mispredict or start redirect of T accepted in cycle c discards T's blocks in s0, s1 and s2 of
+cycle c. None of them writes the FTQ, trains the L0 or overrides. ``pc_r[T]`` takes the redirect's
+new PC. The priority on ``pc_r[T]`` in a cycle is: a redirect, then an override of T in s2, then
+the s0 next PC of a T block in s0. A T block in s0 in the cycle of T's override or redirect is
+squashed, so that slot is lost. A replay does not touch the pipeline.
+
+L0 BTB
+~~~~~~
+
+The L0 has 64 entries in flops, each {valid, ctx, tag, ``block_pred_t``}, with ``tag =
+l0_tag(start pc)``::
+
+  l0_tag(pc) = pc[15:0] ^ pc[31:16] ^ {10'b0, pc[37:32]}
+
+A lookup hits when the entry is valid, its context equals the lookup context and its tag equals
+``l0_tag(pc)``. The lowest hitting index wins. The tag is a 16-bit hash of the whole PC rather than a
+full tag, because s2 checks every block and a false L0 hit costs only an override.
+
+The L0 is written from s2 in cycle c only when a block that is not squashed overrides. If the
+block's s0 lookup hit, the entry it hit (index recorded at s0) is overwritten with {1, ctx,
+l0_tag(start pc), s2 prediction}. Otherwise an entry is allocated at the lowest invalid index, or
+else at the index of a 6-bit round-robin pointer, which then advances by one. A write in cycle c
+is visible to a lookup in c+1. Reset and the start of every clean walk clear every entry and the
+pointer.
+
+Final prediction in s2
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let p be the start PC and s = p[3:0] its slot. The BTB gives its hits at slots at or above s,
+sorted by slot, with only the lowest way kept at equal slots. Counter i of the bimodal row belongs
+to the i-th conditional hit. The hits are walked in order, with n the number of conditional hits
+seen so far:
+
+* An unconditional hit ends the block. It is taken, and the next PC is its target.
+* A conditional hit takes direction ``ctr[n][1]``, where a row that is not valid or whose context
+  differs from the block's reads ``2'b10`` for both counters. It sets ``hist_dir[n]`` to that
+  direction and ``hist_cnt`` to n+1. If taken, the block ends here with the hit's target. If not
+  taken and n was 1, the block ends here, not taken, with next PC ``p_window*16 + slot + (rvc ? 1
+  : 2)`` in halfwords, carried into the window. Otherwise the walk continues.
+* When no hit ends the block, it falls through like the L0 miss default, with ``hist_cnt`` and
+  ``hist_dir`` from the conditional hits seen.
+
+The end slot, end rvc and end type are those of the ending hit. A fall-through block has end type
+none, end slot 15 and end rvc 0. The request length is given by ``req_length`` as in the
+interface document.
+
+Once TAGE, ITTAGE, the return stack and the correspondence unit are built, the direction of
+conditional hit n comes from TAGE slot n, and the target of an ending indirect hit is chosen in
+this order:
+
+============================  ==========================================================================================
+End type                      Target source, first that applies
+============================  ==========================================================================================
+return                        Return-stack prediction, then ITTAGE provider, then BTB target
+jalr, indirect call           Pre-computation result that is used, then ITTAGE provider, then BTB target
+call, jal, conditional        BTB target
+============================  ==========================================================================================
+
+Main BTB
+--------
+
+The BTB has 1024 sets of 4 ways, one ``chj_ram_1p`` of 1024 x 69 bits per way. An entry
+(``btb_entry_t``) holds valid, a 16-bit tag, the context, the slot, rvc, the branch type and the
+38-bit target. With w = pc[37:4] the window::
+
+  btb_set(pc, tid, mode) = w[9:0]                      single and shared
+                         = {tid, w[8:0]}               partitioned
+  btb_tag(pc)            = w[25:10] ^ {8'b0, w[33:26]}
+
+An entry hits when it is valid, its tag matches and its context equals the block's. The s1
+response gives every way's summary {valid, hit (tag and context, any slot), slot, rvc, type}, and
+the hits at slots at or above the start slot, sorted by slot with ties to the lower way, packed to
+the front, with the unused positions invalid.
+
+Each way's array is written alone by its write-enable bit. A write in cycle c is visible to a
+read in c+1. Reads happen only in s0 of a prediction slot and writes only in write slots and walk
+cycles, so they never meet. Training rules are under training.
+
+The 16-bit tag folds the 24 window bits above the set index, so two branches of one context alias
+only when those bits fold to the same value.
+
+Bimodal base
+------------
+
+The bimodal table has 2048 rows ``bim_row_t`` {valid, ctx, ctr[1:0]} (11 bits) in one
+``chj_ram_1p``::
+
+  hash            = pc[9:0] ^ pc[19:10]
+  top             = pc[20] in single-thread mode, ctx.tid otherwise
+  bim_index(pc)   = {top, hash[9:1], ctx.priv != U}
+
+The lookup counter for slot i is ``row.ctr[i]`` when the row is valid and its context equals the
+block's, and ``2'b10`` otherwise. ``bim_resp_t`` gives the index, the raw row and a per-slot tag
+match.
+
+Training uses a saturating 2-bit counter, +1 on taken and -1 on not taken. The written row starts
+from the metadata row. If that row did not match the block's context, it starts from {valid 1,
+block ctx, both counters ``2'b10``}. Every retired conditional branch of the block that maps to
+counter 0 or 1 is applied. A retired conditional at slot ``cond_slot[i]`` with ``cond_valid[i]``
+maps to counter i, and any other conditional leaves the row alone. The row is written once at the
+block end, and only if it differs from the metadata row.
+
+Because the rows carry the full context tag, a tenant never reads a counter that another tenant
+trained. A mismatch reads the reset value, and selective flushes clear matching rows (specified).
+
+TAGE tagged tables (specified)
+------------------------------
+
+Six tagged tables T1 to T6 use global histories of L = 8, 16, 32, 64, 128 and 256 bits. Each table
+has 1024 rows per branch slot, kept as one ``chj_ram_1p`` per table and slot, so a slot's entry
+is written without the other slot's. An entry is {valid, tag (11 bits), ctx, ctr (3 bits), u (2
+bits)} (23 bits).
+
+Let h[0] be the newest global history bit and define the fold of width W over the last L bits::
+
+  F(W, L) = XOR over i in 0..L-1 of (h[i] << (i mod W))
+
+For table j with history length L, and p the block's start PC::
+
+  idx_j = p[9:0] ^ p[19:10] ^ F(10, L)             top bit replaced by tid in partitioned mode
+  tag_j = p[10:0] ^ F(11, L) ^ (F(10, L) << 1)     truncated to 11 bits
+
+The folds are the registers ``fold[j]`` of the checkpoint (index fold 10 bits, two tag folds of 11
+and 10 bits). With 11 tag bits a foreign row of the same context matches in about one compare in 2,048,
+which the provider's counter and useful bits absorb, at a size that fits the TAGE budget.
+
+For branch slot i, table j hits when the entry at (j, i, idx_j) is valid, its tag equals tag_j and
+its context equals the block's. The provider is the hitting table with the longest history, and
+the alternate is the next longest hit, or the bimodal counter when there is none. The direction is
+``provider.ctr[2]`` when there is a provider and the bimodal direction otherwise. The metadata
+records per slot the provider, its counter and useful bits, the alternate direction and whether
+the alternate came from the bimodal table, and per table the index and tag.
+
+Training for a retired conditional that maps to slot i with outcome o:
+
+#. With a provider in table j, its counter moves toward o (saturating at 0 and 7). If the
+   provider's direction differed from the alternate, u is incremented when the provider was right
+   and decremented when it was wrong (saturating at 0 and 3). The entry {1, tag_j, ctx, ctr, u}
+   is written if it changed.
+#. If the final direction (``cond_dir[i]``) was wrong and the provider is not T6, the tables
+   longer than the provider (all six when there is none) are read in a two-cycle slot. The
+   shortest table m of them whose entry has u = 0 is written {1, tag_m, ctx, o ? 4 : 3, 0}. If
+   none has u = 0, each of them is written back with u - 1.
+#. The bimodal row is trained as described above in every case.
+
+A failed allocation decrements the useful counters of the candidates, so no periodic reset of u
+is needed.
+
+Histories and repair (specified)
+--------------------------------
+
+Each thread has a 512-bit circular global history buffer with a 9-bit pointer that points to the
+next bit to write, and a 64-bit path history. The folded histories of the six TAGE tables are
+registers. A block's s0 prediction updates them at the end of s0:
+
+* Global history takes ``hist_cnt`` bits, ``hist_dir[0]`` first, each written at the pointer,
+  which then advances. Every fold is updated for each bit by the rule above.
+* A taken block ends at branch address b = ``{window, end_slot}`` with target t. The path history
+  shifts left by two and takes ``b[1:0] ^ t[2:1]`` in its low bits.
+
+An override in s2 reloads T's histories from the block's checkpoint plus the s2 prediction's bits.
+
+The checkpoint ``ckpt_t`` of a block is the state before it: the global pointer, the path history,
+every fold, and the return stack's top, allocation pointer and depth. It is written into the FTQ
+with the block. The buffer holds 512 bits, more than the longest history (256) plus two bits for
+each of 64 in-flight blocks, so a repair only moves the pointer, and the bits a repaired fold
+needs are still in the buffer.
+
+A mispredict redirect at (T, f, k) reads the checkpoint of f and restores it. It then reapplies
+f's predicted conditional branches at slots before k (from ``cond_slot``, ``cond_dir`` and
+``hist_cnt``), then k's actual outcome if k is conditional, then k's path bits if k is taken
+whatever its type, then k's return-stack effect (a push for a call or indirect call, a pop for a
+return). A start redirect restores the checkpoint of the head block when something is in flight
+and keeps the current state otherwise, and applies nothing. A replay leaves the histories and the
+return stack alone, because no block is predicted again.
+
+The checkpoint read takes one cycle, so a thread redirected in cycle c predicts again in c+2 with
+the repaired state. After every redirect the history and the return stack must equal a replay of
+the surviving path.
+
+ITTAGE (specified)
+------------------
+
+Four tables use path histories of 4, 8, 16 and 32 taken branches, that is the low 8, 16, 32 and
+64 bits of the path history. Each table has 256 rows in two arrays, a target array (38 bits) and
+a control array {valid, tag (9 bits), ctx, conf (2 bits), u (1 bit)}, so that a confidence update
+does not rewrite the target. With p the block's start PC and ``G(W, n)`` the XOR of the W-bit
+chunks of the low n path bits::
+
+  idx_j = p[7:0] ^ p[15:8] ^ G(8, n_j)             top bit replaced by tid in partitioned mode
+  tag_j = p[16:8] ^ G(9, n_j)
+
+The indices come straight from the path history, so ITTAGE needs no folds in the checkpoint. The
+tag has 9 bits, because a false hit only costs a target misprediction that training repairs, and
+wider tags would not fit the ITTAGE budget.
+
+The provider is the hitting table (valid, tag, context) with the longest history, and its target
+is the ITTAGE prediction. Training uses jalr and indirect-call records at the block end, and only
+when the block did not use a pre-computation. With the provider in table j:
+
+* If the branch was not redirected at its slot, conf is incremented (saturating at 3) and u set.
+* If it was and conf was 0, the target array takes the retired target. If it was and conf was
+  above 0, conf is decremented. In both cases u is cleared.
+
+When the prediction was wrong and the provider is not the last table, the longer tables are read
+in a two-cycle slot. The shortest table m with u = 0 takes {1, tag_m, ctx, conf 0, u 0} and the
+retired target. If none has u = 0, their u bits are cleared.
+
+Return stacks (specified)
+-------------------------
+
+Each thread has a committed stack of 32 entries, updated at retire, and a speculative queue of 32
+entries. Every entry holds a return address and the context of the block that pushed it, and a
+valid bit.
+
+A push in s2 (a block ending in a call or indirect call at slot e) writes queue entry ``alloc``
+with {the return address ``window*16 + e + (rvc ? 1 : 2)``, the previous top, the depth before the
+push, ctx}, makes it the top, and advances ``alloc`` and the depth. A pop (a block ending in a return) reads the top and moves the top to the
+entry's recorded previous top, and the depth decreases. Queue indices carry a lap bit
+(``RAS_QPTR_W`` = 6). A bottom pointer per thread marks the oldest push that has not retired and
+advances when a call or indirect call retires. When the top or a link names an entry below the
+bottom, the pop reads the committed stack at index (depth - 1) mod 32 instead, so no checkpoint
+reads an entry that a newer push has reused. An index x names a queue entry when ``(x - bottom) mod
+64 < (alloc - bottom) mod 64``.
+
+The committed stack is written at retire. A retired call or indirect call writes the return
+address and its context at index ``cdepth mod 32`` and increments the 6-bit committed depth
+``cdepth``, and a retired return decrements it. A count ``cvalid`` of valid committed entries
+(0 to 32) increments on a retired call up to 32 and decrements on a retired return down to 0. On
+overflow the stack wraps and overwrites its oldest entry. A pop at speculative depth d that reads
+the committed stack predicts only when ``(cdepth - d) mod 64 < cvalid``, so a return past the
+overwritten entries makes no return-stack prediction.
+
+A return makes a return-stack prediction only when the entry it reads is valid and its context
+equals the block's context. Otherwise it falls back to ITTAGE and the BTB, and the pop still takes
+place so that the depth stays aligned with the program. The checkpoint holds the top, the
+allocation pointer and the depth. The state that the s2 block of cycle c leaves is what the s2
+block of cycle c+1 reads, so a call block followed at once by its callee's return predicts the
+right address.
+
+The slot rule above keeps the queue from overflowing. When a block is granted, at most 30
+pushes of its thread are pending, and the block itself or a repair at one of its slots adds at
+most one more.
+
+FTQ
+---
+
+The FTQ has 64 entries. In single-thread mode thread 0 has base 0 and size 64. In shared and
+partitioned mode thread 0 has base 0 and thread 1 base 32, size 32 each. A block's entry index is
+base + (FSN mod size), so no lookup is needed.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Array
+     - Organisation
+     - Reader
+   * - Request fields
+     - One ``chj_ram_1r1w`` of 64 x ``ftq_req_t`` (89 bits)
+     - Instruction cache issue
+   * - Checkpoints
+     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (277 bits), one per FTQ half
+     - Redirect of each thread
+   * - Metadata
+     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (394 bits), by FTQ half and FSN bit 0
+     - Two retire lanes
+   * - Per-entry flops
+     - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
+       end type, taken, next PC), and the block's context (specified, for snoops)
+     - Range checks, retire, issue
+
+s2 writes every array once per cycle. The checkpoints are banked by FTQ half so that both
+threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
+retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
+
+The metadata is 394 bits per block. It holds only what training decides on or writes, and the
+allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
+to be stored. The checkpoint is 277 bits, because ITTAGE indexes from the 64-bit path history
+directly and needs no folds. Together with the request array the FTQ holds about 49 Kbit.
+
+In this build the checkpoint is written as zero, because the history unit is not built.
+
+Issue to the instruction cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fetch port has one output stage. In cycle c, when the stage is empty or being transferred,
+the cache-slot arbiter may choose a thread T that has ``issue != tail`` at the start of c and no
+stall hint in c. In single-thread mode only thread 0 can be chosen. In shared mode, when both are
+ready, the choice alternates and the first contest goes to thread 0. In partitioned mode (specified)
+even cycles may choose thread 0 and odd cycles thread 1. The chosen block is presented from c+1
+until transferred, and ``issue[T]`` advances at the end of c.
+
+The choice ignores the redirects of cycle c. If a redirect accepted in c squashes the chosen block,
+or a replay rewinds past it, the choice is cancelled, nothing is presented, and the redirect's
+pointer update wins. The round-robin state advances anyway.
+
+The presented request carries the thread, FSN, start PC, ``req_length(start slot, pred)``, taken,
+end slot, end type and next PC, using the truncated end when the block was truncated. The first
+block after a replay starts at the replay slot.
+
+If a redirect accepted in cycle c squashes the presented block (a mispredict at (f, k) with the
+presented FSN after f, a replay at (f, k) with the presented FSN at or after f, or a start of that
+thread), the stage is emptied at the end of c. ``o_fetch_valid`` is 0 in c+1 unless a block was
+chosen in c, and that block cannot be of the same thread.
+
+Redirects
+~~~~~~~~~
+
+A mispredict redirect (predecode, or execute of kind mispredict) at (T, f, k) is accepted when f is
+in flight and the block's start slot is at most k and k is at most its end slot (after any earlier
+truncation). Otherwise it is dropped with ``redirect_range`` and the ``errors`` event. When
+accepted, tail becomes f+1, issue becomes the earlier of issue and f+1 in FSN order from head,
+and block f is truncated. Its end slot becomes k, and its end rvc, end type, taken and next PC
+become the redirect's. The block is marked redirected with redirect slot k. T predicts again from
+the new PC with FSN f+1.
+
+A replay redirect at (T, f, k) has the same range check. When accepted, issue becomes f and f's
+replay start slot becomes k. Tail, the younger blocks, ``pc_r``, the histories, the return stack,
+the pipeline and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and
+later are sent again, f from slot k. The correspondence unit discards the thread's chains and PBT
+results whose O is at or after (f, k) (specified).
+
+Two redirects of one thread in one cycle are resolved as the interface document states. Redirects
+of different threads in one cycle are both applied.
+
+Retire
+~~~~~~
+
+The two lanes are handled in order. A record of thread T is accepted when its FSN equals
+``head[T]`` (after lane 0 when both lanes are of T) and its slot is above the slot of the previous
+accepted record of the same block (the first record of a block is always in order). An FSN that is
+not in flight gives ``retire_range``, and an in-flight FSN that is not the head, or a slot that does
+not increase, gives ``retire_order``. Both are dropped and counted in ``errors``. A block-end record
+frees its entry, and head advances at the end of the cycle. Retire records are applied before the
+redirects of the same cycle.
+
+For each accepted record, the metadata is read and handed to ``chj_train`` in c+1 as
+``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops.
+
+Other FTQ rules
+~~~~~~~~~~~~~~~
+
+Thread 1 redirects and retire records in single-thread mode are dropped and counted in
+``inputs_dropped`` of thread 1. The FTQ is empty when head equals tail for both threads. The
+``ftq_full`` event counts the cycles in which a thread could not predict only because of the share
+rule. Each accepted redirect counts one of ``redir_predecode``, ``redir_execute`` (execute
+mispredict), ``redir_replay`` and ``redir_start``.
+
+Training
+--------
+
+Metadata
+~~~~~~~~
+
+s2 records for each block: the thread's walk epoch, the context, the start PC, the four BTB way
+summaries from s1, the bimodal index and row as read, and the first two conditional hits at or
+after the start slot in order, with their valid flags, slots and predicted directions. These are
+the hits used by the s2 walk, including ones past the block's end, and each direction is the
+counter bit even past the end. The TAGE, ITTAGE and pre-computation fields are zero in this build.
+
+Records and accumulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chj_train`` handles the records in c+1, lane 0 first. A record whose metadata epoch differs from
+the thread's epoch in c+1 is dropped without any effect or event. A start redirect of T accepted
+in cycle c clears T's accumulator in c+1, after the records of cycle c are processed, because the
+squashed head block will never send its block end.
+
+Each thread has an accumulator for the block being retired: the bimodal row, the BTB way writes
+and the set of retired branch slots. On the block-end record it becomes one update entry and is
+pushed into the thread's update queue of 4 entries if it writes anything. If the queue is full
+the entry is dropped, with ``update_drop`` and ``updates_dropped``. Both lanes can push in one cycle.
+
+BTB rules for a retired record at slot s of type t other than none:
+
+* The hit way w is the lowest way whose summary shows a hit at slot s.
+* With a hit, way w is written with the entry built from the record (valid, tag and set from the
+  start PC, block context, slot s, rvc, type, target) when the type or rvc differs from the
+  summary, or when the record is taken and the block was redirected at s.
+* Without a hit, a taken record allocates unless the thread's allocation filter holds the branch
+  (PC ``window*16 + s`` and context). The filter is a 4-entry FIFO per thread of the last allocated
+  (PC, context) pairs. The victim is the lowest way whose summary is not valid and that this
+  block's update does not already write, or else the way of a global 2-bit round-robin counter,
+  which advances after each use. The allocated pair is pushed into the filter.
+* At the block end, every way whose summary shows a hit at a slot between the start slot and the
+  block-end record's slot, with no retired record at that slot in this block, is invalidated
+  (written all zero).
+
+An update entry is {``btb_wr_t`` (set, way mask, four entries), ``bim_wr_t``}. The head entry of
+T's queue is written in a write slot of T, and a write in cycle c is visible in c+1. A walk
+covering T clears T's queue, accumulator and filter, and records of T that arrive while it runs
+train nothing.
+
+Events per record: ``retired_cond`` for a conditional, ``retired_ind`` for a jalr or indirect
+call, ``retired_ret`` for a return. A retired branch at slot s of a block redirected at s also
+counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same grouping.
+``write_stolen`` counts each write slot. Training is idle when no queue entry, no accumulator in
+progress and no record in its stage remain.
+
+Specified additions: TAGE and ITTAGE rules as given in their sections, the committed return stack
+and the bottom pointer at retire, PBT confidence, and load-to-jalr learning.
+
+Dependence predictor (specified)
+--------------------------------
+
+The dependence predictor learns two kinds of link from the snooped loads and the retired
+indirect jumps. Every table entry carries the full context, and a snoop's context is the context
+stored with its block in the FTQ.
+
+Producer window
+  Each thread keeps its last 16 snooped doubleword loads (size 3) as {PC, value}, oldest
+  replaced. Lane 0 is inserted before lane 1, and a load is inserted after its own lookup.
+
+Load-to-load link
+  A snooped doubleword load at an 8-byte aligned address with base ``addr - sext(imm)`` equal to
+  a window value of its thread records a link from the newest such producer to the load, with
+  offset ``imm``.
+
+Load-to-jalr link
+  A retired jalr or indirect call whose target (as a byte address) equals a window value of its
+  thread records a link from the newest such producer to the jump, with offset 0.
+
+PCs are hashed to 10 bits, ``H(pc) = pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]}``. The
+table has 64 sets of 4 ways in flops, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in partitioned
+mode). A link is {valid, kind, ctx, producer tag ``H[9:6]``, consumer hash ``H(consumer)``, offset
+12 bits, conf 2 bits} (36 bits).
+
+The table has three read ports (one per snoop lane for launches, one shared by chain read-ahead
+and learning, read-ahead first) and one write port. Learning requests wait in a 2-entry queue per
+thread, and a request that finds its queue full is dropped and counted in ``snoops_dropped``. A
+learning request reads its set and writes it in the same cycle. A matching link (same kind,
+context, producer tag, consumer hash and offset) gets conf + 1, saturating at 3. Otherwise the
+lowest invalid way, or else the lowest way with conf 0, takes the new link with conf 1. If there
+is none, every way's conf is decremented. A write in cycle c is visible in c+1.
+
+Pre-computation engine (specified)
+----------------------------------
+
+The engine runs only while ``CTRL.pce_en`` is set. Nothing it does is visible to the program.
+
+Launch
+~~~~~~
+
+A snooped doubleword load O of thread T whose FSN is in flight and that no redirect of the same
+cycle squashes looks up its PC as a producer. Each confident link (conf 2 or more) of its context
+launches one chain, lane 0 first and in way order within a lane, followed by the load's
+lookahead chain, at most two chains per lane and cycle, into the lowest free chain entries. A link left without an entry is dropped and counted in
+``snoops_dropped``. A chain is tagged with T, O's context, O's PC, FSN and slot, and the lookahead
+flag. A load-to-jalr link completes its chain at once with O's value as the target. A
+load-to-load link issues a doubleword load at ``O.value + sext(offset)``.
+
+Steps
+~~~~~
+
+Each chain issues doubleword loads through two address generators, at most four loads per
+chain. While a load is outstanding the chain reads the links of its consumer hash on the shared
+read port and keeps the first confident load-to-jalr link, or else the lowest confident
+load-to-load link. When the response returns with data V, a load-to-jalr link completes the chain
+with target V, a load-to-load link issues the next load at ``V + sext(offset)``, and no link ends
+the chain without a result. A target is valid only when ``V[63:38]`` are all equal, and the PBT
+takes ``V[38:1]``. A "no translation" response ends the chain without a result and counts
+``chain_no_trans``.
+
+A chain entry launched in cycle c presents its first request at the earliest in c+2. A response
+in cycle r presents the next request at the earliest in r+1, and a completion in cycle r writes
+the PBT at the end of r.
+
+The request tag is the chain index with a top bit of 0. Requests wait in a 2-entry queue per thread and go out oldest
+first (ties to thread 0). In partitioned mode thread 0's queue uses even cycles and thread 1's
+odd cycles.
+
+Lookahead
+~~~~~~~~~
+
+A 32-entry stride table indexed by ``H(O.pc)[4:0]`` with tag ``H[9:5]`` and context tracks O's
+address. Each snooped O with at least one confident link updates it. A missing entry is
+allocated with the address, stride 0 and conf 0. Otherwise the new stride is the address minus
+the stored address. A stride equal to the stored one increments conf (saturating at 3). Any other
+stride, or one that does not fit in 16 signed bits, is stored (as 0 when it does not fit) and
+clears conf. The address is stored in every case. When ``CTRL.lookahead_en`` is set and conf is 2 or more after the
+update, the engine also launches a lookahead chain that first loads at ``addr + stride`` and then
+follows O's lowest confident link from that value. It is still tagged with O's FSN.
+
+A chain that follows a link whose consumer hash equals ``H(O.pc)`` (a list's next pointer) has
+moved one instance ahead. It becomes a lookahead chain, and from then on it ignores such links
+when it chooses its next link, so at most one such step is taken.
+
+Abort
+~~~~~
+
+A mispredict redirect at (f, k) aborts T's chains whose O is in flight and younger than (f, k). A
+replay at (f, k) aborts those whose O is at or after (f, k). A start redirect, a context change and
+any flush that covers T abort all of T's chains and drop their queued requests. An aborted chain
+keeps its entry and tag until its outstanding response returns, and that response is discarded.
+Each aborted chain counts ``chain_aborted``.
+
+Correspondence (specified)
+--------------------------
+
+The correspondence unit matches results to predictions by FSN and relies on non-interleaving of O
+and C instances, as in *Improving Virtual Function Call Target Prediction via Dependence-Based
+Pre-Computation*, sections 3.2 to 3.4.
+
+POT
+  32 entries in flops, fully associative on (O PC, context). An entry holds the FSNs of the eight
+  most recent fetched instances of O, newest first, each with a valid bit. The slot of every
+  instance is O's own slot, so (FSN, slot) compares reduce to FSN compares. An entry is allocated
+  when a chain with a result completes for an O that has none (lowest invalid entry, or else a
+  5-bit round-robin pointer) and starts with no instances.
+
+PBT
+  32 entries in flops, indexed by ``H(jalr pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode), tag
+  ``H[9:5]`` and context. An entry holds a 2-bit confidence and two results, simple and
+  lookahead, each {valid, target, O PC, O FSN}.
+
+When a block is written into the FTQ in s2, every POT entry of its context whose O lies in the
+block's window between its start slot and end slot gets the block's FSN pushed to the front. The
+check of a jalr sees the POT after the updates of every earlier block of its thread and of the O
+instances earlier in its own block.
+
+A completed chain writes its result into the PBT entry of its jalr. An entry that holds another
+jalr or context is first reset to conf 0 with both results invalid. A lookahead chain writes the
+lookahead result and any other chain the simple result.
+
+For a block ending in a jalr or indirect call whose PBT entry hits, the simple result is usable
+when the O's POT entry has its newest instance valid and equal to the result's FSN. The lookahead
+result is usable, with ``lookahead_en`` set, when the instance before the newest is valid and
+equal. The simple result wins when both are usable. A usable result is used when ``pce_en`` is
+set and the confidence is at or above ``CTRL.conf_threshold``. The FTQ metadata records usable,
+used, lookahead, the PBT index and the target, and the block counts ``pce_usable`` and
+``pce_used``.
+
+At retire of that jalr with usable set, the PBT entry, if it still holds the same jalr and
+context, gets conf + 1 when the retired target equals the recorded target and conf - 1 otherwise
+(saturating). A used and correct result counts ``pce_correct``.
+
+Wait rule
+~~~~~~~~~
+
+When a block ends in a jalr or indirect call whose PBT entry hits with confidence at or above the
+threshold, no result is usable, ``wait_limit`` is not 0, and a chain of the same thread is in
+flight for the entry's O with the FSN that would make the simple or lookahead result usable, the
+block is squashed in s2 like an override with ``pc_r`` set to its own start PC. It is not written
+into the FTQ and does not train the L0. The thread takes
+no prediction slot until that chain ends or ``wait_limit`` cycles have passed, whichever comes
+first. The block that is predicted again does not wait a second time. The other thread keeps its
+slots.
+
+Squashes and wraparound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A mispredict redirect at (f, k) invalidates T's PBT results whose O is in flight and younger than
+(f, k), and drops those instances from the front of T's POT lists. A replay at (f, k) invalidates
+the PBT results at or after (f, k) and keeps the POT instances, because the blocks stay in the FTQ
+and are not predicted again. A start redirect invalidates the results and drops the instances of
+every in-flight FSN of T. Results and instances of retired blocks are never touched by a redirect.
+
+When a block write moves ``tail[T]`` into a new quarter of the FSN range (bits 15:14 change), every
+POT instance, PBT result and chain of T whose FSN lies in that quarter belongs to the previous lap
+and is invalidated in the same cycle. Every stored FSN then lies within one lap of the tail, so
+equality compares are exact.
+
+Modes, quiesce and walks
+------------------------
+
+The mode register resets to single thread. An APB write of ``mode_req`` that differs from the
+current mode while no change is pending starts a change:
+
+#. ``quiesce`` is set, and ``pred_enable`` is 0 for both threads.
+#. The unit waits until the prediction stages, the FTQ and training are empty. Instruction cache
+   issue and training writes go on, and the training writes use the idle prediction slots.
+   Redirects update the restart PC and context, and retire goes on.
+#. A clean walk of 2048 cycles runs exactly as at reset. It also clears the L0 and increments
+   both epochs.
+#. The mode takes the new value and ``quiesce`` is cleared.
+
+``pred_enable[T]`` is 0 while quiesced or while a walk runs. Each thread has an 8-bit epoch that
+increments when a walk covering that thread starts. The epoch is kept per thread so that a walk of
+one thread never drops another thread's training, which partitioned mode needs for
+bit-identical streams. Eight bits suffice, because a stale update passes only if its block stays
+in flight across a multiple of 256 walks.
+
+Clean walk
+  In walk cycle i (0 to 2047) row i of every RAM table whose depth exceeds i is written clean
+  (BTB: all four ways zero, bimodal: zero, TAGE and ITTAGE specified the same). Flop tables are
+  cleared in the first walk cycle. A clean walk covers both threads and runs at reset and for a
+  mode change.
+
+Selective walk (specified)
+  A flush command or a context-ID reuse walks the tables for one selection: a thread, a thread
+  and privilege, or a thread and context ID (a flush by ASID uses the ASID's context ID and
+  invalidates its map entry, and an unmapped ASID needs no walk). Each row takes a two-cycle step
+  that reads the row of every RAM table and writes back, with every entry whose context matches
+  the selection written zero. An array whose row holds no matching entry is not written. The
+  bimodal table is tagged and is included, so a walk takes 2048 steps. Flop tables (L0, return
+  stacks, dependence table, stride table, POT, PBT) drop matching entries in the first step, and
+  chains of the covered thread are aborted. In partitioned mode a walk covers only its thread's
+  half of each table and uses its thread's cycles.
+
+Flush commands (specified)
+  FLUSH kind 1 runs a clean walk. Kinds 2, 3 and 4 run a selective walk for the thread, the thread
+  and privilege, or the thread and ASID. ``flush_busy`` is set until the walk ends. A flush write
+  while a walk or mode change is pending returns PSLVERR.
+
+A walk stalls prediction of the threads it covers, and their retire records train nothing until
+it ends.
+
+Partitioned mode (specified)
+----------------------------
+
+In partitioned mode each RAM table's top index bit is the thread, the flop tables are split in
+halves, and every shared resource is split or time-sliced:
+
+* prediction slots, write slots and walk steps use the thread's own cycles,
+* instruction cache slots and pre-computation port slots use the thread's own cycles,
+* the FTQ, the update queues, the learning queues and the chain entries (four per thread) are
+  split, and retire and snoop records are handled per thread whatever lane carries them.
+
+No decision about thread 0 then depends on thread 1, so thread 0's fetch requests and
+pre-computation requests, each with its payload and transfer cycle, are bit-identical whatever
+thread 1 does, provided that the instruction cache and load pipeline answer thread 0 independently
+of thread 1.
+
+Cycle rules for the reference model
+-----------------------------------
+
+==================================================================  ===========================================================================
+Event                                                               Timing
+==================================================================  ===========================================================================
+Block enters s0                                                     In the cycle the arbiter grants its thread a prediction slot
+s1, s2                                                              The next two cycles
+Override in s2 in cycle c                                           The thread can be granted again in c+1, so its slots in c-1 and c are lost
+Taken L0 hit in s0 in cycle c                                       The target block can enter s0 in c+1 (no bubble)
+FTQ write                                                           End of the s2 cycle, tail advances then
+Block presented to the instruction cache                            At the earliest two cycles after its FTQ write
+Mispredict or start redirect in cycle c                             Pipeline blocks of the thread in c discarded, next grant of the thread in c+2
+Replay redirect in cycle c                                          Issue rewinds at the end of c, prediction is unaffected
+Retire record in cycle c                                            Head advances at the end of c, training sees it in c+1
+L0 write in cycle c                                                 Visible to a lookup in c+1
+RAM table write in cycle c (training or walk)                       Visible to a read in c+1
+Training write                                                      Only in a write slot of its thread, never with a prediction
+Two-cycle slot in cycle c (specified)                               Read in c, write in c+1 (own next cycle in partitioned mode)
+Clean walk                                                          2048 cycles from its first cycle, row i in cycle i
+Reset walk                                                          Cycles 0 to 2047, first grant in cycle 2048
+Return-stack update by s2 in cycle c (specified)                    Read by the s2 block of c+1
+POT update by s2 in cycle c (specified)                             Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
+PBT write by a chain completing in cycle c (specified)              Seen by the s2 check of c+1
+Dependence table write in cycle c (specified)                       Visible in c+1
+Event in cycle c                                                    Counter visible to an APB read in c+1
+==================================================================  ===========================================================================

@@ -1,0 +1,179 @@
+Chojnice-BPU design review
+==========================
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
+cases through it and reported only faults that they could show. A second review of the plan
+added cases 14 to 18. Each fix below is part of the specification. The state column says whether
+the fix is in the RTL that exists today, and the last column names the test or run that covers
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 7 29 8 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - State
+     - Test or run
+   * - 1
+     - Single thread, cache stalled, FTQ at 63 with blocks in s0, s1 and s2. The s2 block is
+       written after the s0 full check, so FSN h+64 overwrites the unretired head.
+     - high
+     - A thread predicts only while its occupancy plus its blocks in s1 and s2 is below its
+       share. Squashed blocks return their reservation.
+     - built
+     - No test yet. Planned: FTQ full test in each mode, FTQ invariant check throughout.
+   * - 2
+     - A call's push retires while its entry is still the top, then 40 leaf calls wrap the
+       allocation onto it. Or a checkpoint names a freed entry that wrong-path calls reused. The
+       repair is not exact.
+     - high
+     - Bottom-of-stack scheme. Entries free when their push retires, indices carry a lap bit,
+       pushes record the depth, and a top below the bottom reads the committed stack.
+     - specified
+     - No test yet. Planned: deep and repeated call loops with a mispredict pending, repair check
+       after every redirect.
+   * - 3
+     - One block writes a checkpoint and metadata per cycle while two retire lanes and two
+       redirects read. Single-port arrays cap prediction at 0.5 blocks per cycle.
+     - high
+     - 1R1W arrays, checkpoints banked by FTQ half, metadata by half and FSN bit 0, metadata
+       within 400 bits (394 bits).
+     - built
+     - No test yet. Planned: ``make perf`` on ``loop_kernel`` with retire at two records per
+       cycle, and both threads redirecting in one cycle.
+   * - 4
+     - A call block in s2 and its one-block callee's return in s1. The return reads the stack
+       before the push and predicts the caller's return address every time.
+     - high
+     - The return-stack top is read in s2, and the s2 update of cycle c is seen by the s2 block
+       of c+1.
+     - specified
+     - No test yet. Planned: back-to-back call and return blocks on L0 hits, no return
+       mispredictions.
+   * - 5
+     - Redirect at (f, k). An indirect jump or jal at k gets no path-history bits, and a wrong-path
+       O after k in block f launches a chain whose result later matches.
+     - high
+     - Every squash compares (FSN, slot) with (f, k), for chains, PBT, POT and snoops. The path
+       history takes k's taken effect whatever its type.
+     - specified
+     - No test yet. Planned: redirect with O after the redirecting slot, path-history repair
+       check after indirect mispredicts.
+   * - 6
+     - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
+       blocked cache slots and training writes, so the FTQ never drained.
+     - high
+     - Full, quiesce and flush gate prediction slots only. Cache slots need a waiting block, no
+       stall hint and no recovery. Training writes use idle slots during a quiesce.
+     - built
+     - No test yet. Planned: replay at a full share, mode change under traffic, both under a
+       cycle watchdog.
+   * - 7
+     - The first start redirect after reset found an empty FTQ and was dropped as out of range,
+       so the thread never started. An interrupt during a quiesce was lost the same way.
+     - high
+     - A start redirect is never range-checked and is accepted in any state. Same-cycle retire
+       records are applied first.
+     - built
+     - No test yet. Planned: start in cycle 0, during the walk, during a quiesce, and with a
+       block-end record in the same cycle.
+   * - 8
+     - A user-mode O launches a chain, then an ecall moves the thread to supervisor mode. The
+       chain's load is translated in the new context and its kernel result is used by the user.
+     - high
+     - Chains abort on any context change and on any flush covering the thread. Requests carry
+       privilege and ASID, and the load pipeline translates in them.
+     - specified
+     - No test yet. Planned: context change and flush with chains in flight.
+   * - 9
+     - A block predicted before a context-ID reuse walk retires after it, and its whole-entry
+       write restores the flushed entry under a context ID that now means another ASID.
+     - high
+     - Walk epoch. Each block records its thread's epoch, and an update with another epoch is
+       dropped.
+     - built
+     - No test yet. Planned: mode change with updates queued and blocks in flight.
+   * - 10
+     - An indirect call mispredicts and several wrong-path copies of O push the correct-path O
+       out of a two-deep POT entry, so no lookahead result is ever usable.
+     - high
+     - Each POT entry keeps the last eight instances, newest first, and a squash drops the
+       younger ones from the front.
+     - specified
+     - No test yet. Planned: dispatch programs with indirect mispredicts and wrong-path fetch.
+   * - 11
+     - A three-load lookahead chain completes after the next instance's jalr reaches s2, and a
+       list's self-link chain tagged simple matches the current instance with the next object's
+       target.
+     - high
+     - Chains read their next link while a load is outstanding, a confident jalr may wait in s2
+       up to ``wait_limit``, and a self-link step makes the chain lookahead (at most one).
+     - specified
+     - No test yet. Planned: ``vcall`` target runs and a directed list test.
+   * - 12
+     - A thread 1 flush walk takes every slot for over 2,048 cycles, and heavy training writes
+       fall outside the credits, leaving thread 0 about a third of the slots.
+     - high
+     - Training writes and walk cycles are charged to the owning thread's credits. A clean walk
+       takes 2,048 cycles. A selective walk takes 2,048 two-cycle steps, because the bimodal
+       table is now tagged and walked too.
+     - training charge built, walks specified
+     - No test yet. Planned: ``make perf`` share measurement with the other thread training
+       heavily and flushing.
+   * - 13
+     - The 256-link dependence table needs up to seven reads and four writes per cycle, which no
+       single-port macro gives, and as flops it was missing from the budget.
+     - high
+     - Flops with 36-bit links (hashed consumer PCs), three read ports, one write port and
+       learning queues. It may be laid out as its own unit.
+     - specified
+     - No test yet. Planned: synthesis of the unit, dropped-snoop counters after the dispatch
+       programs.
+   * - 14
+     - A driver's device-register load is learned as a producer. Its chain reads a FIFO register
+       through the pre-computation port and pops an entry that the driver never sees.
+     - high
+     - The load pipeline answers "no translation" without any access for every address outside
+       ordinary idempotent main memory, also with translation off.
+     - specified (port contract)
+     - No test yet. Planned: core model answers device addresses with no translation and fails
+       the test on any access there.
+   * - 15
+     - A fall-through block ends in the first half of a 4-byte instruction and a mode change
+       stops prediction before the next block. The instruction never completes, the FTQ never
+       empties and the quiesce hangs.
+     - high
+     - Every block whose end type is none requests the halfword past its end, and the core
+       completes a straddling instruction with it and skips that halfword in the next block.
+     - built (request length)
+     - No test yet. Planned: ``straddle`` program with a mode change at such a block, under a
+       watchdog.
+   * - 16
+     - Tenant A trains a bimodal counter and fills the return stack, then the OS switches the
+       thread to tenant B. B follows A's counter and returns to A's addresses, and an ASID flush
+       leaves both in place.
+     - high
+     - Bimodal rows and return-stack entries carry the full context. A mismatched row reads
+       ``2'b10``, a mismatched return makes no return-stack prediction, and selective flushes
+       cover both.
+     - bimodal built, return stack specified
+     - No test yet. Planned: bimodal isolation test, return-stack context test once built.
+   * - 17
+     - In partitioned mode a thread 1 ASID reuse walk advances a global epoch, so thread 0's
+       in-flight updates are dropped and its later predictions change.
+     - high
+     - The epoch is kept per thread and advances only when a walk covers that thread.
+     - built
+     - No test yet. Needs selective walks and partitioned mode.
+   * - 18
+     - A replay at block 12 drops O's instance in block 14 from the POT while block 14 is sent
+       again without being predicted. The jalr in block 16 then uses block 10's result.
+     - high
+     - A replay keeps the tail, the younger blocks, the histories, the return stack and the POT,
+       rewinds only the issue pointer, and discards the thread's chains and PBT results whose O
+       is at or after (f, k).
+     - FTQ part built, correspondence specified
+     - No test yet. Planned: replay test on the FTQ now, replay with chains in flight once built.

@@ -1,0 +1,550 @@
+Chojnice-BPU interface
+======================
+
+Chojnice-BPU predicts fetch blocks for a two-thread SMT RV64GC core and sends them to the
+instruction cache as fetch requests. The core tells it where the prediction went wrong through
+predecode and execute redirects, and it trains from a retire stream of up to two branch records
+per cycle. It also watches up to two completed loads per cycle and issues its own pre-computation
+loads on a lowest-priority port into the core's load pipeline. You configure it and read its
+counters through a 32-bit APB slave.
+
+The block has one clock, ``clk`` (about 400 MHz), and one synchronous active-low reset,
+``rst_n``. The APB slave uses the same clock and reset, so there is no reset of one part alone.
+Every input is sampled at the rising edge of ``clk``.
+
+Addresses and encodings
+-----------------------
+
+Instruction addresses are Sv39 virtual addresses given as halfword addresses ``VA[38:1]``
+(type ``pc_t``, 38 bits). The 32-byte fetch window of a PC is ``pc[37:4]`` and its slot is
+``pc[3:0]``, the halfword offset of the instruction's first halfword in the window. A branch
+belongs to the block that holds its first halfword.
+
+======================  =====  =======================================================================
+Type                    Width  Values
+======================  =====  =======================================================================
+``br_type_e``           3      0 none, 1 conditional, 2 jal (no link), 3 jalr (no link), 4 call, 5 return, 6 indirect call
+``redir_kind_e``        2      0 mispredict, 1 replay, 2 start
+``priv_t``              2      0 user, 1 supervisor, 3 machine
+``mode_e``              2      0 single thread, 1 shared, 2 partitioned
+``pcl_status_e``        1      0 data, 1 no translation
+``flush_kind_e``        3      0 none, 1 all, 2 thread, 3 thread and privilege, 4 thread and ASID
+======================  =====  =======================================================================
+
+A call is a ``jal`` with ``rd`` in {x1, x5}. A return is a ``jalr`` with ``rd`` = x0 and ``rs1``
+in {x1, x5}. An indirect call is a ``jalr`` with ``rd`` in {x1, x5}. Every other ``jal`` is type
+2 and every other ``jalr`` is type 3. Types 2 to 6 are the unconditional types.
+
+Each thread numbers its blocks with a 16-bit fetch sequence number (FSN). FSN arithmetic is
+modulo 2^16. For a thread whose oldest unretired block is ``h`` and whose next FSN to assign is
+``t``, a block ``f`` is in flight when ``(f - h) mod 2^16 < (t - h) mod 2^16``. Within a thread,
+one in-flight position (FSN, slot) is older than another when its FSN comes first in that
+order, or the FSNs are equal and its slot is lower.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+=========  =====  ====  ========================================================
+Port       Dir    Bits  Meaning
+=========  =====  ====  ========================================================
+``clk``    in     1     Core clock
+``rst_n``  in     1     Synchronous reset, active low
+=========  =====  ====  ========================================================
+
+Fetch request
+~~~~~~~~~~~~~
+
+=====================  =====  ====  ==============================================================================
+Port                   Dir    Bits  Meaning
+=====================  =====  ====  ==============================================================================
+``o_fetch_valid``      out    1     A fetch request is presented
+``i_fetch_ready``      in     1     The instruction cache accepts the request in this cycle
+``o_fetch_tid``        out    1     Thread
+``o_fetch_fsn``        out    16    FSN of the block
+``o_fetch_pc``         out    38    First halfword to fetch
+``o_fetch_len``        out    5     Number of halfwords to fetch from ``o_fetch_pc`` (1 to 17)
+``o_fetch_taken``      out    1     The block ends in a branch predicted taken
+``o_fetch_end_slot``   out    4     Slot of the last instruction of the block, 15 for a fall-through block
+``o_fetch_end_type``   out    3     Branch type of the last instruction, none for a fall-through block
+``o_fetch_next_pc``    out    38    Predicted PC of the thread's next block
+``i_icache_stall``     in     2     Per thread, the instruction cache is stalled for that thread (miss pending)
+=====================  =====  ====  ==============================================================================
+
+Predecode redirect
+~~~~~~~~~~~~~~~~~~
+
+=========================  =====  ====  ================================================================
+Port                       Dir    Bits  Meaning
+=========================  =====  ====  ================================================================
+``i_pd_redirect_valid``    in     1     A predecode redirect is presented (always of kind mispredict)
+``i_pd_redirect_tid``      in     1     Thread
+``i_pd_redirect_fsn``      in     16    FSN of the block that holds the redirecting instruction
+``i_pd_redirect_slot``     in     4     Slot of the redirecting instruction
+``i_pd_redirect_type``     in     3     Its branch type (none when it is not a branch)
+``i_pd_redirect_rvc``      in     1     It is a 2-byte instruction
+``i_pd_redirect_taken``    in     1     It transfers control
+``i_pd_redirect_pc``       in     38    PC where the thread continues
+=========================  =====  ====  ================================================================
+
+Execute redirect
+~~~~~~~~~~~~~~~~
+
+=========================  =====  ====  =====================================================================
+Port                       Dir    Bits  Meaning
+=========================  =====  ====  =====================================================================
+``i_ex_redirect_valid``    in     1     An execute redirect is presented
+``i_ex_redirect_kind``     in     2     Mispredict, replay or start
+``i_ex_redirect_tid``      in     1     Thread
+``i_ex_redirect_fsn``      in     16    FSN of the block (ignored for start)
+``i_ex_redirect_slot``     in     4     Slot of the redirecting instruction, or the first slot to fetch again for replay (ignored for start)
+``i_ex_redirect_type``     in     3     Branch type of the instruction (mispredict only)
+``i_ex_redirect_rvc``      in     1     It is a 2-byte instruction (mispredict only)
+``i_ex_redirect_taken``    in     1     It transfers control (mispredict only)
+``i_ex_redirect_pc``       in     38    PC where the thread continues (mispredict and start)
+``i_ex_redirect_priv``     in     2     Privilege level of the new path
+``i_ex_redirect_asid``     in     16    ASID of the new path
+=========================  =====  ====  =====================================================================
+
+Retire
+~~~~~~
+
+Each retire field is an array of two lanes. Lane 0 is older than lane 1.
+
+=========================  =====  ======  =====================================================================
+Port                       Dir    Bits    Meaning
+=========================  =====  ======  =====================================================================
+``i_retire_valid``         in     2x1     A record is presented in the lane
+``i_retire_tid``           in     2x1     Thread
+``i_retire_fsn``           in     2x16    FSN of the instruction's block
+``i_retire_slot``          in     2x4     Slot of the instruction
+``i_retire_type``          in     2x3     Branch type, none for a block-end record of a non-branch instruction
+``i_retire_rvc``           in     2x1     It is a 2-byte instruction
+``i_retire_taken``         in     2x1     It transferred control
+``i_retire_target``        in     2x38    Its branch target (also for a conditional branch that was not taken)
+``i_retire_block_end``     in     2x1     It is the last instruction of its block
+=========================  =====  ======  =====================================================================
+
+Load snoop
+~~~~~~~~~~
+
+=====================  =====  ======  ========================================================================
+Port                   Dir    Bits    Meaning
+=====================  =====  ======  ========================================================================
+``i_snoop_valid``      in     2x1     A completed load is presented in the lane
+``i_snoop_tid``        in     2x1     Thread
+``i_snoop_fsn``        in     2x16    FSN of the load's block
+``i_snoop_pc``         in     2x38    PC of the load
+``i_snoop_addr``       in     2x64    Effective address
+``i_snoop_imm``        in     2x12    Immediate offset of the load, so that the base register value is ``addr - sext(imm)``
+``i_snoop_size``       in     2x2     Access size as log2 of the bytes (3 is a doubleword)
+``i_snoop_value``      in     2x64    Value written to the destination register
+=====================  =====  ======  ========================================================================
+
+Pre-computation load
+~~~~~~~~~~~~~~~~~~~~
+
+======================  =====  ====  ===========================================================================
+Port                    Dir    Bits  Meaning
+======================  =====  ====  ===========================================================================
+``o_pcl_req_valid``     out    1     A pre-computation load request is presented
+``i_pcl_req_ready``     in     1     The load pipeline accepts the request in this cycle
+``o_pcl_req_tag``       out    4     Tag returned with the response
+``o_pcl_req_tid``       out    1     Thread of the chain
+``o_pcl_req_priv``      out    2     Privilege level to translate in
+``o_pcl_req_asid``      out    16    ASID to translate in
+``o_pcl_req_addr``      out    61    Doubleword virtual address ``VA[63:3]``
+``i_pcl_rsp_valid``     in     1     A response is presented
+``i_pcl_rsp_tag``       in     4     Tag of the request it answers
+``i_pcl_rsp_status``    in     1     Data or no translation
+``i_pcl_rsp_data``      in     64    The doubleword, little endian (valid with status data)
+======================  =====  ====  ===========================================================================
+
+APB slave
+~~~~~~~~~
+
+===============  =====  ====  ====================================================
+Port             Dir    Bits  Meaning
+===============  =====  ====  ====================================================
+``i_psel``       in     1     PSEL
+``i_penable``    in     1     PENABLE
+``i_pwrite``     in     1     PWRITE
+``i_paddr``      in     12    PADDR, byte offset into the register map
+``i_pwdata``     in     32    PWDATA
+``i_pstrb``      in     4     PSTRB, byte write strobes
+``o_prdata``     out    32    PRDATA, valid in the access phase of a read
+``o_pready``     out    1     PREADY, high whenever ``rst_n`` is high
+``o_pslverr``    out    1     PSLVERR, valid in the access phase
+===============  =====  ====  ====================================================
+
+Port contracts
+--------------
+
+Fetch requests
+~~~~~~~~~~~~~~
+
+A request is transferred in a cycle with ``o_fetch_valid`` and ``i_fetch_ready`` both high. Once
+presented, a request stays unchanged until it is transferred, unless a redirect accepted in the
+previous cycle squashes it. In that case ``o_fetch_valid`` falls, or a block of the other thread
+is presented. A transfer in the cycle of the squashing redirect still counts, and you must drop a
+request of a thread that you accept in the cycle of that thread's own squashing redirect.
+
+The request asks for ``o_fetch_len`` halfwords from ``o_fetch_pc``. For a block that ends in a
+branch, the length covers the branch with its full size. For a block whose end type is none, the
+length covers two halfwords from the end slot, so a fall-through block (end slot 15) always
+includes the first halfword past the window. The core uses that halfword only to complete a 4-byte
+instruction that starts in the last halfword of the window. It then skips that halfword at the
+start of the next block, which starts at slot 0 of the next window. A branch whose 4-byte encoding
+starts in the last halfword ends its block there, and its request also reaches one halfword past
+the window. The length in halfwords is ``end_slot - start_slot + 2`` for end type none or a 4-byte
+branch, and ``end_slot - start_slot + 1`` for a 2-byte branch.
+
+The first block sent after a replay redirect at (f, k) starts at slot k of block f's window, and
+its length shrinks to match. A block truncated by a mispredict redirect is sent again after a
+later replay with the truncated end.
+
+``i_icache_stall`` is a hint used only to choose between threads. It never stops a transfer.
+
+Redirects
+~~~~~~~~~
+
+Redirects have no backpressure. A redirect is presented for one cycle and is accepted or dropped
+in that cycle. A thread predicts nothing until an execute redirect of kind start gives it a PC and
+a context, and you must send an execute redirect (start or mispredict) whenever a thread's
+privilege level or ASID changes.
+
+=============  ===============================================================================================
+Kind           Effect when accepted at (thread T, FSN f, slot k)
+=============  ===============================================================================================
+mispredict     The instruction at slot k of block f is the last correct one. Block f is truncated after k, every younger block of T is squashed, and T continues at the new PC with FSN f+1
+replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, histories and return stack are untouched
+start          Every in-flight block of T is squashed. T continues at the new PC, and its next block takes the FSN of the oldest squashed block (or the counter's value when nothing was in flight)
+=============  ===============================================================================================
+
+A mispredict or replay redirect is accepted only when f is in flight for T and k lies between the
+block's start slot and its end slot, after any earlier truncation. A start redirect is never
+checked. It is accepted in any state, also during the initialization walk, a quiesce, a flush or
+with an empty queue. A predecode redirect never changes the thread's context. Every accepted
+execute redirect sets the thread's privilege and ASID from its fields. A replay must carry the
+privilege and ASID of the path it replays, because the replayed blocks are not predicted again.
+
+Retire records
+~~~~~~~~~~~~~~
+
+Retire has no backpressure. Records of one thread arrive in program order, and within a cycle
+lane 0 is older than lane 1. The core sends one record for every retired control-transfer
+instruction (types 1 to 6) and marks the last instruction of every retired block with
+``i_retire_block_end``. When that last instruction is not a branch, its record has type none. A
+block without a branch therefore produces exactly one record, of type none, at the slot of its
+last instruction. The block-end record's slot is always the slot of the block's last retired
+instruction, and a block is freed by its block-end record.
+
+Snooped loads
+~~~~~~~~~~~~~
+
+Snoops have no backpressure. The core snoops every completed load of either thread, at most two
+per cycle, with the FSN of the load's block. A load that is squashed, because it lies in a block
+younger than f or after slot k in block f of a mispredict redirect at (f, k), or at or after
+(f, k) for a replay, or in any in-flight block of a start redirect, is never snooped after the
+cycle in which that redirect is presented. A snoop in that same cycle that the redirect squashes
+is dropped. In this build the snoop inputs are ignored.
+
+Pre-computation requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request is transferred in a cycle with ``o_pcl_req_valid`` and ``i_pcl_req_ready`` both high. A
+request that was not transferred may be withdrawn or replaced in the next cycle, because chains
+are aborted by redirects and the port is time-sliced between threads in partitioned mode. The
+load pipeline must keep these rules:
+
+* It translates the request in the privilege level and ASID that the request carries, never in
+  the thread's current context.
+* It never walks page tables, never faults and never traps for a pre-computation load.
+* It answers "no translation" on a TLB miss or a permission failure.
+* It answers "no translation", without making any access, for every address outside ordinary
+  idempotent main memory (device and I/O regions, and any region where a read has a side
+  effect). This holds also when address translation is off, for example in machine mode.
+* It answers every accepted request exactly once, with the request's tag, in any order and after
+  any latency.
+
+A response whose tag is not outstanding is dropped and counted. In this build
+``o_pcl_req_valid`` stays 0 and responses are ignored.
+
+APB accesses
+~~~~~~~~~~~~
+
+The slave has no wait states. ``o_pready`` is high in every cycle with ``rst_n`` high, so an
+access completes in its access phase (``i_psel`` and ``i_penable`` high). A write takes effect at
+the end of that cycle. ``o_prdata`` carries the read data in the access phase of a read.
+``o_pslverr`` is high in the access phase of an access to an offset that is not in the register
+map (unaligned offsets included), a write to a read-only register, and the refused writes listed
+with the registers. A refused write changes nothing. Partial strobes write only the strobed bytes
+of a read-write register.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests meet in one cycle or on one resource. A
+request that is not listed acts alone.
+
+==============================================================  =====================================================================================================
+Requests                                                        Outcome
+==============================================================  =====================================================================================================
+Predecode and execute redirect of one thread                    A start always wins. Otherwise each is range-checked alone, and of two that pass the one at the older (FSN, slot) wins, ties to execute. The loser is ignored without an error and counts no event
+Redirects of different threads                                  Both are applied
+Retire and redirect of one thread                               The retire records are applied first. A redirect at a block freed in the same cycle is out of range
+Start redirect and a block-end record of the same thread        The record frees its block first, then the start squashes the remaining blocks and the next FSN is the new head
+Two retire records of one thread                                Lane 0 is applied first, and lane 1 is checked against the state after lane 0
+Redirect and a fetch transfer of a squashed block               The transfer counts and the core drops it (see fetch requests)
+Redirect and a snoop that it squashes                           The snoop is dropped
+Redirect and a pre-computation response for an aborted chain    The response frees its tag and its data is discarded
+Training write and prediction read of one table                 They never meet. A cycle that writes a predictor RAM predicts no block, and a write in cycle c is visible to a read in c+1
+L0 write and L0 lookup                                          A lookup in cycle c sees the entry as it was before the write of cycle c
+POT update and the check of a later block                       The check of a block sees the POT after the updates of every earlier block of its thread and of the O instances earlier in the same block
+Override and redirect of one thread in one cycle                The redirect wins
+Redirect and the cache-slot choice of a block it squashes       The choice is cancelled and the redirect's pointer update wins
+Mode write while a change is pending                            PSLVERR, nothing written
+Counter clear and an event in the same cycle                    The clear wins, so the counter reads 0 in the next cycle
+ERR write-one-to-clear and a new error of the same cause        The new error wins and the flag stays set
+==============================================================  =====================================================================================================
+
+Reset and the first cycles
+--------------------------
+
+While ``rst_n`` is low, no port accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``,
+``o_pready`` and ``o_pslverr`` are 0, and every other input is ignored. Every control register is
+reset, and the RAM contents are never trusted.
+
+Call the first cycle with ``rst_n`` high cycle 0. The block then runs a clean walk in cycles 0 to
+2047 that writes every row of every predictor RAM clean. The status register shows ``walk_busy`` =
+1 and ``init_done`` = 0 during those cycles and ``init_done`` = 1 from cycle 2048.
+
+=================================  ==========================================================================================
+Access in cycle 0 and later        Outcome
+=================================  ==========================================================================================
+APB read or write                  Completes with no wait state, exactly as later (registers read their reset values)
+Start redirect                     Accepted. It sets the thread's PC and context
+Mispredict or replay redirect      Nothing is in flight, so it is dropped with ``redirect_range``
+Retire record                      Nothing is in flight, so it is dropped with ``retire_range``
+Snoop, pre-computation response    Ignored in this build
+``i_fetch_ready``, stall hints     No effect, because no request is presented
+=================================  ==========================================================================================
+
+The first prediction slot can be granted in cycle 2048. A thread started by a start redirect in
+any cycle up to 2046 predicts its first block in cycle 2048, and that block is presented on the
+fetch port from cycle 2052. A start redirect in cycle 2047 delays that by one cycle.
+
+Errors
+------
+
+Every error drops the offending input and changes nothing else. Error flags are sticky in the ERR
+register until you clear them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Action
+   * - Mispredict or replay redirect for an FSN not in flight or a slot outside the block
+     - Dropped, ``redirect_range`` flag, ``errors`` event
+   * - Retire record for an FSN not in flight
+     - Dropped, ``retire_range`` flag, ``errors`` event
+   * - Retire record in flight but not for the head block, or with a slot not above the previous
+       accepted record of its block
+     - Dropped, ``retire_order`` flag, ``errors`` event
+   * - Any input of thread 1 in single-thread mode
+     - Dropped, ``inputs_dropped`` event on thread 1
+   * - Training update with its thread's update queue full
+     - Dropped, ``update_drop`` flag, ``updates_dropped`` event
+   * - Pre-computation response with a tag that is not outstanding (not built)
+     - Dropped, ``pcl_tag`` flag, ``pcl_rsp_dropped`` event
+   * - Pre-computation response "no translation" (not built)
+     - The chain ends without a result, ``chain_no_trans`` event
+   * - Snoop for an FSN not in flight (not built)
+     - Dropped, ``snoops_dropped`` event
+   * - APB access to an unmapped offset, or write to a read-only register
+     - PSLVERR, no effect
+   * - Mode write while a change is pending, or a mode request of 2 or 3
+     - PSLVERR, no effect
+   * - Write to FLUSH
+     - PSLVERR, no effect (flush commands are not built)
+
+Registers
+---------
+
+Register offsets are byte offsets on ``i_paddr``. Bits not listed read 0 and ignore writes.
+
+==============  ============  ======  ==============================================================================
+Offset          Name          Access  Content
+==============  ============  ======  ==============================================================================
+0x000           ID            RO      0x43484A01
+0x004           CTRL          RW      Control fields
+0x008           STATUS        RO      Mode and progress
+0x00C           FLUSH         WO      Flush command, reads 0
+0x010           ERR           W1C     Sticky error flags
+0x014           CNT_CTRL      RW      Counter freeze and clear
+0x100 + 4*i     CNT_T0[i]     RO      Counter i of thread 0, i = 0 to 31
+0x180 + 4*i     CNT_T1[i]     RO      Counter i of thread 1, i = 0 to 31
+==============  ============  ======  ==============================================================================
+
+CTRL
+~~~~
+
+========  ==================  =====  =============================================================================================
+Bits      Field               Reset  Meaning
+========  ==================  =====  =============================================================================================
+[1:0]     ``mode_req``        0      Requested mode. A write of a value other than the current mode starts a mode change
+[2]       ``pce_en``          1      Enables the pre-computation engine and the use of its results
+[3]       ``lookahead_en``    1      Lookahead results may be used
+[5:4]     ``conf_threshold``  2      A usable pre-computation supplies the target only when its confidence is at or above this value
+[11:8]    ``wait_limit``      4      Cycles a confident jalr may wait for an in-flight chain, 0 disables waiting
+========  ==================  =====  =============================================================================================
+
+A write whose strobed ``mode_req`` is 2 or 3 returns PSLVERR and writes nothing, because the
+partitioned mode is not built yet. A write that changes ``mode_req`` while a change is pending
+returns PSLVERR and writes nothing.
+
+STATUS
+~~~~~~
+
+======  ================  ===============================================================
+Bits    Field             Meaning
+======  ================  ===============================================================
+[1:0]   ``mode``          Current mode (reset 0, single thread)
+[2]     ``quiesce``       Prediction is stopped for a mode change
+[3]     ``walk_busy``     A walk is running
+[4]     ``init_done``     The reset walk has finished
+[5]     ``mode_pending``  A mode change has started and not finished
+[6]     ``flush_busy``    A flush command is running (always 0 in this build)
+======  ================  ===============================================================
+
+FLUSH
+~~~~~
+
+=======  ==========  =========================================================
+Bits     Field       Meaning
+=======  ==========  =========================================================
+[2:0]    ``kind``    Flush kind (``flush_kind_e``)
+[3]      ``thread``  Thread to flush
+[5:4]    ``priv``    Privilege level for kind 3
+[31:16]  ``asid``    ASID for kind 4
+=======  ==========  =========================================================
+
+A write to FLUSH returns PSLVERR in this build.
+
+ERR
+~~~
+
+Write 1 to a bit to clear it.
+
+=====  ====================  ==================================================================
+Bit    Flag                  Set by
+=====  ====================  ==================================================================
+0      ``redirect_range``    A mispredict or replay redirect out of range
+1      ``retire_range``      A retire record for an FSN not in flight
+2      ``retire_order``      A retire record out of order
+3      ``update_drop``       A training update dropped at a full queue
+4      ``pcl_tag``           A pre-computation response with a tag that is not outstanding
+=====  ====================  ==================================================================
+
+CNT_CTRL
+~~~~~~~~
+
+=====  ==========  ============================================================================
+Bit    Field       Meaning
+=====  ==========  ============================================================================
+0      ``freeze``  While 1, no counter changes (reset 0)
+1      ``clear``   Writing 1 clears every counter of both threads. Reads 0
+=====  ==========  ============================================================================
+
+Counters
+~~~~~~~~
+
+Each counter is 32 bits and wraps. In every cycle it adds that cycle's increment of its event (0
+to 2), unless frozen. An event in cycle c is visible to a read in cycle c+1. Counters 27 to 31
+read 0.
+
+===  ======================  ====================================================================
+i    Event                   Counted per thread
+===  ======================  ====================================================================
+0    ``blocks``              Blocks written into the fetch target queue
+1    ``l0_hits``             Blocks written whose s0 lookup hit in the L0 BTB
+2    ``overrides``           Overrides of the L0 prediction in s2
+3    ``redir_predecode``     Accepted predecode redirects
+4    ``redir_execute``       Accepted execute redirects of kind mispredict
+5    ``redir_replay``        Accepted replay redirects
+6    ``redir_start``         Accepted start redirects
+7    ``retired_cond``        Retired conditional branches
+8    ``retired_ind``         Retired jalr and indirect calls
+9    ``retired_ret``         Retired returns
+10   ``cond_mispredict``     Retired conditional branches at the redirect slot of their block
+11   ``ind_mispredict``      Retired jalr and indirect calls at the redirect slot of their block
+12   ``ret_mispredict``      Retired returns at the redirect slot of their block
+13   ``chain_launched``      Pre-computation chains launched (not built)
+14   ``chain_completed``     Chains that wrote a result (not built)
+15   ``chain_aborted``       Chains aborted by a redirect, context change or flush (not built)
+16   ``chain_no_trans``      Chains ended by a "no translation" response (not built)
+17   ``pce_usable``          Blocks whose jalr had a usable result (not built)
+18   ``pce_used``            Blocks whose target came from a pre-computation (not built)
+19   ``pce_correct``         Retired jalr whose used pre-computation was correct (not built)
+20   ``snoops_dropped``      Snoops dropped (not built)
+21   ``updates_dropped``     Training updates dropped at a full queue
+22   ``ftq_full``            Cycles in which the thread could not predict only because its queue share was reserved
+23   ``write_stolen``        Prediction slots spent on the thread's training writes
+24   ``inputs_dropped``      Inputs of thread 1 dropped in single-thread mode
+25   ``errors``              Inputs dropped with an error flag
+26   ``pcl_rsp_dropped``     Pre-computation responses with a tag not outstanding (not built)
+===  ======================  ====================================================================
+
+Modes and isolation
+-------------------
+
+The mode is chosen with ``CTRL.mode_req`` and is single thread after reset. A mode change stops
+prediction for both threads, waits until the prediction stages, the fetch target queue and
+training are empty, walks every predictor table clean and then switches. Instruction cache issue,
+retire and training writes go on while it waits, and redirects update the restart PC and context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 50 35
+
+   * - Mode
+     - Tables and queue
+     - Prediction slots
+   * - Single thread
+     - Every table and the whole 64-entry queue belong to thread 0. Thread 1 inputs are dropped
+       and counted
+     - Thread 0 only
+   * - Shared
+     - Tables shared with entries tagged by context, queue split 32 + 32
+     - Stall-aware round-robin with a minimum share
+   * - Partitioned (not built)
+     - Each table split by thread, queue split 32 + 32
+     - Even cycles thread 0, odd cycles thread 1
+
+A context is the thread, the privilege level and a 3-bit context ID that each thread maps from up
+to eight ASIDs. In shared mode these are isolated, so one context never uses another's entries:
+
+* L0 BTB, main BTB, TAGE tagged tables, ITTAGE, dependence table, POT and PBT entries hit only on
+  a full context match.
+* Bimodal rows carry the full context tag. A row of another context reads as the reset counter
+  value 2'b10. The row index also includes the thread, so the threads use separate halves.
+* Return stack entries carry the full context tag, and a return whose top entry belongs to
+  another context makes no return-stack prediction (not built).
+* Each thread has its own return stack, histories, FTQ share and update queue.
+* Selective flushes cover every tagged table, the bimodal rows and the return stacks (not built).
+
+What stays shared in shared mode is capacity and time. The two threads, and the contexts of one
+thread, compete for L0, BTB, TAGE, ITTAGE, dependence, POT and PBT entries, so one context can
+evict another's entries and can see the other's activity in its own prediction rate. They also
+share prediction slots, write slots and instruction cache slots under the minimum-share rule.
+
+In this build, a thread that needs a ninth ASID reuses a context ID without flushing it, because
+selective walks are not built. Entries of the old ASID can then hit for the new one until they
+are replaced. This is a limit of the specification's current build.
+
+Partitioned mode is specified in the architecture document. It splits or time-slices every
+shared resource, so that thread 0's prediction stream is bit-identical whatever thread 1 does.
