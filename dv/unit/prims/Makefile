@@ -1,0 +1,47 @@
+# RAM wrapper and primitive unit tests
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD_DIR ?= $(ROOT)/build/prims
+SEED ?= 1
+VERILATOR ?= verilator
+VFLAGS := --binary --timing --assert -j 0 -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+  -Wno-fatal --x-assign unique --x-initial unique
+
+PRIMS := $(ROOT)/rtl/common/chj_fifo.sv $(ROOT)/rtl/common/chj_prio_enc.sv \
+  $(ROOT)/rtl/common/chj_rr_arb.sv $(ROOT)/rtl/common/chj_popcount.sv
+RAMS := $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv
+MODELS := $(CURDIR)/asap7_macro_models.sv
+
+# Name, testbench, parameters, extra sources and defines
+CASES := fifo_5x12 fifo_1x8 fifo_8x33 arb_2 arb_5 \
+  ram_1r1w_64x90 ram_1r1w_mac_64x90 ram_1r1w_mac_32x260 ram_1r1w_mac_16x400 ram_1r1w_mac_200x100 \
+  ram_1p_1024x69 ram_1p_mac_1024x69 ram_1p_mac_2048x11 ram_1p_mac_1000x20 ram_1p_mac_256x300
+
+arb_2 := tb_arb -GN=2
+arb_5 := tb_arb -GN=5
+fifo_5x12 := tb_fifo -GDEPTH=5 -GWIDTH=12
+fifo_1x8 := tb_fifo -GDEPTH=1 -GWIDTH=8
+fifo_8x33 := tb_fifo -GDEPTH=8 -GWIDTH=33
+ram_1r1w_64x90 := tb_ram -GDUAL_PORT=1 -GDEPTH=64 -GWIDTH=90
+ram_1r1w_mac_64x90 := tb_ram -GDUAL_PORT=1 -GDEPTH=64 -GWIDTH=90 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1r1w_mac_32x260 := tb_ram -GDUAL_PORT=1 -GDEPTH=32 -GWIDTH=260 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1r1w_mac_16x400 := tb_ram -GDUAL_PORT=1 -GDEPTH=16 -GWIDTH=400 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1r1w_mac_200x100 := tb_ram -GDUAL_PORT=1 -GDEPTH=200 -GWIDTH=100 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1p_1024x69 := tb_ram -GDUAL_PORT=0 -GDEPTH=1024 -GWIDTH=69
+ram_1p_mac_1024x69 := tb_ram -GDUAL_PORT=0 -GDEPTH=1024 -GWIDTH=69 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1p_mac_2048x11 := tb_ram -GDUAL_PORT=0 -GDEPTH=2048 -GWIDTH=11 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1p_mac_1000x20 := tb_ram -GDUAL_PORT=0 -GDEPTH=1000 -GWIDTH=20 -DCHJ_ASAP7_MACROS $(MODELS)
+ram_1p_mac_256x300 := tb_ram -GDUAL_PORT=0 -GDEPTH=256 -GWIDTH=300 -DCHJ_ASAP7_MACROS $(MODELS)
+
+.PHONY: test $(CASES)
+
+test: $(CASES)
+
+$(CASES):
+	@echo "prims: building $@"
+	@$(VERILATOR) $(VFLAGS) --Mdir $(BUILD_DIR)/$@ --top-module $(firstword $($@)) \
+	  -o $@ $(filter-out $(firstword $($@)),$($@)) $(PRIMS) $(RAMS) \
+	  $(CURDIR)/$(firstword $($@)).sv > $(BUILD_DIR)/$@.build.log 2>&1 \
+	  || { cat $(BUILD_DIR)/$@.build.log; exit 1; }
+	@echo "prims: running $@"
+	@$(BUILD_DIR)/$@/$@ +verilator+seed+$(SEED) +verilator+rand+reset+2

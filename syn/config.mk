@@ -1,0 +1,44 @@
+# Chojnice-BPU settings for the OpenROAD flow
+
+export PLATFORM = asap7
+export DESIGN_NAME = chj_bpu_top
+export DESIGN_NICKNAME = chj_bpu
+
+CHJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export WORK_HOME ?= $(CHJ_ROOT)/build/orfs
+
+# Read the file list, whose relative paths start at the repository root
+CHJ_FILE_LIST = $(CHJ_ROOT)/rtl/chj_bpu.f
+CHJ_FILE_ENTRIES := $(if $(wildcard $(CHJ_FILE_LIST)),$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(CHJ_FILE_LIST)))
+ifneq ($(filter -f -F,$(CHJ_FILE_ENTRIES)),)
+  $(error $(CHJ_FILE_LIST) includes another file list, which this config does not read)
+endif
+chj_path = $(foreach entry,$(1),$(if $(filter /%,$(entry)),$(entry),$(CHJ_ROOT)/$(entry)))
+
+export VERILOG_FILES = $(call chj_path,$(filter-out +% -%,$(CHJ_FILE_ENTRIES)))
+export VERILOG_INCLUDE_DIRS = $(call chj_path,$(patsubst +incdir+%,%,$(filter +incdir+%,$(CHJ_FILE_ENTRIES))))
+export VERILOG_DEFINES = -D CHJ_ASAP7_MACROS
+export SDC_FILE = $(CHJ_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Every macro shape that the RAM wrappers can pick
+CHJ_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeram_256x64 fakeram_256x128 fakeram_32x46 fakeram_512x8 \
+  fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(CHJ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CHJ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
