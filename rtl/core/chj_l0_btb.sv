@@ -1,0 +1,171 @@
+// L0 block predictor
+
+module chj_l0_btb
+  import chj_bpu_pkg::*;
+(
+    input  logic     clk,
+    input  logic     rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The mode only matters for the partitioned split, which this build does not have.
+    input  mode_e    i_mode,
+    // verilator lint_on UNUSEDSIGNAL
+    input  pc_t      i_lookup_pc,
+    input  ctx_t     i_lookup_ctx,
+    output l0_resp_t o_resp,
+    input  l0_wr_t   i_wr,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only active and clean matter, because every flop is cleared in one cycle.
+    input  walk_t    i_walk
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  typedef logic [L0_IDX_W-1:0] l0_idx_t;
+  typedef logic [L0_TAG_W-1:0] l0_tag_t;
+  typedef logic [L0_ENTRIES-1:0] l0_vec_t;
+
+  // Keep the lowest set bit, with a log-depth prefix OR instead of a ripple chain
+  function automatic l0_vec_t lowest_set(l0_vec_t bits);
+    l0_vec_t seen;
+    seen = bits;
+    for (int level = 0; level < L0_IDX_W; level++) begin
+      seen = seen | (seen << (1 << level));
+    end
+    return bits & ~(seen << 1);
+  endfunction
+
+  function automatic l0_vec_t decode(l0_idx_t index);
+    return l0_vec_t'(1) << index;
+  endfunction
+
+  // Entry storage
+  l0_vec_t                      valid_r;
+  ctx_t        [L0_ENTRIES-1:0] ctx_r;
+  l0_tag_t     [L0_ENTRIES-1:0] tag_r;
+  block_pred_t [L0_ENTRIES-1:0] pred_r;
+  l0_idx_t                      pointer_r;
+
+  l0_tag_t                      lookup_tag;
+  l0_vec_t                      match;
+  l0_vec_t                      lowest_match;
+  logic                         clear;
+  logic                         table_full;
+  l0_vec_t                      free_select;
+  l0_vec_t                      write_select;
+  logic                         pointer_used;
+
+  // Compare every entry
+  assign lookup_tag = l0_tag(i_lookup_pc);
+
+  always_comb begin
+    for (int i = 0; i < L0_ENTRIES; i++) begin
+      match[i] = valid_r[i] && ctx_r[i] == i_lookup_ctx && tag_r[i] == lookup_tag;
+    end
+  end
+
+  // Select the lowest hitting entry
+  assign lowest_match = lowest_set(match);
+
+  always_comb begin
+    o_resp.hit  = |match;
+    o_resp.idx  = '0;
+    o_resp.pred = '0;
+    for (int i = 0; i < L0_ENTRIES; i++) begin
+      if (lowest_match[i]) begin
+        o_resp.idx  = o_resp.idx | l0_idx_t'(i);
+        o_resp.pred = o_resp.pred | pred_r[i];
+      end
+    end
+  end
+
+  // Choose the entry to write
+  assign clear = i_walk.active && i_walk.clean;
+  assign table_full = &valid_r;
+  assign free_select = lowest_set(~valid_r);
+  assign pointer_used = i_wr.valid && !i_wr.hit && table_full;
+
+  always_comb begin
+    if (!i_wr.valid) begin
+      write_select = '0;
+    end else if (i_wr.hit) begin
+      write_select = decode(i_wr.idx);
+    end else if (table_full) begin
+      write_select = decode(pointer_r);
+    end else begin
+      write_select = free_select;
+    end
+  end
+
+  // Update valid bits and the replacement pointer
+  // A clean walk clears in every walk cycle, so a late s2 write during the walk is dropped too.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid_r   <= '0;
+      pointer_r <= '0;
+    end else begin
+      valid_r <= valid_r | write_select;
+      if (pointer_used) begin
+        pointer_r <= pointer_r + l0_idx_t'(1);
+      end
+    end
+  end
+
+  // Write entry payload
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < L0_ENTRIES; i++) begin
+      if (write_select[i]) begin
+        ctx_r[i]  <= i_wr.ctx;
+        tag_r[i]  <= l0_tag(i_wr.pc);
+        pred_r[i] <= i_wr.pred;
+      end
+    end
+  end
+
+  // Assertions
+  a_write_select_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (write_select & (write_select - l0_vec_t'(1))) == '0);
+  a_allocate_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_wr.valid && !i_wr.hit && !table_full) || (write_select & valid_r) == '0);
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || $past(
+      clear
+  ) || (valid_r & $past(
+      write_select
+  )) == $past(
+      write_select
+  ));
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      clear
+  ) || (valid_r == '0 && pointer_r == '0));
+  a_pointer_moves_on_full_allocate :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || $past(
+      pointer_used
+  ) || $past(
+      clear
+  ) || pointer_r == $past(
+      pointer_r
+  ));
+  a_hit_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_resp.hit || (match[o_resp.idx] && (match & (decode(
+      o_resp.idx
+  ) - l0_vec_t'(1))) == '0));
+
+`ifndef SYNTHESIS
+  a_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(i_wr.valid));
+  a_hit_known :
+  assert property (@(posedge clk) disable iff (!rst_n) $isunknown(
+      {i_lookup_pc, i_lookup_ctx}
+  ) || !$isunknown(
+      {o_resp.hit, o_resp.idx}
+  ));
+`endif
+
+endmodule

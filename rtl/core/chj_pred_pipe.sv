@@ -1,0 +1,430 @@
+// Prediction pipeline
+
+module chj_pred_pipe
+  import chj_bpu_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  mode_e                              i_mode,
+    // verilator lint_off UNUSEDSIGNAL
+    // Write slots belong to the training unit and are not seen here.
+    input  slot_grant_t                        i_grant,
+    // Only the fields that move the thread PC are used.
+    input  redirect_t                          i_redirect_pd,
+    input  redirect_t                          i_redirect_ex,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ctx_t        [NUM_THREADS-1:0]      i_thread_ctx,
+    input  epoch_t      [NUM_THREADS-1:0]      i_epoch,
+    // verilator lint_off UNUSEDSIGNAL
+    // The walk is only checked, because the arbiter grants nothing while it runs.
+    input  walk_t                              i_walk,
+    // The tails are kept on the port for the correspondence unit, which is not built yet.
+    input  fsn_t        [NUM_THREADS-1:0]      i_tail_fsn,
+    // verilator lint_on UNUSEDSIGNAL
+    output pc_t                                o_l0_lookup_pc,
+    output ctx_t                               o_l0_lookup_ctx,
+    input  l0_resp_t                           i_l0_resp,
+    output l0_wr_t                             o_l0_wr,
+    output pred_req_t                          o_pred_req,
+    input  btb_resp_t                          i_btb_resp,
+    input  bim_resp_t                          i_bim_resp,
+    output ftq_wr_t                            o_ftq_wr,
+    output logic        [NUM_THREADS-1:0]      o_started,
+    output logic        [NUM_THREADS-1:0]      o_recovering,
+    output logic        [NUM_THREADS-1:0][1:0] o_inflight,
+    output events_t     [NUM_THREADS-1:0]      o_events
+);
+
+  localparam slot_t SLOT_LAST = slot_t'(WINDOW_HW - 1);
+
+  // Thread state
+  logic          [NUM_THREADS-1:0] started_r;
+  logic          [NUM_THREADS-1:0] recovering_r;
+  pc_t           [NUM_THREADS-1:0] pc_r;
+
+  // Stage s1
+  logic                            s1_valid_r;
+  tid_t                            s1_tid_r;
+  ctx_t                            s1_ctx_r;
+  pc_t                             s1_pc_r;
+  block_pred_t                     s1_pred_r;
+  logic                            s1_l0_hit_r;
+  logic          [   L0_IDX_W-1:0] s1_l0_idx_r;
+
+  // Stage s2
+  logic                            s2_valid_r;
+  tid_t                            s2_tid_r;
+  ctx_t                            s2_ctx_r;
+  pc_t                             s2_pc_r;
+  block_pred_t                     s2_pred_r;
+  logic                            s2_l0_hit_r;
+  logic          [   L0_IDX_W-1:0] s2_l0_idx_r;
+  btb_hit_t      [   BTB_WAYS-1:0] s2_hits_r;
+  btb_way_meta_t [   BTB_WAYS-1:0] s2_ways_r;
+  logic          [  BIM_IDX_W-1:0] s2_bim_idx_r;
+  bim_row_t                        s2_bim_row_r;
+
+  // Redirects
+  logic                            both_redirects_same_thread;
+  logic                            pd_redirect_older;
+  logic                            pd_redirect_take;
+  logic                            ex_redirect_take;
+  logic          [NUM_THREADS-1:0] redirect_hit;
+  logic          [NUM_THREADS-1:0] start_hit;
+  pc_t           [NUM_THREADS-1:0] redirect_pc;
+
+  // Stage s0
+  logic                            s0_valid;
+  tid_t                            s0_tid;
+  pc_t                             s0_pc;
+  ctx_t                            s0_ctx;
+  window_t                         s0_window_next;
+  block_pred_t                     s0_pred;
+
+  // Stage s2 result
+  window_t                         s2_window;
+  window_t                         s2_window_next;
+  pc_t           [   BTB_WAYS-1:0] s2_sequential_pc;
+  logic                            s2_bim_match;
+  logic          [   BR_SLOTS-1:0] s2_bim_dir;
+  block_pred_t                     s2_final;
+  logic          [   BR_SLOTS-1:0] s2_cond_valid;
+  slot_t         [   BR_SLOTS-1:0] s2_cond_slot;
+  logic          [   BR_SLOTS-1:0] s2_cond_dir;
+  logic                            s2_live;
+  logic                            override;
+  logic          [NUM_THREADS-1:0] override_hit;
+  logic          [NUM_THREADS-1:0] squash;
+
+  // Resolve two redirects of one thread
+  // The queue broadcasts accepted redirects only. When both of one thread still arrive, the same
+  // rule as in the queue picks one, so the PC can never follow the redirect that lost.
+  assign both_redirects_same_thread = i_redirect_pd.valid && i_redirect_ex.valid
+      && i_redirect_pd.tid == i_redirect_ex.tid;
+  assign pd_redirect_older = fsn_older(
+      i_redirect_pd.fsn, i_redirect_ex.fsn
+  ) || (i_redirect_pd.fsn == i_redirect_ex.fsn && i_redirect_pd.slot < i_redirect_ex.slot);
+  assign pd_redirect_take = i_redirect_pd.valid && i_redirect_pd.kind != REDIR_REPLAY
+      && !(both_redirects_same_thread
+           && (i_redirect_ex.kind == REDIR_START || !pd_redirect_older));
+  assign ex_redirect_take = i_redirect_ex.valid && i_redirect_ex.kind != REDIR_REPLAY
+      && !(both_redirects_same_thread && i_redirect_ex.kind != REDIR_START && pd_redirect_older);
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      redirect_hit[t] = (pd_redirect_take && i_redirect_pd.tid == tid_t'(t))
+          || (ex_redirect_take && i_redirect_ex.tid == tid_t'(t));
+      start_hit[t] = ex_redirect_take && i_redirect_ex.tid == tid_t'(t)
+          && i_redirect_ex.kind == REDIR_START;
+      redirect_pc[t] = (ex_redirect_take && i_redirect_ex.tid == tid_t'(t))
+          ? i_redirect_ex.new_pc : i_redirect_pd.new_pc;
+    end
+  end
+
+  // Stage s0
+  assign s0_valid = i_grant.pred_valid;
+  assign s0_tid = i_grant.pred_tid;
+  assign s0_pc = pc_r[s0_tid];
+  assign s0_ctx = i_thread_ctx[s0_tid];
+  assign s0_window_next = pc_window(s0_pc) + window_t'(1);
+
+  assign o_l0_lookup_pc = s0_pc;
+  assign o_l0_lookup_ctx = s0_ctx;
+
+  // Take the L0 entry or fall through to the next window
+  always_comb begin
+    if (i_l0_resp.hit) begin
+      s0_pred = i_l0_resp.pred;
+    end else begin
+      s0_pred.end_slot = SLOT_LAST;
+      s0_pred.end_rvc = 1'b0;
+      s0_pred.end_type = BR_NONE;
+      s0_pred.taken = 1'b0;
+      s0_pred.next_pc = {s0_window_next, slot_t'(0)};
+      s0_pred.hist_cnt = 2'd0;
+      s0_pred.hist_dir = 2'b00;
+    end
+  end
+
+  // Read the SRAM tables
+  always_comb begin
+    o_pred_req.valid = s0_valid;
+    o_pred_req.tid = s0_tid;
+    o_pred_req.ctx = s0_ctx;
+    o_pred_req.pc = s0_pc;
+    o_pred_req.mode = i_mode;
+  end
+
+  // Stage s2 address arithmetic
+  assign s2_window = pc_window(s2_pc_r);
+  assign s2_window_next = s2_window + window_t'(1);
+
+  // Form the address past each hit from a 5-bit sum and the window increment
+  always_comb begin
+    for (int i = 0; i < BTB_WAYS; i++) begin
+      logic [SLOT_W:0] end_sum;
+      logic [SLOT_W:0] length;
+      length = s2_hits_r[i].rvc ? (SLOT_W + 1)'(1'b1) : (SLOT_W + 1)'(2'b10);
+      end_sum = {1'b0, s2_hits_r[i].slot} + length;
+      s2_sequential_pc[i] = {end_sum[SLOT_W] ? s2_window_next : s2_window, end_sum[SLOT_W-1:0]};
+    end
+  end
+
+  // Read both bimodal directions
+  assign s2_bim_match = s2_bim_row_r.valid && s2_bim_row_r.ctx == s2_ctx_r;
+
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      s2_bim_dir[i] = s2_bim_match ? s2_bim_row_r.ctr[i][1] : BIM_CTR_RESET[1];
+    end
+  end
+
+  // Walk the sorted hits to the block end
+  always_comb begin
+    logic [1:0] cond_index;
+    logic       block_ended;
+    logic       direction;
+
+    s2_final.end_slot = SLOT_LAST;
+    s2_final.end_rvc = 1'b0;
+    s2_final.end_type = BR_NONE;
+    s2_final.taken = 1'b0;
+    s2_final.next_pc = {s2_window_next, slot_t'(0)};
+    s2_final.hist_cnt = 2'd0;
+    s2_final.hist_dir = 2'b00;
+    cond_index = 2'd0;
+    block_ended = 1'b0;
+    direction = 1'b0;
+    for (int i = 0; i < BTB_WAYS; i++) begin
+      if (s2_hits_r[i].valid && !block_ended) begin
+        if (s2_hits_r[i].br_type == BR_COND) begin
+          direction = s2_bim_dir[cond_index[0]];
+          s2_final.hist_dir[cond_index[0]] = direction;
+          s2_final.hist_cnt = cond_index + 2'd1;
+          if (direction || cond_index[0]) begin
+            block_ended = 1'b1;
+            s2_final.end_slot = s2_hits_r[i].slot;
+            s2_final.end_rvc = s2_hits_r[i].rvc;
+            s2_final.end_type = BR_COND;
+            s2_final.taken = direction;
+            s2_final.next_pc = direction ? s2_hits_r[i].target : s2_sequential_pc[i];
+          end
+          cond_index = cond_index + 2'd1;
+        end else if (br_is_taken_type(s2_hits_r[i].br_type)) begin
+          block_ended = 1'b1;
+          s2_final.end_slot = s2_hits_r[i].slot;
+          s2_final.end_rvc = s2_hits_r[i].rvc;
+          s2_final.end_type = s2_hits_r[i].br_type;
+          s2_final.taken = 1'b1;
+          s2_final.next_pc = s2_hits_r[i].target;
+        end
+      end
+    end
+  end
+
+  // Record the first two conditionals, also those past the block end
+  always_comb begin
+    logic [1:0] cond_count;
+
+    s2_cond_valid = '0;
+    s2_cond_slot = '0;
+    s2_cond_dir = '0;
+    cond_count = 2'd0;
+    for (int i = 0; i < BTB_WAYS; i++) begin
+      if (s2_hits_r[i].valid && s2_hits_r[i].br_type == BR_COND && !cond_count[1]) begin
+        s2_cond_valid[cond_count[0]] = 1'b1;
+        s2_cond_slot[cond_count[0]] = s2_hits_r[i].slot;
+        s2_cond_dir[cond_count[0]] = s2_bim_dir[cond_count[0]];
+        cond_count = cond_count + 2'd1;
+      end
+    end
+  end
+
+  // Compare with the s0 prediction
+  assign s2_live  = s2_valid_r && !redirect_hit[s2_tid_r];
+  assign override = s2_live && s2_final != s2_pred_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      override_hit[t] = override && s2_tid_r == tid_t'(t);
+      squash[t] = redirect_hit[t] || override_hit[t];
+    end
+  end
+
+  // Train the L0 on an override
+  always_comb begin
+    o_l0_wr.valid = override;
+    o_l0_wr.hit = s2_l0_hit_r;
+    o_l0_wr.idx = s2_l0_idx_r;
+    o_l0_wr.pc = s2_pc_r;
+    o_l0_wr.ctx = s2_ctx_r;
+    o_l0_wr.pred = s2_final;
+  end
+
+  // Write the block into the queue
+  always_comb begin
+    o_ftq_wr = '0;
+    o_ftq_wr.valid = s2_live;
+    o_ftq_wr.tid = s2_tid_r;
+    o_ftq_wr.req.start_pc = s2_pc_r;
+    o_ftq_wr.req.pred = s2_final;
+    o_ftq_wr.meta.epoch = i_epoch[s2_tid_r];
+    o_ftq_wr.meta.ctx = s2_ctx_r;
+    o_ftq_wr.meta.start_pc = s2_pc_r;
+    o_ftq_wr.meta.btb = s2_ways_r;
+    o_ftq_wr.meta.bim_idx = s2_bim_idx_r;
+    o_ftq_wr.meta.bim_row = s2_bim_row_r;
+    o_ftq_wr.meta.cond_valid = s2_cond_valid;
+    o_ftq_wr.meta.cond_slot = s2_cond_slot;
+    o_ftq_wr.meta.cond_dir = s2_cond_dir;
+  end
+
+  // Thread state
+  // A redirect wins over an override, and both win over the s0 block, which they squash.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_r <= '0;
+      recovering_r <= '0;
+      pc_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (start_hit[t]) begin
+          started_r[t] <= 1'b1;
+        end
+        recovering_r[t] <= redirect_hit[t];
+        if (redirect_hit[t]) begin
+          pc_r[t] <= redirect_pc[t];
+        end else if (override_hit[t]) begin
+          pc_r[t] <= s2_final.next_pc;
+        end else if (s0_valid && s0_tid == tid_t'(t)) begin
+          pc_r[t] <= s0_pred.next_pc;
+        end
+      end
+    end
+  end
+
+  // Stage valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_tid_r   <= '0;
+      s2_valid_r <= 1'b0;
+      s2_tid_r   <= '0;
+    end else begin
+      s1_valid_r <= s0_valid && !squash[s0_tid];
+      s1_tid_r   <= s0_tid;
+      s2_valid_r <= s1_valid_r && !squash[s1_tid_r];
+      s2_tid_r   <= s1_tid_r;
+    end
+  end
+
+  // Stage payloads
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_ctx_r <= s0_ctx;
+      s1_pc_r <= s0_pc;
+      s1_pred_r <= s0_pred;
+      s1_l0_hit_r <= i_l0_resp.hit;
+      s1_l0_idx_r <= i_l0_resp.idx;
+    end
+    if (s1_valid_r) begin
+      s2_ctx_r <= s1_ctx_r;
+      s2_pc_r <= s1_pc_r;
+      s2_pred_r <= s1_pred_r;
+      s2_l0_hit_r <= s1_l0_hit_r;
+      s2_l0_idx_r <= s1_l0_idx_r;
+      s2_hits_r <= i_btb_resp.hits;
+      s2_ways_r <= i_btb_resp.ways;
+      s2_bim_idx_r <= i_bim_resp.idx;
+      s2_bim_row_r <= i_bim_resp.row;
+    end
+  end
+
+  // Status and events
+  assign o_started = started_r;
+  assign o_recovering = recovering_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_inflight[t] = 2'(s1_valid_r && s1_tid_r == tid_t'(t))
+          + 2'(s2_valid_r && s2_tid_r == tid_t'(t));
+      o_events[t] = '0;
+      o_events[t].blocks = 2'(s2_live && s2_tid_r == tid_t'(t));
+      o_events[t].l0_hits = 2'(s2_live && s2_l0_hit_r && s2_tid_r == tid_t'(t));
+      o_events[t].overrides = 2'(override_hit[t]);
+    end
+  end
+
+  // Assertions
+  a_grant_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_grant.pred_valid || started_r[i_grant.pred_tid]);
+  a_grant_not_recovering :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_grant.pred_valid || !recovering_r[i_grant.pred_tid]);
+  a_grant_single_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_grant.pred_valid || i_mode != MODE_SINGLE || i_grant.pred_tid == '0);
+  a_no_grant_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_walk.active && i_grant.pred_valid));
+  a_ftq_write_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_ftq_wr.valid || (s2_valid_r && !redirect_hit[s2_tid_r]));
+  a_l0_write_with_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_l0_wr.valid || (o_ftq_wr.valid && o_ftq_wr.req.pred != s2_pred_r));
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
+    a_override_not_with_redirect :
+    assert property (@(posedge clk) disable iff (!rst_n) !(override_hit[t] && redirect_hit[t]));
+    a_squash_empties_stages :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
+        squash[t]
+    ) || o_inflight[t] == 2'd0);
+    a_recover_one_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) !recovering_r[t] || $past(
+        redirect_hit[t]
+    ));
+  end
+
+  // The BTB hits arrive sorted by slot, packed to the front and at or after the start slot
+  for (genvar i = 0; i < BTB_WAYS; i++) begin : g_hit_assert
+    a_hit_after_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(s1_valid_r && i_btb_resp.hits[i].valid)
+        || i_btb_resp.hits[i].slot >= pc_slot(
+        s1_pc_r
+    ));
+    if (i > 0) begin : g_pair
+      a_hits_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(s1_valid_r && i_btb_resp.hits[i].valid)
+          || (i_btb_resp.hits[i-1].valid
+              && i_btb_resp.hits[i-1].slot < i_btb_resp.hits[i].slot));
+    end
+  end
+
+  // The bimodal match flags agree with the raw row
+  a_bim_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s1_valid_r || i_bim_resp.ctr_hit
+          == {BR_SLOTS{i_bim_resp.row.valid && i_bim_resp.row.ctx == s1_ctx_r}});
+
+`ifndef SYNTHESIS
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        o_ftq_wr.valid,
+        o_l0_wr.valid,
+        o_pred_req.valid,
+        o_started,
+        o_recovering,
+        o_inflight,
+        o_events
+      }
+  ));
+`endif
+
+endmodule
