@@ -1,0 +1,145 @@
+// Chojnice-BPU model APB registers
+#include "chj_units.h"
+
+namespace chj {
+
+namespace {
+
+constexpr uint16_t kAddrId = 0x000;
+constexpr uint16_t kAddrCtrl = 0x004;
+constexpr uint16_t kAddrStatus = 0x008;
+constexpr uint16_t kAddrFlush = 0x00C;
+constexpr uint16_t kAddrErr = 0x010;
+constexpr uint16_t kAddrCounterCtrl = 0x014;
+constexpr uint16_t kAddrCountersT0 = 0x100;
+constexpr uint16_t kAddrCountersT1 = 0x180;
+constexpr uint16_t kAddrCountersEnd = 0x200;
+
+uint32_t ByteMask(uint8_t strobe) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; ++i) {
+    if ((strobe >> i) & 1) mask |= 0xFFu << (8 * i);
+  }
+  return mask;
+}
+
+}  // namespace
+
+uint32_t ApbRegs::CtrlValue() const {
+  return (state_.mode_req & 3u) | (state_.pce_en ? 1u << 2 : 0u) |
+         (state_.lookahead_en ? 1u << 3 : 0u) | ((state_.conf_threshold & 3u) << 4) |
+         ((state_.wait_limit & 0xFu) << 8);
+}
+
+uint32_t ApbRegs::StatusValue(const IsoCtrl& iso) {
+  const IsoCtrl::State& state = iso.state();
+  return (state.mode & 3u) | (state.quiesce ? 1u << 2 : 0u) | (state.walk_active ? 1u << 3 : 0u) |
+         (state.init_done ? 1u << 4 : 0u) | (state.pending ? 1u << 5 : 0u);
+}
+
+void ApbRegs::Access(const PortsIn& in, const IsoCtrl& iso, PortsOut& out) const {
+  if (!(in.psel && in.penable)) return;
+  const uint16_t addr = in.paddr & 0xFFF;
+  if (in.pwrite) {
+    State written;
+    out.pslverr = Decode(in, iso, &written) == WriteAction::kError;
+    return;
+  }
+
+  // Read the addressed register
+  if ((addr & 3) != 0) {
+    out.pslverr = true;
+  } else if (addr == kAddrId) {
+    out.prdata = kBpuId;
+  } else if (addr == kAddrCtrl) {
+    out.prdata = CtrlValue();
+  } else if (addr == kAddrStatus) {
+    out.prdata = StatusValue(iso);
+  } else if (addr == kAddrFlush) {
+    out.prdata = 0;
+  } else if (addr == kAddrErr) {
+    out.prdata = state_.err;
+  } else if (addr == kAddrCounterCtrl) {
+    out.prdata = state_.freeze ? 1u : 0u;
+  } else if (addr >= kAddrCountersT0 && addr < kAddrCountersEnd) {
+    const int tid = addr >= kAddrCountersT1 ? 1 : 0;
+    const int index = (addr - (tid ? kAddrCountersT1 : kAddrCountersT0)) / 4;
+    out.prdata = index < kCntEvents ? state_.counters[tid][index] : 0u;
+  } else {
+    out.pslverr = true;
+  }
+}
+
+ApbRegs::WriteAction ApbRegs::Decode(const PortsIn& in, const IsoCtrl& iso, State* written) const {
+  const uint16_t addr = in.paddr & 0xFFF;
+  const uint32_t mask = ByteMask(in.pstrb);
+  *written = state_;
+  if (addr == kAddrCtrl) {
+    // Merge the strobed bytes, then check the mode request
+    const uint32_t value = (CtrlValue() & ~mask) | (in.pwdata & mask);
+    const uint8_t mode_req = value & 3u;
+    if (mode_req == kModePart || mode_req == 3) return WriteAction::kError;
+    if (iso.state().pending && mode_req != state_.mode_req) return WriteAction::kError;
+    written->mode_req = mode_req;
+    written->pce_en = ((value >> 2) & 1u) != 0;
+    written->lookahead_en = ((value >> 3) & 1u) != 0;
+    written->conf_threshold = (value >> 4) & 3u;
+    written->wait_limit = (value >> 8) & 0xFu;
+    return WriteAction::kCtrl;
+  }
+  if (addr == kAddrErr) return WriteAction::kErr;
+  if (addr == kAddrCounterCtrl) return WriteAction::kCounterCtrl;
+  return WriteAction::kError;
+}
+
+void ApbRegs::Evaluate(const PortsIn& in, CycleWires& wires, IsoCtrl& iso) {
+  next_ = state_;
+  uint8_t err_clear = 0;
+  bool counters_clear = false;
+
+  // Apply the write of an access phase
+  if (in.psel && in.penable && in.pwrite) {
+    State written;
+    const bool byte0 = (in.pstrb & 1) != 0;
+    switch (Decode(in, iso, &written)) {
+      case WriteAction::kCtrl:
+        next_.mode_req = written.mode_req;
+        next_.pce_en = written.pce_en;
+        next_.lookahead_en = written.lookahead_en;
+        next_.conf_threshold = written.conf_threshold;
+        next_.wait_limit = written.wait_limit;
+        if (!iso.state().pending && written.mode_req != iso.state().mode) {
+          iso.RequestMode(written.mode_req);
+        }
+        break;
+      case WriteAction::kErr:
+        if (byte0) err_clear = in.pwdata & 0x1Fu;
+        break;
+      case WriteAction::kCounterCtrl:
+        if (byte0) {
+          next_.freeze = (in.pwdata & 1u) != 0;
+          counters_clear = (in.pwdata & 2u) != 0;
+        }
+        break;
+      case WriteAction::kError:
+        break;
+    }
+  }
+
+  // Set the sticky errors after the clear so that a new pulse wins
+  next_.err = static_cast<uint8_t>((state_.err & ~err_clear) | wires.errors_set);
+
+  // Count the events of this cycle. Four errors or drops of one thread in one cycle
+  // saturate the 2-bit increment at 3.
+  if (counters_clear) {
+    for (auto& thread : next_.counters) thread.fill(0);
+  } else if (!state_.freeze) {
+    for (int t = 0; t < kThreads; ++t) {
+      for (int i = 0; i < kCntEvents; ++i) {
+        next_.counters[t][i] += wires.events[t][i] > 3 ? 3u : wires.events[t][i];
+      }
+    }
+  }
+}
+
+}  // namespace chj

@@ -1,0 +1,371 @@
+// Chojnice-BPU model fetch target queue
+#include <array>
+
+#include "chj_units.h"
+
+namespace chj {
+
+namespace {
+
+// Treat the unused execute kind as a mispredict
+uint8_t ExecuteKind(uint8_t kind) {
+  if (kind == kRedirStart || kind == kRedirReplay) return kind;
+  return kRedirMispredict;
+}
+
+}  // namespace
+
+void Ftq::Reset() {
+  entries_.fill(Entry{});
+  threads_.fill(ThreadState{});
+  threads_next_ = threads_;
+  out_ = FetchOut{};
+  out_next_ = FetchOut{};
+  train_out_.fill(TrainRecord{});
+  train_out_next_.fill(TrainRecord{});
+  write_pending_ = false;
+  truncations_.fill(Truncation{});
+}
+
+int Ftq::Index(int tid, uint16_t fsn, uint8_t mode) {
+  if (mode == kModeSingle) return fsn % kFtqDepth;
+  return (tid & 1) * kFtqShareSmt + fsn % kFtqShareSmt;
+}
+
+bool Ftq::Empty() const {
+  for (const ThreadState& thread : threads_) {
+    if (thread.head != thread.tail) return false;
+  }
+  return true;
+}
+
+void Ftq::EvaluateRetire(const PortsIn& in, CycleWires& wires) {
+  threads_next_ = threads_;
+  train_out_next_.fill(TrainRecord{});
+
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    RetireIn rec = in.retire[lane];
+    if (!rec.valid) continue;
+    rec.tid &= 1;
+    rec.slot &= 0xF;
+    rec.type &= 0x7;
+    rec.target &= kPcMask;
+    const uint8_t tid = rec.tid;
+
+    Event event;
+    event.tid = tid;
+    event.fsn = rec.fsn;
+    event.slot = rec.slot;
+    event.lane = static_cast<uint8_t>(lane);
+    event.block_end = rec.block_end;
+    event.kind = EventKind::kRetireDropped;
+
+    // Drop thread 1 in single mode
+    if (wires.mode == kModeSingle && tid == 1) {
+      wires.Count(1, kCntInputsDropped);
+      event.reason = DropReason::kSingleMode;
+      wires.Log(event);
+      continue;
+    }
+
+    // Check range, then order against the head after lane 0
+    ThreadState& thread = threads_next_[tid];
+    if (!FsnInFlight(rec.fsn, thread.head, threads_[tid].tail)) {
+      wires.Flag(kErrRetireRange);
+      wires.Count(tid, kCntErrors);
+      event.reason = DropReason::kRange;
+      wires.Log(event);
+      continue;
+    }
+    if (rec.fsn != thread.head || (thread.retired_any && rec.slot <= thread.last_retired_slot)) {
+      wires.Flag(kErrRetireOrder);
+      wires.Count(tid, kCntErrors);
+      event.reason = DropReason::kOrder;
+      wires.Log(event);
+      continue;
+    }
+
+    // Read the block metadata for training in the next cycle
+    const Entry& entry = entries_[Index(tid, rec.fsn, wires.mode)];
+    TrainRecord& record = train_out_next_[lane];
+    record.valid = true;
+    record.rec = rec;
+    record.meta = entry.meta;
+    record.start_slot = entry.start_slot;
+    record.redirected = entry.redirected;
+    record.redirect_slot = entry.redirect_slot;
+    event.kind = EventKind::kRetireAccepted;
+    wires.Log(event);
+
+    if (rec.block_end) {
+      thread.head = static_cast<uint16_t>(thread.head + 1);
+      thread.retired_any = false;
+    } else {
+      thread.retired_any = true;
+      thread.last_retired_slot = rec.slot;
+    }
+  }
+
+  for (int t = 0; t < kThreads; ++t) wires.head_after_retire[t] = threads_next_[t].head;
+}
+
+void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
+                            const PredPipe& pipe) {
+  for (int t = 0; t < kThreads; ++t) {
+    const uint16_t head = wires.head_after_retire[t];
+    std::array<Redirect, 2> candidates{};
+    std::array<const RedirectIn*, 2> inputs{&in.pd_redirect, &in.ex_redirect};
+
+    // Check each source alone: mode filter, then the range of mispredicts and replays
+    for (int source = kSourcePredecode; source <= kSourceExecute; ++source) {
+      const RedirectIn& input = *inputs[source];
+      if (!input.valid || (input.tid & 1) != t) continue;
+      Redirect& redirect = candidates[source];
+      redirect.tid = static_cast<uint8_t>(t);
+      redirect.kind = source == kSourceExecute ? ExecuteKind(input.kind) : uint8_t{kRedirMispredict};
+      redirect.source = static_cast<uint8_t>(source);
+      redirect.fsn = input.fsn;
+      redirect.slot = input.slot & 0xF;
+      redirect.type = input.type & 0x7;
+      redirect.rvc = input.rvc;
+      redirect.taken = input.taken;
+      redirect.new_pc = input.pc & kPcMask;
+
+      Event event;
+      event.kind = EventKind::kRedirectDropped;
+      event.tid = static_cast<uint8_t>(t);
+      event.source = redirect.source;
+      event.redirect_kind = redirect.kind;
+      event.fsn = redirect.fsn;
+      event.slot = redirect.slot;
+      event.pc = redirect.new_pc;
+      if (wires.mode == kModeSingle && t == 1) {
+        wires.Count(1, kCntInputsDropped);
+        event.reason = DropReason::kSingleMode;
+        wires.Log(event);
+        continue;
+      }
+      if (redirect.kind != kRedirStart) {
+        const Entry& entry = entries_[Index(t, redirect.fsn, wires.mode)];
+        const bool in_flight = FsnInFlight(redirect.fsn, head, threads_[t].tail);
+        if (!in_flight || redirect.slot < entry.start_slot || redirect.slot > entry.end_slot) {
+          wires.Flag(kErrRedirectRange);
+          wires.Count(static_cast<uint8_t>(t), kCntErrors);
+          event.reason = DropReason::kRange;
+          wires.Log(event);
+          continue;
+        }
+      }
+      redirect.valid = true;
+    }
+
+    // Pick one: a start, else the older (fsn, slot), ties to execute
+    const Redirect& predecode = candidates[kSourcePredecode];
+    const Redirect& execute = candidates[kSourceExecute];
+    if (!predecode.valid && !execute.valid) continue;
+    bool use_execute = execute.valid;
+    if (predecode.valid && execute.valid && execute.kind != kRedirStart) {
+      const uint16_t pd_age = FsnOffset(predecode.fsn, head);
+      const uint16_t ex_age = FsnOffset(execute.fsn, head);
+      use_execute = !(pd_age < ex_age || (pd_age == ex_age && predecode.slot < execute.slot));
+    }
+    if (predecode.valid && execute.valid) {
+      const Redirect& loser = use_execute ? predecode : execute;
+      Event event;
+      event.kind = EventKind::kRedirectDropped;
+      event.tid = static_cast<uint8_t>(t);
+      event.source = loser.source;
+      event.redirect_kind = loser.kind;
+      event.fsn = loser.fsn;
+      event.slot = loser.slot;
+      event.pc = loser.new_pc;
+      event.reason = DropReason::kOtherSourceWon;
+      wires.Log(event);
+    }
+    Redirect redirect = use_execute ? execute : predecode;
+
+    // Resolve the context
+    const Context current = pipe.thread(t).ctx;
+    if (redirect.source == kSourceExecute) {
+      redirect.ctx.tid = static_cast<uint8_t>(t);
+      redirect.ctx.priv = in.ex_redirect.priv & 3;
+      redirect.ctx.cid = iso.LookupCid(t, in.ex_redirect.asid);
+      iso.AcceptAsid(t, in.ex_redirect.asid);
+      redirect.ctx_change = redirect.ctx != current || redirect.kind == kRedirStart;
+    } else {
+      redirect.ctx = current;
+    }
+
+    wires.redirect[t] = redirect;
+    if (redirect.source == kSourcePredecode) {
+      wires.Count(static_cast<uint8_t>(t), kCntRedirPredecode);
+    } else if (redirect.kind == kRedirMispredict) {
+      wires.Count(static_cast<uint8_t>(t), kCntRedirExecute);
+    } else if (redirect.kind == kRedirReplay) {
+      wires.Count(static_cast<uint8_t>(t), kCntRedirReplay);
+    } else {
+      wires.Count(static_cast<uint8_t>(t), kCntRedirStart);
+    }
+    Event event;
+    event.kind = EventKind::kRedirectAccepted;
+    event.tid = static_cast<uint8_t>(t);
+    event.source = redirect.source;
+    event.redirect_kind = redirect.kind;
+    event.fsn = redirect.fsn;
+    event.slot = redirect.slot;
+    event.pc = redirect.new_pc;
+    wires.Log(event);
+  }
+}
+
+void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
+  const bool handshake = out_.valid && in.fetch_ready;
+  const bool stage_free = !out_.valid || in.fetch_ready;
+  if (handshake) {
+    Event event;
+    event.kind = EventKind::kFetchAccepted;
+    event.tid = out_.tid;
+    event.fsn = out_.fsn;
+    event.pc = out_.pc;
+    wires.Log(event);
+  }
+
+  // Choose a thread for the cache slot
+  std::array<bool, kThreads> ready{};
+  for (int t = 0; t < kThreads; ++t) {
+    const bool considered = wires.mode != kModeSingle || t == 0;
+    ready[t] = considered && threads_[t].issue != threads_[t].tail && !in.icache_stall[t];
+  }
+  const int chosen = stage_free ? arb.ChooseCache(ready) : -1;
+  FetchOut payload;
+  if (chosen >= 0) {
+    const ThreadState& thread = threads_[chosen];
+    const Entry& entry = entries_[Index(chosen, thread.issue, wires.mode)];
+    uint8_t start_slot = entry.start_slot;
+    if (thread.replay_valid && thread.replay_fsn == thread.issue) {
+      start_slot = thread.replay_slot;
+      threads_next_[chosen].replay_valid = false;
+    }
+    payload.valid = true;
+    payload.tid = static_cast<uint8_t>(chosen);
+    payload.fsn = thread.issue;
+    payload.pc = WindowPc(PcWindow(entry.start_pc), start_slot);
+    payload.len = ReqLength(start_slot, entry.end_slot, entry.end_rvc, entry.end_type);
+    payload.taken = entry.taken;
+    payload.end_slot = entry.end_slot;
+    payload.end_type = entry.end_type;
+    payload.next_pc = entry.next_pc;
+    threads_next_[chosen].issue = static_cast<uint16_t>(thread.issue + 1);
+  }
+
+  // Write the s2 block
+  write_pending_ = false;
+  if (wires.ftq_write.valid) {
+    const FtqWrite& write = wires.ftq_write;
+    write_pending_ = true;
+    write_index_ = Index(write.tid, write.fsn, wires.mode);
+    write_entry_ = Entry{};
+    write_entry_.start_pc = write.start_pc;
+    write_entry_.pred = write.pred;
+    write_entry_.meta = write.meta;
+    write_entry_.start_slot = PcSlot(write.start_pc);
+    write_entry_.end_slot = write.pred.end_slot;
+    write_entry_.end_rvc = write.pred.end_rvc;
+    write_entry_.end_type = write.pred.end_type;
+    write_entry_.taken = write.pred.taken;
+    write_entry_.next_pc = write.pred.next_pc;
+    ThreadState& thread = threads_next_[write.tid];
+    thread.tail = static_cast<uint16_t>(threads_[write.tid].tail + 1);
+  }
+
+  // Apply the accepted redirects to the pointers
+  bool cancelled = false;
+  bool withdrawn = false;
+  truncations_.fill(Truncation{});
+  for (int t = 0; t < kThreads; ++t) {
+    const Redirect& redirect = wires.redirect[t];
+    if (!redirect.valid) continue;
+    ThreadState& thread = threads_next_[t];
+    const uint16_t head = wires.head_after_retire[t];
+    const uint16_t fsn = redirect.fsn;
+    const bool chosen_here = chosen == t;
+    const bool presented_here = out_.valid && out_.tid == t;
+
+    if (redirect.kind == kRedirStart) {
+      thread.tail = head;
+      thread.issue = head;
+      thread.replay_valid = false;
+      thread.retired_any = false;
+      cancelled = cancelled || chosen_here;
+      withdrawn = withdrawn || presented_here;
+    } else if (redirect.kind == kRedirMispredict) {
+      const uint16_t next_fsn = static_cast<uint16_t>(fsn + 1);
+      thread.tail = next_fsn;
+      if (FsnOffset(thread.issue, head) > FsnOffset(next_fsn, head)) thread.issue = next_fsn;
+      if (thread.replay_valid && FsnOffset(thread.replay_fsn, head) > FsnOffset(fsn, head)) {
+        thread.replay_valid = false;
+      }
+      Truncation& truncation = truncations_[t];
+      truncation.valid = true;
+      truncation.index = Index(t, fsn, wires.mode);
+      truncation.slot = redirect.slot;
+      truncation.rvc = redirect.rvc;
+      truncation.type = redirect.type;
+      truncation.taken = redirect.taken;
+      truncation.next_pc = redirect.new_pc;
+      cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) > FsnOffset(fsn, head));
+      withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) > FsnOffset(fsn, head));
+    } else {
+      thread.issue = fsn;
+      thread.replay_valid = true;
+      thread.replay_fsn = fsn;
+      thread.replay_slot = redirect.slot;
+      cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) >= FsnOffset(fsn, head));
+      withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) >= FsnOffset(fsn, head));
+    }
+  }
+
+  // Load the output stage
+  Event event;
+  if (chosen >= 0 && !cancelled) {
+    out_next_ = payload;
+    event.kind = EventKind::kFetchChosen;
+    event.tid = payload.tid;
+    event.fsn = payload.fsn;
+    event.pc = payload.pc;
+    wires.Log(event);
+  } else if (handshake || withdrawn) {
+    out_next_ = FetchOut{};
+  } else {
+    out_next_ = out_;
+  }
+  if (withdrawn && !handshake) {
+    event.kind = EventKind::kFetchWithdrawn;
+    event.tid = out_.tid;
+    event.fsn = out_.fsn;
+    event.pc = out_.pc;
+    wires.Log(event);
+  }
+}
+
+void Ftq::Commit() {
+  if (write_pending_) entries_[write_index_] = write_entry_;
+  for (const Truncation& truncation : truncations_) {
+    if (!truncation.valid) continue;
+    Entry& entry = entries_[truncation.index];
+    entry.end_slot = truncation.slot;
+    entry.end_rvc = truncation.rvc;
+    entry.end_type = truncation.type;
+    entry.taken = truncation.taken;
+    entry.next_pc = truncation.next_pc;
+    entry.redirected = true;
+    entry.redirect_slot = truncation.slot;
+  }
+  write_pending_ = false;
+  truncations_.fill(Truncation{});
+  threads_ = threads_next_;
+  out_ = out_next_;
+  train_out_ = train_out_next_;
+}
+
+}  // namespace chj

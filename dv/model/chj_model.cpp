@@ -1,0 +1,112 @@
+// Chojnice-BPU reference model cycle order
+#include "chj_model.h"
+
+namespace chj {
+
+BpuModel::BpuModel() { Reset(); }
+
+bool BpuModel::train_idle() const {
+  bool records_pending = false;
+  for (const TrainRecord& record : ftq_.train_out()) records_pending = records_pending || record.valid;
+  return train_.Idle() && !records_pending;
+}
+
+void BpuModel::Reset() {
+  cycle_ = 0;
+  iso_.Reset();
+  arb_.Reset();
+  pipe_.Reset();
+  l0_.Reset();
+  btb_.Reset();
+  bim_.Reset();
+  tage_.Reset();
+  ittage_.Reset();
+  history_.Reset();
+  ras_.Reset();
+  dependence_.Reset();
+  pce_.Reset();
+  correspondence_.Reset();
+  ftq_.Reset();
+  train_.Reset();
+  apb_.Reset();
+}
+
+void BpuModel::Commit() {
+  iso_.Commit();
+  arb_.Commit();
+  pipe_.Commit();
+  l0_.Commit();
+  btb_.Commit();
+  bim_.Commit();
+  tage_.Commit();
+  ittage_.Commit();
+  history_.Commit();
+  ras_.Commit();
+  dependence_.Commit();
+  pce_.Commit();
+  correspondence_.Commit();
+  ftq_.Commit();
+  train_.Commit();
+  apb_.Commit();
+}
+
+PortsOut BpuModel::step(const PortsIn& in) {
+  PortsOut out;
+  events_.clear();
+
+  // Hold everything in reset
+  if (!in.rst_n) {
+    Reset();
+    return out;
+  }
+
+  // Drive the registered fetch stage and the APB response
+  out.pready = true;
+  out.fetch = ftq_.presented();
+  apb_.Access(in, iso_, out);
+
+  CycleWires wires;
+  wires.cycle = cycle_;
+  wires.log = &events_;
+
+  // Read the mode and walk state, and check the drain of a mode change
+  iso_.Begin(wires, ftq_, pipe_, train_);
+
+  // Apply retire, then the redirects of the same cycle
+  ftq_.EvaluateRetire(in, wires);
+  ftq_.EvaluateRedirects(in, wires, iso_, pipe_);
+
+  // Grant the prediction slot from the state at the start of the cycle
+  arb_.EvaluatePredSlot(in, wires, pipe_, ftq_, train_);
+
+  // Run s2, s1 and s0
+  history_.Evaluate(wires);
+  tage_.Evaluate(wires);
+  ittage_.Evaluate(wires);
+  ras_.Evaluate(wires);
+  correspondence_.Evaluate(wires);
+  pipe_.Evaluate(wires, l0_, btb_, bim_, ftq_, iso_);
+
+  // Train from the records of the previous cycle and take a write slot
+  train_.Evaluate(wires, ftq_, iso_, btb_, bim_);
+
+  // Snoop learning and pre-computation
+  dependence_.Evaluate(wires);
+  pce_.Evaluate(wires);
+
+  // Issue to the cache and move the FTQ pointers
+  ftq_.EvaluateIssue(in, wires, arb_);
+
+  // Walk one row, then the registers and counters
+  iso_.EvaluateWalk(wires, btb_, bim_, l0_, train_);
+  apb_.Evaluate(in, wires, iso_);
+
+  Commit();
+  ++cycle_;
+  if (callback_) {
+    for (const Event& event : events_) callback_(event);
+  }
+  return out;
+}
+
+}  // namespace chj

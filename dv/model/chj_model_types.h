@@ -1,0 +1,355 @@
+// Chojnice-BPU model types
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "chj_ports.h"
+
+namespace chj {
+
+// Geometry
+constexpr int kPcBits = 38;
+constexpr uint64_t kPcMask = (uint64_t{1} << kPcBits) - 1;
+constexpr int kWindowBits = 34;
+constexpr uint64_t kWindowMask = (uint64_t{1} << kWindowBits) - 1;
+constexpr int kWindowSlots = 16;
+constexpr int kFtqDepth = 64;
+constexpr int kFtqShareSmt = 32;
+constexpr int kL0Entries = 64;
+constexpr int kBtbSets = 1024;
+constexpr int kBtbWays = 4;
+constexpr int kBimRows = 2048;
+constexpr int kBranchSlots = 2;
+constexpr int kWalkRows = 2048;
+constexpr int kUpdateQueueDepth = 4;
+constexpr int kAllocFilterDepth = 4;
+constexpr int kCreditMin = 15;
+constexpr int kCidsPerThread = 8;
+constexpr int kCounters = 32;
+constexpr uint32_t kBpuId = 0x43484A01u;
+constexpr uint8_t kBimCounterReset = 2;
+constexpr uint8_t kPrivUser = 0;
+
+enum RedirSource : uint8_t { kSourcePredecode = 0, kSourceExecute = 1 };
+
+// Counter index of each event, LSB first in events_t
+enum Counter : uint8_t {
+  kCntBlocks = 0,
+  kCntL0Hits = 1,
+  kCntOverrides = 2,
+  kCntRedirPredecode = 3,
+  kCntRedirExecute = 4,
+  kCntRedirReplay = 5,
+  kCntRedirStart = 6,
+  kCntRetiredCond = 7,
+  kCntRetiredInd = 8,
+  kCntRetiredRet = 9,
+  kCntCondMispredict = 10,
+  kCntIndMispredict = 11,
+  kCntRetMispredict = 12,
+  kCntChainLaunched = 13,
+  kCntChainCompleted = 14,
+  kCntChainAborted = 15,
+  kCntChainNoTrans = 16,
+  kCntPceUsable = 17,
+  kCntPceUsed = 18,
+  kCntPceCorrect = 19,
+  kCntSnoopsDropped = 20,
+  kCntUpdatesDropped = 21,
+  kCntFtqFull = 22,
+  kCntWriteStolen = 23,
+  kCntInputsDropped = 24,
+  kCntErrors = 25,
+  kCntPclRspDropped = 26,
+  kCntPredSlots = 27,
+  kCntEvents = 28
+};
+
+enum ErrorBit : uint8_t {
+  kErrRedirectRange = 0,
+  kErrRetireRange = 1,
+  kErrRetireOrder = 2,
+  kErrUpdateDrop = 3,
+  kErrPclTag = 4
+};
+
+// Address helpers
+inline uint64_t PcWindow(uint64_t pc) { return (pc >> 4) & kWindowMask; }
+inline uint8_t PcSlot(uint64_t pc) { return static_cast<uint8_t>(pc & 0xF); }
+inline uint64_t WindowPc(uint64_t window, unsigned slot) {
+  return ((window << 4) | (slot & 0xF)) & kPcMask;
+}
+inline uint64_t NextWindowPc(uint64_t pc) { return WindowPc(PcWindow(pc) + 1, 0); }
+
+inline bool IsUnconditional(uint8_t type) { return type >= kBrJal && type <= kBrIcall; }
+inline bool IsIndirectJump(uint8_t type) { return type == kBrJalr || type == kBrIcall; }
+
+// Sequence number age, modulo 2^16 against the thread head
+inline uint16_t FsnOffset(uint16_t fsn, uint16_t head) { return static_cast<uint16_t>(fsn - head); }
+inline bool FsnInFlight(uint16_t fsn, uint16_t head, uint16_t tail) {
+  return FsnOffset(fsn, head) < FsnOffset(tail, head);
+}
+
+inline uint8_t ReqLength(uint8_t start_slot, uint8_t end_slot, bool end_rvc, uint8_t end_type) {
+  const unsigned end_length = end_type == kBrNone ? 2u : (end_rvc ? 1u : 2u);
+  return static_cast<uint8_t>((32u + (end_slot & 0xFu) - (start_slot & 0xFu) + end_length) & 0x1Fu);
+}
+
+struct Context {
+  uint8_t tid = 0;
+  uint8_t priv = 0;
+  uint8_t cid = 0;
+  uint8_t Packed() const {
+    return static_cast<uint8_t>(((tid & 1) << 5) | ((priv & 3) << 3) | (cid & 7));
+  }
+  bool operator==(const Context& other) const { return Packed() == other.Packed(); }
+  bool operator!=(const Context& other) const { return !(*this == other); }
+};
+
+// Package hashes
+inline uint16_t BtbSet(uint64_t pc, uint8_t tid, uint8_t mode) {
+  const uint64_t window = PcWindow(pc);
+  if (mode == kModePart) return static_cast<uint16_t>(((tid & 1u) << 9) | (window & 0x1FFu));
+  return static_cast<uint16_t>(window & 0x3FFu);
+}
+
+inline uint16_t BtbTag(uint64_t pc) {
+  const uint64_t window = PcWindow(pc);
+  return static_cast<uint16_t>(((window >> 10) & 0xFFFFu) ^ ((window >> 26) & 0xFFu));
+}
+
+inline uint16_t BimIndex(uint64_t pc, const Context& ctx, uint8_t mode) {
+  const uint32_t hash = static_cast<uint32_t>((pc & 0x3FFu) ^ ((pc >> 10) & 0x3FFu));
+  const uint32_t top = mode == kModeSingle ? static_cast<uint32_t>((pc >> 20) & 1u) : (ctx.tid & 1u);
+  const uint32_t privileged = (ctx.priv & 3) != kPrivUser ? 1u : 0u;
+  return static_cast<uint16_t>((top << 10) | (((hash >> 1) & 0x1FFu) << 1) | privileged);
+}
+
+inline uint16_t L0Tag(uint64_t pc) {
+  return static_cast<uint16_t>((pc & 0xFFFFu) ^ ((pc >> 16) & 0xFFFFu) ^ ((pc >> 32) & 0x3Fu));
+}
+
+struct BlockPred {
+  uint8_t end_slot = 15;
+  bool end_rvc = false;
+  uint8_t end_type = kBrNone;
+  bool taken = false;
+  uint64_t next_pc = 0;
+  uint8_t hist_cnt = 0;
+  uint8_t hist_dir = 0;
+  bool operator==(const BlockPred& other) const {
+    return end_slot == other.end_slot && end_rvc == other.end_rvc && end_type == other.end_type &&
+           taken == other.taken && next_pc == other.next_pc && hist_cnt == other.hist_cnt &&
+           hist_dir == other.hist_dir;
+  }
+  bool operator!=(const BlockPred& other) const { return !(*this == other); }
+};
+
+// Default block of an L0 miss
+inline BlockPred FallThrough(uint64_t pc) {
+  BlockPred pred;
+  pred.next_pc = NextWindowPc(pc);
+  return pred;
+}
+
+struct BtbEntry {
+  bool valid = false;
+  uint16_t tag = 0;
+  Context ctx;
+  uint8_t slot = 0;
+  bool rvc = false;
+  uint8_t type = kBrNone;
+  uint64_t target = 0;
+};
+
+struct BtbWayMeta {
+  bool valid = false;
+  bool hit = false;
+  uint8_t slot = 0;
+  bool rvc = false;
+  uint8_t type = kBrNone;
+};
+
+struct BtbHit {
+  bool valid = false;
+  uint8_t way = 0;
+  uint8_t slot = 0;
+  bool rvc = false;
+  uint8_t type = kBrNone;
+  uint64_t target = 0;
+};
+
+struct BtbResponse {
+  std::array<BtbHit, kBtbWays> hits{};
+  std::array<BtbWayMeta, kBtbWays> ways{};
+};
+
+struct BimRow {
+  bool valid = false;
+  Context ctx;
+  std::array<uint8_t, kBranchSlots> ctr{};
+  bool operator==(const BimRow& other) const {
+    return valid == other.valid && ctx == other.ctx && ctr == other.ctr;
+  }
+  bool operator!=(const BimRow& other) const { return !(*this == other); }
+};
+
+struct Meta {
+  uint8_t epoch = 0;
+  Context ctx;
+  uint64_t start_pc = 0;
+  std::array<BtbWayMeta, kBtbWays> btb{};
+  uint16_t bim_idx = 0;
+  BimRow bim_row;
+  std::array<bool, kBranchSlots> cond_valid{};
+  std::array<uint8_t, kBranchSlots> cond_slot{};
+  std::array<bool, kBranchSlots> cond_dir{};
+};
+
+struct TrainRecord {
+  bool valid = false;
+  RetireIn rec;
+  Meta meta;
+  uint8_t start_slot = 0;
+  bool redirected = false;
+  uint8_t redirect_slot = 0;
+};
+
+struct BtbWrite {
+  uint8_t way_mask = 0;
+  uint16_t set = 0;
+  std::array<BtbEntry, kBtbWays> data{};
+};
+
+struct BimWrite {
+  bool we = false;
+  uint16_t idx = 0;
+  BimRow row;
+};
+
+struct UpdateEntry {
+  BtbWrite btb;
+  BimWrite bim;
+};
+
+// Redirect as accepted, one per thread and cycle
+struct Redirect {
+  bool valid = false;
+  uint8_t tid = 0;
+  uint8_t kind = kRedirMispredict;
+  uint8_t source = kSourcePredecode;
+  uint16_t fsn = 0;
+  uint8_t slot = 0;
+  uint8_t type = kBrNone;
+  bool rvc = false;
+  bool taken = false;
+  uint64_t new_pc = 0;
+  bool ctx_change = false;
+  Context ctx;
+};
+
+struct FtqWrite {
+  bool valid = false;
+  uint8_t tid = 0;
+  uint16_t fsn = 0;
+  uint64_t start_pc = 0;
+  BlockPred pred;
+  Meta meta;
+};
+
+struct L0Write {
+  bool valid = false;
+  bool hit = false;
+  uint8_t idx = 0;
+  uint64_t pc = 0;
+  Context ctx;
+  BlockPred pred;
+};
+
+struct SlotGrant {
+  bool pred_valid = false;
+  uint8_t pred_tid = 0;
+  bool write_valid = false;
+  uint8_t write_tid = 0;
+};
+
+enum class EventKind : uint8_t {
+  kBlockPredicted,
+  kOverride,
+  kRedirectAccepted,
+  kRedirectDropped,
+  kRetireAccepted,
+  kRetireDropped,
+  kTrainingDropped,
+  kTrainingWrite,
+  kUpdateDropped,
+  kFetchChosen,
+  kFetchAccepted,
+  kFetchWithdrawn,
+  kWalkStarted,
+  kWalkDone
+};
+
+enum class DropReason : uint8_t {
+  kNone,
+  kRange,
+  kOrder,
+  kSingleMode,
+  kOtherSourceWon,
+  kEpoch,
+  kWalk,
+  kQueueFull
+};
+
+struct Event {
+  EventKind kind = EventKind::kBlockPredicted;
+  uint64_t cycle = 0;
+  uint8_t tid = 0;
+  uint16_t fsn = 0;
+  uint8_t slot = 0;
+  uint8_t lane = 0;
+  uint8_t source = kSourcePredecode;
+  uint8_t redirect_kind = kRedirMispredict;
+  DropReason reason = DropReason::kNone;
+  uint64_t pc = 0;
+  BlockPred pred;
+  BlockPred s0_pred;
+  bool l0_hit = false;
+  bool block_end = false;
+  uint16_t btb_set = 0;
+  uint8_t way_mask = 0;
+  bool bim_we = false;
+  uint16_t bim_idx = 0;
+  uint8_t mode = kModeSingle;
+};
+
+// Signals of one cycle, computed from the state at its start
+struct CycleWires {
+  uint64_t cycle = 0;
+  uint8_t mode = kModeSingle;
+  bool walk_active = false;
+  bool walk_start = false;
+  std::array<bool, kThreads> pred_enable{};
+  std::array<uint16_t, kThreads> head_after_retire{};
+  std::array<Redirect, kThreads> redirect{};
+  SlotGrant grant;
+  FtqWrite ftq_write;
+  std::array<bool, kThreads> overridden{};
+  std::array<std::array<uint8_t, kCounters>, kThreads> events{};
+  uint8_t errors_set = 0;
+  std::vector<Event>* log = nullptr;
+
+  void Count(uint8_t tid, Counter counter) { ++events[tid & 1][counter]; }
+  void Flag(ErrorBit bit) { errors_set = static_cast<uint8_t>(errors_set | (1u << bit)); }
+  bool Squashes(uint8_t tid) const {
+    return redirect[tid & 1].valid && redirect[tid & 1].kind != kRedirReplay;
+  }
+  void Log(Event event) {
+    event.cycle = cycle;
+    if (log != nullptr) log->push_back(event);
+  }
+};
+
+}  // namespace chj

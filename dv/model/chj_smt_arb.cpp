@@ -1,0 +1,97 @@
+// Chojnice-BPU model SMT arbiter
+#include <bitset>
+
+#include "chj_units.h"
+
+namespace chj {
+
+void SmtArb::Reset() {
+  history_.fill(0);
+  history_next_.fill(0);
+  last_pred_winner_ = 1;
+  last_pred_winner_next_ = 1;
+  last_cache_winner_ = 1;
+  last_cache_winner_next_ = 1;
+}
+
+int SmtArb::credits(int tid) const {
+  return static_cast<int>(std::bitset<32>(history_[tid]).count());
+}
+
+void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPipe& pipe,
+                              const Ftq& ftq, const Train& train) {
+  last_pred_winner_next_ = last_pred_winner_;
+  last_cache_winner_next_ = last_cache_winner_;
+  std::array<bool, kThreads> want{};
+  std::array<bool, kThreads> write_request{};
+
+  // Find the threads that can use the slot
+  for (int t = 0; t < kThreads; ++t) {
+    if (wires.mode == kModeSingle && t != 0) continue;
+    const int share = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
+    const PredPipe::ThreadState& thread = pipe.thread(t);
+    const bool gate = thread.started && wires.pred_enable[t] && !thread.recovering;
+    const bool room = ftq.Occupancy(t) + pipe.Inflight(t) < share;
+    if (gate && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);
+    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active;
+    want[t] = (gate && room) || write_request[t];
+  }
+
+  // Pick the winner: urgency, then stall hint, then alternation
+  int winner = -1;
+  std::array<bool, kThreads> charged{};
+  if (wires.walk_active) {
+    charged = {true, true};
+  } else if (want[0] && want[1]) {
+    const bool urgent0 = credits(0) < kCreditMin;
+    const bool urgent1 = credits(1) < kCreditMin;
+    if (urgent0 != urgent1) {
+      winner = urgent0 ? 0 : 1;
+    } else if (in.icache_stall[0] != in.icache_stall[1]) {
+      winner = in.icache_stall[0] ? 1 : 0;
+    } else {
+      winner = last_pred_winner_ == 0 ? 1 : 0;
+    }
+    last_pred_winner_next_ = static_cast<uint8_t>(winner);
+  } else if (want[0]) {
+    winner = 0;
+  } else if (want[1]) {
+    winner = 1;
+  }
+
+  if (winner >= 0) {
+    charged[winner] = true;
+    if (write_request[winner]) {
+      wires.grant.write_valid = true;
+      wires.grant.write_tid = static_cast<uint8_t>(winner);
+    } else {
+      wires.grant.pred_valid = true;
+      wires.grant.pred_tid = static_cast<uint8_t>(winner);
+      wires.Count(static_cast<uint8_t>(winner), kCntPredSlots);
+    }
+  }
+
+  // Shift the slot owners into the credit windows
+  for (int t = 0; t < kThreads; ++t) {
+    history_next_[t] = (history_[t] << 1) | (charged[t] ? 1u : 0u);
+  }
+}
+
+int SmtArb::ChooseCache(const std::array<bool, kThreads>& ready) {
+  if (ready[0] && ready[1]) {
+    const int winner = last_cache_winner_ == 0 ? 1 : 0;
+    last_cache_winner_next_ = static_cast<uint8_t>(winner);
+    return winner;
+  }
+  if (ready[0]) return 0;
+  if (ready[1]) return 1;
+  return -1;
+}
+
+void SmtArb::Commit() {
+  history_ = history_next_;
+  last_pred_winner_ = last_pred_winner_next_;
+  last_cache_winner_ = last_cache_winner_next_;
+}
+
+}  // namespace chj

@@ -1,0 +1,387 @@
+// Chojnice-BPU model units
+#pragma once
+
+#include <array>
+#include <cstdint>
+
+#include "chj_model_types.h"
+
+namespace chj {
+
+class Btb;
+class Bimodal;
+class Ftq;
+class IsoCtrl;
+class L0Btb;
+class PredPipe;
+class SmtArb;
+class Train;
+
+// L0 BTB, flops, written from s2 on an override
+class L0Btb {
+ public:
+  struct Entry {
+    bool valid = false;
+    Context ctx;
+    uint16_t tag = 0;
+    BlockPred pred;
+  };
+  struct Lookup {
+    bool hit = false;
+    uint8_t idx = 0;
+    BlockPred pred;
+  };
+
+  void Reset();
+  Lookup Find(uint64_t pc, const Context& ctx) const;
+  void Write(const L0Write& write);
+  void Clear() { clear_pending_ = true; }
+  void Commit();
+
+  const Entry& entry(int index) const { return entries_[index]; }
+  uint8_t pointer() const { return pointer_; }
+
+ private:
+  std::array<Entry, kL0Entries> entries_{};
+  uint8_t pointer_ = 0;
+  bool write_pending_ = false;
+  uint8_t write_index_ = 0;
+  Entry write_entry_;
+  uint8_t pointer_next_ = 0;
+  bool clear_pending_ = false;
+};
+
+// Main BTB, four single-port way arrays
+class Btb {
+ public:
+  using Row = std::array<BtbEntry, kBtbWays>;
+
+  void Reset();
+  const Row& ReadSet(uint16_t set) const { return rows_[set % kBtbSets]; }
+  static BtbResponse Respond(const Row& row, uint64_t pc, const Context& ctx);
+  void Write(const BtbWrite& write);
+  void Commit();
+
+  const BtbEntry& entry(int set, int way) const { return rows_[set][way]; }
+
+ private:
+  std::array<Row, kBtbSets> rows_{};
+  bool write_pending_ = false;
+  BtbWrite write_;
+};
+
+// TAGE bimodal base table
+class Bimodal {
+ public:
+  void Reset();
+  const BimRow& Read(uint16_t idx) const { return rows_[idx % kBimRows]; }
+  static uint8_t Counter(const BimRow& row, const Context& ctx, int slot);
+  void Write(const BimWrite& write);
+  void Commit();
+
+  const BimRow& row(int idx) const { return rows_[idx]; }
+
+ private:
+  std::array<BimRow, kBimRows> rows_{};
+  bool write_pending_ = false;
+  BimWrite write_;
+};
+
+// Units not built yet, stepped in their place in the cycle order
+class TageTagged {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+class Ittage {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+class History {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+class ReturnStack {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+class DependencePredictor {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+class PrecomputeEngine {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+class Correspondence {
+ public:
+  void Reset() {}
+  void Evaluate(CycleWires&) {}
+  void Commit() {}
+};
+
+// Prediction pipeline s0 to s2 with the thread PC registers
+class PredPipe {
+ public:
+  struct Stage {
+    bool valid = false;
+    uint8_t tid = 0;
+    Context ctx;
+    uint64_t pc = 0;
+    BlockPred s0_pred;
+    bool l0_hit = false;
+    uint8_t l0_idx = 0;
+    Btb::Row btb_row{};
+    BtbResponse btb;
+    uint16_t bim_idx = 0;
+    BimRow bim_row;
+  };
+  struct ThreadState {
+    bool started = false;
+    uint64_t pc = 0;
+    Context ctx;
+    bool recovering = false;
+  };
+
+  void Reset();
+  void Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimodal& bim, const Ftq& ftq,
+                const IsoCtrl& iso);
+  void Commit();
+
+  static BlockPred FinalPrediction(const Stage& stage, uint8_t epoch, Meta* meta);
+
+  const ThreadState& thread(int tid) const { return threads_[tid]; }
+  int Inflight(int tid) const;
+  bool Empty() const { return !s1_.valid && !s2_.valid; }
+  const Stage& s1() const { return s1_; }
+  const Stage& s2() const { return s2_; }
+
+ private:
+  std::array<ThreadState, kThreads> threads_{};
+  std::array<ThreadState, kThreads> threads_next_{};
+  Stage s1_;
+  Stage s2_;
+  Stage s1_next_;
+  Stage s2_next_;
+};
+
+// Fetch target queue: pointers, entries, issue, redirects and retire
+class Ftq {
+ public:
+  struct Entry {
+    uint64_t start_pc = 0;
+    BlockPred pred;
+    Meta meta;
+    uint8_t start_slot = 0;
+    uint8_t end_slot = 15;
+    bool end_rvc = false;
+    uint8_t end_type = kBrNone;
+    bool taken = false;
+    uint64_t next_pc = 0;
+    bool redirected = false;
+    uint8_t redirect_slot = 0;
+  };
+  struct ThreadState {
+    uint16_t head = 0;
+    uint16_t issue = 0;
+    uint16_t tail = 0;
+    bool replay_valid = false;
+    uint16_t replay_fsn = 0;
+    uint8_t replay_slot = 0;
+    bool retired_any = false;
+    uint8_t last_retired_slot = 0;
+  };
+
+  void Reset();
+  void EvaluateRetire(const PortsIn& in, CycleWires& wires);
+  void EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso, const PredPipe& pipe);
+  void EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb);
+  void Commit();
+
+  static int Index(int tid, uint16_t fsn, uint8_t mode);
+
+  const ThreadState& thread(int tid) const { return threads_[tid]; }
+  uint16_t Occupancy(int tid) const {
+    return static_cast<uint16_t>(threads_[tid].tail - threads_[tid].head);
+  }
+  bool Empty() const;
+  const FetchOut& presented() const { return out_; }
+  const std::array<TrainRecord, kRetireLanes>& train_out() const { return train_out_; }
+  const Entry& entry(int index) const { return entries_[index]; }
+
+ private:
+  struct Truncation {
+    bool valid = false;
+    int index = 0;
+    uint8_t slot = 0;
+    bool rvc = false;
+    uint8_t type = kBrNone;
+    bool taken = false;
+    uint64_t next_pc = 0;
+  };
+
+  std::array<Entry, kFtqDepth> entries_{};
+  std::array<ThreadState, kThreads> threads_{};
+  std::array<ThreadState, kThreads> threads_next_{};
+  FetchOut out_;
+  FetchOut out_next_;
+  std::array<TrainRecord, kRetireLanes> train_out_{};
+  std::array<TrainRecord, kRetireLanes> train_out_next_{};
+  bool write_pending_ = false;
+  int write_index_ = 0;
+  Entry write_entry_;
+  std::array<Truncation, kThreads> truncations_{};
+};
+
+// Retire training: accumulators, update queues and the allocation filter
+class Train {
+ public:
+  struct Accumulator {
+    bool active = false;
+    uint16_t bim_idx = 0;
+    BimRow bim_row;
+    uint16_t set = 0;
+    uint8_t way_mask = 0;
+    std::array<BtbEntry, kBtbWays> data{};
+    uint16_t retired_slots = 0;
+  };
+  struct FilterEntry {
+    uint64_t pc = 0;
+    Context ctx;
+  };
+  struct ThreadState {
+    Accumulator acc;
+    std::array<UpdateEntry, kUpdateQueueDepth> queue{};
+    int queue_count = 0;
+    std::array<FilterEntry, kAllocFilterDepth> filter{};
+    int filter_count = 0;
+    bool clear_pending = false;
+  };
+
+  void Reset();
+  void Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb& btb, Bimodal& bim);
+  void ClearAll() { clear_all_pending_ = true; }
+  void Commit();
+
+  int queue_size(int tid) const { return threads_[tid].queue_count; }
+  bool Idle() const;
+  const ThreadState& thread(int tid) const { return threads_[tid]; }
+  uint8_t alloc_pointer() const { return alloc_pointer_; }
+
+ private:
+  void Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record);
+  static bool FilterHolds(const ThreadState& thread, uint64_t pc, const Context& ctx);
+  static void FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx);
+
+  std::array<ThreadState, kThreads> threads_{};
+  std::array<ThreadState, kThreads> next_{};
+  uint8_t alloc_pointer_ = 0;
+  uint8_t alloc_pointer_next_ = 0;
+  bool clear_all_pending_ = false;
+};
+
+// SMT arbiter for prediction slots and cache slots
+class SmtArb {
+ public:
+  void Reset();
+  void EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPipe& pipe, const Ftq& ftq,
+                        const Train& train);
+  int ChooseCache(const std::array<bool, kThreads>& ready);
+  void Commit();
+
+  uint32_t history(int tid) const { return history_[tid]; }
+  int credits(int tid) const;
+  uint8_t last_pred_winner() const { return last_pred_winner_; }
+
+ private:
+  std::array<uint32_t, kThreads> history_{};
+  std::array<uint32_t, kThreads> history_next_{};
+  uint8_t last_pred_winner_ = 1;
+  uint8_t last_pred_winner_next_ = 1;
+  uint8_t last_cache_winner_ = 1;
+  uint8_t last_cache_winner_next_ = 1;
+};
+
+// Isolation and mode control: modes, quiesce, clean walk, ASID map
+class IsoCtrl {
+ public:
+  struct State {
+    uint8_t mode = kModeSingle;
+    uint8_t target_mode = kModeSingle;
+    bool pending = false;
+    bool quiesce = false;
+    bool walk_active = true;
+    bool walk_for_mode = false;
+    uint16_t walk_row = 0;
+    bool init_done = false;
+    std::array<uint8_t, kThreads> epoch{};
+    std::array<std::array<bool, kCidsPerThread>, kThreads> cid_valid{};
+    std::array<std::array<uint16_t, kCidsPerThread>, kThreads> cid_asid{};
+    std::array<uint8_t, kThreads> victim{};
+  };
+
+  void Reset();
+  void Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, const Train& train);
+  uint8_t LookupCid(int tid, uint16_t asid) const;
+  void AcceptAsid(int tid, uint16_t asid);
+  void RequestMode(uint8_t mode);
+  void EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0, Train& train);
+  void Commit() { state_ = next_; }
+
+  const State& state() const { return state_; }
+  uint8_t epoch(int tid) const { return state_.epoch[tid]; }
+
+ private:
+  State state_;
+  State next_;
+};
+
+// APB registers and event counters
+class ApbRegs {
+ public:
+  struct State {
+    uint8_t mode_req = kModeSingle;
+    bool pce_en = true;
+    bool lookahead_en = true;
+    uint8_t conf_threshold = 2;
+    uint8_t wait_limit = 4;
+    uint8_t err = 0;
+    bool freeze = false;
+    std::array<std::array<uint32_t, kCounters>, kThreads> counters{};
+  };
+
+  void Reset() { state_ = State{}; next_ = state_; }
+  void Access(const PortsIn& in, const IsoCtrl& iso, PortsOut& out) const;
+  void Evaluate(const PortsIn& in, CycleWires& wires, IsoCtrl& iso);
+  void Commit() { state_ = next_; }
+
+  const State& state() const { return state_; }
+  uint32_t CtrlValue() const;
+  static uint32_t StatusValue(const IsoCtrl& iso);
+
+ private:
+  enum class WriteAction { kError, kCtrl, kErr, kCounterCtrl };
+  WriteAction Decode(const PortsIn& in, const IsoCtrl& iso, State* written) const;
+
+  State state_;
+  State next_;
+};
+
+}  // namespace chj
