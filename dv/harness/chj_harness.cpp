@@ -1,0 +1,621 @@
+// Top-level harness against the reference model
+#include <unistd.h>
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "chj_model.h"
+#include "chj_ports.h"
+#include "chj_random_stim.h"
+
+#ifndef CHJ_MODEL_ONLY
+#include "chj_dut.h"
+#endif
+
+namespace {
+
+using chj::FetchOut;
+using chj::PortsIn;
+using chj::PortsOut;
+using chj::RedirectIn;
+using chj::RetireIn;
+
+constexpr uint64_t kProgressEvery = 10000;
+constexpr size_t kHistory = 8;
+constexpr uint64_t kFirstBlockCycle = 2050;
+constexpr uint16_t kShareMax = 64;
+constexpr uint16_t kRegCtrl = 0x004;
+constexpr uint16_t kRegStatus = 0x008;
+
+uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
+
+std::string Hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "0x%" PRIx64, value);
+  return text;
+}
+
+std::string FormatFetch(const FetchOut& f) {
+  std::ostringstream s;
+  s << "t" << int(f.tid) << " fsn " << f.fsn << " pc " << Hex(f.pc) << " len " << int(f.len)
+    << " end " << int(f.end_slot) << " type " << int(f.end_type) << " taken " << f.taken << " next "
+    << Hex(f.next_pc);
+  return s.str();
+}
+
+std::string FormatRedirect(const char* name, const RedirectIn& r, bool execute) {
+  std::ostringstream s;
+  static const char* kKinds[] = {"mis", "rep", "start", "k3"};
+  s << " " << name << "[" << (execute ? kKinds[r.kind & 3U] : "mis") << " t" << int(r.tid) << " "
+    << r.fsn << ":" << int(r.slot) << " ty" << int(r.type) << (r.rvc ? " c" : "")
+    << (r.taken ? " tk" : "") << " " << Hex(r.pc);
+  if (execute) s << " p" << int(r.priv) << " a" << Hex(r.asid);
+  s << "]";
+  return s.str();
+}
+
+std::string FormatInputs(uint64_t cycle, const PortsIn& in) {
+  std::ostringstream s;
+  s << "  c" << cycle << " rst_n " << in.rst_n << " rdy " << in.fetch_ready << " stall "
+    << in.icache_stall[0] << in.icache_stall[1];
+  if (in.pd_redirect.valid) s << FormatRedirect("pd", in.pd_redirect, false);
+  if (in.ex_redirect.valid) s << FormatRedirect("ex", in.ex_redirect, true);
+  for (int lane = 0; lane < chj::kRetireLanes; ++lane) {
+    const RetireIn& r = in.retire[lane];
+    if (!r.valid) continue;
+    s << " ret" << lane << "[t" << int(r.tid) << " " << r.fsn << ":" << int(r.slot) << " ty"
+      << int(r.type) << (r.taken ? " tk" : "") << (r.block_end ? " end" : "") << "]";
+  }
+  if (in.psel) {
+    s << " apb[" << (in.penable ? "access " : "setup ") << (in.pwrite ? "wr " : "rd ")
+      << Hex(in.paddr);
+    if (in.pwrite) s << " " << Hex(in.pwdata) << " strb " << Hex(in.pstrb);
+    s << "]";
+  }
+  return s.str();
+}
+
+// Invariants seen from the ports alone: FSN order, replay contents, request stability
+class PortChecker {
+ public:
+  // Returns an empty string, or a description of the broken rule
+  std::string Check(const PortsIn& in, const PortsOut& out) {
+    if (!in.rst_n) {
+      *this = PortChecker();
+      return {};
+    }
+    std::string error = CheckStable(out);
+    if (error.empty()) ObserveApb(in, out);
+    if (error.empty()) error = CheckTransfer(in, out);
+    if (error.empty()) error = ApplyRetire(in);
+    bool squashed = false;
+    for (int tid = 0; tid < chj::kThreads && error.empty(); ++tid) {
+      error = ApplyRedirects(tid, in, out, squashed);
+    }
+    presented_ = out.fetch.valid && !in.fetch_ready;
+    presented_fetch_ = out.fetch;
+    presented_squashed_ = squashed;
+    ++since_reset_;
+    return error;
+  }
+
+  uint64_t resends() const { return resends_; }
+  uint64_t blocks_checked() const { return new_blocks_; }
+  uint64_t retired() const { return retired_; }
+
+ private:
+  struct Seen {
+    FetchOut req;
+    uint8_t start_slot = 0;
+    uint8_t end_len = 2;
+
+    // A block chosen for the fetch port before its truncation keeps its old end
+    bool stale_ok = false;
+    FetchOut stale;
+  };
+
+  struct ThreadCheck {
+    uint16_t head = 0;
+    uint16_t next = 0;
+    std::deque<Seen> blocks;  // transferred blocks from the head on
+    int last_slot = -1;
+    bool replay_pending = false;
+    uint16_t replay_fsn = 0;
+    uint8_t replay_slot = 0;
+    bool expect_pc_valid = false;
+    uint64_t expect_pc = 0;
+
+    // A replay ahead of the issue point leaves the block already chosen on its way
+    bool skip_valid = false;
+    uint16_t skip_fsn = 0;
+  };
+
+  enum class Flight { kYes, kNo, kUnknown };
+
+  Flight InFlight(int tid, uint16_t fsn) const {
+    const ThreadCheck& t = threads_[tid];
+    const uint16_t d = Dist(t.head, fsn);
+    if (d < t.blocks.size()) return Flight::kYes;
+    if (since_reset_ < kFirstBlockCycle) return Flight::kNo;
+    if (tid == 1 && mode_certain_ && mode_ == 0) return Flight::kNo;
+    if (d >= kShareMax) return Flight::kNo;
+    return Flight::kUnknown;
+  }
+
+  std::string CheckStable(const PortsOut& out) {
+    if (!presented_) return {};
+    const FetchOut& p = presented_fetch_;
+    if (presented_squashed_) {
+      if (out.fetch.valid && out.fetch.tid == p.tid) {
+        return "fetch request {" + FormatFetch(p) + "} was squashed by a redirect but {" +
+               FormatFetch(out.fetch) + "} of the same thread follows it";
+      }
+      return {};
+    }
+    const FetchOut& o = out.fetch;
+    if (!o.valid || o.tid != p.tid || o.fsn != p.fsn || o.pc != p.pc || o.len != p.len ||
+        o.taken != p.taken || o.end_slot != p.end_slot || o.end_type != p.end_type ||
+        o.next_pc != p.next_pc) {
+      return "fetch request {" + FormatFetch(p) + "} changed before its transfer to {" +
+             (o.valid ? FormatFetch(o) : std::string("not valid")) + "}";
+    }
+    return {};
+  }
+
+  // Follow the mode from CTRL writes and STATUS reads
+  void ObserveApb(const PortsIn& in, const PortsOut& out) {
+    if (!(in.psel && in.penable) || out.pslverr) return;
+    if (in.pwrite && in.paddr == kRegCtrl) {
+      const uint8_t request = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_req_;
+      if (request != ctrl_req_ || (mode_certain_ && request != mode_)) mode_certain_ = false;
+      ctrl_req_ = request;
+    }
+    if (!in.pwrite && in.paddr == kRegStatus) {
+      const bool pending = (out.prdata >> 5) & 1U;
+      if (!pending) {
+        mode_certain_ = true;
+        mode_ = out.prdata & 3U;
+      }
+    }
+  }
+
+  std::string CheckTransfer(const PortsIn& in, const PortsOut& out) {
+    if (!(out.fetch.valid && in.fetch_ready)) return {};
+    const FetchOut& f = out.fetch;
+    const int tid = f.tid & 1;
+    ThreadCheck& t = threads_[tid];
+    const int slot = f.pc & 15U;
+    const int end_len = static_cast<int>(f.len) - (static_cast<int>(f.end_slot) - slot);
+    if (f.end_slot < slot || end_len < 1 || end_len > 2 || (f.end_type == chj::kBrNone && end_len != 2)) {
+      return "fetch request {" + FormatFetch(f) + "} has a length that fits no end";
+    }
+    const bool skipped = t.skip_valid && f.fsn == t.skip_fsn;
+    t.skip_valid = false;
+    if (skipped) {
+      const Seen& stored = t.blocks[Dist(t.head, f.fsn)];
+      if (f.end_slot != stored.req.end_slot || f.next_pc != stored.req.next_pc) {
+        return "block {" + FormatFetch(f) + "} sent before a replay point differs from {" +
+               FormatFetch(stored.req) + "}";
+      }
+      ++resends_;
+      return {};
+    }
+    if (f.fsn != t.next) {
+      return "thread " + std::to_string(tid) + " transferred FSN " + std::to_string(f.fsn) +
+             " where FSN " + std::to_string(t.next) + " was due";
+    }
+    const uint16_t index = Dist(t.head, f.fsn);
+    if (index < t.blocks.size()) {
+      // A block sent again after a replay
+      Seen& stored = t.blocks[index];
+      FetchOut expected = stored.req;
+      if (t.replay_pending && f.fsn == t.replay_fsn) {
+        expected.pc = (expected.pc & ~15ULL) | t.replay_slot;
+        expected.len = static_cast<uint8_t>(expected.end_slot - t.replay_slot + stored.end_len);
+        t.replay_pending = false;
+      }
+      auto same = [&f](const FetchOut& e) {
+        return f.pc == e.pc && f.len == e.len && f.taken == e.taken && f.end_slot == e.end_slot &&
+               f.end_type == e.end_type && f.next_pc == e.next_pc;
+      };
+      const bool stale = stored.stale_ok && same(stored.stale);
+      stored.stale_ok = false;
+      if (!same(expected) && !stale) {
+        return "replayed block {" + FormatFetch(f) + "} differs from the stored block {" +
+               FormatFetch(expected) + "}";
+      }
+      ++resends_;
+    } else {
+      if (t.expect_pc_valid && f.pc != t.expect_pc) {
+        return "block {" + FormatFetch(f) + "} does not start at " + Hex(t.expect_pc) +
+               ", where the previous block or redirect of its thread leads";
+      }
+      Seen seen;
+      seen.req = f;
+      seen.start_slot = static_cast<uint8_t>(slot);
+      seen.end_len = static_cast<uint8_t>(end_len);
+      t.blocks.push_back(seen);
+      t.expect_pc_valid = true;
+      t.expect_pc = f.next_pc;
+      ++new_blocks_;
+    }
+    ++t.next;
+    return {};
+  }
+
+  std::string ApplyRetire(const PortsIn& in) {
+    for (int lane = 0; lane < chj::kRetireLanes; ++lane) {
+      const RetireIn& r = in.retire[lane];
+      if (!r.valid) continue;
+      const int tid = r.tid & 1;
+      ThreadCheck& t = threads_[tid];
+      if (r.fsn != t.head) continue;
+      const Flight flight = InFlight(tid, r.fsn);
+      if (flight == Flight::kUnknown) {
+        return "retire record of thread " + std::to_string(tid) + " at FSN " + std::to_string(r.fsn) +
+               " names a block that may be in flight but was never transferred; the checker cannot decide it";
+      }
+      if (flight == Flight::kNo) continue;
+      if (t.last_slot >= 0 && r.slot <= t.last_slot) continue;
+      t.last_slot = r.slot;
+      if (!r.block_end) continue;
+      if (t.replay_pending && t.replay_fsn == t.head) t.replay_pending = false;
+      t.blocks.pop_front();
+      ++t.head;
+      t.last_slot = -1;
+      ++retired_;
+      if (Dist(t.head, t.next) > kShareMax) {
+        return "thread " + std::to_string(tid) + " retired block " + std::to_string(r.fsn) +
+               " before it was sent again after a replay";
+      }
+    }
+    return {};
+  }
+
+  std::string ApplyRedirects(int tid, const PortsIn& in, const PortsOut& out, bool& squashed) {
+    ThreadCheck& t = threads_[tid];
+    struct Candidate {
+      bool valid = false;
+      bool in_range = false;
+      bool execute = false;
+      RedirectIn r;
+    } pd, ex;
+    if (in.pd_redirect.valid && (in.pd_redirect.tid & 1) == tid) {
+      pd.valid = true;
+      pd.r = in.pd_redirect;
+      pd.r.kind = chj::kRedirMispredict;
+    }
+    if (in.ex_redirect.valid && (in.ex_redirect.tid & 1) == tid) {
+      ex.valid = true;
+      ex.execute = true;
+      ex.r = in.ex_redirect;
+    }
+    const bool dropped_thread = tid == 1 && mode_certain_ && mode_ == 0;
+    for (Candidate* c : {&pd, &ex}) {
+      if (!c->valid || dropped_thread) continue;
+      if (c->r.kind == chj::kRedirStart) {
+        c->in_range = true;
+        continue;
+      }
+      if (c->r.kind > chj::kRedirStart) continue;
+      const Flight flight = InFlight(tid, c->r.fsn);
+      if (flight == Flight::kUnknown) {
+        return "redirect of thread " + std::to_string(tid) + " at FSN " + std::to_string(c->r.fsn) +
+               " names a block that may be in flight but was never transferred; the checker cannot decide it";
+      }
+      if (flight == Flight::kNo) continue;
+      const Seen& b = t.blocks[Dist(t.head, c->r.fsn)];
+      c->in_range = c->r.slot >= b.start_slot && c->r.slot <= b.req.end_slot;
+    }
+
+    // Choose the winner: a start, else the older (FSN, slot), ties to execute
+    const Candidate* win = nullptr;
+    if (ex.in_range && ex.r.kind == chj::kRedirStart) {
+      win = &ex;
+    } else if (pd.in_range && ex.in_range) {
+      const uint32_t pd_age = (static_cast<uint32_t>(Dist(t.head, pd.r.fsn)) << 4) | pd.r.slot;
+      const uint32_t ex_age = (static_cast<uint32_t>(Dist(t.head, ex.r.fsn)) << 4) | ex.r.slot;
+      win = pd_age < ex_age ? &pd : &ex;
+    } else if (pd.in_range) {
+      win = &pd;
+    } else if (ex.in_range) {
+      win = &ex;
+    }
+    if (win == nullptr) return {};
+    const RedirectIn& r = win->r;
+    const bool presented_here = out.fetch.valid && !in.fetch_ready && (out.fetch.tid & 1) == tid;
+    const uint16_t presented_d = Dist(t.head, out.fetch.fsn);
+
+    if (r.kind == chj::kRedirStart) {
+      t.blocks.clear();
+      t.next = t.head;
+      t.last_slot = -1;
+      t.replay_pending = false;
+      t.expect_pc_valid = mode_certain_ || tid == 0;
+      t.expect_pc = r.pc;
+      if (presented_here) squashed = true;
+      return {};
+    }
+    const uint16_t d = Dist(t.head, r.fsn);
+    if (r.kind == chj::kRedirMispredict) {
+      Seen& b = t.blocks[d];
+      const bool presented_f = out.fetch.valid && (out.fetch.tid & 1) == tid && out.fetch.fsn == r.fsn;
+      if (Dist(t.head, t.next) <= d || presented_f) {
+        b.stale_ok = true;
+        b.stale = presented_f ? out.fetch : b.req;
+        if (!presented_f && t.replay_pending && t.replay_fsn == r.fsn) {
+          b.stale.pc = (b.stale.pc & ~15ULL) | t.replay_slot;
+          b.stale.len = static_cast<uint8_t>(b.stale.end_slot - t.replay_slot + b.end_len);
+        }
+      }
+      b.req.end_slot = r.slot;
+      b.req.end_type = r.type;
+      b.req.taken = r.taken;
+      b.req.next_pc = r.pc;
+      b.end_len = r.type == chj::kBrNone ? 2 : (r.rvc ? 1 : 2);
+      b.req.len = static_cast<uint8_t>(r.slot - b.start_slot + b.end_len);
+      t.blocks.erase(t.blocks.begin() + d + 1, t.blocks.end());
+      if (Dist(t.head, t.next) > d + 1) t.next = static_cast<uint16_t>(r.fsn + 1);
+      if (t.replay_pending && Dist(t.head, t.replay_fsn) > d) t.replay_pending = false;
+      t.expect_pc_valid = true;
+      t.expect_pc = r.pc;
+      if (presented_here && presented_d > d) squashed = true;
+      return {};
+    }
+    for (size_t i = d; i < t.blocks.size(); ++i) t.blocks[i].stale_ok = false;
+    if (Dist(t.head, t.next) < d) {
+      t.skip_valid = true;
+      t.skip_fsn = t.next;
+    }
+    t.next = r.fsn;
+    t.replay_pending = true;
+    t.replay_fsn = r.fsn;
+    t.replay_slot = r.slot;
+    if (presented_here && presented_d >= d) squashed = true;
+    return {};
+  }
+
+  ThreadCheck threads_[chj::kThreads];
+  uint64_t since_reset_ = 0;
+  bool presented_ = false;
+  bool presented_squashed_ = false;
+  FetchOut presented_fetch_;
+  bool mode_certain_ = true;
+  uint8_t mode_ = 0;
+  uint8_t ctrl_req_ = 0;
+  uint64_t resends_ = 0;
+  uint64_t new_blocks_ = 0;
+  uint64_t retired_ = 0;
+};
+
+// Compare every output with the model, fetch payload only while valid
+std::string Compare(const PortsIn& in, const PortsOut& expected, const PortsOut& seen) {
+  std::ostringstream s;
+  auto field = [&s](const char* name, uint64_t e, uint64_t v) {
+    if (e != v && s.tellp() == 0) s << name << " expected " << Hex(e) << " seen " << Hex(v);
+  };
+  const bool fetch_differs = expected.fetch.valid || seen.fetch.valid;
+  field("o_fetch_valid", expected.fetch.valid, seen.fetch.valid);
+  if (expected.fetch.valid && seen.fetch.valid) {
+    field("o_fetch_tid", expected.fetch.tid, seen.fetch.tid);
+    field("o_fetch_fsn", expected.fetch.fsn, seen.fetch.fsn);
+    field("o_fetch_pc", expected.fetch.pc, seen.fetch.pc);
+    field("o_fetch_len", expected.fetch.len, seen.fetch.len);
+    field("o_fetch_taken", expected.fetch.taken, seen.fetch.taken);
+    field("o_fetch_end_slot", expected.fetch.end_slot, seen.fetch.end_slot);
+    field("o_fetch_end_type", expected.fetch.end_type, seen.fetch.end_type);
+    field("o_fetch_next_pc", expected.fetch.next_pc, seen.fetch.next_pc);
+  }
+  field("o_pcl_req_valid", expected.pcl_req.valid, seen.pcl_req.valid);
+  if (expected.pcl_req.valid && seen.pcl_req.valid) {
+    field("o_pcl_req_tag", expected.pcl_req.tag, seen.pcl_req.tag);
+    field("o_pcl_req_tid", expected.pcl_req.tid, seen.pcl_req.tid);
+    field("o_pcl_req_priv", expected.pcl_req.priv, seen.pcl_req.priv);
+    field("o_pcl_req_asid", expected.pcl_req.asid, seen.pcl_req.asid);
+    field("o_pcl_req_addr", expected.pcl_req.addr, seen.pcl_req.addr);
+  }
+  field("o_pready", expected.pready, seen.pready);
+  if (in.psel && in.penable) {
+    field("o_pslverr", expected.pslverr, seen.pslverr);
+    if (in.rst_n) field("o_prdata", expected.prdata, seen.prdata);
+  }
+  if (s.tellp() != 0 && fetch_differs) {
+    s << " (fetch expected " << (expected.fetch.valid ? "{" + FormatFetch(expected.fetch) + "}" : "none")
+      << ", seen " << (seen.fetch.valid ? "{" + FormatFetch(seen.fetch) + "}" : "none") << ")";
+  }
+  return s.str();
+}
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t cycles = 0;
+  std::string trace;
+  bool model_only = false;
+  std::vector<std::string> plusargs;
+};
+
+void Usage() {
+  std::fprintf(stderr,
+               "usage: chj_harness --test NAME --seed N --cycles N [--trace FILE] [--model-only] "
+               "[+verilator+...]\ntests:");
+  for (const std::string& name : chj::TestNames()) std::fprintf(stderr, " %s", name.c_str());
+  std::fprintf(stderr, "\n");
+}
+
+bool ParseOptions(int argc, char** argv, Options& options) {
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    auto value = [&](std::string& out) {
+      if (i + 1 >= argc) return false;
+      out = argv[++i];
+      return true;
+    };
+    std::string text;
+    if (arg == "--test") {
+      if (!value(options.test)) return false;
+    } else if (arg == "--seed") {
+      if (!value(text)) return false;
+      options.seed = std::strtoull(text.c_str(), nullptr, 0);
+    } else if (arg == "--cycles") {
+      if (!value(text)) return false;
+      options.cycles = std::strtoull(text.c_str(), nullptr, 0);
+    } else if (arg == "--trace") {
+      if (!value(options.trace)) return false;
+    } else if (arg == "--model-only") {
+      options.model_only = true;
+    } else if (!arg.empty() && arg[0] == '+') {
+      options.plusargs.push_back(arg);
+    } else {
+      return false;
+    }
+  }
+  return !options.test.empty() && options.cycles > 0;
+}
+
+#ifndef CHJ_MODEL_ONLY
+// Waveforms go next to the harness executable, in the build folder
+std::string TracePath(const std::string& name) {
+  std::string base = name.substr(name.find_last_of('/') == std::string::npos ? 0 : name.find_last_of('/') + 1);
+  char exe[4096];
+  const ssize_t length = readlink("/proc/self/exe", exe, sizeof(exe) - 1);
+  if (length <= 0) return base;
+  exe[length] = '\0';
+  std::string dir(exe);
+  return dir.substr(0, dir.find_last_of('/') + 1) + base;
+}
+#endif
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  if (!ParseOptions(argc, argv, options)) {
+    Usage();
+    return 2;
+  }
+  chj::StimKnobs knobs;
+  if (!chj::KnobsForTest(options.test, knobs)) {
+    std::fprintf(stderr, "harness: unknown test %s\n", options.test.c_str());
+    Usage();
+    return 2;
+  }
+  const std::string tag = options.test + " seed " + std::to_string(options.seed);
+
+  // Build the stimulus, the model and the design
+  chj::RandomStimulus stimulus(knobs, options.seed);
+  chj::BpuModel model;
+  std::vector<std::string> plusargs = options.plusargs;
+  if (knobs.random_init) {
+    plusargs.push_back("+verilator+rand+reset+2");
+    plusargs.push_back("+verilator+seed+" + std::to_string(options.seed % 0x7FFFFFFF + 1));
+  }
+#ifdef CHJ_MODEL_ONLY
+  if (!options.model_only) {
+    std::fprintf(stderr, "harness: built without the design, run with --model-only\n");
+    return 2;
+  }
+#else
+  std::unique_ptr<chj::Dut> dut;
+  if (!options.model_only) {
+    std::string trace;
+    if (!options.trace.empty()) {
+      trace = TracePath(options.trace);
+      std::printf("harness: waveform %s\n", trace.c_str());
+    }
+    dut.reset(new chj::Dut(plusargs, trace));
+  }
+#endif
+  std::printf("harness: %s, %s, watchdog %" PRIu64 " cycles\n", tag.c_str(),
+              options.model_only ? "model only" : "design against model", options.cycles);
+
+  PortChecker checker;
+  struct Past {
+    uint64_t cycle;
+    PortsIn in;
+    PortsOut seen;
+    bool seen_valid;
+  };
+  std::deque<Past> history;
+  PortsOut previous;
+  std::string failure;
+  uint64_t cycle = 0;
+  uint64_t transfers = 0;
+  for (;; ++cycle) {
+    if (stimulus.done()) break;
+    if (cycle >= options.cycles) {
+      failure = "watchdog: the test's work was not finished after " + std::to_string(cycle) +
+                " cycles (" + stimulus.summary() + ")";
+      break;
+    }
+
+    // Drive, evaluate the design, step the model
+    PortsIn in;
+    stimulus.drive(cycle, previous, in);
+    history.push_back({cycle, in, PortsOut(), false});
+    if (history.size() > kHistory) history.pop_front();
+    const uint64_t model_cycle = model.cycle();
+    const PortsOut expected = model.step(in);
+    PortsOut seen = expected;
+#ifndef CHJ_MODEL_ONLY
+    if (dut) {
+      dut->Apply(in);
+      seen = dut->Read();
+    }
+#endif
+
+    // Compare, then check the port invariants
+    std::string error;
+    if (!options.model_only) {
+      error = Compare(in, expected, seen);
+      if (!error.empty()) error = "mismatch: " + error;
+    }
+    if (error.empty()) {
+      error = checker.Check(in, seen);
+      if (!error.empty()) error = "invariant: " + error;
+    }
+    if (!error.empty()) {
+      std::ostringstream s;
+      s << "cycle " << cycle << " (cycle " << model_cycle << " after reset): " << error;
+      failure = s.str();
+      break;
+    }
+    history.back().seen = seen;
+    history.back().seen_valid = true;
+    if (seen.fetch.valid && in.fetch_ready) ++transfers;
+    stimulus.observe(cycle, in, seen);
+#ifndef CHJ_MODEL_ONLY
+    if (dut) dut->Tick();
+#endif
+    previous = seen;
+    if ((cycle + 1) % kProgressEvery == 0) {
+      std::printf("harness: cycle %" PRIu64 ", %" PRIu64 " transfers, %s\n", cycle + 1, transfers,
+                  stimulus.summary().c_str());
+      std::fflush(stdout);
+    }
+  }
+#ifndef CHJ_MODEL_ONLY
+  if (dut) dut->Finish();
+#endif
+
+  if (!failure.empty()) {
+    std::printf("harness: %s\n", failure.c_str());
+    std::printf("harness: last %zu cycles of inputs:\n", history.size());
+    for (const Past& past : history) {
+      std::string line = FormatInputs(past.cycle, past.in);
+      if (past.seen_valid && past.seen.fetch.valid) line += " => fetch {" + FormatFetch(past.seen.fetch) + "}";
+      std::printf("%s\n", line.c_str());
+    }
+    std::printf("FAIL %s after %" PRIu64 " cycles: %s\n", tag.c_str(), cycle, failure.c_str());
+    return 1;
+  }
+  std::printf("PASS %s, %" PRIu64 " cycles, %" PRIu64 " transfers, %" PRIu64 " blocks sent again, %s\n",
+              tag.c_str(), cycle, transfers, checker.resends(), stimulus.summary().c_str());
+  return 0;
+}

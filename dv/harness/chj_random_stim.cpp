@@ -1,0 +1,1160 @@
+// Random top-level stimulus
+#include "chj_random_stim.h"
+
+#include <algorithm>
+#include <sstream>
+
+namespace chj {
+namespace {
+
+constexpr uint64_t kPcMask = (1ULL << 38) - 1;
+constexpr uint64_t kWalkCycles = 2048;
+constexpr uint16_t kShareMax = 64;
+
+// Register offsets
+constexpr uint16_t kRegId = 0x000;
+constexpr uint16_t kRegCtrl = 0x004;
+constexpr uint16_t kRegStatus = 0x008;
+constexpr uint16_t kRegFlush = 0x00C;
+constexpr uint16_t kRegErr = 0x010;
+constexpr uint16_t kRegCntCtrl = 0x014;
+constexpr uint16_t kRegCntT0 = 0x100;
+constexpr uint16_t kRegCntT1 = 0x180;
+
+uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
+
+uint64_t Hash(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdULL;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ULL;
+  x ^= x >> 33;
+  return x;
+}
+
+// Branch type of a static location: half conditional, the rest spread over the jumps
+uint8_t StaticType(uint64_t h) {
+  return h % 10 < 5 ? static_cast<uint8_t>(kBrCond) : static_cast<uint8_t>(2 + (h >> 8) % 5);
+}
+
+}  // namespace
+
+bool KnobsForTest(const std::string& test, StimKnobs& k) {
+  k = StimKnobs();
+  k.name = test;
+  if (test == "smoke") {
+    k.fetch_ready = 1.0;
+    k.retire_lane = 0.8;
+    k.first_cycle_access = false;
+    k.target_blocks = 3000;
+  } else if (test == "redirects") {
+    k.fetch_ready = 0.8;
+    k.stall_on = 0.02;
+    k.branch_density = 0.15;
+    k.end_branch = 0.2;
+    k.start_rate = 0.0005;
+    k.mispredict_rate = 0.03;
+    k.replay_rate = 0.01;
+    k.out_of_range = 0.15;
+    k.both_ports = 0.01;
+    k.context_change = 0.05;
+    k.apb_rate = 0.01;
+    k.target_blocks = 20000;
+  } else if (test == "replay_full") {
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.005;
+    k.replay_full_rounds = 8;
+    k.target_blocks = 3000;
+  } else if (test == "start_any_state") {
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.start_rate = 0.001;
+    k.start_in_walk = true;
+    k.start_in_quiesce = true;
+    k.start_with_block_end = 0.05;
+    k.mode_change_rate = 0.0002;
+    k.mid_resets = 2;
+    k.apb_rate = 0.01;
+    k.target_blocks = 8000;
+    k.target_mode_changes = 2;
+    k.target_start_block_end = 10;
+    k.target_quiesce_starts = 2;
+  } else if (test == "two_redirects") {
+    k.shared_mode = true;
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.out_of_range = 0.1;
+    k.both_ports = 0.02;
+    k.both_threads = 0.02;
+    k.apb_rate = 0.01;
+    k.target_blocks = 10000;
+    k.target_both_threads = 50;
+  } else if (test == "mode_change") {
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.mode_change_rate = 0.002;
+    k.apb_rate = 0.01;
+    k.target_blocks = 5000;
+    k.target_mode_changes = 6;
+  } else if (test == "errors") {
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.3;
+    k.end_branch = 0.2;
+    k.mispredict_rate = 0.02;
+    k.replay_rate = 0.01;
+    k.out_of_range = 0.5;
+    k.both_ports = 0.01;
+    k.retire_junk = 0.05;
+    k.thread1_junk = 0.02;
+    k.burst_retire = 0.01;
+    k.apb_rate = 0.02;
+    k.apb_errors = true;
+    k.target_blocks = 8000;
+  } else if (test == "apb") {
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.005;
+    k.apb_rate = 0.5;
+    k.apb_errors = true;
+    k.mode_change_rate = 0.0005;
+    k.target_blocks = 4000;
+    k.target_mode_changes = 2;
+  } else if (test == "reset_mid") {
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.15;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.apb_rate = 0.02;
+    k.mid_resets = 5;
+    k.target_blocks = 10000;
+  } else if (test == "random_init") {
+    k.random_init = true;
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.apb_rate = 0.02;
+    k.mid_resets = 1;
+    k.target_blocks = 3000;
+  } else if (test == "soak") {
+    k.shared_mode = true;
+    k.fetch_ready = 0.8;
+    k.stall_on = 0.02;
+    k.branch_density = 0.2;
+    k.end_branch = 0.2;
+    k.start_rate = 0.0003;
+    k.mispredict_rate = 0.02;
+    k.replay_rate = 0.008;
+    k.out_of_range = 0.1;
+    k.both_ports = 0.01;
+    k.both_threads = 0.005;
+    k.context_change = 0.03;
+    k.retire_junk = 0.01;
+    k.thread1_junk = 0.01;
+    k.burst_retire = 0.002;
+    k.apb_rate = 0.05;
+    k.apb_errors = true;
+    k.mode_change_rate = 0.00004;
+    k.replay_full_rounds = 2;
+    k.start_in_walk = true;
+    k.start_in_quiesce = true;
+    k.start_with_block_end = 0.01;
+    k.mid_resets = 2;
+    k.target_blocks = 60000;
+    k.target_mode_changes = 2;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+std::vector<std::string> TestNames() {
+  return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
+          "errors",      "apb",       "reset_mid",   "random_init",     "soak"};
+}
+
+RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
+  // Draw the target pool, a few windows sharing BTB sets
+  const uint64_t base_window = 0x80000;
+  for (int i = 0; i < 32; ++i) {
+    uint64_t window = base_window + Range(0, 127);
+    if (i % 8 == 7) window = base_window + Range(0, 7) + 1024 * Range(1, 3);
+    pool_.push_back(((window << 4) | Range(0, 15)) & kPcMask);
+  }
+
+  // Reset at the start and at fixed shares of the work
+  reset_left_ = knobs_.random_init ? static_cast<int>(Range(4, 10)) : static_cast<int>(Range(2, 5));
+  for (int i = 0; i < knobs_.mid_resets; ++i) {
+    reset_at_blocks_.push_back(knobs_.target_blocks * static_cast<uint64_t>(i + 1) /
+                               static_cast<uint64_t>(knobs_.mid_resets + 1));
+  }
+  ResetViews();
+}
+
+bool RandomStimulus::Chance(double p) {
+  if (p <= 0.0) return false;
+  if (p >= 1.0) return true;
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p;
+}
+
+uint64_t RandomStimulus::Range(uint64_t lo, uint64_t hi) {
+  return std::uniform_int_distribution<uint64_t>(lo, hi)(rng_);
+}
+
+uint64_t RandomStimulus::PoolPc() {
+  if (Chance(0.9)) return pool_[Range(0, pool_.size() - 1)];
+  return Range(0, kPcMask);
+}
+
+uint8_t RandomStimulus::RandomPriv() {
+  static const uint8_t kPrivs[] = {0, 1, 3};
+  return kPrivs[Range(0, 2)];
+}
+
+// Ten ASIDs per thread, so that the eight-entry map reuses an entry now and then
+uint16_t RandomStimulus::RandomAsid(int tid) {
+  return static_cast<uint16_t>(0x100 * (tid + 1) + Range(0, 9));
+}
+
+void RandomStimulus::ResetViews() {
+  for (int t = 0; t < kThreads; ++t) {
+    threads_[t] = ThreadView();
+    threads_[t].priv = RandomPriv();
+    threads_[t].asid = RandomAsid(t);
+  }
+  threads_[0].start_pending = true;
+  for (auto& thread_plans : planned_) {
+    for (auto& plan : thread_plans) plan = PlannedRedirect();
+  }
+  mode_ = 0;
+  ctrl_mode_req_ = 0;
+  mode_pending_ = false;
+  mode_write_due_ = false;
+  shared_requested_ = false;
+  quiesce_start_due_ = -1;
+  since_reset_ = 0;
+  walk_start_at_ = knobs_.start_in_walk ? Range(2, kWalkCycles - 8) : 0;
+  replay_phase_ = ReplayPhase::kOff;
+  hold_ready_low_ = 0;
+  burst_hold_ = 0;
+  burst_active_ = false;
+}
+
+bool RandomStimulus::ThreadActive(int tid) const {
+  if (tid == 0) return true;
+  return mode_ == 1 && !mode_pending_;
+}
+
+int RandomStimulus::KnownIndex(const ThreadView& view, uint16_t fsn) const {
+  const uint16_t index = Dist(view.head, fsn);
+  if (index >= view.blocks.size()) return -1;
+  return index;
+}
+
+// Records of the first block that has none yet, once it was fetched a few cycles ago
+void RandomStimulus::MakeRecords(int tid) {
+  ThreadView& v = threads_[tid];
+  for (size_t i = 0; i < v.blocks.size(); ++i) {
+    Block& b = v.blocks[i];
+    if (b.records_made) continue;
+    if (!b.fetched || cycle_ < b.fetch_cycle + 3) return;
+    const int low = std::max<int>(b.start_slot, b.last_sent_slot + 1);
+    const int high = b.end_slot;
+    b.records_made = true;
+    if (low > high) return;
+    const uint64_t window = b.pc >> 4;
+
+    // Branch records inside the block, each static location with a fixed type
+    if (!burst_active_) {
+      for (int s = low; s < high; ++s) {
+        if (!Chance(knobs_.branch_density)) continue;
+        const uint64_t h = Hash((window << 4) | static_cast<uint64_t>(s));
+        RetireIn r;
+        r.valid = true;
+        r.tid = static_cast<uint8_t>(tid);
+        r.fsn = b.fsn;
+        r.slot = static_cast<uint8_t>(s);
+        r.type = StaticType(h);
+        r.rvc = (h >> 16) & 1;
+        r.taken = r.type == kBrCond ? Chance(0.5) : Chance(0.9);
+        r.target = (r.type == kBrCond || r.type == kBrJal || r.type == kBrCall)
+                       ? pool_[(h >> 20) % pool_.size()]
+                       : PoolPc();
+        v.records.push_back(r);
+      }
+    }
+
+    // Block-end record at the block's end slot
+    const uint64_t h = Hash((window << 4) | static_cast<uint64_t>(high));
+    RetireIn r;
+    r.valid = true;
+    r.tid = static_cast<uint8_t>(tid);
+    r.fsn = b.fsn;
+    r.slot = static_cast<uint8_t>(high);
+    r.block_end = true;
+    r.rvc = (h >> 16) & 1;
+    if (burst_active_) {
+      r.type = static_cast<uint8_t>(2 + (h >> 8) % 5);
+      r.taken = true;
+      r.target = PoolPc();
+    } else if (b.end_type != kBrNone) {
+      r.type = b.end_type;
+      r.taken = b.end_type == kBrCond ? (Chance(0.85) ? b.taken : !b.taken) : true;
+      r.target = Chance(0.8) ? b.next_pc : PoolPc();
+    } else if (Chance(knobs_.end_branch)) {
+      r.type = kBrCond;
+      r.taken = false;
+      r.target = pool_[(h >> 20) % pool_.size()];
+    }
+    v.records.push_back(r);
+    return;
+  }
+}
+
+bool RandomStimulus::NextRecord(int tid, RetireIn& rec) {
+  ThreadView& v = threads_[tid];
+  if (v.records.empty()) MakeRecords(tid);
+  if (v.records.empty()) return false;
+  rec = v.records.front();
+  v.records.pop_front();
+  const int index = KnownIndex(v, rec.fsn);
+  if (index >= 0) v.blocks[index].last_sent_slot = rec.slot;
+  if (rec.block_end) ++retiring_[tid];
+  return true;
+}
+
+// Range check on the view after this cycle's retire records
+bool RandomStimulus::InRange(int tid, const RedirectIn& r) const {
+  if (r.kind == kRedirStart) return true;
+  const ThreadView& v = threads_[tid];
+  const int index = KnownIndex(v, r.fsn);
+  if (index < retiring_[tid]) return false;
+  const Block& b = v.blocks[index];
+  return r.slot >= b.start_slot && r.slot <= b.end_slot;
+}
+
+void RandomStimulus::DriveReset(PortsIn& in) {
+  // Drive noise on every input, none of which may be accepted
+  in.rst_n = false;
+  in.fetch_ready = Chance(0.5);
+  in.icache_stall = {Chance(0.5), Chance(0.5)};
+  in.pd_redirect.valid = Chance(0.3);
+  in.pd_redirect.fsn = static_cast<uint16_t>(Range(0, 0xFFFF));
+  in.ex_redirect.valid = Chance(0.3);
+  in.ex_redirect.kind = static_cast<uint8_t>(Range(0, 2));
+  in.ex_redirect.pc = PoolPc();
+  in.retire[0].valid = Chance(0.3);
+  in.retire[0].block_end = true;
+  in.snoop[0].valid = Chance(0.3);
+  in.pcl_rsp_valid = Chance(0.3);
+  in.psel = Chance(0.3);
+  in.penable = Chance(0.5);
+  in.pwrite = Chance(0.5);
+  in.paddr = static_cast<uint16_t>(Range(0, 0xFFF));
+  in.pwdata = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
+  in.pstrb = static_cast<uint8_t>(Range(0, 15));
+  apb_phase_ = ApbPhase::kIdle;
+
+  // Set up an APB transfer whose access phase falls in cycle 0
+  if (reset_left_ == 1 && knobs_.first_cycle_access) {
+    apb_write_ = Chance(0.5);
+    if (knobs_.shared_mode) {
+      apb_write_ = true;
+      apb_addr_ = kRegCtrl;
+      apb_wdata_ = 0x421;
+      apb_strb_ = 0xF;
+      shared_requested_ = true;
+    } else if (apb_write_) {
+      apb_addr_ = Chance(0.5) ? kRegErr : kRegCntCtrl;
+      apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~1U;
+      apb_strb_ = 0xF;
+    } else {
+      static const uint16_t kReads[] = {kRegId, kRegCtrl, kRegStatus, kRegErr, kRegCntT0};
+      apb_addr_ = kReads[Range(0, 4)];
+    }
+    in.psel = true;
+    in.penable = false;
+    in.pwrite = apb_write_;
+    in.paddr = apb_addr_;
+    in.pwdata = apb_wdata_;
+    in.pstrb = apb_strb_;
+    apb_phase_ = ApbPhase::kSetup;
+  }
+}
+
+// Cycle 0: an access on every input
+void RandomStimulus::DriveFirstCycle(PortsIn& in) {
+  ThreadView& t0 = threads_[0];
+  in.fetch_ready = true;
+  in.icache_stall = {Chance(0.5), Chance(0.5)};
+
+  in.ex_redirect.valid = true;
+  in.ex_redirect.kind = kRedirStart;
+  in.ex_redirect.tid = 0;
+  in.ex_redirect.pc = PoolPc();
+  in.ex_redirect.priv = t0.priv;
+  in.ex_redirect.asid = t0.asid;
+  planned_[0][1] = {true, true, in.ex_redirect, true};
+  t0.start_pending = false;
+
+  in.pd_redirect.valid = true;
+  in.pd_redirect.tid = static_cast<uint8_t>(Range(0, 1));
+  in.pd_redirect.fsn = static_cast<uint16_t>(Range(0, 0xFFFF));
+  in.pd_redirect.slot = static_cast<uint8_t>(Range(0, 15));
+  in.pd_redirect.type = static_cast<uint8_t>(Range(0, 6));
+  in.pd_redirect.taken = true;
+  in.pd_redirect.pc = PoolPc();
+
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    RetireIn& r = in.retire[lane];
+    r.valid = true;
+    r.tid = static_cast<uint8_t>(Range(0, 1));
+    r.fsn = static_cast<uint16_t>(Range(0, 0xFFFF));
+    r.slot = static_cast<uint8_t>(Range(0, 15));
+    r.type = static_cast<uint8_t>(Range(0, 6));
+    r.taken = Chance(0.5);
+    r.target = PoolPc();
+    r.block_end = Chance(0.5);
+  }
+  for (int lane = 0; lane < kSnoopLanes; ++lane) {
+    SnoopIn& s = in.snoop[lane];
+    s.valid = true;
+    s.tid = static_cast<uint8_t>(lane);
+    s.fsn = static_cast<uint16_t>(Range(0, 0xFFFF));
+    s.pc = PoolPc();
+    s.addr = Range(0, ~0ULL);
+    s.imm = static_cast<uint16_t>(Range(0, 0xFFF));
+    s.size = 3;
+    s.value = Range(0, ~0ULL);
+  }
+  in.pcl_req_ready = true;
+  in.pcl_rsp_valid = true;
+  in.pcl_rsp_tag = static_cast<uint8_t>(Range(0, 15));
+  in.pcl_rsp_status = static_cast<uint8_t>(Range(0, 1));
+  in.pcl_rsp_data = Range(0, ~0ULL);
+}
+
+// Inputs that this build ignores, and thread 1 inputs in single mode
+void RandomStimulus::DriveJunk(PortsIn& in) {
+  for (int lane = 0; lane < kSnoopLanes; ++lane) {
+    if (!Chance(0.05)) continue;
+    SnoopIn& s = in.snoop[lane];
+    s.valid = true;
+    s.tid = static_cast<uint8_t>(Range(0, 1));
+    s.fsn = static_cast<uint16_t>(threads_[s.tid].head + Range(0, 3));
+    s.pc = PoolPc();
+    s.addr = Range(0, ~0ULL) & ~7ULL;
+    s.imm = static_cast<uint16_t>(Range(0, 0xFFF));
+    s.size = static_cast<uint8_t>(Range(0, 3));
+    s.value = Range(0, ~0ULL);
+  }
+  in.pcl_req_ready = Chance(0.7);
+  if (Chance(0.01)) {
+    in.pcl_rsp_valid = true;
+    in.pcl_rsp_tag = static_cast<uint8_t>(Range(0, 15));
+    in.pcl_rsp_status = static_cast<uint8_t>(Range(0, 1));
+    in.pcl_rsp_data = Range(0, ~0ULL);
+  }
+
+  // Thread 1 traffic in single mode, always at an FSN that cannot be in flight
+  if (mode_ != 0 || mode_pending_ || !Chance(knobs_.thread1_junk)) return;
+  const ThreadView& v = threads_[1];
+  const uint16_t fsn = static_cast<uint16_t>(
+      Chance(0.5) ? v.head - 1 - Range(0, 100) : v.head + kShareMax + 2 + Range(0, 1000));
+  switch (Range(0, 2)) {
+    case 0:
+      if (in.pd_redirect.valid) break;
+      in.pd_redirect.valid = true;
+      in.pd_redirect.tid = 1;
+      in.pd_redirect.fsn = fsn;
+      in.pd_redirect.slot = static_cast<uint8_t>(Range(0, 15));
+      in.pd_redirect.taken = true;
+      in.pd_redirect.pc = PoolPc();
+      break;
+    case 1:
+      if (in.ex_redirect.valid) break;
+      in.ex_redirect.valid = true;
+      in.ex_redirect.tid = 1;
+      in.ex_redirect.kind = static_cast<uint8_t>(Range(0, 1));
+      in.ex_redirect.fsn = fsn;
+      in.ex_redirect.slot = static_cast<uint8_t>(Range(0, 15));
+      in.ex_redirect.pc = PoolPc();
+      in.ex_redirect.priv = RandomPriv();
+      in.ex_redirect.asid = RandomAsid(1);
+      break;
+    default:
+      if (!in.retire[1].valid) {
+        RetireIn& r = in.retire[1];
+        r.valid = true;
+        r.tid = 1;
+        r.fsn = fsn;
+        r.slot = static_cast<uint8_t>(Range(0, 15));
+        r.type = static_cast<uint8_t>(Range(0, 6));
+        r.taken = Chance(0.5);
+        r.target = PoolPc();
+        r.block_end = Chance(0.5);
+      }
+      break;
+  }
+}
+
+void RandomStimulus::DriveRetire(PortsIn& in, bool two_blocks) {
+  sent_records_.clear();
+  retiring_[0] = retiring_[1] = 0;
+  if (burst_hold_ > 0) {
+    --burst_hold_;
+    return;
+  }
+
+  int last_real_lane = -1;
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    if (!two_blocks && !burst_active_ && !Chance(knobs_.retire_lane)) continue;
+    int order[kThreads] = {0, 1};
+    if (Chance(0.5)) std::swap(order[0], order[1]);
+    for (int tid : order) {
+      if (!threads_[tid].started && threads_[tid].blocks.empty()) continue;
+      RetireIn rec;
+      if (!NextRecord(tid, rec)) continue;
+      in.retire[lane] = rec;
+      sent_records_.push_back({tid, rec.block_end});
+      last_real_lane = lane;
+      break;
+    }
+  }
+  if (burst_active_ && sent_records_.empty() && threads_[0].blocks.size() <= 1) burst_active_ = false;
+
+  // Out-of-order and out-of-range records after the real ones
+  if (!Chance(knobs_.retire_junk) || last_real_lane == kRetireLanes - 1) return;
+  const int lane = last_real_lane + 1;
+  int tid = static_cast<int>(Range(0, 1));
+  if (!ThreadActive(tid)) tid = 0;
+  const ThreadView& v = threads_[tid];
+  RetireIn r;
+  r.valid = true;
+  r.tid = static_cast<uint8_t>(tid);
+  r.type = static_cast<uint8_t>(Range(0, 6));
+  r.taken = Chance(0.5);
+  r.target = PoolPc();
+  r.block_end = Chance(0.5);
+  r.slot = static_cast<uint8_t>(Range(0, 15));
+  const int choice = static_cast<int>(Range(0, 3));
+  const bool head_known = retiring_[tid] == 0 && !v.blocks.empty();
+  if (choice == 2 && head_known && v.blocks[0].last_sent_slot >= 0) {
+    r.fsn = v.head;
+    r.slot = static_cast<uint8_t>(Range(0, static_cast<uint64_t>(v.blocks[0].last_sent_slot)));
+  } else if (choice == 3 && head_known) {
+    r.fsn = static_cast<uint16_t>(v.head + 1);
+  } else if (choice == 0) {
+    r.fsn = static_cast<uint16_t>(v.head - 1 - Range(0, 200));
+  } else {
+    r.fsn = static_cast<uint16_t>(v.head + kShareMax + 2 + Range(0, 1000));
+  }
+  in.retire[lane] = r;
+}
+
+// A mispredict or replay at a transferred block, or a deliberately out-of-range one
+bool RandomStimulus::MakeRedirect(int tid, bool allow_junk, uint8_t kind, RedirectIn& r) {
+  ThreadView& v = threads_[tid];
+  const int first = retiring_[tid];
+  r = RedirectIn();
+  r.valid = true;
+  r.kind = kind;
+  r.tid = static_cast<uint8_t>(tid);
+  r.priv = v.priv;
+  r.asid = v.asid;
+  if (kind == kRedirMispredict && Chance(knobs_.context_change)) {
+    r.priv = RandomPriv();
+    r.asid = RandomAsid(tid);
+  }
+  r.taken = Chance(0.8);
+  r.rvc = Chance(0.3);
+  r.pc = PoolPc();
+
+  if (allow_junk && Chance(knobs_.out_of_range)) {
+    const int choice = static_cast<int>(Range(0, 2));
+    if (choice == 2 && static_cast<int>(v.blocks.size()) > first) {
+      const Block& b = v.blocks[Range(first, v.blocks.size() - 1)];
+      if (b.start_slot > 0 || b.end_slot < 15) {
+        r.fsn = b.fsn;
+        if (b.start_slot > 0 && (b.end_slot == 15 || Chance(0.5))) {
+          r.slot = static_cast<uint8_t>(Range(0, b.start_slot - 1));
+        } else {
+          r.slot = static_cast<uint8_t>(Range(b.end_slot + 1, 15));
+        }
+        r.type = static_cast<uint8_t>(Range(0, 6));
+        return true;
+      }
+    }
+    r.fsn = static_cast<uint16_t>(choice == 0 ? v.head - 1 - Range(0, 200)
+                                              : v.head + kShareMax + 2 + Range(0, 1000));
+    r.slot = static_cast<uint8_t>(Range(0, 15));
+    r.type = static_cast<uint8_t>(Range(0, 6));
+    return true;
+  }
+
+  // Only blocks the core holds: transferred and not rewound by a replay since
+  int last = first - 1;
+  while (last + 1 < static_cast<int>(v.blocks.size()) && v.blocks[last + 1].fetched) ++last;
+  if (last < first) return false;
+  const Block& b = v.blocks[Range(first, last)];
+
+  // Keep slots above what already retired from the head block
+  int low = b.start_slot;
+  if (b.last_sent_slot >= 0) low = std::max(low, b.last_sent_slot + 1);
+  if (low > b.end_slot) return false;
+  r.fsn = b.fsn;
+  r.slot = static_cast<uint8_t>(Range(low, b.end_slot));
+  const uint64_t h = Hash(((b.pc >> 4) << 4) | r.slot);
+  r.type = Chance(0.8) ? StaticType(h) : static_cast<uint8_t>(Range(0, 6));
+  return true;
+}
+
+void RandomStimulus::DriveRedirects(PortsIn& in) {
+  // Pending starts first: after reset, after a switch to shared mode, in a walk or a quiesce
+  for (int tid = 0; tid < kThreads && !in.ex_redirect.valid; ++tid) {
+    ThreadView& v = threads_[tid];
+    bool want = v.start_pending && ThreadActive(tid);
+    if (tid == 0 && knobs_.start_in_walk && since_reset_ == walk_start_at_) want = true;
+    if (tid == 0 && quiesce_start_due_ == 0) {
+      want = true;
+      ++quiesce_starts_done_;
+    }
+    if (!want && ThreadActive(tid) && v.started && Chance(knobs_.start_rate)) want = true;
+    if (!want) continue;
+    v.priv = RandomPriv();
+    v.asid = RandomAsid(tid);
+    in.ex_redirect = RedirectIn();
+    in.ex_redirect.valid = true;
+    in.ex_redirect.kind = kRedirStart;
+    in.ex_redirect.tid = static_cast<uint8_t>(tid);
+    in.ex_redirect.pc = PoolPc();
+    in.ex_redirect.priv = v.priv;
+    in.ex_redirect.asid = v.asid;
+    in.ex_redirect.fsn = static_cast<uint16_t>(Range(0, 0xFFFF));
+    in.ex_redirect.slot = static_cast<uint8_t>(Range(0, 15));
+    v.start_pending = false;
+  }
+  if (quiesce_start_due_ >= 0) --quiesce_start_due_;
+
+  // A start in the cycle of a block-end record of the same thread
+  if (!in.ex_redirect.valid && Chance(knobs_.start_with_block_end)) {
+    for (const auto& sent : sent_records_) {
+      if (!sent.second || !ThreadActive(sent.first)) continue;
+      ThreadView& v = threads_[sent.first];
+      in.ex_redirect = RedirectIn();
+      in.ex_redirect.valid = true;
+      in.ex_redirect.kind = kRedirStart;
+      in.ex_redirect.tid = static_cast<uint8_t>(sent.first);
+      in.ex_redirect.pc = PoolPc();
+      in.ex_redirect.priv = v.priv;
+      in.ex_redirect.asid = v.asid;
+      ++start_block_end_done_;
+      break;
+    }
+  }
+
+  int active[kThreads];
+  int count = 0;
+  for (int tid = 0; tid < kThreads; ++tid) {
+    if (ThreadActive(tid) && threads_[tid].started) active[count++] = tid;
+  }
+  if (count == 0) return;
+
+  // Both threads redirect in one cycle
+  if (count == 2 && !in.pd_redirect.valid && !in.ex_redirect.valid && Chance(knobs_.both_threads)) {
+    const int pd_tid = static_cast<int>(Range(0, 1));
+    RedirectIn pd;
+    RedirectIn ex;
+    if (MakeRedirect(pd_tid, false, kRedirMispredict, pd) &&
+        MakeRedirect(1 - pd_tid, false, Chance(0.7) ? kRedirMispredict : kRedirReplay, ex)) {
+      in.pd_redirect = pd;
+      in.ex_redirect = ex;
+      if (sent_records_.size() == 2) ++both_threads_done_;
+      return;
+    }
+  }
+
+  // Predecode and execute redirect of one thread
+  if (!in.pd_redirect.valid && !in.ex_redirect.valid && Chance(knobs_.both_ports)) {
+    const int tid = active[Range(0, count - 1)];
+    RedirectIn pd;
+    RedirectIn ex;
+    if (MakeRedirect(tid, true, kRedirMispredict, pd) &&
+        MakeRedirect(tid, true, Chance(0.7) ? kRedirMispredict : kRedirReplay, ex)) {
+      in.pd_redirect = pd;
+      in.ex_redirect = ex;
+      return;
+    }
+  }
+
+  if (Chance(knobs_.mispredict_rate)) {
+    const int tid = active[Range(0, count - 1)];
+    const bool predecode = Chance(knobs_.predecode_share);
+    RedirectIn& port = predecode ? in.pd_redirect : in.ex_redirect;
+    RedirectIn r;
+    if (!port.valid && MakeRedirect(tid, true, kRedirMispredict, r)) port = r;
+  }
+  if (Chance(knobs_.replay_rate) && !in.ex_redirect.valid) {
+    const int tid = active[Range(0, count - 1)];
+    RedirectIn r;
+    if (MakeRedirect(tid, true, kRedirReplay, r)) in.ex_redirect = r;
+  }
+}
+
+// Decide which redirects take effect, by the rules of two redirects in one cycle
+void RandomStimulus::PlanWinner(int tid, const PortsIn& in) {
+  PlannedRedirect& pd = planned_[tid][0];
+  PlannedRedirect& ex = planned_[tid][1];
+  pd = PlannedRedirect();
+  ex = PlannedRedirect();
+  if (in.pd_redirect.valid && in.pd_redirect.tid == tid) {
+    pd.valid = true;
+    pd.in = in.pd_redirect;
+    pd.in.kind = kRedirMispredict;
+    pd.accepted = ThreadActive(tid) && InRange(tid, pd.in);
+  }
+  if (in.ex_redirect.valid && in.ex_redirect.tid == tid) {
+    ex.valid = true;
+    ex.execute = true;
+    ex.in = in.ex_redirect;
+    ex.accepted = ThreadActive(tid) && InRange(tid, ex.in);
+  }
+  if (pd.accepted && ex.accepted) {
+    if (ex.in.kind == kRedirStart) {
+      pd.accepted = false;
+    } else {
+      const uint16_t head = threads_[tid].head;
+      const uint32_t pd_age = (static_cast<uint32_t>(Dist(head, pd.in.fsn)) << 4) | pd.in.slot;
+      const uint32_t ex_age = (static_cast<uint32_t>(Dist(head, ex.in.fsn)) << 4) | ex.in.slot;
+      if (pd_age < ex_age) {
+        ex.accepted = false;
+      } else {
+        pd.accepted = false;
+      }
+    }
+  }
+}
+
+void RandomStimulus::DriveApb(PortsIn& in) {
+  // Access phase of the transfer set up last cycle
+  if (apb_phase_ == ApbPhase::kSetup) {
+    in.psel = true;
+    in.penable = true;
+    in.pwrite = apb_write_;
+    in.paddr = apb_addr_;
+    in.pwdata = apb_wdata_;
+    in.pstrb = apb_strb_;
+    apb_phase_ = ApbPhase::kAccess;
+    return;
+  }
+
+  // Idle bus with noise on the fields
+  in.psel = false;
+  in.penable = false;
+  in.pwrite = Chance(0.5);
+  in.paddr = static_cast<uint16_t>(Range(0, 0xFFF));
+  in.pwdata = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
+  in.pstrb = static_cast<uint8_t>(Range(0, 15));
+
+  bool start = false;
+  apb_write_ = false;
+  apb_wdata_ = 0;
+  apb_strb_ = 0;
+  const uint32_t ctrl_keep = ctrl_mode_req_;
+
+  if (knobs_.shared_mode && !shared_requested_ && !mode_pending_ && mode_ == 0) {
+    // Switch to shared mode once after reset
+    start = true;
+    apb_write_ = true;
+    apb_addr_ = kRegCtrl;
+    apb_wdata_ = 0x421;
+    apb_strb_ = 0xF;
+    shared_requested_ = true;
+  } else if (mode_pending_ && cycle_ >= last_status_poll_ + 50) {
+    start = true;
+    apb_addr_ = kRegStatus;
+    last_status_poll_ = cycle_;
+  } else if (mode_write_due_ && hold_ready_low_ == 0 && !mode_pending_) {
+    start = true;
+    apb_write_ = true;
+    apb_addr_ = kRegCtrl;
+    apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U;
+    apb_wdata_ |= mode_ == 0 ? 1U : 0U;
+    apb_strb_ = static_cast<uint8_t>(1U | Range(0, 15));
+    mode_write_due_ = false;
+  } else if (Chance(knobs_.apb_rate)) {
+    start = true;
+    const int choice = static_cast<int>(Range(0, knobs_.apb_errors ? 13 : 8));
+    switch (choice) {
+      case 0:
+        apb_addr_ = kRegId;
+        break;
+      case 1:
+        apb_addr_ = Chance(0.5) ? kRegCtrl : kRegStatus;
+        break;
+      case 2:
+        apb_addr_ = Chance(0.5) ? kRegErr : kRegCntCtrl;
+        break;
+      case 3:
+      case 4:
+        apb_addr_ = static_cast<uint16_t>((Chance(0.5) ? kRegCntT0 : kRegCntT1) + 4 * Range(0, 31));
+        break;
+      case 5:
+        // CTRL fields other than the mode, with random strobes
+        apb_write_ = true;
+        apb_addr_ = kRegCtrl;
+        apb_wdata_ = (static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U) | ctrl_keep;
+        apb_strb_ = static_cast<uint8_t>(Range(0, 15));
+        break;
+      case 6:
+        apb_write_ = true;
+        apb_addr_ = kRegErr;
+        apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
+        apb_strb_ = static_cast<uint8_t>(Range(0, 15));
+        break;
+      case 7:
+        apb_write_ = true;
+        apb_addr_ = kRegCntCtrl;
+        apb_wdata_ = (Chance(0.2) ? 1U : 0U) | (Chance(0.3) ? 2U : 0U);
+        apb_strb_ = Chance(0.9) ? 0xF : static_cast<uint8_t>(Range(0, 15));
+        break;
+      case 8:
+        apb_addr_ = kRegFlush;
+        break;
+      case 9:
+        // Unmapped or unaligned offsets
+        apb_write_ = Chance(0.5);
+        apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
+        apb_strb_ = 0xF;
+        switch (Range(0, 2)) {
+          case 0:
+            apb_addr_ = static_cast<uint16_t>(0x018 + 4 * Range(0, 57));
+            break;
+          case 1:
+            apb_addr_ = static_cast<uint16_t>(0x200 + 4 * Range(0, 895));
+            break;
+          default:
+            apb_addr_ = static_cast<uint16_t>((Range(0, 0x1FF) & ~3ULL) | Range(1, 3));
+            break;
+        }
+        break;
+      case 10: {
+        // Writes to read-only registers
+        static const uint16_t kReadOnly[] = {kRegId, kRegStatus, kRegCntT0, kRegCntT1 + 0x24};
+        apb_write_ = true;
+        apb_addr_ = kReadOnly[Range(0, 3)];
+        apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
+        apb_strb_ = 0xF;
+        break;
+      }
+      case 11:
+        apb_write_ = true;
+        apb_addr_ = kRegFlush;
+        apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
+        apb_strb_ = 0xF;
+        break;
+      case 12:
+        // Partitioned or reserved mode request
+        apb_write_ = true;
+        apb_addr_ = kRegCtrl;
+        apb_wdata_ = (static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U) | static_cast<uint32_t>(Range(2, 3));
+        apb_strb_ = static_cast<uint8_t>(1U | Range(0, 15));
+        break;
+      default:
+        // A mode change while one is pending, else a plain STATUS read
+        if (mode_pending_) {
+          apb_write_ = true;
+          apb_addr_ = kRegCtrl;
+          apb_wdata_ = static_cast<uint32_t>(ctrl_mode_req_ ^ 1U);
+          apb_strb_ = 0xF;
+        } else {
+          apb_addr_ = kRegStatus;
+        }
+        break;
+    }
+  }
+  if (!start) return;
+  in.psel = true;
+  in.penable = false;
+  in.pwrite = apb_write_;
+  in.paddr = apb_addr_;
+  in.pwdata = apb_wdata_;
+  in.pstrb = apb_strb_;
+  apb_phase_ = ApbPhase::kSetup;
+  ++apb_transfers_;
+}
+
+// Fill a thread's queue share behind a stalled cache, then replay into it
+void RandomStimulus::DriveReplayFull(PortsIn& in) {
+  ++replay_phase_cycles_;
+  switch (replay_phase_) {
+    case ReplayPhase::kOff:
+      if (replay_rounds_done_ < knobs_.replay_full_rounds && since_reset_ > kWalkCycles + 100 &&
+          !mode_pending_ && threads_[0].started && Chance(0.002)) {
+        replay_phase_ = ReplayPhase::kAccept;
+        replay_phase_cycles_ = 0;
+      }
+      break;
+    case ReplayPhase::kAccept:
+      in.fetch_ready = true;
+      if (threads_[0].blocks.size() >= 4 || replay_phase_cycles_ > 300) {
+        replay_phase_ = ReplayPhase::kFill;
+        replay_phase_cycles_ = 0;
+      }
+      break;
+    case ReplayPhase::kFill:
+      in.fetch_ready = false;
+      in.icache_stall = {true, true};
+      if (replay_phase_cycles_ > 160) {
+        replay_phase_ = ReplayPhase::kReplay;
+        replay_phase_cycles_ = 0;
+      }
+      break;
+    case ReplayPhase::kReplay: {
+      in.fetch_ready = false;
+      in.icache_stall = {true, true};
+      RedirectIn r;
+      if (!in.ex_redirect.valid && MakeRedirect(0, false, kRedirReplay, r)) in.ex_redirect = r;
+      replay_phase_ = ReplayPhase::kDrain;
+      replay_phase_cycles_ = 0;
+      break;
+    }
+    case ReplayPhase::kDrain:
+      in.fetch_ready = true;
+      if (replay_phase_cycles_ > 300) {
+        replay_phase_ = ReplayPhase::kOff;
+        ++replay_rounds_done_;
+      }
+      break;
+  }
+}
+
+void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
+  (void)prev;
+  cycle_ = cycle;
+  in = PortsIn();
+  sent_records_.clear();
+  retiring_[0] = retiring_[1] = 0;
+
+  // Enter a reset in mid-traffic at its share of the work
+  if (!in_reset_ && resets_done_ < static_cast<int>(reset_at_blocks_.size()) &&
+      blocks_retired_ >= reset_at_blocks_[resets_done_]) {
+    in_reset_ = true;
+    reset_left_ = static_cast<int>(Range(1, 8));
+    ++resets_done_;
+  }
+  if (in_reset_) {
+    DriveReset(in);
+    for (int tid = 0; tid < kThreads; ++tid) planned_[tid][0] = planned_[tid][1] = PlannedRedirect();
+    if (--reset_left_ <= 0) in_reset_ = false;
+    return;
+  }
+  in.rst_n = true;
+
+  if (since_reset_ == 0 && knobs_.first_cycle_access) {
+    DriveFirstCycle(in);
+    DriveApb(in);
+    for (int tid = 0; tid < kThreads; ++tid) PlanWinner(tid, in);
+    return;
+  }
+
+  // Fetch backpressure and stall hints
+  for (int tid = 0; tid < kThreads; ++tid) {
+    ThreadView& v = threads_[tid];
+    v.stall = v.stall ? !Chance(knobs_.stall_off) : Chance(knobs_.stall_on);
+    in.icache_stall[tid] = v.stall;
+  }
+  in.fetch_ready = Chance(knobs_.fetch_ready);
+  if (hold_ready_low_ > 0) {
+    in.fetch_ready = false;
+    --hold_ready_low_;
+  }
+
+  // Replay of a block after reset at cycle 1
+  if (since_reset_ == 1 && knobs_.first_cycle_access) {
+    in.ex_redirect.valid = true;
+    in.ex_redirect.kind = kRedirReplay;
+    in.ex_redirect.fsn = static_cast<uint16_t>(Range(0, 0xFFFF));
+    in.ex_redirect.slot = static_cast<uint8_t>(Range(0, 15));
+    in.ex_redirect.priv = threads_[0].priv;
+    in.ex_redirect.asid = threads_[0].asid;
+  }
+
+  // Scenario phases
+  const bool replay_busy = replay_phase_ != ReplayPhase::kOff && replay_phase_ != ReplayPhase::kDrain;
+  if (knobs_.replay_full_rounds > 0) DriveReplayFull(in);
+
+  // Retire burst: hold retire, then two block ends per cycle
+  if (!burst_active_ && burst_hold_ == 0 && Chance(knobs_.burst_retire)) {
+    burst_hold_ = 40;
+  } else if (burst_hold_ == 1) {
+    burst_active_ = true;
+  }
+  if (mode_write_due_ == false && !mode_pending_ && Chance(knobs_.mode_change_rate) && !replay_busy) {
+    mode_write_due_ = true;
+    hold_ready_low_ = static_cast<int>(Range(5, 30));
+  }
+
+  const bool two_retires = Chance(knobs_.both_threads);
+  if (!replay_busy) {
+    DriveRetire(in, two_retires);
+    if (!in.ex_redirect.valid) DriveRedirects(in);
+  }
+  DriveJunk(in);
+  DriveApb(in);
+  for (int tid = 0; tid < kThreads; ++tid) PlanWinner(tid, in);
+  redirects_sent_ += (in.pd_redirect.valid ? 1 : 0) + (in.ex_redirect.valid ? 1 : 0);
+}
+
+void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
+  if (!(in.psel && in.penable)) return;
+  if (apb_phase_ == ApbPhase::kAccess) apb_phase_ = ApbPhase::kIdle;
+  if (in.pwrite && in.paddr == kRegCtrl && !out.pslverr) {
+    const uint8_t new_req = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_mode_req_;
+    if (!mode_pending_ && new_req != mode_) {
+      mode_pending_ = true;
+      pending_since_ = cycle_;
+      last_status_poll_ = cycle_;
+      if (knobs_.start_in_quiesce) quiesce_start_due_ = static_cast<int>(Range(1, 60));
+    }
+    ctrl_mode_req_ = new_req;
+  }
+  if (!in.pwrite && in.paddr == kRegStatus && !out.pslverr) {
+    const uint8_t mode = out.prdata & 3U;
+    const bool pending = (out.prdata >> 5) & 1U;
+    if (mode_pending_ && !pending) {
+      if (mode == ctrl_mode_req_) ++mode_changes_done_;
+      if (mode == 1) {
+        threads_[1].start_pending = true;
+      } else {
+        threads_[1].started = false;
+        threads_[1].start_pending = false;
+      }
+    }
+    mode_ = mode;
+    mode_pending_ = pending;
+  }
+}
+
+void RandomStimulus::ObserveTransfer(const PortsIn& in, const PortsOut& out) {
+  if (!(out.fetch.valid && in.fetch_ready)) return;
+  ++transfers_;
+  ThreadView& v = threads_[out.fetch.tid & 1U];
+  const uint16_t index = Dist(v.head, out.fetch.fsn);
+  if (index == v.blocks.size()) {
+    Block b;
+    b.fsn = out.fetch.fsn;
+    b.pc = out.fetch.pc;
+    b.start_slot = out.fetch.pc & 15U;
+    b.end_slot = out.fetch.end_slot;
+    b.end_type = out.fetch.end_type;
+    b.taken = out.fetch.taken;
+    b.next_pc = out.fetch.next_pc;
+    b.fetched = true;
+    b.fetch_cycle = cycle_;
+    v.blocks.push_back(b);
+  } else if (index < v.blocks.size()) {
+    v.blocks[index].fetched = true;
+    v.blocks[index].fetch_cycle = cycle_;
+  }
+}
+
+void RandomStimulus::ObserveRetire(const PortsIn& in) {
+  (void)in;
+  for (const auto& sent : sent_records_) {
+    if (!sent.second) continue;
+    ThreadView& v = threads_[sent.first];
+    if (v.blocks.empty()) continue;
+    v.blocks.pop_front();
+    ++v.head;
+    ++blocks_retired_;
+  }
+}
+
+void RandomStimulus::ApplyRedirect(const RedirectIn& r, bool execute) {
+  ThreadView& v = threads_[r.tid & 1U];
+  if (execute) {
+    v.priv = r.priv;
+    v.asid = r.asid;
+  }
+  if (r.kind == kRedirStart) {
+    v.blocks.clear();
+    v.records.clear();
+    v.started = true;
+    return;
+  }
+  const int index = KnownIndex(v, r.fsn);
+  if (index < 0) return;
+
+  // Drop the queued records from the redirected block on
+  while (!v.records.empty() && Dist(v.head, v.records.back().fsn) >= index) v.records.pop_back();
+  if (r.kind == kRedirMispredict) {
+    Block& b = v.blocks[index];
+    b.end_slot = r.slot;
+    b.end_type = r.type;
+    b.taken = r.taken;
+    b.next_pc = r.pc;
+    b.records_made = false;
+    v.blocks.erase(v.blocks.begin() + index + 1, v.blocks.end());
+  } else {
+    for (size_t i = index; i < v.blocks.size(); ++i) {
+      v.blocks[i].fetched = false;
+      v.blocks[i].records_made = false;
+    }
+  }
+}
+
+void RandomStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) {
+  cycle_ = cycle;
+  if (!in.rst_n) {
+    const uint64_t retired = blocks_retired_;
+    const ApbPhase phase = apb_phase_;
+    ResetViews();
+    blocks_retired_ = retired;
+    apb_phase_ = phase;
+    return;
+  }
+  ObserveApb(in, out);
+  ObserveTransfer(in, out);
+  ObserveRetire(in);
+  for (int tid = 0; tid < kThreads; ++tid) {
+    for (const PlannedRedirect& plan : planned_[tid]) {
+      if (plan.valid && plan.accepted) ApplyRedirect(plan.in, plan.execute);
+    }
+  }
+  ++since_reset_;
+}
+
+bool RandomStimulus::done() const {
+  return !in_reset_ && blocks_retired_ >= knobs_.target_blocks &&
+         resets_done_ >= knobs_.mid_resets && mode_changes_done_ >= knobs_.target_mode_changes &&
+         replay_rounds_done_ >= knobs_.replay_full_rounds &&
+         start_block_end_done_ >= knobs_.target_start_block_end &&
+         quiesce_starts_done_ >= knobs_.target_quiesce_starts &&
+         both_threads_done_ >= knobs_.target_both_threads;
+}
+
+std::string RandomStimulus::summary() const {
+  std::ostringstream s;
+  s << "retired " << blocks_retired_ << "/" << knobs_.target_blocks << ", transfers " << transfers_
+    << ", redirect inputs " << redirects_sent_ << ", apb " << apb_transfers_ << ", resets "
+    << resets_done_ << "/" << knobs_.mid_resets << ", mode changes " << mode_changes_done_ << "/"
+    << knobs_.target_mode_changes << ", replay rounds " << replay_rounds_done_ << "/"
+    << knobs_.replay_full_rounds << ", starts with block end " << start_block_end_done_ << "/"
+    << knobs_.target_start_block_end << ", starts in quiesce " << quiesce_starts_done_ << "/"
+    << knobs_.target_quiesce_starts << ", two-thread redirects " << both_threads_done_ << "/"
+    << knobs_.target_both_threads;
+  return s.str();
+}
+
+}  // namespace chj
