@@ -1,0 +1,1453 @@
+// FTQ unit testbench
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+
+#include <verilated.h>
+
+#include "Vtb_ftq.h"
+#include "ftq_model.h"
+
+using namespace ftq;
+
+namespace {
+
+// Redirect target choices
+enum Target : int { TGT_RANDOM = 0, TGT_HEAD, TGT_PRESENTED, TGT_ISSUE, TGT_LAST, TGT_COUNT };
+
+struct Config {
+  double p_ready = 0.8;
+  double p_stall = 0.05;
+  double p_write = 0.7;
+  double p_retire = 0.5;
+  double p_block_end = 0.5;
+  double p_pd = 0.01;
+  double p_ex = 0.01;
+  double w_mispredict = 1.0;
+  double w_replay = 0.3;
+  double w_start = 0.05;
+  double p_pair = 0.0;
+  double p_bad = 0.0;
+  double p_t1_single = 0.0;
+  double w_target[TGT_COUNT] = {1, 0, 0, 0, 0};
+};
+
+Config quiet_config() {
+  Config c;
+  c.p_ready = 0;
+  c.p_stall = 0;
+  c.p_write = 0;
+  c.p_retire = 0;
+  c.p_pd = 0;
+  c.p_ex = 0;
+  return c;
+}
+
+Config drain_config() {
+  Config c = quiet_config();
+  c.p_ready = 1;
+  c.p_retire = 1;
+  c.p_block_end = 0.6;
+  return c;
+}
+
+struct Proj {
+  uint16_t head = 0;
+  bool last_valid = false;
+  uint32_t last_slot = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, std::string test, uint64_t seed)
+      : top_(new Vtb_ftq(context)), test_(std::move(test)), seed_(seed), rng_(seed) {
+    static_assert(sizeof(top_->i_wr_meta) == sizeof(uint32_t) * kMetaWords, "meta_t width");
+    static_assert(sizeof(top_->i_wr_ckpt) == sizeof(uint32_t) * kCkptWords, "ckpt_t width");
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->eval();
+  }
+  ~Bench() { top_->final(); }
+
+  Config cfg;
+  int mode = MODE_SINGLE;
+  Model model;
+  uint64_t cycle = 0;
+  uint64_t max_cycles = 100000;
+  bool failed = false;
+  std::string failure;
+  std::function<void(Inputs&)> hook;
+
+  const std::string& test() const { return test_; }
+  uint64_t seed() const { return seed_; }
+
+  bool bern(double p) { return p > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  uint64_t rand64() { return rng_(); }
+  uint32_t uniform(uint32_t lo, uint32_t hi) {
+    return std::uniform_int_distribution<uint32_t>(lo, hi)(rng_);
+  }
+  bool active(int t) const { return mode == MODE_SHARED || t == 0; }
+  uint16_t transferred_end(int t) const { return transferred_[t]; }
+
+  // Run one clock cycle
+  bool step(bool rst_n = true) {
+    if (failed) return false;
+    if (cycle >= max_cycles) return fail("cycle watchdog expired");
+    Inputs in = generate(rst_n);
+    if (hook) {
+      auto h = hook;
+      hook = nullptr;
+      h(in);
+    }
+    if (!rst_n) in.rst_n = false;
+
+    // The isolation unit marks every start as a context change
+    if (in.ex.valid && in.ex.kind == KIND_START) in.ex_ctx_change = true;
+
+    // Keep per-cycle event counts within a 2-bit field
+    Plan p = model.plan(in);
+    while (p.max_events() > 3) {
+      if (in.ret[1].valid) {
+        in.ret[1].valid = false;
+      } else if (in.ret[0].valid) {
+        in.ret[0].valid = false;
+      } else if (in.pd.valid) {
+        in.pd.valid = false;
+      } else {
+        in.ex.valid = false;
+      }
+      p = model.plan(in);
+    }
+
+    // Drop the s2 write that a same-cycle redirect of its thread squashes, as the pipe does
+    if (in.rst_n && in.wr.valid && p.squashes_pipe(in, in.wr.tid)) in.wr.valid = false;
+
+    // Cache-slot arbiter
+    in.grant_valid = false;
+    if (in.rst_n) {
+      bool slot_free = !model.stage.valid || in.fetch_ready;
+      bool eligible[kThreads];
+      for (int t = 0; t < kThreads; t++) {
+        eligible[t] = slot_free && model.th[t].issue != model.th[t].tail && !in.stall[t] &&
+                      (in.mode == MODE_SHARED || t == 0);
+      }
+      if (eligible[0] && eligible[1]) {
+        in.grant_valid = true;
+        in.grant_tid = rr_last_ == 0 ? 1 : 0;
+        rr_last_ = in.grant_tid;
+      } else if (eligible[0] || eligible[1]) {
+        in.grant_valid = true;
+        in.grant_tid = eligible[0] ? 0 : 1;
+      }
+    }
+
+    log_inputs(in);
+    snapshot(in);
+    drive(in);
+    top_->clk = 0;
+    top_->eval();
+
+    bool transfer = model.stage.valid && in.fetch_ready && in.rst_n;
+    FetchReq transferred = model.stage.req;
+    Expected e = model.step(in, p);
+    if (!model.fault.empty()) return fail(model.fault);
+    if (!compare(e)) return false;
+    track_invariant(in, e);
+
+    top_->clk = 1;
+    top_->eval();
+
+    // Testbench view of what the cache has received
+    if (!in.rst_n) {
+      transferred_[0] = transferred_[1] = 0;
+      rr_last_ = 1;
+    } else {
+      if (transfer) transferred_[transferred.tid] = uint16_t(transferred.fsn + 1);
+      for (int t = 0; t < kThreads; t++) {
+        if (p.winner[t] < 0) continue;
+        const RedirectIn& r = p.winner[t] == SRC_PREDECODE ? in.pd : in.ex;
+        uint16_t head = model.th[t].head;
+        uint16_t limit = r.kind == KIND_MISPREDICT ? uint16_t(r.fsn + 1)
+                         : r.kind == KIND_REPLAY   ? r.fsn
+                                                   : head;
+        if (age(limit, head) < age(transferred_[t], head)) transferred_[t] = limit;
+      }
+    }
+    cycle++;
+    if (cycle % 50000 == 0) progress("running");
+    return true;
+  }
+
+  bool run(uint64_t n) {
+    for (uint64_t i = 0; i < n; i++) {
+      if (!step()) return false;
+    }
+    return true;
+  }
+
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+    for (uint64_t i = 0; i < limit; i++) {
+      if (done()) return true;
+      if (!step()) return false;
+    }
+    if (done()) return true;
+    return fail(std::string("watchdog: no ") + what + " within " + std::to_string(limit) + " cycles");
+  }
+
+  // Stop new work and retire everything in flight
+  bool drain() {
+    Config saved = cfg;
+    cfg = drain_config();
+    uint64_t last_progress = cycle;
+    uint64_t marks = model.cov.transfers + model.cov.records;
+    while (!model.empty() || model.stage.valid) {
+      if (!step()) return false;
+      uint64_t now = model.cov.transfers + model.cov.records;
+      if (now != marks) {
+        marks = now;
+        last_progress = cycle;
+      }
+      if (cycle - last_progress > 2000) return fail("watchdog: drain made no progress for 2000 cycles");
+    }
+    cfg = quiet_config();
+    if (!run(3)) return false;
+    cfg = saved;
+    return check_ledger();
+  }
+
+  bool switch_mode(int new_mode) {
+    if (!model.empty()) return fail("testbench: mode switch with a non-empty FTQ");
+    Config saved = cfg;
+    cfg = quiet_config();
+    if (!run(2)) return false;
+    mode = new_mode;
+    if (!run(2)) return false;
+    cfg = saved;
+    return true;
+  }
+
+  bool reset(int cycles) {
+    discarded_ += live_blocks();
+    for (const auto& tr : model.tr_cur) {
+      if (tr.valid && tr.rec.block_end) discarded_++;
+    }
+    for (int i = 0; i < cycles; i++) {
+      if (!step(false)) return false;
+    }
+    mode = MODE_SINGLE;
+    for (int t = 0; t < kThreads; t++) dut_end_next_[t] = 0;
+    return true;
+  }
+
+  bool fail(const std::string& why) {
+    if (failed) return false;
+    failed = true;
+    char head[200];
+    snprintf(head, sizeof head, "test %s seed %" PRIu64 " cycle %" PRIu64 ": ", test_.c_str(), seed_, cycle);
+    failure = head + why;
+    return false;
+  }
+
+  void progress(const char* what) const {
+    const Covers& c = model.cov;
+    printf("ftq: %s %s cycle %" PRIu64 " writes %" PRIu64 " transfers %" PRIu64 " retired %" PRIu64
+           " squashed %" PRIu64 "\n",
+           test_.c_str(), what, cycle, c.writes, c.transfers, c.retired_blocks, c.squashed_blocks);
+    fflush(stdout);
+  }
+
+  std::string state_dump() const {
+    std::string s = saved_state_;
+    for (const auto& b : dump_blocks_) s += b;
+    return s;
+  }
+
+  std::string recent_inputs() const {
+    std::string s;
+    for (const auto& line : input_log_) s += "  " + line + "\n";
+    return s;
+  }
+
+  bool check_ledger() {
+    uint64_t accounted = dut_retired_ + model.cov.squashed_blocks + discarded_ + live_blocks();
+    if (model.cov.writes != accounted) {
+      return fail("block ledger: " + std::to_string(model.cov.writes) + " written but " +
+                  std::to_string(accounted) + " retired, squashed or in flight");
+    }
+    return true;
+  }
+
+ private:
+  std::unique_ptr<Vtb_ftq> top_;
+  std::string test_;
+  uint64_t seed_;
+  std::mt19937_64 rng_;
+  int rr_last_ = 1;
+  uint16_t transferred_[kThreads] = {0, 0};
+  uint16_t dut_end_next_[kThreads] = {0, 0};
+  uint64_t dut_retired_ = 0;
+  uint64_t discarded_ = 0;
+  std::deque<std::string> input_log_;
+
+  uint64_t live_blocks() const { return model.occupancy(0) + model.occupancy(1); }
+
+  void random_words(Words& w, int bits) {
+    for (auto& x : w) x = uint32_t(rand64());
+    int spare = int(w.size()) * 32 - bits;
+    if (spare > 0) w.back() &= (uint32_t(1) << (32 - spare)) - 1;
+  }
+
+  uint32_t random_priv() {
+    static const uint32_t privs[3] = {0, 1, 3};
+    return privs[uniform(0, 2)];
+  }
+
+  // Random block as s2 would write it
+  WriteIn random_write(int t) {
+    WriteIn w;
+    w.valid = true;
+    w.tid = t;
+    w.start_pc = rand64() & kPcMask;
+    uint32_t s = uint32_t(w.start_pc & 15);
+    if (bern(0.3)) {
+      w.pred.end_slot = 15;
+      w.pred.end_rvc = 0;
+      w.pred.end_type = BR_NONE;
+      w.pred.taken = 0;
+    } else {
+      w.pred.end_slot = uniform(s, 15);
+      w.pred.end_type = uniform(BR_COND, BR_ICALL);
+      w.pred.end_rvc = uniform(0, 1);
+      w.pred.taken = w.pred.end_type == BR_COND ? uniform(0, 1) : 1;
+    }
+    w.pred.next_pc = rand64() & kPcMask;
+    w.pred.hist_cnt = uniform(0, 2);
+    w.pred.hist_dir = uniform(0, 3);
+    random_words(w.ckpt, kCkptBits);
+    random_words(w.meta, kMetaBits);
+    return w;
+  }
+
+  RetireIn random_record(int t, uint16_t fsn) {
+    RetireIn r;
+    r.valid = true;
+    r.tid = t;
+    r.fsn = fsn;
+    r.slot = uniform(0, 15);
+    r.type = uniform(BR_NONE, BR_ICALL);
+    r.rvc = uniform(0, 1);
+    r.taken = uniform(0, 1);
+    r.target = rand64() & kPcMask;
+    r.block_end = bern(0.5);
+    return r;
+  }
+
+  // Garbage on every input while in reset
+  Inputs garbage() {
+    Inputs in;
+    in.rst_n = false;
+    in.mode = int(uniform(0, 1));
+    in.wr = random_write(int(uniform(0, 1)));
+    in.wr.valid = bern(0.5);
+    in.pd.valid = bern(0.5);
+    in.pd.tid = int(uniform(0, 1));
+    in.pd.fsn = uint16_t(uniform(0, 3));
+    in.pd.slot = uniform(0, 15);
+    in.ex = in.pd;
+    in.ex.valid = bern(0.5);
+    in.ex.kind = uniform(0, 2);
+    for (auto& r : in.ret) r = random_record(int(uniform(0, 1)), uint16_t(uniform(0, 3)));
+    in.fetch_ready = bern(0.5);
+    in.stall[0] = bern(0.5);
+    in.stall[1] = bern(0.5);
+    return in;
+  }
+
+  Inputs generate(bool rst_n) {
+    if (!rst_n) return garbage();
+    Inputs in;
+    in.mode = mode;
+    in.fetch_ready = bern(cfg.p_ready);
+    for (int t = 0; t < kThreads; t++) in.stall[t] = bern(cfg.p_stall);
+    Proj proj[kThreads];
+    for (int t = 0; t < kThreads; t++) {
+      proj[t].head = model.th[t].head;
+      proj[t].last_valid = model.th[t].last_valid;
+      proj[t].last_slot = model.th[t].last_slot;
+    }
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (bern(cfg.p_retire)) in.ret[lane] = gen_retire(proj);
+    }
+    if (cfg.p_pair > 0 && mode == MODE_SHARED && bern(cfg.p_pair)) {
+      int a = int(uniform(0, 1));
+      in.pd = gen_redirect(SRC_PREDECODE, proj, a);
+      in.ex = gen_redirect(SRC_EXECUTE, proj, 1 - a);
+    } else {
+      if (bern(cfg.p_pd)) in.pd = gen_redirect(SRC_PREDECODE, proj, -1);
+      if (bern(cfg.p_ex)) in.ex = gen_redirect(SRC_EXECUTE, proj, -1);
+    }
+    in.ex_cid = uniform(0, 7);
+    in.ex_ctx_change = in.ex.kind == KIND_START || bern(0.3);
+    if (bern(cfg.p_write)) {
+      int eligible[kThreads];
+      int n = 0;
+      for (int t = 0; t < kThreads; t++) {
+        if (active(t) && model.occupancy(t) < uint32_t(share(mode, t))) eligible[n++] = t;
+      }
+      if (n > 0) in.wr = random_write(eligible[uniform(0, n - 1)]);
+    }
+    return in;
+  }
+
+  // Next record of a transferred head block, or an erroneous one
+  RetireIn gen_retire(Proj* proj) {
+    if (bern(cfg.p_bad)) return bad_retire(proj);
+    if (mode == MODE_SINGLE && bern(cfg.p_t1_single)) return random_record(1, uint16_t(rand64()));
+    int cand[kThreads];
+    int n = 0;
+    for (int t = 0; t < kThreads; t++) {
+      if (!active(t)) continue;
+      uint16_t done = age(transferred_[t], proj[t].head);
+      if (done > 0 && done <= age(model.th[t].tail, proj[t].head)) cand[n++] = t;
+    }
+    RetireIn r;
+    if (n == 0) return r;
+    int t = cand[uniform(0, n - 1)];
+    Proj& pj = proj[t];
+    const Block& b = model.th[t].blocks.at(pj.head);
+    uint32_t lo = pj.last_valid ? pj.last_slot + 1 : b.start_slot;
+    uint32_t hi = b.end_slot;
+    r.valid = true;
+    r.tid = t;
+    r.fsn = pj.head;
+    if (lo > hi) {
+      r.slot = std::min<uint32_t>(lo, 15);
+      r.block_end = true;
+    } else {
+      r.slot = uniform(lo, hi);
+      r.block_end = r.slot == hi || bern(cfg.p_block_end);
+    }
+    if (r.block_end && r.slot == b.end_slot) {
+      r.type = b.end_type;
+    } else if (r.block_end && bern(0.5)) {
+      r.type = BR_NONE;
+    } else {
+      r.type = uniform(BR_COND, BR_ICALL);
+    }
+    r.rvc = uniform(0, 1);
+    r.taken = r.type == BR_NONE ? 0 : (r.type == BR_COND ? uniform(0, 1) : 1);
+    r.target = rand64() & kPcMask;
+    if (r.block_end) {
+      pj.head++;
+      pj.last_valid = false;
+    } else {
+      pj.last_valid = true;
+      pj.last_slot = r.slot;
+    }
+    return r;
+  }
+
+  RetireIn bad_retire(const Proj* proj) {
+    int t = mode == MODE_SHARED ? int(uniform(0, 1)) : 0;
+    const Proj& pj = proj[t];
+    uint16_t occ = age(model.th[t].tail, pj.head);
+    uint32_t pick = uniform(0, 2);
+    RetireIn r = random_record(t, 0);
+    if (pick == 1 && occ >= 2) {
+      r.fsn = uint16_t(pj.head + uniform(1, occ - 1));
+    } else if (pick == 2 && pj.last_valid) {
+      r.fsn = pj.head;
+      r.slot = uniform(0, pj.last_slot);
+    } else if (bern(0.5)) {
+      r.fsn = uint16_t(model.th[t].tail + uniform(0, 40));
+    } else {
+      r.fsn = uint16_t(pj.head - 1 - uniform(0, 40));
+    }
+    return r;
+  }
+
+  // FSN age from the projected head of a redirect target
+  bool pick_target(int t, const Proj& pj, bool replay, uint16_t* fsn) {
+    const ThreadState& s = model.th[t];
+    uint16_t occ = age(s.tail, pj.head);
+    if (occ == 0) return false;
+    uint16_t limit = occ - 1;
+    if (replay) limit = std::min<uint16_t>(limit, age(s.issue, pj.head));
+    double total = 0;
+    for (double w : cfg.w_target) total += w;
+    double x = std::uniform_real_distribution<double>(0, total)(rng_);
+    int kind = 0;
+    while (kind < TGT_COUNT - 1 && x >= cfg.w_target[kind]) x -= cfg.w_target[kind++];
+    uint16_t a = uint16_t(uniform(0, limit));
+    if (kind == TGT_HEAD) {
+      a = 0;
+    } else if (kind == TGT_PRESENTED && model.stage.valid && model.stage.req.tid == t &&
+               age(model.stage.req.fsn, pj.head) <= limit) {
+      a = age(model.stage.req.fsn, pj.head);
+    } else if (kind == TGT_ISSUE && age(s.issue, pj.head) <= limit) {
+      a = age(s.issue, pj.head);
+    } else if (kind == TGT_LAST) {
+      a = limit;
+    }
+    *fsn = uint16_t(pj.head + a);
+    return true;
+  }
+
+  RedirectIn gen_redirect(uint32_t src, const Proj* proj, int forced_tid) {
+    RedirectIn r;
+    if (bern(cfg.p_bad)) return bad_redirect(src, proj);
+    if (mode == MODE_SINGLE && bern(cfg.p_t1_single)) {
+      r.valid = true;
+      r.tid = 1;
+      r.kind = src == SRC_PREDECODE ? uint32_t(KIND_MISPREDICT) : uniform(0, 2);
+      r.fsn = uint16_t(rand64());
+      r.slot = uniform(0, 15);
+      r.pc = rand64() & kPcMask;
+      return r;
+    }
+    uint32_t kind = KIND_MISPREDICT;
+    if (src == SRC_EXECUTE) {
+      double total = cfg.w_mispredict + cfg.w_replay + cfg.w_start;
+      double x = std::uniform_real_distribution<double>(0, total)(rng_);
+      kind = x < cfg.w_mispredict ? KIND_MISPREDICT : (x < cfg.w_mispredict + cfg.w_replay ? KIND_REPLAY : KIND_START);
+    }
+    int t = forced_tid;
+    if (t < 0) t = mode == MODE_SHARED ? int(uniform(0, 1)) : 0;
+    r.tid = t;
+    r.kind = kind;
+    r.type = uniform(BR_NONE, BR_ICALL);
+    r.rvc = uniform(0, 1);
+    r.taken = uniform(0, 1);
+    r.pc = rand64() & kPcMask;
+    r.priv = random_priv();
+    r.asid = uniform(0, 0xffff);
+    if (kind == KIND_START) {
+      r.valid = true;
+      r.fsn = uint16_t(rand64());
+      r.slot = uniform(0, 15);
+      return r;
+    }
+    const Proj& pj = proj[t];
+    uint16_t f;
+    if (!pick_target(t, pj, kind == KIND_REPLAY, &f)) return RedirectIn();
+    const ThreadState& s = model.th[t];
+    const Block& b = s.blocks.at(f);
+    uint32_t lo = b.start_slot;
+    if (f == pj.head && pj.last_valid) lo = std::max(lo, pj.last_slot + 1);
+    if (kind == KIND_MISPREDICT && s.replay_pending && s.replay_fsn == f) lo = std::max(lo, s.replay_slot);
+    if (lo > b.end_slot) return RedirectIn();
+    r.valid = true;
+    r.fsn = f;
+    r.slot = uniform(lo, b.end_slot);
+    return r;
+  }
+
+  RedirectIn bad_redirect(uint32_t src, const Proj* proj) {
+    RedirectIn r;
+    int t = mode == MODE_SHARED ? int(uniform(0, 1)) : 0;
+    const Proj& pj = proj[t];
+    const ThreadState& s = model.th[t];
+    r.valid = true;
+    r.tid = t;
+    r.kind = src == SRC_PREDECODE ? uint32_t(KIND_MISPREDICT) : uniform(0, 1);
+    r.type = uniform(BR_NONE, BR_ICALL);
+    r.rvc = uniform(0, 1);
+    r.taken = uniform(0, 1);
+    r.pc = rand64() & kPcMask;
+    r.priv = random_priv();
+    r.asid = uniform(0, 0xffff);
+    r.slot = uniform(0, 15);
+    uint16_t occ = age(s.tail, pj.head);
+    uint32_t pick = uniform(0, 3);
+    if (pick == 0 && s.head != pj.head) {
+      // Block freed by a retire record of the same cycle
+      r.fsn = s.head;
+      return r;
+    }
+    if (pick == 1 && occ > 0) {
+      uint16_t f = uint16_t(pj.head + uniform(0, occ - 1));
+      const Block& b = s.blocks.at(f);
+      if (b.start_slot > 0) {
+        r.fsn = f;
+        r.slot = uniform(0, b.start_slot - 1);
+        return r;
+      }
+      if (b.end_slot < 15) {
+        r.fsn = f;
+        r.slot = uniform(b.end_slot + 1, 15);
+        return r;
+      }
+    }
+    r.fsn = bern(0.5) ? uint16_t(s.tail + uniform(0, 40)) : uint16_t(pj.head - 1 - uniform(0, 40));
+    return r;
+  }
+
+  void drive(const Inputs& in) {
+    Vtb_ftq& d = *top_;
+    d.rst_n = in.rst_n;
+    d.i_mode = uint8_t(in.mode);
+    d.i_wr_valid = in.wr.valid;
+    d.i_wr_tid = uint8_t(in.wr.tid);
+    d.i_wr_start_pc = in.wr.start_pc;
+    d.i_wr_end_slot = uint8_t(in.wr.pred.end_slot);
+    d.i_wr_end_rvc = uint8_t(in.wr.pred.end_rvc);
+    d.i_wr_end_type = uint8_t(in.wr.pred.end_type);
+    d.i_wr_taken = uint8_t(in.wr.pred.taken);
+    d.i_wr_next_pc = in.wr.pred.next_pc;
+    d.i_wr_hist_cnt = uint8_t(in.wr.pred.hist_cnt);
+    d.i_wr_hist_dir = uint8_t(in.wr.pred.hist_dir);
+    for (int i = 0; i < kCkptWords; i++) d.i_wr_ckpt[i] = in.wr.ckpt[i];
+    for (int i = 0; i < kMetaWords; i++) d.i_wr_meta[i] = in.wr.meta[i];
+
+    d.i_pd_valid = in.pd.valid;
+    d.i_pd_tid = uint8_t(in.pd.tid);
+    d.i_pd_fsn = in.pd.fsn;
+    d.i_pd_slot = uint8_t(in.pd.slot);
+    d.i_pd_type = uint8_t(in.pd.type);
+    d.i_pd_rvc = uint8_t(in.pd.rvc);
+    d.i_pd_taken = uint8_t(in.pd.taken);
+    d.i_pd_pc = in.pd.pc;
+
+    d.i_ex_valid = in.ex.valid;
+    d.i_ex_kind = uint8_t(in.ex.kind);
+    d.i_ex_tid = uint8_t(in.ex.tid);
+    d.i_ex_fsn = in.ex.fsn;
+    d.i_ex_slot = uint8_t(in.ex.slot);
+    d.i_ex_type = uint8_t(in.ex.type);
+    d.i_ex_rvc = uint8_t(in.ex.rvc);
+    d.i_ex_taken = uint8_t(in.ex.taken);
+    d.i_ex_pc = in.ex.pc;
+    d.i_ex_priv = uint8_t(in.ex.priv);
+    d.i_ex_asid = uint16_t(in.ex.asid);
+    d.i_ex_cid = uint8_t(in.ex_cid);
+    d.i_ex_ctx_change = in.ex_ctx_change;
+
+    d.i_ret0_valid = in.ret[0].valid;
+    d.i_ret0_tid = uint8_t(in.ret[0].tid);
+    d.i_ret0_fsn = in.ret[0].fsn;
+    d.i_ret0_slot = uint8_t(in.ret[0].slot);
+    d.i_ret0_type = uint8_t(in.ret[0].type);
+    d.i_ret0_rvc = uint8_t(in.ret[0].rvc);
+    d.i_ret0_taken = uint8_t(in.ret[0].taken);
+    d.i_ret0_target = in.ret[0].target;
+    d.i_ret0_block_end = in.ret[0].block_end;
+
+    d.i_ret1_valid = in.ret[1].valid;
+    d.i_ret1_tid = uint8_t(in.ret[1].tid);
+    d.i_ret1_fsn = in.ret[1].fsn;
+    d.i_ret1_slot = uint8_t(in.ret[1].slot);
+    d.i_ret1_type = uint8_t(in.ret[1].type);
+    d.i_ret1_rvc = uint8_t(in.ret[1].rvc);
+    d.i_ret1_taken = uint8_t(in.ret[1].taken);
+    d.i_ret1_target = in.ret[1].target;
+    d.i_ret1_block_end = in.ret[1].block_end;
+
+    d.i_cache_grant_valid = in.grant_valid;
+    d.i_cache_grant_tid = uint8_t(in.grant_tid);
+    d.i_fetch_ready = in.fetch_ready;
+  }
+
+  template <typename W>
+  static bool meta_equal(const W& seen, const Words& expected) {
+    for (int i = 0; i < kMetaWords; i++) {
+      if (seen[i] != expected[i]) return false;
+    }
+    return true;
+  }
+
+  static std::string hex(uint64_t v) {
+    char buf[24];
+    snprintf(buf, sizeof buf, "0x%" PRIx64, v);
+    return buf;
+  }
+
+  bool mismatch(const std::string& port, const std::string& expected, const std::string& seen) {
+    return fail(port + " expected " + expected + " seen " + seen);
+  }
+
+  bool check(const char* port, uint64_t expected, uint64_t seen) {
+    if (expected == seen) return true;
+    return mismatch(port, hex(expected), hex(seen));
+  }
+
+  FetchReq seen_req() const {
+    FetchReq r;
+    r.tid = top_->o_fetch_tid;
+    r.fsn = top_->o_fetch_fsn;
+    r.pc = top_->o_fetch_pc;
+    r.len = top_->o_fetch_len;
+    r.taken = top_->o_fetch_taken;
+    r.end_slot = top_->o_fetch_end_slot;
+    r.end_type = top_->o_fetch_end_type;
+    r.next_pc = top_->o_fetch_next_pc;
+    return r;
+  }
+
+  bool compare_redirect(const char* name, const RedirectOut& e, bool valid, int tid, uint32_t kind,
+                        uint32_t src, uint16_t fsn, uint32_t slot, uint32_t type, uint32_t rvc,
+                        uint32_t taken, uint64_t pc, bool ctx_change, uint32_t ctx) {
+    std::string n = name;
+    if (!check((n + ".valid").c_str(), e.valid, valid)) return false;
+    if (!e.valid) return true;
+    bool ok = check((n + ".tid").c_str(), e.tid, tid) && check((n + ".kind").c_str(), e.kind, kind) &&
+              check((n + ".src").c_str(), e.src, src);
+    if (!ok) return false;
+    if (e.kind != KIND_START) {
+      ok = check((n + ".fsn").c_str(), e.fsn, fsn) && check((n + ".slot").c_str(), e.slot, slot);
+      if (!ok) return false;
+    }
+    if (e.kind == KIND_MISPREDICT) {
+      ok = check((n + ".br_type").c_str(), e.type, type) && check((n + ".rvc").c_str(), e.rvc, rvc) &&
+           check((n + ".taken").c_str(), e.taken, taken);
+      if (!ok) return false;
+    }
+    if (e.kind != KIND_REPLAY && !check((n + ".new_pc").c_str(), e.pc, pc)) return false;
+    if (!check((n + ".ctx_change").c_str(), e.ctx_change, ctx_change)) return false;
+    if (e.src == SRC_EXECUTE && !check((n + ".ctx").c_str(), e.ctx, ctx)) return false;
+    return true;
+  }
+
+  template <typename W>
+  bool compare_train(int lane, const TrainRec& e, bool valid, int tid, uint16_t fsn, uint32_t slot,
+                     uint32_t type, uint32_t rvc, uint32_t taken, uint64_t target, bool block_end,
+                     const W& meta, uint32_t start_slot, bool redirected, uint32_t redirect_slot) {
+    std::string n = "o_train_rec[" + std::to_string(lane) + "]";
+    if (!check((n + ".valid").c_str(), e.valid, valid)) return false;
+    if (!e.valid) return true;
+    const RetireIn& r = e.rec;
+    bool ok = check((n + ".rec.tid").c_str(), r.tid, tid) && check((n + ".rec.fsn").c_str(), r.fsn, fsn) &&
+              check((n + ".rec.slot").c_str(), r.slot, slot) &&
+              check((n + ".rec.br_type").c_str(), r.type, type) &&
+              check((n + ".rec.rvc").c_str(), r.rvc, rvc) && check((n + ".rec.taken").c_str(), r.taken, taken) &&
+              check((n + ".rec.target").c_str(), r.target, target) &&
+              check((n + ".rec.block_end").c_str(), r.block_end, block_end) &&
+              check((n + ".start_slot").c_str(), e.start_slot, start_slot);
+    if (!ok) return false;
+    if (!meta_equal(meta, e.meta)) return mismatch(n + ".meta", "the metadata written for this FSN", "other bits");
+    bool primary = e.redirected == redirected && e.redirect_slot == redirect_slot;
+    bool alt = e.alt_valid && e.alt_redirected == redirected && e.alt_redirect_slot == redirect_slot;
+    if (!primary && !alt) {
+      std::string exp = "{" + std::to_string(e.redirected) + ", " + std::to_string(e.redirect_slot) + "}";
+      if (e.alt_valid) exp += " or {" + std::to_string(e.alt_redirected) + ", " + std::to_string(e.alt_redirect_slot) + "}";
+      return mismatch(n + ".{redirected, redirect_slot}", exp,
+                      "{" + std::to_string(redirected) + ", " + std::to_string(redirect_slot) + "}");
+    }
+    return true;
+  }
+
+  bool compare(const Expected& e) {
+    Vtb_ftq& d = *top_;
+    if (e.reset) {
+      return check("o_fetch_valid (in reset)", 0, d.o_fetch_valid) &&
+             check("o_redirect_pd.valid (in reset)", 0, d.o_rpd_valid) &&
+             check("o_redirect_ex.valid (in reset)", 0, d.o_rex_valid) && check("o_err (in reset)", 0, d.o_err) &&
+             check("o_events[0] (in reset)", 0, d.o_events_0) && check("o_events[1] (in reset)", 0, d.o_events_1);
+    }
+    bool ok = check("o_tail_fsn[0]", e.tail[0], d.o_tail_fsn_0) && check("o_tail_fsn[1]", e.tail[1], d.o_tail_fsn_1) &&
+              check("o_occupancy[0]", e.occupancy[0], d.o_occupancy_0) &&
+              check("o_occupancy[1]", e.occupancy[1], d.o_occupancy_1) && check("o_empty", e.empty, d.o_empty) &&
+              check("o_cache_ready[0]", e.cache_ready[0], d.o_cache_ready & 1) &&
+              check("o_cache_ready[1]", e.cache_ready[1], (d.o_cache_ready >> 1) & 1) &&
+              check("o_fetch_slot_free", e.slot_free, d.o_fetch_slot_free) &&
+              check("o_fetch_valid", e.fetch_valid, d.o_fetch_valid);
+    if (!ok) return false;
+
+    // Fetch request payload
+    if (e.fetch_valid) {
+      FetchReq seen = seen_req();
+      if (seen == e.req) {
+        if (e.req_alt_valid) lock_if_same(e, false);
+      } else if (e.req_alt_valid && seen == e.req_alt) {
+        lock_if_same(e, true);
+      } else {
+        std::string exp = e.req.str();
+        if (e.req_alt_valid) exp += " or " + e.req_alt.str();
+        return mismatch("o_fetch_req", exp, seen.str());
+      }
+    }
+
+    // Accepted redirects
+    ok = compare_redirect("o_redirect_pd", e.pd, d.o_rpd_valid, d.o_rpd_tid, d.o_rpd_kind, d.o_rpd_src, d.o_rpd_fsn,
+                          d.o_rpd_slot, d.o_rpd_type, d.o_rpd_rvc, d.o_rpd_taken, d.o_rpd_pc, d.o_rpd_ctx_change,
+                          d.o_rpd_ctx) &&
+         compare_redirect("o_redirect_ex", e.ex, d.o_rex_valid, d.o_rex_tid, d.o_rex_kind, d.o_rex_src, d.o_rex_fsn,
+                          d.o_rex_slot, d.o_rex_type, d.o_rex_rvc, d.o_rex_taken, d.o_rex_pc, d.o_rex_ctx_change,
+                          d.o_rex_ctx);
+    if (!ok) return false;
+
+    // Training records
+    ok = compare_train(0, e.tr[0], d.o_tr0_valid, d.o_tr0_tid, d.o_tr0_fsn, d.o_tr0_slot, d.o_tr0_type, d.o_tr0_rvc,
+                       d.o_tr0_taken, d.o_tr0_target, d.o_tr0_block_end, d.o_tr0_meta, d.o_tr0_start_slot,
+                       d.o_tr0_redirected, d.o_tr0_redirect_slot) &&
+         compare_train(1, e.tr[1], d.o_tr1_valid, d.o_tr1_tid, d.o_tr1_fsn, d.o_tr1_slot, d.o_tr1_type, d.o_tr1_rvc,
+                       d.o_tr1_taken, d.o_tr1_target, d.o_tr1_block_end, d.o_tr1_meta, d.o_tr1_start_slot,
+                       d.o_tr1_redirected, d.o_tr1_redirect_slot);
+    if (!ok) return false;
+
+    // Errors
+    uint32_t err = d.o_err;
+    if ((err & ~(e.err_must | e.err_may)) != 0 || (err & e.err_must) != e.err_must) {
+      std::string exp = hex(e.err_must);
+      if (e.err_may) exp += " (may also set " + hex(e.err_may) + ")";
+      return mismatch("o_err", exp, hex(err));
+    }
+
+    // Events, every field of both threads
+    for (int t = 0; t < kThreads; t++) {
+      uint64_t ev = t == 0 ? d.o_events_0 : d.o_events_1;
+      for (int i = 0; i < kEvents; i++) {
+        int v = int((ev >> (2 * i)) & 3);
+        if (v < e.ev_lo[t][i] || v > e.ev_hi[t][i]) {
+          std::string exp = std::to_string(e.ev_lo[t][i]);
+          if (e.ev_hi[t][i] != e.ev_lo[t][i]) exp += ".." + std::to_string(e.ev_hi[t][i]);
+          return mismatch("o_events[" + std::to_string(t) + "] counter " + std::to_string(i), exp, std::to_string(v));
+        }
+      }
+      if ((ev >> (2 * kEvents)) != 0) return mismatch("o_events[" + std::to_string(t) + "] upper bits", "0", hex(ev));
+    }
+    return true;
+  }
+
+  void lock_if_same(const Expected& e, bool alt) {
+    Stage& s = model.stage;
+    if (s.valid && s.alt_valid && s.req == e.req && s.alt == e.req_alt) model.lock_stage(alt);
+  }
+
+  // Block-end records seen on the design's outputs come in FSN order per thread
+  void track_invariant(const Inputs& in, const Expected&) {
+    if (!in.rst_n) return;
+    const Vtb_ftq& d = *top_;
+    struct Seen {
+      bool valid;
+      int tid;
+      uint16_t fsn;
+      bool block_end;
+    } seen[kLanes] = {{bool(d.o_tr0_valid), d.o_tr0_tid, d.o_tr0_fsn, bool(d.o_tr0_block_end)},
+                      {bool(d.o_tr1_valid), d.o_tr1_tid, d.o_tr1_fsn, bool(d.o_tr1_block_end)}};
+    for (const auto& s : seen) {
+      if (!s.valid || !s.block_end) continue;
+      if (s.fsn != dut_end_next_[s.tid]) {
+        fail("retire order: thread " + std::to_string(s.tid) + " freed FSN " + std::to_string(s.fsn) +
+             " but the oldest block is " + std::to_string(dut_end_next_[s.tid]));
+        return;
+      }
+      dut_end_next_[s.tid]++;
+      dut_retired_++;
+    }
+  }
+
+  // Blocks named by the inputs of the cycle, for the failure report
+  std::vector<std::string> dump_blocks_;
+  std::string saved_state_;
+  void snapshot(const Inputs& in) {
+    dump_blocks_.clear();
+    saved_state_.clear();
+    char line[200];
+    for (int t = 0; t < kThreads; t++) {
+      const ThreadState& th = model.th[t];
+      snprintf(line, sizeof line,
+               "  model before the cycle: thread %d head %u issue %u tail %u last %s%u replay %s%u/%u sent up to %u\n",
+               t, th.head, th.issue, th.tail, th.last_valid ? "" : "none ", th.last_slot,
+               th.replay_pending ? "" : "none ", th.replay_fsn, th.replay_slot, transferred_[t]);
+      saved_state_ += line;
+    }
+    if (model.stage.valid) saved_state_ += "  presented " + model.stage.req.str() + "\n";
+    auto add = [&](int t, uint16_t fsn) {
+      auto it = model.th[t].blocks.find(fsn);
+      if (it == model.th[t].blocks.end()) return;
+      const Block& b = it->second;
+      char buf[200];
+      snprintf(buf, sizeof buf, "  block T%d fsn %u: start slot %u end slot %u end type %u redirected %d/%u\n", t, fsn,
+               b.start_slot, b.end_slot, b.end_type, b.redirected, b.redirect_slot);
+      dump_blocks_.push_back(buf);
+    };
+    if (in.pd.valid) add(in.pd.tid, in.pd.fsn);
+    if (in.ex.valid) add(in.ex.tid, in.ex.fsn);
+    for (const auto& r : in.ret) {
+      if (r.valid) add(r.tid, r.fsn);
+    }
+  }
+
+  void log_inputs(const Inputs& in) {
+    char buf[512];
+    int n = snprintf(buf, sizeof buf, "cycle %" PRIu64 ":%s mode %d", cycle, in.rst_n ? "" : " reset", in.mode);
+    auto add = [&](const char* fmt, auto... args) {
+      if (n < int(sizeof buf)) n += snprintf(buf + n, sizeof buf - n, fmt, args...);
+    };
+    if (in.wr.valid) add(" wr(T%d start_pc 0x%" PRIx64 ")", in.wr.tid, in.wr.start_pc);
+    if (in.pd.valid) add(" pd(T%d fsn %u slot %u)", in.pd.tid, in.pd.fsn, in.pd.slot);
+    if (in.ex.valid) add(" ex(%s T%d fsn %u slot %u)", in.ex.kind == 0 ? "mispredict" : in.ex.kind == 1 ? "replay" : "start",
+                         in.ex.tid, in.ex.fsn, in.ex.slot);
+    for (int lane = 0; lane < kLanes; lane++) {
+      const RetireIn& r = in.ret[lane];
+      if (r.valid) add(" ret%d(T%d fsn %u slot %u%s)", lane, r.tid, r.fsn, r.slot, r.block_end ? " end" : "");
+    }
+    if (in.grant_valid) add(" grant(T%d)", in.grant_tid);
+    if (in.fetch_ready) add(" ready");
+    input_log_.push_back(buf);
+    if (input_log_.size() > 6) input_log_.pop_front();
+  }
+};
+
+// Quiet inputs of one cycle
+void clear_inputs(Inputs& in) {
+  in.wr.valid = false;
+  in.pd.valid = false;
+  in.ex.valid = false;
+  in.ret[0].valid = false;
+  in.ret[1].valid = false;
+}
+
+RedirectIn start_redirect(Bench& b, int tid) {
+  RedirectIn r;
+  r.valid = true;
+  r.tid = tid;
+  r.kind = KIND_START;
+  r.fsn = uint16_t(b.rand64());
+  r.slot = b.uniform(0, 15);
+  r.type = b.uniform(0, 6);
+  r.pc = b.rand64() & kPcMask;
+  r.priv = 3;
+  r.asid = b.uniform(0, 0xffff);
+  return r;
+}
+
+// Record of the head block of thread t as the next in order
+RetireIn head_record(Bench& b, int t, bool block_end) {
+  const ThreadState& s = b.model.th[t];
+  const Block& blk = s.blocks.at(s.head);
+  RetireIn r;
+  r.valid = true;
+  r.tid = t;
+  r.fsn = s.head;
+  uint32_t lo = s.last_valid ? s.last_slot + 1 : blk.start_slot;
+  r.slot = std::min<uint32_t>(std::max(lo, blk.end_slot), 15);
+  r.type = blk.end_type;
+  r.taken = blk.taken;
+  r.block_end = block_end;
+  r.target = blk.next_pc;
+  return r;
+}
+
+Config traffic_config() {
+  Config c;
+  c.p_pd = 0.02;
+  c.p_ex = 0.02;
+  return c;
+}
+
+bool all_full(Bench& b) {
+  for (int t = 0; t < kThreads; t++) {
+    if (b.active(t) && b.model.occupancy(t) != uint32_t(share(b.mode, t))) return false;
+  }
+  return true;
+}
+
+bool all_transferred(Bench& b) {
+  for (int t = 0; t < kThreads; t++) {
+    if (b.transferred_end(t) != b.model.th[t].tail) return false;
+  }
+  return !b.model.stage.valid;
+}
+
+bool require(Bench& b, const char* what, uint64_t count) {
+  if (count > 0) return true;
+  return b.fail(std::string("cover point not reached: ") + what);
+}
+
+// Tests
+
+bool test_basic(Bench& b) {
+  if (!b.reset(2)) return false;
+  b.cfg = traffic_config();
+  b.progress("single-thread traffic");
+  if (!b.run(4000) || !b.drain()) return false;
+  if (!b.switch_mode(MODE_SHARED)) return false;
+  b.progress("shared traffic");
+  if (!b.run(4000) || !b.drain()) return false;
+  return require(b, "retired blocks", b.model.cov.retired_blocks) &&
+         require(b, "mispredict redirects", b.model.cov.redirects[KIND_MISPREDICT][SRC_PREDECODE]);
+}
+
+bool test_full_and_empty(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int round = 0; round < 6; round++) {
+    int m = (round / 2) % 2 == 0 ? MODE_SINGLE : MODE_SHARED;
+    if (b.mode != m && !b.switch_mode(m)) return false;
+
+    // Move the FSN counters off the share boundary
+    b.cfg = traffic_config();
+    if (!b.run(200 + 37 * round) || !b.drain()) return false;
+
+    b.progress(m == MODE_SINGLE ? "fill single-thread share" : "fill both shared shares");
+    b.cfg = quiet_config();
+    b.cfg.p_write = 1;
+    if (round % 2 == 1) {
+      b.cfg.p_ready = 1;
+      b.cfg.p_stall = 1;
+    }
+    if (!b.run_until([&] { return all_full(b); }, 300, "full share")) return false;
+    if (!b.run(40)) return false;
+    if (!all_full(b)) return b.fail("share did not stay full with the cache stalled");
+
+    b.progress("drain");
+    if (!b.drain()) return false;
+    if (!b.model.empty()) return b.fail("FTQ not empty after drain");
+  }
+  return require(b, "thread 0 at its share", b.model.cov.full_cycles[0]) &&
+         require(b, "thread 1 at its share", b.model.cov.full_cycles[1]);
+}
+
+bool test_squash(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int m = 0; m < 2; m++) {
+    if (b.mode != m && !b.switch_mode(m)) return false;
+    b.progress(m == MODE_SINGLE ? "single-thread mispredicts" : "shared mispredicts");
+    b.cfg = Config();
+    b.cfg.p_ready = 0.6;
+    b.cfg.p_write = 0.8;
+    b.cfg.p_retire = 0.6;
+    b.cfg.p_pd = 0.15;
+    b.cfg.p_ex = 0.15;
+    b.cfg.w_replay = 0;
+    b.cfg.w_start = 0;
+    for (double& w : b.cfg.w_target) w = 1;
+    if (!b.run(8000) || !b.drain()) return false;
+  }
+  const Covers& c = b.model.cov;
+  return require(b, "predecode mispredict", c.redirects[KIND_MISPREDICT][SRC_PREDECODE]) &&
+         require(b, "execute mispredict", c.redirects[KIND_MISPREDICT][SRC_EXECUTE]) &&
+         require(b, "mispredict at the head", c.head_mispredict) &&
+         require(b, "mispredict at the presented block", c.presented_mispredict) &&
+         require(b, "presented block withdrawn", c.withdrawn) && require(b, "choice cancelled", c.cancelled) &&
+         require(b, "losing redirect", c.lost_redirects) && require(b, "truncated block sent", c.truncated_sent);
+}
+
+// Replay of the head block with the share full and the cache stalled
+bool replay_at_full_share(Bench& b) {
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  b.cfg.p_write = 1;
+  if (!b.run_until([&] { return all_full(b) && all_transferred(b); }, 400, "full share with every block sent"))
+    return false;
+  b.cfg.p_ready = 0;
+  for (int t = 0; t < kThreads; t++) {
+    if (!b.active(t)) continue;
+    b.hook = [&b, t](Inputs& in) {
+      clear_inputs(in);
+      const ThreadState& s = b.model.th[t];
+      const Block& blk = s.blocks.at(s.head);
+      in.ex.valid = true;
+      in.ex.tid = t;
+      in.ex.kind = KIND_REPLAY;
+      in.ex.fsn = s.head;
+      in.ex.slot = b.uniform(blk.start_slot, blk.end_slot);
+      in.ex.priv = 1;
+    };
+    if (!b.step()) return false;
+  }
+  if (!b.run(30)) return false;
+  return b.drain();
+}
+
+bool test_replay(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int m = 0; m < 2; m++) {
+    if (b.mode != m && !b.switch_mode(m)) return false;
+    b.progress(m == MODE_SINGLE ? "single-thread replays" : "shared replays");
+    b.cfg = Config();
+    b.cfg.p_ready = 0.7;
+    b.cfg.p_pd = 0.05;
+    b.cfg.p_ex = 0.15;
+    b.cfg.w_mispredict = 0.5;
+    b.cfg.w_replay = 1;
+    b.cfg.w_start = 0;
+    for (double& w : b.cfg.w_target) w = 1;
+    if (!b.run(8000) || !b.drain()) return false;
+    b.progress("replay at a full share with the cache stalled");
+    for (int i = 0; i < 3; i++) {
+      if (!replay_at_full_share(b)) return false;
+    }
+  }
+  const Covers& c = b.model.cov;
+  return require(b, "replay", c.redirects[KIND_REPLAY][SRC_EXECUTE]) &&
+         require(b, "block sent from its replay slot", c.replay_slot_sent) &&
+         require(b, "presented block withdrawn by a replay", c.withdrawn) &&
+         require(b, "choice cancelled", c.cancelled);
+}
+
+bool test_start_any_state(Bench& b) {
+  // Start in the first cycle after reset
+  if (!b.reset(3)) return false;
+  b.progress("start in the first cycle after reset");
+  b.hook = [&b](Inputs& in) { in.ex = start_redirect(b, 0); };
+  b.cfg = traffic_config();
+  if (!b.step() || !b.run(500) || !b.drain()) return false;
+
+  for (int m = 0; m < 2; m++) {
+    if (b.mode != m && !b.switch_mode(m)) return false;
+
+    // Start with an empty FTQ
+    b.progress("start with an empty FTQ");
+    for (int t = 0; t < kThreads; t++) {
+      if (!b.active(t)) continue;
+      b.cfg = quiet_config();
+      b.hook = [&b, t](Inputs& in) { in.ex = start_redirect(b, t); };
+      if (!b.run(3)) return false;
+    }
+
+    // Start with a full FTQ and the cache stalled
+    b.progress("start with a full FTQ");
+    b.cfg = quiet_config();
+    b.cfg.p_write = 1;
+    if (!b.run_until([&] { return all_full(b); }, 300, "full share")) return false;
+    for (int t = 0; t < kThreads; t++) {
+      if (!b.active(t)) continue;
+      b.hook = [&b, t](Inputs& in) {
+        in.wr.valid = false;
+        in.ex = start_redirect(b, t);
+      };
+      if (!b.step()) return false;
+      if (b.model.occupancy(t) != 0) return b.fail("start did not empty its thread's share");
+    }
+    if (!b.run(10) || !b.drain()) return false;
+
+    // Start in the cycle of a block-end record, with a losing predecode redirect
+    b.progress("start with a block-end record");
+    for (int i = 0; i < 40; i++) {
+      b.cfg = quiet_config();
+      b.cfg.p_ready = 1;
+      b.cfg.p_write = 1;
+      int t = b.active(1) ? int(b.uniform(0, 1)) : 0;
+      if (!b.run_until([&] { return age(b.transferred_end(t), b.model.th[t].head) >= 3; }, 200, "sent blocks"))
+        return false;
+      b.hook = [&b, t, i](Inputs& in) {
+        const ThreadState& s = b.model.th[t];
+        in.ret[0] = head_record(b, t, true);
+        in.ret[1].valid = false;
+        if (i % 2 == 1) {
+          in.ret[1] = in.ret[0];
+          in.ret[1].fsn = uint16_t(s.head + 1);
+          in.ret[1].slot = s.blocks.at(uint16_t(s.head + 1)).start_slot;
+          in.ret[1].block_end = i % 4 == 1;
+        }
+        in.ex = start_redirect(b, t);
+        in.pd.valid = i % 3 == 0;
+        in.pd.tid = t;
+        in.pd.fsn = uint16_t(s.head + 2);
+        in.pd.slot = s.blocks.at(uint16_t(s.head + 2)).start_slot;
+        in.pd.pc = b.rand64() & kPcMask;
+        in.wr = WriteIn();
+      };
+      if (!b.step() || !b.run(b.uniform(0, 4)) || !b.drain()) return false;
+    }
+
+    // Random starts mixed with traffic
+    b.progress("random starts");
+    b.cfg = traffic_config();
+    b.cfg.p_ex = 0.08;
+    b.cfg.w_start = 1;
+    if (!b.run(4000) || !b.drain()) return false;
+  }
+  const Covers& c = b.model.cov;
+  return require(b, "start redirect", c.redirects[KIND_START][SRC_EXECUTE]) &&
+         require(b, "start with a block-end record", c.start_with_block_end) &&
+         require(b, "presented block withdrawn by a start", c.withdrawn);
+}
+
+bool test_two_retires_two_redirects(Bench& b) {
+  if (!b.reset(2) || !b.switch_mode(MODE_SHARED)) return false;
+  b.progress("two lanes and two redirects per cycle");
+  b.cfg = Config();
+  b.cfg.p_ready = 0.9;
+  b.cfg.p_write = 1;
+  b.cfg.p_retire = 1;
+  b.cfg.p_block_end = 0.8;
+  b.cfg.p_pd = 0.2;
+  b.cfg.p_ex = 0.2;
+  b.cfg.p_pair = 0.3;
+  b.cfg.w_replay = 0.4;
+  b.cfg.w_start = 0.02;
+  for (double& w : b.cfg.w_target) w = 1;
+  if (!b.run(15000) || !b.drain()) return false;
+  const Covers& c = b.model.cov;
+  return require(b, "redirects of both threads in one cycle", c.two_threads_redirect) &&
+         require(b, "two block ends in one cycle", c.two_block_ends) &&
+         require(b, "losing redirect of one thread", c.lost_redirects);
+}
+
+bool test_mode_switch(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int i = 0; i < 12; i++) {
+    int m = i % 2 == 0 ? MODE_SHARED : MODE_SINGLE;
+    if (!b.switch_mode(m)) return false;
+    b.progress(m == MODE_SINGLE ? "single-thread phase" : "shared phase");
+    b.cfg = traffic_config();
+    b.cfg.p_ex = 0.04;
+    b.cfg.w_replay = 0.5;
+    b.cfg.w_start = 0.1;
+    b.cfg.p_ready = 0.5 + 0.04 * i;
+    if (!b.run(1500 + 100 * i) || !b.drain()) return false;
+  }
+  return true;
+}
+
+// Two redirects of one thread, one of them out of range
+bool pair_with_range_error(Bench& b, int variant) {
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  b.cfg.p_write = 1;
+  if (!b.run_until([&] { return age(b.transferred_end(0), b.model.th[0].head) >= 6; }, 300, "sent blocks"))
+    return false;
+  const ThreadState& s = b.model.th[0];
+  uint16_t bad = s.head;
+  while (bad != uint16_t(s.tail - 1) && s.blocks.at(bad).start_slot == 0) bad++;
+  if (bad == uint16_t(s.tail - 1)) return b.drain();
+  uint16_t good = uint16_t(s.tail - 1);
+  b.hook = [&b, variant, bad, good](Inputs& in) {
+    clear_inputs(in);
+    const ThreadState& st = b.model.th[0];
+    RedirectIn older;
+    older.valid = true;
+    older.kind = KIND_MISPREDICT;
+    older.pc = b.rand64() & kPcMask;
+    RedirectIn younger = older;
+    if (variant == 2) {
+      older.fsn = bad;
+      older.slot = st.blocks.at(bad).start_slot;
+      younger.fsn = uint16_t(st.tail + 3);
+      younger.slot = 0;
+    } else {
+      older.fsn = bad;
+      older.slot = st.blocks.at(bad).start_slot - 1;
+      younger.fsn = good;
+      younger.slot = st.blocks.at(good).start_slot;
+    }
+    in.pd = variant == 1 ? younger : older;
+    in.ex = variant == 1 ? older : younger;
+  };
+  if (!b.step()) return false;
+  return b.drain();
+}
+
+bool test_errors(Bench& b) {
+  if (!b.reset(2)) return false;
+  b.progress("two redirects of one thread, one out of range");
+  for (int i = 0; i < 6; i++) {
+    if (!pair_with_range_error(b, i % 3)) return false;
+  }
+  for (int m = 0; m < 2; m++) {
+    if (b.mode != m && !b.switch_mode(m)) return false;
+    b.progress(m == MODE_SINGLE ? "single-thread errors and thread 1 inputs" : "shared errors");
+    b.cfg = traffic_config();
+    b.cfg.p_pd = 0.1;
+    b.cfg.p_ex = 0.1;
+    b.cfg.p_bad = 0.3;
+    b.cfg.p_t1_single = m == MODE_SINGLE ? 0.15 : 0;
+    if (!b.run(6000) || !b.drain()) return false;
+
+    // Redirect at a block freed by a record of the same cycle
+    b.progress("redirect at a block freed in the same cycle");
+    for (int i = 0; i < 10; i++) {
+      b.cfg = quiet_config();
+      b.cfg.p_ready = 1;
+      b.cfg.p_write = 1;
+      int t = b.active(1) ? i % 2 : 0;
+      if (!b.run_until([&] { return age(b.transferred_end(t), b.model.th[t].head) >= 2; }, 200, "sent blocks"))
+        return false;
+      b.hook = [&b, t, i](Inputs& in) {
+        const ThreadState& s = b.model.th[t];
+        in.ret[0] = head_record(b, t, true);
+        RedirectIn& r = i % 2 == 0 ? in.pd : in.ex;
+        r.valid = true;
+        r.tid = t;
+        r.kind = i % 4 == 1 ? KIND_REPLAY : KIND_MISPREDICT;
+        r.fsn = s.head;
+        r.slot = s.blocks.at(s.head).start_slot;
+      };
+      if (!b.step()) return false;
+    }
+    if (!b.drain()) return false;
+  }
+  const Covers& c = b.model.cov;
+  return require(b, "redirect_range", c.redirect_range) && require(b, "retire_range", c.retire_range) &&
+         require(b, "retire_order", c.retire_order) && require(b, "thread 1 input dropped", c.inputs_dropped);
+}
+
+// Every input in the first cycle after reset
+void first_cycle_access(Bench& b, Inputs& in, int variant) {
+  in.pd.valid = true;
+  in.pd.tid = variant == 0 ? 0 : 1;
+  in.pd.fsn = uint16_t(b.uniform(0, 3));
+  in.pd.slot = b.uniform(0, 15);
+  in.pd.pc = b.rand64() & kPcMask;
+  if (variant == 0) {
+    in.ex = start_redirect(b, 0);
+  } else {
+    in.ex.valid = true;
+    in.ex.tid = 0;
+    in.ex.kind = KIND_REPLAY;
+    in.ex.fsn = 0;
+    in.ex.slot = b.uniform(0, 15);
+  }
+  in.ex_ctx_change = variant == 0;
+  in.ret[0].valid = true;
+  in.ret[0].tid = 0;
+  in.ret[0].fsn = uint16_t(b.uniform(0, 2));
+  in.ret[0].slot = b.uniform(0, 15);
+  in.ret[0].block_end = true;
+  in.ret[1] = in.ret[0];
+  in.ret[1].tid = variant == 0 ? 1 : 0;
+  in.wr.valid = true;
+  in.wr.tid = 0;
+  in.wr.start_pc = b.rand64() & kPcMask;
+  in.wr.pred.end_slot = 15;
+  in.fetch_ready = true;
+  in.stall[0] = b.bern(0.5);
+  in.stall[1] = b.bern(0.5);
+}
+
+bool test_reset_mid(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int i = 0; i < 16; i++) {
+    int m = i % 3 == 2 ? MODE_SINGLE : MODE_SHARED;
+    if (m != b.mode && !b.switch_mode(m)) return false;
+    b.cfg = traffic_config();
+    b.cfg.p_ex = 0.04;
+    b.cfg.w_replay = 0.5;
+    b.cfg.p_ready = 0.7;
+    if (!b.run(b.uniform(100, 1500))) return false;
+    b.progress("reset in mid-traffic");
+    if (!b.reset(int(b.uniform(1, 3)))) return false;
+    b.hook = [&b, i](Inputs& in) { first_cycle_access(b, in, i % 2); };
+    if (!b.step()) return false;
+    b.cfg = traffic_config();
+    if (!b.run(b.uniform(50, 300)) || !b.drain()) return false;
+  }
+  return true;
+}
+
+bool test_random_init(Bench& b) {
+  b.progress("reset from a random initial state");
+  if (!b.reset(1)) return false;
+  b.hook = [&b](Inputs& in) { first_cycle_access(b, in, 1); };
+  b.cfg = traffic_config();
+  if (!b.step() || !b.run(3000) || !b.drain()) return false;
+  if (!b.switch_mode(MODE_SHARED) || !b.run(3000) || !b.drain()) return false;
+  return true;
+}
+
+bool test_soak(Bench& b) {
+  if (!b.reset(2)) return false;
+  const uint64_t total = 800000;
+  auto wrapped = [&] { return b.model.cov.wraps[0] > 0 && b.model.cov.wraps[1] > 0; };
+  while (b.cycle < total || !wrapped()) {
+    Config c;
+    c.p_ready = 0.3 + 0.7 * b.uniform(0, 100) / 100.0;
+    c.p_stall = 0.1 * b.uniform(0, 100) / 100.0;
+    c.p_write = 0.4 + 0.6 * b.uniform(0, 100) / 100.0;
+    c.p_retire = 0.2 + 0.8 * b.uniform(0, 100) / 100.0;
+    c.p_block_end = 0.3 + 0.7 * b.uniform(0, 100) / 100.0;
+    c.p_pd = 0.05 * b.uniform(0, 100) / 100.0;
+    c.p_ex = 0.05 * b.uniform(0, 100) / 100.0;
+    c.w_replay = 0.5 * b.uniform(0, 100) / 100.0;
+    c.w_start = 0.05 * b.uniform(0, 100) / 100.0;
+    c.p_pair = 0.1 * b.uniform(0, 100) / 100.0;
+    c.p_bad = 0.02 * b.uniform(0, 100) / 100.0;
+    c.p_t1_single = 0.01;
+    for (double& w : c.w_target) w = b.uniform(0, 4);
+    c.w_target[TGT_RANDOM] += 1;
+    b.cfg = c;
+    if (!b.run(b.uniform(2000, 12000))) return false;
+
+    // Reset only once both threads have wrapped their FSN counters
+    uint32_t event = b.uniform(0, 9);
+    if (event == 0 && wrapped()) {
+      if (!b.reset(int(b.uniform(1, 3)))) return false;
+    } else if (event <= 3) {
+      if (!b.drain() || !b.switch_mode(b.mode == MODE_SINGLE ? MODE_SHARED : MODE_SINGLE)) return false;
+    }
+  }
+  return b.drain();
+}
+
+struct TestEntry {
+  const char* name;
+  bool (*run)(Bench&);
+  uint64_t max_cycles;
+};
+
+const TestEntry kTests[] = {
+    {"basic", test_basic, 20000},
+    {"full_and_empty", test_full_and_empty, 40000},
+    {"squash", test_squash, 40000},
+    {"replay", test_replay, 40000},
+    {"start_any_state", test_start_any_state, 60000},
+    {"two_retires_two_redirects", test_two_retires_two_redirects, 40000},
+    {"mode_switch", test_mode_switch, 60000},
+    {"errors", test_errors, 40000},
+    {"reset_mid", test_reset_mid, 80000},
+    {"random_init", test_random_init, 20000},
+    {"soak", test_soak, 2000000},
+};
+
+std::string plusarg(int argc, char** argv, const char* name) {
+  std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < argc; i++) {
+    if (strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
+  }
+  return "";
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string name = plusarg(argc, argv, "test");
+  std::string seed_text = plusarg(argc, argv, "seed");
+  const TestEntry* entry = nullptr;
+  for (const auto& t : kTests) {
+    if (name == t.name) entry = &t;
+  }
+  if (!entry) {
+    fprintf(stderr, "usage: %s +test=NAME [+seed=N]\ntests:", argv[0]);
+    for (const auto& t : kTests) fprintf(stderr, " %s", t.name);
+    fprintf(stderr, "\n");
+    return 2;
+  }
+  uint64_t seed = seed_text.empty() ? 1 : std::strtoull(seed_text.c_str(), nullptr, 0);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  Bench bench(context.get(), entry->name, seed);
+  bench.max_cycles = entry->max_cycles;
+  bool ok = entry->run(bench) && !bench.failed;
+  if (ok) ok = bench.check_ledger();
+  const Covers& c = bench.model.cov;
+  printf("ftq: %s seed %" PRIu64 " cycles %" PRIu64 " writes %" PRIu64 " transfers %" PRIu64 " retired %" PRIu64
+         " squashed %" PRIu64 " redirects %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
+         " (pd, ex, replay, start) errors %" PRIu64 "/%" PRIu64 "/%" PRIu64
+         " withdrawn %" PRIu64 " cancelled %" PRIu64 " FSN wraps %" PRIu64 "/%" PRIu64
+         " either-valued cases %" PRIu64 "/%" PRIu64 "/%" PRIu64 " (train record, choice, error)\n",
+         entry->name, seed, bench.cycle, c.writes, c.transfers, c.retired_blocks, c.squashed_blocks,
+         c.redirects[KIND_MISPREDICT][SRC_PREDECODE], c.redirects[KIND_MISPREDICT][SRC_EXECUTE],
+         c.redirects[KIND_REPLAY][SRC_EXECUTE], c.redirects[KIND_START][SRC_EXECUTE], c.redirect_range,
+         c.retire_range, c.retire_order, c.withdrawn, c.cancelled, c.wraps[0], c.wraps[1], c.ambiguous_train,
+         c.ambiguous_choice,
+         c.ambiguous_pd_error);
+  if (!ok) {
+    printf("ftq: FAIL %s\n", bench.failure.c_str());
+    printf("ftq: last inputs\n%s", bench.recent_inputs().c_str());
+    printf("%s", bench.state_dump().c_str());
+    return 1;
+  }
+  printf("ftq: PASS %s\n", entry->name);
+  return 0;
+}
