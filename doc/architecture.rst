@@ -169,7 +169,10 @@ is considered.
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
 done, or when a walk covering it ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
-``want[T]`` with ``count[T]`` below 15.
+``want[T]`` with ``count[T]`` at or below 15. The bound is 15 and not 14 because charges from
+before a window leave the count one at a time, so a thread that wants every cycle can be held at
+the bound but never below it, and the guarantee of 15 of any 32 slots needs the bound itself to
+count as urgent.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 

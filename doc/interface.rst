@@ -292,7 +292,7 @@ request that is not listed acts alone.
 ==============================================================  =====================================================================================================
 Requests                                                        Outcome
 ==============================================================  =====================================================================================================
-Predecode and execute redirect of one thread                    A start always wins. Otherwise each is range-checked alone, and of two that pass the one at the older (FSN, slot) wins, ties to execute. The loser is ignored without an error and counts no event
+Predecode and execute redirect of one thread                    Each is range-checked alone first, and one out of range is dropped with its error. A start always wins over the other. Of two in-range redirects the one at the older (FSN, slot) wins, ties to execute, and the loser is ignored without an error and counts no event
 Redirects of different threads                                  Both are applied
 Retire and redirect of one thread                               The retire records are applied first. A redirect at a block freed in the same cycle is out of range
 Start redirect and a block-end record of the same thread        The record frees its block first, then the start squashes the remaining blocks and the next FSN is the new head
@@ -464,8 +464,9 @@ Counters
 ~~~~~~~~
 
 Each counter is 32 bits and wraps. In every cycle it adds that cycle's increment of its event (0
-to 2), unless frozen. An event in cycle c is visible to a read in cycle c+1. Counters 27 to 31
-read 0.
+to 3), unless frozen. Only ``errors`` and ``inputs_dropped`` can occur four times in one cycle
+(both redirects and both retire lanes), and they then add 3. An event in cycle c is visible to a
+read in cycle c+1. Counters 28 to 31 read 0.
 
 ===  ======================  ====================================================================
 i    Event                   Counted per thread
@@ -497,6 +498,7 @@ i    Event                   Counted per thread
 24   ``inputs_dropped``      Inputs of thread 1 dropped in single-thread mode
 25   ``errors``              Inputs dropped with an error flag
 26   ``pcl_rsp_dropped``     Pre-computation responses with a tag not outstanding (not built)
+27   ``pred_slots``          Prediction slots granted to the thread by the arbiter
 ===  ======================  ====================================================================
 
 Modes and isolation

@@ -9,6 +9,7 @@ rtl/core/chj_l0_btb.sv
 rtl/core/chj_btb.sv
 rtl/core/chj_tage.sv
 rtl/core/chj_pred_pipe.sv
+rtl/core/chj_ftq_ptrs.sv
 rtl/core/chj_ftq.sv
 rtl/core/chj_train.sv
 rtl/core/chj_smt_arb.sv

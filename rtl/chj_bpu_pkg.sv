@@ -476,6 +476,7 @@ package chj_bpu_pkg;
 
   // Per-thread event increments for the counters
   typedef struct packed {
+    logic [1:0] pred_slots;
     logic [1:0] pcl_rsp_dropped;
     logic [1:0] errors;
     logic [1:0] inputs_dropped;

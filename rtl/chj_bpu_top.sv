@@ -54,6 +54,9 @@ module chj_bpu_top
   input  logic     [RETIRE_LANES-1:0]          i_retire_block_end,
 
   // Load snoop
+  // The snoop and pre-computation inputs feed the dependence predictor and the engine, which this
+  // build does not instantiate yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic     [SNOOP_LANES-1:0]           i_snoop_valid,
   input  tid_t     [SNOOP_LANES-1:0]           i_snoop_tid,
   input  fsn_t     [SNOOP_LANES-1:0]           i_snoop_fsn,
@@ -75,6 +78,7 @@ module chj_bpu_top
   input  pcl_tag_t                             i_pcl_rsp_tag,
   input  pcl_status_e                          i_pcl_rsp_status,
   input  xlen_t                                i_pcl_rsp_data,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // APB slave
   input  logic                                 i_psel,
@@ -193,6 +197,7 @@ module chj_bpu_top
     .i_ex_redirect       (ex_redirect_in),
     .i_redirect_ex       (redirect_ex),
     .i_ftq_empty         (ftq_empty),
+    .i_pipe_inflight     (pipe_inflight),
     .i_train_idle        (train_idle),
     .i_pcl_idle          (1'b1),
     .o_mode              (mode),

@@ -639,9 +639,9 @@ void TestArbitration() {
       want[t] = bench.model_.started(t) && !bench.model_.recovering(t) &&
                 occupancy + bench.model_.pipe().Inflight(t) < 32;
     }
-    const bool urgent0 = bench.model_.credits(0) < chj::kCreditMin;
-    const bool urgent1 = bench.model_.credits(1) < chj::kCreditMin;
-    CHECK(bench.model_.credits(1) >= chj::kCreditMin - 1 || !want[1], "credits of thread 1");
+    const bool urgent0 = bench.model_.credits(0) <= chj::kCreditMin;
+    const bool urgent1 = bench.model_.credits(1) <= chj::kCreditMin;
+    CHECK(bench.model_.credits(1) >= chj::kCreditMin || !want[1], "credits of thread 1");
     bench.Step();
     const bool owner0 = (bench.model_.arbiter().history(0) & 1) != 0;
     const bool owner1 = (bench.model_.arbiter().history(1) & 1) != 0;

@@ -1,0 +1,11 @@
+`verilator_config
+
+// The package defines the parameters and helpers of every unit, including the ones that a build
+// does not instantiate, so unused package parameters and function arguments are expected.
+lint_off -rule UNUSEDPARAM -file "*chj_bpu_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*chj_bpu_pkg.sv"
+
+// The port stubs of the PDK macros share one file and have no bodies.
+lint_off -rule DECLFILENAME -file "*asap7_macros_bb.sv"
+lint_off -rule UNUSEDSIGNAL -file "*asap7_macros_bb.sv"
+lint_off -rule UNDRIVEN -file "*asap7_macros_bb.sv"
