@@ -39,6 +39,7 @@ test: $(CASES)
 
 $(CASES):
 	@echo "prims: building $@"
+	@mkdir -p $(BUILD_DIR)
 	@$(VERILATOR) $(VFLAGS) --Mdir $(BUILD_DIR)/$@ --top-module $(firstword $($@)) \
 	  -o $@ $(filter-out $(firstword $($@)),$($@)) $(PRIMS) $(RAMS) \
 	  $(CURDIR)/$(firstword $($@)).sv > $(BUILD_DIR)/$@.build.log 2>&1 \

@@ -1,0 +1,83 @@
+# Chojnice-BPU build, lint and test targets
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= $(ROOT)/build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+RTL_F := $(ROOT)/rtl/chj_bpu.f
+TOP := chj_bpu_top
+MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
+SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
+
+.PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
+  test-top test-programs perf synth clean
+
+all: lint test elab
+
+# Lint the simulation build and the synthesis build with both tools
+lint: lint-sim lint-synth
+
+lint-sim:
+	@echo "lint: verilator, simulation build"
+	@cd $(ROOT) && $(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	  rtl/lint_waivers.vlt -f $(RTL_F)
+	@echo "lint: slang, simulation build"
+	@cd $(ROOT) && $(SLANG) --quiet --top $(TOP) -f $(RTL_F)
+
+lint-synth:
+	@echo "lint: verilator, synthesis build"
+	@cd $(ROOT) && $(VERILATOR) --lint-only -Wall $(SYNTH_DEFINES) --top-module $(TOP) \
+	  rtl/lint_waivers.vlt -f $(RTL_F) $(MACRO_STUBS)
+	@echo "lint: slang, synthesis build"
+	@cd $(ROOT) && $(SLANG) --quiet $(SYNTH_DEFINES) --top $(TOP) -f $(RTL_F) $(MACRO_STUBS)
+
+# Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang of $(TOP)"
+	@cd $(ROOT) && $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "\
+	  read_slang --ignore-assertions $(SYNTH_DEFINES) --top $(TOP) -f $(RTL_F) $(MACRO_STUBS); \
+	  hierarchy -check -top $(TOP); \
+	  proc; \
+	  flatten; \
+	  opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	  || { echo "elab: FAIL, see $(BUILD)/elab/yosys.log"; exit 1; }
+	@echo "elab: PASS"
+
+# Self-checking tests
+test: test-prims test-trace test-model test-ftq test-top test-programs
+
+test-prims:
+	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/prims BUILD_DIR=$(BUILD)/prims test
+
+test-trace:
+	@$(ROOT)/dv/unit/trace/run_tests.sh $(BUILD)/trace
+
+include $(ROOT)/dv/model/model.mk
+include $(ROOT)/dv/unit/ftq/ftq.mk
+HARNESS_ROOT := $(ROOT)
+HARNESS_BUILD := $(BUILD)/harness
+include $(ROOT)/dv/harness/harness.mk
+
+test-top: harness-test
+
+test-programs: $(HARNESS_BIN)
+	@$(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/programs $(HARNESS_BIN)
+
+# Measured targets: blocks per cycle and prediction-slot share
+perf: $(HARNESS_BIN)
+	@PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
+	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN)
+
+# Synthesis of the whole design in the OpenROAD flow (outside CI)
+synth:
+	@echo "synth: OpenROAD flow, asap7"
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs synth
+
+clean:
+	rm -rf $(BUILD)
