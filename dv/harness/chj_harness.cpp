@@ -5,11 +5,14 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <exception>
 #include <memory>
 #include <sstream>
 #include <string>
 #include <vector>
 
+#include "chj_core_model.h"
+#include "chj_directed_stim.h"
 #include "chj_model.h"
 #include "chj_ports.h"
 #include "chj_random_stim.h"
@@ -446,6 +449,7 @@ void Usage() {
                "usage: chj_harness --test NAME --seed N --cycles N [--trace FILE] [--model-only] "
                "[+verilator+...]\ntests:");
   for (const std::string& name : chj::TestNames()) std::fprintf(stderr, " %s", name.c_str());
+  for (const std::string& name : chj::DirectedTestNames()) std::fprintf(stderr, " %s", name.c_str());
   std::fprintf(stderr, "\n");
 }
 
@@ -468,6 +472,8 @@ bool ParseOptions(int argc, char** argv, Options& options) {
       options.cycles = std::strtoull(text.c_str(), nullptr, 0);
     } else if (arg == "--trace") {
       if (!value(options.trace)) return false;
+    } else if (chj::is_core_option(arg)) {
+      if (!value(text)) return false;
     } else if (arg == "--model-only") {
       options.model_only = true;
     } else if (!arg.empty() && arg[0] == '+') {
@@ -494,14 +500,15 @@ std::string TracePath(const std::string& name) {
 
 }  // namespace
 
-int main(int argc, char** argv) {
+int RunHarness(int argc, char** argv) {
   Options options;
   if (!ParseOptions(argc, argv, options)) {
     Usage();
     return 2;
   }
   chj::StimKnobs knobs;
-  if (!chj::KnobsForTest(options.test, knobs)) {
+  const bool directed = chj::IsDirectedTest(options.test);
+  if (!directed && !chj::KnobsForTest(options.test, knobs)) {
     std::fprintf(stderr, "harness: unknown test %s\n", options.test.c_str());
     Usage();
     return 2;
@@ -509,8 +516,12 @@ int main(int argc, char** argv) {
   const std::string tag = options.test + " seed " + std::to_string(options.seed);
 
   // Build the stimulus, the model and the design
-  chj::RandomStimulus stimulus(knobs, options.seed);
   chj::BpuModel model;
+  chj::RandomStimulus random_stimulus(knobs, options.seed);
+  std::unique_ptr<chj::Stimulus> core =
+      directed ? std::make_unique<chj::DirectedStimulus>(options.test, options.seed, model)
+               : chj::make_core_stimulus(argc, argv, options.seed);
+  chj::Stimulus& stimulus = core ? *core : random_stimulus;
   std::vector<std::string> plusargs = options.plusargs;
   if (knobs.random_init) {
     plusargs.push_back("+verilator+rand+reset+2");
@@ -618,4 +629,13 @@ int main(int argc, char** argv) {
   std::printf("PASS %s, %" PRIu64 " cycles, %" PRIu64 " transfers, %" PRIu64 " blocks sent again, %s\n",
               tag.c_str(), cycle, transfers, checker.resends(), stimulus.summary().c_str());
   return 0;
+}
+
+int main(int argc, char** argv) {
+  try {
+    return RunHarness(argc, argv);
+  } catch (const std::exception& error) {
+    std::printf("FAIL %s\n", error.what());
+    return 1;
+  }
 }

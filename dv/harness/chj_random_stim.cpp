@@ -146,6 +146,7 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.apb_rate = 0.02;
     k.mid_resets = 1;
     k.target_blocks = 3000;
+  } else if (test == "program") {
   } else if (test == "soak") {
     k.shared_mode = true;
     k.fetch_ready = 0.8;

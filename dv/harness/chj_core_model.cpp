@@ -1,0 +1,1202 @@
+// Core model for program replay
+#include "chj_core_model.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+#include <stdexcept>
+
+namespace chj {
+
+namespace {
+
+constexpr uint64_t kPcMask = (uint64_t{1} << 38) - 1;
+constexpr uint16_t kAddrCtrl = 0x004;
+constexpr uint16_t kAddrStatus = 0x008;
+constexpr uint16_t kAddrErr = 0x010;
+constexpr uint16_t kAddrCountersT0 = 0x100;
+constexpr uint16_t kAddrCountersT1 = 0x180;
+
+// CTRL with mode_req = shared and every other field at its reset value
+constexpr uint32_t kCtrlShared = 0x1u | (1u << 2) | (1u << 3) | (2u << 4) | (4u << 8);
+
+// Counter indices
+constexpr int kCntBlocks = 0;
+constexpr int kCntRedirPredecode = 3;
+constexpr int kCntWriteStolen = 23;
+constexpr int kCntInputsDropped = 24;
+constexpr int kCntErrors = 25;
+constexpr int kCntPredSlots = 27;
+constexpr int kSnapshotCounters[3] = {kCntBlocks, kCntWriteStolen, kCntPredSlots};
+
+uint64_t Halfword(uint64_t address) { return (address >> 1) & kPcMask; }
+uint8_t Slot(uint64_t pc) { return static_cast<uint8_t>(pc & 0xF); }
+uint64_t WindowBase(uint64_t pc) { return pc & ~uint64_t{0xF}; }
+
+uint16_t CounterAddress(int tid, int index) {
+  return static_cast<uint16_t>((tid == 0 ? kAddrCountersT0 : kAddrCountersT1) + 4 * index);
+}
+
+uint8_t BranchType(trace::ControlClass control) {
+  switch (control) {
+    case trace::ControlClass::branch:
+      return kBrCond;
+    case trace::ControlClass::jal:
+      return kBrJal;
+    case trace::ControlClass::jalr:
+      return kBrJalr;
+    case trace::ControlClass::call:
+      return kBrCall;
+    case trace::ControlClass::ret:
+      return kBrRet;
+    case trace::ControlClass::indirect_call:
+      return kBrIcall;
+    default:
+      return kBrNone;
+  }
+}
+
+bool IsLoad(const trace::Retired& record) {
+  return record.decoded.is_load && record.memory.valid && !record.memory.is_store;
+}
+
+uint8_t Log2Bytes(unsigned bytes) {
+  uint8_t size = 0;
+  while ((1u << size) < bytes && size < 3) ++size;
+  return size;
+}
+
+// True when (fsn_a, slot_a) is older than (fsn_b, slot_b) in one thread
+bool Older(uint16_t fsn_a, uint8_t slot_a, uint16_t fsn_b, uint8_t slot_b) {
+  const int16_t distance = static_cast<int16_t>(static_cast<uint16_t>(fsn_a - fsn_b));
+  if (distance != 0) return distance < 0;
+  return slot_a < slot_b;
+}
+
+std::string Hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+std::string BaseName(const std::string& path) {
+  const size_t slash = path.find_last_of('/');
+  std::string name = slash == std::string::npos ? path : path.substr(slash + 1);
+  const size_t dot = name.find_last_of('.');
+  return dot == std::string::npos ? name : name.substr(0, dot);
+}
+
+std::string Fixed(double value, int digits = 3) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.*f", digits, value);
+  return text;
+}
+
+}  // namespace
+
+// Options
+
+void parse_core_programs(const std::string& text, CoreConfig& config) {
+  config.programs.clear();
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    const size_t colon = item.find(':');
+    if (colon == std::string::npos || colon == 0 || colon + 1 == item.size()) {
+      throw std::invalid_argument("--program wants ELF:LOG, got '" + item + "'");
+    }
+    config.programs.emplace_back(item.substr(0, colon), item.substr(colon + 1));
+  }
+  if (config.programs.empty() || config.programs.size() > kThreads) {
+    throw std::invalid_argument("--program wants one or two ELF:LOG pairs");
+  }
+}
+
+void parse_core_options(const std::string& text, CoreConfig& config) {
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    if (item.empty() || item == "-") continue;
+    const size_t equal = item.find('=');
+    if (equal == std::string::npos) throw std::invalid_argument("core option without value: " + item);
+    const std::string key = item.substr(0, equal);
+    const std::string value = item.substr(equal + 1);
+    char* end = nullptr;
+    const double number = std::strtod(value.c_str(), &end);
+    const bool numeric = end != value.c_str() && *end == '\0';
+    auto need = [&](double low, double high) {
+      if (!numeric || number < low || number > high) {
+        throw std::invalid_argument("core option " + key + " out of range: " + value);
+      }
+      return number;
+    };
+    if (key == "perf") {
+      if (value != "blocks" && value != "share") throw std::invalid_argument("perf wants blocks or share");
+      config.perf = value;
+    } else if (key == "reset") {
+      config.reset_cycles = static_cast<uint64_t>(need(1, 1000));
+    } else if (key == "start") {
+      config.start_cycle = static_cast<uint64_t>(need(0, 1e9));
+    } else if (key == "mode_cycle") {
+      config.mode_cycle = static_cast<uint64_t>(need(0, 1e9));
+    } else if (key == "asid0") {
+      config.asid[0] = static_cast<uint16_t>(need(0, 65535));
+    } else if (key == "asid1") {
+      config.asid[1] = static_cast<uint16_t>(need(0, 65535));
+    } else if (key == "ready") {
+      config.ready_probability = need(0.01, 1);
+    } else if (key == "stall") {
+      config.stall_probability = need(0, 1);
+    } else if (key == "pd_latency") {
+      config.predecode_latency = static_cast<unsigned>(need(1, 1000));
+    } else if (key == "ex_latency") {
+      config.execute_latency = static_cast<unsigned>(need(1, 1000));
+    } else if (key == "ex_jitter") {
+      config.execute_jitter = static_cast<unsigned>(need(0, 1000));
+    } else if (key == "replay") {
+      config.replay_probability = need(0, 1);
+    } else if (key == "wrong_pd") {
+      config.wrong_path_predecode = need(0, 1) != 0;
+    } else if (key == "retire_latency") {
+      config.retire_latency = static_cast<unsigned>(need(1, 10000));
+    } else if (key == "pcl_latency") {
+      config.pcl_latency = static_cast<unsigned>(need(1, 1000));
+    } else if (key == "pcl_ready") {
+      config.pcl_ready_probability = need(0.01, 1);
+    } else if (key == "pcl_no_trans") {
+      config.pcl_no_translation_probability = need(0, 1);
+    } else if (key == "snapshot") {
+      config.snapshot_interval = static_cast<unsigned>(need(32, 1e6));
+    } else if (key == "margin") {
+      config.steady_margin = static_cast<unsigned>(need(1, 1e6));
+    } else if (key == "blocks_target") {
+      config.blocks_target = need(0, 1);
+    } else if (key == "share_target") {
+      config.share_target = need(0, 0.5);
+    } else if (key == "final_check") {
+      config.final_check = need(0, 1) != 0;
+    } else {
+      throw std::invalid_argument("unknown core option: " + key);
+    }
+  }
+}
+
+bool is_core_option(const std::string& arg) { return arg == "--program" || arg == "--core"; }
+
+std::unique_ptr<Stimulus> make_core_stimulus(int argc, char** argv, uint64_t seed) {
+  std::string programs;
+  std::string options;
+  for (int i = 1; i + 1 < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg == "--program") programs = argv[++i];
+    else if (arg == "--core") options = argv[++i];
+  }
+  if (programs.empty()) return nullptr;
+  CoreConfig config;
+  config.seed = seed;
+  parse_core_programs(programs, config);
+  parse_core_options(options, config);
+  return std::make_unique<CoreModel>(config);
+}
+
+// Construction and reset
+
+CoreModel::CoreModel(const CoreConfig& config) : config_(config), rng_(config.seed) {
+  if (config_.programs.empty() || config_.programs.size() > kThreads) {
+    throw std::invalid_argument("core model wants one or two programs");
+  }
+  for (const auto& [elf, log] : config_.programs) {
+    programs_.push_back(trace::load_program(elf, log));
+    names_.push_back(BaseName(elf));
+    const trace::ProgramTrace& program = programs_.back();
+    if (program.retired.empty()) throw std::runtime_error(log + ": empty trace");
+    if (program.exit_code != 0) {
+      throw std::runtime_error(log + ": program exited with code " + std::to_string(program.exit_code));
+    }
+
+    // Check the log against the image, since wrong-path fetch reads the image
+    for (const trace::Retired& record : program.retired) {
+      const uint32_t mask = record.length == 2 ? 0xFFFFu : 0xFFFFFFFFu;
+      if ((program.image.memory.fetch_instruction(record.pc) & mask) != (record.bits & mask)) {
+        throw std::runtime_error(log + ": instruction at " + Hex(record.pc) + " differs from the ELF image");
+      }
+    }
+  }
+  thread_count_ = static_cast<int>(programs_.size());
+  Restart();
+}
+
+void CoreModel::Restart() {
+  for (int t = 0; t < kThreads; ++t) {
+    threads_[t] = Thread{};
+    if (t >= thread_count_) continue;
+    Thread& thread = threads_[t];
+    thread.active = true;
+    thread.name = names_[t];
+    thread.program = &programs_[t];
+    thread.memory = programs_[t].image.memory;
+    thread.asid = config_.asid[t];
+  }
+  plan_ = Plan{};
+  mode_written_ = false;
+  mode_ready_ = false;
+  status_poll_queued_ = false;
+  next_poll_ = 0;
+  apb_.clear();
+  pcl_pending_.clear();
+  snapshots_.clear();
+  next_snapshot_ = 0;
+  final_queued_ = false;
+  final_start_ = 0;
+  check_failures_.clear();
+  finished_ = false;
+}
+
+void CoreModel::Fail(const std::string& message) const {
+  throw std::runtime_error("core model: cycle " + std::to_string(ticks_) + ": " + message);
+}
+
+bool CoreModel::AllFinished() const {
+  for (int t = 0; t < thread_count_; ++t) {
+    if (!threads_[t].finished) return false;
+  }
+  return true;
+}
+
+// Drive
+
+void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
+  plan_ = Plan{};
+  const uint64_t now = Now();
+  in = PortsIn{};
+  in.rst_n = cycle >= config_.reset_cycles;
+  if (!in.rst_n) return;
+
+  // Drive the instruction cache handshake and stall hints
+  in.fetch_ready = Random() < config_.ready_probability;
+  for (int t = 0; t < kThreads; ++t) in.icache_stall[t] = Random() < config_.stall_probability;
+  in.pd_redirect = RedirectIn{};
+  in.ex_redirect = RedirectIn{};
+  in.retire = {};
+  in.snoop = {};
+
+  // Switch to shared mode before a two-thread start
+  if (thread_count_ == kThreads && !mode_written_ && now >= config_.mode_cycle) {
+    QueueWrite(kAddrCtrl, kCtrlShared);
+    mode_written_ = true;
+    next_poll_ = now;
+  }
+  if (thread_count_ == kThreads && mode_written_ && !mode_ready_ && !status_poll_queued_ &&
+      now >= next_poll_) {
+    status_poll_queued_ = true;
+    QueueRead(kAddrStatus, [this](uint32_t status) {
+      status_poll_queued_ = false;
+      if ((status & 3u) == kModeShared && (status & 4u) == 0) {
+        mode_ready_ = true;
+      } else {
+        next_poll_ = Now() + 16;
+      }
+    });
+  }
+
+  // Queue the start redirects
+  const bool may_start = now >= config_.start_cycle && (thread_count_ == 1 || mode_ready_);
+  for (int t = 0; t < thread_count_ && may_start; ++t) {
+    Thread& thread = threads_[t];
+    if (thread.start_queued) continue;
+    thread.start_queued = true;
+    PendingRedirect start;
+    start.due = now;
+    start.execute = true;
+    start.correct_path = true;
+    start.redirect.valid = true;
+    start.redirect.kind = kRedirStart;
+    start.redirect.tid = static_cast<uint8_t>(t);
+    start.redirect.pc = Halfword(thread.program->retired.front().pc);
+    if (thread.program->retired.front().pc != thread.program->image.entry) {
+      Fail(thread.name + ": trace does not begin at the ELF entry");
+    }
+    start.redirect.priv = static_cast<uint8_t>(thread.program->retired.front().privilege);
+    start.redirect.asid = thread.asid;
+    thread.pending.push_back(start);
+  }
+
+  // Present the oldest due redirect on each port
+  size_t index = 0;
+  int tid = PickPending(false, index);
+  if (tid >= 0) {
+    plan_.pd_valid = true;
+    plan_.pd_thread = tid;
+    plan_.pd_index = index;
+    in.pd_redirect = threads_[tid].pending[index].redirect;
+  }
+  tid = PickPending(true, index);
+  if (tid >= 0) {
+    plan_.ex_valid = true;
+    plan_.ex_thread = tid;
+    plan_.ex_index = index;
+    in.ex_redirect = threads_[tid].pending[index].redirect;
+  } else if (!plan_.pd_valid) {
+    ChooseReplay(in);
+  }
+
+  PlanRetire(in);
+
+  // Read the counters for the measurements
+  bool all_started = true;
+  for (int t = 0; t < thread_count_; ++t) all_started = all_started && threads_[t].started;
+  if (!config_.perf.empty() && all_started && !AllFinished() && now >= next_snapshot_) {
+    QueueSnapshot();
+    next_snapshot_ = now + config_.snapshot_interval;
+  }
+  if (AllFinished() && !final_queued_) {
+    if (final_start_ == 0) final_start_ = now + 16;
+    if (now >= final_start_) {
+      final_queued_ = true;
+      QueueFinalCheck();
+    }
+  }
+
+  // Drive the APB sequencer
+  in.psel = false;
+  in.penable = false;
+  in.pwrite = false;
+  in.paddr = 0;
+  in.pwdata = 0;
+  in.pstrb = 0;
+  if (!apb_.empty()) {
+    const ApbOp& op = apb_.front();
+    in.psel = true;
+    in.penable = op.access;
+    in.pwrite = op.write;
+    in.paddr = op.addr;
+    in.pwdata = op.write ? op.data : 0;
+    in.pstrb = op.write ? 0xF : 0;
+  }
+
+  // Answer pre-computation loads
+  in.pcl_req_ready = Random() < config_.pcl_ready_probability;
+  in.pcl_rsp_valid = false;
+  in.pcl_rsp_tag = 0;
+  in.pcl_rsp_status = 0;
+  in.pcl_rsp_data = 0;
+  if (!pcl_pending_.empty() && pcl_pending_.front().due <= now) {
+    plan_.pcl_rsp = true;
+    in.pcl_rsp_valid = true;
+    in.pcl_rsp_tag = pcl_pending_.front().tag;
+    in.pcl_rsp_status = pcl_pending_.front().status;
+    in.pcl_rsp_data = pcl_pending_.front().data;
+  }
+}
+
+int CoreModel::PickPending(bool execute, size_t& index) const {
+  int best = -1;
+  uint64_t best_due = 0;
+  for (int t = 0; t < thread_count_; ++t) {
+    const Thread& thread = threads_[t];
+    for (size_t i = 0; i < thread.pending.size(); ++i) {
+      const PendingRedirect& pending = thread.pending[i];
+      if (pending.execute != execute || pending.due > Now()) continue;
+      if (best < 0 || pending.due < best_due) {
+        best = t;
+        best_due = pending.due;
+        index = i;
+      }
+    }
+  }
+  return best;
+}
+
+void CoreModel::ChooseReplay(PortsIn& in) {
+  if (config_.replay_probability <= 0 || Random() >= config_.replay_probability) return;
+
+  // Pick a thread on its correct path with nothing pending
+  std::vector<int> candidates;
+  for (int t = 0; t < thread_count_; ++t) {
+    const Thread& thread = threads_[t];
+    if (thread.started && !thread.wrong_path && thread.pending.empty() && !thread.queue.empty()) {
+      candidates.push_back(t);
+    }
+  }
+  if (candidates.empty()) return;
+  const int tid = candidates[rng_() % candidates.size()];
+  Thread& thread = threads_[tid];
+
+  // Replay from an unretired instruction fetched by its block's latest request
+  std::vector<size_t> positions;
+  for (size_t i = 0; i < thread.queue.size(); ++i) {
+    const Item& item = thread.queue[i];
+    if (item.index < 0 || item.wait_redirect) continue;
+    const auto latest = thread.latest_start.find(item.fsn);
+    if (latest == thread.latest_start.end() || item.slot < latest->second) continue;
+    positions.push_back(i);
+  }
+  if (positions.empty()) return;
+  const size_t position = positions[rng_() % positions.size()];
+  const Item& item = thread.queue[position];
+  const trace::Retired& record = thread.program->retired[static_cast<size_t>(item.index)];
+
+  plan_.ex_valid = true;
+  plan_.ex_thread = tid;
+  plan_.replay_position[tid] = static_cast<int64_t>(position);
+  plan_.replay_item = item;
+  in.ex_redirect.valid = true;
+  in.ex_redirect.kind = kRedirReplay;
+  in.ex_redirect.tid = static_cast<uint8_t>(tid);
+  in.ex_redirect.fsn = item.fsn;
+  in.ex_redirect.slot = item.slot;
+  in.ex_redirect.pc = Halfword(record.pc);
+  in.ex_redirect.priv = static_cast<uint8_t>(record.privilege);
+  in.ex_redirect.asid = thread.asid;
+}
+
+RetireIn CoreModel::MakeRecord(const Thread& thread, int tid, const Item& item) const {
+  RetireIn record;
+  record.valid = true;
+  record.tid = static_cast<uint8_t>(tid);
+  record.fsn = item.fsn;
+  record.slot = item.slot;
+  record.block_end = item.block_end;
+  if (item.index < 0) return record;
+
+  const std::vector<trace::Retired>& retired = thread.program->retired;
+  const size_t index = static_cast<size_t>(item.index);
+  const trace::Retired& instruction = retired[index];
+  const uint64_t pc = Halfword(instruction.pc);
+  const uint64_t fall = pc + instruction.length / 2;
+  const uint64_t next = index + 1 < retired.size() ? Halfword(retired[index + 1].pc) : fall;
+  record.rvc = instruction.length == 2;
+  record.type = BranchType(instruction.decoded.control);
+  if (record.type == kBrNone) return record;
+  record.taken = record.type == kBrCond ? next != fall : true;
+  if (record.taken) {
+    record.target = next;
+  } else {
+    record.target = Halfword(instruction.decoded.target);
+  }
+  return record;
+}
+
+void CoreModel::PlanRetire(PortsIn& in) {
+  const uint64_t now = Now();
+  int lanes = 0;
+  int snoop_lanes = 0;
+  retire_priority_ ^= 1;
+  for (int n = 0; n < kThreads; ++n) {
+    const int tid = (retire_priority_ + n) % kThreads;
+    Thread& thread = threads_[tid];
+    if (!thread.active || !thread.started) continue;
+    const size_t limit = plan_.replay_position[tid] >= 0 ? static_cast<size_t>(plan_.replay_position[tid])
+                                                         : thread.queue.size();
+    size_t count = 0;
+    for (size_t i = 0; i < limit; ++i) {
+      const Item& item = thread.queue[i];
+      if (item.ready > now || item.wait_redirect) break;
+      if (item.record) {
+        if (lanes >= kRetireLanes) break;
+        in.retire[lanes++] = MakeRecord(thread, tid, item);
+      }
+      if (item.index >= 0) {
+        const trace::Retired& instruction = thread.program->retired[static_cast<size_t>(item.index)];
+        if (IsLoad(instruction)) {
+          if (snoop_lanes < kSnoopLanes) {
+            SnoopIn& snoop = in.snoop[snoop_lanes++];
+            snoop.valid = true;
+            snoop.tid = static_cast<uint8_t>(tid);
+            snoop.fsn = item.fsn;
+            snoop.pc = Halfword(instruction.pc);
+            snoop.addr = instruction.memory.address;
+            snoop.imm = static_cast<uint16_t>(instruction.decoded.immediate & 0xFFF);
+            snoop.size = Log2Bytes(instruction.memory.size);
+            snoop.value = instruction.memory.value;
+            ++plan_.snoops[tid];
+          } else {
+            ++plan_.snoops_skipped[tid];
+          }
+        }
+      }
+      ++count;
+    }
+    plan_.retire_count[tid] = count;
+  }
+}
+
+// Observe
+
+void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
+  // Start over after a reset in mid-run
+  if (!in.rst_n) {
+    bool active = mode_written_;
+    for (int t = 0; t < thread_count_; ++t) active = active || threads_[t].start_queued;
+    if (active) Restart();
+    ticks_ = 0;
+    return;
+  }
+
+  // Apply the retire records, as the block does before the redirects
+  for (int t = 0; t < thread_count_; ++t) {
+    if (plan_.retire_count[t] > 0) CommitRetire(t, plan_.retire_count[t]);
+    threads_[t].stats.snoops += plan_.snoops[t];
+    threads_[t].stats.snoops_skipped += plan_.snoops_skipped[t];
+  }
+
+  // Apply the redirects; of two of one thread the start or the older one wins
+  std::array<bool, kThreads> squashed{};
+  const bool pd_valid = plan_.pd_valid;
+  const bool ex_valid = plan_.ex_valid;
+  PendingRedirect pd;
+  PendingRedirect ex;
+  if (pd_valid) {
+    Thread& thread = threads_[plan_.pd_thread];
+    pd = thread.pending[plan_.pd_index];
+    thread.pending.erase(thread.pending.begin() + static_cast<std::ptrdiff_t>(plan_.pd_index));
+  }
+  if (ex_valid) {
+    if (plan_.replay_position[plan_.ex_thread] >= 0) {
+      ex.execute = true;
+      ex.correct_path = true;
+      ex.redirect = in.ex_redirect;
+    } else {
+      Thread& thread = threads_[plan_.ex_thread];
+      size_t index = plan_.ex_index;
+      if (pd_valid && plan_.pd_thread == plan_.ex_thread && plan_.pd_index < index) --index;
+      ex = thread.pending[index];
+      thread.pending.erase(thread.pending.begin() + static_cast<std::ptrdiff_t>(index));
+    }
+  }
+  bool apply_pd = pd_valid;
+  bool apply_ex = ex_valid;
+  if (pd_valid && ex_valid && plan_.pd_thread == plan_.ex_thread) {
+    const RedirectIn& p = pd.redirect;
+    const RedirectIn& e = ex.redirect;
+    const bool execute_wins = e.kind == kRedirStart || !Older(p.fsn, p.slot, e.fsn, e.slot);
+    apply_pd = !execute_wins;
+    apply_ex = execute_wins;
+  }
+  if (apply_ex) {
+    if (ex.redirect.kind == kRedirReplay) {
+      Thread& thread = threads_[plan_.ex_thread];
+      const size_t position =
+          static_cast<size_t>(plan_.replay_position[plan_.ex_thread]) - plan_.retire_count[plan_.ex_thread];
+      thread.queue.erase(thread.queue.begin() + static_cast<std::ptrdiff_t>(position), thread.queue.end());
+      thread.fetch_index = static_cast<size_t>(plan_.replay_item.index);
+    }
+    ApplyRedirect(plan_.ex_thread, ex.redirect, true, ex.correct_path);
+    squashed[plan_.ex_thread] = true;
+  }
+  if (apply_pd) {
+    ApplyRedirect(plan_.pd_thread, pd.redirect, false, pd.correct_path);
+    squashed[plan_.pd_thread] = true;
+  }
+
+  // Take the fetch transfer; one of a thread squashed in this cycle is dropped
+  if (out.fetch.valid && in.fetch_ready) {
+    const int tid = out.fetch.tid & 1;
+    if (squashed[tid]) {
+      ++threads_[tid].stats.squashed_transfers;
+    } else {
+      AcceptBlock(tid, out.fetch);
+    }
+  }
+
+  // Complete the APB phase
+  if (!apb_.empty()) {
+    ApbOp& op = apb_.front();
+    if (!op.access) {
+      op.access = true;
+    } else {
+      if (!out.pready) Fail("o_pready low in an APB access phase");
+      if (out.pslverr) Fail("PSLVERR on an access to " + Hex(op.addr));
+      const std::function<void(uint32_t)> done = op.done;
+      const uint32_t data = out.prdata;
+      apb_.pop_front();
+      if (done) done(data);
+    }
+  }
+
+  // Answer pre-computation requests
+  if (plan_.pcl_rsp) pcl_pending_.erase(pcl_pending_.begin());
+  if (out.pcl_req.valid && in.pcl_req_ready) {
+    PclResponse response;
+    response.due = Now() + config_.pcl_latency;
+    response.tag = out.pcl_req.tag;
+    const uint64_t address = out.pcl_req.addr << 3;
+    const int tid = out.pcl_req.tid & 1;
+    ++pcl_requests_;
+    bool translated = tid < thread_count_ && threads_[tid].memory.mapped(address) &&
+                      Random() >= config_.pcl_no_translation_probability;
+    if (translated) {
+      try {
+        response.data = threads_[tid].memory.read(address, 8);
+      } catch (const std::out_of_range&) {
+        translated = false;
+      }
+    }
+    if (!translated) {
+      response.status = 1;
+      response.data = 0;
+      ++pcl_no_translation_;
+    }
+    pcl_pending_.push_back(response);
+    std::stable_sort(pcl_pending_.begin(), pcl_pending_.end(),
+                     [](const PclResponse& a, const PclResponse& b) { return a.due < b.due; });
+  }
+
+  ++ticks_;
+}
+
+// Fetch side
+
+void CoreModel::AcceptBlock(int tid, const FetchOut& request) {
+  Thread& thread = threads_[tid];
+  if (!thread.active || !thread.started) {
+    Fail("fetch request of thread " + std::to_string(tid) + ", which was never started");
+  }
+  ++thread.stats.blocks;
+  const std::vector<trace::Retired>& retired = thread.program->retired;
+  if (!thread.wrong_path && thread.fetch_index >= retired.size()) {
+    ++thread.stats.blocks_after_end;
+    return;
+  }
+  if (request.fsn != thread.expected_fsn) {
+    Fail("thread " + std::to_string(tid) + " block fsn " + std::to_string(request.fsn) + ", expected " +
+         std::to_string(thread.expected_fsn) + (thread.wrong_path ? " (wrong path)" : ""));
+  }
+  ++thread.expected_fsn;
+
+  // Check the request length against its end
+  const uint8_t start_slot = Slot(request.pc);
+  const int span = static_cast<int>(request.end_slot) - static_cast<int>(start_slot);
+  const bool length_ok = request.end_type == kBrNone
+                             ? request.len == span + 2
+                             : (request.len == span + 1 || request.len == span + 2);
+  if (span < 0 || !length_ok) {
+    Fail("thread " + std::to_string(tid) + " block fsn " + std::to_string(request.fsn) + " at " +
+         Hex(request.pc) + " has length " + std::to_string(request.len) + " for end slot " +
+         std::to_string(request.end_slot));
+  }
+
+  if (thread.wrong_path) {
+    AcceptWrongPath(thread, tid, request);
+  } else {
+    AcceptCorrectPath(thread, tid, request);
+  }
+}
+
+void CoreModel::AcceptCorrectPath(Thread& thread, int tid, const FetchOut& request) {
+  const std::vector<trace::Retired>& retired = thread.program->retired;
+  const uint64_t start = request.pc;
+  const uint64_t end = WindowBase(start) + request.end_slot;
+  const uint64_t expected = thread.skip_valid ? thread.skip_pc : Halfword(retired[thread.fetch_index].pc);
+  if (start != expected) {
+    Fail("thread " + std::to_string(tid) + " block fsn " + std::to_string(request.fsn) + " starts at " +
+         Hex(start) + ", the committed path continues at " + Hex(expected));
+  }
+  thread.skip_valid = false;
+  thread.latest_start[request.fsn] = Slot(start);
+  ++thread.stats.correct_blocks;
+  thread.block_cycles.push_back(Now());
+
+  const uint64_t ready = Now() + config_.retire_latency;
+  const auto redirected = thread.redirected.find(request.fsn);
+  auto add_item = [&](int64_t index, uint8_t slot, bool record, bool block_end) {
+    Item item;
+    item.index = index;
+    item.fsn = request.fsn;
+    item.slot = slot;
+    item.record = record;
+    item.block_end = block_end;
+    item.ready = ready;
+    item.mispredicted = redirected != thread.redirected.end() && redirected->second == slot && index >= 0;
+    thread.queue.push_back(item);
+    return &thread.queue.back();
+  };
+
+  PendingRedirect divergence;
+  bool diverged = false;
+  size_t index = thread.fetch_index;
+  const uint64_t first = Halfword(retired[index].pc);
+
+  // Close a block that holds only the skipped halfword of a straddling instruction
+  if (first > end) {
+    ++thread.stats.empty_blocks;
+    add_item(-1, request.end_slot, true, true);
+    if (request.next_pc != first) {
+      diverged = true;
+      divergence.execute = false;
+      divergence.redirect.slot = request.end_slot;
+      divergence.redirect.type = kBrNone;
+      divergence.redirect.rvc = false;
+      divergence.redirect.taken = false;
+      divergence.redirect.pc = first;
+    }
+  } else {
+    // Walk the block along the committed path
+    while (true) {
+      const trace::Retired& instruction = retired[index];
+      const uint64_t pc = Halfword(instruction.pc);
+      const uint64_t fall = pc + instruction.length / 2;
+      const bool has_next = index + 1 < retired.size();
+      const uint64_t next = has_next ? Halfword(retired[index + 1].pc) : fall;
+      const uint8_t type = BranchType(instruction.decoded.control);
+      const bool last = fall > end;
+      bool breaks = false;
+      if (!has_next) {
+        breaks = false;
+      } else if (!last) {
+        breaks = next != fall;
+      } else {
+        const bool straddle = request.end_type == kBrNone && !request.taken && Slot(pc) == 15 &&
+                              instruction.length == 4 && next == fall && request.next_pc == pc + 1;
+        breaks = next != request.next_pc && !straddle;
+        if (!breaks && straddle) {
+          ++thread.stats.straddles;
+          thread.skip_valid = true;
+          thread.skip_pc = pc + 1;
+        }
+      }
+
+      if (breaks) {
+        diverged = true;
+        const bool direct_jump = instruction.decoded.control == trace::ControlClass::jal ||
+                                 instruction.decoded.control == trace::ControlClass::call;
+        const bool plain = type == kBrNone && next == fall;
+        divergence.execute = !(direct_jump || plain);
+        divergence.redirect.slot = Slot(pc);
+        divergence.redirect.type = type;
+        divergence.redirect.rvc = instruction.length == 2;
+        divergence.redirect.taken = next != fall || (type != kBrNone && type != kBrCond);
+        divergence.redirect.pc = next;
+        divergence.redirect.priv = static_cast<uint8_t>(retired[index + 1].privilege);
+      }
+      const bool block_end = last || breaks || !has_next;
+      add_item(static_cast<int64_t>(index), Slot(pc), type != kBrNone || block_end, block_end);
+      ++index;
+      if (block_end) break;
+    }
+    thread.fetch_index = index;
+  }
+
+  if (!diverged) return;
+
+  // Hold the breaking instruction until its redirect and leave the committed path
+  Item& breaking = thread.queue.back();
+  breaking.wait_redirect = true;
+  thread.wrong_path = true;
+  thread.diverged_fsn = request.fsn;
+  divergence.correct_path = true;
+  divergence.redirect.valid = true;
+  divergence.redirect.kind = kRedirMispredict;
+  divergence.redirect.tid = static_cast<uint8_t>(tid);
+  divergence.redirect.fsn = request.fsn;
+  divergence.redirect.asid = divergence.execute ? thread.asid : 0;
+  if (!divergence.execute) divergence.redirect.priv = 0;
+  unsigned latency = divergence.execute ? config_.execute_latency : config_.predecode_latency;
+  if (divergence.execute && config_.execute_jitter > 0) {
+    latency += static_cast<unsigned>(rng_() % (config_.execute_jitter + 1));
+  }
+  divergence.due = Now() + latency;
+  thread.pending.push_back(divergence);
+}
+
+void CoreModel::AcceptWrongPath(Thread& thread, int tid, const FetchOut& request) {
+  ++thread.stats.wrong_blocks;
+  const uint64_t start = request.pc;
+  const uint64_t end = WindowBase(start) + request.end_slot;
+
+  // Fetch the requested halfwords from the image
+  for (uint64_t halfword = start; halfword < start + request.len; ++halfword) {
+    if (thread.memory.mapped(halfword << 1)) {
+      (void)thread.memory.fetch_halfword(halfword << 1);
+      ++thread.stats.wrong_path_halfwords;
+    } else {
+      ++thread.stats.unmapped_halfwords;
+    }
+  }
+  if (!config_.wrong_path_predecode) return;
+
+  // Predecode the wrong path up to the first branch whose outcome needs execution
+  uint64_t pc = start;
+  while (pc <= end) {
+    const uint64_t address = pc << 1;
+    if (!thread.memory.mapped(address)) return;
+    uint32_t bits = thread.memory.fetch_halfword(address);
+    const unsigned length = trace::instruction_length(bits);
+    if (length == 4) {
+      if (!thread.memory.mapped(address + 2)) return;
+      bits = thread.memory.fetch_instruction(address);
+    }
+    const trace::Decoded decoded = trace::decode(bits, address);
+    const uint64_t fall = pc + length / 2;
+    const bool last = fall > end;
+    const uint8_t type = BranchType(decoded.control);
+    PendingRedirect redirect;
+    bool found = false;
+    if (decoded.control == trace::ControlClass::jal || decoded.control == trace::ControlClass::call) {
+      const uint64_t target = Halfword(decoded.target);
+      if (!last || request.next_pc != target) {
+        found = true;
+        redirect.redirect.taken = true;
+        redirect.redirect.pc = target;
+      }
+    } else if (type == kBrNone) {
+      const bool straddle =
+          request.end_type == kBrNone && Slot(pc) == 15 && length == 4 && request.next_pc == pc + 1;
+      if (last && request.next_pc != fall && !straddle) {
+        found = true;
+        redirect.redirect.taken = false;
+        redirect.redirect.pc = fall;
+      }
+      if (!last && !found) {
+        pc = fall;
+        continue;
+      }
+    }
+    if (found) {
+      redirect.due = Now() + config_.predecode_latency;
+      redirect.execute = false;
+      redirect.correct_path = false;
+      redirect.redirect.valid = true;
+      redirect.redirect.kind = kRedirMispredict;
+      redirect.redirect.tid = static_cast<uint8_t>(tid);
+      redirect.redirect.fsn = request.fsn;
+      redirect.redirect.slot = Slot(pc);
+      redirect.redirect.type = type;
+      redirect.redirect.rvc = length == 2;
+      thread.pending.push_back(redirect);
+    }
+    return;
+  }
+}
+
+// Redirects
+
+void CoreModel::ApplyRedirect(int tid, const RedirectIn& redirect, bool execute, bool correct_path) {
+  Thread& thread = threads_[tid];
+
+  if (redirect.kind == kRedirStart) {
+    thread.started = true;
+    thread.wrong_path = false;
+    thread.skip_valid = false;
+    thread.expected_fsn = thread.head_fsn;
+    thread.redirected.clear();
+    ++thread.stats.redirect_start;
+    return;
+  }
+
+  // Cancel the pending redirects that this one squashes
+  auto& pending = thread.pending;
+  pending.erase(std::remove_if(pending.begin(), pending.end(),
+                               [&](const PendingRedirect& other) {
+                                 return other.redirect.kind != kRedirStart &&
+                                        Older(redirect.fsn, redirect.slot, other.redirect.fsn,
+                                              other.redirect.slot);
+                               }),
+                pending.end());
+
+  if (redirect.kind == kRedirReplay) {
+    thread.expected_fsn = redirect.fsn;
+    thread.skip_valid = false;
+    ++thread.stats.redirect_replay;
+    return;
+  }
+
+  // Forget the marks of squashed blocks, then mark the truncated one
+  for (auto it = thread.redirected.begin(); it != thread.redirected.end();) {
+    const int16_t distance = static_cast<int16_t>(static_cast<uint16_t>(it->first - redirect.fsn));
+    it = distance > 0 ? thread.redirected.erase(it) : std::next(it);
+  }
+  if (correct_path) {
+    if (!thread.wrong_path || thread.diverged_fsn != redirect.fsn) {
+      Fail("thread " + std::to_string(tid) + " committed-path redirect at fsn " + std::to_string(redirect.fsn) +
+           " without a divergence there");
+    }
+    thread.wrong_path = false;
+    thread.redirected[redirect.fsn] = redirect.slot;
+    for (Item& item : thread.queue) {
+      if (item.wait_redirect && item.fsn == redirect.fsn) {
+        item.wait_redirect = false;
+        item.mispredicted = item.index >= 0;
+      }
+    }
+  } else {
+    ++thread.stats.wrong_path_predecode;
+  }
+  thread.expected_fsn = static_cast<uint16_t>(redirect.fsn + 1);
+  if (execute) {
+    ++thread.stats.redirect_execute;
+  } else {
+    ++thread.stats.redirect_predecode;
+  }
+}
+
+// Retire
+
+void CoreModel::CommitRetire(int tid, size_t count) {
+  Thread& thread = threads_[tid];
+  const std::vector<trace::Retired>& retired = thread.program->retired;
+  for (size_t n = 0; n < count; ++n) {
+    const Item item = thread.queue.front();
+    thread.queue.pop_front();
+    if (item.index >= 0) {
+      const size_t index = static_cast<size_t>(item.index);
+      if (index != thread.retired_index) {
+        Fail("thread " + std::to_string(tid) + " retires trace record " + std::to_string(index) + ", expected " +
+             std::to_string(thread.retired_index));
+      }
+      ++thread.retired_index;
+      ++thread.stats.retired;
+      const trace::Retired& instruction = retired[index];
+      if (instruction.memory.valid && instruction.memory.is_store) {
+        thread.memory.write(instruction.memory.address, instruction.memory.size, instruction.memory.value);
+        ++thread.stats.stores;
+      }
+      const uint8_t type = BranchType(instruction.decoded.control);
+      const bool indirect = type == kBrJalr || type == kBrIcall;
+      if (type == kBrCond) ++thread.stats.retired_cond;
+      if (indirect) ++thread.stats.retired_indirect;
+      if (type == kBrRet) ++thread.stats.retired_return;
+      if (item.mispredicted) {
+        if (type == kBrCond) ++thread.stats.cond_mispredict;
+        if (indirect) ++thread.stats.indirect_mispredict;
+        if (type == kBrRet) ++thread.stats.return_mispredict;
+      }
+    }
+    if (item.block_end) {
+      ++thread.head_fsn;
+      thread.latest_start.erase(item.fsn);
+      thread.redirected.erase(item.fsn);
+    }
+  }
+  if (thread.retired_index == retired.size()) thread.finished = true;
+}
+
+// APB sequencer and counter checks
+
+void CoreModel::QueueRead(uint16_t addr, std::function<void(uint32_t)> done) {
+  ApbOp op;
+  op.addr = addr;
+  op.done = std::move(done);
+  apb_.push_back(std::move(op));
+}
+
+void CoreModel::QueueWrite(uint16_t addr, uint32_t data) {
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.data = data;
+  apb_.push_back(std::move(op));
+}
+
+void CoreModel::QueueSnapshot() {
+  auto snapshot = std::make_shared<Snapshot>();
+  snapshot->cycle = Now();
+  for (int t = 0; t < kThreads; ++t) {
+    for (int i = 0; i < 3; ++i) {
+      const bool last = t == kThreads - 1 && i == 2;
+      QueueRead(CounterAddress(t, kSnapshotCounters[i]), [this, snapshot, t, i, last](uint32_t value) {
+        snapshot->values[t][i] = value;
+        if (last) snapshots_.push_back(*snapshot);
+      });
+    }
+  }
+}
+
+void CoreModel::QueueFinalCheck() {
+  if (!config_.final_check) {
+    Finish();
+    return;
+  }
+  struct Expect {
+    int tid;
+    int index;
+    uint64_t value;
+    const char* name;
+  };
+  std::vector<Expect> expects;
+  for (int t = 0; t < thread_count_; ++t) {
+    const Stats& s = threads_[t].stats;
+    expects.push_back({t, kCntRedirPredecode, s.redirect_predecode, "redir_predecode"});
+    expects.push_back({t, 4, s.redirect_execute, "redir_execute"});
+    expects.push_back({t, 5, s.redirect_replay, "redir_replay"});
+    expects.push_back({t, 6, s.redirect_start, "redir_start"});
+    expects.push_back({t, 7, s.retired_cond, "retired_cond"});
+    expects.push_back({t, 8, s.retired_indirect, "retired_ind"});
+    expects.push_back({t, 9, s.retired_return, "retired_ret"});
+    expects.push_back({t, 10, s.cond_mispredict, "cond_mispredict"});
+    expects.push_back({t, 11, s.indirect_mispredict, "ind_mispredict"});
+    expects.push_back({t, 12, s.return_mispredict, "ret_mispredict"});
+    expects.push_back({t, kCntErrors, 0, "errors"});
+  }
+  expects.push_back({1, kCntInputsDropped, 0, "inputs_dropped"});
+  for (const Expect& expect : expects) {
+    QueueRead(CounterAddress(expect.tid, expect.index), [this, expect](uint32_t value) {
+      if (value != static_cast<uint32_t>(expect.value)) {
+        check_failures_.push_back("counter " + std::string(expect.name) + " of thread " + std::to_string(expect.tid) +
+                                  " reads " + std::to_string(value) + ", the replayed stream gives " +
+                                  std::to_string(expect.value));
+      }
+    });
+  }
+  QueueRead(kAddrErr, [this](uint32_t value) {
+    if ((value & 0x7u) != 0) check_failures_.push_back("ERR reads " + Hex(value) + " after the run");
+    Finish();
+  });
+}
+
+void CoreModel::Finish() {
+  finished_ = true;
+  for (const std::string& line : report()) std::printf("%s\n", line.c_str());
+  std::fflush(stdout);
+  if (!check_failures_.empty()) {
+    std::string message = "counter check failed:";
+    for (const std::string& failure : check_failures_) message += "\n  " + failure;
+    Fail(message);
+  }
+}
+
+// Measurements
+
+std::vector<std::string> CoreModel::report() const {
+  std::vector<std::string> lines;
+  for (int t = 0; t < thread_count_; ++t) {
+    const Thread& thread = threads_[t];
+    const Stats& s = thread.stats;
+    std::ostringstream line;
+    line << "core: t" << t << " " << thread.name << " retired " << s.retired << "/"
+         << thread.program->retired.size() << " blocks " << s.blocks << " correct " << s.correct_blocks
+         << " wrong " << s.wrong_blocks << " squashed " << s.squashed_transfers << " after_end "
+         << s.blocks_after_end << " straddles " << s.straddles << " empty " << s.empty_blocks;
+    lines.push_back(line.str());
+    line.str("");
+    line << "core: t" << t << " redirects predecode " << s.redirect_predecode << " (wrong path "
+         << s.wrong_path_predecode << ") execute " << s.redirect_execute << " replay " << s.redirect_replay
+         << " start " << s.redirect_start;
+    lines.push_back(line.str());
+    line.str("");
+    line << "core: t" << t << " retired cond " << s.retired_cond << " ind " << s.retired_indirect << " ret "
+         << s.retired_return << " mispredicted cond " << s.cond_mispredict << " ind " << s.indirect_mispredict
+         << " ret " << s.return_mispredict << " snoops " << s.snoops << " (skipped " << s.snoops_skipped
+         << ") stores " << s.stores;
+    lines.push_back(line.str());
+  }
+  if (pcl_requests_ > 0) {
+    lines.push_back("core: pcl requests " + std::to_string(pcl_requests_) + " no_translation " +
+                    std::to_string(pcl_no_translation_));
+  }
+  if (config_.perf.empty()) return lines;
+
+  // Window of steady blocks: from the margin-th committed-path block to the margin-th last
+  const size_t margin = config_.steady_margin;
+  std::string name;
+  for (int t = 0; t < thread_count_; ++t) name += (t ? "+" : "") + threads_[t].name;
+  uint64_t window_start = 0;
+  uint64_t window_end = UINT64_MAX;
+  bool window_ok = true;
+  for (int t = 0; t < thread_count_; ++t) {
+    const std::vector<uint64_t>& cycles = threads_[t].block_cycles;
+    if (cycles.size() < 2 * margin + 2) {
+      window_ok = false;
+      continue;
+    }
+    window_start = std::max(window_start, cycles[margin - 1]);
+    window_end = std::min(window_end, cycles[cycles.size() - margin - 1]);
+  }
+  window_ok = window_ok && window_end > window_start;
+
+  // Snapshots inside the window
+  const Snapshot* first = nullptr;
+  const Snapshot* last = nullptr;
+  for (const Snapshot& snapshot : snapshots_) {
+    if (window_ok && snapshot.cycle >= window_start && snapshot.cycle <= window_end) {
+      if (first == nullptr) first = &snapshot;
+      last = &snapshot;
+    }
+  }
+  const bool counters_ok = first != nullptr && last != first;
+  if (window_ok) {
+    lines.push_back("core: steady window cycles " + std::to_string(window_start) + " to " +
+                    std::to_string(window_end) +
+                    (counters_ok ? ", counters read at " + std::to_string(first->cycle) + " and " +
+                                       std::to_string(last->cycle)
+                                 : ", no two counter snapshots inside"));
+  }
+
+  if (config_.perf == "blocks") {
+    double rate = 0;
+    if (window_ok) {
+      const std::vector<uint64_t>& cycles = threads_[0].block_cycles;
+      const size_t blocks = cycles.size() - 2 * margin;
+      rate = static_cast<double>(blocks) / static_cast<double>(window_end - window_start);
+    }
+    const bool pass = window_ok && rate >= config_.blocks_target;
+    lines.push_back("perf: " + name + " blocks_per_cycle " + Fixed(rate) + " (target " +
+                    Fixed(config_.blocks_target, 2) + ") " + (pass ? "PASS" : "FAIL"));
+    if (counters_ok) {
+      const double written = static_cast<double>(last->values[0][0] - first->values[0][0]) /
+                             static_cast<double>(last->cycle - first->cycle);
+      const uint32_t stolen = last->values[0][1] - first->values[0][1];
+      lines.push_back("core: " + name + " blocks written per cycle " + Fixed(written) + ", write slots " +
+                      std::to_string(stolen));
+    }
+  } else {
+    for (int t = 0; t < kThreads; ++t) {
+      // A slot spent on the thread's own training write counts as the thread's slot
+      double share = 0;
+      uint64_t slots_total = 0;
+      if (counters_ok) {
+        const uint64_t mine =
+            (last->values[t][2] - first->values[t][2]) + (last->values[t][1] - first->values[t][1]);
+        slots_total = last->cycle - first->cycle;
+        share = slots_total ? static_cast<double>(mine) / static_cast<double>(slots_total) : 0.0;
+      }
+      const bool pass = window_ok && counters_ok && thread_count_ == kThreads && slots_total > 0 &&
+                        share >= config_.share_target;
+      lines.push_back("perf: " + name + " t" + std::to_string(t) + "_slot_share " + Fixed(share) + " (target " +
+                      Fixed(config_.share_target, 2) + ") " + (pass ? "PASS" : "FAIL"));
+    }
+    if (counters_ok) {
+      std::ostringstream line;
+      const uint64_t cycles = last->cycle - first->cycle;
+      line << "core: " << name << " over " << cycles << " cycles:";
+      for (int t = 0; t < kThreads; ++t) {
+        line << " t" << t << " pred_slots " << (last->values[t][2] - first->values[t][2]) << " blocks "
+             << (last->values[t][0] - first->values[t][0]) << " write_stolen "
+             << (last->values[t][1] - first->values[t][1]);
+      }
+      lines.push_back(line.str());
+
+      // Share of every charged slot, write slots included
+      const double t0 = (last->values[0][2] - first->values[0][2]) + (last->values[0][1] - first->values[0][1]);
+      const double t1 = (last->values[1][2] - first->values[1][2]) + (last->values[1][1] - first->values[1][1]);
+      if (t0 + t1 > 0) {
+        lines.push_back("core: " + name + " share of prediction and write slots t0 " + Fixed(t0 / (t0 + t1)) +
+                        " t1 " + Fixed(t1 / (t0 + t1)));
+      }
+    }
+  }
+  return lines;
+}
+
+bool CoreModel::targets_met() const {
+  for (const std::string& line : report()) {
+    if (line.rfind("perf: ", 0) == 0 && line.find(" FAIL") != std::string::npos) return false;
+  }
+  return true;
+}
+
+std::string CoreModel::summary() const {
+  std::ostringstream line;
+  line << "core:";
+  for (int t = 0; t < thread_count_; ++t) {
+    const Thread& thread = threads_[t];
+    line << " t" << t << " " << thread.name << " " << thread.stats.retired << "/" << thread.program->retired.size()
+         << " retired";
+  }
+  line << (finished_ ? ", done" : ", not done");
+  return line.str();
+}
+
+}  // namespace chj

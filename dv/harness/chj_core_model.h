@@ -1,0 +1,259 @@
+// Core model for program replay
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <utility>
+#include <vector>
+
+#include "chj_ports.h"
+#include "chj_stimulus.h"
+#include "chj_trace.h"
+
+namespace chj {
+
+struct CoreConfig {
+  // ELF and commit log per thread, thread 0 first
+  std::vector<std::pair<std::string, std::string>> programs;
+  uint64_t seed = 1;
+
+  // Reset, start and mode change; start and mode cycles count from the end of reset
+  uint64_t reset_cycles = 4;
+  uint64_t start_cycle = 10;
+  uint64_t mode_cycle = 10;
+  uint16_t asid[kThreads] = {1, 2};
+
+  // Instruction cache
+  double ready_probability = 1.0;
+  double stall_probability = 0.0;
+
+  // Redirects and replays
+  unsigned predecode_latency = 3;
+  unsigned execute_latency = 12;
+  unsigned execute_jitter = 0;
+  double replay_probability = 0.0;
+  bool wrong_path_predecode = false;
+
+  // Retire
+  unsigned retire_latency = 20;
+
+  // Pre-computation loads
+  unsigned pcl_latency = 4;
+  double pcl_ready_probability = 1.0;
+  double pcl_no_translation_probability = 0.0;
+
+  // Measurements: "" (none), "blocks" (blocks per cycle) or "share" (slot share)
+  std::string perf;
+  unsigned snapshot_interval = 256;
+  unsigned steady_margin = 100;
+  double blocks_target = 0.9;
+  double share_target = 0.45;
+
+  // Compare the event counters with the replayed stream at the end
+  bool final_check = true;
+};
+
+// Parses "key=value,key=value" into the knobs. Throws std::invalid_argument.
+void parse_core_options(const std::string& text, CoreConfig& config);
+
+// Parses "ELF:LOG[,ELF:LOG]" into the programs. Throws std::invalid_argument.
+void parse_core_programs(const std::string& text, CoreConfig& config);
+
+class CoreModel : public Stimulus {
+ public:
+  explicit CoreModel(const CoreConfig& config);
+
+  void drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) override;
+  void observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) override;
+  bool done() const override { return finished_; }
+  std::string summary() const override;
+
+  // Measurement lines; every line of a missed target contains "FAIL"
+  std::vector<std::string> report() const;
+  bool targets_met() const;
+
+ private:
+  // One retiring instruction, or the end of an empty block (index < 0)
+  struct Item {
+    int64_t index = -1;
+    uint16_t fsn = 0;
+    uint8_t slot = 0;
+    bool record = false;
+    bool block_end = false;
+    bool wait_redirect = false;
+    bool mispredicted = false;
+    uint64_t ready = 0;
+  };
+
+  struct PendingRedirect {
+    uint64_t due = 0;
+    bool execute = false;
+    bool correct_path = false;
+    RedirectIn redirect;
+  };
+
+  struct Stats {
+    uint64_t retired = 0;
+    uint64_t blocks = 0;
+    uint64_t correct_blocks = 0;
+    uint64_t wrong_blocks = 0;
+    uint64_t squashed_transfers = 0;
+    uint64_t blocks_after_end = 0;
+    uint64_t straddles = 0;
+    uint64_t empty_blocks = 0;
+    uint64_t redirect_predecode = 0;
+    uint64_t redirect_execute = 0;
+    uint64_t redirect_replay = 0;
+    uint64_t redirect_start = 0;
+    uint64_t wrong_path_predecode = 0;
+    uint64_t retired_cond = 0;
+    uint64_t retired_indirect = 0;
+    uint64_t retired_return = 0;
+    uint64_t cond_mispredict = 0;
+    uint64_t indirect_mispredict = 0;
+    uint64_t return_mispredict = 0;
+    uint64_t snoops = 0;
+    uint64_t snoops_skipped = 0;
+    uint64_t stores = 0;
+    uint64_t wrong_path_halfwords = 0;
+    uint64_t unmapped_halfwords = 0;
+  };
+
+  struct Thread {
+    bool active = false;
+    std::string name;
+    const trace::ProgramTrace* program = nullptr;
+    trace::Memory memory;
+    uint16_t asid = 0;
+
+    bool start_queued = false;
+    bool started = false;
+    size_t fetch_index = 0;
+    bool skip_valid = false;
+    uint64_t skip_pc = 0;
+    uint16_t expected_fsn = 0;
+    uint16_t head_fsn = 0;
+    bool wrong_path = false;
+    uint16_t diverged_fsn = 0;
+    std::deque<Item> queue;
+    std::vector<PendingRedirect> pending;
+    std::unordered_map<uint16_t, uint8_t> latest_start;
+    std::unordered_map<uint16_t, uint8_t> redirected;
+    size_t retired_index = 0;
+    bool finished = false;
+    std::vector<uint64_t> block_cycles;
+    Stats stats;
+  };
+
+  struct ApbOp {
+    bool write = false;
+    uint16_t addr = 0;
+    uint32_t data = 0;
+    std::function<void(uint32_t)> done;
+    bool access = false;
+  };
+
+  struct Snapshot {
+    uint64_t cycle = 0;
+    std::array<std::array<uint32_t, 3>, kThreads> values{};
+  };
+
+  struct PclResponse {
+    uint64_t due = 0;
+    uint8_t tag = 0;
+    uint8_t status = 0;
+    uint64_t data = 0;
+  };
+
+  // Drive planned for one cycle, committed by observe
+  struct Plan {
+    std::array<size_t, kThreads> retire_count{};
+    std::array<int64_t, kThreads> replay_position{{-1, -1}};
+    bool pd_valid = false;
+    int pd_thread = 0;
+    size_t pd_index = 0;
+    bool ex_valid = false;
+    int ex_thread = 0;
+    size_t ex_index = 0;
+    Item replay_item;
+    bool pcl_rsp = false;
+    std::array<uint64_t, kThreads> snoops{};
+    std::array<uint64_t, kThreads> snoops_skipped{};
+  };
+
+  void Restart();
+  uint64_t Now() const { return ticks_; }
+  double Random() { return uniform_(rng_); }
+  [[noreturn]] void Fail(const std::string& message) const;
+
+  // Fetch side
+  void AcceptBlock(int tid, const FetchOut& request);
+  void AcceptCorrectPath(Thread& thread, int tid, const FetchOut& request);
+  void AcceptWrongPath(Thread& thread, int tid, const FetchOut& request);
+
+  // Redirects
+  void ApplyRedirect(int tid, const RedirectIn& redirect, bool execute, bool correct_path);
+  int PickPending(bool execute, size_t& index) const;
+  void ChooseReplay(PortsIn& in);
+  RetireIn MakeRecord(const Thread& thread, int tid, const Item& item) const;
+
+  // Retire and snoop
+  void PlanRetire(PortsIn& in);
+  void CommitRetire(int tid, size_t count);
+  bool AllFinished() const;
+
+  // APB sequencer
+  void QueueRead(uint16_t addr, std::function<void(uint32_t)> done);
+  void QueueWrite(uint16_t addr, uint32_t data);
+  void QueueSnapshot();
+  void QueueFinalCheck();
+
+  void Finish();
+
+  CoreConfig config_;
+  std::vector<trace::ProgramTrace> programs_;
+  std::vector<std::string> names_;
+  std::array<Thread, kThreads> threads_;
+  int thread_count_ = 0;
+
+  std::mt19937_64 rng_;
+  std::uniform_real_distribution<double> uniform_{0.0, 1.0};
+  uint64_t ticks_ = 0;
+  Plan plan_;
+  int retire_priority_ = 0;
+
+  // Mode change
+  bool mode_written_ = false;
+  bool mode_ready_ = false;
+  bool status_poll_queued_ = false;
+  uint64_t next_poll_ = 0;
+
+  std::deque<ApbOp> apb_;
+
+  std::vector<PclResponse> pcl_pending_;
+  uint64_t pcl_requests_ = 0;
+  uint64_t pcl_no_translation_ = 0;
+
+  // Measurements
+  std::vector<Snapshot> snapshots_;
+  uint64_t next_snapshot_ = 0;
+  bool final_queued_ = false;
+  uint64_t final_start_ = 0;
+  std::vector<std::string> check_failures_;
+  bool finished_ = false;
+};
+
+// Builds the core model from the command line when it holds --program; returns nullptr
+// otherwise. Reads --program ELF:LOG[,ELF:LOG] and --core KEY=VALUE[,KEY=VALUE].
+std::unique_ptr<Stimulus> make_core_stimulus(int argc, char** argv, uint64_t seed);
+
+// True for an option that make_core_stimulus reads; each takes one value
+bool is_core_option(const std::string& arg);
+
+}  // namespace chj

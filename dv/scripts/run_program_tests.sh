@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# Run the program tests through the top-level harness
+set -euo pipefail
+
+if [ $# -lt 1 ] || [ $# -gt 2 ]; then
+  echo "usage: $0 BUILD_DIR [HARNESS]" >&2
+  echo "  HARNESS defaults to BUILD_DIR/harness/chj_harness; HARNESS_ARGS adds options (e.g. --model-only)" >&2
+  exit 2
+fi
+
+script_dir=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+test_list=${PROGRAM_TESTS:-$(cd "$script_dir/../tests" && pwd)/program_tests.txt}
+mkdir -p "$1"
+build_dir=$(cd "$1" && pwd)
+harness=${2:-$build_dir/harness/chj_harness}
+read -r -a extra_args <<<"${HARNESS_ARGS:-}"
+cases_dir=$build_dir/cases
+log_dir=$build_dir/program_tests
+
+if [ ! -x "$harness" ]; then
+  echo "run_program_tests: harness $harness not found" >&2
+  exit 1
+fi
+
+# Build the programs and their commit logs
+"$script_dir/build_cases.sh" "$cases_dir"
+mkdir -p "$log_dir"
+
+# Run every line, collecting the failures
+passed=0
+failed=()
+while read -r name programs options seed cycles; do
+  case "$name" in '' | \#*) continue ;; esac
+  spec=
+  for program in ${programs//+/ }; do
+    spec+="${spec:+,}$cases_dir/$program.elf:$cases_dir/$program.log"
+  done
+  log=$log_dir/$name.log
+  echo "run_program_tests: $name ($programs, seed $seed)"
+  rc=0
+  "$harness" --test program --seed "$seed" --cycles "$cycles" --program "$spec" --core "$options" \
+    "${extra_args[@]}" >"$log" 2>&1 </dev/null || rc=$?
+  grep '^perf: ' "$log" || true
+  tail -n 1 "$log"
+  if [ $rc -ne 0 ] || grep -q '^perf: .* FAIL$' "$log"; then
+    failed+=("$name")
+  else
+    passed=$((passed + 1))
+  fi
+done <"$test_list"
+
+total=$((passed + ${#failed[@]}))
+if [ $total -eq 0 ]; then
+  echo "run_program_tests: no tests in $test_list" >&2
+  exit 1
+fi
+echo "run_program_tests: $passed of $total passed, logs in $log_dir"
+if [ ${#failed[@]} -ne 0 ]; then
+  echo "run_program_tests: failed: ${failed[*]}"
+  exit 1
+fi
