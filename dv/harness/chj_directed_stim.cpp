@@ -1,0 +1,1685 @@
+// Directed top-level scenarios
+#include "chj_directed_stim.h"
+
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <exception>
+#include <functional>
+#include <iterator>
+#include <map>
+#include <random>
+#include <sstream>
+#include <stdexcept>
+#include <utility>
+
+#include "chj_model.h"
+#include "chj_model_types.h"
+#include "chj_ports.h"
+
+namespace chj {
+namespace {
+
+constexpr uint64_t kResetCycles = 4;
+constexpr uint64_t kWalkCycles = 2048;
+constexpr uint64_t kInstr = 2;  // every instruction of the scenarios is 4 bytes
+constexpr uint64_t kDrainBound = 600;
+
+// Register offsets and values
+constexpr uint16_t kRegCtrl = 0x004;
+constexpr uint16_t kRegStatus = 0x008;
+constexpr uint16_t kRegErr = 0x010;
+constexpr uint16_t kRegCntCtrl = 0x014;
+constexpr uint16_t kRegCntT0 = 0x100;
+constexpr uint16_t kRegCntT1 = 0x180;
+constexpr uint32_t kCtrlReset = 0x42C;  // reset fields with mode_req 0
+constexpr uint32_t kCntFreeze = 1;
+constexpr uint32_t kCntClear = 2;
+constexpr uint32_t kErrAll = 0x1F;
+constexpr uint32_t kErrRetireRange = 1u << 1;
+constexpr uint32_t kErrInputs = 0x7;  // redirect_range, retire_range, retire_order
+
+constexpr uint8_t kUser = 0;
+constexpr uint16_t kAsidA = 1;
+constexpr uint16_t kAsidB = 2;
+
+uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
+bool After(uint16_t base, uint16_t fsn) { return Dist(base, fsn) != 0 && Dist(base, fsn) < 0x8000; }
+bool AtOrAfter(uint16_t base, uint16_t fsn) { return Dist(base, fsn) < 0x8000; }
+uint64_t Pc(uint64_t window, unsigned slot) { return WindowPc(window, slot); }
+uint16_t CounterAddress(int tid, int index) {
+  return static_cast<uint16_t>((tid == 0 ? kRegCntT0 : kRegCntT1) + 4 * index);
+}
+
+std::string Hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof(text), "0x%" PRIx64, value);
+  return text;
+}
+
+std::string Describe(const FetchOut& f) {
+  std::ostringstream s;
+  s << "{t" << int(f.tid) << " fsn " << f.fsn << " pc " << Hex(f.pc) << " len " << int(f.len) << " end "
+    << int(f.end_slot) << " type " << int(f.end_type) << " taken " << f.taken << " next " << Hex(f.next_pc)
+    << "}";
+  return s.str();
+}
+
+bool SamePayload(const FetchOut& a, const FetchOut& b) {
+  return a.tid == b.tid && a.fsn == b.fsn && a.pc == b.pc && a.len == b.len && a.taken == b.taken &&
+         a.end_slot == b.end_slot && a.end_type == b.end_type && a.next_pc == b.next_pc;
+}
+
+[[noreturn]] void Fail(uint64_t now, const std::string& message) {
+  throw std::runtime_error("cycle " + std::to_string(now) + " after reset: " + message);
+}
+
+// Expected request of a block from start pc s that ends at (slot, type, taken, next)
+FetchOut Request(int tid, uint16_t fsn, uint64_t pc, uint8_t end_slot, uint8_t type, bool taken, uint64_t next) {
+  FetchOut f;
+  f.valid = true;
+  f.tid = static_cast<uint8_t>(tid);
+  f.fsn = fsn;
+  f.pc = pc;
+  f.len = ReqLength(PcSlot(pc), end_slot, false, type);
+  f.taken = taken;
+  f.end_slot = end_slot;
+  f.end_type = type;
+  f.next_pc = next;
+  return f;
+}
+
+struct Branch {
+  uint8_t type = kBrNone;
+  uint64_t target = 0;
+  bool taken = true;  // conditional branches only
+};
+
+// Program of one thread: 4-byte instructions at slots of one parity, branches by PC
+struct Program {
+  int parity = 0;
+  std::map<uint64_t, Branch> branches;
+  std::function<bool(uint64_t, Branch&)> rule;
+
+  void Add(uint64_t pc, uint8_t type, uint64_t target, bool taken = true) {
+    Branch branch;
+    branch.type = type;
+    branch.target = target;
+    branch.taken = taken;
+    branches[pc] = branch;
+  }
+
+  bool Find(uint64_t pc, Branch& branch) const {
+    const auto it = branches.find(pc);
+    if (it != branches.end()) {
+      branch = it->second;
+      return true;
+    }
+    return rule && rule(pc, branch);
+  }
+};
+
+struct Record {
+  RetireIn rec;
+  uint64_t ready = 0;
+};
+
+struct SentRedirect {
+  uint64_t cycle = 0;
+  int tid = 0;
+  bool execute = false;
+  uint8_t kind = kRedirMispredict;
+};
+
+// APB master, one transfer every two cycles
+class Apb {
+ public:
+  using Done = std::function<void(uint32_t, bool, uint64_t)>;
+
+  void Read(uint16_t addr, Done done) { ops_.push_back({false, addr, 0, std::move(done)}); }
+  void Write(uint16_t addr, uint32_t data, Done done = nullptr) {
+    ops_.push_back({true, addr, data, std::move(done)});
+  }
+  bool idle() const { return ops_.empty(); }
+  uint64_t transfers() const { return transfers_; }
+
+  void Drive(PortsIn& in) {
+    access_ = false;
+    if (ops_.empty()) return;
+    const Op& op = ops_.front();
+    in.psel = true;
+    in.penable = setup_done_;
+    in.pwrite = op.write;
+    in.paddr = op.addr;
+    in.pwdata = op.data;
+    in.pstrb = op.write ? 0xF : 0x0;
+    access_ = setup_done_;
+    setup_done_ = true;
+  }
+
+  void Observe(uint64_t now, const PortsOut& out) {
+    if (!access_) return;
+    const Op op = ops_.front();
+    ops_.pop_front();
+    setup_done_ = false;
+    ++transfers_;
+    if (op.done) op.done(out.prdata, out.pslverr, now);
+  }
+
+ private:
+  struct Op {
+    bool write;
+    uint16_t addr;
+    uint32_t data;
+    Done done;
+  };
+  std::deque<Op> ops_;
+  bool setup_done_ = false;
+  bool access_ = false;
+  uint64_t transfers_ = 0;
+};
+
+// Core model: runs the transferred blocks of the correct path, redirects and retires them
+class Core {
+ public:
+  struct Thread {
+    Program program;
+    bool started = false;
+    uint8_t priv = 0;
+    uint16_t asid = 0;
+
+    // Correct path
+    uint16_t head = 0;
+    uint16_t expect_fsn = 0;
+    uint64_t expect_pc = 0;
+    uint64_t arch_pc = 0;
+    bool skip_ok = false;
+    bool wrong_path = false;
+    bool redirect_pending = false;
+    RedirectIn redirect;
+    uint64_t redirect_due = 0;
+    std::map<uint16_t, FetchOut> blocks;  // transferred and not retired, latest payload
+
+    // Retire
+    std::deque<Record> records;
+    bool head_partly_retired = false;
+    bool hold_retire = false;
+    bool straddle_waiting = false;
+    uint64_t straddle_halfword = 0;
+    Record straddle_record;
+
+    // Statistics
+    uint64_t transfers = 0;
+    uint64_t dropped_transfers = 0;
+    uint64_t executed = 0;
+    uint64_t retired_blocks = 0;
+    uint64_t cond_records = 0;
+    uint64_t mispredicts = 0;
+    uint64_t straddles_in_request = 0;
+    uint64_t straddles_late = 0;
+    bool straddle_seen = false;
+    uint16_t last_straddle_fsn = 0;
+    uint64_t last_transfer_cycle = 0;
+  };
+
+  struct StartRequest {
+    bool valid = false;
+    bool sent = false;
+    uint64_t pc = 0;
+    uint8_t priv = 0;
+    uint16_t asid = 0;
+    int pattern = 0;  // retire records that must go in the same cycle, 0 for none
+    uint64_t sent_cycle = 0;
+    uint16_t head_before = 0;
+    uint16_t next_fsn = 0;
+  };
+
+  struct Injection {
+    bool valid = false;
+    std::array<int, kRetireLanes> lane_tid{{-1, -1}};
+    RedirectIn pd;
+    RedirectIn ex;
+  };
+
+  bool fetch_ready = true;
+  uint64_t retire_latency = 10;
+  uint64_t redirect_latency = 4;
+
+  Thread& thread(int tid) { return threads_[tid]; }
+  const Thread& thread(int tid) const { return threads_[tid]; }
+  const StartRequest& start(int tid) const { return starts_[tid]; }
+  const std::vector<SentRedirect>& redirects() const { return sent_; }
+
+  void Start(int tid, uint64_t pc, uint8_t priv, uint16_t asid, int pattern = 0) {
+    StartRequest& s = starts_[tid];
+    s = StartRequest();
+    s.valid = true;
+    s.pc = pc;
+    s.priv = priv;
+    s.asid = asid;
+    s.pattern = pattern;
+  }
+
+  void Replay(int tid, uint16_t fsn, uint8_t slot) {
+    replay_valid_ = true;
+    replay_tid_ = tid;
+    replay_fsn_ = fsn;
+    replay_slot_ = slot;
+  }
+
+  void Inject(const Injection& injection) { injection_ = injection; }
+
+  // A record sent alone in lane 0 at the next drive, outside the retire stream
+  void ExtraRecord(const RetireIn& rec) {
+    extra_ = rec;
+    extra_valid_ = true;
+  }
+
+  void Drive(uint64_t now, PortsIn& in) {
+    now_ = now;
+    squash_.fill(Squash());
+    in.fetch_ready = fetch_ready;
+
+    // Scenario injection owns both lanes and both redirect ports
+    if (injection_.valid) {
+      int lane = 0;
+      for (int tid : injection_.lane_tid) {
+        if (tid < 0) continue;
+        if (threads_[tid].records.empty()) Fail(now, "injected retire lane of thread " + std::to_string(tid) + " has no record");
+        SendRecord(tid, in.retire[lane++]);
+      }
+      if (injection_.pd.valid) {
+        in.pd_redirect = injection_.pd;
+        ApplyMispredict(injection_.pd.tid & 1, injection_.pd, false);
+        Log(injection_.pd.tid & 1, false, kRedirMispredict);
+      }
+      if (injection_.ex.valid) {
+        in.ex_redirect = injection_.ex;
+        ApplyMispredict(injection_.ex.tid & 1, injection_.ex, true);
+        Log(injection_.ex.tid & 1, true, injection_.ex.kind);
+      }
+      injection_ = Injection();
+      return;
+    }
+
+    // Retire: a stale extra record alone, else start patterns, then the plain stream
+    int lane = 0;
+    std::array<bool, kThreads> fire{};
+    std::array<int, kThreads> limit{{kRetireLanes, kRetireLanes}};
+    if (extra_valid_) {
+      in.retire[0] = extra_;
+      extra_valid_ = false;
+      lane = kRetireLanes;
+    }
+    for (int tid = 0; tid < kThreads; ++tid) {
+      StartRequest& s = starts_[tid];
+      if (!s.valid || s.sent || s.pattern == 0) continue;
+      limit[tid] = 1;
+      const int count = MatchPattern(tid, s.pattern);
+      if (count == 0 || lane + count > kRetireLanes) continue;
+      s.head_before = threads_[tid].head;
+      for (int i = 0; i < count; ++i) SendRecord(tid, in.retire[lane++]);
+      fire[tid] = true;
+      limit[tid] = 0;
+    }
+    PlanRetire(in, lane, limit);
+
+    // Redirects: starts and replays on the execute port, then the core's own mispredicts
+    bool ex_used = false;
+    bool pd_used = false;
+    for (int tid = 0; tid < kThreads; ++tid) {
+      StartRequest& s = starts_[tid];
+      if (!s.valid || s.sent || (s.pattern != 0 && !fire[tid]) || ex_used) continue;
+      if (s.pattern == 0) s.head_before = threads_[tid].head;
+      RedirectIn& r = in.ex_redirect;
+      r = RedirectIn();
+      r.valid = true;
+      r.kind = kRedirStart;
+      r.tid = static_cast<uint8_t>(tid);
+      r.pc = s.pc;
+      r.priv = s.priv;
+      r.asid = s.asid;
+      ApplyStart(tid, s);
+      s.sent = true;
+      s.sent_cycle = now;
+      s.next_fsn = threads_[tid].head;
+      ex_used = true;
+      Log(tid, true, kRedirStart);
+    }
+    if (replay_valid_ && !ex_used) {
+      Thread& t = threads_[replay_tid_];
+      RedirectIn& r = in.ex_redirect;
+      r = RedirectIn();
+      r.valid = true;
+      r.kind = kRedirReplay;
+      r.tid = static_cast<uint8_t>(replay_tid_);
+      r.fsn = replay_fsn_;
+      r.slot = replay_slot_;
+      r.priv = t.priv;
+      r.asid = t.asid;
+      ApplyReplay(replay_tid_, replay_fsn_, replay_slot_);
+      replay_valid_ = false;
+      ex_used = true;
+      Log(replay_tid_, true, kRedirReplay);
+    }
+    for (int k = 0; k < kThreads; ++k) {
+      const int tid = (redirect_priority_ + k) % kThreads;
+      Thread& t = threads_[tid];
+      if (!t.redirect_pending || now < t.redirect_due) continue;
+      if (!ex_used) {
+        in.ex_redirect = t.redirect;
+        ex_used = true;
+        Log(tid, true, kRedirMispredict);
+      } else if (!pd_used) {
+        in.pd_redirect = t.redirect;
+        pd_used = true;
+        Log(tid, false, kRedirMispredict);
+      } else {
+        continue;
+      }
+      ApplyMispredict(tid, t.redirect, false);
+    }
+    redirect_priority_ ^= 1;
+  }
+
+  // Returns true with the block when a correct-path block was transferred and run
+  bool Observe(uint64_t now, const PortsIn& in, const PortsOut& out, FetchOut& block) {
+    now_ = now;
+    if (!(out.fetch.valid && in.fetch_ready)) return false;
+    const FetchOut f = out.fetch;
+    const int tid = f.tid & 1;
+    Thread& t = threads_[tid];
+    ++t.transfers;
+    t.last_transfer_cycle = now;
+    const Squash& squash = squash_[tid];
+    if (squash.valid) {
+      const bool dropped = squash.kind == kRedirStart ||
+                           (squash.kind == kRedirMispredict && After(squash.fsn, f.fsn)) ||
+                           (squash.kind == kRedirReplay && AtOrAfter(squash.fsn, f.fsn));
+      if (dropped) {
+        ++t.dropped_transfers;
+        return false;
+      }
+    }
+    if (t.wrong_path || !t.started) {
+      ++t.dropped_transfers;
+      return false;
+    }
+    if (f.fsn != t.expect_fsn) {
+      Fail(now, "thread " + std::to_string(tid) + " transferred " + Describe(f) + " where the core expects FSN " +
+                    std::to_string(t.expect_fsn));
+    }
+    if (f.pc != t.expect_pc) {
+      Fail(now, "thread " + std::to_string(tid) + " transferred " + Describe(f) + " where the correct path continues at " +
+                    Hex(t.expect_pc));
+    }
+    t.blocks[f.fsn] = f;
+    Execute(now, tid, f);
+    block = f;
+    return true;
+  }
+
+ private:
+  struct Squash {
+    bool valid = false;
+    uint8_t kind = kRedirMispredict;
+    uint16_t fsn = 0;
+  };
+
+  void Log(int tid, bool execute, uint8_t kind) {
+    SentRedirect sent;
+    sent.cycle = now_;
+    sent.tid = tid;
+    sent.execute = execute;
+    sent.kind = kind;
+    sent_.push_back(sent);
+  }
+
+  // Number of records that make up the start's pattern at the queue front, 0 when not there yet
+  int MatchPattern(int tid, int pattern) const {
+    const Thread& t = threads_[tid];
+    const std::deque<Record>& q = t.records;
+    auto ready = [&](size_t i) { return i < q.size() && q[i].ready <= now_; };
+    if (t.head_partly_retired || !ready(0)) return 0;
+    switch (pattern) {
+      case 1:
+        return q[0].rec.block_end ? 1 : 0;
+      case 2:
+        return ready(1) && !q[0].rec.block_end && q[1].rec.block_end && q[0].rec.fsn == q[1].rec.fsn ? 2 : 0;
+      case 3:
+        return ready(1) && q[0].rec.block_end && q[1].rec.block_end ? 2 : 0;
+      default:
+        return 0;
+    }
+  }
+
+  void SendRecord(int tid, RetireIn& lane) {
+    Thread& t = threads_[tid];
+    const Record r = t.records.front();
+    t.records.pop_front();
+    if (r.rec.fsn != t.head) {
+      Fail(now_, "core retire queue out of order: record FSN " + std::to_string(r.rec.fsn) + " with head " +
+                     std::to_string(t.head));
+    }
+    lane = r.rec;
+    if (r.rec.type == kBrCond) ++t.cond_records;
+    if (r.rec.block_end) {
+      t.blocks.erase(r.rec.fsn);
+      ++t.head;
+      ++t.retired_blocks;
+      t.head_partly_retired = false;
+    } else {
+      t.head_partly_retired = true;
+    }
+  }
+
+  void PlanRetire(PortsIn& in, int lane, const std::array<int, kThreads>& limit) {
+    const int first = retire_priority_;
+    retire_priority_ ^= 1;
+    std::array<int, kThreads> sent{};
+    for (; lane < kRetireLanes; ++lane) {
+      int choice = -1;
+      for (int k = 0; k < kThreads && choice < 0; ++k) {
+        const int tid = lane == 0 ? (first + k) % kThreads : (first + 1 + k) % kThreads;
+        const Thread& t = threads_[tid];
+        if (t.hold_retire || t.records.empty() || t.records.front().ready > now_ || sent[tid] >= limit[tid]) continue;
+        choice = tid;
+      }
+      if (choice < 0) break;
+      SendRecord(choice, in.retire[lane]);
+      ++sent[choice];
+    }
+  }
+
+  void ApplyStart(int tid, const StartRequest& s) {
+    Thread& t = threads_[tid];
+    t.records.clear();
+    t.blocks.clear();
+    t.started = true;
+    t.priv = s.priv;
+    t.asid = s.asid;
+    t.expect_fsn = t.head;
+    t.expect_pc = s.pc;
+    t.arch_pc = s.pc;
+    t.skip_ok = false;
+    t.wrong_path = false;
+    t.redirect_pending = false;
+    t.straddle_waiting = false;
+    t.head_partly_retired = false;
+    squash_[tid].valid = true;
+    squash_[tid].kind = kRedirStart;
+  }
+
+  void ApplyMispredict(int tid, const RedirectIn& r, bool execute) {
+    Thread& t = threads_[tid];
+    const uint16_t f = r.fsn;
+    auto younger = [&](const Record& rec) {
+      return After(f, rec.rec.fsn) || (rec.rec.fsn == f && rec.rec.slot > r.slot);
+    };
+    t.records.erase(std::remove_if(t.records.begin(), t.records.end(), younger), t.records.end());
+    for (auto it = t.blocks.begin(); it != t.blocks.end();) {
+      it = After(f, it->first) ? t.blocks.erase(it) : std::next(it);
+    }
+    t.expect_fsn = static_cast<uint16_t>(f + 1);
+    t.expect_pc = r.pc & kPcMask;
+    t.arch_pc = r.pc & kPcMask;
+    t.skip_ok = false;
+    t.wrong_path = false;
+    t.redirect_pending = false;
+    t.straddle_waiting = false;
+    if (execute) {
+      t.priv = r.priv;
+      t.asid = r.asid;
+    }
+    squash_[tid].valid = true;
+    squash_[tid].kind = kRedirMispredict;
+    squash_[tid].fsn = f;
+  }
+
+  void ApplyReplay(int tid, uint16_t fsn, uint8_t slot) {
+    Thread& t = threads_[tid];
+    const auto block = t.blocks.find(fsn);
+    if (block == t.blocks.end()) Fail(now_, "replay of FSN " + std::to_string(fsn) + ", a block the core does not hold");
+    auto younger = [&](const Record& rec) {
+      return After(fsn, rec.rec.fsn) || (rec.rec.fsn == fsn && rec.rec.slot >= slot);
+    };
+    t.records.erase(std::remove_if(t.records.begin(), t.records.end(), younger), t.records.end());
+    t.expect_fsn = fsn;
+    t.expect_pc = Pc(PcWindow(block->second.pc), slot);
+    t.arch_pc = t.expect_pc;
+    t.skip_ok = false;
+    t.wrong_path = false;
+    t.redirect_pending = false;
+    t.straddle_waiting = false;
+    squash_[tid].valid = true;
+    squash_[tid].kind = kRedirReplay;
+    squash_[tid].fsn = fsn;
+  }
+
+  // Run the instructions of block b from the thread's correct-path PC
+  void Execute(uint64_t now, int tid, const FetchOut& b) {
+    Thread& t = threads_[tid];
+    ++t.executed;
+    const uint64_t window = PcWindow(b.pc);
+    const uint64_t fetched_end = b.pc + b.len;
+
+    // Finish a 4-byte instruction that waited for this block's first halfword
+    if (t.straddle_waiting) {
+      if (b.pc != t.straddle_halfword) {
+        Fail(now, "block " + Describe(b) + " does not bring halfword " + Hex(t.straddle_halfword) +
+                      " that the previous block's last instruction waits for");
+      }
+      t.straddle_waiting = false;
+      Record late = t.straddle_record;
+      late.ready = now + retire_latency;
+      t.records.push_back(late);
+      ++t.straddles_late;
+    }
+    uint64_t x = t.arch_pc;
+    if (x != b.pc && !(t.skip_ok && x == b.pc + 1 && PcSlot(b.pc) == 0)) {
+      Fail(now, "block " + Describe(b) + " does not start at the next instruction " + Hex(x));
+    }
+    t.skip_ok = false;
+
+    std::vector<RetireIn> records;
+    for (;;) {
+      const uint8_t slot = PcSlot(x);
+      if (PcWindow(x) != window || slot > b.end_slot) {
+        Fail(now, "block " + Describe(b) + " holds no instruction of the program at " + Hex(x));
+      }
+      Branch branch;
+      const bool is_branch = t.program.Find(x, branch);
+      const bool taken = is_branch && (IsUnconditional(branch.type) || branch.taken);
+      const uint64_t after = (x + kInstr) & kPcMask;
+      const uint64_t next = taken ? (branch.target & kPcMask) : after;
+      RetireIn rec;
+      rec.valid = true;
+      rec.tid = static_cast<uint8_t>(tid);
+      rec.fsn = b.fsn;
+      rec.slot = slot;
+      rec.type = is_branch ? branch.type : static_cast<uint8_t>(kBrNone);
+      rec.taken = taken;
+      rec.target = is_branch ? branch.target & kPcMask : 0;
+      const bool more = !taken && PcWindow(after) == window && PcSlot(after) <= b.end_slot;
+      if (more) {
+        if (is_branch) records.push_back(rec);
+        x = after;
+        continue;
+      }
+
+      // Last instruction of the block: compare the control flow with the prediction
+      rec.block_end = true;
+      const bool straddles = slot == 15;
+      const bool beyond = x + 1 >= fetched_end;
+      bool match = b.taken == taken;
+      if (taken) {
+        match = match && b.end_slot == slot && b.next_pc == next;
+      } else {
+        match = match && (b.next_pc == next || (straddles && PcSlot(b.next_pc) == 0 && next == b.next_pc + 1));
+      }
+      const uint64_t ready = now + retire_latency;
+      if (match) {
+        for (const RetireIn& r : records) t.records.push_back({r, ready});
+        t.expect_fsn = static_cast<uint16_t>(b.fsn + 1);
+        t.expect_pc = b.next_pc;
+        t.arch_pc = next;
+        t.skip_ok = straddles;
+        if (straddles && beyond) {
+          t.straddle_waiting = true;
+          t.straddle_halfword = x + 1;
+          t.straddle_record = {rec, 0};
+        } else {
+          t.records.push_back({rec, ready});
+          if (straddles) {
+            ++t.straddles_in_request;
+            t.straddle_seen = true;
+            t.last_straddle_fsn = b.fsn;
+          }
+        }
+        return;
+      }
+
+      // Mispredicted: the redirect goes out after the latency, retire after it
+      if (straddles && beyond) Fail(now, "mispredicted block " + Describe(b) + " ends in an instruction it did not fetch whole");
+      ++t.mispredicts;
+      RedirectIn& r = t.redirect;
+      r = RedirectIn();
+      r.valid = true;
+      r.kind = kRedirMispredict;
+      r.tid = static_cast<uint8_t>(tid);
+      r.fsn = b.fsn;
+      r.slot = slot;
+      r.type = rec.type;
+      r.taken = taken;
+      r.pc = next;
+      r.priv = t.priv;
+      r.asid = t.asid;
+      t.redirect_pending = true;
+      t.redirect_due = now + redirect_latency;
+      t.wrong_path = true;
+      t.expect_fsn = static_cast<uint16_t>(b.fsn + 1);
+      t.expect_pc = next;
+      t.arch_pc = next;
+      const uint64_t late = std::max(ready, t.redirect_due + 1);
+      for (const RetireIn& record : records) t.records.push_back({record, late});
+      t.records.push_back({rec, late});
+      return;
+    }
+  }
+
+  std::array<Thread, kThreads> threads_;
+  std::array<StartRequest, kThreads> starts_;
+  std::array<Squash, kThreads> squash_{};
+  std::vector<SentRedirect> sent_;
+  Injection injection_;
+  RetireIn extra_;
+  bool extra_valid_ = false;
+  bool replay_valid_ = false;
+  int replay_tid_ = 0;
+  uint16_t replay_fsn_ = 0;
+  uint8_t replay_slot_ = 0;
+  int retire_priority_ = 0;
+  int redirect_priority_ = 0;
+  uint64_t now_ = 0;
+};
+
+}  // namespace
+
+// Scenario base: core model, APB master, mode change and register helpers
+class DirectedStimulus::Scenario {
+ public:
+  Scenario(std::string name, uint64_t seed, const BpuModel& model)
+      : name_(std::move(name)), seed_(seed), model_(model), rng_(seed) {}
+  virtual ~Scenario() = default;
+
+  void Drive(uint64_t now, PortsIn& in) {
+    now_ = now;
+    Step();
+    core_.Drive(now, in);
+    apb_.Drive(in);
+  }
+
+  void Observe(uint64_t now, const PortsIn& in, const PortsOut& out) {
+    now_ = now;
+    apb_.Observe(now, out);
+    FetchOut block;
+    if (core_.Observe(now, in, out, block)) OnTransfer(block);
+    OnCycle(in, out);
+  }
+
+  bool finished() const { return finished_; }
+  const std::string& name() const { return name_; }
+
+  std::string Summary() const {
+    std::ostringstream s;
+    s << "scenario " << name_ << " step " << step_;
+    for (int tid = 0; tid < kThreads; ++tid) {
+      const Core::Thread& t = core_.thread(tid);
+      if (!t.started) continue;
+      s << ", t" << tid << " transfers " << t.transfers << " retired " << t.retired_blocks << " mispredicts "
+        << t.mispredicts;
+    }
+    s << ", apb " << apb_.transfers();
+    const std::string extra = Details();
+    if (!extra.empty()) s << ", " << extra;
+    return s.str();
+  }
+
+ protected:
+  struct ModeWatch {
+    bool requested = false;
+    uint8_t target = 0;
+    bool written = false;
+    uint64_t write_cycle = 0;
+    bool first_read = false;
+    bool quiesce_seen = false;
+    bool walk_seen = false;
+    uint64_t walk_first = 0;
+    uint64_t walk_last = 0;
+    bool completed = false;
+    uint64_t completed_cycle = 0;
+  };
+
+  virtual void Step() = 0;
+  virtual void OnTransfer(const FetchOut&) {}
+  virtual void OnCycle(const PortsIn&, const PortsOut&) {}
+  virtual void OnWalkSeen() {}
+  virtual void OnModeDone() {}
+  virtual std::string Details() const { return {}; }
+
+  [[noreturn]] void Fail(const std::string& message) const { chj::Fail(now_, message); }
+  void Check(bool ok, const std::string& message) const {
+    if (!ok) Fail(message);
+  }
+
+  // Start a mode change with a CTRL write
+  void RequestMode(uint8_t mode) {
+    mode_ = ModeWatch();
+    mode_.requested = true;
+    mode_.target = mode;
+    apb_.Write(kRegCtrl, kCtrlReset | mode, [this](uint32_t, bool error, uint64_t cycle) {
+      Check(!error, "CTRL write starting a mode change returned PSLVERR");
+      mode_.written = true;
+      mode_.write_cycle = cycle;
+    });
+  }
+
+  // Read STATUS back to back until the change has completed
+  void PollStatus() {
+    if (!mode_.requested || mode_.completed || !apb_.idle()) return;
+    apb_.Read(kRegStatus, [this](uint32_t data, bool error, uint64_t cycle) {
+      Check(!error, "STATUS read returned PSLVERR");
+      if (!mode_.written) return;
+      const uint8_t mode = data & 3U;
+      const bool quiesce = (data >> 2) & 1U;
+      const bool walk = (data >> 3) & 1U;
+      const bool pending = (data >> 5) & 1U;
+      if (!mode_.first_read) {
+        mode_.first_read = true;
+        Check(quiesce && pending, "STATUS " + Hex(data) + " in cycle " + std::to_string(cycle) +
+                                      " after the CTRL write in cycle " + std::to_string(mode_.write_cycle) +
+                                      ": expected quiesce and mode_pending set from the next cycle on");
+      }
+      if (quiesce) mode_.quiesce_seen = true;
+      if (walk) {
+        if (!mode_.walk_seen) {
+          mode_.walk_seen = true;
+          mode_.walk_first = cycle;
+          OnWalkSeen();
+        }
+        mode_.walk_last = cycle;
+      }
+      if (pending) return;
+      Check(mode == mode_.target && !quiesce && !walk,
+            "STATUS " + Hex(data) + ": mode change to " + std::to_string(mode_.target) + " ended wrongly");
+      mode_.completed = true;
+      mode_.completed_cycle = cycle;
+      OnModeDone();
+    });
+  }
+
+  // Fail when a started mode change has not finished within the drain bound and the walk
+  void CheckModeBound() const {
+    const uint64_t drain_from = std::max(mode_.write_cycle, kWalkCycles);
+    if (mode_.written && !mode_.completed && now_ > drain_from + kWalkCycles + kDrainBound) {
+      Fail("mode change written in cycle " + std::to_string(mode_.write_cycle) + " has not completed after " +
+           std::to_string(now_ - mode_.write_cycle) + " cycles (walk " +
+           (mode_.walk_seen ? "seen" : "never seen") + ")");
+    }
+  }
+
+  // Read a list of registers and hand the values over together
+  void ReadRegisters(const std::vector<uint16_t>& addresses, std::function<void(const std::vector<uint32_t>&)> done) {
+    auto values = std::make_shared<std::vector<uint32_t>>();
+    for (size_t i = 0; i < addresses.size(); ++i) {
+      const bool last = i + 1 == addresses.size();
+      const uint16_t addr = addresses[i];
+      apb_.Read(addr, [this, values, last, done, addr](uint32_t data, bool error, uint64_t) {
+        Check(!error, "read of register " + Hex(addr) + " returned PSLVERR");
+        values->push_back(data);
+        if (last) done(*values);
+      });
+    }
+  }
+
+  void Next(int step) { step_ = step; }
+
+  std::string name_;
+  uint64_t seed_;
+  const BpuModel& model_;
+  std::mt19937_64 rng_;
+  Core core_;
+  Apb apb_;
+  ModeWatch mode_;
+  uint64_t now_ = 0;
+  int step_ = 0;
+  bool finished_ = false;
+};
+
+namespace {
+
+using Scenario = DirectedStimulus::Scenario;
+
+// Design review row 15: the last block before a mode change ends in a straddling instruction
+class StraddleScenario : public Scenario {
+ public:
+  StraddleScenario(uint64_t seed, const BpuModel& model) : Scenario("straddle_mode_change", seed, model) {
+    window_ = 0x40000 + rng_() % 0x400;
+    core_.thread(0).program.parity = 1;
+    core_.retire_latency = 12 + rng_() % 8;
+    request_at_ = kWalkCycles + 120 + rng_() % 64;
+  }
+
+ protected:
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(window_, 1), kUser, kAsidA);
+    // Request the change with blocks still waiting to retire
+    if (step_ == 0 && now_ >= request_at_ && core_.thread(0).blocks.size() >= 3) {
+      RequestMode(kModeShared);
+      head_at_request_ = core_.thread(0).head;
+      Next(1);
+    }
+    PollStatus();
+    CheckModeBound();
+    if (step_ == 2 && after_checked_ && core_.thread(0).retired_blocks >= retired_at_done_ + 40) finished_ = true;
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    ++blocks_checked_;
+
+    // Length rule: a fall-through block reaches the first halfword past its window
+    if (f.end_type == kBrNone && PcSlot(f.pc) + f.len != 17) {
+      Fail("fall-through block " + Describe(f) + " has length " + std::to_string(f.len) + ", expected " +
+           std::to_string(17 - PcSlot(f.pc)) + " so that it includes the halfword past the window");
+    }
+    if (step_ <= 1) {
+      Check(!mode_.walk_seen, "block " + Describe(f) + " transferred after the walk started");
+      last_ = f;
+      have_last_ = true;
+    } else if (step_ == 2 && !after_checked_) {
+      Check(f.fsn == static_cast<uint16_t>(last_.fsn + 1) && f.pc == last_.next_pc,
+            "first block after the mode change " + Describe(f) + " does not follow the last block " + Describe(last_));
+      after_checked_ = true;
+    }
+  }
+
+  void OnWalkSeen() override {
+    const Core::Thread& t = core_.thread(0);
+    Check(have_last_ && AtOrAfter(head_at_request_, last_.fsn),
+          "the last block before the walk had retired before the CTRL write, so the change did not wait for it");
+    Check(last_.end_type == kBrNone && last_.end_slot == 15 && !last_.taken,
+          "the last block before the walk " + Describe(last_) + " does not run to the window end");
+    Check(t.head == static_cast<uint16_t>(last_.fsn + 1),
+          "the walk started with thread 0 head at FSN " + std::to_string(t.head) + ", before the last block " +
+              std::to_string(last_.fsn) + " retired");
+    Check(t.straddle_seen && t.last_straddle_fsn == last_.fsn && t.straddles_late == 0,
+          "the 4-byte instruction in the last halfword of block " + std::to_string(last_.fsn) +
+              " was not completed from that block's own request");
+  }
+
+  void OnModeDone() override {
+    Check(mode_.walk_seen && mode_.quiesce_seen, "mode change completed without a quiesce and a walk seen in STATUS");
+    retired_at_done_ = core_.thread(0).retired_blocks;
+    Next(2);
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "blocks checked " << blocks_checked_ << ", straddles completed in their own request "
+      << core_.thread(0).straddles_in_request;
+    if (have_last_) s << ", last block before the change " << Describe(last_);
+    if (mode_.completed) s << ", change " << mode_.write_cycle << " to " << mode_.completed_cycle;
+    return s.str();
+  }
+
+ private:
+  uint64_t window_ = 0;
+  uint64_t request_at_ = 0;
+  uint16_t head_at_request_ = 0;
+  FetchOut last_;
+  bool have_last_ = false;
+  bool after_checked_ = false;
+  uint64_t retired_at_done_ = 0;
+  uint64_t blocks_checked_ = 0;
+};
+
+// Design review row 16: tenant B's prediction of tenant A's trained branch
+class BimodalScenario : public Scenario {
+ public:
+  BimodalScenario(uint64_t seed, const BpuModel& model) : Scenario("bimodal_tenant", seed, model) {
+    window_ = 0x52340 + (rng_() % 0x80) * 2;
+    const Context a{0, kUser, 0};
+    const uint16_t idx0 = BimIndex(Pc(window_, 0), a, kModeShared);
+    const uint16_t idx2 = BimIndex(Pc(window_, 2), a, kModeShared);
+    loop_ = window_ + 0x155;
+    for (;; ++loop_) {
+      const uint16_t loop_idx = BimIndex(Pc(loop_, 0), a, kModeShared);
+      const uint16_t exit_idx = BimIndex(Pc(window_ + 1, 0), a, kModeShared);
+      const bool sets_apart = (loop_ & 0x3FF) != (window_ & 0x3FF) && (loop_ & 0x3FF) != ((window_ + 1) & 0x3FF);
+      if (sets_apart && loop_idx != idx0 && loop_idx != idx2 && exit_idx != idx0 && exit_idx != idx2) break;
+    }
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(window_, 4), kBrCond, Pc(loop_, 0), true);
+    p.Add(Pc(window_ + 1, 0), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8 + rng_() % 6;
+  }
+
+ protected:
+  struct Phase {
+    const char* name;
+    uint16_t asid;
+    uint8_t start_slot;
+    bool outcome;
+    bool expect_taken;
+  };
+
+  static const std::array<Phase, 8>& Phases() {
+    static const std::array<Phase, 8> phases{{
+        {"A allocates the branch", kAsidA, 0, true, false},
+        {"A trains the counter down", kAsidA, 0, false, true},
+        {"A trains to strongly not-taken", kAsidA, 0, false, false},
+        {"A predicts not-taken", kAsidA, 0, false, false},
+        {"B allocates its own entry from slot 2", kAsidB, 2, true, false},
+        {"B predicts A's PC with the reset counter", kAsidB, 0, true, true},
+        {"B follows its own row", kAsidB, 0, true, true},
+        {"A reads B's row as the reset value", kAsidA, 0, false, true},
+    }};
+    return phases;
+  }
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
+    if (now_ == 1) RequestMode(kModeShared);
+    PollStatus();
+    CheckModeBound();
+    if (!mode_.completed) return;
+    switch (state_) {
+      case State::kIdle:
+        if (now_ >= mode_.completed_cycle + 300) Begin(0);
+        break;
+      case State::kFirst:
+        Check(now_ < phase_start_ + 200, "no block transferred after the start of phase '" +
+                                             std::string(Phases()[phase_].name) + "'");
+        break;
+      case State::kRetire: {
+        const uint16_t head = core_.thread(0).head;
+        if (After(fsn_, head)) {
+          settle_until_ = now_ + 30;
+          state_ = State::kSettle;
+        }
+        Check(now_ < phase_start_ + 400, "block " + std::to_string(fsn_) + " of phase '" +
+                                             std::string(Phases()[phase_].name) + "' never retired");
+        break;
+      }
+      case State::kSettle:
+        if (now_ < settle_until_) break;
+        CheckModel(phase_);
+        if (phase_ + 1 < static_cast<int>(Phases().size())) {
+          Begin(phase_ + 1);
+        } else {
+          finished_ = true;
+        }
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    if (state_ != State::kFirst) return;
+    const Phase& phase = Phases()[phase_];
+    const uint64_t pc = Pc(window_, phase.start_slot);
+    const FetchOut expected =
+        phase.expect_taken ? Request(0, f.fsn, pc, 4, kBrCond, true, Pc(loop_, 0))
+                           : Request(0, f.fsn, pc, 15, kBrNone, false, Pc(window_ + 1, 0));
+    Check(SamePayload(f, expected), "phase '" + std::string(phase.name) + "': expected " + Describe(expected) +
+                                        ", seen " + Describe(f));
+    fsn_ = f.fsn;
+    state_ = State::kRetire;
+  }
+
+  std::string Details() const override {
+    return "phases done " + std::to_string(phase_ + (finished_ ? 1 : 0)) + "/" + std::to_string(Phases().size());
+  }
+
+ private:
+  enum class State { kIdle, kFirst, kRetire, kSettle };
+
+  void Begin(int phase) {
+    phase_ = phase;
+    const Phase& p = Phases()[phase];
+    core_.thread(0).program.branches[Pc(window_, 4)].taken = p.outcome;
+    core_.Start(0, Pc(window_, p.start_slot), kUser, p.asid);
+    phase_start_ = now_;
+    state_ = State::kFirst;
+    Next(phase + 1);
+  }
+
+  // The reference model's row agrees with the counter rules (second check beside the ports)
+  void CheckModel(int phase) const {
+    const Context a{0, kUser, 0};
+    const Context b{0, kUser, 1};
+    const uint16_t idx = BimIndex(Pc(window_, 0), a, kModeShared);
+    const BimRow& row = model_.bim_row(idx);
+    auto text = [&row]() {
+      return "valid " + std::to_string(row.valid) + " ctx " + Hex(row.ctx.Packed()) + " counters " +
+             std::to_string(row.ctr[0]) + "," + std::to_string(row.ctr[1]);
+    };
+    if (phase == 3 || phase == 4) {
+      Check(row.valid && row.ctx == a && row.ctr[0] == 0, "model row " + std::to_string(idx) + " after tenant A: " +
+                                                             text() + ", expected A's context with counter 0");
+    }
+    if (phase == 5 || phase == 6) {
+      Check(row.valid && row.ctx == b && row.ctr[0] == 3, "model row " + std::to_string(idx) + " after tenant B: " +
+                                                             text() + ", expected B's context with counter 3");
+    }
+  }
+
+  uint64_t window_ = 0;
+  uint64_t loop_ = 0;
+  State state_ = State::kIdle;
+  int phase_ = 0;
+  uint64_t phase_start_ = 0;
+  uint64_t settle_until_ = 0;
+  uint16_t fsn_ = 0;
+};
+
+// Design review row 18: a replay keeps the tail and sends the stored blocks again
+class ReplayScenario : public Scenario {
+ public:
+  ReplayScenario(uint64_t seed, const BpuModel& model) : Scenario("replay_keeps_tail", seed, model) {
+    window_ = 0x61000 + (rng_() % 0x100) * 4;
+    target_ = window_ + 0x2A0;
+    core_.thread(0).program.Add(Pc(window_ + 1, kJumpSlot), kBrJal, Pc(target_, 0));
+    core_.retire_latency = 6;
+    core_.thread(0).hold_retire = true;
+  }
+
+ protected:
+  static constexpr uint8_t kJumpSlot = 6;
+  static constexpr uint8_t kReplaySlot = 2;
+  static constexpr uint16_t kReplayFsn = 1;
+  static constexpr uint16_t kShare = 64;
+
+  void Step() override {
+    const Core::Thread& t = core_.thread(0);
+    if (now_ == 0) core_.Start(0, Pc(window_, 4), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        // Fill the whole share behind a core that retires nothing
+        if (now_ > kWalkCycles + 200 && now_ > t.last_transfer_cycle + 40 && !t.redirect_pending) {
+          Check(t.blocks.size() == kShare, "thread 0 holds " + std::to_string(t.blocks.size()) +
+                                               " transferred blocks, expected the full share of 64");
+          Check(t.mispredicts == 1, "expected one mispredict (the jump in block 1), seen " + std::to_string(t.mispredicts));
+          stored_ = t.blocks;
+          tail_ = static_cast<uint16_t>(t.head + kShare);
+          ReadCounters([this](const std::vector<uint32_t>& v) {
+            before_ = v;
+            Next(2);
+          });
+          Next(1);
+        }
+        break;
+      case 2:
+        // Replay at (1, 2) with blocks 2 to 63 in flight behind it
+        Check(stored_.count(kReplayFsn) && stored_.count(static_cast<uint16_t>(kReplayFsn + 2)),
+              "no younger blocks in flight at the replay");
+        core_.Replay(0, kReplayFsn, kReplaySlot);
+        replay_cycle_ = now_;
+        next_resend_ = kReplayFsn;
+        Next(3);
+        break;
+      case 3:
+        Check(now_ < replay_cycle_ + 400, "only " + std::to_string(resends_) + " of " + std::to_string(kShare - 1) +
+                                              " blocks were sent again after the replay");
+        if (resends_ == kShare - kReplayFsn && now_ > t.last_transfer_cycle + 20) {
+          ReadCounters([this](const std::vector<uint32_t>& v) {
+            Check(v[0] == before_[0] && v[1] == before_[1],
+                  "counters blocks " + std::to_string(before_[0]) + " -> " + std::to_string(v[0]) + ", pred_slots " +
+                      std::to_string(before_[1]) + " -> " + std::to_string(v[1]) +
+                      ": a block was predicted again after the replay");
+            Check(v[2] == before_[2] + 1, "redir_replay " + std::to_string(before_[2]) + " -> " + std::to_string(v[2]) +
+                                               ", expected one accepted replay");
+            core_.thread(0).hold_retire = false;
+            Next(5);
+          });
+          Next(4);
+        }
+        break;
+      case 5:
+        if (new_seen_ && t.retired_blocks >= kShare + 40) {
+          ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+            Check((v[0] & kErrInputs) == 0 && v[1] == 0, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
+                                                             ": blocks predicted before the replay did not retire cleanly");
+            finished_ = true;
+          });
+          Next(6);
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    if (step_ == 3 || step_ == 4) {
+      // Same FSN and payload as the first transfer, block 1 from the replay slot with its truncated end
+      Check(f.fsn == next_resend_, "after the replay FSN " + std::to_string(f.fsn) + " came where FSN " +
+                                       std::to_string(next_resend_) + " was due");
+      FetchOut expected = stored_.at(f.fsn);
+      if (f.fsn == kReplayFsn) {
+        expected = Request(0, f.fsn, Pc(PcWindow(expected.pc), kReplaySlot), kJumpSlot, kBrJal, true, Pc(target_, 0));
+      }
+      Check(SamePayload(f, expected), "block sent again after the replay " + Describe(f) + ", expected " +
+                                          Describe(expected));
+      ++resends_;
+      ++next_resend_;
+      return;
+    }
+    if (step_ >= 5 && !new_seen_) {
+      const FetchOut& last = stored_.at(static_cast<uint16_t>(tail_ - 1));
+      Check(f.fsn == tail_ && f.pc == last.next_pc, "first new block " + Describe(f) + " does not take FSN " +
+                                                        std::to_string(tail_) + " after " + Describe(last));
+      new_seen_ = true;
+    }
+  }
+
+  std::string Details() const override {
+    return "blocks sent again " + std::to_string(resends_) + "/" + std::to_string(kShare - kReplayFsn) +
+           (new_seen_ ? ", new block after the tail seen" : "");
+  }
+
+ private:
+  void ReadCounters(std::function<void(const std::vector<uint32_t>&)> done) {
+    ReadRegisters({CounterAddress(0, kCntBlocks), CounterAddress(0, kCntPredSlots), CounterAddress(0, kCntRedirReplay)},
+                  std::move(done));
+  }
+
+  uint64_t window_ = 0;
+  uint64_t target_ = 0;
+  std::map<uint16_t, FetchOut> stored_;
+  std::vector<uint32_t> before_;
+  uint16_t tail_ = 0;
+  uint64_t replay_cycle_ = 0;
+  uint16_t next_resend_ = 0;
+  int resends_ = 0;
+  bool new_seen_ = false;
+};
+
+// Design review row 9: records of blocks from before a mode-change walk train nothing after it
+class EpochScenario : public Scenario {
+ public:
+  EpochScenario(uint64_t seed, const BpuModel& model) : Scenario("epoch_drop", seed, model) {
+    window_ = 0x73000 + (rng_() % 0x100) * 2;
+    loop_ = window_ + 0x1C3;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8;
+  }
+
+ protected:
+  static constexpr int kStaleRecords = 2;
+
+  void Step() override {
+    Core::Thread& t = core_.thread(0);
+    if (now_ == 0) core_.Start(0, Pc(window_, 0), kUser, kAsidA);
+    PollStatus();
+    CheckModeBound();
+    switch (step_) {
+      case 0:
+        // Positive control: the retired jump was allocated and is predicted
+        if (now_ == kWalkCycles + 300) {
+          core_.Start(0, Pc(window_, 0), kUser, kAsidA);
+          t.hold_retire = true;
+          Next(1);
+        }
+        break;
+      case 2:
+        if (mode_.written && now_ >= mode_.write_cycle + 60) {
+          for (const Record& r : t.records) {
+            if (r.rec.fsn == stale_fsn_) stale_.push_back(r.rec);
+          }
+          Check(!stale_.empty() && stale_.back().block_end, "the held block has no block-end record to present later");
+
+          // Interrupt in the quiesce: squash every held block so that the queue drains
+          core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
+          t.hold_retire = false;
+          Next(3);
+        }
+        break;
+      case 4:
+        if (After(stale_fsn_, t.head) && now_ >= mode_.completed_cycle + 20 && now_ >= stale_next_) {
+          Check(model_.epoch(0) == static_cast<uint8_t>(epoch_before_ + 1),
+                "model epoch of thread 0 went from " + std::to_string(epoch_before_) + " to " +
+                    std::to_string(model_.epoch(0)) + " over one mode-change walk");
+          core_.ExtraRecord(stale_.back());
+          stale_cycle_ = now_;
+          stale_checked_ = false;
+          ++stale_sent_;
+          stale_next_ = now_ + 100;
+          if (stale_sent_ == kStaleRecords) Next(5);
+        }
+        break;
+      case 5:
+        if (stale_checked_ && now_ >= stale_next_) {
+          CheckModelBtb();
+          final_start_ = true;
+          core_.Start(0, Pc(window_, 0), kUser, kAsidA);
+          Next(6);
+        }
+        break;
+      case 7:
+        ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+          Check((v[0] & kErrRetireRange) != 0 && v[1] == kStaleRecords,
+                "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) + ": expected retire_range and " +
+                    std::to_string(kStaleRecords) + " dropped stale records");
+          finished_ = true;
+        });
+        Next(8);
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    if (step_ == 1) {
+      const FetchOut expected = Request(0, f.fsn, Pc(window_, 0), 4, kBrJal, true, Pc(loop_, 0));
+      Check(SamePayload(f, expected), "positive control: the allocated jump is not predicted, expected " +
+                                          Describe(expected) + ", seen " + Describe(f));
+      stale_fsn_ = f.fsn;
+      epoch_before_ = model_.epoch(0);
+      RequestMode(kModeShared);
+      Next(2);
+    } else if (step_ == 6) {
+      const FetchOut expected = Request(0, f.fsn, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0));
+      Check(SamePayload(f, expected), "after the walk the stale jump record trained the BTB: expected " +
+                                          Describe(expected) + ", seen " + Describe(f));
+      Next(7);
+    }
+  }
+
+  void OnCycle(const PortsIn&, const PortsOut&) override {
+    for (const Event& e : model_.events()) {
+      if (e.kind == EventKind::kWalkStarted) walk_started_ = true;
+      if (e.kind == EventKind::kTrainingDropped && e.reason == DropReason::kEpoch) ++epoch_drops_;
+      const bool window_set = e.btb_set == BtbSet(Pc(window_, 0), 0, kModeShared) && e.way_mask != 0;
+      if (e.kind == EventKind::kTrainingWrite && window_set && walk_started_ && !final_start_) {
+        Fail("model wrote BTB set " + Hex(e.btb_set) + " of the stale block's window after the walk");
+      }
+      if (stale_sent_ > 0 && !stale_checked_ && now_ == stale_cycle_ && e.kind == EventKind::kRetireDropped &&
+          e.fsn == stale_fsn_) {
+        Check(e.reason == DropReason::kRange, "model dropped the stale record for another reason than its range");
+        stale_checked_ = true;
+      }
+    }
+    if (stale_sent_ > 0 && now_ == stale_cycle_ && !stale_checked_) {
+      Fail("model accepted the stale record of FSN " + std::to_string(stale_fsn_) + " presented after the walk");
+    }
+    if (step_ == 3 && mode_.completed) Next(4);
+  }
+
+  void OnModeDone() override {
+    Check(mode_.walk_seen, "mode change completed without a walk seen in STATUS");
+  }
+
+  std::string Details() const override {
+    return "stale records " + std::to_string(stale_sent_) + "/" + std::to_string(kStaleRecords) +
+           ", epoch drops in the model " + std::to_string(epoch_drops_);
+  }
+
+ private:
+  void CheckModelBtb() const {
+    const uint16_t set = BtbSet(Pc(window_, 0), 0, kModeShared);
+    for (int way = 0; way < kBtbWays; ++way) {
+      const BtbEntry& e = model_.btb_entry(set, way);
+      Check(!(e.valid && e.tag == BtbTag(Pc(window_, 0)) && e.slot == 4),
+            "model BTB set " + Hex(set) + " way " + std::to_string(way) + " holds the stale jump after the walk");
+    }
+  }
+
+  uint64_t window_ = 0;
+  uint64_t loop_ = 0;
+  uint16_t stale_fsn_ = 0;
+  uint8_t epoch_before_ = 0;
+  std::vector<RetireIn> stale_;
+  int stale_sent_ = 0;
+  uint64_t stale_cycle_ = 0;
+  uint64_t stale_next_ = 0;
+  bool stale_checked_ = false;
+  bool walk_started_ = false;
+  bool final_start_ = false;
+  int epoch_drops_ = 0;
+};
+
+// Design review row 7: a start redirect with the head block's block-end record in the same cycle
+class StartBlockEndScenario : public Scenario {
+ public:
+  StartBlockEndScenario(uint64_t seed, const BpuModel& model) : Scenario("start_same_cycle_block_end", seed, model) {
+    region_ = 0x84000 + (rng_() % 0x40) * 0x10;
+    const uint64_t region = region_;
+    const uint64_t far = Pc(region_ + 0x3000, 0);
+    core_.thread(0).program.rule = [region, far](uint64_t pc, Branch& branch) {
+      const uint64_t window = PcWindow(pc);
+      const unsigned slot = PcSlot(pc);
+      if (window < region || window >= region + 0x1000) return false;
+      if (slot != 14 && !(slot == 6 && window % 3 == 0)) return false;
+      branch.type = kBrCond;
+      branch.target = far;
+      branch.taken = false;
+      return true;
+    };
+    core_.retire_latency = 10;
+  }
+
+ protected:
+  static constexpr int kRounds = 3;
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(region_, 0), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        if (now_ >= kWalkCycles + 150 && now_ >= next_round_) {
+          start_pc_ = Pc(region_ + 0x100 * (round_ + 1) + rng_() % 0x40, 0);
+          core_.Start(0, start_pc_, kUser, kAsidA, round_ + 1);
+          request_cycle_ = now_;
+          Next(1);
+        }
+        break;
+      case 1: {
+        const Core::StartRequest& s = core_.start(0);
+        if (s.sent) {
+          const uint16_t ends = round_ == 2 ? 2 : 1;
+          expected_fsn_ = static_cast<uint16_t>(s.head_before + ends);
+          Check(s.next_fsn == expected_fsn_, "core bookkeeping: next FSN " + std::to_string(s.next_fsn));
+          Next(2);
+        }
+        Check(now_ < request_cycle_ + 400, "no head block with the record pattern of round " +
+                                               std::to_string(round_ + 1) + " came up");
+        break;
+      }
+      case 3:
+        if (now_ >= next_round_) {
+          core_.thread(0).hold_retire = true;
+          settle_until_ = now_ + 12;
+          Next(4);
+        }
+        break;
+      case 4:
+        if (now_ >= settle_until_) {
+          ReadRegisters({CounterAddress(0, kCntRetiredCond), CounterAddress(0, kCntErrors),
+                         CounterAddress(0, kCntRedirStart), kRegErr},
+                        [this](const std::vector<uint32_t>& v) {
+                          const Core::Thread& t = core_.thread(0);
+                          Check(v[0] == t.cond_records, "retired_cond " + std::to_string(v[0]) + ", expected " +
+                                                            std::to_string(t.cond_records) + " conditional records sent");
+                          Check(v[1] == 0 && v[3] == 0, "errors " + std::to_string(v[1]) + ", ERR " + Hex(v[3]) +
+                                                            ": a record sent with a start was dropped");
+                          Check(v[2] == kRounds + 1, "redir_start " + std::to_string(v[2]) + ", expected " +
+                                                         std::to_string(kRounds + 1));
+                          finished_ = true;
+                        });
+          Next(5);
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    if (step_ != 2) return;
+    Check(f.fsn == expected_fsn_ && f.pc == start_pc_,
+          "round " + std::to_string(round_ + 1) + ": first block after the start " + Describe(f) + ", expected FSN " +
+              std::to_string(expected_fsn_) + " at " + Hex(start_pc_));
+    ++round_;
+    next_round_ = now_ + 80;
+    Next(round_ == kRounds ? 3 : 0);
+  }
+
+  std::string Details() const override {
+    return "rounds " + std::to_string(round_) + "/" + std::to_string(kRounds) + ", conditional records " +
+           std::to_string(core_.thread(0).cond_records);
+  }
+
+ private:
+  uint64_t region_ = 0;
+  uint64_t start_pc_ = 0;
+  int round_ = 0;
+  uint64_t next_round_ = 0;
+  uint64_t request_cycle_ = 0;
+  uint64_t settle_until_ = 0;
+  uint16_t expected_fsn_ = 0;
+};
+
+// Design review row 3: both threads redirect while both lanes retire, at full prediction rate
+class TwoThreadScenario : public Scenario {
+ public:
+  TwoThreadScenario(uint64_t seed, const BpuModel& model) : Scenario("two_thread_redirect_retire", seed, model) {
+    loop_[0] = 0x91000 + (rng_() % 0x40) * 2;
+    loop_[1] = loop_[0] + 0x2D1;
+    for (int tid = 0; tid < kThreads; ++tid) {
+      core_.thread(tid).program.Add(Pc(loop_[tid], kJumpSlot), kBrJal, Pc(loop_[tid], 0));
+    }
+    core_.retire_latency = 8;
+  }
+
+ protected:
+  static constexpr uint8_t kJumpSlot = 6;
+  static constexpr uint64_t kWindow = 256;
+  static constexpr uint64_t kRedirectLoss = 4;  // s2, s1 and s0 squashed, then one recovering cycle
+  static constexpr int kCounterCount = 8;
+  static constexpr std::array<uint8_t, kCounterCount> kCounters{{kCntBlocks, kCntL0Hits, kCntOverrides, kCntWriteStolen,
+                                                                 kCntErrors, kCntUpdatesDropped, kCntRedirPredecode,
+                                                                 kCntRedirExecute}};
+
+  struct Measurement {
+    uint64_t from = 0;
+    uint64_t to = 0;
+    std::array<std::array<uint32_t, kCounterCount>, kThreads> value{};
+    uint32_t err = 0;
+  };
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_[0], 0), kUser, kAsidA);
+    if (now_ == 1) RequestMode(kModeShared);
+    PollStatus();
+    CheckModeBound();
+    if (!mode_.completed) return;
+    if (!thread1_started_) {
+      core_.Start(1, Pc(loop_[1], 0), kUser, kAsidB);
+      thread1_started_ = true;
+      warm_until_ = now_ + 1500;
+    }
+    if (now_ < warm_until_) return;
+    StepMeasure();
+    if (measuring_ && window_ == 1 && !injected_) TryInject();
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "windows " << results_.size() << "/3";
+    if (injected_) s << ", injection in cycle " << inject_cycle_;
+    for (const Measurement& m : results_) {
+      s << ", [" << m.from << ".." << m.to << "] blocks " << m.value[0][0] + m.value[1][0] << " writes "
+        << m.value[0][3] + m.value[1][3];
+    }
+    return s.str();
+  }
+
+ private:
+  // Clear, count for kWindow cycles, freeze, read, then judge the window
+  void StepMeasure() {
+    switch (measure_state_) {
+      case 0:
+        if (!apb_.idle()) break;
+        measuring_ = true;
+        current_ = Measurement();
+        apb_.Write(kRegErr, kErrAll);
+        apb_.Write(kRegCntCtrl, kCntClear, [this](uint32_t, bool error, uint64_t cycle) {
+          Check(!error, "CNT_CTRL clear returned PSLVERR");
+          current_.from = cycle;
+          measure_state_ = 2;
+        });
+        measure_state_ = 1;
+        break;
+      case 2:
+        if (now_ + 1 == current_.from + kWindow) {
+          Check(apb_.idle(), "APB busy at the end of the counting window");
+          apb_.Write(kRegCntCtrl, kCntFreeze, [this](uint32_t, bool error, uint64_t cycle) {
+            Check(!error, "CNT_CTRL freeze returned PSLVERR");
+            current_.to = cycle;
+            std::vector<uint16_t> addresses;
+            for (int tid = 0; tid < kThreads; ++tid) {
+              for (uint8_t counter : kCounters) addresses.push_back(CounterAddress(tid, counter));
+            }
+            addresses.push_back(kRegErr);
+            ReadRegisters(addresses, [this](const std::vector<uint32_t>& v) {
+              for (int tid = 0; tid < kThreads; ++tid) {
+                for (int i = 0; i < kCounterCount; ++i) current_.value[tid][i] = v[tid * kCounterCount + i];
+              }
+              current_.err = v.back();
+              Judge(current_);
+            });
+          });
+          measure_state_ = 3;
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void Judge(const Measurement& m) {
+    results_.push_back(m);
+    const uint64_t length = m.to - m.from;
+    const uint64_t blocks = m.value[0][0] + m.value[1][0];
+    const uint64_t writes = m.value[0][3] + m.value[1][3];
+    std::ostringstream where;
+    where << "window " << window_ << " (cycles " << m.from + 1 << " to " << m.to << ", " << length
+          << " cycles): blocks " << m.value[0][0] << "+" << m.value[1][0] << ", L0 hits " << m.value[0][1] << "+"
+          << m.value[1][1] << ", overrides " << m.value[0][2] << "+" << m.value[1][2] << ", write slots " << writes
+          << ", errors " << m.value[0][4] << "+" << m.value[1][4] << ", updates dropped " << m.value[0][5] << "+"
+          << m.value[1][5] << ", ERR " << Hex(m.err);
+    const uint64_t loss = window_ == 1 ? kRedirectLoss : 0;
+    Check(blocks + writes + loss + 1 >= length, where.str() + ": fewer than one block per cycle");
+    for (int tid = 0; tid < kThreads; ++tid) {
+      Check(m.value[tid][1] == m.value[tid][0] && m.value[tid][2] == 0,
+            where.str() + ": a block of thread " + std::to_string(tid) + " missed the L0 or was overridden");
+    }
+    if (window_ >= 1) {
+      Check(m.value[0][4] == 0 && m.value[1][4] == 0 && m.value[0][5] == 0 && m.value[1][5] == 0 && m.err == 0,
+            where.str() + ": an input or an update was dropped");
+    }
+    if (window_ == 1) {
+      Check(injected_, where.str() + ": the two redirects were never sent");
+      auto sent = [&](int tid, bool execute) {
+        uint32_t count = 0;
+        for (const SentRedirect& r : core_.redirects()) {
+          if (r.tid == tid && r.execute == execute && r.kind == kRedirMispredict && r.cycle > m.from && r.cycle <= m.to) {
+            ++count;
+          }
+        }
+        return count;
+      };
+      for (int tid = 0; tid < kThreads; ++tid) {
+        Check(m.value[tid][6] == sent(tid, false) && m.value[tid][7] == sent(tid, true),
+              where.str() + ": thread " + std::to_string(tid) + " redir_predecode " + std::to_string(m.value[tid][6]) +
+                  ", redir_execute " + std::to_string(m.value[tid][7]) + ", expected " + std::to_string(sent(tid, false)) +
+                  " and " + std::to_string(sent(tid, true)));
+      }
+    }
+    ++window_;
+    measure_state_ = 0;
+    measuring_ = false;
+    if (window_ == 3) finished_ = true;
+  }
+
+  // Two block-end records in the lanes and a mispredict of each thread, all in one cycle
+  void TryInject() {
+    if (current_.from == 0 || now_ <= current_.from + 8) return;
+    Check(now_ + 40 < current_.from + kWindow, "no cycle with both threads ready for the injection");
+
+    // Hold both retire streams a few cycles so that both heads have a block end waiting
+    core_.thread(0).hold_retire = true;
+    core_.thread(1).hold_retire = true;
+    Core::Injection injection;
+    for (int tid = 0; tid < kThreads; ++tid) {
+      const Core::Thread& t = core_.thread(tid);
+      if (t.records.empty() || t.head_partly_retired || t.wrong_path || t.redirect_pending) return;
+      const Record& front = t.records.front();
+      if (front.ready > now_ || !front.rec.block_end || front.rec.fsn != t.head) return;
+      const uint16_t young = static_cast<uint16_t>(t.expect_fsn - 1);
+      const auto block = t.blocks.find(young);
+      if (!After(t.head, young) || block == t.blocks.end() || block->second.end_slot != kJumpSlot) return;
+      RedirectIn r;
+      r.valid = true;
+      r.kind = kRedirMispredict;
+      r.tid = static_cast<uint8_t>(tid);
+      r.fsn = young;
+      r.slot = kJumpSlot;
+      r.type = kBrJal;
+      r.taken = true;
+      r.pc = Pc(loop_[tid], 0);
+      r.priv = t.priv;
+      r.asid = t.asid;
+      injection.lane_tid[tid] = tid;
+      (tid == 0 ? injection.pd : injection.ex) = r;
+    }
+    injection.valid = true;
+    core_.Inject(injection);
+    core_.thread(0).hold_retire = false;
+    core_.thread(1).hold_retire = false;
+    injected_ = true;
+    inject_cycle_ = now_;
+  }
+
+  std::array<uint64_t, kThreads> loop_{};
+  bool thread1_started_ = false;
+  uint64_t warm_until_ = 0;
+  int measure_state_ = 0;
+  bool measuring_ = false;
+  int window_ = 0;
+  Measurement current_;
+  std::vector<Measurement> results_;
+  bool injected_ = false;
+  uint64_t inject_cycle_ = 0;
+};
+
+std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
+  if (test == "straddle_mode_change") return std::unique_ptr<Scenario>(new StraddleScenario(seed, model));
+  if (test == "bimodal_tenant") return std::unique_ptr<Scenario>(new BimodalScenario(seed, model));
+  if (test == "replay_keeps_tail") return std::unique_ptr<Scenario>(new ReplayScenario(seed, model));
+  if (test == "epoch_drop") return std::unique_ptr<Scenario>(new EpochScenario(seed, model));
+  if (test == "start_same_cycle_block_end") return std::unique_ptr<Scenario>(new StartBlockEndScenario(seed, model));
+  if (test == "two_thread_redirect_retire") return std::unique_ptr<Scenario>(new TwoThreadScenario(seed, model));
+  return nullptr;
+}
+
+}  // namespace
+
+std::vector<std::string> DirectedTestNames() {
+  return {"straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
+          "two_thread_redirect_retire"};
+}
+
+bool IsDirectedTest(const std::string& test) {
+  const std::vector<std::string> names = DirectedTestNames();
+  return std::find(names.begin(), names.end(), test) != names.end();
+}
+
+DirectedStimulus::DirectedStimulus(const std::string& test, uint64_t seed, const BpuModel& model)
+    : scenario_(MakeScenario(test, seed, model)) {
+  if (!scenario_) throw std::invalid_argument("unknown directed test " + test);
+}
+
+DirectedStimulus::~DirectedStimulus() = default;
+
+void DirectedStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
+  (void)prev;
+  in = PortsIn();
+  in.rst_n = cycle >= kResetCycles;
+  if (!in.rst_n) return;
+  try {
+    scenario_->Drive(cycle - kResetCycles, in);
+  } catch (const std::exception& error) {
+    throw std::runtime_error(scenario_->name() + ": " + error.what());
+  }
+}
+
+void DirectedStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) {
+  if (!in.rst_n) return;
+  try {
+    scenario_->Observe(cycle - kResetCycles, in, out);
+  } catch (const std::exception& error) {
+    throw std::runtime_error(scenario_->name() + ": " + error.what());
+  }
+}
+
+bool DirectedStimulus::done() const { return scenario_->finished(); }
+
+std::string DirectedStimulus::summary() const { return scenario_->Summary(); }
+
+}  // namespace chj
