@@ -323,7 +323,9 @@ from the metadata row. If that row did not match the block's context, it starts 
 block ctx, both counters ``2'b10``}. Every retired conditional branch of the block that maps to
 counter 0 or 1 is applied. A retired conditional at slot ``cond_slot[i]`` with ``cond_valid[i]``
 maps to counter i, and any other conditional leaves the row alone. The row is written once at the
-block end, and only if it differs from the metadata row.
+block end, and only if at least one retired conditional was applied and the result differs from
+the metadata row. A block without a trained conditional therefore never writes the bimodal table,
+so first-touch straight-line code costs no write slots.
 
 Because the rows carry the full context tag, a tenant never reads a counter that another tenant
 trained. A mismatch reads the reset value, and selective flushes clear matching rows (specified).
@@ -541,10 +543,13 @@ truncation). Otherwise it is dropped with ``redirect_range`` and the ``errors`` 
 accepted, tail becomes f+1, issue becomes the earlier of issue and f+1 in FSN order from head,
 and block f is truncated. Its end slot becomes k, and its end rvc, end type, taken and next PC
 become the redirect's. The block is marked redirected with redirect slot k. T predicts again from
-the new PC with FSN f+1.
+the new PC with FSN f+1. A pending replay of T at (f, k') with k' after k is cancelled, so f is
+sent again from its own start slot. A pending replay at or before k stays, and f is then sent from
+k' to its truncated end.
 
-A replay redirect at (T, f, k) has the same range check. When accepted, issue becomes f and f's
-replay start slot becomes k. Tail, the younger blocks, ``pc_r``, the histories, the return stack,
+A replay redirect at (T, f, k) has the same range check. When accepted, issue becomes the earlier
+of issue and f in FSN order from head, so a replay of a block that has not been sent yet leaves
+issue alone, and f's replay start slot becomes k. The slot applies to the next send of f. Tail, the younger blocks, ``pc_r``, the histories, the return stack,
 the pipeline and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and
 later are sent again, f from slot k. The correspondence unit discards the thread's chains and PBT
 results whose O is at or after (f, k) (specified).

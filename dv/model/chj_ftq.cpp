@@ -302,9 +302,11 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       const uint16_t next_fsn = static_cast<uint16_t>(fsn + 1);
       thread.tail = next_fsn;
       if (FsnOffset(thread.issue, head) > FsnOffset(next_fsn, head)) thread.issue = next_fsn;
-      if (thread.replay_valid && FsnOffset(thread.replay_fsn, head) > FsnOffset(fsn, head)) {
-        thread.replay_valid = false;
-      }
+      // A pending replay after the mispredict position is cancelled
+      const bool replay_younger =
+          FsnOffset(thread.replay_fsn, head) > FsnOffset(fsn, head) ||
+          (thread.replay_fsn == fsn && thread.replay_slot > redirect.slot);
+      if (thread.replay_valid && replay_younger) thread.replay_valid = false;
       Truncation& truncation = truncations_[t];
       truncation.valid = true;
       truncation.index = Index(t, fsn, wires.mode);
@@ -316,12 +318,34 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) > FsnOffset(fsn, head));
       withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) > FsnOffset(fsn, head));
     } else {
-      thread.issue = fsn;
+      // A replay of a block that has not been sent yet leaves the issue pointer alone
+      if (FsnOffset(thread.issue, head) > FsnOffset(fsn, head)) thread.issue = fsn;
       thread.replay_valid = true;
       thread.replay_fsn = fsn;
       thread.replay_slot = redirect.slot;
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) >= FsnOffset(fsn, head));
       withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) >= FsnOffset(fsn, head));
+    }
+  }
+
+  // A block chosen in the cycle of its own truncation goes out with the truncated end
+  if (chosen >= 0 && !cancelled) {
+    const Truncation& truncation = truncations_[chosen];
+    if (truncation.valid && truncation.index == Index(chosen, payload.fsn, wires.mode)) {
+      const uint8_t start_slot = PcSlot(payload.pc);
+      payload.len = ReqLength(start_slot, truncation.slot, truncation.rvc, truncation.type);
+      payload.taken = truncation.taken;
+      payload.end_slot = truncation.slot;
+      payload.end_type = truncation.type;
+      payload.next_pc = truncation.next_pc;
+    }
+  }
+
+  // Keep issue at or after head when the core retires a block it was never sent
+  for (int t = 0; t < kThreads; ++t) {
+    ThreadState& thread = threads_next_[t];
+    if (FsnOffset(thread.issue, thread.head) > FsnOffset(thread.tail, thread.head)) {
+      thread.issue = thread.head;
     }
   }
 

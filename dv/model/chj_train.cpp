@@ -65,6 +65,7 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
       for (int i = 0; i < kBranchSlots; ++i) {
         if (!meta.cond_valid[i] || meta.cond_slot[i] != slot) continue;
         uint8_t& counter = acc.bim_row.ctr[i];
+        acc.bim_trained = true;
         if (rec.taken && counter < 3) ++counter;
         if (!rec.taken && counter > 0) --counter;
       }
@@ -134,7 +135,7 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
   update.btb.way_mask = acc.way_mask;
   update.btb.set = acc.set;
   update.btb.data = acc.data;
-  update.bim.we = acc.bim_row != meta.bim_row;
+  update.bim.we = acc.bim_trained && acc.bim_row != meta.bim_row;
   update.bim.idx = acc.bim_idx;
   update.bim.row = acc.bim_row;
   acc = Accumulator{};

@@ -257,6 +257,7 @@ class Train {
     bool active = false;
     uint16_t bim_idx = 0;
     BimRow bim_row;
+    bool bim_trained = false;
     uint16_t set = 0;
     uint8_t way_mask = 0;
     std::array<BtbEntry, kBtbWays> data{};

@@ -352,8 +352,8 @@ void TestAllocationAndLoop() {
   bench.Step();
   const auto writes = bench.Events(EventKind::kTrainingWrite, first);
   CHECK(writes.size() == 1 && writes[0].cycle == first + 3, "write slot at retire + 2");
-  CHECK(writes.size() == 1 && writes[0].event.way_mask == 1 && writes[0].event.bim_we,
-        "allocation in way 0 with the bimodal row");
+  CHECK(writes.size() == 1 && writes[0].event.way_mask == 1 && !writes[0].event.bim_we,
+        "allocation in way 0 without a bimodal write");
   const uint16_t set = chj::BtbSet(loop_pc, 0, chj::kModeSingle);
   const chj::BtbEntry& entry = bench.model_.btb_entry(set, 0);
   CHECK(entry.valid && entry.slot == 4 && entry.type == chj::kBrJal && entry.target == loop_pc &&
@@ -385,9 +385,7 @@ void TestAllocationAndLoop() {
 
   // Filter keeps the second retire of the jal from allocating again
   const auto second_writes = bench.Events(EventKind::kTrainingWrite, second);
-  CHECK(second_writes.size() == 1 && second_writes[0].event.way_mask == 0 &&
-            second_writes[0].event.bim_we,
-        "second retire writes the bimodal row only");
+  CHECK(second_writes.empty(), "second retire writes nothing");
   CHECK(!bench.model_.btb_entry(set, 1).valid, "no second allocation");
   const uint64_t access = bench.model_.cycle() + 1;
   const uint32_t l0_hits = bench.Read(CounterAddr(0, chj::kCntL0Hits));
@@ -430,8 +428,8 @@ void TestAllocationAndLoop() {
           "weakly taken prediction %zu", i);
   }
   const uint16_t cond_row = chj::BimIndex(cond_pc, cond.model_.context(0), chj::kModeSingle);
-  CHECK(cond.model_.bim_row(cond_row).valid && cond.model_.bim_row(cond_row).ctr[0] == 2,
-        "bimodal row claimed at reset value");
+  CHECK(!cond.model_.bim_row(cond_row).valid,
+        "bimodal row untouched by conditionals that the prediction did not see");
 
   // Retire FSN 2 not taken; its metadata saw the conditional as counter 0
   const uint16_t head = cond.model_.head(0);

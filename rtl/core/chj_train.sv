@@ -40,6 +40,7 @@ module chj_train
     logic [BTB_WAYS-1:0]       way_we;
     way_write_t [BTB_WAYS-1:0] way;
     bim_row_t                  bim_row;
+    logic                      bim_trained;
     logic [WINDOW_HW-1:0]      retired;
   } accum_t;
 
@@ -155,6 +156,7 @@ module chj_train
       if (br_type == BR_COND) begin
         for (int i = 0; i < BR_SLOTS; i++) begin
           if (meta.cond_valid[i] && meta.cond_slot[i] == slot) begin
+            accum.bim_trained = 1'b1;
             accum.bim_row.ctr[i] = counter_step(accum.bim_row.ctr[i], rec.rec.taken);
           end
         end
@@ -248,7 +250,8 @@ module chj_train
         end
       end
 
-      result.update.bim.we = accum.bim_row != meta.bim_row;
+      // Write the row only when a retired conditional trained it
+      result.update.bim.we = accum.bim_trained && accum.bim_row != meta.bim_row;
       result.update.bim.idx = meta.bim_idx;
       result.update.bim.row = accum.bim_row;
 
