@@ -119,8 +119,8 @@ Threads and contexts
 
 Each thread has a started flag, a PC register ``pc_r``, a context register ``ctx_r`` and three
 FSN counters in the FTQ: head (oldest unretired block), issue (next block for the instruction
-cache) and tail (next FSN to assign). All are 0 after reset. A context ``ctx_t`` is {thread,
-privilege, context ID} (6 bits).
+cache) and tail (next FSN to assign). A context ``ctx_t`` is {thread, privilege, context ID} (6
+bits). After reset the flag and the counters are 0 and ``ctx_r[T]`` is {T, user, 0}.
 
 A start redirect of thread T accepted in cycle c is applied after the retire records of cycle c.
 It squashes every in-flight block of T (tail and issue take the value of head), discards T's
@@ -138,7 +138,8 @@ Each thread maps ASIDs to context IDs through eight entries {valid, asid}, where
 is the context ID. An execute redirect looks up its ASID in its thread's map in the same cycle.
 On a hit it uses that context ID. On a miss it takes the lowest invalid entry, or else the entry
 at the thread's 3-bit victim pointer, which advances by one after each reuse. The map changes
-only when the redirect is accepted.
+only when the redirect is accepted. Reset makes every entry invalid and the victim pointers 0.
+Walks clear neither the map nor the victim pointers.
 
 A reused context ID is flushed by a selective walk of that thread and context ID before the
 thread predicts again (specified). In this build selective walks are not built, so a reuse simply
@@ -212,7 +213,9 @@ s0 (cycle c)
   prediction is the entry's ``block_pred_t``. On a miss it is the default: end slot 15, end rvc 0,
   end type none, not taken, next PC ``{window + 1, 4'b0}``, history count 0 and history bits 0.
   ``pc_r[T]`` takes the s0 next PC at the end of c. The read request ``pred_req_t`` goes to the
-  BTB and the bimodal table (and to the TAGE and ITTAGE tables once built) in cycle c.
+  BTB and the bimodal table (and to the TAGE and ITTAGE tables once built) in cycle c. The
+  block's context is ``ctx_r[T]`` as it is in s0. A later change of ``ctx_r[T]``, by a replay for
+  example, leaves the blocks already in s1 and s2 with their old context.
 
 s1 (cycle c+1)
   The RAM data returns, and the BTB compares and sorts its hits.
@@ -245,7 +248,7 @@ The L0 is written from s2 in cycle c only when a block that is not squashed over
 block's s0 lookup hit, the entry it hit (index recorded at s0) is overwritten with {1, ctx,
 l0_tag(start pc), s2 prediction}. Otherwise an entry is allocated at the lowest invalid index, or
 else at the index of a 6-bit round-robin pointer, which then advances by one. A write in cycle c
-is visible to a lookup in c+1. Reset and the start of every clean walk clear every entry and the
+is visible to a lookup in c+1. Reset and every cycle of a clean walk clear every entry and the
 pointer.
 
 Final prediction in s2
@@ -253,7 +256,8 @@ Final prediction in s2
 
 Let p be the start PC and s = p[3:0] its slot. The BTB gives its hits at slots at or above s,
 sorted by slot, with only the lowest way kept at equal slots. Counter i of the bimodal row belongs
-to the i-th conditional hit. The hits are walked in order, with n the number of conditional hits
+to the i-th conditional hit. A hit whose type is none or 7 keeps its place in the sort but is
+skipped by the walk. The other hits are walked in order, with n the number of conditional hits
 seen so far:
 
 * An unconditional hit ends the block. It is taken, and the next PC is its target.
@@ -514,16 +518,19 @@ In this build the checkpoint is written as zero, because the history unit is not
 Issue to the instruction cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fetch port has one output stage. In cycle c, when the stage is empty or being transferred,
-the cache-slot arbiter may choose a thread T that has ``issue != tail`` at the start of c and no
-stall hint in c. In single-thread mode only thread 0 can be chosen. In shared mode, when both are
-ready, the choice alternates and the first contest goes to thread 0. In partitioned mode (specified)
-even cycles may choose thread 0 and odd cycles thread 1. The chosen block is presented from c+1
-until transferred, and ``issue[T]`` advances at the end of c.
+The fetch port has one output stage. A thread T is cache-ready in cycle c when ``issue != tail``
+at the start of c and its stall hint is low in c. In cycle c, when the stage is empty or being
+transferred, the cache-slot arbiter may choose a cache-ready thread. In single-thread mode only
+thread 0 can be chosen. In shared mode a cycle in which the stage is free and both threads are
+cache-ready is contested. It goes to the thread that did not win the previous contest, and the
+first contest goes to thread 0. Only contested cycles change the turn. In partitioned mode
+(specified) even cycles may choose thread 0 and odd cycles thread 1. The chosen block is presented from c+1 until
+transferred, and ``issue[T]`` advances at the end of c.
 
 The choice ignores the redirects of cycle c. If a redirect accepted in c squashes the chosen block,
 or a replay rewinds past it, the choice is cancelled, nothing is presented, and the redirect's
-pointer update wins. The round-robin state advances anyway.
+pointer update wins. The turn changes anyway. A block that a mispredict of the same cycle
+truncates is presented with its truncated end, as the interface document states.
 
 The presented request carries the thread, FSN, start PC, ``req_length(start slot, pred)``, taken,
 end slot, end type and next PC, using the truncated end when the block was truncated. The first
@@ -565,8 +572,9 @@ The two lanes are handled in order. A record of thread T is accepted when its FS
 accepted record of the same block (the first record of a block is always in order). An FSN that is
 not in flight gives ``retire_range``, and an in-flight FSN that is not the head, or a slot that does
 not increase, gives ``retire_order``. Both are dropped and counted in ``errors``. A block-end record
-frees its entry, and head advances at the end of the cycle. Retire records are applied before the
-redirects of the same cycle.
+frees its entry, and head advances at the end of the cycle. When the core retires a block that it
+was never sent, issue advances with head, so head never passes issue. Retire records are applied
+before the redirects of the same cycle.
 
 For each accepted record, the metadata is read and handed to ``chj_train`` in c+1 as
 ``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops.
@@ -596,14 +604,16 @@ Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``chj_train`` handles the records in c+1, lane 0 first. A record whose metadata epoch differs from
-the thread's epoch in c+1 is dropped without any effect or event. A start redirect of T accepted
+the thread's epoch in c+1 is dropped and has no effect. A start redirect of T accepted
 in cycle c clears T's accumulator in c+1, after the records of cycle c are processed, because the
 squashed head block will never send its block end.
 
 Each thread has an accumulator for the block being retired: the bimodal row, the BTB way writes
 and the set of retired branch slots. On the block-end record it becomes one update entry and is
 pushed into the thread's update queue of 4 entries if it writes anything. If the queue is full
-the entry is dropped, with ``update_drop`` and ``updates_dropped``. Both lanes can push in one cycle.
+the entry is dropped, with ``update_drop`` and ``updates_dropped``. A pop by a write slot in the
+same cycle does not count as room. Both lanes can push in one cycle, and lane 1 sees the queue
+after lane 0's push.
 
 BTB rules for a retired record at slot s of type t other than none:
 
@@ -615,18 +625,19 @@ BTB rules for a retired record at slot s of type t other than none:
   (PC ``window*16 + s`` and context). The filter is a 4-entry FIFO per thread of the last allocated
   (PC, context) pairs. The victim is the lowest way whose summary is not valid and that this
   block's update does not already write, or else the way of a global 2-bit round-robin counter,
-  which advances after each use. The allocated pair is pushed into the filter.
+  which advances after each use and is cleared only by reset. The allocated pair is pushed into
+  the filter, and nothing else enters it.
 * At the block end, every way whose summary shows a hit at a slot between the start slot and the
   block-end record's slot, with no retired record at that slot in this block, is invalidated
-  (written all zero).
+  (written all zero). A way that this block's update already writes is left to that write.
 
 An update entry is {``btb_wr_t`` (set, way mask, four entries), ``bim_wr_t``}. The head entry of
 T's queue is written in a write slot of T, and a write in cycle c is visible in c+1. A walk
 covering T clears T's queue, accumulator and filter, and records of T that arrive while it runs
 train nothing.
 
-Events per record: ``retired_cond`` for a conditional, ``retired_ind`` for a jalr or indirect
-call, ``retired_ret`` for a return. A retired branch at slot s of a block redirected at s also
+Events per record that trains: ``retired_cond`` for a conditional, ``retired_ind`` for a jalr or
+indirect call, ``retired_ret`` for a return. A retired branch at slot s of a block redirected at s also
 counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same grouping.
 ``write_stolen`` counts each write slot. Training is idle when no queue entry, no accumulator in
 progress and no record in its stage remain.
@@ -797,28 +808,34 @@ equality compares are exact.
 Modes, quiesce and walks
 ------------------------
 
-The mode register resets to single thread. An APB write of ``mode_req`` that differs from the
-current mode while no change is pending starts a change:
+The mode register resets to single thread. A CTRL write in access cycle a whose new
+``mode_req`` differs from the current mode, while no change is pending, starts a change:
 
-#. ``quiesce`` is set, and ``pred_enable`` is 0 for both threads.
-#. The unit waits until the prediction stages, the FTQ and training are empty. Instruction cache
-   issue and training writes go on, and the training writes use the idle prediction slots.
-   Redirects update the restart PC and context, and retire goes on.
-#. A clean walk of 2048 cycles runs exactly as at reset. It also clears the L0 and increments
-   both epochs.
-#. The mode takes the new value and ``quiesce`` is cleared.
+#. From cycle a+1 ``mode_pending`` and ``quiesce`` are set, and ``pred_enable`` is 0 for both
+   threads.
+#. In every quiesce cycle q outside a walk the unit checks, on the register state at the start
+   of q, that the FTQ is empty, that no valid block is in s1 or s2, that training is idle and
+   that the pre-computation port is idle. Instruction cache issue and training writes go on
+   meanwhile, and the training writes use the idle prediction slots. Redirects update the
+   restart PC and context, and retire goes on.
+#. In the first cycle q in which the check passes, the epochs of both threads increment (visible
+   from q+1). The clean walk runs in cycles q+1 to q+2048 exactly as at reset, row i in cycle
+   q+1+i.
+#. At the end of cycle q+2048 the mode takes the new value and ``quiesce`` and ``mode_pending``
+   are cleared. The first prediction slot in the new mode can be granted in cycle q+2049.
 
-``pred_enable[T]`` is 0 while quiesced or while a walk runs. Each thread has an 8-bit epoch that
-increments when a walk covering that thread starts. The epoch is kept per thread so that a walk of
+``pred_enable[T]`` is 0 while quiesced or while a walk runs. Each thread has an 8-bit epoch, 0
+after reset, that increments when a walk covering that thread starts. The reset walk leaves the
+epochs at 0. The epoch is kept per thread so that a walk of
 one thread never drops another thread's training, which partitioned mode needs for
 bit-identical streams. Eight bits suffice, because a stale update passes only if its block stays
 in flight across a multiple of 256 walks.
 
 Clean walk
   In walk cycle i (0 to 2047) row i of every RAM table whose depth exceeds i is written clean
-  (BTB: all four ways zero, bimodal: zero, TAGE and ITTAGE specified the same). Flop tables are
-  cleared in the first walk cycle. A clean walk covers both threads and runs at reset and for a
-  mode change.
+  (BTB: all four ways zero, bimodal: zero, TAGE and ITTAGE specified the same). The L0 is
+  cleared in every walk cycle, and the other flop tables (specified) in the first. A clean walk
+  covers both threads and runs at reset and for a mode change.
 
 Selective walk (specified)
   A flush command or a context-ID reuse walks the tables for one selection: a thread, a thread

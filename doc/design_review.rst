@@ -4,8 +4,9 @@ Chojnice-BPU design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults that they could show. A second review of the plan
 added cases 14 to 18. Each fix below is part of the specification. The state column says whether
-the fix is in the RTL that exists today, and the last column names the test or run that covers
-it.
+the fix is in the RTL that exists today. The last column names the test or run that covers it,
+from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
+list (``make test-programs``) or ``make perf``, all described in the verification document.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,9 @@ it.
      - A thread predicts only while its occupancy plus its blocks in s1 and s2 is below its
        share. Squashed blocks return their reservation.
      - built
-     - No test yet. Planned: FTQ full test in each mode, FTQ invariant check throughout.
+     - FTQ testbench ``full_and_empty`` in each mode. At the top level ``replay_full`` and
+       ``replay_keeps_tail`` fill a share with blocks in every stage, and the port checker
+       follows FSN order in every top-level test.
    * - 2
      - A call's push retires while its entry is still the top, then 40 leaf calls wrap the
        allocation onto it. Or a checkpoint names a freed entry that wrong-path calls reused. The
@@ -42,8 +45,9 @@ it.
      - 1R1W arrays, checkpoints banked by FTQ half, metadata by half and FSN bit 0, metadata
        within 400 bits (394 bits).
      - built
-     - No test yet. Planned: ``make perf`` on ``loop_kernel`` with retire at two records per
-       cycle, and both threads redirecting in one cycle.
+     - FTQ testbench ``two_retires_two_redirects``. Top-level ``two_thread_redirect_retire``
+       (one block per cycle with both lanes retiring and both threads redirecting in one cycle)
+       and ``perf_loop_kernel`` in ``make perf``.
    * - 4
      - A call block in s2 and its one-block callee's return in s1. The return reads the stack
        before the push and predicts the caller's return address every time.
@@ -69,8 +73,9 @@ it.
      - Full, quiesce and flush gate prediction slots only. Cache slots need a waiting block, no
        stall hint and no recovery. Training writes use idle slots during a quiesce.
      - built
-     - No test yet. Planned: replay at a full share, mode change under traffic, both under a
-       cycle watchdog.
+     - FTQ testbench ``replay`` (replays at a full share with the cache stalled). Top-level
+       ``replay_full``, ``replay_keeps_tail`` and ``mode_change``, each under its cycle
+       watchdog.
    * - 7
      - The first start redirect after reset found an empty FTQ and was dropped as out of range,
        so the thread never started. An interrupt during a quiesce was lost the same way.
@@ -78,8 +83,9 @@ it.
      - A start redirect is never range-checked and is accepted in any state. Same-cycle retire
        records are applied first.
      - built
-     - No test yet. Planned: start in cycle 0, during the walk, during a quiesce, and with a
-       block-end record in the same cycle.
+     - FTQ testbench ``start_any_state``. Top-level ``start_any_state`` (cycle 0, the reset
+       walk, a quiesce, a block-end record in the same cycle) and
+       ``start_same_cycle_block_end``.
    * - 8
      - A user-mode O launches a chain, then an ecall moves the thread to supervisor mode. The
        chain's load is translated in the new context and its kernel result is used by the user.
@@ -95,7 +101,9 @@ it.
      - Walk epoch. Each block records its thread's epoch, and an update with another epoch is
        dropped.
      - built
-     - No test yet. Planned: mode change with updates queued and blocks in flight.
+     - ``epoch_drop``, as far as this build can reach. A mode change drains the FTQ and
+       training before its walk, so an old-epoch record can only arrive out of range. The epoch
+       compare matters once selective walks exist.
    * - 10
      - An indirect call mispredicts and several wrong-path copies of O push the correct-path O
        out of a two-deep POT entry, so no lookahead result is ever usable.
@@ -121,8 +129,8 @@ it.
        takes 2,048 cycles. A selective walk takes 2,048 two-cycle steps, because the bimodal
        table is now tagged and walked too.
      - training charge built, walks specified
-     - No test yet. Planned: ``make perf`` share measurement with the other thread training
-       heavily and flushing.
+     - ``perf_share_loop_hostile`` in ``make perf`` for the heavy-training half. The flush half
+       needs selective walks, not built yet.
    * - 13
      - The 256-link dependence table needs up to seven reads and four writes per cycle, which no
        single-port macro gives, and as flops it was missing from the budget.
@@ -149,8 +157,7 @@ it.
      - Every block whose end type is none requests the halfword past its end, and the core
        completes a straddling instruction with it and skips that halfword in the next block.
      - built (request length)
-     - No test yet. Planned: ``straddle`` program with a mode change at such a block, under a
-       watchdog.
+     - ``straddle_mode_change``, and the ``straddle`` program test without a mode change.
    * - 16
      - Tenant A trains a bimodal counter and fills the return stack, then the OS switches the
        thread to tenant B. B follows A's counter and returns to A's addresses, and an ASID flush
@@ -160,7 +167,8 @@ it.
        ``2'b10``, a mismatched return makes no return-stack prediction, and selective flushes
        cover both.
      - bimodal built, return stack specified
-     - No test yet. Planned: bimodal isolation test, return-stack context test once built.
+     - ``bimodal_tenant`` for the bimodal part. Planned: return-stack context test once the
+       return stacks are built.
    * - 17
      - In partitioned mode a thread 1 ASID reuse walk advances a global epoch, so thread 0's
        in-flight updates are dropped and its later predictions change.
@@ -176,4 +184,5 @@ it.
        rewinds only the issue pointer, and discards the thread's chains and PBT results whose O
        is at or after (f, k).
      - FTQ part built, correspondence specified
-     - No test yet. Planned: replay test on the FTQ now, replay with chains in flight once built.
+     - ``replay_keeps_tail`` and FTQ testbench ``replay`` for the FTQ part. Planned: replay with
+       chains in flight once the correspondence unit is built.

@@ -24,7 +24,7 @@ belongs to the block that holds its first halfword.
 Type                    Width  Values
 ======================  =====  =======================================================================
 ``br_type_e``           3      0 none, 1 conditional, 2 jal (no link), 3 jalr (no link), 4 call, 5 return, 6 indirect call
-``redir_kind_e``        2      0 mispredict, 1 replay, 2 start
+``redir_kind_e``        2      0 mispredict, 1 replay, 2 start, 3 is taken as mispredict
 ``priv_t``              2      0 user, 1 supervisor, 3 machine
 ``mode_e``              2      0 single thread, 1 shared, 2 partitioned
 ``pcl_status_e``        1      0 data, 1 no translation
@@ -201,6 +201,11 @@ starts in the last halfword ends its block there, and its request also reaches o
 the window. The length in halfwords is ``end_slot - start_slot + 2`` for end type none or a 4-byte
 branch, and ``end_slot - start_slot + 1`` for a 2-byte branch.
 
+A block that starts at the skipped halfword and ends at slot 0 holds no instruction. Unless its
+next PC already names the next instruction, you send a predecode redirect at (f, 0) with type
+none, not taken, and the PC of that instruction. You retire such a block with one block-end
+record of type none at slot 0.
+
 The first block sent after a replay redirect at (f, k) starts at slot k of block f's window, and
 its length shrinks to match. A block truncated by a mispredict redirect is sent again after a
 later replay with the truncated end.
@@ -238,8 +243,9 @@ lane 0 is older than lane 1. The core sends one record for every retired control
 instruction (types 1 to 6) and marks the last instruction of every retired block with
 ``i_retire_block_end``. When that last instruction is not a branch, its record has type none. A
 block without a branch therefore produces exactly one record, of type none, at the slot of its
-last instruction. The block-end record's slot is always the slot of the block's last retired
-instruction, and a block is freed by its block-end record.
+last instruction. The block-end record's slot is the slot of the block's last retired
+instruction (slot 0 for a block that holds no instruction), and a block is freed by its block-end
+record.
 
 Snooped loads
 ~~~~~~~~~~~~~
@@ -277,11 +283,12 @@ APB accesses
 
 The slave has no wait states. ``o_pready`` is high in every cycle with ``rst_n`` high, so an
 access completes in its access phase (``i_psel`` and ``i_penable`` high). A write takes effect at
-the end of that cycle. ``o_prdata`` carries the read data in the access phase of a read.
-``o_pslverr`` is high in the access phase of an access to an offset that is not in the register
-map (unaligned offsets included), a write to a read-only register, and the refused writes listed
-with the registers. A refused write changes nothing. Partial strobes write only the strobed bytes
-of a read-write register.
+the end of that cycle. ``o_prdata`` carries the read data in the access phase of a read and is 0
+on writes and on errors. ``o_pslverr`` is high in the access phase of an access to an offset that
+is not in the register map, a write to a read-only register (any counter address included), and
+the refused writes listed with the registers. An offset that is not a multiple of 4 is not in the
+map. A refused write changes nothing. Partial strobes write only the strobed bytes of a
+read-write register, so a write to ERR or CNT_CTRL acts only when byte 0 is strobed.
 
 Requests that meet
 ------------------
@@ -305,8 +312,11 @@ L0 write and L0 lookup                                          A lookup in cycl
 POT update and the check of a later block                       The check of a block sees the POT after the updates of every earlier block of its thread and of the O instances earlier in the same block
 Override and redirect of one thread in one cycle                The redirect wins
 Redirect and the cache-slot choice of a block it squashes       The choice is cancelled and the redirect's pointer update wins
-Mode write while a change is pending                            PSLVERR, nothing written
+Mispredict at (f, k) and the cache-slot choice of block f       Block f is presented with its truncated end. A block f that is already presented keeps its payload until it is transferred or withdrawn
+CTRL write that changes mode_req while a change is pending      PSLVERR, nothing written
+CTRL write that starts a mode change during the reset walk      Quiesce and mode_pending are set from the next cycle, and the drain check and the mode-change walk wait until the reset walk has ended
 Counter clear and an event in the same cycle                    The clear wins, so the counter reads 0 in the next cycle
+Counter freeze and an event in the same cycle                   The event counts, and the counters hold from the next cycle on
 ERR write-one-to-clear and a new error of the same cause        The new error wins and the flag stays set
 ==============================================================  =====================================================================================================
 
@@ -365,9 +375,9 @@ register until you clear them.
      - The chain ends without a result, ``chain_no_trans`` event
    * - Snoop for an FSN not in flight (not built)
      - Dropped, ``snoops_dropped`` event
-   * - APB access to an unmapped offset, or write to a read-only register
+   * - APB access to an unmapped offset, or write to a read-only register or a counter
      - PSLVERR, no effect
-   * - Mode write while a change is pending, or a mode request of 2 or 3
+   * - CTRL write that changes ``mode_req`` while a change is pending, or sets it to 2 or 3
      - PSLVERR, no effect
    * - Write to FLUSH
      - PSLVERR, no effect (flush commands are not built)
@@ -403,9 +413,11 @@ Bits      Field               Reset  Meaning
 [11:8]    ``wait_limit``      4      Cycles a confident jalr may wait for an in-flight chain, 0 disables waiting
 ========  ==================  =====  =============================================================================================
 
-A write whose strobed ``mode_req`` is 2 or 3 returns PSLVERR and writes nothing, because the
-partitioned mode is not built yet. A write that changes ``mode_req`` while a change is pending
-returns PSLVERR and writes nothing.
+A CTRL write is judged by its new ``mode_req``, the field after the byte strobes are applied. A
+write whose new ``mode_req`` is 2 or 3 returns PSLVERR and writes nothing, because the partitioned
+mode is not built yet. While a change is pending, a write whose new ``mode_req`` differs from the
+current ``CTRL.mode_req`` returns PSLVERR and writes nothing, and a write that keeps it writes the
+other fields.
 
 STATUS
 ~~~~~~
@@ -468,6 +480,11 @@ to 3), unless frozen. Only ``errors`` and ``inputs_dropped`` can occur four time
 (both redirects and both retire lanes), and they then add 3. An event in cycle c is visible to a
 read in cycle c+1. Counters 28 to 31 read 0.
 
+Events 7 to 12 are counted by training, in the cycle after their retire record. A record that
+trains nothing, because a walk of its thread is running or because it carries the epoch of an
+earlier walk, counts none of them. Retired jal and calls are counted in no counter, also when
+they were mispredicted.
+
 ===  ======================  ====================================================================
 i    Event                   Counted per thread
 ===  ======================  ====================================================================
@@ -508,6 +525,12 @@ The mode is chosen with ``CTRL.mode_req`` and is single thread after reset. A mo
 prediction for both threads, waits until the prediction stages, the fetch target queue and
 training are empty, walks every predictor table clean and then switches. Instruction cache issue,
 retire and training writes go on while it waits, and redirects update the restart PC and context.
+
+A CTRL write in cycle a that starts a change sets ``STATUS.quiesce`` and ``STATUS.mode_pending``
+from cycle a+1. Once the block has drained, ``STATUS.walk_busy`` reads 1 for the 2048 cycles of
+the walk. In the cycle after the last walk cycle, ``STATUS.mode`` shows the new mode,
+``quiesce``, ``walk_busy`` and ``mode_pending`` read 0, and the first block in the new mode can
+be predicted. The architecture document gives the drain check cycle by cycle.
 
 .. list-table::
    :header-rows: 1

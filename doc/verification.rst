@@ -2,241 +2,464 @@ Chojnice-BPU verification
 =========================
 
 Chojnice-BPU is verified at the top level against a transaction-level reference model, cycle by
-cycle. Predictions must match the model exactly, so every fetch request is compared with its
-payload and its transfer cycle. The model and the tests are written from the interface and
-architecture documents by engineers who do not read the RTL. Where the RTL and the model
-disagree, the specification decides which one is fixed. Expected values always come from the
-model or from an independent program run (Spike), never from the design.
+cycle. The outputs of the design are compared with the model in every cycle, so a fetch request
+must match in its payload and in its transfer cycle. Expected values come from the reference
+model, which was written from the specification by someone who had not read the RTL. Where the
+RTL and the model disagree, the specification decides which one is fixed. The program tests also
+take the committed path from Spike, and the trace library is checked against objdump.
 
-Only the FTQ has a testbench of its own (``dv/unit/ftq``), because its squash, replay and retire
-rules are the easiest to get wrong and the hardest to reach from the top.
+Only the FTQ has a testbench of its own, because its squash, replay and retire rules are the
+easiest to get wrong and the hardest to reach from the top. The RAM wrappers, the primitives and
+the trace library have small unit tests.
 
 Reference model
 ---------------
 
-The model lives in ``dv/model`` and is written in C++. You step it once per clock with the port
+The model lives in ``dv/model`` and is written in C++. You step it once per clock with the input
 values of that cycle (``PortsIn`` in ``chj_ports.h``), and it returns the outputs it expects in
-that cycle. Inside, it keeps one object per unit of the architecture document (arbiter, pipeline,
-L0, BTB, bimodal table, FTQ, training, mode control, registers), each stepped in the order of the
-cycle rules. It holds no RAM timing beyond what the cycle rules state.
+that cycle. Inside, it keeps one object per unit of the architecture document (mode control,
+arbiter, pipeline, L0 BTB, main BTB, bimodal table, FTQ, training and registers) and steps them in
+the order of the cycle rules. The units that are not built (TAGE tagged tables, histories, ITTAGE,
+return stacks, dependence predictor, pre-computation engine and correspondence) are empty objects
+that are stepped in their place, so they can be filled in without changing how the model is
+stepped. Besides the outputs, the model logs an event for each action (block predicted,
+redirect accepted or dropped, record dropped and why, training write, walk started) and lets a
+test read its tables, epochs and counters.
 
-The model covers everything that is built. It is arranged so that TAGE, the histories, ITTAGE, the
-return stacks, the pre-computation path and partitioned mode are added as further unit objects,
-without changing how it is stepped.
+``make test-model`` builds and runs the model's own self-test (``dv/model/test_model.cpp``). It
+drives the model alone through directed cases and checks its outputs, events and state against
+values worked out by hand from the specification:
 
-Harness and core model
-----------------------
+* reset, the initialization walk and a fall-through stream, with the first block written into
+  the FTQ in cycle 2050 and presented in cycle 2052,
+* two redirects of one thread in one cycle,
+* a start redirect during a mode change,
+* mispredict and replay redirects,
+* BTB allocation and a taken loop on L0 hits,
+* the s2 walk over BTB hits and bimodal counters,
+* L0 replacement,
+* update queue overflow,
+* stall-aware and credit arbitration,
+* errors and registers,
+* a mode change and shared mode.
 
-The harness is C++ on Verilator. It drives every top-level port and, in every cycle, compares every
-output with the model: the fetch request with its transfer cycle, the pre-computation request with
-its transfer cycle, and the APB read data, ``o_pready`` and ``o_pslverr``. It stops at the first
-mismatch and prints the cycle, the port, the expected and actual values, and the last few
-transfers of each thread. It also checks two invariants from the outside:
+Top-level harness
+-----------------
 
-* The FTQ loses, duplicates and reorders no block. Per thread, the sequence of fetch transfers
-  after the last redirect must be the sequence of blocks the model predicted, and every block-end
-  record must name the oldest block still in flight.
-* After every redirect, the model's history and return-stack state equals a replay of the
-  surviving path (checked inside the model once those units exist).
+The harness (``dv/harness``) is C++ on Verilator. ``chj_harness.cpp`` runs one test. It builds the
+design through ``chj_dut`` (a wrapper around the Verilated ``chj_bpu_top``, with an optional FST
+waveform), the reference model and one stimulus source. In every cycle it takes the inputs from
+the stimulus, applies them to the design and to the model and compares these outputs:
 
-The core model in the harness stands for the instruction cache, the core and the load pipeline:
+* ``o_fetch_valid``, and the whole fetch payload while it is valid,
+* ``o_pcl_req_valid``, and the pre-computation request while it is valid,
+* ``o_pready`` in every cycle, and ``o_pslverr`` and ``o_prdata`` in every access phase.
 
-Retire and load streams
-  Spike runs each program with ``--log-commits``. The core model replays the commit log as the
-  retire stream, one record per control transfer plus the block-end record of every block, at up
-  to two records per cycle, and as the snoop stream of completed loads with their effective
-  address, immediate and value.
+Beside the comparison, a port checker follows each thread from the ports alone. It fails the
+test when a thread transfers a block out of FSN order, when a new block does not start where the
+previous block or the last redirect leads, when a block sent again after a replay differs from
+the stored block (with the replay start slot applied to the first one), when a presented request
+changes before its transfer, when a squashed request is followed by another of its thread, or
+when a request length fits no end. This is the outside check that the FTQ loses, duplicates and
+reorders no block.
 
-Fetch and the wrong path
-  The core model accepts fetch requests with configurable backpressure and stall hints, and reads
-  the requested halfwords from the memory image of the ELF file. When a request leaves the
-  committed path, it follows the predicted wrong path from the image until a redirect.
+Each test has a cycle watchdog. A test that has not finished its work by then fails, and so does
+a stimulus that finds a state it cannot explain. On a failure the harness prints the cycle, the
+port, the expected and the seen value, and the inputs of the last eight cycles, and the run ends
+with a line that begins with ``FAIL``. ``--trace FILE`` records a waveform next to the harness.
+``make harness-model-test`` runs the same test list against the model alone, without the design,
+which checks the stimulus and the port checker.
 
-Redirects
-  A taken branch that the block missed, or a block end on a non-branch, is found by decoding the
-  fetched bytes and sent as a predecode redirect after a configurable latency. A wrong direction
-  or target is sent as an execute redirect of kind mispredict after a second configurable latency.
-  Replays are injected at random points. Each thread starts with a start redirect.
+The stimulus comes from one of three sources.
 
-Memory
-  Stores are applied to the memory image in retire order. Pre-computation loads are answered from
-  the image after a configurable latency, in any order, exactly once each, and with "no
-  translation" outside the image's main-memory range and at a configurable rate.
+Random stimulus (``chj_random_stim``)
+  A synthetic core. It starts thread 0 with a start redirect, switches to shared mode and starts
+  thread 1 where the test asks for it, and accepts fetch requests with random backpressure and
+  stall hints. For each transferred block it sends branch records at random slots, each static
+  location with a fixed branch type, and a block-end record, up to two records per cycle. The
+  knobs of each named test add mispredicts on both ports, replays and starts, redirects out of
+  range, two redirects of one thread and redirects of both threads in one cycle, context changes,
+  out-of-order and out-of-range retire records, thread 1 inputs in single-thread mode, retire
+  bursts of two block ends per cycle, APB traffic with every error case, mode changes, a replay
+  at a full share with the cache stalled, starts during the walk, during a quiesce and with a
+  block-end record, resets in mid-traffic and random initial state. In every test but
+  ``smoke`` it drives every input in the first cycle after each reset (a start redirect, a
+  predecode redirect and two retire records that are out of range, snoops, a pre-computation
+  response, ``i_fetch_ready`` and stall hints) and a replay in the second.
 
-Two-thread mixes run two commit logs, one per thread, in shared mode.
+Directed scenarios (``chj_directed_stim``)
+  Scripted cases for rows of the design review. Each scenario runs a small program of 4-byte
+  instructions per thread, checks the payload of chosen fetch transfers against the block that
+  the specification gives for that program, reads counters, ERR and STATUS through the APB, and
+  where a case is not visible at the ports, checks the reference model's own state (its epochs,
+  bimodal rows and BTB entries) as a second check. The harness compares the design with the model
+  throughout.
 
-Test programs
+Core model (``chj_core_model``)
+  Replays RISC-V programs. It is described under program tests.
+
+The trace library (``dv/harness/trace``) loads ELF files into a sparse memory image, decodes
+RV64GC instructions (length, control-transfer class, target, immediate, loads and stores) and
+reads Spike commit logs (``--log-commits``) into the sequence of retired instructions with their
+memory accesses.
+
+Program tests
 -------------
 
 The programs are written by the team and kept in ``dv/tests/cases``. ``dv/scripts/build_cases.sh``
-compiles them with ``gcc-riscv64-unknown-elf`` and runs them on Spike at test time. ELF files and
-logs are never kept in the repository.
+compiles them with ``gcc-riscv64-unknown-elf`` and picolibc and runs them on Spike with
+``--log-commits``. ELF files and logs are built at test time and are never kept in the
+repository. ``dv/scripts/setup_tools.sh`` installs the compiler and Spike.
 
 =============================  =================================================================
 Program                        Content
 =============================  =================================================================
 ``loop_kernel``                Taken-branch loop kernel for the throughput target
-``nested_loops``               Nested loops with conditional exits
-``jump_table``                 Switch statements through jump tables
-``recursion``                  Recursion deeper than 32 levels
-``call_return``                Back-to-back calls and returns, one-block callees
+``nested_loops``               Three nested loops with data-dependent branches and exits
+``jump_table``                 A switch lowered to a jump table
+``recursion``                  Recursion deeper than the return stack
+``call_return``                Small calls and returns back to back
 ``vcall_array_sorted``         Dispatch through function-pointer tables over an array, types sorted
 ``vcall_array_random``         The same with randomly ordered types
 ``vcall_array_interleaved``    The same with interleaved types
 ``vcall_list_sorted``          Dispatch over a linked list, types sorted
 ``vcall_list_random``          The same with randomly ordered types
 ``vcall_list_interleaved``     The same with interleaved types
-``straddle``                   4-byte jumps and instructions that straddle a fetch window
+``straddle``                   4-byte jumps that straddle a 32-byte fetch window
 ``hostile_alias``              Branches that alias in every predictor table
 =============================  =================================================================
+
+The core model stands for the instruction cache, the core and the load pipeline:
+
+* It starts each thread with a start redirect at the program's entry. For a two-program mix it
+  first writes ``CTRL.mode_req`` to shared and waits until STATUS shows shared mode.
+* It accepts fetch requests with the test's ready and stall probabilities and checks that each
+  block on the committed path starts where the commit log continues. It walks the block along the
+  log, completes a straddling instruction from the halfword past the window, and closes a block
+  that holds only that skipped halfword.
+* Where the log leaves the block's prediction, it holds the instruction and sends a redirect after
+  the test's latency: a predecode redirect for a direct jump or a block end on a non-branch, an
+  execute redirect of kind mispredict otherwise (with random jitter when the test asks).
+* On the wrong path it reads the requested halfwords from the ELF image and, with ``wrong_pd``,
+  predecodes them and sends predecode redirects for the direct jumps it finds there.
+* At random points it sends a replay from an unretired instruction of a block on the committed
+  path.
+* It retires the replayed log after the test's retire latency, up to two records per cycle, one
+  record per control transfer and one block-end record per block, and snoops up to two completed
+  loads per cycle. Stores update its memory image in retire order. It answers pre-computation
+  loads from the image (none are sent in this build).
+* At the end it reads the redirect, retire and mispredict counters of each thread and compares
+  them with its own counts from the replayed stream, and checks that ``errors``,
+  ``inputs_dropped`` and the input error flags in ERR read 0.
+
+Measured targets
+----------------
+
+``make perf`` runs the lines of ``dv/tests/perf_tests.txt`` through the core model, which prints
+one ``perf:`` line per figure and fails the run when a figure misses its target.
+
+============================================  ====================================  ===================================================================================
+Target                                        Run                                   Measurement
+============================================  ====================================  ===================================================================================
+At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``                  ``loop_kernel`` on thread 0 in single-thread mode, cache always ready. Committed-path blocks transferred per cycle over the steady part of the run (the first and last 100 blocks left out)
+Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
+Pre-computation cuts indirect mispredictions  not built                             ``vcall`` programs with ``pce_en`` 1 and 0, ``ind_mispredict`` counters compared (planned)
+Partitioned thread 0 stream bit-identical     not built                             Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared (planned)
+============================================  ====================================  ===================================================================================
 
 Tests
 -----
 
-Every test runs with assertions on and compares with the model throughout. Random tests use
-fixed seeds listed in the test, so a failure is always reproduced by the same command.
+Every test runs with assertions on, and every random choice comes from a fixed seed, so the same
+command reproduces a failure. The top-level lines give a test name, a seed and
+the cycle watchdog. The program and performance lines give the programs (``a+b`` is a two-thread
+mix in shared mode), the core options, the seed and the watchdog.
+
+Unit tests
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 52 20
+   :widths: 22 58 20
 
    * - Test
-     - What it drives and checks
-     - State
-   * - Programs, single thread
-     - Every program on thread 0 with random backpressure, stall hints and redirect latencies
-     - planned
-   * - Programs, two threads
-     - Pairs of programs in shared mode, including ``hostile_alias`` against each ``vcall`` program
-     - planned
-   * - Random traffic
-     - Random redirects of every kind and source, retire at two records per cycle, random
-       backpressure and stall hints, both modes, fixed seeds
-     - planned
-   * - Reset in mid-traffic
-     - ``rst_n`` low for a random number of cycles during random traffic, then traffic again
-     - planned
-   * - First cycle after reset
-     - An access on every input in cycle 0: APB read and write, start redirect, mispredict and
-       replay redirect (range error), retire record (range error), snoop, pre-computation
-       response, ``i_fetch_ready`` and stall hints. Repeated after a reset in mid-traffic
-     - planned
-   * - Random initial state
-     - Verilator random initial values with several seeds. Every control output is known and
-       matches the model from the first cycle of reset on
-     - planned
-   * - Start redirect in any state
-     - Start during the reset walk, during a quiesce, with an empty FTQ, and in the same cycle as
-       a block-end record of the same thread
-     - planned
-   * - Two redirects in one cycle
-     - Predecode and execute redirects of one thread in every order of (FSN, slot), with one of
-       them out of range, with a start, and of different threads
-     - planned
-   * - FTQ full
-     - Each thread filled to its share with every stage busy and the cache stalled, in each mode
-     - planned
-   * - Replay
-     - Replay at a full share, replay of a truncated block, replay in the cycle of an issue
-       choice. The tail and the younger blocks are kept and sent again unchanged
-     - planned
-   * - Mode change under traffic
-     - Mode writes with unissued blocks, queued updates and redirects, under a cycle watchdog
-     - planned
-   * - Straddle and quiesce
-     - A fall-through block whose last halfword starts a 4-byte instruction, followed at once by
-       a mode change. The quiesce must end under the watchdog
-     - planned
-   * - Bimodal isolation
-     - Tenant A trains a counter on thread 0, a start redirect switches to tenant B, whose branch
-       at the same index must predict from ``2'b10``
-     - planned
-   * - Registers
-     - Every field, reset values, strobes, write-one-to-clear, freeze and clear, every PSLVERR case
-     - planned
-   * - Thread 1 in single-thread mode
-     - Every thread 1 input is dropped and counted
-     - planned
-   * - FTQ unit testbench
-     - ``dv/unit/ftq`` drives the FTQ alone with random writes, issue grants, redirects and
-       retire, against its own C++ model of the FTQ rules
-     - planned
+     - What it covers
+     - Where
+   * - ``fifo_5x12``, ``fifo_1x8``, ``fifo_8x33``
+     - ``chj_fifo`` at three sizes against a queue model, with flush and random push and pop
+     - ``make test-prims``, ``dv/unit/prims``
+   * - ``arb_2``, ``arb_5``
+     - ``chj_rr_arb`` (with its ``chj_prio_enc``) grant order against a search from the
+       pointer, and ``chj_popcount`` against a reference count
+     - ``make test-prims``
+   * - ``ram_1r1w_*``, ``ram_1p_*``
+     - ``chj_ram_1r1w`` and ``chj_ram_1p`` against an array model, behavioural and mapped to
+       ASAP7 macros (with behavioural macro models) at several depths and widths. A read in the
+       cycle of a write to its address returns the old data, and the output after a cycle
+       without a read carries a poison value
+     - ``make test-prims``
+   * - ``test_decode``
+     - The trace library's decoder against objdump on every instruction form and on the test
+       programs
+     - ``make test-trace``, ``dv/unit/trace``
+   * - ``test_commit_log``
+     - Each program's commit log replayed against an architectural register file and memory, so
+       every address, value and next PC follows from the decoder, and each program does what its
+       name says
+     - ``make test-trace``
+   * - Model self-test
+     - The reference model alone, as listed above
+     - ``make test-model``
 
-Tests for the parts that are not built are added with each part: TAGE and history repair after
-every redirect kind, return stacks with deep and repeated calls and a mispredict pending across
-them, the return-stack context check, a redirect with chains in flight and with O after the
-redirecting slot, a pre-computation that completes after its jalr was fetched, FSN wraparound
-over several laps, a context change and a flush with chains in flight, a list test in which a
-self-link result never predicts the current instance, the device-address "no translation" case,
-and partitioned mode with a hostile thread 1.
+FTQ testbench
+~~~~~~~~~~~~~
 
-Cover points
-------------
+``dv/unit/ftq`` drives ``chj_ftq`` alone from C++ (``tb_ftq.sv``, ``tb_ftq.cpp``) against its own
+scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks as s2 would, and
+drives issue, redirects, retire and modes. Each test also fails when one of its cover points is
+not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
 
-==============  ========================================================================
-Unit            Cover point
-==============  ========================================================================
-s0              L0 hit taken, L0 hit not taken, L0 miss
-s2              Override with each differing field of the prediction
-s2              Block end by taken branch, second not-taken conditional, fall-through
-s2              Every end type, and a 4-byte branch at slot 15
-FTQ             Redirect of each kind and source, accepted and out of range
-FTQ             Two redirects of one thread in one cycle, each winner
-FTQ             Replay rewinding past the presented block
-FTQ             Retire of two block ends in one cycle, same and different threads
-FTQ             Retire range and order errors
-arbiter         FTQ at its share with the cache stalled
-arbiter         Contested cycle decided by urgency, stall hint, alternation
-training        Write slot for each thread, update queue full
-training        BTB allocation, correction, invalidation, filter hit
-mode control    Start redirect during a walk and during a quiesce
-mode control    Mode change with unissued blocks
-registers       PSLVERR for each cause
-==============  ========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - ``basic``
+     - Traffic in single-thread and shared mode
+     - 1
+   * - ``full_and_empty``
+     - Each share filled and held full for 40 cycles, with the cache ready or stalled, in both
+       modes, then drained
+     - 2
+   * - ``squash``
+     - Mispredicts of both sources at the head, at the presented block and elsewhere, withdrawn
+       requests, cancelled choices, losing redirects and truncated blocks sent
+     - 3
+   * - ``replay``
+     - Replays in both modes, and replays of the head block at a full share with the cache stalled
+     - 4
+   * - ``start_any_state``
+     - Start in the first cycle after reset, with an empty FTQ, with a full FTQ and the cache
+       stalled, with a block-end record (and a losing predecode redirect) in the same cycle, and
+       at random
+     - 5
+   * - ``two_retires_two_redirects``
+     - Shared mode with both retire lanes and redirects of both threads in one cycle
+     - 6
+   * - ``mode_switch``
+     - Twelve mode changes with traffic in between
+     - 7
+   * - ``errors``
+     - Range and order errors, thread 1 inputs in single-thread mode, two redirects with one out
+       of range, and a redirect at a block freed in the same cycle
+     - 8
+   * - ``reset_mid``
+     - Resets in mid-traffic, each followed by an access on every input in the first cycle
+     - 9
+   * - ``random_init``
+     - Verilator random initial state, then reset and traffic in both modes
+     - 10, 11, 12
+   * - ``soak``
+     - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
+       wrapped their FSN counters
+     - 13
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``dv/tests/top_tests.txt`` lists the random and directed top-level tests. ``make test-top`` runs
+every line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - ``smoke``
+     - Thread 0 in single-thread mode, cache always ready
+     - 1
+   * - ``redirects``
+     - Mispredicts, replays and starts, redirects out of range, two redirects of one thread,
+       context changes, APB traffic
+     - 11, 12
+   * - ``replay_full``
+     - Eight replays at a full share with the cache stalled
+     - 21
+   * - ``start_any_state``
+     - Starts during the reset walk, during a quiesce, with a block-end record in the same cycle,
+       and after resets in mid-traffic
+     - 31
+   * - ``two_redirects``
+     - Shared mode, two redirects of one thread and redirects of both threads in one cycle, with
+       two retires
+     - 41
+   * - ``mode_change``
+     - Six mode changes under traffic with replays
+     - 51
+   * - ``errors``
+     - Every input error, thread 1 inputs in single-thread mode, retire bursts, every APB error
+     - 61
+   * - ``apb``
+     - Dense APB traffic with every error case and mode changes
+     - 71
+   * - ``reset_mid``
+     - Five resets in mid-traffic, each followed by an access on every input in the first cycle
+     - 81
+   * - ``random_init``
+     - Verilator random initial state, a reset in mid-traffic
+     - 91, 92, 93
+   * - ``soak``
+     - Shared mode with every knob at a low rate, 60,000 retired blocks
+     - 101
+   * - ``asid_reuse``
+     - Ten ASIDs per thread against eight map entries, so context IDs are reused often
+     - 171, 172
+   * - ``straddle_mode_change``
+     - The last block before a mode change ends in the first half of a 4-byte instruction. The
+       instruction completes from that block's own request, the quiesce ends within its bound,
+       and fall-through requests reach the halfword past the window
+     - 111
+   * - ``bimodal_tenant``
+     - Tenant A trains a bimodal counter to strongly not taken. Tenant B, on the same thread and
+       row, predicts from the reset counter and trains its own row, which A then reads as the
+       reset value
+     - 121
+   * - ``replay_keeps_tail``
+     - A replay at (1, 2) with the whole 64-block share in flight. Blocks 1 to 63 are sent again
+       unchanged (block 1 from slot 2 with its truncated end), nothing is predicted again, and
+       the next new block takes the old tail FSN
+     - 131
+   * - ``epoch_drop``
+     - A block predicted before a mode-change walk is retired after it. The record is dropped as
+       out of range, trains no BTB entry, and the jump it held is not predicted after the walk
+     - 141
+   * - ``start_same_cycle_block_end``
+     - Start redirects in the cycle of one or two block-end records of the same thread. The
+       records count, and the first block after the start takes the FSN after them
+     - 151
+   * - ``two_thread_redirect_retire``
+     - Both threads loop on L0 hits in shared mode at one block per cycle. In one cycle both
+       lanes retire a block end and each thread takes a mispredict, and the rate, the L0 hits and
+       the redirect counters are checked over 256-cycle windows
+     - 161
+
+Program tests
+~~~~~~~~~~~~~
+
+``dv/tests/program_tests.txt`` replays each program of ``dv/tests/cases`` from its Spike commit
+log, alone on thread 0 and in two-thread mixes in shared mode. ``make test-programs`` runs every
+line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 56 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - one line per program, from ``loop_kernel`` to ``hostile_alias``
+     - The program on thread 0 with random backpressure, stall hints, replays, wrong-path
+       predecode redirects, and redirect and retire latencies that differ from line to line
+     - 1 to 13
+   * - ``mix_vcall_call_return``
+     - ``vcall_list_random`` with ``call_return``
+     - 21
+   * - ``mix_recursion_jump_table``
+     - ``recursion`` with ``jump_table``
+     - 22
+   * - ``mix_loop_hostile``
+     - ``loop_kernel`` with ``hostile_alias``
+     - 23
+   * - ``mix_*_hostile``
+     - Each of the six ``vcall`` programs with ``hostile_alias`` on thread 1
+     - 24 to 29
+   * - ``perf_loop_kernel``
+     - Throughput target, run by ``make perf`` from ``dv/tests/perf_tests.txt``
+     - 31
+   * - ``perf_share_loop_hostile``
+     - Slot share target with a heavily training thread, run by ``make perf``
+     - 32
 
 Assertions
 ----------
 
-Each RTL module ends with concurrent assertions on its own rules. These are the invariants that
-matter most:
+Each RTL module ends with concurrent assertions on its own rules, and every test runs with them
+on. Among them:
 
-* An FTQ write never lands on an unretired entry, and head, issue and tail stay in order within the
-  thread's share.
-* A presented fetch request stays unchanged until it is transferred or withdrawn by a squashing
-  redirect.
-* At most one prediction or write slot is granted per cycle, no slot is granted during a walk,
-  and a write slot never coincides with a prediction.
-* No predictor RAM is read and written in the same cycle.
-* Each thread's credit count equals the number of charged cycles in its window.
-* An update queue never overflows, and an entry is written only in its thread's write slot.
-* The walker row stays below 2048 and a walk never overlaps another.
-* ``o_pready`` is high whenever ``rst_n`` is high, and no port accepts a transfer in reset.
+* FTQ occupancy stays within the thread's share, issue stays between head and tail, an FTQ write
+  never finds the share full, a presented request is held until it is transferred, and a request
+  length is 1 to 17.
+* At most one of a prediction slot and a write slot is granted in a cycle, none during a walk,
+  and a grant always goes to a thread that may take it. Each thread's credit count equals the
+  charged cycles in its window, and a thread that has wanted a slot for a whole window holds at
+  least 15 credits.
+* No BTB or bimodal RAM is read in a cycle that writes it or walks it.
+* The update queues never overflow, and a write slot always writes something.
+* The walker row stays below 2048, a walk advances one row per cycle and ends after the last.
+* ``o_pready`` equals ``rst_n``, nothing responds in reset, and PSLVERR comes only in an access
+  phase.
 
-Targets and how they are measured
----------------------------------
+Make targets
+------------
 
-============================================================  ==================  ===================================================================
-Target                                                        Make target         Measurement
-============================================================  ==================  ===================================================================
-At least 0.9 fetch blocks per cycle on a taken-branch loop    ``make perf``       ``loop_kernel`` on thread 0 in single-thread mode with the cache always ready. Blocks written per cycle over the steady part of the run
-Each ready thread gets at least 45% of fetch slots            ``make perf``       Two-thread mixes in shared mode, including one thread training heavily. Each thread's share of prediction slots in every window while both are ready
-Pre-computation cuts indirect mispredictions by a third       not built yet       ``vcall`` programs with ``pce_en`` 1 and 0, ``ind_mispredict`` counters compared
-Partitioned thread 0 stream bit-identical                     not built yet       Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared
-============================================================  ==================  ===================================================================
+======================  ===========================================================================
+Target                  What it runs
+======================  ===========================================================================
+``make lint``           Verilator ``-Wall`` and slang on the simulation build and on the synthesis build (ASAP7 macro stubs), every waiver with a reason in ``rtl/lint_waivers.vlt``
+``make elab``           Yosys ``read_slang`` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net
+``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-top`` and ``test-programs``
+``make perf``           The measured targets above
+``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
+``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
+======================  ===========================================================================
 
-Each figure is printed by the make target that measures it.
+CI runs ``make lint test elab`` after ``dv/scripts/setup_tools.sh`` has installed the RISC-V
+compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
+missing.
 
-CI targets
-----------
+Mutants
+-------
 
-``make lint`` runs Verilator ``-Wall`` and slang on each shipped build. ``make test`` runs the unit
-and top-level tests above with assertions on. ``make elab`` reads the whole design with Yosys and
-fails on a latch, a combinational loop, or an undriven or multiply driven net. Coverage, formal
-proofs and mutants join once every unit runs at the top level.
+``dv/mutants/mutants.tsv`` is the table of one-line RTL faults. Each row names the unit, the file
+and line, whether the line is control or data logic, the operator, the old and new text, and the
+make target that must fail on a copy of the repository with the fault applied.
+``dv/mutants/draw_mutants.py`` draws the lines with ``shuf`` and picks each fault from a fixed list
+of operators, and it only ever appends rows. The table holds the 18 rows drawn for the built
+units (FTQ against ``test-ftq``, the primitives and RAM wrappers against ``test-prims``, the other
+core units against ``test-top``). The other 12 rows of the 30 are drawn as the remaining units
+land. ``dv/mutants/run_mutants.sh`` applies each selected row to its own copy and runs its target.
+This document records no mutant results.
 
-Status
-------
+Planned
+-------
 
-This document is the plan and records no results. The state column gives each test's state when
-the plan was written, and no test in it had been run against the RTL then. The README lists what
-runs today, with the measured results and the make targets that produce them.
+These parts are planned and do not exist yet:
+
+* ``make coverage``, with 90% of lines and branches, every exclusion with a reason, and cover
+  points for the L0 hit kinds, every override field and end type, each redirect kind and source
+  accepted and out of range, both winners of two redirects in one cycle, a replay past the
+  presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
+  contest is decided, each training write kind and a full update queue, starts during a walk and
+  a quiesce, and PSLVERR for each cause.
+* ``make formal``, with SymbiYosys proofs at small sizes of FTQ ordering (nothing lost or
+  duplicated) and progress within a bound, each property also written as concurrent SVA.
+* The remaining mutant rows, each run against its test in CI once its unit's tests pass.
+* The check that every redirect restores the histories and the return stack to a replay of the
+  surviving path, once those units exist, and the check that a pre-computation is used only
+  with a matching FSN.
+* Tests of the units not built, added with each unit: TAGE and history repair after every
+  redirect kind, return stacks with deep and repeated calls and a mispredict pending across them,
+  the return-stack context check, a redirect with chains in flight and with O after the
+  redirecting slot, a pre-computation that completes after its jalr was fetched, FSN wraparound
+  over several laps with chains, a context change and a flush with chains in flight, a list test
+  in which a self-link result never predicts the current instance, the device-address "no
+  translation" case, selective walks and flush commands, and partitioned mode with a hostile
+  thread 1.
+* A top-level test of the synthesized netlist, started from unknown values in Icarus.
+
+This document describes the tests and records no results. The README gives the measured figures
+and the known issues.
