@@ -1,0 +1,735 @@
+// Fetch target queue
+
+module chj_ftq
+  import chj_bpu_pkg::*;
+(
+    input logic  clk,
+    input logic  rst_n,
+    input mode_e i_mode,
+
+    // s2 write and pointers seen by prediction
+    input  ftq_wr_t                    i_wr,
+    output fsn_t     [NUM_THREADS-1:0] o_tail_fsn,
+    output ftq_cnt_t [NUM_THREADS-1:0] o_occupancy,
+    output logic                       o_empty,
+
+    // Redirects
+    input  redirect_in_t i_pd_redirect,
+    input  redirect_in_t i_ex_redirect,
+    input  cid_t         i_ex_redirect_cid,
+    input  logic         i_ex_ctx_change,
+    output redirect_t    o_redirect_pd,
+    output redirect_t    o_redirect_ex,
+
+    // Retire and training records
+    input  retire_t    [RETIRE_LANES-1:0] i_retire,
+    output train_rec_t [RETIRE_LANES-1:0] o_train_rec,
+
+    // Instruction cache issue
+    input  logic                         i_cache_grant_valid,
+    input  tid_t                         i_cache_grant_tid,
+    output logic       [NUM_THREADS-1:0] o_cache_ready,
+    output logic                         o_fetch_slot_free,
+    output logic                         o_fetch_valid,
+    input  logic                         i_fetch_ready,
+    output fetch_req_t                   o_fetch_req,
+
+    // Errors and events
+    output err_t                      o_err,
+    output events_t [NUM_THREADS-1:0] o_events
+);
+
+  localparam int HALVES = 2;
+  localparam int HALF_ROWS = FTQ_DEPTH / HALVES;
+  localparam int HALF_ROW_W = FTQ_IDX_W - 1;
+  localparam int META_BANKS = 4;
+  localparam int META_ROWS = FTQ_DEPTH / META_BANKS;
+  localparam int META_ROW_W = FTQ_IDX_W - 2;
+  localparam int REQ_W = $bits(ftq_req_t);
+
+  typedef logic [1:0] meta_bank_t;
+
+  // Truncated block end from a mispredict
+  typedef struct packed {
+    logic     end_rvc;
+    br_type_e end_type;
+    logic     taken;
+    pc_t      next_pc;
+  } trunc_end_t;
+
+  // Entry of block fsn in its thread's partition
+  function automatic ftq_idx_t entry_index(mode_e mode, tid_t tid, ftq_idx_t fsn_low);
+    if (mode == MODE_SINGLE) begin
+      return fsn_low;
+    end
+    return {tid, fsn_low[FTQ_IDX_W-TID_W-1:0]};
+  endfunction
+
+  // Metadata bank: FTQ half and FSN bit 0
+  function automatic meta_bank_t meta_bank(ftq_idx_t entry);
+    return {entry[FTQ_IDX_W-1], entry[0]};
+  endfunction
+
+  // Pending truncations that target entry, one bit per thread
+  function automatic logic [NUM_THREADS-1:0] pending_hit(
+      ftq_idx_t entry, logic [NUM_THREADS-1:0] valid, ftq_idx_t [NUM_THREADS-1:0] entries);
+    logic [NUM_THREADS-1:0] hit;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      hit[t] = valid[t] && entries[t] == entry;
+    end
+    return hit;
+  endfunction
+
+  // Block fsn of thread tid sits in entry
+  function automatic logic entry_holds(mode_e mode, tid_t tid, ftq_idx_t entry, ftq_idx_t head_low,
+                                       ftq_cnt_t count);
+    ftq_idx_t offset;
+    if (mode == MODE_SINGLE) begin
+      offset = entry - head_low;
+      return tid == '0 && ftq_cnt_t'(offset) < count;
+    end
+    offset = {1'b0, entry[FTQ_IDX_W-2:0] - head_low[FTQ_IDX_W-2:0]};
+    return entry[FTQ_IDX_W-1] == tid && ftq_cnt_t'(offset) < count;
+  endfunction
+
+  // Thread pointer outputs
+  logic         [ NUM_THREADS-1:0]                   thread_enable;
+  ftq_cnt_t     [ NUM_THREADS-1:0]                   thread_share;
+  fsn_t         [ NUM_THREADS-1:0]                   head;
+  fsn_t         [ NUM_THREADS-1:0]                   issue;
+  fsn_t         [ NUM_THREADS-1:0]                   tail;
+  ftq_cnt_t     [ NUM_THREADS-1:0]                   occupancy;
+  logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_accept;
+  logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_second;
+  logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_range_err;
+  logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_order_err;
+  logic         [ NUM_THREADS-1:0]                   pd_wins;
+  logic         [ NUM_THREADS-1:0]                   pd_accept;
+  logic         [ NUM_THREADS-1:0]                   ex_accept;
+  logic         [ NUM_THREADS-1:0]                   mispredict;
+  logic         [ NUM_THREADS-1:0]                   replay;
+  logic         [ NUM_THREADS-1:0]                   start;
+  logic         [ NUM_THREADS-1:0]                   pd_err;
+  logic         [ NUM_THREADS-1:0]                   ex_err;
+  logic         [ NUM_THREADS-1:0]                   issue_choose;
+  logic         [ NUM_THREADS-1:0]                   issue_cancel;
+  logic         [ NUM_THREADS-1:0]                   replay_pending;
+  slot_t        [ NUM_THREADS-1:0]                   replay_slot;
+  logic         [ NUM_THREADS-1:0]                   pres_of_thread;
+  logic         [ NUM_THREADS-1:0]                   withdraw;
+  logic         [ NUM_THREADS-1:0]                   thread_wr;
+  logic         [ NUM_THREADS-1:0]                   thread_retiring;
+
+  // Entry flops
+  slot_t        [   FTQ_DEPTH-1:0]                   entry_start_slot_r;
+  slot_t        [   FTQ_DEPTH-1:0]                   entry_end_slot_r;
+  logic         [   FTQ_DEPTH-1:0]                   entry_redirected_r;
+  trunc_end_t   [   FTQ_DEPTH-1:0]                   entry_trunc_r;
+
+  // Truncations waiting one cycle for the entry flops, and the views that bypass them
+  logic         [ NUM_THREADS-1:0]                   trunc_pend_r;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_pend_entry_r;
+  slot_t        [ NUM_THREADS-1:0]                   trunc_pend_slot_r;
+  trunc_end_t   [ NUM_THREADS-1:0]                   trunc_pend_end_r;
+  slot_t                                             pd_end_slot;
+  slot_t                                             ex_end_slot;
+  logic                                              pres_redirected;
+  slot_t                                             pres_end_slot;
+  trunc_end_t                                        pres_trunc;
+  logic         [RETIRE_LANES-1:0]                   lane_redirected;
+  slot_t        [RETIRE_LANES-1:0]                   lane_end_slot;
+
+  // s2 write and redirect targets
+  logic                                              wr_valid;
+  ftq_idx_t                                          wr_entry;
+  ftq_idx_t                                          pd_entry;
+  ftq_idx_t                                          ex_entry;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_entry;
+  redirect_in_t [ NUM_THREADS-1:0]                   trunc_src;
+
+  // Issue and output stage
+  logic                                              choose;
+  logic                                              choose_valid;
+  ftq_idx_t                                          issue_entry;
+  ftq_req_t                                          req_rdata;
+  logic                                              pres_valid_r;
+  logic                                              pres_fresh_r;
+  tid_t                                              pres_tid_r;
+  fsn_t                                              pres_fsn_r;
+  ftq_idx_t                                          pres_entry_r;
+  logic                                              pres_replay_r;
+  slot_t                                             pres_replay_slot_r;
+  fetch_req_t                                        pres_hold_r;
+  fetch_req_t                                        pres_built;
+  block_pred_t                                       pres_pred;
+  slot_t                                             pres_start_slot;
+  logic                                              fetch_accept;
+  logic                                              withdraw_now;
+
+  // Retire metadata read
+  logic         [RETIRE_LANES-1:0]                   lane_accept;
+  ftq_idx_t     [RETIRE_LANES-1:0]                   lane_entry;
+  meta_bank_t   [RETIRE_LANES-1:0]                   lane_bank;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   head_entry;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   next_entry;
+  logic         [  META_BANKS-1:0]                   meta_re;
+  logic         [  META_BANKS-1:0][  META_ROW_W-1:0] meta_raddr;
+  logic         [  META_BANKS-1:0]                   meta_we;
+  meta_t        [  META_BANKS-1:0]                   meta_rdata;
+  logic         [RETIRE_LANES-1:0]                   rec_valid_r;
+  retire_t      [RETIRE_LANES-1:0]                   rec_r;
+  meta_bank_t   [RETIRE_LANES-1:0]                   rec_bank_r;
+  slot_t        [RETIRE_LANES-1:0]                   rec_start_slot_r;
+  logic         [RETIRE_LANES-1:0]                   rec_redirected_r;
+  slot_t        [RETIRE_LANES-1:0]                   rec_redirect_slot_r;
+
+  // Checkpoint read
+  logic         [      HALVES-1:0]                   ckpt_re;
+  logic         [      HALVES-1:0][  HALF_ROW_W-1:0] ckpt_raddr;
+  logic         [      HALVES-1:0]                   ckpt_we;
+  // Checkpoint data is read on every accepted mispredict but has no user until the history unit
+  // is added.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ckpt_t        [      HALVES-1:0]                   ckpt_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Inputs dropped in single mode and errors, up to four per cycle
+  logic         [             2:0]                   dropped_count;
+  logic         [ NUM_THREADS-1:0][             2:0] error_count;
+
+  // Gate thread inputs by reset and mode
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_enable[t] = rst_n && !(i_mode == MODE_SINGLE && t != 0);
+      if (i_mode == MODE_SINGLE) begin
+        thread_share[t] = (t == 0) ? ftq_cnt_t'(FTQ_DEPTH) : '0;
+      end else begin
+        thread_share[t] = ftq_cnt_t'(FTQ_SHARE_SMT);
+      end
+    end
+  end
+
+  // Locate the stored slot range of each redirect's block
+  assign pd_entry = entry_index(i_mode, i_pd_redirect.tid, ftq_idx_t'(i_pd_redirect.fsn));
+  assign ex_entry = entry_index(i_mode, i_ex_redirect.tid, ftq_idx_t'(i_ex_redirect.fsn));
+
+  // Issue choice from the cache-slot arbiter
+  assign choose = rst_n && i_cache_grant_valid;
+  assign issue_entry = entry_index(i_mode, i_cache_grant_tid, ftq_idx_t'(issue[i_cache_grant_tid]));
+
+  // Per-thread pointers
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    assign issue_choose[t] = choose && i_cache_grant_tid == tid_t'(t);
+    assign pres_of_thread[t] = pres_valid_r && pres_tid_r == tid_t'(t);
+    assign thread_retiring[t] = (i_retire[0].valid && i_retire[0].tid == tid_t'(t))
+        || (i_retire[1].valid && i_retire[1].tid == tid_t'(t));
+    assign thread_wr[t]      = rst_n && i_wr.valid && i_wr.tid == tid_t'(t)
+        && !mispredict[t] && !start[t];
+
+    chj_ftq_ptrs #(
+        .TID(t)
+    ) u_ptrs (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .i_enable          (thread_enable[t]),
+        .i_share           (thread_share[t]),
+        .i_retire          (i_retire),
+        .o_retire_accept   (retire_accept[t]),
+        .o_retire_second   (retire_second[t]),
+        .o_retire_range_err(retire_range_err[t]),
+        .o_retire_order_err(retire_order_err[t]),
+        .i_pd_redirect     (i_pd_redirect),
+        .i_pd_start_slot   (entry_start_slot_r[pd_entry]),
+        .i_pd_end_slot     (pd_end_slot),
+        .i_ex_redirect     (i_ex_redirect),
+        .i_ex_start_slot   (entry_start_slot_r[ex_entry]),
+        .i_ex_end_slot     (ex_end_slot),
+        .o_pd_wins         (pd_wins[t]),
+        .o_pd_accept       (pd_accept[t]),
+        .o_ex_accept       (ex_accept[t]),
+        .o_mispredict      (mispredict[t]),
+        .o_replay          (replay[t]),
+        .o_start           (start[t]),
+        .o_pd_err          (pd_err[t]),
+        .o_ex_err          (ex_err[t]),
+        .i_issue_choose    (issue_choose[t]),
+        .o_issue_cancel    (issue_cancel[t]),
+        .o_replay_pending  (replay_pending[t]),
+        .o_replay_slot     (replay_slot[t]),
+        .i_pres_valid      (pres_of_thread[t]),
+        .i_pres_fsn        (pres_fsn_r),
+        .o_withdraw        (withdraw[t]),
+        .i_wr              (thread_wr[t]),
+        .o_head            (head[t]),
+        .o_issue           (issue[t]),
+        .o_tail            (tail[t]),
+        .o_occupancy       (occupancy[t]),
+        .o_cache_ready     (o_cache_ready[t])
+    );
+
+    // Truncate with the winning redirect
+    assign trunc_src[t]   = pd_wins[t] ? i_pd_redirect : i_ex_redirect;
+    assign trunc_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(trunc_src[t].fsn));
+
+    // Entries of the head block and the next one
+    assign head_entry[t]  = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t]));
+    assign next_entry[t]  = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t] + fsn_t'(1)));
+  end
+
+  assign o_tail_fsn  = tail;
+  assign o_occupancy = occupancy;
+  assign o_empty     = occupancy[0] == '0 && occupancy[1] == '0;
+
+  // s2 write target
+  // The write is not gated by same-cycle redirects here because the tail entry is never in
+  // flight, so an unwanted write only fills a free entry.
+  assign wr_valid    = rst_n && i_wr.valid;
+  assign wr_entry    = entry_index(i_mode, i_wr.tid, ftq_idx_t'(tail[i_wr.tid]));
+
+  // Hold each accepted mispredict for one cycle before it truncates the entry flops
+  // This keeps the redirect acceptance off the 64-entry write enables. Every reader of the
+  // entry flops bypasses the held truncation, so it is visible from the next cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trunc_pend_r <= '0;
+    end else begin
+      trunc_pend_r <= mispredict;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      trunc_pend_entry_r[t]        <= trunc_entry[t];
+      trunc_pend_slot_r[t]         <= trunc_src[t].slot;
+      trunc_pend_end_r[t].end_rvc  <= trunc_src[t].rvc;
+      trunc_pend_end_r[t].end_type <= trunc_src[t].br_type;
+      trunc_pend_end_r[t].taken    <= trunc_src[t].taken;
+      trunc_pend_end_r[t].next_pc  <= trunc_src[t].new_pc;
+    end
+  end
+
+  // Update entry flops on truncation, then on s2 write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_start_slot_r <= '0;
+      entry_end_slot_r   <= '0;
+      entry_redirected_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (trunc_pend_r[t]) begin
+          entry_end_slot_r[trunc_pend_entry_r[t]]   <= trunc_pend_slot_r[t];
+          entry_redirected_r[trunc_pend_entry_r[t]] <= 1'b1;
+        end
+      end
+      if (wr_valid) begin
+        entry_start_slot_r[wr_entry] <= pc_slot(i_wr.req.start_pc);
+        entry_end_slot_r[wr_entry]   <= i_wr.req.pred.end_slot;
+        entry_redirected_r[wr_entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (trunc_pend_r[t]) begin
+        entry_trunc_r[trunc_pend_entry_r[t]] <= trunc_pend_end_r[t];
+      end
+    end
+  end
+
+  // Read the block ends for the redirect range checks
+  always_comb begin
+    logic [NUM_THREADS-1:0] pd_hit;
+    logic [NUM_THREADS-1:0] ex_hit;
+    pd_hit      = pending_hit(pd_entry, trunc_pend_r, trunc_pend_entry_r);
+    ex_hit      = pending_hit(ex_entry, trunc_pend_r, trunc_pend_entry_r);
+    pd_end_slot = entry_end_slot_r[pd_entry];
+    ex_end_slot = entry_end_slot_r[ex_entry];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pd_hit[t]) begin
+        pd_end_slot = trunc_pend_slot_r[t];
+      end
+      if (ex_hit[t]) begin
+        ex_end_slot = trunc_pend_slot_r[t];
+      end
+    end
+  end
+
+  // Request array, read by the issue choice
+  chj_ram_1r1w #(
+      .DEPTH(FTQ_DEPTH),
+      .WIDTH(REQ_W)
+  ) u_req_ram (
+      .clk    (clk),
+      .i_re   (choose),
+      .i_raddr(issue_entry),
+      .o_rdata(req_rdata),
+      .i_we   (wr_valid),
+      .i_waddr(wr_entry),
+      .i_wdata(i_wr.req)
+  );
+
+  // Checkpoint arrays, one per FTQ half
+  // The read is started for every mispredict candidate and the same-thread winner picks the
+  // address. Only that select waits for the range checks, and only when both sources of one
+  // thread address the same half.
+  for (genvar half = 0; half < HALVES; half++) begin : g_ckpt
+    logic pd_sel;
+    logic ex_sel;
+
+    assign pd_sel = i_pd_redirect.valid && thread_enable[i_pd_redirect.tid]
+        && pd_entry[FTQ_IDX_W-1] == 1'(half);
+    assign ex_sel = i_ex_redirect.valid && thread_enable[i_ex_redirect.tid]
+        && !(i_ex_redirect.kind inside {REDIR_REPLAY, REDIR_START})
+        && ex_entry[FTQ_IDX_W-1] == 1'(half);
+    assign ckpt_re[half] = pd_sel || ex_sel;
+    assign ckpt_raddr[half] = (pd_sel && (!ex_sel || pd_wins[i_pd_redirect.tid]))
+        ? pd_entry[HALF_ROW_W-1:0] : ex_entry[HALF_ROW_W-1:0];
+    assign ckpt_we[half] = wr_valid && wr_entry[FTQ_IDX_W-1] == 1'(half);
+
+    chj_ram_1r1w #(
+        .DEPTH(HALF_ROWS),
+        .WIDTH(CKPT_W)
+    ) u_ckpt_ram (
+        .clk    (clk),
+        .i_re   (ckpt_re[half]),
+        .i_raddr(ckpt_raddr[half]),
+        .o_rdata(ckpt_rdata[half]),
+        .i_we   (ckpt_we[half]),
+        .i_waddr(wr_entry[HALF_ROW_W-1:0]),
+        .i_wdata(i_wr.ckpt)
+    );
+  end
+
+  // Locate each retire lane's block
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      lane_accept[lane] = retire_accept[i_retire[lane].tid][lane];
+      lane_entry[lane] = retire_second[i_retire[lane].tid][lane]
+          ? next_entry[i_retire[lane].tid] : head_entry[i_retire[lane].tid];
+      lane_bank[lane] = meta_bank(lane_entry[lane]);
+    end
+  end
+
+  // Metadata arrays, one per FTQ half and FSN bit 0
+  // Every thread with a retire record reads both its head block and the next one. The two
+  // differ in FSN bit 0 and the threads use different halves, so each bank has one reader and
+  // the addresses come from the head registers only.
+  for (genvar bank = 0; bank < META_BANKS; bank++) begin : g_meta
+    always_comb begin
+      meta_re[bank]    = 1'b0;
+      meta_raddr[bank] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (thread_enable[t] && meta_bank(head_entry[t]) == meta_bank_t'(bank)) begin
+          meta_re[bank]    = thread_retiring[t];
+          meta_raddr[bank] = head_entry[t][FTQ_IDX_W-2:1];
+        end
+        if (thread_enable[t] && meta_bank(next_entry[t]) == meta_bank_t'(bank)) begin
+          meta_re[bank]    = thread_retiring[t];
+          meta_raddr[bank] = next_entry[t][FTQ_IDX_W-2:1];
+        end
+      end
+    end
+
+    assign meta_we[bank] = wr_valid && meta_bank(wr_entry) == meta_bank_t'(bank);
+
+    chj_ram_1r1w #(
+        .DEPTH(META_ROWS),
+        .WIDTH(META_W)
+    ) u_meta_ram (
+        .clk    (clk),
+        .i_re   (meta_re[bank]),
+        .i_raddr(meta_raddr[bank]),
+        .o_rdata(meta_rdata[bank]),
+        .i_we   (meta_we[bank]),
+        .i_waddr(wr_entry[FTQ_IDX_W-2:1]),
+        .i_wdata(i_wr.meta)
+    );
+  end
+
+  // Read the redirect state of each lane's block
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      logic [NUM_THREADS-1:0] hit;
+      hit = pending_hit(lane_entry[lane], trunc_pend_r, trunc_pend_entry_r);
+      lane_redirected[lane] = entry_redirected_r[lane_entry[lane]];
+      lane_end_slot[lane] = entry_end_slot_r[lane_entry[lane]];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (hit[t]) begin
+          lane_redirected[lane] = 1'b1;
+          lane_end_slot[lane]   = trunc_pend_slot_r[t];
+        end
+      end
+    end
+  end
+
+  // Register accepted retire records for the training unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_r <= '0;
+    end else begin
+      rec_valid_r <= lane_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      rec_r[lane] <= i_retire[lane];
+      rec_bank_r[lane] <= lane_bank[lane];
+      rec_start_slot_r[lane] <= entry_start_slot_r[lane_entry[lane]];
+      rec_redirected_r[lane] <= lane_redirected[lane];
+      rec_redirect_slot_r[lane] <= lane_redirected[lane] ? lane_end_slot[lane] : '0;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      o_train_rec[lane].valid         = rec_valid_r[lane];
+      o_train_rec[lane].rec           = rec_r[lane];
+      o_train_rec[lane].rec.valid     = rec_valid_r[lane];
+      o_train_rec[lane].meta          = meta_rdata[rec_bank_r[lane]];
+      o_train_rec[lane].start_slot    = rec_start_slot_r[lane];
+      o_train_rec[lane].redirected    = rec_redirected_r[lane];
+      o_train_rec[lane].redirect_slot = rec_redirect_slot_r[lane];
+    end
+  end
+
+  // Fetch output stage
+  // The request array data is only valid in the cycle after the read, so the first cycle
+  // presents it directly and later cycles present the held copy.
+  assign fetch_accept      = o_fetch_valid && i_fetch_ready;
+  assign withdraw_now      = pres_valid_r && withdraw[pres_tid_r];
+  assign choose_valid      = choose && !issue_cancel[i_cache_grant_tid];
+  assign o_fetch_valid     = rst_n && pres_valid_r;
+  assign o_fetch_slot_free = rst_n && (!pres_valid_r || i_fetch_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pres_valid_r       <= 1'b0;
+      pres_fresh_r       <= 1'b0;
+      pres_tid_r         <= '0;
+      pres_fsn_r         <= '0;
+      pres_entry_r       <= '0;
+      pres_replay_r      <= 1'b0;
+      pres_replay_slot_r <= '0;
+    end else begin
+      pres_fresh_r <= choose_valid;
+      if (choose_valid) begin
+        pres_valid_r       <= 1'b1;
+        pres_tid_r         <= i_cache_grant_tid;
+        pres_fsn_r         <= issue[i_cache_grant_tid];
+        pres_entry_r       <= issue_entry;
+        pres_replay_r      <= replay_pending[i_cache_grant_tid];
+        pres_replay_slot_r <= replay_slot[i_cache_grant_tid];
+      end else if (fetch_accept || withdraw_now) begin
+        pres_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Read the truncated end of the presented block
+  // The built request is used only in the cycle after the choice. The entry flops then hold
+  // every truncation accepted before the choice, and a truncation of the choice cycle itself
+  // must not apply, so the held truncation is not bypassed here.
+  assign pres_redirected = entry_redirected_r[pres_entry_r];
+  assign pres_end_slot   = entry_end_slot_r[pres_entry_r];
+  assign pres_trunc      = entry_trunc_r[pres_entry_r];
+
+  // Build the request from the array and the truncated end
+  always_comb begin
+    pres_pred          = req_rdata.pred;
+    pres_pred.end_slot = pres_end_slot;
+    if (pres_redirected) begin
+      pres_pred.end_rvc  = pres_trunc.end_rvc;
+      pres_pred.end_type = pres_trunc.end_type;
+      pres_pred.taken    = pres_trunc.taken;
+      pres_pred.next_pc  = pres_trunc.next_pc;
+    end
+    pres_start_slot     = pres_replay_r ? pres_replay_slot_r : pc_slot(req_rdata.start_pc);
+
+    pres_built          = '0;
+    pres_built.tid      = pres_tid_r;
+    pres_built.fsn      = pres_fsn_r;
+    pres_built.start_pc = {pc_window(req_rdata.start_pc), pres_start_slot};
+    pres_built.len      = req_length(pres_start_slot, pres_pred);
+    pres_built.taken    = pres_pred.taken;
+    pres_built.end_slot = pres_pred.end_slot;
+    pres_built.end_type = pres_pred.end_type;
+    pres_built.next_pc  = pres_pred.next_pc;
+  end
+
+  assign o_fetch_req = pres_fresh_r ? pres_built : pres_hold_r;
+
+  always_ff @(posedge clk) begin
+    pres_hold_r <= o_fetch_req;
+  end
+
+  // Broadcast accepted redirects
+  always_comb begin
+    o_redirect_pd = '0;
+    o_redirect_pd.valid = pd_accept != '0;
+    o_redirect_pd.tid = i_pd_redirect.tid;
+    o_redirect_pd.kind = REDIR_MISPREDICT;
+    o_redirect_pd.src = REDIR_SRC_PREDECODE;
+    o_redirect_pd.fsn = i_pd_redirect.fsn;
+    o_redirect_pd.slot = i_pd_redirect.slot;
+    o_redirect_pd.br_type = i_pd_redirect.br_type;
+    o_redirect_pd.rvc = i_pd_redirect.rvc;
+    o_redirect_pd.taken = i_pd_redirect.taken;
+    o_redirect_pd.new_pc = i_pd_redirect.new_pc;
+
+    o_redirect_ex = '0;
+    o_redirect_ex.valid = ex_accept != '0;
+    o_redirect_ex.tid = i_ex_redirect.tid;
+    o_redirect_ex.kind       = i_ex_redirect.kind inside {REDIR_REPLAY, REDIR_START}
+        ? i_ex_redirect.kind : REDIR_MISPREDICT;
+    o_redirect_ex.src = REDIR_SRC_EXECUTE;
+    o_redirect_ex.fsn = i_ex_redirect.fsn;
+    o_redirect_ex.slot = i_ex_redirect.slot;
+    o_redirect_ex.br_type = i_ex_redirect.br_type;
+    o_redirect_ex.rvc = i_ex_redirect.rvc;
+    o_redirect_ex.taken = i_ex_redirect.taken;
+    o_redirect_ex.new_pc = i_ex_redirect.new_pc;
+    o_redirect_ex.ctx_change = i_ex_ctx_change;
+    o_redirect_ex.ctx.tid = i_ex_redirect.tid;
+    o_redirect_ex.ctx.priv = i_ex_redirect.priv;
+    o_redirect_ex.ctx.cid = i_ex_redirect_cid;
+  end
+
+  // Count thread 1 inputs dropped in single mode
+  always_comb begin
+    dropped_count = '0;
+    if (rst_n && i_mode == MODE_SINGLE) begin
+      dropped_count = dropped_count + 3'(i_pd_redirect.valid && i_pd_redirect.tid != '0);
+      dropped_count = dropped_count + 3'(i_ex_redirect.valid && i_ex_redirect.tid != '0);
+      for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+        dropped_count = dropped_count + 3'(i_retire[lane].valid && i_retire[lane].tid != '0);
+      end
+    end
+  end
+
+  // Report errors and events
+  // Both redirects and both retire lanes of one thread can fail together, and the 2-bit
+  // increments saturate at 3.
+  always_comb begin
+    o_err                = '0;
+    o_err.redirect_range = pd_err != '0 || ex_err != '0;
+    o_err.retire_range   = retire_range_err != '0;
+    o_err.retire_order   = retire_order_err != '0;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      error_count[t] = 3'(pd_err[t]) + 3'(ex_err[t])
+          + 3'(retire_range_err[t][0] || retire_order_err[t][0])
+          + 3'(retire_range_err[t][1] || retire_order_err[t][1]);
+      o_events[t] = '0;
+      o_events[t].errors = error_count[t] > 3'd3 ? 2'd3 : error_count[t][1:0];
+      o_events[t].redir_predecode = 2'(pd_accept[t]);
+      o_events[t].redir_execute = 2'(ex_accept[t] && mispredict[t]);
+      o_events[t].redir_replay = 2'(replay[t]);
+      o_events[t].redir_start = 2'(start[t]);
+    end
+
+    o_events[1].inputs_dropped = dropped_count > 3'd3 ? 2'd3 : dropped_count[1:0];
+  end
+
+  // Assertions
+  // Registered copies of the previous cycle for the one-cycle checks
+  fsn_t       [ NUM_THREADS-1:0] seq_fsn_r;
+  logic       [ NUM_THREADS-1:0] seq_valid_r;
+  logic       [RETIRE_LANES-1:0] past_lane_accept_r;
+  retire_t    [RETIRE_LANES-1:0] past_retire_r;
+  logic                          past_fetch_hold_r;
+  fetch_req_t                    past_fetch_req_r;
+  logic                          meta_read_missing;
+  logic                          ckpt_read_missing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_valid_r        <= '0;
+      seq_fsn_r          <= '0;
+      past_lane_accept_r <= '0;
+      past_fetch_hold_r  <= 1'b0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (choose_valid && i_cache_grant_tid == tid_t'(t)) begin
+          seq_valid_r[t] <= 1'b1;
+          seq_fsn_r[t]   <= issue[t];
+        end
+        if (mispredict[t] || replay[t] || start[t]) begin
+          seq_valid_r[t] <= 1'b0;
+        end
+      end
+      past_lane_accept_r <= lane_accept;
+      past_fetch_hold_r  <= o_fetch_valid && !i_fetch_ready && !withdraw_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_retire_r    <= i_retire;
+    past_fetch_req_r <= o_fetch_req;
+  end
+
+  assign meta_read_missing = (lane_accept[0] && !(meta_re[lane_bank[0]]
+      && meta_raddr[lane_bank[0]] == lane_entry[0][FTQ_IDX_W-2:1]))
+      || (lane_accept[1] && !(meta_re[lane_bank[1]]
+      && meta_raddr[lane_bank[1]] == lane_entry[1][FTQ_IDX_W-2:1]));
+  always_comb begin
+    ckpt_read_missing = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (mispredict[t] && !(ckpt_re[trunc_entry[t][FTQ_IDX_W-1]]
+          && ckpt_raddr[trunc_entry[t][FTQ_IDX_W-1]] == trunc_entry[t][HALF_ROW_W-1:0])) begin
+        ckpt_read_missing = 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
+    logic chosen;
+    logic truncate_ok;
+    logic write_clear;
+
+    assign chosen = choose_valid && i_cache_grant_tid == tid_t'(t);
+    assign truncate_ok = entry_holds(
+        i_mode, tid_t'(t), trunc_entry[t], ftq_idx_t'(head[t]), occupancy[t]
+    );
+    assign write_clear = !entry_holds(
+        i_mode, tid_t'(t), wr_entry, ftq_idx_t'(head[t]), occupancy[t]
+    );
+
+    a_fetch_consecutive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chosen && seq_valid_r[t]) || issue[t] == seq_fsn_r[t] + fsn_t'(1));
+
+    a_truncate_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) !mispredict[t] || truncate_ok);
+
+    a_write_outside_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) !wr_valid || write_clear);
+  end
+
+  for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane_assert
+    a_train_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        o_train_rec[lane].valid == past_lane_accept_r[lane]
+        && (!past_lane_accept_r[lane] || o_train_rec[lane].rec == past_retire_r[lane]));
+  end
+
+  a_fetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !past_fetch_hold_r || (o_fetch_valid && o_fetch_req == past_fetch_req_r));
+
+  a_grant_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_cache_grant_valid || (o_fetch_slot_free && o_cache_ready[i_cache_grant_tid]));
+
+  a_meta_read_for_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !meta_read_missing);
+
+  a_ckpt_read_for_mispredict :
+  assert property (@(posedge clk) disable iff (!rst_n) !ckpt_read_missing);
+
+  a_fetch_len_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_fetch_valid || (o_fetch_req.len != '0 && o_fetch_req.len <= len_t'(WINDOW_HW + 1)));
+
+endmodule

@@ -1,0 +1,379 @@
+// FTQ thread pointers and range checks
+
+module chj_ftq_ptrs
+  import chj_bpu_pkg::*;
+#(
+    parameter int TID = 0
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input logic     i_enable,
+    input ftq_cnt_t i_share,
+
+    // Retire lanes
+    input  retire_t [RETIRE_LANES-1:0] i_retire,
+    output logic    [RETIRE_LANES-1:0] o_retire_accept,
+    output logic    [RETIRE_LANES-1:0] o_retire_second,
+    output logic    [RETIRE_LANES-1:0] o_retire_range_err,
+    output logic    [RETIRE_LANES-1:0] o_retire_order_err,
+
+    // Redirects with the stored slot range of their blocks
+    // Only the position and kind fields are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  redirect_in_t i_pd_redirect,
+    input  slot_t        i_pd_start_slot,
+    input  slot_t        i_pd_end_slot,
+    input  redirect_in_t i_ex_redirect,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  slot_t        i_ex_start_slot,
+    input  slot_t        i_ex_end_slot,
+    output logic         o_pd_wins,
+    output logic         o_pd_accept,
+    output logic         o_ex_accept,
+    output logic         o_mispredict,
+    output logic         o_replay,
+    output logic         o_start,
+    output logic         o_pd_err,
+    output logic         o_ex_err,
+
+    // Cache issue, output stage and s2 write
+    input  logic  i_issue_choose,
+    output logic  o_issue_cancel,
+    output logic  o_replay_pending,
+    output slot_t o_replay_slot,
+    input  logic  i_pres_valid,
+    input  fsn_t  i_pres_fsn,
+    output logic  o_withdraw,
+    input  logic  i_wr,
+
+    // Pointers
+    output fsn_t     o_head,
+    output fsn_t     o_issue,
+    output fsn_t     o_tail,
+    output ftq_cnt_t o_occupancy,
+    output logic     o_cache_ready
+);
+
+  localparam tid_t THREAD = tid_t'(TID);
+
+  fsn_t                        head_r;
+  fsn_t                        issue_r;
+  fsn_t                        tail_r;
+  fsn_t                        head_nxt;
+  fsn_t                        issue_nxt;
+  fsn_t                        tail_nxt;
+  logic                        retired_valid_r;
+  slot_t                       retired_slot_r;
+  logic                        retired_valid_nxt;
+  slot_t                       retired_slot_nxt;
+  logic                        pending_r;
+  fsn_t                        pending_fsn_r;
+  slot_t                       pending_slot_r;
+  logic                        pending_nxt;
+  fsn_t                        pending_fsn_nxt;
+  slot_t                       pending_slot_nxt;
+
+  ftq_cnt_t                    occupancy;
+  ftq_cnt_t                    issue_offset;
+  fsn_t                        head_plus1;
+  fsn_t                        head_plus2;
+  fsn_t                        head_new;
+
+  logic     [RETIRE_LANES-1:0] lane_valid;
+  fsn_t     [RETIRE_LANES-1:0] lane_diff;
+  logic     [RETIRE_LANES-1:0] lane_in_flight;
+  logic     [RETIRE_LANES-1:0] lane_at_head;
+  logic     [RETIRE_LANES-1:0] lane_in_order;
+  logic     [RETIRE_LANES-1:0] lane_accept;
+  logic     [RETIRE_LANES-1:0] lane_free;
+  logic                        lane1_prev_valid;
+  slot_t                       lane1_prev_slot;
+  logic     [             1:0] freed;
+
+  logic                        pd_valid;
+  logic                        ex_valid;
+  fsn_t                        pd_diff;
+  fsn_t                        ex_diff;
+  logic                        pd_in_range;
+  logic                        ex_in_range;
+  logic                        ex_is_start;
+  logic                        ex_is_replay;
+  logic                        pd_below;
+  logic                        ex_below;
+  logic                        pd_ok;
+  logic                        ex_ok;
+  logic                        pd_older;
+  logic                        pd_wins;
+  logic                        ex_wins;
+  fsn_t                        target_fsn;
+  fsn_t                        target_fsn_plus1;
+  ftq_cnt_t                    pd_offset;
+  ftq_cnt_t                    ex_offset;
+  logic                        pd_behind_issue;
+  logic                        ex_behind_issue;
+  logic                        ex_at_issue;
+  logic                        pd_cancels_pending;
+  logic                        ex_cancels_pending;
+  logic                        pd_behind_pres;
+  logic                        ex_behind_pres;
+  logic                        ex_at_pres;
+  slot_t                       target_slot;
+
+  ftq_cnt_t                    pending_offset;
+  logic                        pending_at_issue;
+  logic                        pending_freed;
+  logic                        pending_cancel;
+  logic                        rewind_mispredict;
+  logic                        rewind_replay;
+  logic                        issue_lag;
+  fsn_t                        pres_diff;
+  logic                        pres_in_flight;
+  ftq_cnt_t                    pres_offset;
+
+  // Offsets from the head, all below 2^FTQ_CNT_W
+  assign occupancy    = ftq_cnt_t'(tail_r - head_r);
+  assign issue_offset = ftq_cnt_t'(issue_r - head_r);
+  assign head_plus1   = head_r + fsn_t'(1);
+  assign head_plus2   = head_r + fsn_t'(2);
+
+  // Filter this thread's retire records
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      lane_valid[lane] = i_enable && i_retire[lane].valid && i_retire[lane].tid == THREAD;
+      lane_diff[lane]  = i_retire[lane].fsn - head_r;
+    end
+  end
+
+  // Check lane 0 against the head block
+  assign lane_in_flight[0] = lane_diff[0] < fsn_t'(occupancy);
+  assign lane_at_head[0] = i_retire[0].fsn == head_r;
+  assign lane_in_order[0] = !retired_valid_r || i_retire[0].slot > retired_slot_r;
+  assign lane_accept[0] = lane_valid[0] && lane_in_flight[0] && lane_at_head[0] && lane_in_order[0];
+  assign lane_free[0] = lane_accept[0] && i_retire[0].block_end;
+
+  // Check lane 1 after lane 0 has been applied
+  assign lane_in_flight[1] = lane_diff[1] < fsn_t'(occupancy)
+      && !(lane_free[0] && lane_diff[1] == '0);
+  assign lane_at_head[1] = lane_free[0] ? i_retire[1].fsn == head_plus1 : i_retire[1].fsn == head_r;
+  assign lane1_prev_valid = lane_accept[0] ? !i_retire[0].block_end : retired_valid_r;
+  assign lane1_prev_slot = lane_accept[0] ? i_retire[0].slot : retired_slot_r;
+  assign lane_in_order[1] = !lane1_prev_valid || i_retire[1].slot > lane1_prev_slot;
+  assign lane_accept[1] = lane_valid[1] && lane_in_flight[1] && lane_at_head[1] && lane_in_order[1];
+  assign lane_free[1] = lane_accept[1] && i_retire[1].block_end;
+
+  assign freed = {1'b0, lane_free[0]} + {1'b0, lane_free[1]};
+
+  always_comb begin
+    case (freed)
+      2'd1:    head_new = head_plus1;
+      2'd2:    head_new = head_plus2;
+      default: head_new = head_r;
+    endcase
+  end
+
+  assign o_retire_accept = lane_accept;
+  assign o_retire_second = {lane_free[0], 1'b0};
+
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      o_retire_range_err[lane] = lane_valid[lane] && !lane_in_flight[lane];
+      o_retire_order_err[lane] = lane_valid[lane] && lane_in_flight[lane] && !lane_accept[lane];
+    end
+  end
+
+  // Filter this thread's redirects
+  assign pd_valid = i_enable && i_pd_redirect.valid && i_pd_redirect.tid == THREAD;
+  assign ex_valid = i_enable && i_ex_redirect.valid && i_ex_redirect.tid == THREAD;
+  assign ex_is_start = i_ex_redirect.kind == REDIR_START;
+  assign ex_is_replay = i_ex_redirect.kind == REDIR_REPLAY;
+
+  // Check the range after this cycle's retirement
+  // Each check is one subtract from the port and compares against register values only, so
+  // the freed count selects among results instead of feeding a second subtract.
+  assign pd_diff = i_pd_redirect.fsn - head_r;
+  assign ex_diff = i_ex_redirect.fsn - head_r;
+  assign pd_below = pd_diff < fsn_t'(freed);
+  assign ex_below = ex_diff < fsn_t'(freed);
+  assign pd_in_range  = pd_diff < fsn_t'(occupancy) && !pd_below
+      && i_pd_start_slot <= i_pd_redirect.slot && i_pd_redirect.slot <= i_pd_end_slot;
+  assign ex_in_range  = ex_diff < fsn_t'(occupancy) && !ex_below
+      && i_ex_start_slot <= i_ex_redirect.slot && i_ex_redirect.slot <= i_ex_end_slot;
+
+  // Accept or drop each source on its own range check
+  assign pd_ok = pd_valid && pd_in_range;
+  assign ex_ok = ex_valid && (ex_is_start || ex_in_range);
+  assign o_pd_err = pd_valid && !pd_in_range;
+  assign o_ex_err = ex_valid && !ex_is_start && !ex_in_range;
+
+  // Compare the ages in parallel with the range checks
+  // The result is only used when both are in range, so both offsets lie past the freed blocks
+  // and the old head orders them as the new head would.
+  assign pd_offset = ftq_cnt_t'(pd_diff);
+  assign ex_offset = ftq_cnt_t'(ex_diff);
+  assign pd_older  = pd_offset < ex_offset
+      || (pd_offset == ex_offset && i_pd_redirect.slot < i_ex_redirect.slot);
+
+  // Pick one of two accepted same-thread redirects
+  assign pd_wins = pd_ok && !(ex_ok && (ex_is_start || !pd_older));
+  assign ex_wins = ex_ok && !pd_wins;
+
+  assign o_pd_wins = pd_wins;
+  assign o_pd_accept = pd_wins;
+  assign o_ex_accept = ex_wins;
+  assign o_start = ex_wins && ex_is_start;
+  assign o_replay = ex_wins && ex_is_replay;
+  assign o_mispredict = pd_wins || (ex_wins && !ex_is_start && !ex_is_replay);
+
+  // Select the winning position
+  assign target_fsn = pd_wins ? i_pd_redirect.fsn : i_ex_redirect.fsn;
+  assign target_fsn_plus1 = pd_wins ? i_pd_redirect.fsn + fsn_t'(1) : i_ex_redirect.fsn + fsn_t'(1);
+  assign target_slot = pd_wins ? i_pd_redirect.slot : i_ex_redirect.slot;
+
+  // Decide what the redirect does to the issue pointer
+  // A mispredict at f pulls the issue pointer back to f+1 and a replay at f pulls it back to f,
+  // never forward. Each source is compared on its own so the winner selects results rather
+  // than operands.
+  assign pd_behind_issue = issue_offset > pd_offset;
+  assign ex_behind_issue = issue_offset > ex_offset;
+  assign ex_at_issue = issue_offset == ex_offset;
+  assign rewind_mispredict = o_mispredict && (pd_wins ? pd_behind_issue : ex_behind_issue);
+  assign rewind_replay = o_replay && (ex_behind_issue || ex_at_issue);
+  assign o_issue_cancel = o_start || rewind_mispredict || rewind_replay;
+  assign issue_lag = issue_offset + ftq_cnt_t'(i_issue_choose) < ftq_cnt_t'(freed);
+
+  // Cancel a pending replay at a younger position than the mispredict
+  // A mispredict in the pending block below the replay slot leaves nothing of it to send.
+  assign pending_offset = ftq_cnt_t'(pending_fsn_r - head_r);
+  assign pending_at_issue = pending_r && pending_fsn_r == issue_r;
+  assign pending_freed = pending_r && pending_fsn_r - head_r < fsn_t'(freed);
+  assign pd_cancels_pending = pending_offset > pd_offset
+      || (pending_offset == pd_offset && pending_slot_r > i_pd_redirect.slot);
+  assign ex_cancels_pending = pending_offset > ex_offset
+      || (pending_offset == ex_offset && pending_slot_r > i_ex_redirect.slot);
+  assign pending_cancel = o_mispredict && (pd_wins ? pd_cancels_pending : ex_cancels_pending);
+
+  // Withdraw the presented block when the redirect squashes it
+  assign pres_diff = i_pres_fsn - head_r;
+  assign pres_in_flight = pres_diff < fsn_t'(occupancy);
+  assign pres_offset = ftq_cnt_t'(pres_diff);
+  assign pd_behind_pres = pres_offset > pd_offset;
+  assign ex_behind_pres = pres_offset > ex_offset;
+  assign ex_at_pres = pres_offset == ex_offset;
+  assign o_withdraw     = i_pres_valid && (o_start
+      || (o_mispredict && pres_in_flight && (pd_wins ? pd_behind_pres : ex_behind_pres))
+      || (o_replay && pres_in_flight && (ex_behind_pres || ex_at_pres)));
+
+  // Update head, issue and tail
+  always_comb begin
+    head_nxt = head_new;
+    tail_nxt = tail_r + fsn_t'(i_wr);
+    if (issue_lag) begin
+      issue_nxt = head_new;
+    end else begin
+      issue_nxt = issue_r + fsn_t'(i_issue_choose);
+    end
+
+    if (o_start) begin
+      tail_nxt  = head_new;
+      issue_nxt = head_new;
+    end else if (o_mispredict) begin
+      tail_nxt = target_fsn_plus1;
+      if (rewind_mispredict) begin
+        issue_nxt = target_fsn_plus1;
+      end
+    end else if (rewind_replay) begin
+      issue_nxt = target_fsn;
+    end
+  end
+
+  // Track the pending replay block and its start slot
+  // A replay of a block not chosen yet leaves the issue pointer alone, so the pending block can
+  // lie past the issue pointer until the pointer reaches it.
+  always_comb begin
+    pending_nxt      = pending_r;
+    pending_fsn_nxt  = pending_fsn_r;
+    pending_slot_nxt = pending_slot_r;
+    if ((i_issue_choose && pending_at_issue) || pending_freed || pending_cancel || o_start) begin
+      pending_nxt = 1'b0;
+    end
+    if (o_replay) begin
+      pending_nxt      = 1'b1;
+      pending_fsn_nxt  = target_fsn;
+      pending_slot_nxt = target_slot;
+    end
+  end
+
+  // Track the last retired slot of the head block
+  always_comb begin
+    retired_valid_nxt = retired_valid_r;
+    retired_slot_nxt  = retired_slot_r;
+    if (lane_accept[1]) begin
+      retired_valid_nxt = !i_retire[1].block_end;
+      retired_slot_nxt  = i_retire[1].slot;
+    end else if (lane_accept[0]) begin
+      retired_valid_nxt = !i_retire[0].block_end;
+      retired_slot_nxt  = i_retire[0].slot;
+    end
+    if (o_start) begin
+      retired_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_r          <= '0;
+      issue_r         <= '0;
+      tail_r          <= '0;
+      retired_valid_r <= 1'b0;
+      retired_slot_r  <= '0;
+      pending_r       <= 1'b0;
+      pending_fsn_r   <= '0;
+      pending_slot_r  <= '0;
+    end else begin
+      head_r          <= head_nxt;
+      issue_r         <= issue_nxt;
+      tail_r          <= tail_nxt;
+      retired_valid_r <= retired_valid_nxt;
+      retired_slot_r  <= retired_slot_nxt;
+      pending_r       <= pending_nxt;
+      pending_fsn_r   <= pending_fsn_nxt;
+      pending_slot_r  <= pending_slot_nxt;
+    end
+  end
+
+  assign o_replay_pending = pending_at_issue;
+  assign o_replay_slot    = pending_slot_r;
+  assign o_head           = head_r;
+  assign o_issue          = issue_r;
+  assign o_tail           = tail_r;
+  assign o_occupancy      = occupancy;
+  assign o_cache_ready    = issue_r != tail_r;
+
+  // Assertions
+  a_occupancy_within_share :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_r - head_r <= fsn_t'(i_share));
+
+  a_issue_between_head_and_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_r - head_r <= tail_r - head_r);
+
+  a_write_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) !i_wr || occupancy < i_share);
+
+  a_choose_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !i_issue_choose || o_cache_ready);
+
+  a_one_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) !(o_pd_accept && o_ex_accept));
+
+  a_pending_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_r || issue_r != tail_r);
+
+  a_redirect_error_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(o_pd_err && o_pd_accept) && !(o_ex_err && o_ex_accept));
+
+  a_pending_from_issue_to_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pending_r || (pending_fsn_r - issue_r < tail_r - issue_r));
+
+endmodule
