@@ -530,7 +530,8 @@ transferred, and ``issue[T]`` advances at the end of c.
 The choice ignores the redirects of cycle c. If a redirect accepted in c squashes the chosen block,
 or a replay rewinds past it, the choice is cancelled, nothing is presented, and the redirect's
 pointer update wins. The turn changes anyway. A block that a mispredict of the same cycle
-truncates is presented with its truncated end, as the interface document states.
+truncates is presented with the end it had at the start of the cycle, as the interface document
+states, because the request is read in the cycle of the choice.
 
 The presented request carries the thread, FSN, start PC, ``req_length(start slot, pred)``, taken,
 end slot, end type and next PC, using the truncated end when the block was truncated. The first

@@ -312,7 +312,7 @@ L0 write and L0 lookup                                          A lookup in cycl
 POT update and the check of a later block                       The check of a block sees the POT after the updates of every earlier block of its thread and of the O instances earlier in the same block
 Override and redirect of one thread in one cycle                The redirect wins
 Redirect and the cache-slot choice of a block it squashes       The choice is cancelled and the redirect's pointer update wins
-Mispredict at (f, k) and the cache-slot choice of block f       Block f is presented with its truncated end. A block f that is already presented keeps its payload until it is transferred or withdrawn
+Mispredict at (f, k) and the cache-slot choice of block f       Block f is presented with the end it had at the start of the cycle, because the choice ignores the redirects of its cycle. Later sends of f, after a replay, carry the truncated end. A block f that is already presented keeps its payload until it is transferred or withdrawn
 CTRL write that changes mode_req while a change is pending      PSLVERR, nothing written
 CTRL write that starts a mode change during the reset walk      Quiesce and mode_pending are set from the next cycle, and the drain check and the mode-change walk wait until the reset walk has ended
 Counter clear and an event in the same cycle                    The clear wins, so the counter reads 0 in the next cycle

@@ -328,19 +328,6 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     }
   }
 
-  // A block chosen in the cycle of its own truncation goes out with the truncated end
-  if (chosen >= 0 && !cancelled) {
-    const Truncation& truncation = truncations_[chosen];
-    if (truncation.valid && truncation.index == Index(chosen, payload.fsn, wires.mode)) {
-      const uint8_t start_slot = PcSlot(payload.pc);
-      payload.len = ReqLength(start_slot, truncation.slot, truncation.rvc, truncation.type);
-      payload.taken = truncation.taken;
-      payload.end_slot = truncation.slot;
-      payload.end_type = truncation.type;
-      payload.next_pc = truncation.next_pc;
-    }
-  }
-
   // Keep issue at or after head when the core retires a block it was never sent
   for (int t = 0; t < kThreads; ++t) {
     ThreadState& thread = threads_next_[t];
