@@ -81,3 +81,12 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutant rows of the units whose own tests pass in CI (see dv/mutants/mutants.tsv)
+MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w
+MUTANT_FLAGS ?=
+
+.PHONY: mutants
+
+mutants:
+	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants $(MUTANT_FLAGS) $(MUTANT_UNITS)

@@ -146,6 +146,14 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.apb_rate = 0.02;
     k.mid_resets = 1;
     k.target_blocks = 3000;
+  } else if (test == "asid_reuse") {
+    // Ten ASIDs per thread against eight map entries, so entries are reused often
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.15;
+    k.mispredict_rate = 0.02;
+    k.predecode_share = 0.2;
+    k.context_change = 0.6;
+    k.target_blocks = 6000;
   } else if (test == "program") {
   } else if (test == "soak") {
     k.shared_mode = true;
@@ -181,7 +189,8 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
 
 std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
-          "errors",      "apb",       "reset_mid",   "random_init",     "soak"};
+          "errors",      "apb",       "reset_mid",   "random_init",     "soak",
+          "asid_reuse"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {

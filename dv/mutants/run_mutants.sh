@@ -1,0 +1,217 @@
+#!/usr/bin/env bash
+# Mutant table runner
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+out=${BUILD:-$root/build}/mutants
+jobs=2
+limit=1800
+baseline=1
+keep=0
+
+usage() {
+  echo "usage: $0 [-j JOBS] [-t SECONDS] [-o DIR] [-f TABLE] [--no-baseline] [--keep] [UNIT|ID...]" >&2
+  exit 2
+}
+
+while [ $# -gt 0 ]; do
+  case $1 in
+    -j) jobs=$2; shift 2 ;;
+    -t) limit=$2; shift 2 ;;
+    -o) out=$2; shift 2 ;;
+    -f) table=$2; shift 2 ;;
+    --no-baseline) baseline=0; shift ;;
+    --keep) keep=1; shift ;;
+    -h|--help) usage ;;
+    -*) usage ;;
+    *) break ;;
+  esac
+done
+selected=" $* "
+case $out in
+  /*) ;;
+  *) out=$PWD/$out ;;
+esac
+
+# Pick the rows: all, or those whose id or unit is named
+rows=()
+while IFS=$'\t' read -r id unit file line kind operator old new test notes; do
+  case $id in ''|'#'*|id) continue ;; esac
+  if [ "$selected" = "  " ] || [[ $selected == *" $id "* ]] || [[ $selected == *" $unit "* ]]; then
+    rows+=("$id")
+  fi
+done < "$table"
+if [ ${#rows[@]} -eq 0 ]; then
+  echo "mutants: no row of $table matches:$selected" >&2
+  exit 2
+fi
+
+# Snapshot the repository files once, so that every row starts from the same tree
+mkdir -p "$out"
+rm -rf "$out/source"
+mkdir -p "$out/source"
+(cd "$root" && git ls-files -z --cached --others --exclude-standard \
+  | xargs -0 cp --parents -t "$out/source") || { echo "mutants: cannot copy the repository" >&2; exit 2; }
+echo "mutants: ${#rows[@]} rows of $table, copies in $out, $jobs jobs, time-out ${limit}s"
+
+field() {
+  awk -F'\t' -v id="$1" -v column="$2" '$1 == id { print $column }' "$table"
+}
+
+# Print "test seed verdict" for every test the target started (seed "-" for primitives); a test
+# that stopped without a verdict line (an assertion abort) failed
+verdicts() {
+  awk '
+    function close_open(verdict) { if (open != "") print open, verdict; open = "" }
+    /^(harness|ftq): running [^ ]+ seed [0-9]+/ { close_open("FAIL"); open = $3 " " $5 }
+    /^prims: running / { close_open("FAIL"); open = $3 " -" }
+    /^(PASS|FAIL) [^ ]+ seed [0-9]+/ { seed = $4; sub(/,$/, "", seed); open = $2 " " seed; close_open($1) }
+    /^ftq: [^ ]+ seed [0-9]+ (PASS|FAIL)/ { open = $2 " " $4; close_open($5) }
+    /^tb_[a-z_0-9]+: PASS/ { close_open("PASS") }
+    END { close_open("FAIL") }' "$1"
+}
+
+# True when the last step that ran was a build, so no test ran after it
+build_failed() {
+  awk '/(building|verilating)/ { built = NR } /running/ { ran = NR } END { exit !(built > ran) }' "$1"
+}
+
+run_target() {
+  local dir=$1 target=$2 status
+  local start=$SECONDS
+  (cd "$dir/repo" && timeout --kill-after=30 "$limit" \
+    make --no-print-directory BUILD="$dir/repo/build" "$target") > "$dir/make.log" 2>&1
+  status=$?
+  echo "$status $((SECONDS - start))" > "$dir/status"
+  verdicts "$dir/make.log" > "$dir/verdicts"
+  if [ $keep -eq 0 ]; then
+    rm -rf "$dir/repo/build"
+  fi
+}
+
+run_baseline() {
+  local target=$1 dir=$out/baseline_$1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -a "$out/source" "$dir/repo"
+  run_target "$dir" "$target"
+  read -r status seconds < "$dir/status"
+  echo "mutants: baseline $target exit $status, $(grep -c ' PASS$' "$dir/verdicts") passed," \
+    "$(grep -c ' FAIL$' "$dir/verdicts") failed, ${seconds}s"
+}
+
+judge() {
+  local id=$1 dir=$2 target=$3 notes=$4 status seconds base lost
+  read -r status seconds < "$dir/status"
+  base=$out/baseline_$target
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo "timeout"
+  elif [ "$status" -ne 0 ] && build_failed "$dir/make.log"; then
+    echo "no build"
+  elif [ $baseline -eq 0 ] || [ "$(cut -d' ' -f1 "$base/status")" -eq 0 ]; then
+    if [ "$status" -ne 0 ]; then
+      lost=$(awk '$3 == "FAIL" { print $1 ($2 == "-" ? "" : "/" $2) }' "$dir/verdicts" \
+        | paste -sd, -)
+      echo "killed by ${lost:-make exit $status}"
+    else
+      echo "survived${notes:+ (${notes%%:*})}"
+    fi
+  elif [ ! -s "$base/verdicts" ] || ! grep -q ' PASS$' "$base/verdicts"; then
+    echo "baseline fails"
+  else
+    # Baseline partly failing: only a test that passed there can kill
+    lost=$(grep ' PASS$' "$base/verdicts" | cut -d' ' -f1,2 | while read -r name seed; do
+      grep -qx "$name $seed PASS" "$dir/verdicts" || echo "$name/$seed"
+    done | paste -sd, -)
+    if [ -n "$lost" ]; then
+      echo "killed by $lost (baseline partly failing)"
+    else
+      echo "survived${notes:+ (${notes%%:*})} (baseline partly failing)"
+    fi
+  fi
+}
+
+run_row() {
+  local id=$1 dir=$out/row_$1
+  local file line old new target notes text number indent matches result seconds
+  file=$(field "$id" 3)
+  line=$(field "$id" 4)
+  old=$(field "$id" 7)
+  new=$(field "$id" 8)
+  target=$(field "$id" 9)
+  notes=$(field "$id" 10)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -a "$out/source" "$dir/repo"
+
+  # Find the line: in place, or moved when its text is unique in the file
+  number=
+  text=$(sed -n "${line}p" "$dir/repo/$file" 2>/dev/null)
+  if [ "$(echo "$text" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')" = "$old" ]; then
+    number=$line
+  elif [ -f "$dir/repo/$file" ]; then
+    matches=$(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' \
+      "$dir/repo/$file")
+    if [ "$(echo "$matches" | grep -c .)" -eq 1 ]; then
+      number=$matches
+    fi
+  fi
+  if [ -z "$number" ]; then
+    echo "0 0" > "$dir/status"
+    result="line gone"
+  else
+    # Apply the fault with the line's own indentation
+    indent=$(sed -n "${number}p" "$dir/repo/$file" | grep -o '^[[:space:]]*')
+    NEW="$indent$new" awk -v n="$number" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
+      "$dir/repo/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/repo/$file"
+    diff "$out/source/$file" "$dir/repo/$file" > "$dir/fault.diff"
+    run_target "$dir" "$target"
+    result=$(judge "$id" "$dir" "$target" "$notes")
+  fi
+  seconds=$(cut -d' ' -f2 "$dir/status")
+  echo "$result" > "$dir/result"
+  printf 'mutants: row %s %s %s:%s %s, %ss\n' "$id" "$target" "$file" "${number:-$line}" "$result" \
+    "$seconds"
+}
+
+# Run the unmutated targets first, then the rows, at most $jobs at a time
+run_parallel() {
+  local function=$1 running=0 item
+  shift
+  for item in "$@"; do
+    "$function" "$item" &
+    running=$((running + 1))
+    if [ $running -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+}
+
+if [ $baseline -eq 1 ]; then
+  mapfile -t targets < <(for id in "${rows[@]}"; do field "$id" 9; done | sort -u)
+  run_parallel run_baseline "${targets[@]}"
+fi
+run_parallel run_row "${rows[@]}"
+
+# Summarize: a survivor fails the run unless waived or proved equivalent
+failed=0
+declare -A counts=()
+for id in "${rows[@]}"; do
+  result=$(cat "$out/row_$id/result")
+  case $result in
+    killed*) class=killed ;;
+    "survived (waived)"*|"survived (equivalent)"*) class=accepted ;;
+    survived*) class=survived; failed=1 ;;
+    *) class=$result; failed=1 ;;
+  esac
+  counts[$class]=$((${counts[$class]:-0} + 1))
+done
+summary=
+for class in killed accepted survived "no build" "line gone" timeout "baseline fails"; do
+  summary+="${summary:+, }${counts[$class]:-0} $class"
+done
+echo "mutants: ${#rows[@]} rows: $summary"
+exit $failed
