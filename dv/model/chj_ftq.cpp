@@ -278,6 +278,14 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     thread.tail = static_cast<uint16_t>(threads_[write.tid].tail + 1);
   }
 
+  // Keep issue at or after head when the core retires a block it was never sent
+  for (int t = 0; t < kThreads; ++t) {
+    ThreadState& thread = threads_next_[t];
+    if (FsnOffset(thread.issue, thread.head) > FsnOffset(thread.tail, thread.head)) {
+      thread.issue = thread.head;
+    }
+  }
+
   // Apply the accepted redirects to the pointers
   bool cancelled = false;
   bool withdrawn = false;
@@ -325,14 +333,6 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       thread.replay_slot = redirect.slot;
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) >= FsnOffset(fsn, head));
       withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) >= FsnOffset(fsn, head));
-    }
-  }
-
-  // Keep issue at or after head when the core retires a block it was never sent
-  for (int t = 0; t < kThreads; ++t) {
-    ThreadState& thread = threads_next_[t];
-    if (FsnOffset(thread.issue, thread.head) > FsnOffset(thread.tail, thread.head)) {
-      thread.issue = thread.head;
     }
   }
 

@@ -658,6 +658,14 @@ module chj_ftq
         if (mispredict[t] || replay[t] || start[t]) begin
           seq_valid_r[t] <= 1'b0;
         end
+
+        // A retired block that was never sent pulls issue up to head
+        for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+          if (lane_accept[lane] && i_retire[lane].block_end && i_retire[lane].tid == tid_t'(t)
+              && i_retire[lane].fsn - head[t] >= issue[t] - head[t]) begin
+            seq_valid_r[t] <= 1'b0;
+          end
+        end
       end
       past_lane_accept_r <= lane_accept;
       past_fetch_hold_r  <= o_fetch_valid && !i_fetch_ready && !withdraw_now;

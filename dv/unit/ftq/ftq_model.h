@@ -167,13 +167,10 @@ struct Expected {
   bool slot_free = false;
   bool fetch_valid = false;
   FetchReq req;
-  bool req_alt_valid = false;
-  FetchReq req_alt;
   RedirectOut pd;
   RedirectOut ex;
   TrainRec tr[kLanes];
   uint32_t err_must = 0;
-  uint32_t err_may = 0;
   int ev_lo[kThreads][kEvents] = {};
   int ev_hi[kThreads][kEvents] = {};
 };
@@ -191,6 +188,10 @@ struct Block {
   uint64_t next_pc = 0;
   bool redirected = false;
   uint32_t redirect_slot = 0;
+  // A mispredict at this block cancelled a pending replay at a later slot of it
+  bool replay_cancelled = false;
+  // A replay reached this block before it was first chosen
+  bool replay_ahead = false;
 };
 
 struct ThreadState {
@@ -208,8 +209,6 @@ struct ThreadState {
 struct Stage {
   bool valid = false;
   FetchReq req;
-  bool alt_valid = false;
-  FetchReq alt;
 };
 
 // Outcome of one redirect input
@@ -218,8 +217,7 @@ enum RedirectStatus : int {
   RS_ACCEPTED,
   RS_RANGE,
   RS_DROPPED,
-  RS_LOST,
-  RS_LOST_OR_RANGE
+  RS_LOST
 };
 
 struct Plan {
@@ -232,20 +230,22 @@ struct Plan {
   // Winning redirect per thread: -1 none, else the source
   int winner[kThreads] = {-1, -1};
   uint32_t err_must = 0;
-  uint32_t err_may = 0;
   int ev_lo[kThreads][kEvents] = {};
   int ev_hi[kThreads][kEvents] = {};
+  // Drops of each thread before the 2-bit saturation
+  int raw_errors[kThreads] = {0, 0};
+  int raw_inputs_dropped = 0;
 
   bool squashes_pipe(const Inputs& in, int tid) const {
     if (winner[tid] < 0) return false;
     const RedirectIn& r = winner[tid] == SRC_PREDECODE ? in.pd : in.ex;
     return r.kind != KIND_REPLAY;
   }
-  int max_events() const {
-    int m = 0;
-    for (int t = 0; t < kThreads; t++)
-      for (int e = 0; e < kEvents; e++) m = ev_hi[t][e] > m ? ev_hi[t][e] : m;
-    return m;
+  // Mispredict or replay of the thread accepted in the cycle
+  bool moves_issue(const Inputs& in, int tid) const {
+    if (winner[tid] < 0) return false;
+    const RedirectIn& r = winner[tid] == SRC_PREDECODE ? in.pd : in.ex;
+    return r.kind != KIND_START;
   }
 };
 
@@ -271,10 +271,23 @@ struct Covers {
   uint64_t head_mispredict = 0;
   uint64_t presented_mispredict = 0;
   uint64_t ambiguous_train = 0;
-  uint64_t ambiguous_choice = 0;
-  uint64_t ambiguous_pd_error = 0;
   uint64_t start_with_block_end = 0;
   uint64_t wraps[kThreads] = {0, 0};
+  uint64_t replay_ahead = 0;
+  uint64_t replay_ahead_chosen = 0;
+  uint64_t replay_ahead_sent = 0;
+  uint64_t replay_cancel_same = 0;
+  uint64_t replay_cancel_younger = 0;
+  uint64_t replay_kept = 0;
+  uint64_t replay_kept_same = 0;
+  uint64_t resent_own_start = 0;
+  uint64_t choice_truncated = 0;
+  uint64_t start_bad_pd = 0;
+  uint64_t retire_unsent = 0;
+  uint64_t retire_unsent_redirect = 0;
+  uint64_t chosen_retired = 0;
+  uint64_t errors_saturated = 0;
+  uint64_t dropped_saturated = 0;
 };
 
 class Model {
@@ -298,6 +311,11 @@ class Model {
   uint32_t occupancy(int t) const { return age(th[t].tail, th[t].head); }
   bool empty() const { return th[0].head == th[0].tail && th[1].head == th[1].tail; }
 
+  // Presented block of thread t that is no longer in flight after the cycle's retires
+  bool stage_freed(int t, uint16_t head) const {
+    return stage.valid && stage.req.tid == t && !inflight(t, stage.req.fsn, head);
+  }
+
   // Retire and redirect decisions of one cycle, without changing state
   Plan plan(const Inputs& in) const {
     Plan p;
@@ -313,18 +331,18 @@ class Model {
       const RetireIn& r = in.ret[lane];
       if (!r.valid) continue;
       if (r.tid == 1 && in.mode == MODE_SINGLE) {
-        add_event(p, 1, EV_INPUTS_DROPPED, 1, 1);
+        add_event(p, 1, EV_INPUTS_DROPPED);
         continue;
       }
       int t = r.tid;
       if (!inflight(t, r.fsn, p.head_after[t])) {
         p.err_must |= ERR_RETIRE_RANGE;
-        add_event(p, t, EV_ERRORS, 1, 1);
+        add_event(p, t, EV_ERRORS);
         continue;
       }
       if (r.fsn != p.head_after[t] || (p.last_valid_after[t] && r.slot <= p.last_slot_after[t])) {
         p.err_must |= ERR_RETIRE_ORDER;
-        add_event(p, t, EV_ERRORS, 1, 1);
+        add_event(p, t, EV_ERRORS);
         continue;
       }
       p.ret_accepted[lane] = true;
@@ -337,7 +355,7 @@ class Model {
       }
     }
 
-    // Range check of each redirect alone
+    // Range check of each redirect alone, on the state after the retires
     auto in_range = [&](const RedirectIn& r) {
       if (r.kind == KIND_START) return true;
       if (!inflight(r.tid, r.fsn, p.head_after[r.tid])) return false;
@@ -352,7 +370,7 @@ class Model {
     p.pd_status = first_status(in.pd);
     p.ex_status = first_status(in.ex);
 
-    // Resolve two redirects of one thread
+    // Resolve two in-range redirects of one thread; an out-of-range one keeps its error
     if (p.pd_status == RS_ACCEPTED && p.ex_status == RS_ACCEPTED && in.pd.tid == in.ex.tid) {
       int t = in.pd.tid;
       if (in.ex.kind == KIND_START) {
@@ -367,37 +385,27 @@ class Model {
         }
       }
     }
-    // A start wins over a predecode redirect that fails its own range check; whether that
-    // predecode redirect still raises its error is read two ways, so both are allowed
-    if (p.pd_status == RS_RANGE && p.ex_status == RS_ACCEPTED && in.pd.tid == in.ex.tid &&
-        in.ex.kind == KIND_START) {
-      p.pd_status = RS_LOST_OR_RANGE;
-    }
 
     // Errors and events of the redirects
     auto account = [&](const RedirectIn& r, int status, int src) {
       switch (status) {
         case RS_DROPPED:
-          add_event(p, 1, EV_INPUTS_DROPPED, 1, 1);
+          add_event(p, 1, EV_INPUTS_DROPPED);
           break;
         case RS_RANGE:
           p.err_must |= ERR_REDIRECT_RANGE;
-          add_event(p, r.tid, EV_ERRORS, 1, 1);
-          break;
-        case RS_LOST_OR_RANGE:
-          p.err_may |= ERR_REDIRECT_RANGE;
-          add_event(p, r.tid, EV_ERRORS, 0, 1);
+          add_event(p, r.tid, EV_ERRORS);
           break;
         case RS_ACCEPTED:
           p.winner[r.tid] = src;
           if (r.kind == KIND_START) {
-            add_event(p, r.tid, EV_REDIR_START, 1, 1);
+            add_event(p, r.tid, EV_REDIR_START);
           } else if (r.kind == KIND_REPLAY) {
-            add_event(p, r.tid, EV_REDIR_REPLAY, 1, 1);
+            add_event(p, r.tid, EV_REDIR_REPLAY);
           } else if (src == SRC_PREDECODE) {
-            add_event(p, r.tid, EV_REDIR_PREDECODE, 1, 1);
+            add_event(p, r.tid, EV_REDIR_PREDECODE);
           } else {
-            add_event(p, r.tid, EV_REDIR_EXECUTE, 1, 1);
+            add_event(p, r.tid, EV_REDIR_EXECUTE);
           }
           break;
         default:
@@ -406,7 +414,16 @@ class Model {
     };
     account(in.pd, p.pd_status, SRC_PREDECODE);
     account(in.ex, p.ex_status, SRC_EXECUTE);
-    p.err_may &= ~p.err_must;
+
+    // Four drops in one cycle add 3, the largest 2-bit increment
+    p.raw_inputs_dropped = p.ev_hi[1][EV_INPUTS_DROPPED];
+    for (int t = 0; t < kThreads; t++) {
+      p.raw_errors[t] = p.ev_hi[t][EV_ERRORS];
+      for (int ev : {int(EV_ERRORS), int(EV_INPUTS_DROPPED)}) {
+        p.ev_lo[t][ev] = p.ev_lo[t][ev] > 3 ? 3 : p.ev_lo[t][ev];
+        p.ev_hi[t][ev] = p.ev_hi[t][ev] > 3 ? 3 : p.ev_hi[t][ev];
+      }
+    }
     return p;
   }
 
@@ -443,16 +460,17 @@ class Model {
     e.empty = empty();
     e.fetch_valid = stage.valid;
     e.req = stage.req;
-    e.req_alt_valid = stage.alt_valid;
-    e.req_alt = stage.alt;
     e.slot_free = !stage.valid || in.fetch_ready;
     for (int lane = 0; lane < kLanes; lane++) e.tr[lane] = tr_cur[lane];
     e.err_must = p.err_must;
-    e.err_may = p.err_may;
     for (int t = 0; t < kThreads; t++) {
       for (int ev = 0; ev < kEvents; ev++) {
         e.ev_lo[t][ev] = p.ev_lo[t][ev];
         e.ev_hi[t][ev] = p.ev_hi[t][ev];
+        if (ev != EV_ERRORS && ev != EV_INPUTS_DROPPED && p.ev_hi[t][ev] > 3) {
+          fault = "model counted more than 3 of an event that cannot saturate";
+          return e;
+        }
       }
     }
     // The blocks event may be counted by the FTQ or by the pipe
@@ -484,11 +502,25 @@ class Model {
     // Covers of the cycle
     if (p.winner[0] >= 0 && p.winner[1] >= 0) cov.two_threads_redirect++;
     if (p.pd_status == RS_LOST || p.ex_status == RS_LOST) cov.lost_redirects++;
-    if (p.pd_status == RS_LOST_OR_RANGE) cov.ambiguous_pd_error++;
+    if (p.pd_status == RS_RANGE && p.ex_status == RS_ACCEPTED && in.ex.kind == KIND_START &&
+        in.pd.tid == in.ex.tid)
+      cov.start_bad_pd++;
     if (p.err_must & ERR_REDIRECT_RANGE) cov.redirect_range++;
     if (p.err_must & ERR_RETIRE_RANGE) cov.retire_range++;
     if (p.err_must & ERR_RETIRE_ORDER) cov.retire_order++;
     if (p.ev_hi[1][EV_INPUTS_DROPPED] > 0) cov.inputs_dropped++;
+    if (p.raw_errors[0] > 3 || p.raw_errors[1] > 3) cov.errors_saturated++;
+    if (p.raw_inputs_dropped > 3) cov.dropped_saturated++;
+
+    // Cases the specification leaves open are kept out of the stimulus
+    for (int t = 0; t < kThreads; t++) {
+      if (p.winner[t] < 0) continue;
+      const RedirectIn& r = p.winner[t] == SRC_PREDECODE ? in.pd : in.ex;
+      if (r.kind != KIND_START && stage_freed(t, p.head_after[t])) {
+        fault = "testbench redirected a thread whose presented block is already retired";
+        return e;
+      }
+    }
 
     // Transfer of the presented request
     bool transfer = stage.valid && in.fetch_ready;
@@ -496,12 +528,9 @@ class Model {
 
     // Cache-slot choice on state at the start of the cycle
     bool chosen = false;
-    bool cancelled = false;
     int ct = in.grant_tid;
     uint16_t g = 0;
     FetchReq creq;
-    bool calt_valid = false;
-    FetchReq calt;
     bool consume_replay = false;
     if (in.grant_valid) {
       ThreadState& s = th[ct];
@@ -510,6 +539,11 @@ class Model {
         return e;
       }
       g = s.issue;
+      // Whether a redirect squashes a chosen block that a record of the same cycle retires is left open
+      if (!inflight(ct, g, p.head_after[ct]) && p.moves_issue(in, ct)) {
+        fault = "testbench chose a block retired in the cycle of a redirect of its thread";
+        return e;
+      }
       const Block& b = s.blocks.at(g);
       uint32_t start_slot = b.start_slot;
       if (s.replay_pending && s.replay_fsn == g) {
@@ -518,6 +552,40 @@ class Model {
       }
       creq = make_req(ct, g, b, start_slot);
       chosen = true;
+    }
+
+    // Choice cancelled by a redirect of its thread
+    bool cancelled = false;
+    if (chosen && p.winner[ct] >= 0) {
+      const RedirectIn& r = p.winner[ct] == SRC_PREDECODE ? in.pd : in.ex;
+      uint16_t ga = age(g, p.head_after[ct]);
+      uint16_t fa = age(r.fsn, p.head_after[ct]);
+      if (r.kind == KIND_START) {
+        cancelled = true;
+      } else if (r.kind == KIND_MISPREDICT) {
+        cancelled = ga > fa;
+      } else {
+        cancelled = ga >= fa;
+      }
+    }
+    if (cancelled) cov.cancelled++;
+
+    // Issue pointer and replay slot of a choice that stands; a retire of the cycle may then pull issue further
+    if (chosen && !cancelled) {
+      ThreadState& s = th[ct];
+      Block& b = s.blocks.at(g);
+      s.issue++;
+      if (consume_replay) {
+        s.replay_pending = false;
+        cov.replay_slot_sent++;
+        if (b.replay_ahead) cov.replay_ahead_sent++;
+      } else if (b.replay_cancelled) {
+        cov.resent_own_start++;
+      }
+      b.replay_ahead = false;
+      b.replay_cancelled = false;
+      if (b.redirected) cov.truncated_sent++;
+      if (!inflight(ct, g, p.head_after[ct])) cov.chosen_retired++;
     }
 
     // Retire records, lane 0 first
@@ -553,9 +621,20 @@ class Model {
     }
     if (block_ends[0] + block_ends[1] == 2) cov.two_block_ends++;
     for (int t = 0; t < kThreads; t++) {
-      if (th[t].head != p.head_after[t]) {
+      ThreadState& s = th[t];
+      if (s.head != p.head_after[t]) {
         fault = "model retire replay differs from its plan";
         return e;
+      }
+
+      // A retired block is never sent again, so its pending replay goes with it
+      if (s.replay_pending && !inflight(t, s.replay_fsn, s.head)) s.replay_pending = false;
+
+      // Issue follows head past blocks retired before they were sent
+      if (age(s.issue, s.head) > age(s.tail, s.head)) {
+        s.issue = s.head;
+        cov.retire_unsent++;
+        if (p.winner[t] >= 0) cov.retire_unsent_redirect++;
       }
     }
 
@@ -566,7 +645,7 @@ class Model {
       ThreadState& s = th[t];
       cov.redirects[r.kind][p.winner[t]]++;
       if (r.kind == KIND_START && block_ends[t] > 0) cov.start_with_block_end++;
-      bool chosen_here = chosen && ct == t;
+      bool stands_here = chosen && !cancelled && ct == t;
       bool stage_here = stage.valid && !transfer && stage.req.tid == t;
       if (r.kind == KIND_MISPREDICT) {
         uint16_t f = r.fsn;
@@ -577,21 +656,30 @@ class Model {
           s.blocks.erase(x);
           cov.squashed_blocks++;
         }
-        uint16_t issue_after = s.issue;
-        if (chosen_here) {
-          if (age(g, s.head) > fa) {
-            cancelled = true;
+        s.tail = uint16_t(f + 1);
+        if (age(s.issue, s.head) > age(s.tail, s.head)) s.issue = s.tail;
+
+        // Pending replay after the mispredict position
+        if (s.replay_pending) {
+          uint16_t ra = age(s.replay_fsn, s.head);
+          if (ra > fa) {
+            s.replay_pending = false;
+            cov.replay_cancel_younger++;
+          } else if (ra == fa && s.replay_slot > r.slot) {
+            s.replay_pending = false;
+            s.blocks.at(f).replay_cancelled = true;
+            cov.replay_cancel_same++;
           } else {
-            issue_after = uint16_t(s.issue + 1);
+            cov.replay_kept++;
+            if (ra == fa) cov.replay_kept_same++;
           }
         }
-        s.tail = uint16_t(f + 1);
-        s.issue = age(issue_after, s.head) < age(s.tail, s.head) ? issue_after : s.tail;
-        if (s.replay_pending && age(s.replay_fsn, s.head) > fa) s.replay_pending = false;
         if (stage_here && age(stage.req.fsn, s.head) > fa) {
           stage.valid = false;
           cov.withdrawn++;
         }
+
+        // Truncate block f; a choice of f in this cycle keeps the old end
         Block& b = s.blocks.at(f);
         b.end_slot = r.slot;
         b.end_rvc = r.rvc;
@@ -600,12 +688,7 @@ class Model {
         b.next_pc = r.pc;
         b.redirected = true;
         b.redirect_slot = r.slot;
-        if (chosen_here && !cancelled && g == f) {
-          uint32_t start_slot = consume_replay ? s.replay_slot : b.start_slot;
-          calt = make_req(t, g, b, start_slot);
-          calt_valid = calt != creq;
-          if (calt_valid) cov.ambiguous_choice++;
-        }
+        if (stands_here && g == f && make_req(t, g, b, creq.pc & 15) != creq) cov.choice_truncated++;
         for (int lane = 0; lane < kLanes; lane++) {
           TrainRec& tr = tr_next[lane];
           if (tr.valid && tr.rec.tid == t && tr.rec.fsn == f &&
@@ -619,16 +702,23 @@ class Model {
       } else if (r.kind == KIND_REPLAY) {
         uint16_t f = r.fsn;
         uint16_t fa = age(f, s.head);
-        if (age(s.issue, s.head) < fa) {
-          fault = "testbench replayed a block past the issue pointer";
+        if (s.replay_pending && age(s.replay_fsn, s.head) < fa) {
+          fault = "testbench replayed a block younger than a pending replay of its thread";
           return e;
         }
-        if (chosen_here && age(g, s.head) >= fa) cancelled = true;
+        uint16_t issue_start = stands_here ? uint16_t(s.issue - 1) : s.issue;
+        if (age(issue_start, s.head) < fa) {
+          s.blocks.at(f).replay_ahead = true;
+          cov.replay_ahead++;
+          if (stands_here) cov.replay_ahead_chosen++;
+        } else {
+          s.blocks.at(f).replay_ahead = false;
+        }
+        if (age(s.issue, s.head) > fa) s.issue = f;
         if (stage_here && age(stage.req.fsn, s.head) >= fa) {
           stage.valid = false;
           cov.withdrawn++;
         }
-        s.issue = f;
         s.replay_pending = true;
         s.replay_fsn = f;
         s.replay_slot = r.slot;
@@ -641,24 +731,11 @@ class Model {
         s.issue = s.head;
         s.last_valid = false;
         s.replay_pending = false;
-        if (chosen_here) cancelled = true;
         if (stage_here) {
           stage.valid = false;
           cov.withdrawn++;
         }
       }
-    }
-    if (cancelled) cov.cancelled++;
-
-    // Issue pointer and replay slot of a choice that stands
-    if (chosen && !cancelled) {
-      ThreadState& s = th[ct];
-      if (p.winner[ct] < 0) s.issue++;
-      if (consume_replay && s.replay_pending && s.replay_fsn == g) {
-        s.replay_pending = false;
-        cov.replay_slot_sent++;
-      }
-      if (s.blocks.at(g).redirected) cov.truncated_sent++;
     }
 
     // Output stage
@@ -666,8 +743,6 @@ class Model {
     if (chosen && !cancelled) {
       stage.valid = true;
       stage.req = creq;
-      stage.alt_valid = calt_valid;
-      stage.alt = calt;
     }
 
     // s2 write
@@ -701,16 +776,10 @@ class Model {
     return e;
   }
 
-  // Keep the request variant that the design chose when both were allowed
-  void lock_stage(bool alt) {
-    if (alt) stage.req = stage.alt;
-    stage.alt_valid = false;
-  }
-
  private:
-  static void add_event(Plan& p, int t, int ev, int lo, int hi) {
-    p.ev_lo[t][ev] += lo;
-    p.ev_hi[t][ev] += hi;
+  static void add_event(Plan& p, int t, int ev) {
+    p.ev_lo[t][ev]++;
+    p.ev_hi[t][ev]++;
   }
 };
 

@@ -21,7 +21,7 @@ using namespace ftq;
 namespace {
 
 // Redirect target choices
-enum Target : int { TGT_RANDOM = 0, TGT_HEAD, TGT_PRESENTED, TGT_ISSUE, TGT_LAST, TGT_COUNT };
+enum Target : int { TGT_RANDOM = 0, TGT_HEAD, TGT_PRESENTED, TGT_ISSUE, TGT_LAST, TGT_REPLAY, TGT_COUNT };
 
 struct Config {
   double p_ready = 0.8;
@@ -37,7 +37,11 @@ struct Config {
   double p_pair = 0.0;
   double p_bad = 0.0;
   double p_t1_single = 0.0;
-  double w_target[TGT_COUNT] = {1, 0, 0, 0, 0};
+  double p_replay_ahead = 0.0;
+  double p_retire_unsent = 0.0;
+  double p_burst = 0.0;
+  double p_start_bad_pd = 0.0;
+  double w_target[TGT_COUNT] = {1, 0, 0, 0, 0, 0};
 };
 
 Config quiet_config() {
@@ -68,7 +72,7 @@ struct Proj {
 class Bench {
  public:
   Bench(VerilatedContext* context, std::string test, uint64_t seed)
-      : top_(new Vtb_ftq(context)), test_(std::move(test)), seed_(seed), rng_(seed) {
+      : context_(context), top_(new Vtb_ftq(context)), test_(std::move(test)), seed_(seed), rng_(seed) {
     static_assert(sizeof(top_->i_wr_meta) == sizeof(uint32_t) * kMetaWords, "meta_t width");
     static_assert(sizeof(top_->i_wr_ckpt) == sizeof(uint32_t) * kCkptWords, "ckpt_t width");
     top_->clk = 0;
@@ -85,6 +89,7 @@ class Bench {
   bool failed = false;
   std::string failure;
   std::function<void(Inputs&)> hook;
+  std::function<void(Inputs&)> every;
 
   const std::string& test() const { return test_; }
   uint64_t seed() const { return seed_; }
@@ -102,6 +107,7 @@ class Bench {
     if (failed) return false;
     if (cycle >= max_cycles) return fail("cycle watchdog expired");
     Inputs in = generate(rst_n);
+    if (every && rst_n) every(in);
     if (hook) {
       auto h = hook;
       hook = nullptr;
@@ -112,20 +118,7 @@ class Bench {
     // The isolation unit marks every start as a context change
     if (in.ex.valid && in.ex.kind == KIND_START) in.ex_ctx_change = true;
 
-    // Keep per-cycle event counts within a 2-bit field
     Plan p = model.plan(in);
-    while (p.max_events() > 3) {
-      if (in.ret[1].valid) {
-        in.ret[1].valid = false;
-      } else if (in.ret[0].valid) {
-        in.ret[0].valid = false;
-      } else if (in.pd.valid) {
-        in.pd.valid = false;
-      } else {
-        in.ex.valid = false;
-      }
-      p = model.plan(in);
-    }
 
     // Drop the s2 write that a same-cycle redirect of its thread squashes, as the pipe does
     if (in.rst_n && in.wr.valid && p.squashes_pipe(in, in.wr.tid)) in.wr.valid = false;
@@ -135,9 +128,11 @@ class Bench {
     if (in.rst_n) {
       bool slot_free = !model.stage.valid || in.fetch_ready;
       bool eligible[kThreads];
+      // Choose a block that a record of the same cycle frees only when no redirect of its thread comes too
       for (int t = 0; t < kThreads; t++) {
         eligible[t] = slot_free && model.th[t].issue != model.th[t].tail && !in.stall[t] &&
-                      (in.mode == MODE_SHARED || t == 0);
+                      (in.mode == MODE_SHARED || t == 0) &&
+                      (model.inflight(t, model.th[t].issue, p.head_after[t]) || !p.moves_issue(in, t));
       }
       if (eligible[0] && eligible[1]) {
         in.grant_valid = true;
@@ -154,6 +149,7 @@ class Bench {
     drive(in);
     top_->clk = 0;
     top_->eval();
+    if (context_->gotError()) return fail("design assertion failed");
 
     bool transfer = model.stage.valid && in.fetch_ready && in.rst_n;
     FetchReq transferred = model.stage.req;
@@ -164,6 +160,7 @@ class Bench {
 
     top_->clk = 1;
     top_->eval();
+    if (context_->gotError()) return fail("design assertion failed at the clock edge ending this cycle");
 
     // Testbench view of what the cache has received
     if (!in.rst_n) {
@@ -171,6 +168,14 @@ class Bench {
       rr_last_ = 1;
     } else {
       if (transfer) transferred_[transferred.tid] = uint16_t(transferred.fsn + 1);
+
+      // Blocks retired before they were sent count as received; the FSN distances here stay far
+      // below 2^15, so the sign of the difference tells behind head from past tail
+      for (int t = 0; t < kThreads; t++) {
+        if (int16_t(uint16_t(transferred_[t] - model.th[t].head)) < 0) transferred_[t] = model.th[t].head;
+      }
+
+      // Squashed and replayed blocks go out again
       for (int t = 0; t < kThreads; t++) {
         if (p.winner[t] < 0) continue;
         const RedirectIn& r = p.winner[t] == SRC_PREDECODE ? in.pd : in.ex;
@@ -286,6 +291,7 @@ class Bench {
   }
 
  private:
+  VerilatedContext* context_;
   std::unique_ptr<Vtb_ftq> top_;
   std::string test_;
   uint64_t seed_;
@@ -394,6 +400,10 @@ class Bench {
       if (bern(cfg.p_pd)) in.pd = gen_redirect(SRC_PREDECODE, proj, -1);
       if (bern(cfg.p_ex)) in.ex = gen_redirect(SRC_EXECUTE, proj, -1);
     }
+    if (in.ex.valid && in.ex.kind == KIND_START && bern(cfg.p_start_bad_pd)) {
+      in.pd = range_error_redirect(in.ex.tid, SRC_PREDECODE, proj[in.ex.tid]);
+    }
+    if (bern(cfg.p_burst)) four_drops(in, proj);
     in.ex_cid = uniform(0, 7);
     in.ex_ctx_change = in.ex.kind == KIND_START || bern(0.3);
     if (bern(cfg.p_write)) {
@@ -411,12 +421,16 @@ class Bench {
   RetireIn gen_retire(Proj* proj) {
     if (bern(cfg.p_bad)) return bad_retire(proj);
     if (mode == MODE_SINGLE && bern(cfg.p_t1_single)) return random_record(1, uint16_t(rand64()));
+    // Sometimes retire blocks never sent, but never the presented one
+    bool unsent = bern(cfg.p_retire_unsent);
     int cand[kThreads];
     int n = 0;
     for (int t = 0; t < kThreads; t++) {
       if (!active(t)) continue;
+      uint16_t occ = age(model.th[t].tail, proj[t].head);
       uint16_t done = age(transferred_[t], proj[t].head);
-      if (done > 0 && done <= age(model.th[t].tail, proj[t].head)) cand[n++] = t;
+      bool presented = model.stage.valid && model.stage.req.tid == t;
+      if ((done > 0 && done <= occ) || (unsent && !presented && occ > 0)) cand[n++] = t;
     }
     RetireIn r;
     if (n == 0) return r;
@@ -474,13 +488,32 @@ class Bench {
     return r;
   }
 
+  // Age of the issue pointer from the projected head, which a retire of the cycle may move past it
+  uint16_t issue_age(int t, const Proj& pj) const {
+    const ThreadState& s = model.th[t];
+    uint16_t a = age(s.issue, pj.head);
+    return a > age(s.tail, pj.head) ? 0 : a;
+  }
+
   // FSN age from the projected head of a redirect target
   bool pick_target(int t, const Proj& pj, bool replay, uint16_t* fsn) {
     const ThreadState& s = model.th[t];
     uint16_t occ = age(s.tail, pj.head);
     if (occ == 0) return false;
     uint16_t limit = occ - 1;
-    if (replay) limit = std::min<uint16_t>(limit, age(s.issue, pj.head));
+    if (replay) {
+      // A replay younger than a pending replay of its thread is left open, so stay at or before it
+      if (s.replay_pending && model.inflight(t, s.replay_fsn, pj.head)) {
+        limit = std::min<uint16_t>(limit, age(s.replay_fsn, pj.head));
+      }
+      // Mostly blocks already chosen, sometimes blocks not sent yet
+      uint16_t ia = issue_age(t, pj);
+      if (bern(cfg.p_replay_ahead) && ia < limit) {
+        *fsn = uint16_t(pj.head + uniform(ia + 1, limit));
+        return true;
+      }
+      limit = std::min(limit, ia);
+    }
     double total = 0;
     for (double w : cfg.w_target) total += w;
     double x = std::uniform_real_distribution<double>(0, total)(rng_);
@@ -492,10 +525,13 @@ class Bench {
     } else if (kind == TGT_PRESENTED && model.stage.valid && model.stage.req.tid == t &&
                age(model.stage.req.fsn, pj.head) <= limit) {
       a = age(model.stage.req.fsn, pj.head);
-    } else if (kind == TGT_ISSUE && age(s.issue, pj.head) <= limit) {
-      a = age(s.issue, pj.head);
+    } else if (kind == TGT_ISSUE) {
+      a = std::min(issue_age(t, pj), limit);
     } else if (kind == TGT_LAST) {
       a = limit;
+    } else if (kind == TGT_REPLAY && s.replay_pending && model.inflight(t, s.replay_fsn, pj.head) &&
+               age(s.replay_fsn, pj.head) <= limit) {
+      a = age(s.replay_fsn, pj.head);
     }
     *fsn = uint16_t(pj.head + a);
     return true;
@@ -536,13 +572,13 @@ class Bench {
       return r;
     }
     const Proj& pj = proj[t];
+    if (model.stage_freed(t, pj.head)) return RedirectIn();
     uint16_t f;
     if (!pick_target(t, pj, kind == KIND_REPLAY, &f)) return RedirectIn();
     const ThreadState& s = model.th[t];
     const Block& b = s.blocks.at(f);
     uint32_t lo = b.start_slot;
     if (f == pj.head && pj.last_valid) lo = std::max(lo, pj.last_slot + 1);
-    if (kind == KIND_MISPREDICT && s.replay_pending && s.replay_fsn == f) lo = std::max(lo, s.replay_slot);
     if (lo > b.end_slot) return RedirectIn();
     r.valid = true;
     r.fsn = f;
@@ -590,6 +626,82 @@ class Bench {
     return r;
   }
 
+ public:
+  // Redirect of thread t that fails its range check
+  RedirectIn range_error_redirect(int t, uint32_t src, const Proj& pj) {
+    const ThreadState& s = model.th[t];
+    RedirectIn r;
+    r.valid = true;
+    r.tid = t;
+    r.kind = src == SRC_PREDECODE ? uint32_t(KIND_MISPREDICT) : uniform(0, 1);
+    r.type = uniform(BR_NONE, BR_ICALL);
+    r.rvc = uniform(0, 1);
+    r.taken = uniform(0, 1);
+    r.pc = rand64() & kPcMask;
+    r.priv = random_priv();
+    r.asid = uniform(0, 0xffff);
+    uint16_t occ = age(s.tail, pj.head);
+    if (occ > 0 && bern(0.5)) {
+      uint16_t f = uint16_t(pj.head + uniform(0, occ - 1));
+      const Block& b = s.blocks.at(f);
+      if (b.start_slot > 0 || b.end_slot < 15) {
+        r.fsn = f;
+        r.slot = b.start_slot > 0 && (b.end_slot == 15 || bern(0.5)) ? uniform(0, b.start_slot - 1)
+                                                                      : uniform(b.end_slot + 1, 15);
+        return r;
+      }
+    }
+    r.fsn = bern(0.5) ? uint16_t(s.tail + uniform(0, 40)) : uint16_t(pj.head - 1 - uniform(0, 40));
+    r.slot = uniform(0, 15);
+    return r;
+  }
+
+  // Retire record of thread t for an FSN that is not in flight
+  RetireIn range_error_retire(int t, const Proj& pj) {
+    RetireIn r = random_record(t, 0);
+    r.fsn = bern(0.5) ? uint16_t(model.th[t].tail + uniform(0, 40)) : uint16_t(pj.head - 1 - uniform(0, 40));
+    return r;
+  }
+
+  // Four dropped inputs in one cycle: all of thread 1 in single-thread mode, or four errors of one thread
+  void four_drops(Inputs& in, const Proj* proj, int kind = -1) {
+    if (kind < 0) kind = mode == MODE_SINGLE && bern(0.5) ? 0 : 1;
+    if (kind == 0) {
+      RedirectIn r;
+      r.valid = true;
+      r.tid = 1;
+      r.fsn = uint16_t(rand64());
+      r.slot = uniform(0, 15);
+      r.pc = rand64() & kPcMask;
+      in.pd = r;
+      in.ex = r;
+      in.ex.kind = uniform(0, 2);
+      in.ret[0] = random_record(1, uint16_t(rand64()));
+      in.ret[1] = random_record(1, uint16_t(rand64()));
+      return;
+    }
+    int t = mode == MODE_SHARED ? int(uniform(0, 1)) : 0;
+    Proj pj;
+    if (proj) pj = proj[t];
+    pj.head = model.th[t].head;
+    in.ret[0] = range_error_retire(t, pj);
+    in.ret[1] = range_error_retire(t, pj);
+    in.pd = range_error_redirect(t, SRC_PREDECODE, pj);
+    in.ex = range_error_redirect(t, SRC_EXECUTE, pj);
+  }
+
+  // Block with a low start slot and a high end slot, so that slots can be picked on both sides
+  WriteIn wide_write(int t) {
+    WriteIn w = random_write(t);
+    w.start_pc = (w.start_pc & ~uint64_t(15)) | uniform(0, 3);
+    w.pred.end_slot = uniform(11, 15);
+    w.pred.end_type = uniform(BR_COND, BR_ICALL);
+    w.pred.end_rvc = uniform(0, 1);
+    w.pred.taken = w.pred.end_type == BR_COND ? uniform(0, 1) : 1;
+    return w;
+  }
+
+ private:
   void drive(const Inputs& in) {
     Vtb_ftq& d = *top_;
     d.rst_n = in.rst_n;
@@ -763,15 +875,7 @@ class Bench {
     // Fetch request payload
     if (e.fetch_valid) {
       FetchReq seen = seen_req();
-      if (seen == e.req) {
-        if (e.req_alt_valid) lock_if_same(e, false);
-      } else if (e.req_alt_valid && seen == e.req_alt) {
-        lock_if_same(e, true);
-      } else {
-        std::string exp = e.req.str();
-        if (e.req_alt_valid) exp += " or " + e.req_alt.str();
-        return mismatch("o_fetch_req", exp, seen.str());
-      }
+      if (seen != e.req) return mismatch("o_fetch_req", e.req.str(), seen.str());
     }
 
     // Accepted redirects
@@ -793,12 +897,7 @@ class Bench {
     if (!ok) return false;
 
     // Errors
-    uint32_t err = d.o_err;
-    if ((err & ~(e.err_must | e.err_may)) != 0 || (err & e.err_must) != e.err_must) {
-      std::string exp = hex(e.err_must);
-      if (e.err_may) exp += " (may also set " + hex(e.err_may) + ")";
-      return mismatch("o_err", exp, hex(err));
-    }
+    if (!check("o_err", e.err_must, d.o_err)) return false;
 
     // Events, every field of both threads
     for (int t = 0; t < kThreads; t++) {
@@ -814,11 +913,6 @@ class Bench {
       if ((ev >> (2 * kEvents)) != 0) return mismatch("o_events[" + std::to_string(t) + "] upper bits", "0", hex(ev));
     }
     return true;
-  }
-
-  void lock_if_same(const Expected& e, bool alt) {
-    Stage& s = model.stage;
-    if (s.valid && s.alt_valid && s.req == e.req && s.alt == e.req_alt) model.lock_stage(alt);
   }
 
   // Block-end records seen on the design's outputs come in FSN order per thread
@@ -1345,6 +1439,311 @@ bool test_random_init(Bench& b) {
   return true;
 }
 
+// Settled corners
+
+Proj current_proj(const Bench& b, int t) {
+  Proj pj;
+  pj.head = b.model.th[t].head;
+  pj.last_valid = b.model.th[t].last_valid;
+  pj.last_slot = b.model.th[t].last_slot;
+  return pj;
+}
+
+RedirectIn redirect_at(Bench& b, int t, uint32_t kind, uint16_t fsn, uint32_t slot) {
+  RedirectIn r;
+  r.valid = true;
+  r.tid = t;
+  r.kind = kind;
+  r.fsn = fsn;
+  r.slot = slot;
+  r.type = b.uniform(BR_NONE, BR_ICALL);
+  r.rvc = b.uniform(0, 1);
+  r.taken = b.uniform(0, 1);
+  r.pc = b.rand64() & kPcMask;
+  r.priv = 1;
+  r.asid = 7;
+  return r;
+}
+
+// Send the first blocks of thread t, then hold t away from the cache while more are written
+bool fill_unsent(Bench& b, int t, uint16_t sent, uint16_t unsent) {
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  b.every = [&b, t, sent](Inputs& in) {
+    in.stall[1 - t] = true;
+    if (age(b.model.th[t].tail, b.model.th[t].head) < sent) in.wr = b.wide_write(t);
+  };
+  if (!b.run_until([&] { return age(b.transferred_end(t), b.model.th[t].head) >= sent && !b.model.stage.valid; },
+                   300, "blocks sent"))
+    return false;
+  uint16_t total = uint16_t(sent + unsent);
+  b.every = [&b, t, total](Inputs& in) {
+    in.stall[0] = true;
+    in.stall[1] = true;
+    if (b.model.occupancy(t) < total) in.wr = b.wide_write(t);
+  };
+  if (!b.run_until([&] { return b.model.occupancy(t) >= total && !b.model.stage.valid; }, 300, "blocks written"))
+    return false;
+  b.every = [](Inputs& in) {
+    in.stall[0] = true;
+    in.stall[1] = true;
+  };
+  return true;
+}
+
+// Let thread t send until block fsn has gone out, then retire everything
+bool release_and_drain(Bench& b, int t, uint16_t fsn) {
+  b.every = nullptr;
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  if (b.model.inflight(t, fsn, b.model.th[t].head)) {
+    uint16_t target = uint16_t(fsn + 1);
+    if (!b.run_until([&] { return age(b.transferred_end(t), b.model.th[t].head) >= age(target, b.model.th[t].head); },
+                     300, "block sent"))
+      return false;
+  }
+  return b.drain();
+}
+
+// A replay at a block that has not been sent leaves issue alone, and the block later goes out from the replay slot
+bool corner_replay_ahead(Bench& b, int t, int variant) {
+  if (!fill_unsent(b, t, 2, 8)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t f = uint16_t(s.issue + 1 + variant % 3);
+  const Block& blk = s.blocks.at(f);
+  uint32_t k = b.uniform(blk.start_slot + 1, blk.end_slot);
+  bool choose = variant % 2 == 1;
+  b.hook = [&b, t, f, k, choose](Inputs& in) {
+    clear_inputs(in);
+    in.ex = redirect_at(b, t, KIND_REPLAY, f, k);
+    in.stall[t] = !choose;
+  };
+  if (!b.step()) return false;
+  return release_and_drain(b, t, f);
+}
+
+// A mispredict of the thread of a pending replay cancels the replay when the replay lies after it
+bool corner_mispredict_after_replay(Bench& b, int t, int variant) {
+  if (!fill_unsent(b, t, 6, 2)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t f = uint16_t(s.head + 2);
+  const Block& blk = s.blocks.at(f);
+  uint32_t k = b.uniform(blk.start_slot + 1, blk.end_slot);
+  b.hook = [&b, t, f, k](Inputs& in) {
+    clear_inputs(in);
+    in.ex = redirect_at(b, t, KIND_REPLAY, f, k);
+  };
+  if (!b.step()) return false;
+  uint16_t mf = f;
+  uint32_t mk = 0;
+  switch (variant % 4) {
+    case 0:
+      mk = b.uniform(blk.start_slot, k - 1);
+      break;
+    case 1:
+      mk = b.uniform(k, blk.end_slot);
+      break;
+    case 2:
+      mf = uint16_t(f - 1);
+      mk = s.blocks.at(mf).end_slot;
+      break;
+    default:
+      mf = uint16_t(f + 1);
+      mk = s.blocks.at(mf).start_slot;
+      break;
+  }
+  bool predecode = variant / 4 % 2 == 1;
+  b.hook = [&b, t, mf, mk, predecode](Inputs& in) {
+    clear_inputs(in);
+    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, mf, mk);
+    if (predecode) {
+      in.pd = r;
+    } else {
+      in.ex = r;
+    }
+  };
+  if (!b.step()) return false;
+  return release_and_drain(b, t, mf);
+}
+
+// A block chosen in the cycle of its truncation goes out with its old end, and later sends carry the new one
+bool corner_choice_truncated(Bench& b, int t, int variant) {
+  if (!fill_unsent(b, t, 1, 4)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t f = s.issue;
+  const Block& blk = s.blocks.at(f);
+  uint32_t k = b.uniform(blk.start_slot, blk.end_slot);
+  bool predecode = variant % 2 == 1;
+  b.hook = [&b, t, f, k, predecode](Inputs& in) {
+    clear_inputs(in);
+    in.stall[t] = false;
+    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, k);
+    if (predecode) {
+      in.pd = r;
+    } else {
+      in.ex = r;
+    }
+  };
+  if (!b.step()) return false;
+  if (!b.model.stage.valid || b.model.stage.req.fsn != f) return b.fail("testbench: block not chosen with its truncation");
+  b.every = nullptr;
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  if (!b.run_until([&] { return !b.model.stage.valid; }, 10, "transfer")) return false;
+
+  // Send the truncated block again
+  uint32_t start = b.model.th[t].blocks.at(f).start_slot;
+  b.hook = [&b, t, f, start](Inputs& in) {
+    clear_inputs(in);
+    in.ex = redirect_at(b, t, KIND_REPLAY, f, start);
+  };
+  if (!b.step()) return false;
+  return release_and_drain(b, t, f);
+}
+
+// A start beats a predecode redirect of its thread that is out of range, which still raises its error
+bool corner_start_bad_pd(Bench& b, int t, int variant) {
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  b.cfg.p_write = 1;
+  if (!b.run_until([&] { return age(b.transferred_end(t), b.model.th[t].head) >= 3; }, 300, "sent blocks"))
+    return false;
+  b.hook = [&b, t, variant](Inputs& in) {
+    clear_inputs(in);
+    Proj pj = current_proj(b, t);
+    in.ex = start_redirect(b, t);
+    if (variant % 3 == 2) {
+      // A block freed by a record of the same cycle is out of range
+      in.ret[0] = head_record(b, t, true);
+      in.pd = redirect_at(b, t, KIND_MISPREDICT, pj.head, b.model.th[t].blocks.at(pj.head).start_slot);
+    } else {
+      in.pd = b.range_error_redirect(t, SRC_PREDECODE, pj);
+    }
+    if (variant % 3 == 1 && b.active(1 - t)) {
+      in.ret[1] = b.range_error_retire(1 - t, current_proj(b, 1 - t));
+    }
+  };
+  if (!b.step()) return false;
+  return b.drain();
+}
+
+// Retiring blocks never sent pulls issue along with head, also under a redirect of the same cycle
+bool corner_retire_unsent(Bench& b, int t, int variant) {
+  uint16_t sent = variant % 2 == 0 ? 0 : 2;
+  if (!fill_unsent(b, t, sent, 8)) return false;
+  int rounds = sent == 0 ? 1 : 2;
+  for (int round = 0; round < rounds; round++) {
+    bool last = round == rounds - 1;
+    int redirect = last ? variant % 4 : 0;
+    b.hook = [&b, t, redirect, last](Inputs& in) {
+      clear_inputs(in);
+      const ThreadState& s = b.model.th[t];
+      uint16_t h = s.head;
+      in.ret[0] = head_record(b, t, true);
+      in.ret[1] = in.ret[0];
+      in.ret[1].fsn = uint16_t(h + 1);
+      in.ret[1].slot = s.blocks.at(uint16_t(h + 1)).end_slot;
+      in.ret[1].type = BR_NONE;
+      in.ret[1].taken = 0;
+      uint16_t f = uint16_t(h + 3);
+      const Block& blk = s.blocks.at(f);
+      if (redirect == 1) in.ex = redirect_at(b, t, KIND_MISPREDICT, f, blk.end_slot);
+      if (redirect == 2) in.ex = redirect_at(b, t, KIND_REPLAY, f, blk.start_slot);
+      if (redirect == 3) in.pd = redirect_at(b, t, KIND_MISPREDICT, f, blk.start_slot);
+      // Offer the cache slot in the last round; the arbiter must not choose a block retired in it
+      in.stall[t] = !last;
+    };
+    if (!b.step()) return false;
+  }
+  if (!b.run(2)) return false;
+  return release_and_drain(b, t, b.model.th[t].head);
+}
+
+// Four dropped inputs of one kind in one cycle add 3
+bool corner_four_drops(Bench& b, int kind) {
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  b.cfg.p_write = 1;
+  if (!b.run(12)) return false;
+  b.hook = [&b, kind](Inputs& in) {
+    clear_inputs(in);
+    b.four_drops(in, nullptr, kind);
+  };
+  if (!b.step()) return false;
+  return b.drain();
+}
+
+bool test_corners(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int m = 0; m < 2; m++) {
+    if (b.mode != m && !b.switch_mode(m)) return false;
+    for (int t = 0; t < kThreads; t++) {
+      if (!b.active(t)) continue;
+      b.progress("replay of a block not yet sent");
+      for (int v = 0; v < 6; v++) {
+        if (!corner_replay_ahead(b, t, v)) return false;
+      }
+      b.progress("mispredict after a pending replay");
+      for (int v = 0; v < 16; v++) {
+        if (!corner_mispredict_after_replay(b, t, v)) return false;
+      }
+      b.progress("choice of a block in the cycle of its truncation");
+      for (int v = 0; v < 4; v++) {
+        if (!corner_choice_truncated(b, t, v)) return false;
+      }
+      b.progress("start with an out-of-range predecode redirect");
+      for (int v = 0; v < 6; v++) {
+        if (!corner_start_bad_pd(b, t, v)) return false;
+      }
+      b.progress("retire of blocks never sent");
+      for (int v = 0; v < 8; v++) {
+        if (!corner_retire_unsent(b, t, v)) return false;
+      }
+    }
+    b.progress("four drops in one cycle");
+    for (int v = 0; v < 4; v++) {
+      if (!corner_four_drops(b, m == MODE_SINGLE ? v % 2 : 1)) return false;
+    }
+
+    // Random traffic with every corner enabled
+    b.progress("random traffic over the corners");
+    b.cfg = traffic_config();
+    b.cfg.p_ready = 0.6;
+    b.cfg.p_stall = 0.2;
+    b.cfg.p_retire = 0.6;
+    b.cfg.p_pd = 0.08;
+    b.cfg.p_ex = 0.15;
+    b.cfg.w_replay = 1;
+    b.cfg.w_start = 0.05;
+    b.cfg.p_pair = 0.1;
+    b.cfg.p_replay_ahead = 0.4;
+    b.cfg.p_retire_unsent = 0.2;
+    b.cfg.p_burst = 0.01;
+    b.cfg.p_start_bad_pd = 0.5;
+    b.cfg.p_bad = 0.02;
+    b.cfg.p_t1_single = m == MODE_SINGLE ? 0.02 : 0;
+    for (double& w : b.cfg.w_target) w = 1;
+    if (!b.run(10000) || !b.drain()) return false;
+  }
+  const Covers& c = b.model.cov;
+  return require(b, "replay of a block not yet sent", c.replay_ahead) &&
+         require(b, "replay ahead of a choice that stands", c.replay_ahead_chosen) &&
+         require(b, "block sent from a replay slot set before its first send", c.replay_ahead_sent) &&
+         require(b, "mispredict cancels a pending replay later in its block", c.replay_cancel_same) &&
+         require(b, "mispredict cancels a pending replay of a younger block", c.replay_cancel_younger) &&
+         require(b, "mispredict at or after a pending replay in its block keeps it", c.replay_kept_same) &&
+         require(b, "mispredict before a pending replay keeps it", c.replay_kept) &&
+         require(b, "block sent again from its own start slot after a cancelled replay", c.resent_own_start) &&
+         require(b, "block chosen in the cycle of its truncation", c.choice_truncated) &&
+         require(b, "truncated block sent again", c.truncated_sent) &&
+         require(b, "start beats an out-of-range predecode redirect", c.start_bad_pd) &&
+         require(b, "block retired before it was sent", c.retire_unsent) &&
+         require(b, "retire past issue with a redirect of the same cycle", c.retire_unsent_redirect) &&
+         require(b, "block chosen in the cycle of its retirement", c.chosen_retired) &&
+         require(b, "four errors in one cycle", c.errors_saturated) &&
+         require(b, "four thread 1 inputs dropped in one cycle", c.dropped_saturated);
+}
+
 bool test_soak(Bench& b) {
   if (!b.reset(2)) return false;
   const uint64_t total = 800000;
@@ -1363,6 +1762,10 @@ bool test_soak(Bench& b) {
     c.p_pair = 0.1 * b.uniform(0, 100) / 100.0;
     c.p_bad = 0.02 * b.uniform(0, 100) / 100.0;
     c.p_t1_single = 0.01;
+    c.p_replay_ahead = 0.4 * b.uniform(0, 100) / 100.0;
+    c.p_retire_unsent = 0.1 * b.uniform(0, 100) / 100.0;
+    c.p_burst = 0.002 * b.uniform(0, 100) / 100.0;
+    c.p_start_bad_pd = 0.5 * b.uniform(0, 100) / 100.0;
     for (double& w : c.w_target) w = b.uniform(0, 4);
     c.w_target[TGT_RANDOM] += 1;
     b.cfg = c;
@@ -1396,6 +1799,7 @@ const TestEntry kTests[] = {
     {"errors", test_errors, 40000},
     {"reset_mid", test_reset_mid, 80000},
     {"random_init", test_random_init, 20000},
+    {"corners", test_corners, 200000},
     {"soak", test_soak, 2000000},
 };
 
@@ -1426,6 +1830,7 @@ int main(int argc, char** argv) {
 
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
+  context->fatalOnError(false);
   Bench bench(context.get(), entry->name, seed);
   bench.max_cycles = entry->max_cycles;
   bool ok = entry->run(bench) && !bench.failed;
@@ -1435,13 +1840,15 @@ int main(int argc, char** argv) {
          " squashed %" PRIu64 " redirects %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
          " (pd, ex, replay, start) errors %" PRIu64 "/%" PRIu64 "/%" PRIu64
          " withdrawn %" PRIu64 " cancelled %" PRIu64 " FSN wraps %" PRIu64 "/%" PRIu64
-         " either-valued cases %" PRIu64 "/%" PRIu64 "/%" PRIu64 " (train record, choice, error)\n",
+         " corners %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
+         " (replay ahead, replay cancelled, truncated choice, start over bad predecode, retire unsent, four drops)"
+         " either-valued train records %" PRIu64 "\n",
          entry->name, seed, bench.cycle, c.writes, c.transfers, c.retired_blocks, c.squashed_blocks,
          c.redirects[KIND_MISPREDICT][SRC_PREDECODE], c.redirects[KIND_MISPREDICT][SRC_EXECUTE],
          c.redirects[KIND_REPLAY][SRC_EXECUTE], c.redirects[KIND_START][SRC_EXECUTE], c.redirect_range,
-         c.retire_range, c.retire_order, c.withdrawn, c.cancelled, c.wraps[0], c.wraps[1], c.ambiguous_train,
-         c.ambiguous_choice,
-         c.ambiguous_pd_error);
+         c.retire_range, c.retire_order, c.withdrawn, c.cancelled, c.wraps[0], c.wraps[1], c.replay_ahead,
+         c.replay_cancel_same + c.replay_cancel_younger, c.choice_truncated, c.start_bad_pd, c.retire_unsent,
+         c.errors_saturated + c.dropped_saturated, c.ambiguous_train);
   if (!ok) {
     printf("ftq: FAIL %s\n", bench.failure.c_str());
     printf("ftq: last inputs\n%s", bench.recent_inputs().c_str());
