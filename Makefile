@@ -82,11 +82,16 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
-# Mutant rows of the units whose own tests pass in CI (see dv/mutants/mutants.tsv)
-MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w
+# Mutant rows (deliberate test bugs, dv/mutants/mutants.tsv), each applied to a copy. CI runs
+# the rows whose catching target is a unit testbench; the rows caught by the top-level tests need a
+# full Verilator build of the top each and run in mutants-all.
+MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w chj_ftq
 MUTANT_FLAGS ?=
 
-.PHONY: mutants
+.PHONY: mutants mutants-all
 
 mutants:
 	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants $(MUTANT_FLAGS) $(MUTANT_UNITS)
+
+mutants-all:
+	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants-all $(MUTANT_FLAGS)
