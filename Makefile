@@ -74,10 +74,15 @@ perf: $(HARNESS_BIN)
 	@PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
 	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN)
 
-# Synthesis of the whole design in the OpenROAD flow (outside CI)
+# Synthesis and setup timing of the whole design in the OpenROAD flow (outside CI)
+ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs
+
 synth:
+	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL, set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
 	@echo "synth: OpenROAD flow, asap7"
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs synth
+	@$(ORFS_MAKE) synth
+	@echo "synth: setup timing of the netlist"
+	@$(ORFS_MAKE) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
 
 clean:
 	rm -rf $(BUILD)
