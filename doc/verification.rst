@@ -261,9 +261,14 @@ not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_te
    * - ``random_init``
      - Verilator random initial state, then reset and traffic in both modes
      - 10, 11, 12
+   * - ``corners``
+     - A replay of a block not yet sent, a mispredict below a pending replay slot, a block chosen
+       in the cycle of its truncation, a start over an out-of-range predecode redirect, retire of
+       blocks never sent, and four dropped inputs in one cycle, each with a cover point
+     - 14
    * - ``soak``
      - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
-       wrapped their FSN counters
+       wrapped their FSN counters, with the corner stimulus of ``corners`` switched in at random
      - 13
 
 Top-level tests
