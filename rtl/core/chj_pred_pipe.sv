@@ -65,8 +65,6 @@ module chj_pred_pipe
   bim_row_t                        s2_bim_row_r;
 
   // Redirects
-  logic                            both_redirects_same_thread;
-  logic                            pd_redirect_older;
   logic                            pd_redirect_take;
   logic                            ex_redirect_take;
   logic          [NUM_THREADS-1:0] redirect_hit;
@@ -96,19 +94,11 @@ module chj_pred_pipe
   logic          [NUM_THREADS-1:0] override_hit;
   logic          [NUM_THREADS-1:0] squash;
 
-  // Resolve two redirects of one thread
-  // The queue broadcasts accepted redirects only. When both of one thread still arrive, the same
-  // rule as in the queue picks one, so the PC can never follow the redirect that lost.
-  assign both_redirects_same_thread = i_redirect_pd.valid && i_redirect_ex.valid
-      && i_redirect_pd.tid == i_redirect_ex.tid;
-  assign pd_redirect_older = fsn_older(
-      i_redirect_pd.fsn, i_redirect_ex.fsn
-  ) || (i_redirect_pd.fsn == i_redirect_ex.fsn && i_redirect_pd.slot < i_redirect_ex.slot);
-  assign pd_redirect_take = i_redirect_pd.valid && i_redirect_pd.kind != REDIR_REPLAY
-      && !(both_redirects_same_thread
-           && (i_redirect_ex.kind == REDIR_START || !pd_redirect_older));
-  assign ex_redirect_take = i_redirect_ex.valid && i_redirect_ex.kind != REDIR_REPLAY
-      && !(both_redirects_same_thread && i_redirect_ex.kind != REDIR_START && pd_redirect_older);
+  // Take the redirects that move the PC
+  // The queue accepts at most one redirect per thread in a cycle, so the two inputs never name the
+  // same thread (checked below), and a replay leaves the pipeline alone.
+  assign pd_redirect_take = i_redirect_pd.valid && i_redirect_pd.kind != REDIR_REPLAY;
+  assign ex_redirect_take = i_redirect_ex.valid && i_redirect_ex.kind != REDIR_REPLAY;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -356,6 +346,9 @@ module chj_pred_pipe
   end
 
   // Assertions
+  a_one_redirect_per_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_redirect_pd.valid && i_redirect_ex.valid && i_redirect_pd.tid == i_redirect_ex.tid));
   a_grant_started :
   assert property (@(posedge clk) disable iff (!rst_n)
       !i_grant.pred_valid || started_r[i_grant.pred_tid]);
