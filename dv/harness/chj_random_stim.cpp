@@ -155,6 +155,7 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.context_change = 0.6;
     k.target_blocks = 6000;
   } else if (test == "program") {
+    // Program runs take their stimulus from the core model and keep the default knobs
   } else if (test == "soak") {
     k.shared_mode = true;
     k.fetch_ready = 0.8;
