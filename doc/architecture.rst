@@ -30,11 +30,10 @@ Unit               Owns                                                         
 ``chj_pred_pipe``  Stages s0 to s2, thread PC registers, next-line path, override, FTQ write   built
 ``chj_l0_btb``     64-entry block predictor in flops                                           built
 ``chj_btb``        Main BTB in RAM, hit sorting                                                built
-``chj_tage``       Bimodal base                                                                built
-``chj_tage``       Tagged tables, provider and alternate                                       specified
-``chj_hist``       Global and path histories, folded histories, checkpoint and repair         specified
-``chj_ittage``     Indirect target tables on path history                                      specified
-``chj_ras``        Per-thread return stacks with exact repair                                  specified
+``chj_tage``       Bimodal base, tagged tables, provider and alternate                         built
+``chj_hist``       Global and path histories, folded histories, checkpoint and repair         built
+``chj_ittage``     Indirect target tables on path history                                      built
+``chj_ras``        Per-thread return stacks with exact repair                                  built
 ``chj_dep_pred``   Producer windows and the dependence table                                   specified
 ``chj_pce``        Chain table, address generators, stride table, load port                    specified
 ``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  specified
@@ -157,7 +156,9 @@ A thread T can predict (``pred_ok[T]``) when all of these hold:
 * it is started,
 * ``pred_enable[T]`` is set (no walk and no quiesce),
 * it is not recovering,
-* its occupancy (tail minus head) plus its valid blocks in s1 and s2 is below its share.
+* its occupancy (tail minus head) plus its valid blocks in s1 and s2 is below its share,
+* its live return-stack entries plus its valid blocks in s1 and s2 are at most 30 (see return
+  stacks).
 
 The share is 64 for thread 0 in single-thread mode and 32 per thread in the other modes. A
 thread is recovering only in cycle c+1 after a mispredict or start redirect of that thread was
@@ -184,18 +185,15 @@ When only one thread wants, it wins. When both want, the cycle is contested:
    update it.
 
 If the winner W has ``write_request[W]`` set, the cycle is a write slot for W and no thread
-predicts. Otherwise W predicts. While a walk is active no slot is granted, and the walk cycle is
+predicts. A write slot for an update that allocates in TAGE or ITTAGE lasts two cycles (see
+two-cycle write slots). Otherwise W predicts. While a walk is active no slot is granted, and the walk cycle is
 charged to the threads it covers (a clean walk covers both).
 
 Specified additions:
 
-* ``pred_ok[T]`` also requires that T's return-stack queue holds at most 30 unretired pushes,
-  counting one for each valid block of T in s1 and s2, and that T is not waiting for a chain
-  (see the wait rule).
-* An update that allocates in TAGE or ITTAGE and a selective walk step take a two-cycle slot.
-  The winner reads in cycle c, and cycle c+1 belongs to the same thread without arbitration and
-  writes. Both cycles are charged to it and neither predicts. In partitioned mode the write takes
-  the thread's next own cycle instead.
+* ``pred_ok[T]`` is also false while T waits for a chain (see the wait rule).
+* A selective walk step takes a two-cycle slot like an allocating update. In partitioned mode
+  the second cycle of a two-cycle slot is the thread's next own cycle instead.
 * A selective walk covering one thread T in shared mode sets ``want[T]`` and takes T's slots one
   step at a time, so the other thread keeps its minimum share. A clean walk still takes every
   cycle.
@@ -273,14 +271,13 @@ The end slot, end rvc and end type are those of the ending hit. A fall-through b
 none, end slot 15 and end rvc 0. The request length is given by ``req_length`` as in the
 interface document.
 
-Once TAGE, ITTAGE, the return stack and the correspondence unit are built, the direction of
-conditional hit n comes from TAGE slot n, and the target of an ending indirect hit is chosen in
-this order:
+The direction of conditional hit n comes from TAGE slot n (which falls back to the bimodal
+counter above), and the target of an ending hit is chosen in this order:
 
 ============================  ==========================================================================================
 End type                      Target source, first that applies
 ============================  ==========================================================================================
-return                        Return-stack prediction, then ITTAGE provider, then BTB target
+return                        Return-stack prediction, then BTB target
 jalr, indirect call           Pre-computation result that is used, then ITTAGE provider, then BTB target
 call, jal, conditional        BTB target
 ============================  ==========================================================================================
@@ -334,144 +331,215 @@ so first-touch straight-line code costs no write slots.
 Because the rows carry the full context tag, a tenant never reads a counter that another tenant
 trained. A mismatch reads the reset value, and selective flushes clear matching rows (specified).
 
-TAGE tagged tables (specified)
-------------------------------
+TAGE tagged tables
+------------------
 
 Six tagged tables T1 to T6 use global histories of L = 8, 16, 32, 64, 128 and 256 bits. Each table
-has 1024 rows per branch slot, kept as one ``chj_ram_1p`` per table and slot, so a slot's entry
-is written without the other slot's. An entry is {valid, tag (11 bits), ctx, ctr (3 bits), u (2
-bits)} (23 bits).
+has 1024 rows per branch slot, kept as one ``chj_ram_1p`` of 1024 x 23 bits per table and slot, so
+a slot's entry is written without the other slot's. An entry ``tage_entry_t`` is {valid, tag (11
+bits), ctx, ctr (3 bits), u (2 bits)}.
 
 Let h[0] be the newest global history bit and define the fold of width W over the last L bits::
 
   F(W, L) = XOR over i in 0..L-1 of (h[i] << (i mod W))
 
-For table j with history length L, and p the block's start PC::
+Each table keeps three folds in registers (``tage_fold_t``): ``idx`` = F(10, L), ``tag`` = F(11,
+L) and ``tag2`` = F(9, L). For table j and the block's start PC p::
 
-  idx_j = p[9:0] ^ p[19:10] ^ F(10, L)             top bit replaced by tid in partitioned mode
-  tag_j = p[10:0] ^ F(11, L) ^ (F(10, L) << 1)     truncated to 11 bits
+  idx_j = p[9:0] ^ p[19:10] ^ idx                   top bit replaced by tid in partitioned mode
+  tag_j = p[10:0] ^ tag ^ (tag2 << 2)               11 bits
 
-The folds are the registers ``fold[j]`` of the checkpoint (index fold 10 bits, two tag folds of 11
-and 10 bits). With 11 tag bits a foreign row of the same context matches in about one compare in 2,048,
-which the provider's counter and useful bits absorb, at a size that fits the TAGE budget.
+When a bit b enters the history, every fold of width W over L bits becomes ``rotl1(fold ^
+(h[L-1] << ((L-1) mod W))) ^ b`` within W bits, where h[L-1] is the oldest bit of the old window.
+The indices are formed in s0 from the s0 history of the block (``pred_req_t.hist``), so the
+tables are read in s0 and the data returns in s1. With 11 tag bits a foreign row of the same
+context matches in about one compare in 2,048, which the counter and useful bits absorb.
 
 For branch slot i, table j hits when the entry at (j, i, idx_j) is valid, its tag equals tag_j and
-its context equals the block's. The provider is the hitting table with the longest history, and
-the alternate is the next longest hit, or the bimodal counter when there is none. The direction is
-``provider.ctr[2]`` when there is a provider and the bimodal direction otherwise. The metadata
-records per slot the provider, its counter and useful bits, the alternate direction and whether
-the alternate came from the bimodal table, and per table the index and tag.
+its context equals the block's. The provider is the hitting table with the longest history. The
+alternate is the next longest hit, and its direction is its ``ctr[2]``, or the bimodal direction
+when there is no second hit. Without a provider the direction is the bimodal direction. With a
+provider, the provider is weak when its ctr is 3 or 4 and its u is 0. A weak provider gives the
+alternate direction when the thread's use-alternate counter has bit 3 set, and otherwise every
+provider gives its ``ctr[2]``. Direction i of the block is that of slot i, and it is used for the
+i-th conditional hit of the s2 walk.
 
-Training for a retired conditional that maps to slot i with outcome o:
+Each thread has a 4-bit use-alternate counter, 8 after reset and after every clean walk. The
+metadata records per slot the provider valid flag and table, its ctr and u and the alternate
+direction, and per table the index and tag of the block.
 
-#. With a provider in table j, its counter moves toward o (saturating at 0 and 7). If the
-   provider's direction differed from the alternate, u is incremented when the provider was right
-   and decremented when it was wrong (saturating at 0 and 3). The entry {1, tag_j, ctx, ctr, u}
-   is written if it changed.
-#. If the final direction (``cond_dir[i]``) was wrong and the provider is not T6, the tables
-   longer than the provider (all six when there is none) are read in a two-cycle slot. The
-   shortest table m of them whose entry has u = 0 is written {1, tag_m, ctx, o ? 4 : 3, 0}. If
-   none has u = 0, each of them is written back with u - 1.
+Training for a retired conditional that maps to slot i (``cond_valid[i]`` and ``cond_slot[i]``
+equal to its slot) with outcome o:
+
+#. With a provider in table j, its ctr moves toward o (saturating at 0 and 7). If the provider's
+   direction (``ctr[2]`` as recorded) differed from the alternate direction, u is incremented when
+   the provider's direction equals o and decremented otherwise (saturating at 0 and 3). The entry
+   {1, tag_j, ctx, ctr, u} is written if ctr or u changed.
+#. With a weak provider whose direction differed from the alternate direction, the thread's
+   use-alternate counter is incremented when the alternate direction equals o and decremented
+   otherwise (saturating at 0 and 15). This is done in the training stage of the record (c+1
+   for a record accepted in c), lane 0 before lane 1, whatever the write slots, and a block in
+   s1 in c+2 reads the new value. TAGE forms the final directions in s1.
+#. If the final direction ``cond_dir[i]`` differs from o and there is no provider or the provider
+   is not T6, the block's update takes a two-cycle write slot. In its first cycle the entries of
+   slot i at the recorded index of every table longer than the provider (all six without a
+   provider) are read. In its second cycle the shortest of them with u = 0 is written {1, tag_m,
+   ctx, o ? 4 : 3, 0}. If none has u = 0, each of them is written back with u - 1.
 #. The bimodal row is trained as described above in every case.
 
-A failed allocation decrements the useful counters of the candidates, so no periodic reset of u
-is needed.
+Both slots of one block are handled in the same write slot, and their arrays are separate. The
+provider write of a slot goes to a table shorter than any allocation write of that slot, so the
+two never meet. A failed allocation decrements the useful counters of the candidates, so no
+periodic reset of u is needed.
 
-Histories and repair (specified)
---------------------------------
+Histories and repair
+--------------------
 
 Each thread has a 512-bit circular global history buffer with a 9-bit pointer that points to the
-next bit to write, and a 64-bit path history. The folded histories of the six TAGE tables are
-registers. A block's s0 prediction updates them at the end of s0:
+next bit to write, a 64-bit path history and the six table folds. ``hist_ckpt_t`` holds the
+pointer, the path history and the folds. After reset every bit, pointer and fold is 0. The buffer
+itself is never part of a checkpoint.
 
-* Global history takes ``hist_cnt`` bits, ``hist_dir[0]`` first, each written at the pointer,
-  which then advances. Every fold is updated for each bit by the rule above.
-* A taken block ends at branch address b = ``{window, end_slot}`` with target t. The path history
-  shifts left by two and takes ``b[1:0] ^ t[2:1]`` in its low bits.
+A block updates its thread's history with its prediction ``block_pred_t`` and start PC:
 
-An override in s2 reloads T's histories from the block's checkpoint plus the s2 prediction's bits.
+* the global history takes ``hist_cnt`` bits, ``hist_dir[0]`` first, each written at the pointer,
+  which then advances, and every fold takes each bit by the rule above,
+* when the block is taken, the path history shifts left by two and takes ``end_slot[1:0] ^
+  next_pc[1:0]`` in its low two bits (``next_pc`` is a halfword address, so these are target
+  bits 2:1).
 
-The checkpoint ``ckpt_t`` of a block is the state before it: the global pointer, the path history,
-every fold, and the return stack's top, allocation pointer and depth. It is written into the FTQ
-with the block. The buffer holds 512 bits, more than the longest history (256) plus two bits for
-each of 64 in-flight blocks, so a repair only moves the pointer, and the bits a repaired fold
-needs are still in the buffer.
+The s0 block of the granted thread updates the history at the end of s0 with its s0 prediction.
+An override in s2 sets the thread's history to the block's checkpoint (carried with the block from
+s0) updated with the s2 prediction. A redirect of the thread in the same cycle suppresses both.
 
-A mispredict redirect at (T, f, k) reads the checkpoint of f and restores it. It then reapplies
-f's predicted conditional branches at slots before k (from ``cond_slot``, ``cond_dir`` and
-``hist_cnt``), then k's actual outcome if k is conditional, then k's path bits if k is taken
-whatever its type, then k's return-stack effect (a push for a call or indirect call, a pop for a
-return). A start redirect restores the checkpoint of the head block when something is in flight
-and keeps the current state otherwise, and applies nothing. A replay leaves the histories and the
-return stack alone, because no block is predicted again.
+The checkpoint ``ckpt_t`` of a block is written into the FTQ with the block. It holds the
+history and the return-stack pointers before the block, and the block's own window and predicted
+conditionals (``cond_cnt`` = ``hist_cnt``, and ``cond_slot`` and ``cond_dir`` of the first
+``cond_cnt`` conditional hits of the s2 walk). The buffer holds 512 bits, more than the longest
+history (256) plus two bits for each of 64 in-flight blocks, so a repair only moves the pointer,
+and the old bits that a repaired fold drops are still in the buffer.
 
-The checkpoint read takes one cycle, so a thread redirected in cycle c predicts again in c+2 with
-the repaired state. After every redirect the history and the return stack must equal a replay of
-the surviving path.
+A mispredict or start redirect of T accepted in cycle c reads a checkpoint from the FTQ in cycle c.
+In cycle c+1 the FTQ presents ``repair_t`` for T, and T's history and return stack take the
+repaired state at the end of c+1. T is not granted in c+1, so it predicts again in c+2 with it.
 
-ITTAGE (specified)
-------------------
+* Mispredict at (f, k): restore f's checkpoint. Then the global history takes, in slot order,
+  ``cond_dir[i]`` for each i below ``cond_cnt`` with ``cond_slot[i]`` below k, and then the
+  redirect's taken bit if its type is conditional. If the redirect is taken, the path history
+  takes ``k[1:0] ^ new_pc[1:0]`` whatever the type. The return stack then takes k's effect: a push
+  of return address ``window*16 + k + (rvc ? 1 : 2)`` for a call or indirect call, a pop for a
+  return.
+* Start: restore the head block's checkpoint when T has a block in flight after the retire
+  records of cycle c, and apply nothing. With nothing in flight, T keeps its current state,
+  including the history updates of its squashed blocks in s0 to s2. (The return stack changes only
+  with blocks written into the FTQ, so it is then exact.)
+* Replay: nothing, because no block is predicted again.
 
-Four tables use path histories of 4, 8, 16 and 32 taken branches, that is the low 8, 16, 32 and
-64 bits of the path history. Each table has 256 rows in two arrays, a target array (38 bits) and
-a control array {valid, tag (9 bits), ctx, conf (2 bits), u (1 bit)}, so that a confidence update
-does not rewrite the target. With p the block's start PC and ``G(W, n)`` the XOR of the W-bit
-chunks of the low n path bits::
+After every mispredict redirect the history and the return stack equal a replay of the surviving
+path from the checkpoint.
+
+ITTAGE
+------
+
+Four tables use path histories of 4, 8, 16 and 32 taken branches, that is the low n = 8, 16, 32
+and 64 bits of the path history. Each table has 256 rows in two ``chj_ram_1p`` arrays, a target
+array (38 bits) and a control array ``ittage_ctrl_t`` {valid, tag (9 bits), ctx, conf (2 bits),
+u (1 bit)}, so that a confidence update does not rewrite the target. With p the block's start PC
+and ``G(W, n)`` the XOR of the W-bit chunks of the low n path bits, the last chunk zero-extended::
 
   idx_j = p[7:0] ^ p[15:8] ^ G(8, n_j)             top bit replaced by tid in partitioned mode
   tag_j = p[16:8] ^ G(9, n_j)
 
-The indices come straight from the path history, so ITTAGE needs no folds in the checkpoint. The
-tag has 9 bits, because a false hit only costs a target misprediction that training repairs, and
-wider tags would not fit the ITTAGE budget.
+The indices come straight from the path history of the s0 request, so ITTAGE needs no folds.
+The tag has 9 bits, because a false hit only costs a target misprediction that training repairs.
 
-The provider is the hitting table (valid, tag, context) with the longest history, and its target
-is the ITTAGE prediction. Training uses jalr and indirect-call records at the block end, and only
-when the block did not use a pre-computation. With the provider in table j:
+The provider is the hitting table (valid, tag and context match) with the longest history, and
+its target is the ITTAGE prediction. ITTAGE predicts blocks that end in a jalr or an indirect
+call, and never a return. The metadata records the index and tag of every table and the
+provider's table, conf and u.
 
-* If the branch was not redirected at its slot, conf is incremented (saturating at 3) and u set.
-* If it was and conf was 0, the target array takes the retired target. If it was and conf was
-  above 0, conf is decremented. In both cases u is cleared.
+Training uses a retired jalr or indirect call with ``block_end`` set that is not a return, and
+only when the block did not use a pre-computation. The branch was mispredicted when the block was
+redirected at its slot. With a provider in table j:
 
-When the prediction was wrong and the provider is not the last table, the longer tables are read
-in a two-cycle slot. The shortest table m with u = 0 takes {1, tag_m, ctx, conf 0, u 0} and the
-retired target. If none has u = 0, their u bits are cleared.
+* Not mispredicted: conf is incremented (saturating at 3) and u is set.
+* Mispredicted with conf 0: the target array takes the retired target, and u is cleared.
+* Mispredicted with conf above 0: conf is decremented and u is cleared.
 
-Return stacks (specified)
--------------------------
+The control entry {1, tag_j, ctx, conf, u} is written only when it changed. When the branch was
+mispredicted and there is no provider or the provider is not the last table, the update takes a
+two-cycle write slot. Its first cycle reads the control entries of the longer tables (all four
+without a provider). In the second cycle the shortest table m with u = 0 takes the control entry
+{1, tag_m, ctx, 0, 0} and the retired target. If none has u = 0, each of them is written back
+with u cleared, which changes nothing, so such entries are not written.
+
+Return stacks
+-------------
 
 Each thread has a committed stack of 32 entries, updated at retire, and a speculative queue of 32
-entries. Every entry holds a return address and the context of the block that pushed it, and a
-valid bit.
+entries. A committed entry is {valid, return address, ctx}. A queue entry is {valid, return
+address, ctx, link, depth}, where link is the top before its push and depth the speculative depth
+before its push.
 
-A push in s2 (a block ending in a call or indirect call at slot e) writes queue entry ``alloc``
-with {the return address ``window*16 + e + (rvc ? 1 : 2)``, the previous top, the depth before the
-push, ctx}, makes it the top, and advances ``alloc`` and the depth. A pop (a block ending in a return) reads the top and moves the top to the
-entry's recorded previous top, and the depth decreases. Queue indices carry a lap bit
-(``RAS_QPTR_W`` = 6). A bottom pointer per thread marks the oldest push that has not retired and
-advances when a call or indirect call retires. When the top or a link names an entry below the
-bottom, the pop reads the committed stack at index (depth - 1) mod 32 instead, so no checkpoint
-reads an entry that a newer push has reused. An index x names a queue entry when ``(x - bottom) mod
-64 < (alloc - bottom) mod 64``.
+The speculative state of a thread is ``ras_ckpt_t``: the top (6-bit queue index with lap bit)
+and its flag ``top_valid``, the allocation pointer ``alloc`` (6 bits) and the depth (6 bits). A
+bottom pointer (6 bits) marks the oldest queue entry whose push has not retired. An index x is
+live when ``(x - bottom) mod 64 < (alloc - bottom) mod 64``. ``top_valid`` says that the top names
+a live queue entry, and at the end of every cycle it is cleared when the top is no longer live, so
+a top that a retired push left behind can never look live again after the lap bit wraps. After
+reset every pointer, flag and depth is 0, the queue and the stack are invalid, and ``cdepth`` and
+``cvalid`` below are 0.
 
-The committed stack is written at retire. A retired call or indirect call writes the return
-address and its context at index ``cdepth mod 32`` and increments the 6-bit committed depth
-``cdepth``, and a retired return decrements it. A count ``cvalid`` of valid committed entries
-(0 to 32) increments on a retired call up to 32 and decrements on a retired return down to 0. On
-overflow the stack wraps and overwrites its oldest entry. A pop at speculative depth d that reads
-the committed stack predicts only when ``(cdepth - d) mod 64 < cvalid``, so a return past the
-overwritten entries makes no return-stack prediction.
+Prediction in s2 reads the state that the s2 block of the previous cycle left. For a block ending
+in a return with speculative depth d:
 
-A return makes a return-stack prediction only when the entry it reads is valid and its context
-equals the block's context. Otherwise it falls back to ITTAGE and the BTB, and the pop still takes
-place so that the depth stays aligned with the program. The checkpoint holds the top, the
-allocation pointer and the depth. The state that the s2 block of cycle c leaves is what the s2
-block of cycle c+1 reads, so a call block followed at once by its callee's return predicts the
-right address.
+* if ``top_valid`` is set, the queue entry at the top is read,
+* otherwise committed entry ``(d - 1) mod 32`` is read, and only when ``(cdepth - d) mod 64 <
+  cvalid``.
 
-The slot rule above keeps the queue from overflowing. When a block is granted, at most 30
-pushes of its thread are pending, and the block itself or a repair at one of its slots adds at
-most one more.
+The return-stack prediction is valid when an entry was read, is valid and has the block's context.
+
+A block written into the FTQ in s2 (not squashed) changes the state at the end of the cycle:
+
+* A block ending in a call or indirect call (taken, end slot e) pushes. Queue entry ``alloc``
+  takes {1, ``window*16 + e + (rvc ? 1 : 2)``, the block's ctx, link {``top_valid``, top},
+  depth}, top becomes ``alloc`` with ``top_valid`` set, and ``alloc`` and the depth increment.
+* A block ending in a return pops. With ``top_valid`` set, the top takes the entry's link, and
+  ``top_valid`` is the link's flag and whether the link is live. Otherwise the top is unchanged.
+  The depth decrements.
+
+A link or a checkpoint top that was live when it was stored is never more than 32 entries behind
+the bottom when it is used again, so the live test on it is exact. A restored checkpoint takes
+``top_valid`` from the checkpoint and the live test.
+
+A mispredict repair applies k's push or pop the same way on top of the restored checkpoint, with
+the window of f.
+
+Every retire record accepted by the FTQ in cycle c updates the committed stack at the end of
+c+1, also while a walk runs and whatever its epoch, lane 0 first. A call or indirect call writes
+{1, return address, block ctx} at ``cdepth mod 32``, increments ``cdepth`` (6 bits) and
+increments ``cvalid`` up to 32, and when the queue is not empty the bottom advances by one. A
+return decrements ``cdepth`` and decrements ``cvalid`` down to 0. The return address of a retired
+call is ``window*16 + slot + (rvc ? 1 : 2)`` with the window of the block's start PC.
+
+A thread's queue must never hold more than 32 live entries, so T can take a prediction slot only
+when ``(alloc - bottom) mod 64`` plus T's valid blocks in s1 and s2 is at most 30 at the start of
+the cycle. The block and a repair at one of its slots then add at most one more push.
+
+The first cycle of every clean walk makes both threads' queue and stack entries invalid and sets
+``cvalid`` to 0. Pointers and depths are kept. A clean walk runs with the FTQ empty, so the queue
+holds no live entry then.
+
+Two-cycle write slots
+---------------------
+
+An update entry whose block allocates in TAGE or ITTAGE needs a two-cycle write slot. When its
+thread W wins a write slot in cycle c with such an entry at the head of its queue, the grant of c
+has ``write_first`` set, and the tables are read at the recorded indices and nothing is written.
+Cycle c+1 is granted to W again as the second cycle without arbitration, nobody predicts, and
+every write of the entry is done then. Both cycles are charged to W, only c can be a contested
+cycle, and the entry leaves the queue at the end of c+1. An entry without an allocation takes a
+one-cycle write slot as before. ``write_stolen`` counts every cycle of a write slot.
 
 FTQ
 ---
@@ -513,7 +581,6 @@ allocation reads of TAGE and ITTAGE are done at training time so that no useful-
 to be stored. The checkpoint is 277 bits, because ITTAGE indexes from the 64-bit path history
 directly and needs no folds. Together with the request array the FTQ holds about 49 Kbit.
 
-In this build the checkpoint is written as zero, because the history unit is not built.
 
 Issue to the instruction cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -643,8 +710,9 @@ counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same
 ``write_stolen`` counts each write slot. Training is idle when no queue entry, no accumulator in
 progress and no record in its stage remain.
 
-Specified additions: TAGE and ITTAGE rules as given in their sections, the committed return stack
-and the bottom pointer at retire, PBT confidence, and load-to-jalr learning.
+The TAGE and ITTAGE rules are given in their sections, and the committed return stack in the
+return-stack section. PBT confidence and load-to-jalr learning are specified with the
+correspondence unit and the dependence predictor.
 
 Dependence predictor (specified)
 --------------------------------
@@ -891,10 +959,13 @@ Retire record in cycle c                                            Head advance
 L0 write in cycle c                                                 Visible to a lookup in c+1
 RAM table write in cycle c (training or walk)                       Visible to a read in c+1
 Training write                                                      Only in a write slot of its thread, never with a prediction
-Two-cycle slot in cycle c (specified)                               Read in c, write in c+1 (own next cycle in partitioned mode)
+Two-cycle write slot from cycle c                                   Read in c, write in c+1 (own next cycle in partitioned mode)
+History update by the s0 block of cycle c                           Seen by the s0 block of c+1
+Mispredict or start redirect in cycle c                             Checkpoint read in c, history and return stack repaired at the end of c+1
+Retire record accepted in cycle c                                   Committed return stack, bottom pointer and use-alternate counter updated at the end of c+1
 Clean walk                                                          2048 cycles from its first cycle, row i in cycle i
 Reset walk                                                          Cycles 0 to 2047, first grant in cycle 2048
-Return-stack update by s2 in cycle c (specified)                    Read by the s2 block of c+1
+Return-stack update by s2 in cycle c                                Read by the s2 block of c+1
 POT update by s2 in cycle c (specified)                             Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
 PBT write by a chain completing in cycle c (specified)              Seen by the s2 check of c+1
 Dependence table write in cycle c (specified)                       Visible in c+1

@@ -55,7 +55,11 @@ package chj_bpu_pkg;
   localparam int TAGE_TAG_W = 11;
   localparam int GHR_LEN = 512;
   localparam int GHR_PTR_W = $clog2(GHR_LEN);
-  localparam int TAGE_FOLD_W = TAGE_IDX_W + TAGE_TAG_W + TAGE_TAG_W - 1;
+  localparam int TAGE_TAG2_W = TAGE_TAG_W - 2;
+  localparam int TAGE_CTR_W = 3;
+  localparam int TAGE_U_W = 2;
+  localparam int TAGE_TABLE_W = $clog2(TAGE_TABLES);
+  localparam int USE_ALT_W = 4;
 
   // Indirect predictor
   localparam int PHR_W = 64;
@@ -63,12 +67,14 @@ package chj_bpu_pkg;
   localparam int ITTAGE_ROWS = 256;
   localparam int ITTAGE_IDX_W = $clog2(ITTAGE_ROWS);
   localparam int ITTAGE_TAG_W = 9;
+  localparam int ITTAGE_TABLE_W = $clog2(ITTAGE_TABLES);
 
   // Return stack
   localparam int RAS_DEPTH = 32;
   localparam int RAS_PTR_W = $clog2(RAS_DEPTH);
   localparam int RAS_QPTR_W = RAS_PTR_W + 1;
   localparam int RAS_DEPTH_W = RAS_PTR_W + 1;
+  localparam int RAS_PUSH_LIMIT = RAS_DEPTH - 2;
 
   // Dependence predictor, pre-computation and correspondence
   localparam int PRODUCER_WINDOW = 16;
@@ -249,6 +255,38 @@ package chj_bpu_pkg;
     xlen_t            value;
   } snoop_t;
 
+  // Global history length of each TAGE table
+  function automatic int tage_hist_len(int table_index);
+    return 8 << table_index;
+  endfunction
+
+  // Path history bits of each ITTAGE table
+  function automatic int ittage_hist_len(int table_index);
+    return 8 << table_index;
+  endfunction
+
+  // Folded global history of one TAGE table: index fold and two tag folds
+  typedef struct packed {
+    logic [TAGE_IDX_W-1:0]  idx;
+    logic [TAGE_TAG_W-1:0]  tag;
+    logic [TAGE_TAG2_W-1:0] tag2;
+  } tage_fold_t;
+
+  // Speculative history of one thread, as a checkpoint and as the s0 read request sees it
+  typedef struct packed {
+    logic [GHR_PTR_W-1:0]          ghr_ptr;
+    logic [PHR_W-1:0]              phr;
+    tage_fold_t [TAGE_TABLES-1:0]  fold;
+  } hist_ckpt_t;
+
+  // Speculative return-stack pointers of one thread
+  typedef struct packed {
+    logic                   top_valid;
+    logic [RAS_QPTR_W-1:0]  top;
+    logic [RAS_QPTR_W-1:0]  alloc;
+    logic [RAS_DEPTH_W-1:0] depth;
+  } ras_ckpt_t;
+
   // Main BTB entry, one per way and array row
   typedef struct packed {
     logic                 valid;
@@ -309,11 +347,12 @@ package chj_bpu_pkg;
 
   // Read request issued in s0 to every SRAM table
   typedef struct packed {
-    logic  valid;
-    tid_t  tid;
-    ctx_t  ctx;
-    pc_t   pc;
-    mode_e mode;
+    logic       valid;
+    tid_t       tid;
+    ctx_t       ctx;
+    pc_t        pc;
+    mode_e      mode;
+    hist_ckpt_t hist;
   } pred_req_t;
 
   typedef struct packed {
@@ -322,14 +361,24 @@ package chj_bpu_pkg;
     logic [BR_SLOTS-1:0]  ctr_hit;
   } bim_resp_t;
 
-  // TAGE and ITTAGE provider record per block
+  // TAGE tagged entry
   typedef struct packed {
-    logic                   provider_valid;
-    logic [2:0]             provider;
-    logic [2:0]             provider_ctr;
-    logic [1:0]             provider_u;
-    logic                   alt_dir;
-    logic                   alt_from_bim;
+    logic                  valid;
+    logic [TAGE_TAG_W-1:0] tag;
+    ctx_t                  ctx;
+    logic [TAGE_CTR_W-1:0] ctr;
+    logic [TAGE_U_W-1:0]   u;
+  } tage_entry_t;
+
+  localparam int TAGE_ENTRY_W = $bits(tage_entry_t);
+
+  // TAGE provider record of one branch slot
+  typedef struct packed {
+    logic                    provider_valid;
+    logic [TAGE_TABLE_W-1:0] provider;
+    logic [TAGE_CTR_W-1:0]   provider_ctr;
+    logic [TAGE_U_W-1:0]     provider_u;
+    logic                    alt_dir;
   } tage_slot_meta_t;
 
   typedef struct packed {
@@ -338,14 +387,69 @@ package chj_bpu_pkg;
     tage_slot_meta_t [BR_SLOTS-1:0]         slot;
   } tage_meta_t;
 
+  // s1 response of the direction predictor, one final direction per branch slot
+  typedef struct packed {
+    logic [BR_SLOTS-1:0] dir;
+    tage_meta_t          meta;
+  } tage_resp_t;
+
+  // Training access to the tagged tables, whole entries per table and slot
+  typedef struct packed {
+    logic [BR_SLOTS-1:0]                    re;
+    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] idx;
+  } tage_rd_t;
+
+  typedef struct packed {
+    logic [BR_SLOTS-1:0][TAGE_TABLES-1:0]                   we;
+    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0]                 idx;
+    tage_entry_t [BR_SLOTS-1:0][TAGE_TABLES-1:0]            data;
+  } tage_wr_t;
+
+  // Use-alternate counter step of one retired conditional
+  typedef struct packed {
+    logic valid;
+    tid_t tid;
+    logic up;
+  } use_alt_upd_t;
+
+  // ITTAGE control entry, the target is kept in its own array
+  typedef struct packed {
+    logic                    valid;
+    logic [ITTAGE_TAG_W-1:0] tag;
+    ctx_t                    ctx;
+    logic [CONF_W-1:0]       conf;
+    logic                    u;
+  } ittage_ctrl_t;
+
+  localparam int ITTAGE_CTRL_W = $bits(ittage_ctrl_t);
+
   typedef struct packed {
     logic [ITTAGE_TABLES-1:0][ITTAGE_IDX_W-1:0] idx;
     logic [ITTAGE_TABLES-1:0][ITTAGE_TAG_W-1:0] tag;
     logic                                       provider_valid;
-    logic [1:0]                                 provider;
+    logic [ITTAGE_TABLE_W-1:0]                  provider;
     logic [CONF_W-1:0]                          provider_conf;
     logic                                       provider_u;
   } ittage_meta_t;
+
+  // s1 response of the indirect predictor
+  typedef struct packed {
+    pc_t          target;
+    ittage_meta_t meta;
+  } ittage_resp_t;
+
+  typedef struct packed {
+    logic                                       re;
+    logic [ITTAGE_TABLES-1:0][ITTAGE_IDX_W-1:0] idx;
+  } ittage_rd_t;
+
+  typedef struct packed {
+    logic [ITTAGE_TABLES-1:0]                   ctrl_we;
+    logic [ITTAGE_TABLES-1:0]                   target_we;
+    logic [ITTAGE_TABLES-1:0][ITTAGE_IDX_W-1:0] idx;
+    ittage_ctrl_t [ITTAGE_TABLES-1:0]           ctrl;
+    pc_t                                        target;
+  } ittage_wr_t;
 
   typedef struct packed {
     logic                 usable;
@@ -373,17 +477,37 @@ package chj_bpu_pkg;
 
   localparam int META_W = $bits(meta_t);
 
-  // History and return-stack checkpoint taken before each block
+  // Checkpoint of a block: history and return-stack state before it, and the block's own window
+  // and predicted conditionals, which a repair at one of its slots applies again
   typedef struct packed {
-    logic [GHR_PTR_W-1:0]                  ghr_ptr;
-    logic [PHR_W-1:0]                      phr;
-    logic [TAGE_TABLES-1:0][TAGE_FOLD_W-1:0] fold;
-    logic [RAS_QPTR_W-1:0]                 ras_top;
-    logic [RAS_QPTR_W-1:0]                 ras_alloc;
-    logic [RAS_DEPTH_W-1:0]                ras_depth;
+    window_t              window;
+    logic [1:0]           cond_cnt;
+    slot_t [BR_SLOTS-1:0] cond_slot;
+    logic [BR_SLOTS-1:0]  cond_dir;
+    hist_ckpt_t           hist;
+    ras_ckpt_t            ras;
   } ckpt_t;
 
   localparam int CKPT_W = $bits(ckpt_t);
+
+  // Repair of one thread, one cycle after its mispredict or start redirect was accepted
+  typedef struct packed {
+    logic     valid;
+    logic     restore;
+    logic     apply;
+    ckpt_t    ckpt;
+    slot_t    slot;
+    br_type_e br_type;
+    logic     rvc;
+    logic     taken;
+    pc_t      new_pc;
+  } repair_t;
+
+  // Return-stack prediction read by s2
+  typedef struct packed {
+    logic valid;
+    pc_t  pc;
+  } ras_pred_t;
 
   // s2 write into the FTQ
   typedef struct packed {
@@ -437,12 +561,13 @@ package chj_bpu_pkg;
     flush_sel_t sel;
   } walk_t;
 
-  // Slot grants
+  // Slot grants. The first cycle of a two-cycle write slot reads the tables and writes nothing.
   typedef struct packed {
     logic pred_valid;
     tid_t pred_tid;
     logic write_valid;
     tid_t write_tid;
+    logic write_first;
   } slot_grant_t;
 
   // Control fields from the registers
