@@ -513,7 +513,8 @@ the bottom when it is used again, so the live test on it is exact. A restored ch
 ``top_valid`` from the checkpoint and the live test.
 
 A mispredict repair applies k's push or pop the same way on top of the restored checkpoint, with
-the window of f.
+the window of f. The pushed entry takes the thread's context as the redirect left it, which is
+the context register that the s0 of c+2 reads.
 
 Every retire record accepted by the FTQ in cycle c updates the committed stack at the end of
 c+1, also while a walk runs and whatever its epoch, lane 0 first. A call or indirect call writes
