@@ -470,8 +470,8 @@ The control entry {1, tag_j, ctx, conf, u} is written only when it changed. When
 mispredicted and there is no provider or the provider is not the last table, the update takes a
 two-cycle write slot. Its first cycle reads the control entries of the longer tables (all four
 without a provider). In the second cycle the shortest table m with u = 0 takes the control entry
-{1, tag_m, ctx, 0, 0} and the retired target. If none has u = 0, each of them is written back
-with u cleared, which changes nothing, so such entries are not written.
+{1, tag_m, ctx, 0, 0} and the retired target. If none has u = 0, each of them has u = 1 and is
+written back with u cleared, so that a later allocation can take it.
 
 Return stacks
 -------------
