@@ -171,10 +171,11 @@ is considered.
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
 done, or when a walk covering it ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
-``want[T]`` with ``count[T]`` at or below 15. The bound is 15 and not 14 because charges from
-before a window leave the count one at a time, so a thread that wants every cycle can be held at
-the bound but never below it, and the guarantee of 15 of any 32 slots needs the bound itself to
-count as urgent.
+``want[T]`` with ``count[T]`` at or below 16. Charges from before a window leave the count one at
+a time, so with one-cycle slots a thread that wants every cycle is held at the bound. The second
+cycle of the other thread's two-cycle write slot is not arbitrated, so a thread that has just
+become urgent can lose one more slot and fall one below the bound. The bound is therefore one
+above the guarantee of 15 of any 32 slots.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 
