@@ -417,7 +417,8 @@ The checkpoint ``ckpt_t`` of a block is written into the FTQ with the block. It 
 history and the return-stack pointers before the block, and the block's own window and predicted
 conditionals (``cond_cnt`` = ``hist_cnt``, and ``cond_slot`` and ``cond_dir`` of the first
 ``cond_cnt`` conditional hits of the s2 walk). The buffer holds 512 bits, more than the longest
-history (256) plus two bits for each of 64 in-flight blocks, so a repair only moves the pointer,
+history (256) plus two bits for each of 64 in-flight blocks and the three blocks in s0 to s2 (390
+bits in all), so a repair only moves the pointer,
 and the old bits that a repaired fold drops are still in the buffer.
 
 A mispredict or start redirect of T accepted in cycle c reads a checkpoint from the FTQ in cycle c.
@@ -432,7 +433,8 @@ repaired state at the end of c+1. T is not granted in c+1, so it predicts again 
   return.
 * Start: restore the head block's checkpoint when T has a block in flight after the retire
   records of cycle c, and apply nothing. With nothing in flight, T keeps its current state,
-  including the history updates of its squashed blocks in s0 to s2. (The return stack changes only
+  including the history updates that its squashed blocks in s1 and s2 made in their s0 cycles.
+  The T block in s0 in cycle c makes no update, because the redirect suppresses it. (The return stack changes only
   with blocks written into the FTQ, so it is then exact.)
 * Replay: nothing, because no block is predicted again.
 
