@@ -227,7 +227,8 @@ s2 (cycle c+2)
 A mispredict or start redirect of T accepted in cycle c discards T's blocks in s0, s1 and s2 of
 cycle c. None of them writes the FTQ, trains the L0 or overrides. ``pc_r[T]`` takes the redirect's
 new PC. The priority on ``pc_r[T]`` in a cycle is: a redirect, then an override of T in s2, then
-the s0 next PC of a T block in s0. A T block in s0 in the cycle of T's override or redirect is
+the s0 next PC of a T block in s0. A wait squash in s2 (see the wait rule) acts as an override
+here. A T block in s0 in the cycle of T's override or redirect is
 squashed, so that slot is lost. A replay does not touch the pipeline.
 
 L0 BTB
@@ -722,92 +723,264 @@ The dependence predictor learns two kinds of link from the snooped loads and the
 indirect jumps. Every table entry carries the full context, and a snoop's context is the context
 stored with its block in the FTQ.
 
-Producer window
-  Each thread keeps its last 16 snooped doubleword loads (size 3) as {PC, value}, oldest
-  replaced. Lane 0 is inserted before lane 1, and a load is inserted after its own lookup.
+PCs are hashed to 10 bits::
+
+  H(pc) = pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]}
+
+Snoop pipeline
+~~~~~~~~~~~~~~
+
+A snoop presented in cycle c passes three stages, P0 in c, P1 in c+1 and P2 in c+2. In every
+stage it is checked against the redirects accepted in that cycle. When a redirect drops it, it has
+no effect from that stage on, and what earlier stages did stays done.
+
+=====  ==================================================================================================
+Stage  Work
+=====  ==================================================================================================
+P0     The FTQ checks the snoop against the pointers at the start of c and reads the context of its
+       block from the per-entry flops. The base ``addr - sext(imm)`` and ``H(pc)`` are computed.
+P1     Producer window lookup and insert, load-to-load learning request, launch read of the dependence
+       table, stride subtraction
+P2     Stride table update and chain launch (see the pre-computation engine)
+=====  ==================================================================================================
+
+A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped``. A
+snoop whose FSN is not in flight at the start of c is dropped and counted in ``snoops_dropped``.
+A snoop whose size is not 3 (doubleword) is accepted by nothing after P0 and counts nothing.
+
+A redirect of thread T accepted in cycle x drops T's snoops in P0, P1 and P2 of cycle x as
+follows. The slot of a snoop is ``pc[3:0]``.
+
+===========================  ========================================================================
+Redirect                     Snoops of T dropped
+===========================  ========================================================================
+Start, or context change     Every one
+Mispredict at (f, k)         Those whose block is in flight at the start of x and that are younger
+                             than (f, k)
+Replay at (f, k)             Those whose block is in flight at the start of x and that are at or
+                             after (f, k)
+===========================  ========================================================================
+
+A dropped snoop counts nothing. These are the same rules by which chains are aborted, so a
+snoop that reaches the end of P2 launches only chains that no redirect has yet aborted.
+
+Producer windows
+~~~~~~~~~~~~~~~~
+
+Each thread keeps its last 16 snooped doubleword loads as {valid, ctx, ``H(pc)``, value}, the
+oldest replaced. A doubleword snoop is inserted at the end of its P1. Lane 0 is inserted before
+lane 1, and a load is inserted after its own lookup, so lane 1 sees lane 0 of the same cycle but
+a load never sees itself.
 
 Load-to-load link
-  A snooped doubleword load at an 8-byte aligned address with base ``addr - sext(imm)`` equal to
-  a window value of its thread records a link from the newest such producer to the load, with
-  offset ``imm``.
+  In P1 a doubleword snoop at an 8-byte aligned address looks up its base among the window
+  values of its thread with its own context. The newest match gives a learning request from that
+  producer to the load, with offset ``imm``.
 
 Load-to-jalr link
-  A retired jalr or indirect call whose target (as a byte address) equals a window value of its
-  thread records a link from the newest such producer to the jump, with offset 0.
+  A retire record of type jalr or indirect call that trains (see training) looks up its target
+  as a 64-bit byte address, ``{{25{t[37]}}, t, 1'b0}``, among the window values of its thread
+  with the block's context, in the training stage of the record (c+1 for a record accepted in
+  c). The newest match gives a learning request from that producer to the jump, with offset 0.
+  The jump's PC is ``window*16 + slot`` with the window of the block's start PC.
 
-PCs are hashed to 10 bits, ``H(pc) = pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]}``. The
-table has 64 sets of 4 ways in flops, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in partitioned
-mode). A link is {valid, kind, ctx, producer tag ``H[9:6]``, consumer hash ``H(consumer)``, offset
-12 bits, conf 2 bits} (36 bits).
+Both lookups see the window as it is at the start of their cycle, with the lane 0 insert
+forwarded to lane 1 in P1.
 
-The table has three read ports (one per snoop lane for launches, one shared by chain read-ahead
-and learning, read-ahead first) and one write port. Learning requests wait in a 2-entry queue per
-thread, and a request that finds its queue full is dropped and counted in ``snoops_dropped``. A
-learning request reads its set and writes it in the same cycle. A matching link (same kind,
-context, producer tag, consumer hash and offset) gets conf + 1, saturating at 3. Otherwise the
-lowest invalid way, or else the lowest way with conf 0, takes the new link with conf 1. If there
-is none, every way's conf is decremented. A write in cycle c is visible in c+1.
+Dependence table
+~~~~~~~~~~~~~~~~
+
+The table has 64 sets of 4 ways in flops, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in
+partitioned mode). A link is {valid, kind, ctx, producer tag ``H[9:6]``, consumer hash
+``H(consumer)``, offset 12 bits, conf 2 bits} (36 bits). A link is confident when conf is 2 or
+more.
+
+The table has three read ports and one write port. Each snoop lane has its own launch read in
+P1. The third read port is shared by chain read-ahead and learning. In every cycle it goes to the
+lowest-index chain that needs a link read, and only when no chain needs one, to a learning
+request. A write in cycle c is visible to every read in c+1.
+
+Each thread has a learning queue of 2 entries {kind, ctx, producer hash, consumer hash,
+offset}. In one cycle the requests are pushed in this order: P1 lane 0, P1 lane 1, training lane
+0, training lane 1. A request that finds its thread's queue full is dropped and counted in
+``snoops_dropped``, and a pop in the same cycle does not make room. When the shared port is free
+for learning and both queues hold a request, the thread that did not have the last learning
+cycle goes first (thread 0 after reset). A learning request reads its set and writes it in the
+same cycle and leaves its queue at the end of it:
+
+* A matching link (same kind, context, producer tag, consumer hash and offset) gets conf + 1,
+  saturating at 3.
+* Otherwise the lowest invalid way, or else the lowest way with conf 0, takes the new link with
+  conf 1.
+* If there is none, every way's conf is decremented.
+
+Learning runs whatever ``CTRL.pce_en`` says, so that the table is trained when the engine is
+switched on.
 
 Pre-computation engine (specified)
 ----------------------------------
 
-The engine runs only while ``CTRL.pce_en`` is set. Nothing it does is visible to the program.
+Nothing the engine does is visible to the program. ``CTRL.pce_en`` gates launches and the use of
+results. A chain already running when ``pce_en`` is cleared runs to its end.
+
+Chains
+~~~~~~
+
+The chain table has 8 entries. An entry holds the thread, O's context, O's PC, FSN and
+``H(O.pc)``, the ASID of O's context ID, the lookahead flag, a 64-bit value, the number of loads
+issued, the consumer hash to read next, and the chosen next link. The request tag of a chain is
+its index with a top bit of 0, and a chain has at most one load outstanding.
+
+Link choice
+  A chain chooses among the links of a consumer hash x that are valid, of its context, with
+  producer tag ``x[9:6]`` in set ``x[5:0]`` and confident. A lookahead chain ignores links whose
+  consumer hash equals ``H(O.pc)``. It takes the lowest way with a load-to-jalr link, or else the
+  lowest way with a load-to-load link, or else none. A chain that is not lookahead and chooses a
+  link whose consumer hash equals ``H(O.pc)`` (a list's next pointer) has moved one instance
+  ahead, so it becomes a lookahead chain at the end of that cycle.
+
+This one rule serves the launch, the lookahead step and every read-ahead. It replaces "O's lowest
+confident link" for the lookahead step, so that a load-to-jalr link is preferred in every step.
 
 Launch
 ~~~~~~
 
-A snooped doubleword load O of thread T whose FSN is in flight and that no redirect of the same
-cycle squashes looks up its PC as a producer. Each confident link (conf 2 or more) of its context
-launches one chain, lane 0 first and in way order within a lane, followed by the load's
-lookahead chain, at most two chains per lane and cycle, into the lowest free chain entries. A link left without an entry is dropped and counted in
-``snoops_dropped``. A chain is tagged with T, O's context, O's PC, FSN and slot, and the lookahead
-flag. A load-to-jalr link completes its chain at once with O's value as the target. A
-load-to-load link issues a doubleword load at ``O.value + sext(offset)``.
+In P2 (the launch cycle L) each surviving doubleword snoop O of thread T has a list of
+candidates, in this order:
 
-Steps
-~~~~~
+#. its confident links from the P1 launch read, in way order,
+#. its lookahead chain, when the stride rule below asks for one.
 
-Each chain issues doubleword loads through two address generators, at most four loads per
-chain. While a load is outstanding the chain reads the links of its consumer hash on the shared
-read port and keeps the first confident load-to-jalr link, or else the lowest confident
-load-to-load link. When the response returns with data V, a load-to-jalr link completes the chain
-with target V, a load-to-load link issues the next load at ``V + sext(offset)``, and no link ends
-the chain without a result. A target is valid only when ``V[63:38]`` are all equal, and the PBT
-takes ``V[38:1]``. A "no translation" response ends the chain without a result and counts
-``chain_no_trans``.
+Only the first two candidates of each lane are launched. With ``pce_en`` clear nothing is
+launched and the stride table is not updated. Candidates take the lowest free chain entries in
+the order lane 0 first, lane 1 second, each in list order, so at most four chains start in one
+cycle. An entry is free when it is free at the start of L. Every candidate past the second of
+its lane, and every candidate left without a free entry, is dropped and counted in
+``snoops_dropped``. A launched chain counts ``chain_launched`` at L.
 
-A chain entry launched in cycle c presents its first request at the earliest in c+2. A response
-in cycle r presents the next request at the earliest in r+1, and a completion in cycle r writes
-the PBT at the end of r.
+==========================  ==================================================================
+Candidate                   The chain at the end of L
+==========================  ==================================================================
+Load-to-jalr link           Waits to complete with O's value as the target (no load)
+Load-to-load link           Wants its first load at ``O.value + sext(offset)`` and a link read
+                            for the link's consumer hash. It is lookahead when that hash equals
+                            ``H(O.pc)``
+Lookahead                   Wants its first load at ``O.addr + sext(stride)`` and holds O's
+                            chosen link (link choice above, as a lookahead chain) as its next link
+==========================  ==================================================================
 
-The request tag is the chain index with a top bit of 0. Requests wait in a 2-entry queue per thread and go out oldest
-first (ties to thread 0). In partitioned mode thread 0's queue uses even cycles and thread 1's
-odd cycles.
+The request privilege and ASID are O's privilege and the ASID map entry of O's context ID at the
+start of L.
 
-Lookahead
+Stride table
+~~~~~~~~~~~~
+
+A 32-entry table indexed by ``H(O.pc)[4:0]`` with tag ``H[9:5]`` and context holds {address,
+stride (16 bits signed), conf (2 bits)}. Every launching snoop with at least one confident link
+updates it in P2, lane 0 before lane 1, and each update sees every earlier one:
+
+* A missing entry is allocated with the address, stride 0 and conf 0.
+* Otherwise let d be the address minus the stored address. If d fits in 16 signed bits and
+  equals the stored stride, conf increments (saturating at 3). If it fits and differs, it is
+  stored and conf is cleared. If it does not fit, the stride is stored as 0 and conf is cleared.
+* The address is stored in every case.
+
+When ``CTRL.lookahead_en`` is set, conf is 2 or more after the update and the lookahead link
+choice finds a link, a lookahead candidate is added. Its load address uses the stride after the
+update.
+
+Address generators
+~~~~~~~~~~~~~~~~~~
+
+Two address generators form the load addresses. In every cycle they go to the candidates below
+in this order, and a candidate is granted only when a generator is left and its thread's request
+queue has a free entry after the pushes already granted in this cycle (a pop of the same cycle
+does not count):
+
+#. the response handled in this cycle, when its chain's next link was known at the start of the
+   cycle and is a load-to-load link and the chain has issued fewer than 4 loads,
+#. the chains that want a load, in index order.
+
+A granted address is pushed into the thread's request queue at the end of the cycle, in grant
+order. A chain that was not granted keeps its value and tries again in the next cycle. A chain
+granted a load-to-load step wants a link read for that link's consumer hash from the next cycle.
+
+Request queues and the port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each thread has a request queue of 2 entries {tag, thread, privilege, ASID, address}. In every
+cycle the port presents the oldest queue entry of both threads, by push cycle with ties to thread
+0. A transfer pops it at the end of the cycle, and the chain's load is outstanding from the next
+cycle. When a chain is aborted, its queued request leaves the queue at the end of the abort cycle,
+so it is presented in that cycle for the last time. A request transferred in the cycle of its
+chain's abort counts as sent. In partitioned mode thread 0's queue uses even cycles and thread
+1's odd cycles.
+
+Responses
 ~~~~~~~~~
 
-A 32-entry stride table indexed by ``H(O.pc)[4:0]`` with tag ``H[9:5]`` and context tracks O's
-address. Each snooped O with at least one confident link updates it. A missing entry is
-allocated with the address, stride 0 and conf 0. Otherwise the new stride is the address minus
-the stored address. A stride equal to the stored one increments conf (saturating at 3). Any other
-stride, or one that does not fit in 16 signed bits, is stored (as 0 when it does not fit) and
-clears conf. The address is stored in every case. When ``CTRL.lookahead_en`` is set and conf is 2 or more after the
-update, the engine also launches a lookahead chain that first loads at ``addr + stride`` and then
-follows O's lowest confident link from that value. It is still tagged with O's FSN.
+At most one response arrives per cycle. A response in cycle r is handled in r+1. Its tag is
+outstanding when its chain's request was transferred in a cycle before r and no response with
+that tag arrived in between. A response whose tag is not outstanding is dropped, sets
+``ERR.pcl_tag`` and counts ``pcl_rsp_dropped`` on thread 0 in r+1, and does not count
+``errors``. Otherwise, in r+1:
 
-A chain that follows a link whose consumer hash equals ``H(O.pc)`` (a list's next pointer) has
-moved one instance ahead. It becomes a lookahead chain, and from then on it ignores such links
-when it chooses its next link, so at most one such step is taken.
+============================  ===============================================================================
+Chain and response            Outcome in r+1
+============================  ===============================================================================
+Chain aborted                 The entry is freed and the data discarded. Nothing is counted
+No translation                The chain ends without a result and counts ``chain_no_trans``
+Next link not read yet        The chain keeps V and waits for its link read. The read in cycle y decides at
+                              the end of y as in the rows below, and the chain acts from y+1
+No next link                  The chain ends without a result
+Load-to-jalr link             The chain completes with target V in r+1 (completion port)
+Load-to-load link, 4 loads    The chain ends without a result
+Load-to-load link, fewer      The next address ``V + sext(offset)`` is formed in r+1 if an address generator
+                              is granted, and otherwise the chain keeps V and waits for one
+============================  ===============================================================================
+
+A chain that ends without a result frees its entry at the end of that cycle and counts nothing.
+The first request of a chain launched in L is presented at the earliest in L+2, and the request
+after a response in r at the earliest in r+2.
+
+Completion
+~~~~~~~~~~
+
+One chain completes per cycle. The response handled in the cycle goes first, or else the
+lowest-index chain that waits to complete. The completion in cycle y, of a chain that no redirect
+of y aborts, does this at the end of y:
+
+* A target V is valid only when ``V[63:38]`` are all equal. Otherwise the chain ends without a
+  result.
+* The PBT entry ``H(jalr)[4:0]`` of the chain's load-to-jalr link, when it is invalid or holds
+  another tag ``H[9:5]`` or context, is reset to {valid, tag, ctx, conf 0, both results
+  invalid}. The result, lookahead for a lookahead chain and simple otherwise, takes {valid,
+  ``V[38:1]``, O PC, O FSN}.
+* When the POT has no entry for (O PC, ctx), the lowest invalid entry, or else the entry at a
+  5-bit round-robin pointer, which then advances by one, is allocated with no instances.
+* The chain counts ``chain_completed`` and frees its entry.
 
 Abort
 ~~~~~
 
-A mispredict redirect at (f, k) aborts T's chains whose O is in flight and younger than (f, k). A
-replay at (f, k) aborts those whose O is at or after (f, k). A start redirect, a context change and
-any flush that covers T abort all of T's chains and drop their queued requests. An aborted chain
-keeps its entry and tag until its outstanding response returns, and that response is discarded.
-Each aborted chain counts ``chain_aborted``.
+A redirect of T accepted in cycle x aborts T's chains at the end of x as follows. A chain is
+aborted at most once and counts ``chain_aborted`` in x.
+
+===========================  ========================================================================
+Redirect                     Chains of T aborted
+===========================  ========================================================================
+Start, or context change     Every one
+Mispredict at (f, k)         Those whose O is in flight at the start of x and younger than (f, k)
+Replay at (f, k)             Those whose O is in flight at the start of x and at or after (f, k)
+===========================  ========================================================================
+
+A flush that covers T (specified) and the FSN wraparound scrub abort the same way. An aborted
+chain with a load outstanding keeps its entry and tag until the response and is then freed. Any
+other aborted chain is freed at the end of x, and its queued request leaves the queue.
+
+The engine is idle (``pcl_idle`` for the mode-change check) when no chain entry is valid, both
+request queues are empty and no snoop is in P1 or P2. The first cycle of a clean walk clears the
+windows, the dependence table, the learning queues, the stride table, the POT and the PBT.
 
 Correspondence (specified)
 --------------------------
@@ -819,61 +992,116 @@ Pre-Computation*, sections 3.2 to 3.4.
 POT
   32 entries in flops, fully associative on (O PC, context). An entry holds the FSNs of the eight
   most recent fetched instances of O, newest first, each with a valid bit. The slot of every
-  instance is O's own slot, so (FSN, slot) compares reduce to FSN compares. An entry is allocated
-  when a chain with a result completes for an O that has none (lowest invalid entry, or else a
-  5-bit round-robin pointer) and starts with no instances.
+  instance is O's own slot, so (FSN, slot) compares reduce to FSN compares. Entries are allocated
+  by completions and are never freed except by a walk.
 
 PBT
   32 entries in flops, indexed by ``H(jalr pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode), tag
   ``H[9:5]`` and context. An entry holds a 2-bit confidence and two results, simple and
   lookahead, each {valid, target, O PC, O FSN}.
 
-When a block is written into the FTQ in s2, every POT entry of its context whose O lies in the
-block's window between its start slot and end slot gets the block's FSN pushed to the front. The
-check of a jalr sees the POT after the updates of every earlier block of its thread and of the O
-instances earlier in its own block.
+Check in s2
+~~~~~~~~~~~
 
-A completed chain writes its result into the PBT entry of its jalr. An entry that holds another
-jalr or context is first reset to conf 0 with both results invalid. A lookahead chain writes the
-lookahead result and any other chain the simple result.
+Let B be the block of thread T in s2 in cycle c, with context X, FSN b (``tail[T]``), start slot
+s, and a final end type of jalr or indirect call at end slot e, so its jalr is J = ``window*16 +
+e``. The check sees the PBT and POT as they are at the start of c, that is after every write of
+c-1, and applies B's own POT pushes for O loads before the jalr:
 
-For a block ending in a jalr or indirect call whose PBT entry hits, the simple result is usable
-when the O's POT entry has its newest instance valid and equal to the result's FSN. The lookahead
-result is usable, with ``lookahead_en`` set, when the instance before the newest is valid and
-equal. The simple result wins when both are usable. A usable result is used when ``pce_en`` is
-set and the confidence is at or above ``CTRL.conf_threshold``. The FTQ metadata records usable,
-used, lookahead, the PBT index and the target, and the block counts ``pce_usable`` and
-``pce_used``.
+#. The PBT entry ``H(J)[4:0]`` hits when it is valid with tag ``H(J)[9:5]`` and context X.
+#. For each valid result R of the entry, let L be the instance list of the POT entry for (R's O
+   PC, X). When there is no such entry, R is not usable. When R's O PC lies in B's window at a
+   slot from s to e, L is B's FSN followed by the first seven instances of the list.
+#. The simple result is usable when ``L[0]`` is valid and equal to its FSN. The lookahead result
+   is usable when ``CTRL.lookahead_en`` is set and ``L[1]`` is valid and equal to its FSN. The
+   simple result wins when both are usable.
+#. A usable result is used when ``CTRL.pce_en`` is set and the entry's conf is at or above
+   ``CTRL.conf_threshold``. A used result gives the target of B ahead of ITTAGE and the BTB.
 
-At retire of that jalr with usable set, the PBT entry, if it still holds the same jalr and
-context, gets conf + 1 when the retired target equals the recorded target and conf - 1 otherwise
-(saturating). A used and correct result counts ``pce_correct``.
+The PBT and POT lookups are prepared in s1 from the first unconditional hit of the s1 sort, which
+is the only jalr that can end the block, and s2 corrects them for the writes of the s1 cycle, so
+the check adds no bubble to the override path.
+
+When B is written into the FTQ, its metadata records usable, used, lookahead (the winning result
+is the lookahead one), the PBT index and the winning result's target, all zero when nothing is
+usable, and B counts ``pce_usable`` and ``pce_used`` in c.
+
+POT update
+~~~~~~~~~~
+
+When B (any block, any end type) is written into the FTQ in cycle c, every valid POT entry of
+context X whose O PC lies in B's window at a slot from s to B's final end slot gets b pushed to
+the front at the end of c. Its oldest instance falls off. The check of c+1 sees the push.
+
+A POT allocation in c for an entry that c also pushes or drops leaves the entry as the allocation
+wrote it.
+
+Retire training
+~~~~~~~~~~~~~~~
+
+In the training stage of a record that trains (c+1 for a record accepted in c), a record of type
+jalr or indirect call whose metadata has usable set, and whose PC ``window*16 + slot`` has PBT
+index equal to the recorded one, updates the PBT. The entry, when at the start of the cycle it
+holds tag ``H(pc)[9:5]`` and the block's context, gets conf + 1 when the retired target equals the
+recorded target and conf - 1 otherwise, saturating at 0 and 3. Lane 0 is applied before lane 1.
+A record with used set and an equal target counts ``pce_correct``. When a completion resets the
+same entry in that cycle, the reset wins.
 
 Wait rule
 ~~~~~~~~~
 
-When a block ends in a jalr or indirect call whose PBT entry hits with confidence at or above the
-threshold, no result is usable, ``wait_limit`` is not 0, and a chain of the same thread is in
-flight for the entry's O with the FSN that would make the simple or lookahead result usable, the
-block is squashed in s2 like an override with ``pc_r`` set to its own start PC. It is not written
-into the FTQ and does not train the L0. The thread takes
-no prediction slot until that chain ends or ``wait_limit`` cycles have passed, whichever comes
-first. The block that is predicted again does not wait a second time. The other thread keeps its
-slots.
+B waits when, in its s2 cycle c, it is not squashed by a redirect, it does not carry the no-wait
+mark, ``CTRL.wait_limit`` is not 0, ``CTRL.pce_en`` is set, its PBT entry hits with conf at or
+above the threshold, no result is used, and the chain table holds, at the start of c, a chain of
+T and context X that is not aborted and matches one of these:
+
+* not lookahead, with the simple result's O PC and FSN ``L[0]`` (for the simple result's list L),
+* lookahead, with ``lookahead_en`` set and the lookahead result's O PC and FSN ``L[1]`` (for the
+  lookahead result's list L).
+
+A result that is not valid offers no match. Every matching chain is recorded in the thread's wait
+mask. B is then squashed in c like an override, with these differences:
+
+* T's blocks in s0 and s1 are squashed, and ``pc_r[T]`` takes B's start PC.
+* T's history takes B's checkpoint with nothing applied, and the return stack is unchanged.
+* B is not written into the FTQ, pushes nothing into the POT, trains no L0 entry and counts
+  ``pce_wait`` only.
+
+T waits from c+1. While it waits, ``pred_ok[T]`` is false. The wait ends at the end of the first
+cycle y in which a chain of the mask completes, ends or is aborted, in which y = c +
+``wait_limit`` (the limit of cycle c), or in which a redirect sets ``pc_r[T]``. T can be granted
+from y+1, so a chain that completes in y is seen by the block that reaches s2 in y+3.
+
+The no-wait mark is set at the end of c. The next block of T granted a prediction slot carries
+it, and the grant clears it, as does a redirect that sets ``pc_r[T]``. A block with the mark never
+waits, so the block predicted again does not wait a second time. The other thread keeps its
+slots throughout.
 
 Squashes and wraparound
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A mispredict redirect at (f, k) invalidates T's PBT results whose O is in flight and younger than
-(f, k), and drops those instances from the front of T's POT lists. A replay at (f, k) invalidates
-the PBT results at or after (f, k) and keeps the POT instances, because the blocks stay in the FTQ
-and are not predicted again. A start redirect invalidates the results and drops the instances of
-every in-flight FSN of T. Results and instances of retired blocks are never touched by a redirect.
+A redirect of T accepted in cycle x changes the correspondence state at the end of x, on the state
+at the start of x:
 
-When a block write moves ``tail[T]`` into a new quarter of the FSN range (bits 15:14 change), every
-POT instance, PBT result and chain of T whose FSN lies in that quarter belongs to the previous lap
-and is invalidated in the same cycle. Every stored FSN then lies within one lap of the tail, so
-equality compares are exact.
+===========================  ==========================================================================================
+Redirect                     Effect
+===========================  ==========================================================================================
+Mispredict at (f, k)         T's PBT results whose O is in flight at the start of x and younger than (f, k) are
+                             invalidated, and the same instances leave T's POT lists, the younger ones moving up
+Replay at (f, k)             T's PBT results whose O is in flight and at or after (f, k) are invalidated. The POT keeps
+                             its instances, because the blocks stay in the FTQ and are not predicted again
+Start                        T's PBT results and POT instances whose FSN is in flight at the start of x are dropped
+===========================  ==========================================================================================
+
+T's results and instances are those of entries whose context has thread T. A completion in x
+writes after these invalidations. Results and instances of blocks retired before x are never
+touched by a redirect.
+
+When T's block with FSN w, ``w[13:0]`` = 0x3FFF, is written into the FTQ in cycle c, ``tail[T]``
+enters a new quarter of the FSN range. At the end of c every POT instance and PBT result of T
+whose FSN has bits 15:14 equal to ``(w+1)[15:14]`` is invalidated, and every chain of T with such
+an O FSN is aborted. Every stored FSN then lies within one lap of the tail, so equality compares
+are exact. The push of w in c is not affected.
 
 Modes, quiesce and walks
 ------------------------
@@ -937,6 +1165,13 @@ halves, and every shared resource is split or time-sliced:
 * the FTQ, the update queues, the learning queues and the chain entries (four per thread) are
   split, and retire and snoop records are handled per thread whatever lane carries them.
 
+The pre-computation path is split the same way. Chain entries 0 to 3 belong to thread 0 and 4 to
+7 to thread 1, so a tag names its thread. The shared read port, the address generators, the
+completion port, the learning port and the request port serve the thread of the cycle only. The
+POT is split in halves of 16 and its round-robin pointer is kept per thread, and launch,
+completion and dropped-response counts are charged to the thread of the entry or tag. These
+rules are not yet given cycle by cycle for partitioned mode.
+
 No decision about thread 0 then depends on thread 1, so thread 0's fetch requests and
 pre-computation requests, each with its payload and transfer cycle, are bit-identical whatever
 thread 1 does, provided that the instruction cache and load pipeline answer thread 0 independently
@@ -970,5 +1205,11 @@ Return-stack update by s2 in cycle c                                Read by the 
 POT update by s2 in cycle c (specified)                             Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
 PBT write by a chain completing in cycle c (specified)              Seen by the s2 check of c+1
 Dependence table write in cycle c (specified)                       Visible in c+1
+Snoop presented in cycle c (specified)                              FTQ check in c, window, learning request and launch read in c+1, stride update and launch at the end of c+2
+Chain launched in cycle L (specified)                               First address generated in L+1 at the earliest, first request presented in L+2
+Pre-computation response in cycle r (specified)                     Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
+Completion in cycle c (specified)                                   PBT and POT written at the end of c
+Wait squash in s2 in cycle c (specified)                            No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
+Retire record accepted in cycle c (specified)                       PBT confidence update and load-to-jalr window lookup in c+1
 Event in cycle c                                                    Counter visible to an APB read in c+1
 ==================================================================  ===========================================================================

@@ -251,19 +251,35 @@ Snooped loads
 ~~~~~~~~~~~~~
 
 Snoops have no backpressure. The core snoops every completed load of either thread, at most two
-per cycle, with the FSN of the load's block. A load that is squashed, because it lies in a block
-younger than f or after slot k in block f of a mispredict redirect at (f, k), or at or after
-(f, k) for a replay, or in any in-flight block of a start redirect, is never snooped after the
-cycle in which that redirect is presented. A snoop in that same cycle that the redirect squashes
-is dropped. In this build the snoop inputs are ignored.
+per cycle, with the FSN of the load's block. Lane 0 is taken before lane 1 in the same cycle. A
+load that is squashed, because it lies in a block younger than f or after slot k in block f of a
+mispredict redirect at (f, k), or at or after (f, k) for a replay, or in any in-flight block of a
+start redirect, is never snooped after the cycle in which that redirect is presented. The load's
+slot is ``i_snoop_pc[3:0]``.
+
+A snoop is used only when its FSN is in flight at the start of the cycle in which it is
+presented. It is then handled over three cycles, and a redirect of its thread accepted in any of
+them drops it as the architecture document states. A start or a context change drops every
+snoop of the thread in those cycles. Only doubleword loads (``i_snoop_size`` = 3) train or launch
+anything, and only an 8-byte aligned one can be a consumer. A snoop changes nothing that you can
+see at the ports except pre-computation requests and counters. In this build the snoop inputs
+are ignored.
 
 Pre-computation requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A request is transferred in a cycle with ``o_pcl_req_valid`` and ``i_pcl_req_ready`` both high. A
-request that was not transferred may be withdrawn or replaced in the next cycle, because chains
-are aborted by redirects and the port is time-sliced between threads in partitioned mode. The
-load pipeline must keep these rules:
+A request is transferred in a cycle with ``o_pcl_req_valid`` and ``i_pcl_req_ready`` both high. In
+every cycle the block presents the oldest request waiting in its two per-thread queues (ties to
+thread 0). A request that was not transferred stays presented until it is transferred, except
+that it is withdrawn in the cycle after a redirect aborts its chain. Then the next oldest request,
+if any, is presented. In partitioned mode the port is time-sliced between threads.
+
+Each tag from 0 to 7 is the index of one chain, and tags 8 to 15 are never sent. A tag is
+outstanding from the cycle after its transfer until its response, so the block never sends a tag
+that is outstanding. A request transferred in the cycle in which a redirect aborts its chain is
+still outstanding, and its response is discarded.
+
+The load pipeline must keep these rules:
 
 * It translates the request in the privilege level and ASID that the request carries, never in
   the thread's current context.
@@ -272,11 +288,19 @@ load pipeline must keep these rules:
 * It answers "no translation", without making any access, for every address outside ordinary
   idempotent main memory (device and I/O regions, and any region where a read has a side
   effect). This holds also when address translation is off, for example in machine mode.
-* It answers every accepted request exactly once, with the request's tag, in any order and after
-  any latency.
+* It answers every accepted request exactly once, with the request's tag, in any order and in a
+  cycle after the transfer, at most one response per cycle.
+* It answers a request accepted before a reset of the block while ``rst_n`` is low, during the
+  initialization walk, or never.
 
-A response whose tag is not outstanding is dropped and counted. In this build
-``o_pcl_req_valid`` stays 0 and responses are ignored.
+The block has no backpressure on responses. A response in cycle r is handled in r+1. Its tag must
+be outstanding in r, which means its request was transferred before r and no response for that
+tag arrived since. Otherwise the response is dropped in r+1, sets ``ERR.pcl_tag`` and counts
+``pcl_rsp_dropped`` on thread 0. A response arriving in the cycle of its own transfer is such a
+case. "No translation" ends the chain without a result. Data that is not a valid Sv39 target
+(bits 63 to 38 not all equal) is accepted but gives no result. The first request of a new chain
+can be presented two cycles after its launch, and the next request of a chain two cycles after
+the response it depends on. In this build ``o_pcl_req_valid`` stays 0 and responses are ignored.
 
 APB accesses
 ~~~~~~~~~~~~
@@ -305,8 +329,18 @@ Retire and redirect of one thread                               The retire recor
 Start redirect and a block-end record of the same thread        The record frees its block first, then the start squashes the remaining blocks and the next FSN is the new head
 Two retire records of one thread                                Lane 0 is applied first, and lane 1 is checked against the state after lane 0
 Redirect and a fetch transfer of a squashed block               The transfer counts and the core drops it (see fetch requests)
-Redirect and a snoop that it squashes                           The snoop is dropped
-Redirect and a pre-computation response for an aborted chain    The response frees its tag and its data is discarded
+Redirect and a snoop that it squashes                           The snoop is dropped in the cycle of the redirect, also when the snoop was presented one or two cycles before. What the snoop did in earlier cycles stays done
+Redirect and a pre-computation response for an aborted chain    The response frees its tag and its data is discarded. An abort in the cycle that handles the response wins over its completion
+Redirect and a pre-computation request of the aborted chain     A transfer in the cycle of the redirect counts, and the response is discarded. Otherwise the request is withdrawn from the next cycle
+Pre-computation response in the cycle of its own transfer       The tag is not yet outstanding, so the response is dropped with ``pcl_tag``
+Two snoops that learn or launch in one cycle                    Lane 0 is applied first. Lane 1 sees lane 0's window insert and stride update, and lane 0's chains take the lower free entries
+Snoop launch, chain read-ahead and learning on the shared port  Read-ahead goes first, lowest chain index. Learning gets the port only when no chain needs it, alternating between threads when both queues hold a request
+Response completion and a chain waiting to complete             The response completes first, and the waiting chain completes in a later cycle, lowest index first
+Completion and a PBT confidence update of one entry             Both apply when the entry keeps its jalr and context. When the completion resets the entry for another jalr or context, the reset wins
+Completion and a redirect invalidation of one PBT result        The invalidation applies to the old result and the completion writes after it
+POT allocation and an s2 push or a squash drop of one entry     The allocation wins and the entry starts with no instances
+Wait squash and a redirect of the thread in one cycle           The redirect wins and nothing waits. A redirect during a wait ends it
+CTRL write that clears pce_en with chains in flight             Running chains run to their end and write their results. Nothing is launched or used from the next cycle on
 Training write and prediction read of one table                 They never meet. A cycle that writes a predictor RAM predicts no block, and a write in cycle c is visible to a read in c+1
 L0 write and L0 lookup                                          A lookup in cycle c sees the entry as it was before the write of cycle c
 POT update and the check of a later block                       The check of a block sees the POT after the updates of every earlier block of its thread and of the O instances earlier in the same block
@@ -324,7 +358,9 @@ Reset and the first cycles
 --------------------------
 
 While ``rst_n`` is low, no port accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``,
-``o_pready`` and ``o_pslverr`` are 0, and every other input is ignored. Every control register is
+``o_pready`` and ``o_pslverr`` are 0, and every other input is ignored. Requests transferred
+before a reset are forgotten, so a response to one of them that arrives after the reset is
+handled as a response with a tag that is not outstanding. Every control register is
 reset, and the RAM contents are never trusted.
 
 Call the first cycle with ``rst_n`` high cycle 0. The block then runs a clean walk in cycles 0 to
@@ -338,7 +374,8 @@ APB read or write                  Completes with no wait state, exactly as late
 Start redirect                     Accepted. It sets the thread's PC and context
 Mispredict or replay redirect      Nothing is in flight, so it is dropped with ``redirect_range``
 Retire record                      Nothing is in flight, so it is dropped with ``retire_range``
-Snoop, pre-computation response    Ignored in this build
+Snoop                              Nothing is in flight, so it is dropped and counts ``snoops_dropped`` (ignored in this build)
+Pre-computation response           No tag is outstanding, so it is dropped with ``pcl_tag`` and counts ``pcl_rsp_dropped`` (ignored in this build)
 ``i_fetch_ready``, stall hints     No effect, because no request is presented
 =================================  ==========================================================================================
 
@@ -365,16 +402,18 @@ register until you clear them.
    * - Retire record in flight but not for the head block, or with a slot not above the previous
        accepted record of its block
      - Dropped, ``retire_order`` flag, ``errors`` event
-   * - Any input of thread 1 in single-thread mode
+   * - A redirect, retire record or snoop of thread 1 in single-thread mode
      - Dropped, ``inputs_dropped`` event on thread 1
    * - Training update with its thread's update queue full
      - Dropped, ``update_drop`` flag, ``updates_dropped`` event
-   * - Pre-computation response with a tag that is not outstanding (not built)
-     - Dropped, ``pcl_tag`` flag, ``pcl_rsp_dropped`` event
+   * - Pre-computation response with a tag that is not outstanding in its cycle, a tag of 8 or
+       more included (not built)
+     - Dropped in the next cycle, ``pcl_tag`` flag, ``pcl_rsp_dropped`` event on thread 0, no
+       ``errors`` event
    * - Pre-computation response "no translation" (not built)
-     - The chain ends without a result, ``chain_no_trans`` event
-   * - Snoop for an FSN not in flight (not built)
-     - Dropped, ``snoops_dropped`` event
+     - The chain ends without a result, ``chain_no_trans`` event, unless the chain was aborted
+   * - Snoop for an FSN not in flight at the start of its cycle (not built)
+     - Dropped, ``snoops_dropped`` event, no error flag
    * - APB access to an unmapped offset, or write to a read-only register or a counter
      - PSLVERR, no effect
    * - CTRL write that changes ``mode_req`` while a change is pending, or sets it to 2 or 3
@@ -475,10 +514,13 @@ Bit    Field       Meaning
 Counters
 ~~~~~~~~
 
-Each counter is 32 bits and wraps. In every cycle it adds that cycle's increment of its event (0
-to 3), unless frozen. Only ``errors`` and ``inputs_dropped`` can occur four times in one cycle
-(both redirects and both retire lanes), and they then add 3. An event in cycle c is visible to a
-read in cycle c+1. Counters 28 to 31 read 0.
+Each counter is 32 bits and wraps. In every cycle it adds the number of times its event occurred
+in that cycle, unless frozen. An event that occurs more than three times in one cycle adds 3. An
+event in cycle c is visible to a read in cycle c+1. Counters 29 to 31 read 0.
+
+Counters 13 to 20, 26 and 28 belong to the pre-computation units. Each is counted on the thread
+of the snoop, chain or block named in the table, in the cycle named there. They read 0 in this
+build.
 
 Events 7 to 12 are counted by training, in the cycle after their retire record. A record that
 trains nothing, because a walk of its thread is running or because it carries the epoch of an
@@ -501,21 +543,22 @@ i    Event                   Counted per thread
 10   ``cond_mispredict``     Retired conditional branches at the redirect slot of their block
 11   ``ind_mispredict``      Retired jalr and indirect calls at the redirect slot of their block
 12   ``ret_mispredict``      Retired returns at the redirect slot of their block
-13   ``chain_launched``      Pre-computation chains launched (not built)
-14   ``chain_completed``     Chains that wrote a result (not built)
-15   ``chain_aborted``       Chains aborted by a redirect, context change or flush (not built)
-16   ``chain_no_trans``      Chains ended by a "no translation" response (not built)
-17   ``pce_usable``          Blocks whose jalr had a usable result (not built)
-18   ``pce_used``            Blocks whose target came from a pre-computation (not built)
-19   ``pce_correct``         Retired jalr whose used pre-computation was correct (not built)
-20   ``snoops_dropped``      Snoops dropped (not built)
+13   ``chain_launched``      Chain entries written in a launch cycle, zero-load chains included
+14   ``chain_completed``     Chains that wrote a PBT result, in the completion cycle
+15   ``chain_aborted``       Chains aborted by a redirect, a context change, a flush or the FSN scrub, once each, in the abort cycle
+16   ``chain_no_trans``      Chains that were not aborted and got "no translation", in the cycle after the response
+17   ``pce_usable``          Blocks written into the fetch target queue whose jalr had a usable result
+18   ``pce_used``            Blocks written whose target came from a pre-computation
+19   ``pce_correct``         Retired jalr and indirect calls that trained, with a used result equal to the retired target
+20   ``snoops_dropped``      Snoops not in flight, learning requests at a full queue, and launch candidates without a chain entry
 21   ``updates_dropped``     Training updates dropped at a full queue
 22   ``ftq_full``            Cycles in which the thread could not predict only because its queue share was reserved
 23   ``write_stolen``        Prediction slots spent on the thread's training writes
 24   ``inputs_dropped``      Inputs of thread 1 dropped in single-thread mode
 25   ``errors``              Inputs dropped with an error flag
-26   ``pcl_rsp_dropped``     Pre-computation responses with a tag not outstanding (not built)
+26   ``pcl_rsp_dropped``     Pre-computation responses with a tag not outstanding, counted on thread 0 in the cycle after the response
 27   ``pred_slots``          Prediction slots granted to the thread by the arbiter
+28   ``pce_wait``            Blocks squashed in s2 to wait for a chain
 ===  ======================  ====================================================================
 
 Modes and isolation
