@@ -90,6 +90,23 @@ package chj_bpu_pkg;
   localparam int PCL_TAG_W = 4;
   localparam int CONF_W = 2;
 
+  // Pre-computation path sizes
+  localparam int DEP_HASH_W = 10;
+  localparam int DEP_SET_W = $clog2(DEP_SETS);
+  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W;
+  localparam int DEP_OFFSET_W = 12;
+  localparam int LEARN_QUEUE_DEPTH = 2;
+  localparam int PCL_QUEUE_DEPTH = 2;
+  localparam int CHAIN_IDX_W = $clog2(CHAINS);
+  localparam int CHAIN_CNT_W = $clog2(CHAIN_LOADS + 1);
+  localparam int STRIDE_IDX_W = $clog2(STRIDE_ENTRIES);
+  localparam int STRIDE_W = 16;
+  localparam int POT_IDX_W = $clog2(POT_ENTRIES);
+  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W;
+  localparam int LAUNCH_PER_LANE = 2;
+  localparam int ADDR_GENS = 2;
+  localparam logic [FSN_W-3:0] FSN_QUARTER_LAST = '1;
+
   // Training and walker
   localparam int UPDATE_QUEUE_DEPTH = 4;
   localparam int WALK_ROWS = BIM_ROWS;
@@ -254,6 +271,177 @@ package chj_bpu_pkg;
     logic [1:0]       size;
     xlen_t            value;
   } snoop_t;
+
+  // Pre-computation path
+  typedef logic [DEP_HASH_W-1:0] dep_hash_t;
+  typedef logic [CHAIN_IDX_W-1:0] chain_idx_t;
+  typedef logic [POT_IDX_W-1:0] pot_idx_t;
+  typedef logic [PBT_IDX_W-1:0] pbt_idx_t;
+
+  typedef enum logic {
+    DEP_L2L = 1'b0,
+    DEP_L2J = 1'b1
+  } dep_kind_e;
+
+  // Dependence table link (36 bits)
+  typedef struct packed {
+    logic                     valid;
+    dep_kind_e                kind;
+    ctx_t                     ctx;
+    logic [DEP_TAG_W-1:0]     ptag;
+    dep_hash_t                chash;
+    logic [DEP_OFFSET_W-1:0]  offset;
+    logic [CONF_W-1:0]        conf;
+  } dep_link_t;
+
+  // Learning request, also a learning queue entry
+  typedef struct packed {
+    logic                    valid;
+    dep_kind_e               kind;
+    ctx_t                    ctx;
+    dep_hash_t               phash;
+    dep_hash_t               chash;
+    logic [DEP_OFFSET_W-1:0] offset;
+  } learn_req_t;
+
+  // FTQ check of one snoop lane in P0 (combinational, late)
+  typedef struct packed {
+    logic ok;            // in flight at the start of the cycle, not dropped by a redirect, mode allows it
+    logic not_inflight;  // counts snoops_dropped
+    ctx_t ctx;           // context of the snoop's block
+  } snoop_chk_t;
+
+  // Snoop in P1 with its launch read, dep pred to pce; valid already masked by the P1 drop
+  typedef struct packed {
+    logic                       valid;
+    tid_t                       tid;
+    ctx_t                       ctx;
+    fsn_t                       fsn;
+    pc_t                        pc;
+    dep_hash_t                  hash;
+    xlen_t                      addr;
+    xlen_t                      value;
+    dep_link_t [DEP_WAYS-1:0]   links;  // ways of set hash[5:0] whose ptag and ctx match, conf as read
+  } launch_rec_t;
+
+  // Load-to-jalr learning record of one retire lane, train to dep pred, training stage
+  typedef struct packed {
+    logic valid;
+    tid_t tid;
+    ctx_t ctx;
+    pc_t  pc;
+    pc_t  target;
+  } l2j_rec_t;
+
+  // Shared read port: pce asks for the links of one consumer hash, dep pred returns the set
+  typedef struct packed {
+    logic      valid;
+    dep_hash_t chash;
+  } dep_rd_req_t;
+
+  // Pre-computation port request and response
+  typedef struct packed {
+    pcl_tag_t    tag;
+    tid_t        tid;
+    priv_t       priv;
+    asid_t       asid;
+    dword_addr_t addr;
+  } pcl_req_t;
+
+  typedef struct packed {
+    logic        valid;
+    pcl_tag_t    tag;
+    pcl_status_e status;
+    xlen_t       data;
+  } pcl_rsp_t;
+
+  // Chain summary for the wait rule, pce to corr, state at the start of the cycle
+  typedef struct packed {
+    logic valid;       // entry holds a chain that is not aborted
+    tid_t tid;
+    ctx_t ctx;
+    pc_t  opc;
+    fsn_t ofsn;
+    logic lookahead;
+  } chain_info_t;
+
+  // PBT result and entry
+  typedef struct packed {
+    logic valid;
+    pc_t  target;
+    pc_t  opc;
+    fsn_t ofsn;
+  } pbt_result_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PBT_TAG_W-1:0] tag;
+    ctx_t                 ctx;
+    logic [CONF_W-1:0]    conf;
+    pbt_result_t          simple;
+    pbt_result_t          lookahead;
+  } pbt_entry_t;
+
+  // Completion, pce to corr, written at the end of the cycle
+  typedef struct packed {
+    logic        valid;
+    dep_hash_t   jalr_hash;
+    ctx_t        ctx;
+    logic        lookahead;
+    pbt_result_t result;
+  } pce_complete_t;
+
+  // PBT confidence update of one retire lane, train to corr, training stage
+  typedef struct packed {
+    logic     valid;
+    pbt_idx_t idx;
+    logic [PBT_TAG_W-1:0] tag;
+    ctx_t     ctx;
+    logic     correct;
+  } pbt_conf_upd_t;
+
+  // s1 candidate jalr of the block in s1, pipe to corr
+  typedef struct packed {
+    logic  valid;
+    tid_t  tid;
+    ctx_t  ctx;
+    pc_t   start_pc;
+    slot_t jalr_slot;
+  } pce_s1_req_t;
+
+  // s2 check result, corr to pipe; the pipe uses target only when the final end type is jalr or indirect call
+  typedef struct packed {
+    logic      usable;
+    logic      used;
+    logic      lookahead;
+    pbt_idx_t  pbt_idx;
+    pc_t       target;
+    logic      wait_req;  // the block waits if it is live, unmarked, and ends in its candidate jalr
+  } pce_s2_resp_t;
+
+  // s2 block written into the FTQ, pipe to corr, for the POT push and the scrub
+  typedef struct packed {
+    logic  valid;
+    tid_t  tid;
+    ctx_t  ctx;
+    fsn_t  fsn;
+    pc_t   start_pc;
+    slot_t end_slot;
+  } pce_s2_push_t;
+
+  function automatic dep_hash_t dep_hash(pc_t pc);
+    return pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]};
+  endfunction
+
+  // Sv39 byte address of a halfword PC, as a 64-bit value
+  function automatic xlen_t pc_to_va(pc_t pc);
+    return {{(XLEN - PC_W - 1) {pc[PC_W-1]}}, pc, 1'b0};
+  endfunction
+
+  // A pre-computed value is a usable target when bits 63 to 38 agree
+  function automatic logic pce_target_ok(xlen_t value);
+    return &value[XLEN-1:PC_W] || ~|value[XLEN-1:PC_W];
+  endfunction
 
   // Global history length of each TAGE table
   function automatic int tage_hist_len(int table_index);
@@ -601,6 +789,7 @@ package chj_bpu_pkg;
 
   // Per-thread event increments for the counters
   typedef struct packed {
+    logic [1:0] pce_wait;
     logic [1:0] pred_slots;
     logic [1:0] pcl_rsp_dropped;
     logic [1:0] errors;
