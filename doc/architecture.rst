@@ -482,8 +482,7 @@ Return stacks
 
 Each thread has a committed stack of 32 entries, updated at retire, and a speculative queue of 32
 entries. A committed entry is {valid, return address, ctx}. A queue entry is {valid, return
-address, ctx, link, depth}, where link is the top before its push and depth the speculative depth
-before its push.
+address, ctx, link}, where link is the top and its flag before the push.
 
 The speculative state of a thread is ``ras_ckpt_t``: the top (6-bit queue index with lap bit)
 and its flag ``top_valid``, the allocation pointer ``alloc`` (6 bits) and the depth (6 bits). A
@@ -506,8 +505,8 @@ The return-stack prediction is valid when an entry was read, is valid and has th
 A block written into the FTQ in s2 (not squashed) changes the state at the end of the cycle:
 
 * A block ending in a call or indirect call (taken, end slot e) pushes. Queue entry ``alloc``
-  takes {1, ``window*16 + e + (rvc ? 1 : 2)``, the block's ctx, link {``top_valid``, top},
-  depth}, top becomes ``alloc`` with ``top_valid`` set, and ``alloc`` and the depth increment.
+  takes {1, ``window*16 + e + (rvc ? 1 : 2)``, the block's ctx, link {``top_valid``, top}},
+  top becomes ``alloc`` with ``top_valid`` set, and ``alloc`` and the depth increment.
 * A block ending in a return pops. With ``top_valid`` set, the top takes the entry's link, and
   ``top_valid`` is the link's flag and whether the link is live. Otherwise the top is unchanged.
   The depth decrements.
@@ -523,8 +522,15 @@ the context register that the s0 of c+2 reads.
 Every retire record accepted by the FTQ in cycle c updates the committed stack at the end of
 c+1, also while a walk runs and whatever its epoch, lane 0 first. A call or indirect call writes
 {1, return address, block ctx} at ``cdepth mod 32``, increments ``cdepth`` (6 bits) and
-increments ``cvalid`` up to 32, and when the queue is not empty the bottom advances by one. A
-return decrements ``cdepth`` and decrements ``cvalid`` down to 0. The return address of a retired
+increments ``cvalid`` up to 32. A return decrements ``cdepth`` and decrements ``cvalid`` down to
+0. A block-end record advances the bottom by one when its block holds a push, that is when the
+block's end type in the FTQ, after any truncation, is a call or an indirect call. The bottom
+follows the pushes and not the retired call instructions, because a block can push for a call
+that turns out to be a jump to the same target, and no redirect removes that push.
+
+The retire updates of a cycle are applied first. A repair, an s2 update and the end-of-cycle
+clear of ``top_valid`` all test liveness with the bottom after them and the allocation pointer
+after the cycle's own push. The return address of a retired
 call is ``window*16 + slot + (rvc ? 1 : 2)`` with the window of the block's start PC.
 
 A thread's queue must never hold more than 32 live entries, so T can take a prediction slot only

@@ -706,7 +706,8 @@ package chj_bpu_pkg;
     meta_t    meta;
   } ftq_wr_t;
 
-  // Retire record with the block's stored metadata, one cycle after the port
+  // Retire record with the block's stored metadata, one cycle after the port. ras_push marks a
+  // block-end record whose block ends in a call or indirect call after any truncation.
   typedef struct packed {
     logic    valid;
     retire_t rec;
@@ -714,6 +715,7 @@ package chj_bpu_pkg;
     slot_t   start_slot;
     logic    redirected;
     slot_t   redirect_slot;
+    logic    ras_push;
   } train_rec_t;
 
   // L0 lookup result and s2 training write
