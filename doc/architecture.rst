@@ -516,8 +516,8 @@ the bottom when it is used again, so the live test on it is exact. A restored ch
 ``top_valid`` from the checkpoint and the live test.
 
 A mispredict repair applies k's push or pop the same way on top of the restored checkpoint, with
-the window of f. The pushed entry takes the thread's context as the redirect left it, which is
-the context register that the s0 of c+2 reads.
+the window of f. The pushed entry takes the thread's context register as it is in c+1, that is as
+the mispredict left it. A replay of the thread in c+1 changes the register only from c+2.
 
 Every retire record accepted by the FTQ in cycle c updates the committed stack at the end of
 c+1, also while a walk runs and whatever its epoch, lane 0 first. A call or indirect call writes
@@ -677,7 +677,9 @@ s2 records for each block: the thread's walk epoch, the context, the start PC, t
 summaries from s1, the bimodal index and row as read, and the first two conditional hits at or
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
-counter bit even past the end. The TAGE, ITTAGE and pre-computation fields are zero in this build.
+final TAGE direction of its slot even past the end. It also records the TAGE indices, tags and
+provider fields, the ITTAGE indices, tags and provider fields, and the pre-computation use
+(``meta_t``).
 
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
