@@ -165,17 +165,22 @@ thread is recovering only in cycle c+1 after a mispredict or start redirect of t
 accepted in cycle c. A replay never makes a thread recover. In single-thread mode only thread 0
 is considered.
 
-``write_request[T]`` is set when T's update queue is not empty and no walk is running.
-``want[T]`` is ``pred_ok[T]`` or ``write_request[T]``.
+``write_request[T]`` is set when T's update queue is not empty, no walk is running, and T may
+start the head update's write slot. An update that needs a two-cycle slot may start only when the
+other thread is not close to its guarantee, that is unless the other thread is considered, has
+``pred_ok`` or a non-empty update queue, and has ``count`` at or below 16. ``want[T]`` is
+``pred_ok[T]`` or ``write_request[T]``.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
 done, or when a walk covering it ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
-``want[T]`` with ``count[T]`` at or below 16. Charges from before a window leave the count one at
-a time, so with one-cycle slots a thread that wants every cycle is held at the bound. The second
-cycle of the other thread's two-cycle write slot is not arbitrated, so a thread that has just
-become urgent can lose one more slot and fall one below the bound. The bound is therefore one
-above the guarantee of 15 of any 32 slots.
+``want[T]`` with ``count[T]`` at or below 15. Charges from before a window leave the count one at
+a time, so a thread that wants every cycle is held at the bound but never below it, and the
+guarantee of 15 of any 32 slots needs the bound itself to count as urgent. A thread that wants in
+every cycle of a window is charged in every cycle that the other thread is not, so the two counts
+add up to at least 32 and the two threads are never urgent together. The second cycle of a
+two-cycle write slot is not arbitrated, so such a slot starts only while the other thread is at
+17 or more and can lose two slots without falling below 15.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 
