@@ -563,10 +563,10 @@ Storage
      - One ``chj_ram_1r1w`` of 64 x ``ftq_req_t`` (89 bits)
      - Instruction cache issue
    * - Checkpoints
-     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (277 bits), one per FTQ half
+     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (318 bits), one per FTQ half
      - Redirect of each thread
    * - Metadata
-     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (394 bits), by FTQ half and FSN bit 0
+     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (392 bits), by FTQ half and FSN bit 0
      - Two retire lanes
    * - Per-entry flops
      - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
@@ -577,10 +577,10 @@ s2 writes every array once per cycle. The checkpoints are banked by FTQ half so 
 threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
 retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
 
-The metadata is 394 bits per block. It holds only what training decides on or writes, and the
+The metadata is 392 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
-to be stored. The checkpoint is 277 bits, because ITTAGE indexes from the 64-bit path history
-directly and needs no folds. Together with the request array the FTQ holds about 49 Kbit.
+to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
+directly and needs no folds. Together with the request array the FTQ holds about 51 Kbit.
 
 
 Issue to the instruction cache

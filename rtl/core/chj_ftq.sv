@@ -14,12 +14,13 @@ module chj_ftq
     output logic                       o_empty,
 
     // Redirects
-    input  redirect_in_t i_pd_redirect,
-    input  redirect_in_t i_ex_redirect,
-    input  cid_t         i_ex_redirect_cid,
-    input  logic         i_ex_ctx_change,
-    output redirect_t    o_redirect_pd,
-    output redirect_t    o_redirect_ex,
+    input  redirect_in_t                   i_pd_redirect,
+    input  redirect_in_t                   i_ex_redirect,
+    input  cid_t                           i_ex_redirect_cid,
+    input  logic                           i_ex_ctx_change,
+    output redirect_t                      o_redirect_pd,
+    output redirect_t                      o_redirect_ex,
+    output repair_t      [NUM_THREADS-1:0] o_repair,
 
     // Retire and training records
     input  retire_t    [RETIRE_LANES-1:0] i_retire,
@@ -187,11 +188,22 @@ module chj_ftq
   logic         [      HALVES-1:0]                   ckpt_re;
   logic         [      HALVES-1:0][  HALF_ROW_W-1:0] ckpt_raddr;
   logic         [      HALVES-1:0]                   ckpt_we;
-  // Checkpoint data is read on every accepted mispredict but has no user until the history unit
-  // is added.
-  /* verilator lint_off UNUSEDSIGNAL */
   ckpt_t        [      HALVES-1:0]                   ckpt_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_free;
+  logic         [ NUM_THREADS-1:0]                   start_restore;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   start_entry;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   repair_entry;
+
+  // Repair of each thread, presented one cycle after its redirect
+  logic         [ NUM_THREADS-1:0]                   repair_valid_r;
+  logic         [ NUM_THREADS-1:0]                   repair_restore_r;
+  logic         [ NUM_THREADS-1:0]                   repair_apply_r;
+  logic         [ NUM_THREADS-1:0]                   repair_half_r;
+  slot_t        [ NUM_THREADS-1:0]                   repair_slot_r;
+  br_type_e     [ NUM_THREADS-1:0]                   repair_type_r;
+  logic         [ NUM_THREADS-1:0]                   repair_rvc_r;
+  logic         [ NUM_THREADS-1:0]                   repair_taken_r;
+  pc_t          [ NUM_THREADS-1:0]                   repair_pc_r;
 
   // Inputs dropped in single mode and errors, up to four per cycle
   logic         [             2:0]                   dropped_count;
@@ -268,12 +280,33 @@ module chj_ftq
     );
 
     // Truncate with the winning redirect
-    assign trunc_src[t]   = pd_wins[t] ? i_pd_redirect : i_ex_redirect;
+    assign trunc_src[t] = pd_wins[t] ? i_pd_redirect : i_ex_redirect;
     assign trunc_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(trunc_src[t].fsn));
 
     // Entries of the head block and the next one
-    assign head_entry[t]  = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t]));
-    assign next_entry[t]  = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t] + fsn_t'(1)));
+    assign head_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t]));
+    assign next_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t] + fsn_t'(1)));
+
+    // Find the head block after this cycle's retirement for a start redirect
+    assign retire_free[t][0] = retire_accept[t][0] && i_retire[0].block_end;
+    assign retire_free[t][1] = retire_accept[t][1] && i_retire[1].block_end;
+    always_comb begin
+      case (retire_free[t])
+        2'b00: begin
+          start_entry[t]   = head_entry[t];
+          start_restore[t] = occupancy[t] != '0;
+        end
+        2'b11: begin
+          start_entry[t]   = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t] + fsn_t'(2)));
+          start_restore[t] = occupancy[t] > ftq_cnt_t'(2);
+        end
+        default: begin
+          start_entry[t]   = next_entry[t];
+          start_restore[t] = occupancy[t] > ftq_cnt_t'(1);
+        end
+      endcase
+    end
+    assign repair_entry[t] = start[t] ? start_entry[t] : trunc_entry[t];
   end
 
   assign o_tail_fsn  = tail;
@@ -373,18 +406,22 @@ module chj_ftq
   // The read is started for every mispredict candidate and the same-thread winner picks the
   // address. Only that select waits for the range checks, and only when both sources of one
   // thread address the same half.
+  // A start reads the checkpoint of the thread's head block after this cycle's retirement.
   for (genvar half = 0; half < HALVES; half++) begin : g_ckpt
-    logic pd_sel;
-    logic ex_sel;
+    logic     pd_sel;
+    logic     ex_sel;
+    ftq_idx_t ex_read_entry;
 
+    assign ex_read_entry = i_ex_redirect.kind == REDIR_START
+        ? start_entry[i_ex_redirect.tid] : ex_entry;
     assign pd_sel = i_pd_redirect.valid && thread_enable[i_pd_redirect.tid]
         && pd_entry[FTQ_IDX_W-1] == 1'(half);
     assign ex_sel = i_ex_redirect.valid && thread_enable[i_ex_redirect.tid]
-        && !(i_ex_redirect.kind inside {REDIR_REPLAY, REDIR_START})
-        && ex_entry[FTQ_IDX_W-1] == 1'(half);
+        && i_ex_redirect.kind != REDIR_REPLAY
+        && ex_read_entry[FTQ_IDX_W-1] == 1'(half);
     assign ckpt_re[half] = pd_sel || ex_sel;
     assign ckpt_raddr[half] = (pd_sel && (!ex_sel || pd_wins[i_pd_redirect.tid]))
-        ? pd_entry[HALF_ROW_W-1:0] : ex_entry[HALF_ROW_W-1:0];
+        ? pd_entry[HALF_ROW_W-1:0] : ex_read_entry[HALF_ROW_W-1:0];
     assign ckpt_we[half] = wr_valid && wr_entry[FTQ_IDX_W-1] == 1'(half);
 
     chj_ram_1r1w #(
@@ -399,6 +436,46 @@ module chj_ftq
         .i_waddr(wr_entry[HALF_ROW_W-1:0]),
         .i_wdata(i_wr.ckpt)
     );
+  end
+
+  // Register each thread's repair, the checkpoint follows from the array one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_valid_r   <= '0;
+      repair_restore_r <= '0;
+      repair_apply_r   <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        repair_valid_r[t]   <= mispredict[t] || start[t];
+        repair_restore_r[t] <= mispredict[t] || (start[t] && start_restore[t]);
+        repair_apply_r[t]   <= mispredict[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      repair_half_r[t]  <= repair_entry[t][FTQ_IDX_W-1];
+      repair_slot_r[t]  <= trunc_src[t].slot;
+      repair_type_r[t]  <= trunc_src[t].br_type;
+      repair_rvc_r[t]   <= trunc_src[t].rvc;
+      repair_taken_r[t] <= trunc_src[t].taken;
+      repair_pc_r[t]    <= trunc_src[t].new_pc;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_repair[t].valid   = repair_valid_r[t];
+      o_repair[t].restore = repair_restore_r[t];
+      o_repair[t].apply   = repair_apply_r[t];
+      o_repair[t].ckpt    = ckpt_rdata[repair_half_r[t]];
+      o_repair[t].slot    = repair_slot_r[t];
+      o_repair[t].br_type = repair_type_r[t];
+      o_repair[t].rvc     = repair_rvc_r[t];
+      o_repair[t].taken   = repair_taken_r[t];
+      o_repair[t].new_pc  = repair_pc_r[t];
+    end
   end
 
   // Locate each retire lane's block
@@ -642,6 +719,7 @@ module chj_ftq
   fetch_req_t                    past_fetch_req_r;
   logic                          meta_read_missing;
   logic                          ckpt_read_missing;
+  ftq_idx_t   [ NUM_THREADS-1:0] repair_entry_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -675,6 +753,7 @@ module chj_ftq
   always_ff @(posedge clk) begin
     past_retire_r    <= i_retire;
     past_fetch_req_r <= o_fetch_req;
+    repair_entry_r   <= repair_entry;
   end
 
   assign meta_read_missing = (lane_accept[0] && !(meta_re[lane_bank[0]]
@@ -684,8 +763,9 @@ module chj_ftq
   always_comb begin
     ckpt_read_missing = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (mispredict[t] && !(ckpt_re[trunc_entry[t][FTQ_IDX_W-1]]
-          && ckpt_raddr[trunc_entry[t][FTQ_IDX_W-1]] == trunc_entry[t][HALF_ROW_W-1:0])) begin
+      if ((mispredict[t] || (start[t] && start_restore[t]))
+          && !(ckpt_re[repair_entry[t][FTQ_IDX_W-1]]
+          && ckpt_raddr[repair_entry[t][FTQ_IDX_W-1]] == repair_entry[t][HALF_ROW_W-1:0])) begin
         ckpt_read_missing = 1'b1;
       end
     end
@@ -713,6 +793,16 @@ module chj_ftq
 
     a_write_outside_flight :
     assert property (@(posedge clk) disable iff (!rst_n) !wr_valid || write_clear);
+
+    // A start restores from the block that is head once the start has been applied
+    a_start_restores_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(repair_valid_r[t] && repair_restore_r[t] && !repair_apply_r[t])
+        || repair_entry_r[t] == head_entry[t]);
+
+    a_apply_restores :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !repair_apply_r[t] || (repair_valid_r[t] && repair_restore_r[t]));
   end
 
   for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane_assert
@@ -733,7 +823,7 @@ module chj_ftq
   a_meta_read_for_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !meta_read_missing);
 
-  a_ckpt_read_for_mispredict :
+  a_ckpt_read_for_repair :
   assert property (@(posedge clk) disable iff (!rst_n) !ckpt_read_missing);
 
   a_fetch_len_positive :
