@@ -667,7 +667,8 @@ s2 records for each block: the thread's walk epoch, the context, the start PC, t
 summaries from s1, the bimodal index and row as read, and the first two conditional hits at or
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
-counter bit even past the end. The TAGE, ITTAGE and pre-computation fields are zero in this build.
+final TAGE direction of its slot even past the end. The TAGE and ITTAGE fields are the s1
+metadata of those tables. The pre-computation fields are zero in this build.
 
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~

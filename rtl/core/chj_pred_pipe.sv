@@ -3,36 +3,55 @@
 module chj_pred_pipe
   import chj_bpu_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  mode_e                              i_mode,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  mode_e                               i_mode,
     // verilator lint_off UNUSEDSIGNAL
     // Write slots belong to the training unit and are not seen here.
-    input  slot_grant_t                        i_grant,
+    input  slot_grant_t                         i_grant,
     // Only the fields that move the thread PC are used.
-    input  redirect_t                          i_redirect_pd,
-    input  redirect_t                          i_redirect_ex,
+    input  redirect_t                           i_redirect_pd,
+    input  redirect_t                           i_redirect_ex,
     // verilator lint_on UNUSEDSIGNAL
-    input  ctx_t        [NUM_THREADS-1:0]      i_thread_ctx,
-    input  epoch_t      [NUM_THREADS-1:0]      i_epoch,
+    input  ctx_t         [NUM_THREADS-1:0]      i_thread_ctx,
+    input  epoch_t       [NUM_THREADS-1:0]      i_epoch,
     // verilator lint_off UNUSEDSIGNAL
     // The walk is only checked, because the arbiter grants nothing while it runs.
-    input  walk_t                              i_walk,
+    input  walk_t                               i_walk,
     // The tails are kept on the port for the correspondence unit, which is not built yet.
-    input  fsn_t        [NUM_THREADS-1:0]      i_tail_fsn,
+    input  fsn_t         [NUM_THREADS-1:0]      i_tail_fsn,
     // verilator lint_on UNUSEDSIGNAL
-    output pc_t                                o_l0_lookup_pc,
-    output ctx_t                               o_l0_lookup_ctx,
-    input  l0_resp_t                           i_l0_resp,
-    output l0_wr_t                             o_l0_wr,
-    output pred_req_t                          o_pred_req,
-    input  btb_resp_t                          i_btb_resp,
-    input  bim_resp_t                          i_bim_resp,
-    output ftq_wr_t                            o_ftq_wr,
-    output logic        [NUM_THREADS-1:0]      o_started,
-    output logic        [NUM_THREADS-1:0]      o_recovering,
-    output logic        [NUM_THREADS-1:0][1:0] o_inflight,
-    output events_t     [NUM_THREADS-1:0]      o_events
+    output pc_t                                 o_l0_lookup_pc,
+    output ctx_t                                o_l0_lookup_ctx,
+    input  l0_resp_t                            i_l0_resp,
+    output l0_wr_t                              o_l0_wr,
+    output pred_req_t                           o_pred_req,
+    input  btb_resp_t                           i_btb_resp,
+    input  bim_resp_t                           i_bim_resp,
+    input  tage_resp_t                          i_tage_resp,
+    input  ittage_resp_t                        i_ittage_resp,
+    // History state and updates
+    input  hist_ckpt_t   [NUM_THREADS-1:0]      i_hist,
+    output logic                                o_hist_s0_valid,
+    output tid_t                                o_hist_s0_tid,
+    output block_pred_t                         o_hist_s0_pred,
+    output logic                                o_hist_override_valid,
+    output tid_t                                o_hist_override_tid,
+    output hist_ckpt_t                          o_hist_override_ckpt,
+    output block_pred_t                         o_hist_override_pred,
+    // Return stack in s2
+    output logic                                o_ras_valid,
+    output tid_t                                o_ras_tid,
+    output ctx_t                                o_ras_ctx,
+    output window_t                             o_ras_window,
+    output block_pred_t                         o_ras_pred,
+    input  ras_pred_t                           i_ras_pred,
+    input  ras_ckpt_t    [NUM_THREADS-1:0]      i_ras_ckpt,
+    output ftq_wr_t                             o_ftq_wr,
+    output logic         [NUM_THREADS-1:0]      o_started,
+    output logic         [NUM_THREADS-1:0]      o_recovering,
+    output logic         [NUM_THREADS-1:0][1:0] o_inflight,
+    output events_t      [NUM_THREADS-1:0]      o_events
 );
 
   localparam slot_t SLOT_LAST = slot_t'(WINDOW_HW - 1);
@@ -50,6 +69,7 @@ module chj_pred_pipe
   block_pred_t                     s1_pred_r;
   logic                            s1_l0_hit_r;
   logic          [   L0_IDX_W-1:0] s1_l0_idx_r;
+  hist_ckpt_t                      s1_hist_r;
 
   // Stage s2
   logic                            s2_valid_r;
@@ -63,6 +83,9 @@ module chj_pred_pipe
   btb_way_meta_t [   BTB_WAYS-1:0] s2_ways_r;
   logic          [  BIM_IDX_W-1:0] s2_bim_idx_r;
   bim_row_t                        s2_bim_row_r;
+  hist_ckpt_t                      s2_hist_r;
+  tage_resp_t                      s2_tage_r;
+  ittage_resp_t                    s2_ittage_r;
 
   // Redirects
   logic                            pd_redirect_take;
@@ -83,12 +106,18 @@ module chj_pred_pipe
   window_t                         s2_window;
   window_t                         s2_window_next;
   pc_t           [   BTB_WAYS-1:0] s2_sequential_pc;
-  logic                            s2_bim_match;
-  logic          [   BR_SLOTS-1:0] s2_bim_dir;
+  pc_t                             s2_fall_pc;
+  logic          [   BTB_WAYS-1:0] s2_target_match;
+  logic          [   BTB_WAYS-1:0] s2_sequential_match;
+  logic                            s2_fall_match;
   block_pred_t                     s2_final;
+  logic                            s2_next_match;
+  block_pred_t                     s2_final_fields;
+  block_pred_t                     s2_pred_fields;
   logic          [   BR_SLOTS-1:0] s2_cond_valid;
   slot_t         [   BR_SLOTS-1:0] s2_cond_slot;
   logic          [   BR_SLOTS-1:0] s2_cond_dir;
+  ckpt_t                           s2_ckpt;
   logic                            s2_live;
   logic                            override;
   logic          [NUM_THREADS-1:0] override_hit;
@@ -143,6 +172,7 @@ module chj_pred_pipe
     o_pred_req.ctx = s0_ctx;
     o_pred_req.pc = s0_pc;
     o_pred_req.mode = i_mode;
+    o_pred_req.hist = i_hist[s0_tid];
   end
 
   // Stage s2 address arithmetic
@@ -160,35 +190,61 @@ module chj_pred_pipe
     end
   end
 
-  // Read both bimodal directions
-  assign s2_bim_match = s2_bim_row_r.valid && s2_bim_row_r.ctx == s2_ctx_r;
+  assign s2_fall_pc = {s2_window_next, slot_t'(0)};
 
+  // Compare every candidate next PC with the s0 prediction
+  // The compares run in parallel with the walk and the target choice, so that only a select of
+  // their results lies on the path from s2 to the s0 PC mux.
   always_comb begin
-    for (int i = 0; i < BR_SLOTS; i++) begin
-      s2_bim_dir[i] = s2_bim_match ? s2_bim_row_r.ctr[i][1] : BIM_CTR_RESET[1];
+    logic ras_match;
+    logic ittage_match;
+    ras_match = i_ras_pred.pc == s2_pred_r.next_pc;
+    ittage_match = s2_ittage_r.target == s2_pred_r.next_pc;
+    for (int i = 0; i < BTB_WAYS; i++) begin
+      s2_sequential_match[i] = s2_sequential_pc[i] == s2_pred_r.next_pc;
+      s2_target_match[i] = s2_hits_r[i].target == s2_pred_r.next_pc;
+      if (s2_hits_r[i].br_type == BR_RET && i_ras_pred.valid) begin
+        s2_target_match[i] = ras_match;
+      end else if (s2_hits_r[i].br_type inside {BR_JALR, BR_ICALL}
+          && s2_ittage_r.meta.provider_valid) begin
+        s2_target_match[i] = ittage_match;
+      end
     end
   end
+  assign s2_fall_match = s2_fall_pc == s2_pred_r.next_pc;
 
   // Walk the sorted hits to the block end
+  // Each next PC choice also picks its precomputed compare result.
   always_comb begin
     logic [1:0] cond_index;
     logic       block_ended;
     logic       direction;
+    pc_t        target;
 
     s2_final.end_slot = SLOT_LAST;
     s2_final.end_rvc = 1'b0;
     s2_final.end_type = BR_NONE;
     s2_final.taken = 1'b0;
-    s2_final.next_pc = {s2_window_next, slot_t'(0)};
+    s2_final.next_pc = s2_fall_pc;
     s2_final.hist_cnt = 2'd0;
     s2_final.hist_dir = 2'b00;
+    s2_next_match = s2_fall_match;
     cond_index = 2'd0;
     block_ended = 1'b0;
     direction = 1'b0;
     for (int i = 0; i < BTB_WAYS; i++) begin
+      // Choose the target source by branch type
+      target = s2_hits_r[i].target;
+      if (s2_hits_r[i].br_type == BR_RET && i_ras_pred.valid) begin
+        target = i_ras_pred.pc;
+      end else if (s2_hits_r[i].br_type inside {BR_JALR, BR_ICALL}
+          && s2_ittage_r.meta.provider_valid) begin
+        target = s2_ittage_r.target;
+      end
+
       if (s2_hits_r[i].valid && !block_ended) begin
         if (s2_hits_r[i].br_type == BR_COND) begin
-          direction = s2_bim_dir[cond_index[0]];
+          direction = s2_tage_r.dir[cond_index[0]];
           s2_final.hist_dir[cond_index[0]] = direction;
           s2_final.hist_cnt = cond_index + 2'd1;
           if (direction || cond_index[0]) begin
@@ -198,6 +254,7 @@ module chj_pred_pipe
             s2_final.end_type = BR_COND;
             s2_final.taken = direction;
             s2_final.next_pc = direction ? s2_hits_r[i].target : s2_sequential_pc[i];
+            s2_next_match = direction ? s2_target_match[i] : s2_sequential_match[i];
           end
           cond_index = cond_index + 2'd1;
         end else if (br_is_taken_type(s2_hits_r[i].br_type)) begin
@@ -206,7 +263,8 @@ module chj_pred_pipe
           s2_final.end_rvc = s2_hits_r[i].rvc;
           s2_final.end_type = s2_hits_r[i].br_type;
           s2_final.taken = 1'b1;
-          s2_final.next_pc = s2_hits_r[i].target;
+          s2_final.next_pc = target;
+          s2_next_match = s2_target_match[i];
         end
       end
     end
@@ -224,15 +282,22 @@ module chj_pred_pipe
       if (s2_hits_r[i].valid && s2_hits_r[i].br_type == BR_COND && !cond_count[1]) begin
         s2_cond_valid[cond_count[0]] = 1'b1;
         s2_cond_slot[cond_count[0]] = s2_hits_r[i].slot;
-        s2_cond_dir[cond_count[0]] = s2_bim_dir[cond_count[0]];
+        s2_cond_dir[cond_count[0]] = s2_tage_r.dir[cond_count[0]];
         cond_count = cond_count + 2'd1;
       end
     end
   end
 
-  // Compare with the s0 prediction
+  // Compare with the s0 prediction, next PC from the selected compare
+  always_comb begin
+    s2_final_fields = s2_final;
+    s2_final_fields.next_pc = '0;
+    s2_pred_fields = s2_pred_r;
+    s2_pred_fields.next_pc = '0;
+  end
+
   assign s2_live  = s2_valid_r && !redirect_hit[s2_tid_r];
-  assign override = s2_live && s2_final != s2_pred_r;
+  assign override = s2_live && (s2_final_fields != s2_pred_fields || !s2_next_match);
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -251,6 +316,37 @@ module chj_pred_pipe
     o_l0_wr.pred = s2_final;
   end
 
+  // Update the history from s0, or reload it on an override
+  assign o_hist_s0_valid = s0_valid && !squash[s0_tid];
+  assign o_hist_s0_tid = s0_tid;
+  assign o_hist_s0_pred = s0_pred;
+  assign o_hist_override_valid = override;
+  assign o_hist_override_tid = s2_tid_r;
+  assign o_hist_override_ckpt = s2_hist_r;
+  assign o_hist_override_pred = s2_final;
+
+  // Move the return stack with every block written
+  assign o_ras_valid = s2_live;
+  assign o_ras_tid = s2_tid_r;
+  assign o_ras_ctx = s2_ctx_r;
+  assign o_ras_window = s2_window;
+  assign o_ras_pred = s2_final;
+
+  // Build the checkpoint from the conditionals that the block predicted
+  always_comb begin
+    s2_ckpt = '0;
+    s2_ckpt.window = s2_window;
+    s2_ckpt.cond_cnt = s2_final.hist_cnt;
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      if (2'(i) < s2_final.hist_cnt) begin
+        s2_ckpt.cond_slot[i] = s2_cond_slot[i];
+        s2_ckpt.cond_dir[i]  = s2_cond_dir[i];
+      end
+    end
+    s2_ckpt.hist = s2_hist_r;
+    s2_ckpt.ras  = i_ras_ckpt[s2_tid_r];
+  end
+
   // Write the block into the queue
   always_comb begin
     o_ftq_wr = '0;
@@ -258,6 +354,7 @@ module chj_pred_pipe
     o_ftq_wr.tid = s2_tid_r;
     o_ftq_wr.req.start_pc = s2_pc_r;
     o_ftq_wr.req.pred = s2_final;
+    o_ftq_wr.ckpt = s2_ckpt;
     o_ftq_wr.meta.epoch = i_epoch[s2_tid_r];
     o_ftq_wr.meta.ctx = s2_ctx_r;
     o_ftq_wr.meta.start_pc = s2_pc_r;
@@ -267,6 +364,8 @@ module chj_pred_pipe
     o_ftq_wr.meta.cond_valid = s2_cond_valid;
     o_ftq_wr.meta.cond_slot = s2_cond_slot;
     o_ftq_wr.meta.cond_dir = s2_cond_dir;
+    o_ftq_wr.meta.tage = s2_tage_r.meta;
+    o_ftq_wr.meta.ittage = s2_ittage_r.meta;
   end
 
   // Thread state
@@ -316,6 +415,7 @@ module chj_pred_pipe
       s1_pred_r <= s0_pred;
       s1_l0_hit_r <= i_l0_resp.hit;
       s1_l0_idx_r <= i_l0_resp.idx;
+      s1_hist_r <= i_hist[s0_tid];
     end
     if (s1_valid_r) begin
       s2_ctx_r <= s1_ctx_r;
@@ -327,6 +427,9 @@ module chj_pred_pipe
       s2_ways_r <= i_btb_resp.ways;
       s2_bim_idx_r <= i_bim_resp.idx;
       s2_bim_row_r <= i_bim_resp.row;
+      s2_hist_r <= s1_hist_r;
+      s2_tage_r <= i_tage_resp;
+      s2_ittage_r <= i_ittage_resp;
     end
   end
 
@@ -363,6 +466,15 @@ module chj_pred_pipe
   a_ftq_write_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_ftq_wr.valid || (s2_valid_r && !redirect_hit[s2_tid_r]));
+  a_override_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      override == (s2_live && s2_final != s2_pred_r));
+  a_hist_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(o_hist_s0_valid && o_hist_override_valid && o_hist_s0_tid == o_hist_override_tid));
+  a_ckpt_conds_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_ftq_wr.valid || s2_final.hist_cnt <= 2'(s2_cond_valid[0]) + 2'(s2_cond_valid[1]));
   a_l0_write_with_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_l0_wr.valid || (o_ftq_wr.valid && o_ftq_wr.req.pred != s2_pred_r));
@@ -411,6 +523,9 @@ module chj_pred_pipe
       {
         o_ftq_wr.valid,
         o_l0_wr.valid,
+        o_hist_s0_valid,
+        o_hist_override_valid,
+        o_ras_valid,
         o_pred_req.valid,
         o_started,
         o_recovering,
