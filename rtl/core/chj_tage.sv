@@ -3,41 +3,80 @@
 module chj_tage
   import chj_bpu_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    // The index takes the thread from the context, so the request's own thread bit goes unused.
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    // The hashes use the low PC bits and the folds only, so the upper PC bits, the history
+    // pointer and the path history go unused.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  pred_req_t i_req,
+    input  pred_req_t                                        i_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output bim_resp_t o_bim_resp,
-    input  bim_wr_t   i_bim_wr,
-    // Only clean walks write this table, so the read phase and the selection go unused.
+    output bim_resp_t                                        o_bim_resp,
+    output tage_resp_t                                       o_tage_resp,
+    input  bim_wr_t                                          i_bim_wr,
+    input  tage_rd_t                                         i_tage_rd,
+    output tage_entry_t  [    BR_SLOTS-1:0][TAGE_TABLES-1:0] o_tage_rdata,
+    input  tage_wr_t                                         i_tage_wr,
+    input  use_alt_upd_t [RETIRE_LANES-1:0]                  i_use_alt_upd,
+    // Only clean walks write these tables, so the read phase and the selection go unused.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_t     i_walk
+    input  walk_t                                            i_walk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic                     read;
-  logic                     walk_step;
-  logic                     walk_clear;
+  localparam int TAG2_SHIFT = TAGE_TAG_W - TAGE_TAG2_W;
+  localparam logic [USE_ALT_W-1:0] USE_ALT_RESET = USE_ALT_W'(1 << (USE_ALT_W - 1));
+  localparam logic [USE_ALT_W-1:0] USE_ALT_MAX = '1;
 
-  logic                     s1_valid_r;
-  ctx_t                     s1_ctx_r;
+  logic                                                                  read;
+  logic                                                                  walk_step;
+  logic                                                                  walk_clear;
+  logic                                                                  walk_first;
 
-  logic                     bim_write;
-  logic                     bim_enable;
-  logic     [BIM_IDX_W-1:0] bim_read_idx;
-  logic     [BIM_IDX_W-1:0] bim_addr;
-  bim_row_t                 bim_wdata;
-  logic     [BIM_ROW_W-1:0] bim_rdata;
-  logic     [BIM_IDX_W-1:0] s1_bim_idx_r;
-  bim_row_t                 bim_row;
-  logic                     bim_ctx_match;
+  logic                                                                  s1_valid_r;
+  ctx_t                                                                  s1_ctx_r;
+  tid_t                                                                  s1_tid_r;
+
+  logic                                                                  bim_write;
+  logic                                                                  bim_enable;
+  logic            [   BIM_IDX_W-1:0]                                    bim_read_idx;
+  logic            [   BIM_IDX_W-1:0]                                    bim_addr;
+  bim_row_t                                                              bim_wdata;
+  logic            [   BIM_ROW_W-1:0]                                    bim_rdata;
+  logic            [   BIM_IDX_W-1:0]                                    s1_bim_idx_r;
+  bim_row_t                                                              bim_row;
+  logic                                                                  bim_ctx_match;
+  logic            [    BR_SLOTS-1:0]                                    bim_dir;
+
+  logic                                                                  tage_walk_step;
+  logic                                                                  tage_walk_clear;
+  logic            [  TAGE_IDX_W-1:0]                                    pc_idx_hash;
+  logic            [ TAGE_TABLES-1:0][ TAGE_IDX_W-1:0]                   read_idx;
+  logic            [ TAGE_TABLES-1:0][ TAGE_TAG_W-1:0]                   read_tag;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_write;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_enable;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0][  TAGE_IDX_W-1:0] tage_addr;
+  tage_entry_t     [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_wdata;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0][TAGE_ENTRY_W-1:0] tage_rdata;
+  logic            [ TAGE_TABLES-1:0][ TAGE_IDX_W-1:0]                   s1_idx_r;
+  logic            [ TAGE_TABLES-1:0][ TAGE_TAG_W-1:0]                   s1_tag_r;
+
+  tage_entry_t     [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   entry;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   hit;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   provider_sel;
+  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   alt_sel;
+  tage_slot_meta_t [    BR_SLOTS-1:0]                                    slot_meta;
+  logic            [    BR_SLOTS-1:0]                                    provider_weak;
+  logic                                                                  use_alt;
+
+  logic            [RETIRE_LANES-1:0]                                    use_alt_step;
+  logic            [ NUM_THREADS-1:0][  USE_ALT_W-1:0]                   use_alt_r;
+  logic            [ NUM_THREADS-1:0][  USE_ALT_W-1:0]                   use_alt_nxt;
 
   // Decode the s0 request and the clean walk
   assign read = rst_n && i_req.valid;
   assign walk_step = i_walk.active && i_walk.clean && i_walk.wr;
   assign walk_clear = rst_n && walk_step;
+  assign walk_first = walk_clear && i_walk.row == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,6 +89,7 @@ module chj_tage
   always_ff @(posedge clk) begin
     if (read) begin
       s1_ctx_r <= i_req.ctx;
+      s1_tid_r <= i_req.tid;
     end
   end
 
@@ -97,6 +137,176 @@ module chj_tage
     o_bim_resp.ctr_hit = {BR_SLOTS{bim_ctx_match}};
   end
 
+  // Take the bimodal direction, the reset counter on a miss
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      bim_dir[i] = bim_ctx_match ? bim_row.ctr[i][1] : BIM_CTR_RESET[1];
+    end
+  end
+
+  // Hash the PC and the folds into index and tag per table
+  // The hashes stay a flat XOR, because they follow the PC and history registers in s0.
+  assign pc_idx_hash = i_req.pc[TAGE_IDX_W-1:0] ^ i_req.pc[2*TAGE_IDX_W-1:TAGE_IDX_W];
+
+  always_comb begin
+    for (int j = 0; j < TAGE_TABLES; j++) begin
+      read_idx[j] = pc_idx_hash ^ i_req.hist.fold[j].idx;
+      if (i_req.mode == MODE_PART) begin
+        read_idx[j][TAGE_IDX_W-1] = i_req.tid;
+      end
+      read_tag[j] = i_req.pc[TAGE_TAG_W-1:0] ^ i_req.hist.fold[j].tag
+          ^ (TAGE_TAG_W'(i_req.hist.fold[j].tag2) << TAG2_SHIFT);
+    end
+  end
+
+  // Drive the tagged arrays
+  // The walker covers every row below TAGE_ROWS and leaves the rest of its range alone.
+  assign tage_walk_step  = walk_step && 32'(i_walk.row) < TAGE_ROWS;
+  assign tage_walk_clear = rst_n && tage_walk_step;
+
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        tage_write[i][j]  = tage_walk_clear || (rst_n && i_tage_wr.we[i][j]);
+        tage_enable[i][j] = read || (rst_n && i_tage_rd.re[i]) || tage_write[i][j];
+        tage_addr[i][j]   = read_idx[j];
+        tage_wdata[i][j]  = '0;
+        if (tage_walk_step) begin
+          tage_addr[i][j] = i_walk.row[TAGE_IDX_W-1:0];
+        end else if (i_tage_wr.we[i][j]) begin
+          tage_addr[i][j]  = i_tage_wr.idx[j];
+          tage_wdata[i][j] = i_tage_wr.data[i][j];
+        end else if (i_tage_rd.re[i]) begin
+          tage_addr[i][j] = i_tage_rd.idx[j];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < BR_SLOTS; i++) begin : g_slot
+    for (genvar j = 0; j < TAGE_TABLES; j++) begin : g_table
+      chj_ram_1p #(
+          .DEPTH(TAGE_ROWS),
+          .WIDTH(TAGE_ENTRY_W)
+      ) u_array (
+          .clk    (clk),
+          .i_en   (tage_enable[i][j]),
+          .i_we   (tage_write[i][j]),
+          .i_addr (tage_addr[i][j]),
+          .i_wdata(tage_wdata[i][j]),
+          .o_rdata(tage_rdata[i][j])
+      );
+    end
+  end
+
+  // Return training reads on the same array outputs
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        o_tage_rdata[i][j] = tage_entry_t'(tage_rdata[i][j]);
+      end
+    end
+  end
+
+  // Carry index and tag into s1
+  always_ff @(posedge clk) begin
+    if (read) begin
+      s1_idx_r <= read_idx;
+      s1_tag_r <= read_tag;
+    end
+  end
+
+  // Compare tag and context per slot and table
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        entry[i][j] = tage_entry_t'(tage_rdata[i][j]);
+        hit[i][j] = s1_valid_r && entry[i][j].valid && entry[i][j].tag == s1_tag_r[j]
+            && entry[i][j].ctx == s1_ctx_r;
+      end
+    end
+  end
+
+  // Pick the longest hit as provider and the next longest as alternate
+  always_comb begin
+    logic longer_hit;
+    logic two_longer_hits;
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      longer_hit = 1'b0;
+      two_longer_hits = 1'b0;
+      for (int j = TAGE_TABLES - 1; j >= 0; j--) begin
+        provider_sel[i][j] = hit[i][j] && !longer_hit;
+        alt_sel[i][j] = hit[i][j] && longer_hit && !two_longer_hits;
+        two_longer_hits = two_longer_hits || (hit[i][j] && longer_hit);
+        longer_hit = longer_hit || hit[i][j];
+      end
+    end
+  end
+
+  // Collect the provider fields and the alternate direction
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      slot_meta[i] = '0;
+      slot_meta[i].provider_valid = |hit[i];
+      slot_meta[i].alt_dir = (|alt_sel[i]) ? 1'b0 : bim_dir[i];
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        if (provider_sel[i][j]) begin
+          slot_meta[i].provider     = TAGE_TABLE_W'(j);
+          slot_meta[i].provider_ctr = entry[i][j].ctr;
+          slot_meta[i].provider_u   = entry[i][j].u;
+        end
+        if (alt_sel[i][j] && entry[i][j].ctr[TAGE_CTR_W-1]) begin
+          slot_meta[i].alt_dir = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Choose the final direction per slot
+  assign use_alt = use_alt_r[s1_tid_r][USE_ALT_W-1];
+
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      provider_weak[i] = (slot_meta[i].provider_ctr == TAGE_CTR_W'(3)
+          || slot_meta[i].provider_ctr == TAGE_CTR_W'(4)) && slot_meta[i].provider_u == '0;
+      if (!slot_meta[i].provider_valid) begin
+        o_tage_resp.dir[i] = bim_dir[i];
+      end else if (provider_weak[i] && use_alt) begin
+        o_tage_resp.dir[i] = slot_meta[i].alt_dir;
+      end else begin
+        o_tage_resp.dir[i] = slot_meta[i].provider_ctr[TAGE_CTR_W-1];
+      end
+    end
+    o_tage_resp.meta.idx  = s1_idx_r;
+    o_tage_resp.meta.tag  = s1_tag_r;
+    o_tage_resp.meta.slot = slot_meta;
+  end
+
+  // Step the use-alternate counters, lane 0 first
+  always_comb begin
+    use_alt_nxt = use_alt_r;
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      use_alt_step[lane] = i_use_alt_upd[lane].valid;
+      if (use_alt_step[lane]) begin
+        if (i_use_alt_upd[lane].up) begin
+          if (use_alt_nxt[i_use_alt_upd[lane].tid] != USE_ALT_MAX) begin
+            use_alt_nxt[i_use_alt_upd[lane].tid] = use_alt_nxt[i_use_alt_upd[lane].tid] + 1'b1;
+          end
+        end else if (use_alt_nxt[i_use_alt_upd[lane].tid] != '0) begin
+          use_alt_nxt[i_use_alt_upd[lane].tid] = use_alt_nxt[i_use_alt_upd[lane].tid] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || walk_first) begin
+      use_alt_r <= {NUM_THREADS{USE_ALT_RESET}};
+    end else begin
+      use_alt_r <= use_alt_nxt;
+    end
+  end
+
   // Assertions
   a_walk_excludes_training :
   assert property (@(posedge clk) disable iff (!rst_n) !(walk_clear && i_bim_wr.we));
@@ -104,5 +314,40 @@ module chj_tage
   assert property (@(posedge clk) disable iff (!rst_n) !(read && bim_write));
   a_read_excludes_walk :
   assert property (@(posedge clk) disable iff (!rst_n) !(read && i_walk.active));
+  a_read_excludes_tage_training :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(read && (i_tage_rd.re != '0 || i_tage_wr.we != '0)));
+  a_tage_read_excludes_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_tage_rd.re != '0 && (i_tage_wr.we != '0 || walk_step)));
+  a_walk_excludes_tage_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_step && i_tage_wr.we != '0));
+  a_use_alt_idle_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_step && use_alt_step != '0));
+
+  for (genvar i = 0; i < BR_SLOTS; i++) begin : g_slot_check
+    a_tage_read_addressed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_tage_rd.re[i] |-> tage_enable[i] == '1 && tage_write[i] == '0
+            && tage_addr[i] == i_tage_rd.idx);
+    a_tage_rdata_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n) i_tage_rd.re[i] |=> !$isunknown(
+        o_tage_rdata[i]
+    ));
+    a_provider_longest_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        o_tage_resp.meta.slot[i].provider_valid
+            ? (hit[i] >> o_tage_resp.meta.slot[i].provider) == TAGE_TABLES'(1)
+            : hit[i] == '0);
+
+    for (genvar j = 0; j < TAGE_TABLES; j++) begin : g_table_check
+      a_write_data_known :
+      assert property (@(posedge clk) disable iff (!rst_n) i_tage_wr.we[i][j] |-> !$isunknown(
+          i_tage_wr.data[i][j]
+      ) && !$isunknown(
+          i_tage_wr.idx[j]
+      ));
+    end
+  end
 
 endmodule
