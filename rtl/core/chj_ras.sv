@@ -1,0 +1,430 @@
+// Return stacks
+
+module chj_ras
+  import chj_bpu_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           i_s2_valid,
+    input  tid_t                                           i_s2_tid,
+    input  ctx_t                                           i_s2_ctx,
+    input  window_t                                        i_s2_window,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the end slot, end rvc and end type decide a push or a pop.
+    input  block_pred_t                                    i_s2_pred,
+    // verilator lint_on UNUSEDSIGNAL
+    output ras_pred_t                                      o_s2_pred,
+    output ras_ckpt_t   [ NUM_THREADS-1:0]                 o_ckpt,
+    // verilator lint_off UNUSEDSIGNAL
+    // The history part of the checkpoint and the redirect target belong to other units.
+    input  repair_t     [ NUM_THREADS-1:0]                 i_repair,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ctx_t        [ NUM_THREADS-1:0]                 i_thread_ctx,
+    // verilator lint_off UNUSEDSIGNAL
+    // A retired call needs only its type, slot, rvc, window and context.
+    input  train_rec_t  [RETIRE_LANES-1:0]                 i_train_rec,
+    // Only the first cycle of a clean walk matters.
+    input  walk_t                                          i_walk,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        [ NUM_THREADS-1:0][RAS_QPTR_W-1:0] o_live
+);
+
+  typedef logic [RAS_PTR_W-1:0] ras_idx_t;
+  typedef logic [RAS_QPTR_W-1:0] ras_qptr_t;
+  typedef logic [RAS_DEPTH_W-1:0] ras_depth_t;
+  typedef logic [RAS_DEPTH-1:0] ras_vec_t;
+
+  typedef struct packed {
+    pc_t  addr;
+    ctx_t ctx;
+  } ras_data_t;
+
+  typedef struct packed {
+    logic      valid;
+    ras_qptr_t top;
+  } ras_link_t;
+
+  // Entry that the next return would read, before the context compare
+  typedef struct packed {
+    logic      hit;
+    ras_data_t data;
+  } ras_read_t;
+
+  localparam ras_depth_t CVALID_MAX = ras_depth_t'(RAS_DEPTH);
+
+  function automatic pc_t return_addr(window_t window, slot_t slot, logic rvc);
+    logic [SLOT_W:0] sum;
+    sum = {1'b0, slot} + (rvc ? (SLOT_W + 1)'(1) : (SLOT_W + 1)'(2));
+    return {sum[SLOT_W] ? window + window_t'(1) : window, sum[SLOT_W-1:0]};
+  endfunction
+
+  function automatic logic is_live(ras_qptr_t index, ras_qptr_t bottom, ras_qptr_t alloc);
+    return ras_qptr_t'(index - bottom) < ras_qptr_t'(alloc - bottom);
+  endfunction
+
+  function automatic logic is_push(br_type_e br_type);
+    return br_type == BR_CALL || br_type == BR_ICALL;
+  endfunction
+
+  // Committed stacks
+  ras_vec_t   [ NUM_THREADS-1:0]                   cstack_valid_r;
+  ras_data_t  [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] cstack_r;
+  ras_depth_t [ NUM_THREADS-1:0]                   cdepth_r;
+  ras_depth_t [ NUM_THREADS-1:0]                   cvalid_r;
+
+  // Speculative queues
+  ras_vec_t   [ NUM_THREADS-1:0]                   queue_valid_r;
+  ras_data_t  [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] queue_data_r;
+  ras_link_t  [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] queue_link_r;
+  ras_depth_t [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] queue_depth_r;
+  ras_ckpt_t  [ NUM_THREADS-1:0]                   spec_r;
+  ras_qptr_t  [ NUM_THREADS-1:0]                   bottom_r;
+
+  // Registered copy of each thread's next read
+  ras_read_t  [ NUM_THREADS-1:0]                   pred_r;
+
+  logic                                            clear;
+  pc_t                                             s2_push_addr;
+  pc_t        [RETIRE_LANES-1:0]                   retire_addr;
+  logic       [ NUM_THREADS-1:0][RETIRE_LANES-1:0] cwrite_en;
+  ras_idx_t   [ NUM_THREADS-1:0][RETIRE_LANES-1:0] cwrite_idx;
+  ras_depth_t [ NUM_THREADS-1:0]                   cdepth_nxt;
+  ras_depth_t [ NUM_THREADS-1:0]                   cvalid_nxt;
+  ras_qptr_t  [ NUM_THREADS-1:0]                   bottom_nxt;
+  ras_ckpt_t  [ NUM_THREADS-1:0]                   base;
+  logic       [ NUM_THREADS-1:0]                   push;
+  logic       [ NUM_THREADS-1:0]                   pop;
+  ras_data_t  [ NUM_THREADS-1:0]                   push_data;
+  ras_link_t  [ NUM_THREADS-1:0]                   base_link;
+  ras_ckpt_t  [ NUM_THREADS-1:0]                   spec_nxt;
+  ras_read_t  [ NUM_THREADS-1:0]                   pred_nxt;
+
+  // Detect the first cycle of a clean walk
+  assign clear = i_walk.active && i_walk.clean && i_walk.wr && i_walk.row == '0;
+
+  // Form the return addresses of the s2 block and the retired calls
+  assign s2_push_addr = return_addr(i_s2_window, i_s2_pred.end_slot, i_s2_pred.end_rvc);
+
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      retire_addr[l] = return_addr(pc_window(i_train_rec[l].meta.start_pc), i_train_rec[l].rec.slot,
+                                   i_train_rec[l].rec.rvc);
+    end
+  end
+
+  // Apply retired calls and returns, lane 0 first
+  // Retire goes before the repair and the s2 update of the same cycle, so their live tests see
+  // the new bottom.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ras_depth_t cdepth;
+      ras_depth_t cvalid;
+      ras_qptr_t  bottom;
+      cdepth = cdepth_r[t];
+      cvalid = cvalid_r[t];
+      bottom = bottom_r[t];
+      for (int l = 0; l < RETIRE_LANES; l++) begin
+        cwrite_en[t][l]  = 1'b0;
+        cwrite_idx[t][l] = ras_idx_t'(cdepth);
+        if (i_train_rec[l].valid && i_train_rec[l].rec.tid == tid_t'(t)) begin
+          if (is_push(i_train_rec[l].rec.br_type)) begin
+            cwrite_en[t][l] = 1'b1;
+            cdepth = cdepth + ras_depth_t'(1);
+            if (cvalid != CVALID_MAX) begin
+              cvalid = cvalid + ras_depth_t'(1);
+            end
+            if (spec_r[t].alloc != bottom) begin
+              bottom = bottom + ras_qptr_t'(1);
+            end
+          end else if (i_train_rec[l].rec.br_type == BR_RET) begin
+            cdepth = cdepth - ras_depth_t'(1);
+            if (cvalid != '0) begin
+              cvalid = cvalid - ras_depth_t'(1);
+            end
+          end
+        end
+      end
+      cdepth_nxt[t] = cdepth;
+      cvalid_nxt[t] = clear ? '0 : cvalid;
+      bottom_nxt[t] = bottom;
+    end
+  end
+
+  // Choose the speculative operation of each thread
+  // A repair and an s2 update of one thread never meet, and the repair wins if they do.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      br_type_e op_type;
+      base[t] = spec_r[t];
+      op_type = BR_NONE;
+      push_data[t].addr = s2_push_addr;
+      push_data[t].ctx = i_s2_ctx;
+      if (i_repair[t].valid) begin
+        if (i_repair[t].restore) begin
+          base[t] = i_repair[t].ckpt.ras;
+          base[t].top_valid = i_repair[t].ckpt.ras.top_valid &&
+              is_live(i_repair[t].ckpt.ras.top, bottom_nxt[t], i_repair[t].ckpt.ras.alloc);
+        end
+        if (i_repair[t].apply) begin
+          op_type = i_repair[t].br_type;
+        end
+        push_data[t].addr = return_addr(i_repair[t].ckpt.window, i_repair[t].slot, i_repair[t].rvc);
+        push_data[t].ctx = i_thread_ctx[t];
+      end else if (i_s2_valid && i_s2_tid == tid_t'(t)) begin
+        op_type = i_s2_pred.end_type;
+      end
+      push[t] = is_push(op_type);
+      pop[t] = op_type == BR_RET;
+      base_link[t] = queue_link_r[t][ras_idx_t'(base[t].top)];
+    end
+  end
+
+  // Move the pointers
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      spec_nxt[t] = base[t];
+      if (push[t]) begin
+        spec_nxt[t].top_valid = 1'b1;
+        spec_nxt[t].top = base[t].alloc;
+        spec_nxt[t].alloc = base[t].alloc + ras_qptr_t'(1);
+        spec_nxt[t].depth = base[t].depth + ras_depth_t'(1);
+      end else if (pop[t]) begin
+        if (base[t].top_valid) begin
+          spec_nxt[t].top = base_link[t].top;
+          spec_nxt[t].top_valid = base_link[t].valid;
+        end
+        spec_nxt[t].depth = base[t].depth - ras_depth_t'(1);
+      end
+
+      // Drop a top that is no longer live
+      spec_nxt[t].top_valid = spec_nxt[t].top_valid &&
+          is_live(spec_nxt[t].top, bottom_nxt[t], spec_nxt[t].alloc);
+    end
+  end
+
+  // Form the read that the next cycle would make
+  // A push makes its own entry the top, so its data bypasses the queue and the late s2 fields
+  // never pass through the 32-way read mux.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ras_idx_t  cindex;
+      logic      centry_valid;
+      ras_data_t centry;
+      logic      cin_range;
+      cindex = ras_idx_t'(spec_nxt[t].depth - ras_depth_t'(1));
+      centry_valid = cstack_valid_r[t][cindex];
+      centry = cstack_r[t][cindex];
+      for (int l = 0; l < RETIRE_LANES; l++) begin
+        if (cwrite_en[t][l] && cwrite_idx[t][l] == cindex) begin
+          centry_valid = 1'b1;
+          centry.addr  = retire_addr[l];
+          centry.ctx   = i_train_rec[l].meta.ctx;
+        end
+      end
+      cin_range = ras_depth_t'(cdepth_nxt[t] - spec_nxt[t].depth) < cvalid_nxt[t];
+
+      if (spec_nxt[t].top_valid) begin
+        if (push[t]) begin
+          pred_nxt[t].hit  = 1'b1;
+          pred_nxt[t].data = push_data[t];
+        end else begin
+          pred_nxt[t].hit  = queue_valid_r[t][ras_idx_t'(spec_nxt[t].top)];
+          pred_nxt[t].data = queue_data_r[t][ras_idx_t'(spec_nxt[t].top)];
+        end
+      end else begin
+        pred_nxt[t].hit  = cin_range && centry_valid;
+        pred_nxt[t].data = centry;
+      end
+      pred_nxt[t].hit = pred_nxt[t].hit && !clear;
+      if (!pred_nxt[t].hit) begin
+        pred_nxt[t].data = '0;
+      end
+    end
+  end
+
+  // Update pointers, counters and valid bits
+  // The walk clear goes last, so an entry written in its first cycle ends invalid too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cstack_valid_r <= '0;
+      cdepth_r       <= '0;
+      cvalid_r       <= '0;
+      queue_valid_r  <= '0;
+      spec_r         <= '0;
+      bottom_r       <= '0;
+      pred_r         <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int l = 0; l < RETIRE_LANES; l++) begin
+          if (cwrite_en[t][l]) begin
+            cstack_valid_r[t][cwrite_idx[t][l]] <= 1'b1;
+          end
+        end
+        if (push[t]) begin
+          queue_valid_r[t][ras_idx_t'(base[t].alloc)] <= 1'b1;
+        end
+      end
+      if (clear) begin
+        cstack_valid_r <= '0;
+        queue_valid_r  <= '0;
+      end
+      cdepth_r <= cdepth_nxt;
+      cvalid_r <= cvalid_nxt;
+      spec_r   <= spec_nxt;
+      bottom_r <= bottom_nxt;
+      pred_r   <= pred_nxt;
+    end
+  end
+
+  // Write entry payloads
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int l = 0; l < RETIRE_LANES; l++) begin
+        if (cwrite_en[t][l]) begin
+          cstack_r[t][cwrite_idx[t][l]].addr <= retire_addr[l];
+          cstack_r[t][cwrite_idx[t][l]].ctx  <= i_train_rec[l].meta.ctx;
+        end
+      end
+      if (push[t]) begin
+        queue_data_r[t][ras_idx_t'(base[t].alloc)] <= push_data[t];
+        queue_link_r[t][ras_idx_t'(base[t].alloc)] <= '{
+            valid: base[t].top_valid,
+            top: base[t].top
+        };
+        queue_depth_r[t][ras_idx_t'(base[t].alloc)] <= base[t].depth;
+      end
+    end
+  end
+
+  // Drive the outputs
+  assign o_s2_pred.valid = pred_r[i_s2_tid].hit && pred_r[i_s2_tid].data.ctx == i_s2_ctx;
+  assign o_s2_pred.pc = pred_r[i_s2_tid].data.addr;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_ckpt[t] = spec_r[t];
+      o_live[t] = spec_r[t].alloc - bottom_r[t];
+    end
+  end
+
+  // Assertions
+  ras_read_t [NUM_THREADS-1:0] direct_read;
+  ras_ckpt_t [NUM_THREADS-1:0] repair_base;
+  ras_link_t [NUM_THREADS-1:0] repair_link;
+  br_type_e  [NUM_THREADS-1:0] repair_type;
+
+  // Expected pointers after a repair, written apart from the update logic above
+  function automatic ras_ckpt_t repair_expect(ras_ckpt_t from, logic restored, ras_link_t link,
+                                              br_type_e br_type, ras_qptr_t bottom);
+    ras_ckpt_t expect_ptr;
+    logic      start_valid;
+    start_valid = from.top_valid
+        && (!restored || ras_qptr_t'(from.top - bottom) < ras_qptr_t'(from.alloc - bottom));
+    expect_ptr = from;
+    case (br_type)
+      BR_CALL, BR_ICALL: begin
+        expect_ptr = '{
+            top_valid: 1'b1,
+            top: from.alloc,
+            alloc: from.alloc + ras_qptr_t'(1),
+            depth: from.depth + ras_depth_t'(1)
+        };
+      end
+      BR_RET: begin
+        expect_ptr.depth = from.depth - ras_depth_t'(1);
+        expect_ptr.top = start_valid ? link.top : from.top;
+        expect_ptr.top_valid = start_valid && link.valid;
+      end
+      default: expect_ptr.top_valid = start_valid;
+    endcase
+    expect_ptr.top_valid = expect_ptr.top_valid
+        && ras_qptr_t'(expect_ptr.top - bottom) < ras_qptr_t'(expect_ptr.alloc - bottom);
+    return expect_ptr;
+  endfunction
+
+  // Read the state directly, as s2 would without the registered copy
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ras_idx_t cindex;
+      direct_read[t] = '0;
+      cindex = ras_idx_t'(spec_r[t].depth - ras_depth_t'(1));
+      if (spec_r[t].top_valid) begin
+        direct_read[t].hit  = queue_valid_r[t][ras_idx_t'(spec_r[t].top)];
+        direct_read[t].data = queue_data_r[t][ras_idx_t'(spec_r[t].top)];
+      end else if (ras_depth_t'(cdepth_r[t] - spec_r[t].depth) < cvalid_r[t]) begin
+        direct_read[t].hit  = cstack_valid_r[t][cindex];
+        direct_read[t].data = cstack_r[t][cindex];
+      end
+    end
+  end
+
+  // Capture what each repair starts from, for the check in the next cycle
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      repair_base[t] = i_repair[t].restore ? i_repair[t].ckpt.ras : spec_r[t];
+      repair_link[t] = queue_link_r[t][ras_idx_t'(repair_base[t].top)];
+      repair_type[t] = i_repair[t].apply ? i_repair[t].br_type : BR_NONE;
+    end
+  end
+
+  a_one_update_per_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_s2_valid && i_repair[i_s2_tid].valid));
+  a_s2_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_s2_pred.valid == (direct_read[i_s2_tid].hit
+          && direct_read[i_s2_tid].data.ctx == i_s2_ctx)
+      && (!o_s2_pred.valid || o_s2_pred.pc == direct_read[i_s2_tid].data.addr));
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
+    a_live_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) o_live[t] <= RAS_QPTR_W'(RAS_DEPTH));
+    a_bottom_behind_alloc :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || ras_qptr_t'(bottom_r[t] - $past(
+        bottom_r[t]
+    )) <= $past(
+        o_live[t]
+    ));
+    a_cvalid_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) cvalid_r[t] <= CVALID_MAX);
+    a_prediction_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pred_r[t].hit == direct_read[t].hit
+        && (!direct_read[t].hit || pred_r[t].data == direct_read[t].data));
+    a_top_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !spec_r[t].top_valid
+        || queue_depth_r[t][ras_idx_t'(spec_r[t].top)] + ras_depth_t'(1) == spec_r[t].depth);
+    a_repair_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
+        i_repair[t].valid
+    ) || spec_r[t] == repair_expect(
+        $past(
+            repair_base[t]
+        ),
+        $past(
+            i_repair[t].restore
+        ),
+        $past(
+            repair_link[t]
+        ),
+        $past(
+            repair_type[t]
+        ),
+        bottom_r[t]
+    ));
+  end
+
+`ifndef SYNTHESIS
+  a_inputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({i_s2_valid, i_walk.active}));
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {o_s2_pred.valid, o_ckpt, o_live}
+  ));
+`endif
+
+endmodule
