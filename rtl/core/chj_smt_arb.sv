@@ -3,38 +3,43 @@
 module chj_smt_arb
   import chj_bpu_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  mode_e                              i_mode,
-    input  logic        [NUM_THREADS-1:0]      i_started,
-    input  logic        [NUM_THREADS-1:0]      i_recovering,
-    input  logic        [NUM_THREADS-1:0][1:0] i_pipe_inflight,
-    input  ftq_cnt_t    [NUM_THREADS-1:0]      i_ftq_occupancy,
-    input  logic        [NUM_THREADS-1:0]      i_pred_enable,
-    input  logic        [NUM_THREADS-1:0]      i_walk_charge,
-    input  logic        [NUM_THREADS-1:0]      i_write_request,
-    input  logic        [NUM_THREADS-1:0]      i_icache_stall,
-    input  logic        [NUM_THREADS-1:0]      i_cache_ready,
-    input  logic                               i_fetch_slot_free,
-    output slot_grant_t                        o_grant,
-    output logic                               o_cache_grant_valid,
-    output tid_t                               o_cache_grant_tid,
-    output events_t     [NUM_THREADS-1:0]      o_events
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  mode_e                                         i_mode,
+    input  logic        [NUM_THREADS-1:0]                 i_started,
+    input  logic        [NUM_THREADS-1:0]                 i_recovering,
+    input  logic        [NUM_THREADS-1:0][           1:0] i_pipe_inflight,
+    input  ftq_cnt_t    [NUM_THREADS-1:0]                 i_ftq_occupancy,
+    input  logic        [NUM_THREADS-1:0]                 i_pred_enable,
+    input  logic        [NUM_THREADS-1:0]                 i_walk_charge,
+    input  logic        [NUM_THREADS-1:0]                 i_write_request,
+    input  logic        [NUM_THREADS-1:0]                 i_write_two,
+    input  logic        [NUM_THREADS-1:0][RAS_QPTR_W-1:0] i_ras_live,
+    input  logic        [NUM_THREADS-1:0]                 i_icache_stall,
+    input  logic        [NUM_THREADS-1:0]                 i_cache_ready,
+    input  logic                                          i_fetch_slot_free,
+    output slot_grant_t                                   o_grant,
+    output logic                                          o_cache_grant_valid,
+    output tid_t                                          o_cache_grant_tid,
+    output events_t     [NUM_THREADS-1:0]                 o_events
 );
 
   localparam int CREDIT_COUNT_W = $clog2(CREDIT_WINDOW + 1);
   localparam int RESERVE_W = FTQ_CNT_W + 1;
+  localparam int RAS_SUM_W = RAS_QPTR_W + 1;
   localparam tid_t T0 = tid_t'(0);
   localparam tid_t T1 = tid_t'(1);
 
   typedef logic [CREDIT_COUNT_W-1:0] credit_count_t;
   typedef logic [RESERVE_W-1:0] reserve_t;
+  typedef logic [RAS_SUM_W-1:0] ras_sum_t;
 
   logic          [NUM_THREADS-1:0]                    considered;
   logic                                               walking;
   reserve_t      [NUM_THREADS-1:0]                    reserved;
   reserve_t      [NUM_THREADS-1:0]                    share;
   logic          [NUM_THREADS-1:0]                    below_share;
+  logic          [NUM_THREADS-1:0]                    ras_room;
   logic          [NUM_THREADS-1:0]                    ready_but_share;
   logic          [NUM_THREADS-1:0]                    pred_ok;
   logic          [NUM_THREADS-1:0]                    write_ok;
@@ -47,6 +52,9 @@ module chj_smt_arb
   logic          [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] owner_history_r;
   credit_count_t [NUM_THREADS-1:0]                    credit_count_r;
   tid_t                                               last_winner_r;
+  logic                                               second_r;
+  tid_t                                               second_tid_r;
+  logic                                               first_grant;
 
   logic          [NUM_THREADS-1:0]                    cache_ok;
   logic                                               cache_contested;
@@ -62,7 +70,10 @@ module chj_smt_arb
       share[t] = i_mode == MODE_SINGLE ? reserve_t'(FTQ_DEPTH) : reserve_t'(FTQ_SHARE_SMT);
       reserved[t] = reserve_t'(i_ftq_occupancy[t]) + reserve_t'(i_pipe_inflight[t]);
       below_share[t] = reserved[t] < share[t];
-      ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t];
+      ras_room[t] = ras_sum_t'(i_ras_live[t]) + ras_sum_t'(i_pipe_inflight[t])
+          <= ras_sum_t'(RAS_PUSH_LIMIT);
+      ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t]
+          && ras_room[t];
       pred_ok[t] = ready_but_share[t] && below_share[t] && !walking;
       write_ok[t] = considered[t] && i_write_request[t] && !walking;
       want[t] = pred_ok[t] || write_ok[t];
@@ -71,7 +82,8 @@ module chj_smt_arb
   end
 
   // Pick the prediction or write slot owner
-  assign contested = want[0] && want[1];
+  // The second cycle of a two-cycle write slot is not arbitrated.
+  assign contested = want[0] && want[1] && !second_r;
 
   always_comb begin
     if (!contested) begin
@@ -85,18 +97,34 @@ module chj_smt_arb
     end
   end
 
-  assign slot_used = want != '0;
+  assign slot_used   = want != '0 && !second_r;
+  assign first_grant = slot_used && write_ok[winner] && i_write_two[winner];
 
   always_comb begin
     o_grant = '0;
-    if (slot_used) begin
+    if (second_r && rst_n) begin
+      o_grant.write_valid = 1'b1;
+      o_grant.write_tid   = second_tid_r;
+    end else if (slot_used) begin
       if (write_ok[winner]) begin
         o_grant.write_valid = 1'b1;
         o_grant.write_tid   = winner;
+        o_grant.write_first = i_write_two[winner];
       end else begin
         o_grant.pred_valid = 1'b1;
         o_grant.pred_tid   = winner;
       end
+    end
+  end
+
+  // Hold the second cycle of a two-cycle write slot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_r <= 1'b0;
+      second_tid_r <= T0;
+    end else begin
+      second_r <= first_grant;
+      second_tid_r <= winner;
     end
   end
 
@@ -112,7 +140,8 @@ module chj_smt_arb
   // Charge the cycle and keep the windowed counts
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      charged[t] = i_walk_charge[t] || (slot_used && winner == tid_t'(t));
+      charged[t] = i_walk_charge[t] || (slot_used && winner == tid_t'(t))
+          || (second_r && second_tid_r == tid_t'(t));
     end
   end
 
@@ -171,6 +200,24 @@ module chj_smt_arb
   a_no_grant_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       !walking || (!o_grant.pred_valid && !o_grant.write_valid));
+  a_no_walk_in_second :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_r || !walking);
+  a_first_needs_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(o_grant.write_valid && o_grant.write_first) || i_write_two[o_grant.write_tid]);
+  a_two_cycle_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_grant.write_valid && o_grant.write_first |=> o_grant.write_valid && !o_grant.write_first
+      && o_grant.write_tid == $past(
+      o_grant.write_tid
+  ));
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_r || $past(
+      o_grant.write_valid && o_grant.write_first
+  ));
+  a_second_not_contested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !second_r || (!contested && !slot_used && !o_grant.pred_valid));
   a_single_mode_thread0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_mode != MODE_SINGLE || ((!o_grant.pred_valid || o_grant.pred_tid == T0) &&
@@ -187,12 +234,17 @@ module chj_smt_arb
   localparam int STREAK_W = $clog2(CREDIT_WINDOW + 1);
 
   logic [NUM_THREADS-1:0][STREAK_W-1:0] want_streak_r;
+  logic [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] other_second_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      want_streak_r <= '0;
+      want_streak_r  <= '0;
+      other_second_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
+        other_second_r[t] <= {
+          other_second_r[t][CREDIT_WINDOW-2:0], second_r && second_tid_r != tid_t'(t)
+        };
         if (!want[t]) begin
           want_streak_r[t] <= '0;
         end else if (32'(want_streak_r[t]) < CREDIT_WINDOW) begin
@@ -203,6 +255,9 @@ module chj_smt_arb
   end
 
   // A thread that wanted every cycle of a window has had at least CREDIT_MIN of its slots
+  // The second cycle of the other thread's two-cycle slot is not arbitrated, so
+  // a thread just above the bound can lose two cycles in a row and end one
+  // below it. The bound holds again once that cycle has left the window.
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_share
     a_count_matches_history :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_count_r[t]) == $countones(
@@ -210,7 +265,8 @@ module chj_smt_arb
     ));
     a_minimum_share :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN);
+        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN
+        || (other_second_r[t] != '0 && 32'(credit_count_r[t]) >= CREDIT_MIN - 1));
   end
 `endif
 

@@ -3,24 +3,33 @@
 module chj_train
   import chj_bpu_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  mode_e                          i_mode,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  mode_e                                             i_mode,
     // The queue fills in the record fields that training does not read
-    // (TAGE, ITTAGE and pre-computation metadata of units not built yet).
+    // (pre-computation metadata other than the used flag).
     /* verilator lint_off UNUSEDSIGNAL */
-    input  train_rec_t  [RETIRE_LANES-1:0] i_rec,
-    input  redirect_t                      i_redirect_ex,
-    input  walk_t                          i_walk,
-    input  slot_grant_t                    i_grant,
+    input  train_rec_t   [ RETIRE_LANES-1:0]                  i_rec,
+    input  redirect_t                                         i_redirect_ex,
+    input  walk_t                                             i_walk,
+    input  slot_grant_t                                       i_grant,
+    // Only the useful bit of an ITTAGE allocation candidate is read.
+    input  ittage_ctrl_t [ITTAGE_TABLES-1:0]                  i_ittage_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  epoch_t      [ NUM_THREADS-1:0] i_epoch,
-    output logic        [ NUM_THREADS-1:0] o_write_request,
-    output btb_wr_t                        o_btb_wr,
-    output bim_wr_t                        o_bim_wr,
-    output logic                           o_idle,
-    output err_t                           o_err,
-    output events_t     [ NUM_THREADS-1:0] o_events
+    input  epoch_t       [  NUM_THREADS-1:0]                  i_epoch,
+    input  tage_entry_t  [     BR_SLOTS-1:0][TAGE_TABLES-1:0] i_tage_rdata,
+    output logic         [  NUM_THREADS-1:0]                  o_write_request,
+    output logic         [  NUM_THREADS-1:0]                  o_write_two,
+    output btb_wr_t                                           o_btb_wr,
+    output bim_wr_t                                           o_bim_wr,
+    output tage_rd_t                                          o_tage_rd,
+    output tage_wr_t                                          o_tage_wr,
+    output use_alt_upd_t [ RETIRE_LANES-1:0]                  o_use_alt_upd,
+    output ittage_rd_t                                        o_ittage_rd,
+    output ittage_wr_t                                        o_ittage_wr,
+    output logic                                              o_idle,
+    output err_t                                              o_err,
+    output events_t      [  NUM_THREADS-1:0]                  o_events
 );
 
   localparam int QUEUE_PTR_W = $clog2(UPDATE_QUEUE_DEPTH);
@@ -34,14 +43,24 @@ module chj_train
     pc_t      target;
   } way_write_t;
 
+  // Outcome of the retired conditional of one TAGE branch slot
+  typedef struct packed {
+    logic                  provider_we;
+    logic [TAGE_CTR_W-1:0] ctr;
+    logic [TAGE_U_W-1:0]   u;
+    logic                  alloc;
+    logic                  taken;
+  } tage_slot_acc_t;
+
   // Block in progress
   typedef struct packed {
-    logic                      active;
-    logic [BTB_WAYS-1:0]       way_we;
-    way_write_t [BTB_WAYS-1:0] way;
-    bim_row_t                  bim_row;
-    logic                      bim_trained;
-    logic [WINDOW_HW-1:0]      retired;
+    logic                          active;
+    logic [BTB_WAYS-1:0]           way_we;
+    way_write_t [BTB_WAYS-1:0]     way;
+    bim_row_t                      bim_row;
+    logic                          bim_trained;
+    logic [WINDOW_HW-1:0]          retired;
+    tage_slot_acc_t [BR_SLOTS-1:0] tage;
   } accum_t;
 
   typedef struct packed {
@@ -53,9 +72,47 @@ module chj_train
   // Entry 0 is the newest allocation
   typedef filter_entry_t [ALLOC_FILTER_DEPTH-1:0] filter_t;
 
+  // TAGE part of an update: provider writes and allocation requests per slot
   typedef struct packed {
-    btb_wr_t btb;
-    bim_wr_t bim;
+    logic                    we;
+    logic [TAGE_TABLE_W-1:0] provider;
+    tage_entry_t             entry;
+  } tage_provider_wr_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [TAGE_TABLE_W-1:0] first;
+    logic                    taken;
+  } tage_alloc_t;
+
+  typedef struct packed {
+    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] idx;
+    logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tag;
+    tage_provider_wr_t [BR_SLOTS-1:0]       provider;
+    tage_alloc_t [BR_SLOTS-1:0]             alloc;
+  } tage_update_t;
+
+  // ITTAGE part of an update: provider control and target writes, allocation request
+  typedef struct packed {
+    logic [ITTAGE_TABLES-1:0][ITTAGE_IDX_W-1:0] idx;
+    logic [ITTAGE_TABLES-1:0][ITTAGE_TAG_W-1:0] tag;
+    logic                                       ctrl_we;
+    logic                                       target_we;
+    logic [ITTAGE_TABLE_W-1:0]                  provider;
+    ittage_ctrl_t                               ctrl;
+    logic                                       alloc;
+    logic [ITTAGE_TABLE_W-1:0]                  first;
+    pc_t                                        target;
+  } ittage_update_t;
+
+  // The two flag marks an entry that allocates and needs a two-cycle slot.
+  typedef struct packed {
+    btb_wr_t        btb;
+    bim_wr_t        bim;
+    ctx_t           ctx;
+    tage_update_t   tage;
+    ittage_update_t ittage;
+    logic           two;
   } update_t;
 
   // State that one lane reads and the next lane sees updated
@@ -79,6 +136,8 @@ module chj_train
     logic         push;
     update_t      update;
     lane_events_t events;
+    logic         use_alt_valid;
+    logic         use_alt_up;
   } lane_result_t;
 
   // Saturating 2-bit counter step
@@ -87,6 +146,90 @@ module chj_train
       return ctr == 2'b11 ? ctr : ctr + 2'b01;
     end
     return ctr == 2'b00 ? ctr : ctr - 2'b01;
+  endfunction
+
+  // Saturating steps of the TAGE counter and useful bits
+  function automatic logic [TAGE_CTR_W-1:0] tage_ctr_step(logic [TAGE_CTR_W-1:0] ctr, logic taken);
+    if (taken) begin
+      return &ctr ? ctr : ctr + 1'b1;
+    end
+    return ctr == '0 ? ctr : ctr - 1'b1;
+  endfunction
+
+  function automatic logic [TAGE_U_W-1:0] tage_u_step(logic [TAGE_U_W-1:0] u, logic up);
+    if (up) begin
+      return &u ? u : u + 1'b1;
+    end
+    return u == '0 ? u : u - 1'b1;
+  endfunction
+
+  // Train one TAGE slot with its retired conditional
+  function automatic tage_slot_acc_t tage_slot_train(tage_slot_meta_t slot_meta, logic final_dir,
+                                                     logic taken);
+    tage_slot_acc_t acc;
+    logic           provider_dir;
+
+    acc = '0;
+    acc.taken = taken;
+    provider_dir = slot_meta.provider_ctr[TAGE_CTR_W-1];
+    if (slot_meta.provider_valid) begin
+      acc.ctr = tage_ctr_step(slot_meta.provider_ctr, taken);
+      acc.u   = slot_meta.provider_u;
+      if (provider_dir != slot_meta.alt_dir) begin
+        acc.u = tage_u_step(slot_meta.provider_u, provider_dir == taken);
+      end
+      acc.provider_we = acc.ctr != slot_meta.provider_ctr || acc.u != slot_meta.provider_u;
+    end
+    acc.alloc = final_dir != taken
+        && (!slot_meta.provider_valid || 32'(slot_meta.provider) != TAGE_TABLES - 1);
+    return acc;
+  endfunction
+
+  // Weak provider that disagreed with the alternate
+  function automatic logic use_alt_trains(logic provider_valid, logic [TAGE_CTR_W-1:0] ctr,
+                                          logic [TAGE_U_W-1:0] u, logic alt_dir);
+    logic provider_weak;
+    provider_weak = ctr inside {3'd3, 3'd4} && u == '0;
+    return provider_valid && provider_weak && ctr[TAGE_CTR_W-1] != alt_dir;
+  endfunction
+
+  // ITTAGE part of the update of a block that ends in a jalr or indirect call
+  function automatic ittage_update_t ittage_train(ittage_meta_t ittage_meta, ctx_t ctx,
+                                                  logic mispredict, pc_t target);
+    ittage_update_t              update;
+    logic           [CONF_W-1:0] conf;
+    logic                        useful;
+
+    update = '0;
+    update.idx = ittage_meta.idx;
+    update.tag = ittage_meta.tag;
+    update.target = target;
+    update.provider = ittage_meta.provider;
+
+    if (ittage_meta.provider_valid) begin
+      conf   = ittage_meta.provider_conf;
+      useful = 1'b0;
+      if (!mispredict) begin
+        conf   = &conf ? conf : conf + 1'b1;
+        useful = 1'b1;
+      end else if (conf != '0) begin
+        conf = conf - 1'b1;
+      end
+      update.ctrl = '{
+          valid: 1'b1,
+          tag: ittage_meta.tag[ittage_meta.provider],
+          ctx: ctx,
+          conf: conf,
+          u: useful
+      };
+      update.ctrl_we = conf != ittage_meta.provider_conf || useful != ittage_meta.provider_u;
+      update.target_we = mispredict && ittage_meta.provider_conf == '0;
+    end
+
+    update.alloc = mispredict
+        && (!ittage_meta.provider_valid || 32'(ittage_meta.provider) != ITTAGE_TABLES - 1);
+    update.first = ittage_meta.provider_valid ? ittage_meta.provider + 1'b1 : '0;
+    return update;
   endfunction
 
   // Bimodal row that a block update starts from
@@ -108,25 +251,26 @@ module chj_train
   // A record that must not train (not valid, stale epoch, walk) arrives here
   // with valid clear and leaves the state untouched.
   function automatic lane_result_t train_lane(lane_state_t state, train_rec_t rec, mode_e mode);
-    lane_result_t                 result;
-    accum_t                       accum;
-    // The TAGE, ITTAGE and pre-computation fields train units not built yet.
+    lane_result_t                    result;
+    accum_t                          accum;
+    // Of the pre-computation fields only the used flag is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    meta_t                        meta;
+    meta_t                           meta;
     /* verilator lint_on UNUSEDSIGNAL */
-    slot_t                        slot;
-    br_type_e                     br_type;
-    logic                         mispredict;
-    logic                         hit;
-    logic         [BTB_WAY_W-1:0] hit_way;
-    logic                         held;
-    logic                         free;
-    logic         [BTB_WAY_W-1:0] free_way;
-    logic         [BTB_WAY_W-1:0] alloc_way;
-    pc_t                          branch_pc;
-    way_write_t                   way_write;
-    logic         [ BTB_WAYS-1:0] invalidate;
-    slot_t                        way_slot;
+    slot_t                           slot;
+    br_type_e                        br_type;
+    logic                            mispredict;
+    logic                            hit;
+    logic            [BTB_WAY_W-1:0] hit_way;
+    logic                            held;
+    logic                            free;
+    logic            [BTB_WAY_W-1:0] free_way;
+    logic            [BTB_WAY_W-1:0] alloc_way;
+    pc_t                             branch_pc;
+    way_write_t                      way_write;
+    logic            [ BTB_WAYS-1:0] invalidate;
+    slot_t                           way_slot;
+    tage_slot_meta_t                 slot_meta;
 
     result = '0;
     result.state = state;
@@ -152,12 +296,21 @@ module chj_train
     if (br_type != BR_NONE) begin
       accum.retired[slot] = 1'b1;
 
-      // Train the bimodal counter of this conditional
+      // Train the bimodal counter and the TAGE slot of this conditional
       if (br_type == BR_COND) begin
         for (int i = 0; i < BR_SLOTS; i++) begin
           if (meta.cond_valid[i] && meta.cond_slot[i] == slot) begin
             accum.bim_trained = 1'b1;
             accum.bim_row.ctr[i] = counter_step(accum.bim_row.ctr[i], rec.rec.taken);
+            slot_meta = meta.tage.slot[i];
+            accum.tage[i] = tage_slot_train(slot_meta, meta.cond_dir[i], rec.rec.taken);
+            result.use_alt_valid = use_alt_trains(
+                slot_meta.provider_valid,
+                slot_meta.provider_ctr,
+                slot_meta.provider_u,
+                slot_meta.alt_dir
+            );
+            result.use_alt_up = slot_meta.alt_dir == rec.rec.taken;
           end
         end
       end
@@ -255,7 +408,43 @@ module chj_train
       result.update.bim.idx = meta.bim_idx;
       result.update.bim.row = accum.bim_row;
 
-      result.push = result.update.btb.way_we != '0 || result.update.bim.we;
+      // Collect the TAGE provider writes and allocation requests
+      result.update.ctx = meta.ctx;
+      result.update.tage.idx = meta.tage.idx;
+      result.update.tage.tag = meta.tage.tag;
+      for (int i = 0; i < BR_SLOTS; i++) begin
+        slot_meta = meta.tage.slot[i];
+        result.update.tage.provider[i] = '{
+            we: accum.tage[i].provider_we,
+            provider: slot_meta.provider,
+            entry: '{
+                valid: 1'b1,
+                tag: meta.tage.tag[slot_meta.provider],
+                ctx: meta.ctx,
+                ctr: accum.tage[i].ctr,
+                u: accum.tage[i].u
+            }
+        };
+        result.update.tage.alloc[i] = '{
+            valid: accum.tage[i].alloc,
+            first: slot_meta.provider_valid ? slot_meta.provider + 1'b1 : '0,
+            taken: accum.tage[i].taken
+        };
+      end
+
+      // Train ITTAGE on an indirect jump that ends the block without a pre-computation
+      if (br_type inside {BR_JALR, BR_ICALL} && !meta.pce.used) begin
+        result.update.ittage = ittage_train(meta.ittage, meta.ctx, mispredict, rec.rec.target);
+      end
+
+      result.update.two = result.update.ittage.alloc;
+      result.push = result.update.btb.way_we != '0 || result.update.bim.we
+          || result.update.ittage.ctrl_we || result.update.ittage.target_we;
+      for (int i = 0; i < BR_SLOTS; i++) begin
+        result.update.two |= result.update.tage.alloc[i].valid;
+        result.push |= result.update.tage.provider[i].we;
+      end
+      result.push |= result.update.two;
       accum = '0;
     end
 
@@ -263,33 +452,50 @@ module chj_train
     return result;
   endfunction
 
-  accum_t       [ NUM_THREADS-1:0]                         accum_r;
-  filter_t      [ NUM_THREADS-1:0]                         filter_r;
-  logic         [   BTB_WAY_W-1:0]                         victim_r;
-  logic         [ NUM_THREADS-1:0]                         start_clear_r;
-  update_t      [ NUM_THREADS-1:0][UPDATE_QUEUE_DEPTH-1:0] queue_r;
-  logic         [ NUM_THREADS-1:0][       QUEUE_PTR_W-1:0] queue_head_r;
-  logic         [ NUM_THREADS-1:0][       QUEUE_PTR_W-1:0] queue_tail_r;
-  logic         [ NUM_THREADS-1:0][       QUEUE_CNT_W-1:0] queue_count_r;
+  accum_t       [  NUM_THREADS-1:0]                         accum_r;
+  filter_t      [  NUM_THREADS-1:0]                         filter_r;
+  logic         [    BTB_WAY_W-1:0]                         victim_r;
+  logic         [  NUM_THREADS-1:0]                         start_clear_r;
+  update_t      [  NUM_THREADS-1:0][UPDATE_QUEUE_DEPTH-1:0] queue_r;
+  logic         [  NUM_THREADS-1:0][       QUEUE_PTR_W-1:0] queue_head_r;
+  logic         [  NUM_THREADS-1:0][       QUEUE_PTR_W-1:0] queue_tail_r;
+  logic         [  NUM_THREADS-1:0][       QUEUE_CNT_W-1:0] queue_count_r;
 
-  logic         [ NUM_THREADS-1:0]                         walk_cover;
-  train_rec_t   [RETIRE_LANES-1:0]                         lane_rec;
-  tid_t         [RETIRE_LANES-1:0]                         lane_tid;
-  lane_state_t  [RETIRE_LANES-1:0]                         lane_in;
-  lane_result_t [RETIRE_LANES-1:0]                         lane_out;
-  logic                                                    same_thread;
-  logic         [ NUM_THREADS-1:0]                         room_one;
-  logic         [ NUM_THREADS-1:0]                         room_two;
-  logic         [RETIRE_LANES-1:0]                         push;
-  logic         [RETIRE_LANES-1:0]                         drop;
-  logic         [RETIRE_LANES-1:0][       QUEUE_PTR_W-1:0] push_slot;
-  logic         [ NUM_THREADS-1:0]                         pop;
-  logic         [ NUM_THREADS-1:0][                   1:0] push_count;
-  accum_t       [ NUM_THREADS-1:0]                         accum_nxt;
-  filter_t      [ NUM_THREADS-1:0]                         filter_nxt;
-  logic         [ NUM_THREADS-1:0]                         accum_busy;
-  logic         [ NUM_THREADS-1:0]                         queue_busy;
-  update_t                                                 write_entry;
+  logic         [  NUM_THREADS-1:0]                         walk_cover;
+  train_rec_t   [ RETIRE_LANES-1:0]                         lane_rec;
+  tid_t         [ RETIRE_LANES-1:0]                         lane_tid;
+  lane_state_t  [ RETIRE_LANES-1:0]                         lane_in;
+  lane_result_t [ RETIRE_LANES-1:0]                         lane_out;
+  logic                                                     same_thread;
+  logic         [  NUM_THREADS-1:0]                         room_one;
+  logic         [  NUM_THREADS-1:0]                         room_two;
+  logic         [ RETIRE_LANES-1:0]                         push;
+  logic         [ RETIRE_LANES-1:0]                         drop;
+  logic         [ RETIRE_LANES-1:0][       QUEUE_PTR_W-1:0] push_slot;
+  logic         [  NUM_THREADS-1:0]                         pop;
+  logic         [  NUM_THREADS-1:0][                   1:0] push_count;
+  accum_t       [  NUM_THREADS-1:0]                         accum_nxt;
+  filter_t      [  NUM_THREADS-1:0]                         filter_nxt;
+  logic         [  NUM_THREADS-1:0]                         accum_busy;
+  logic         [  NUM_THREADS-1:0]                         queue_busy;
+  update_t                                                  write_entry;
+  logic                                                     write_read;
+  logic                                                     write_now;
+  logic         [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_candidate;
+  logic         [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_free;
+  logic         [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_chosen;
+  logic         [     BR_SLOTS-1:0]                         tage_any_free;
+  logic         [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_alloc_we;
+  tage_entry_t  [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_alloc_data;
+  logic         [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_provider_sel;
+  logic         [ITTAGE_TABLES-1:0]                         ittage_candidate;
+  logic         [ITTAGE_TABLES-1:0]                         ittage_free;
+  logic         [ITTAGE_TABLES-1:0]                         ittage_chosen;
+  logic         [ITTAGE_TABLES-1:0]                         ittage_provider_sel;
+  logic                                                     tage_shorter_free;
+  logic                                                     ittage_shorter_free;
+  logic                                                     first_pending_r;
+  tid_t                                                     first_tid_r;
 
   // Threads covered by the walk in this cycle
   always_comb begin
@@ -373,12 +579,18 @@ module chj_train
   end
 
   // Write the queue head in the granted write slot
+  // The first cycle of a two-cycle slot only reads. The entry is written and
+  // popped in a one-cycle slot or in the second cycle.
+  assign write_read = i_grant.write_valid && i_grant.write_first;
+  assign write_now  = i_grant.write_valid && !i_grant.write_first;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      pop[t] = i_grant.write_valid && i_grant.write_tid == tid_t'(t);
+      pop[t] = write_now && i_grant.write_tid == tid_t'(t);
       queue_busy[t] = queue_count_r[t] != '0;
       accum_busy[t] = accum_r[t].active;
       o_write_request[t] = queue_busy[t] && !walk_cover[t];
+      o_write_two[t] = queue_busy[t] && queue_r[t][queue_head_r[t]].two;
     end
   end
 
@@ -389,18 +601,134 @@ module chj_train
     end
   end
 
-  assign o_btb_wr = write_entry.btb;
-  assign o_bim_wr = write_entry.bim;
+  always_comb begin
+    o_btb_wr = write_entry.btb;
+    o_btb_wr.way_we = write_now ? write_entry.btb.way_we : '0;
+    o_bim_wr = write_entry.bim;
+    o_bim_wr.we = write_now && write_entry.bim.we;
+  end
 
-  // Accumulators, filters and redirect stage
+  // Read the allocation candidates in the first cycle
+  always_comb begin
+    o_tage_rd.idx = write_entry.tage.idx;
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      o_tage_rd.re[i] = write_read && write_entry.tage.alloc[i].valid;
+    end
+    o_ittage_rd.idx = write_entry.ittage.idx;
+    o_ittage_rd.re  = write_read && write_entry.ittage.alloc;
+  end
+
+  // Pick the TAGE allocation from the candidates read
+  // This sits after the RAM read, so it stays a flat priority pick over the
+  // tables and one data select per table.
+  always_comb begin
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        tage_candidate[i][j] = write_entry.tage.alloc[i].valid
+            && TAGE_TABLE_W'(j) >= write_entry.tage.alloc[i].first;
+        tage_free[i][j] = tage_candidate[i][j] && i_tage_rdata[i][j].u == '0;
+        tage_provider_sel[i][j] = write_entry.tage.provider[i].we
+            && write_entry.tage.provider[i].provider == TAGE_TABLE_W'(j);
+      end
+      tage_any_free[i]  = tage_free[i] != '0;
+      tage_shorter_free = 1'b0;
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        tage_chosen[i][j] = tage_free[i][j] && !tage_shorter_free;
+        tage_shorter_free |= tage_free[i][j];
+      end
+
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        tage_alloc_we[i][j] = tage_any_free[i] ? tage_chosen[i][j] : tage_candidate[i][j];
+        if (tage_any_free[i]) begin
+          tage_alloc_data[i][j] = '{
+              valid: 1'b1,
+              tag: write_entry.tage.tag[j],
+              ctx: write_entry.ctx,
+              ctr: write_entry.tage.alloc[i].taken ? 3'd4 : 3'd3,
+              u: '0
+          };
+        end else begin
+          tage_alloc_data[i][j]   = i_tage_rdata[i][j];
+          tage_alloc_data[i][j].u = i_tage_rdata[i][j].u - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write the provider entries and the allocation
+  // The provider of a slot is shorter than every candidate of that slot.
+  always_comb begin
+    o_tage_wr.idx = write_entry.tage.idx;
+    for (int i = 0; i < BR_SLOTS; i++) begin
+      for (int j = 0; j < TAGE_TABLES; j++) begin
+        o_tage_wr.we[i][j] = write_now && (tage_provider_sel[i][j] || tage_alloc_we[i][j]);
+        o_tage_wr.data[i][j] = tage_provider_sel[i][j] ? write_entry.tage.provider[i].entry
+            : tage_alloc_data[i][j];
+      end
+    end
+  end
+
+  // Pick the ITTAGE allocation and write the provider and the allocation
+  // Without a candidate at u = 0 nothing is written, because clearing u
+  // changes nothing.
+  always_comb begin
+    for (int j = 0; j < ITTAGE_TABLES; j++) begin
+      ittage_candidate[j] = write_entry.ittage.alloc
+          && ITTAGE_TABLE_W'(j) >= write_entry.ittage.first;
+      ittage_free[j] = ittage_candidate[j] && !i_ittage_rdata[j].u;
+      ittage_provider_sel[j] = write_entry.ittage.provider == ITTAGE_TABLE_W'(j);
+    end
+    ittage_shorter_free = 1'b0;
+    for (int j = 0; j < ITTAGE_TABLES; j++) begin
+      ittage_chosen[j] = ittage_free[j] && !ittage_shorter_free;
+      ittage_shorter_free |= ittage_free[j];
+    end
+
+    o_ittage_wr.idx = write_entry.ittage.idx;
+    o_ittage_wr.target = write_entry.ittage.target;
+    for (int j = 0; j < ITTAGE_TABLES; j++) begin
+      o_ittage_wr.ctrl_we[j] = write_now
+          && ((write_entry.ittage.ctrl_we && ittage_provider_sel[j]) || ittage_chosen[j]);
+      o_ittage_wr.target_we[j] = write_now
+          && ((write_entry.ittage.target_we && ittage_provider_sel[j]) || ittage_chosen[j]);
+      if (ittage_chosen[j]) begin
+        o_ittage_wr.ctrl[j] = '{
+            valid: 1'b1,
+            tag: write_entry.ittage.tag[j],
+            ctx: write_entry.ctx,
+            conf: '0,
+            u: 1'b0
+        };
+      end else begin
+        o_ittage_wr.ctrl[j] = write_entry.ittage.ctrl;
+      end
+    end
+  end
+
+  // Step the use-alternate counters in the training stage
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      o_use_alt_upd[l] = '{
+          valid: lane_rec[l].valid && lane_out[l].use_alt_valid,
+          tid: lane_tid[l],
+          up: lane_out[l].use_alt_up
+      };
+    end
+  end
+
+  // Accumulators, filters, redirect stage and two-cycle slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accum_r <= '0;
       filter_r <= '0;
       victim_r <= '0;
       start_clear_r <= '0;
+      first_pending_r <= 1'b0;
+      first_tid_r <= '0;
     end else begin
-      accum_r  <= accum_nxt;
+      first_pending_r <= write_read;
+      first_tid_r <= i_grant.write_tid;
+      accum_r <= accum_nxt;
       filter_r <= filter_nxt;
       victim_r <= lane_out[RETIRE_LANES-1].state.victim;
       for (int t = 0; t < NUM_THREADS; t++) begin
@@ -460,7 +788,7 @@ module chj_train
   always_comb begin
     o_events = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_events[t].write_stolen = {1'b0, pop[t]};
+      o_events[t].write_stolen = {1'b0, i_grant.write_valid && i_grant.write_tid == tid_t'(t)};
       for (int l = 0; l < RETIRE_LANES; l++) begin
         if (lane_rec[l].valid && lane_tid[l] == tid_t'(t)) begin
           o_events[t].retired_cond += {1'b0, lane_out[l].events.retired_cond};
@@ -480,6 +808,9 @@ module chj_train
     a_queue_depth :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(queue_count_r[t]) <= UPDATE_QUEUE_DEPTH);
+    a_queue_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(queue_count_r[t]) + 32'(push_count[t]) <= UPDATE_QUEUE_DEPTH);
     a_queue_pointer_gap :
     assert property (@(posedge clk) disable iff (!rst_n)
         queue_tail_r[t] == queue_head_r[t] + QUEUE_PTR_W'(queue_count_r[t]));
@@ -507,8 +838,41 @@ module chj_train
       !(i_grant.write_valid && i_grant.pred_valid) && (pop & (pop - NUM_THREADS'(1))) == '0);
   a_no_write_while_walking :
   assert property (@(posedge clk) disable iff (!rst_n) !i_walk.active || !i_grant.write_valid);
+  // An ITTAGE allocation whose candidates all have u set writes nothing.
   a_write_has_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !i_grant.write_valid || o_btb_wr.way_we != '0 || o_bim_wr.we);
+      !write_now || o_btb_wr.way_we != '0 || o_bim_wr.we || o_tage_wr.we != '0
+      || o_ittage_wr.ctrl_we != '0 || o_ittage_wr.target_we != '0 || write_entry.ittage.alloc);
+
+  // Two-cycle slots
+  a_first_needs_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_read || o_write_two[i_grant.write_tid]);
+  a_first_then_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !first_pending_r || (write_now && i_grant.write_tid == first_tid_r));
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_now && write_entry.two) || (first_pending_r && first_tid_r == i_grant.write_tid));
+  a_no_walk_in_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !first_pending_r || !walk_cover[first_tid_r]);
+
+  // Writes only in the writing cycle of a write slot, reads only in the first
+  a_write_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (o_btb_wr.way_we == '0 && !o_bim_wr.we && o_tage_wr.we == '0
+      && o_ittage_wr.ctrl_we == '0 && o_ittage_wr.target_we == '0) || write_now);
+  a_read_in_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (o_tage_rd.re == '0 && !o_ittage_rd.re) || write_read);
+  a_no_provider_allocation_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tage_provider_sel & tage_alloc_we) == '0
+      && (ittage_provider_sel & ittage_chosen & {ITTAGE_TABLES{write_entry.ittage.ctrl_we
+      || write_entry.ittage.target_we}}) == '0);
+  a_write_own_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_grant.write_valid || write_entry.ctx.tid == i_grant.write_tid);
 
 endmodule
