@@ -27,6 +27,9 @@ module chj_smt_arb
   localparam int CREDIT_COUNT_W = $clog2(CREDIT_WINDOW + 1);
   localparam int RESERVE_W = FTQ_CNT_W + 1;
   localparam int RAS_SUM_W = RAS_QPTR_W + 1;
+  // One above the guarantee, because the unarbitrated second cycle of the other thread's
+  // two-cycle write slot can take one more slot from a thread that has just become urgent
+  localparam int URGENT_BOUND = CREDIT_MIN + 1;
   localparam tid_t T0 = tid_t'(0);
   localparam tid_t T1 = tid_t'(1);
 
@@ -77,7 +80,7 @@ module chj_smt_arb
       pred_ok[t] = ready_but_share[t] && below_share[t] && !walking;
       write_ok[t] = considered[t] && i_write_request[t] && !walking;
       want[t] = pred_ok[t] || write_ok[t];
-      urgent[t] = want[t] && 32'(credit_count_r[t]) <= CREDIT_MIN;
+      urgent[t] = want[t] && 32'(credit_count_r[t]) <= URGENT_BOUND;
     end
   end
 
@@ -234,17 +237,12 @@ module chj_smt_arb
   localparam int STREAK_W = $clog2(CREDIT_WINDOW + 1);
 
   logic [NUM_THREADS-1:0][STREAK_W-1:0] want_streak_r;
-  logic [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] other_second_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      want_streak_r  <= '0;
-      other_second_r <= '0;
+      want_streak_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        other_second_r[t] <= {
-          other_second_r[t][CREDIT_WINDOW-2:0], second_r && second_tid_r != tid_t'(t)
-        };
         if (!want[t]) begin
           want_streak_r[t] <= '0;
         end else if (32'(want_streak_r[t]) < CREDIT_WINDOW) begin
@@ -255,9 +253,6 @@ module chj_smt_arb
   end
 
   // A thread that wanted every cycle of a window has had at least CREDIT_MIN of its slots
-  // The second cycle of the other thread's two-cycle slot is not arbitrated, so
-  // a thread just above the bound can lose two cycles in a row and end one
-  // below it. The bound holds again once that cycle has left the window.
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_share
     a_count_matches_history :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_count_r[t]) == $countones(
@@ -265,8 +260,7 @@ module chj_smt_arb
     ));
     a_minimum_share :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN
-        || (other_second_r[t] != '0 && 32'(credit_count_r[t]) >= CREDIT_MIN - 1));
+        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN);
   end
 `endif
 
