@@ -23,6 +23,8 @@ void Ftq::Reset() {
   out_next_ = FetchOut{};
   train_out_.fill(TrainRecord{});
   train_out_next_.fill(TrainRecord{});
+  repair_.fill(Repair{});
+  repair_next_.fill(Repair{});
   write_pending_ = false;
   truncations_.fill(Truncation{});
 }
@@ -111,6 +113,7 @@ void Ftq::EvaluateRetire(const PortsIn& in, CycleWires& wires) {
 
 void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
                             const PredPipe& pipe) {
+  repair_next_.fill(Repair{});
   for (int t = 0; t < kThreads; ++t) {
     const uint16_t head = wires.head_after_retire[t];
     std::array<Redirect, 2> candidates{};
@@ -197,6 +200,25 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     }
 
     wires.redirect[t] = redirect;
+
+    // Read the checkpoint for the repair in the next cycle
+    Repair& repair = repair_next_[t];
+    if (redirect.kind == kRedirMispredict) {
+      repair.valid = true;
+      repair.restore = true;
+      repair.apply = true;
+      repair.ckpt = entries_[Index(t, redirect.fsn, wires.mode)].ckpt;
+      repair.slot = redirect.slot;
+      repair.type = redirect.type;
+      repair.rvc = redirect.rvc;
+      repair.taken = redirect.taken;
+      repair.new_pc = redirect.new_pc;
+    } else if (redirect.kind == kRedirStart) {
+      repair.valid = true;
+      repair.restore = head != threads_[t].tail;
+      if (repair.restore) repair.ckpt = entries_[Index(t, head, wires.mode)].ckpt;
+    }
+
     if (redirect.source == kSourcePredecode) {
       wires.Count(static_cast<uint8_t>(t), kCntRedirPredecode);
     } else if (redirect.kind == kRedirMispredict) {
@@ -274,6 +296,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     write_entry_.end_type = write.pred.end_type;
     write_entry_.taken = write.pred.taken;
     write_entry_.next_pc = write.pred.next_pc;
+    write_entry_.ckpt = write.ckpt;
     ThreadState& thread = threads_next_[write.tid];
     thread.tail = static_cast<uint16_t>(threads_[write.tid].tail + 1);
   }
@@ -377,6 +400,7 @@ void Ftq::Commit() {
   threads_ = threads_next_;
   out_ = out_next_;
   train_out_ = train_out_next_;
+  repair_ = repair_next_;
 }
 
 }  // namespace chj

@@ -67,7 +67,8 @@ void IsoCtrl::RequestMode(uint8_t mode) {
   next_.quiesce = true;
 }
 
-void IsoCtrl::EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0, Train& train) {
+void IsoCtrl::EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0, Train& train,
+                           TageTagged& tage, Ittage& ittage, ReturnStack& ras) {
   if (wires.walk_start) {
     l0.Clear();
     train.ClearAll();
@@ -86,6 +87,14 @@ void IsoCtrl::EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0,
   clear_row.we = true;
   clear_row.idx = row;
   bim.Write(clear_row);
+  tage.WalkRow(row);
+  ittage.WalkRow(row);
+
+  // Clear the return stacks and use-alternate counters in the first walk cycle
+  if (row == 0) {
+    tage.ResetUseAlt();
+    ras.WalkClear();
+  }
 
   if (row + 1 < kWalkRows) {
     next_.walk_row = static_cast<uint16_t>(row + 1);

@@ -77,18 +77,16 @@ PortsOut BpuModel::step(const PortsIn& in) {
   ftq_.EvaluateRedirects(in, wires, iso_, pipe_);
 
   // Grant the prediction slot from the state at the start of the cycle
-  arb_.EvaluatePredSlot(in, wires, pipe_, ftq_, train_);
+  arb_.EvaluatePredSlot(in, wires, pipe_, ftq_, train_, ras_);
 
-  // Run s2, s1 and s0
-  history_.Evaluate(wires);
-  tage_.Evaluate(wires);
-  ittage_.Evaluate(wires);
-  ras_.Evaluate(wires);
+  // Run s2, s1 and s0, then update the histories and return stacks
   correspondence_.Evaluate(wires);
-  pipe_.Evaluate(wires, l0_, btb_, bim_, ftq_, iso_);
+  pipe_.Evaluate(wires, l0_, btb_, bim_, tage_, ittage_, history_, ras_, ftq_, iso_);
+  history_.Evaluate(wires, ftq_);
+  ras_.Evaluate(wires, ftq_, pipe_);
 
   // Train from the records of the previous cycle and take a write slot
-  train_.Evaluate(wires, ftq_, iso_, btb_, bim_);
+  train_.Evaluate(wires, ftq_, iso_, btb_, bim_, tage_, ittage_);
 
   // Snoop learning and pre-computation
   dependence_.Evaluate(wires);
@@ -98,7 +96,7 @@ PortsOut BpuModel::step(const PortsIn& in) {
   ftq_.EvaluateIssue(in, wires, arb_);
 
   // Walk one row, then the registers and counters
-  iso_.EvaluateWalk(wires, btb_, bim_, l0_, train_);
+  iso_.EvaluateWalk(wires, btb_, bim_, l0_, train_, tage_, ittage_, ras_);
   apb_.Evaluate(in, wires, iso_);
 
   Commit();

@@ -54,11 +54,21 @@ class BpuModel {
   const L0Btb::Entry& l0_entry(int index) const { return l0_.entry(index); }
   const BtbEntry& btb_entry(int set, int way) const { return btb_.entry(set, way); }
   const BimRow& bim_row(int idx) const { return bim_.row(idx); }
+  const History::Thread& hist(int tid) const { return history_.thread(tid); }
+  const ReturnStack::Thread& ras(int tid) const { return ras_.thread(tid); }
+  const TageEntry& tage_entry(int table, int slot, int row) const {
+    return tage_.entry(table, slot, row);
+  }
+  uint8_t use_alt(int tid) const { return tage_.use_alt(tid); }
+  const IttageCtrl& ittage_ctrl(int table, int row) const { return ittage_.ctrl(table, row); }
+  uint64_t ittage_target(int table, int row) const { return ittage_.target(table, row); }
 
   // Units, read-only, for deeper checks
   const PredPipe& pipe() const { return pipe_; }
   const Ftq& ftq() const { return ftq_; }
   const Train& train() const { return train_; }
+  const TageTagged& tage() const { return tage_; }
+  const Ittage& ittage() const { return ittage_; }
   const SmtArb& arbiter() const { return arb_; }
   const IsoCtrl& iso() const { return iso_; }
   const ApbRegs& registers() const { return apb_; }

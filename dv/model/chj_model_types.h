@@ -22,6 +22,15 @@ constexpr int kBtbSets = 1024;
 constexpr int kBtbWays = 4;
 constexpr int kBimRows = 2048;
 constexpr int kBranchSlots = 2;
+constexpr int kTageTables = 6;
+constexpr int kTageRows = 1024;
+constexpr int kGhrLength = 512;
+constexpr int kHistoryCheckBits = 256;
+constexpr int kIttageTables = 4;
+constexpr int kIttageRows = 256;
+constexpr int kRasDepth = 32;
+constexpr int kRasLiveLimit = 30;
+constexpr uint8_t kUseAltReset = 8;
 constexpr int kWalkRows = 2048;
 constexpr int kUpdateQueueDepth = 4;
 constexpr int kAllocFilterDepth = 4;
@@ -85,6 +94,12 @@ inline uint64_t NextWindowPc(uint64_t pc) { return WindowPc(PcWindow(pc) + 1, 0)
 
 inline bool IsUnconditional(uint8_t type) { return type >= kBrJal && type <= kBrIcall; }
 inline bool IsIndirectJump(uint8_t type) { return type == kBrJalr || type == kBrIcall; }
+inline bool IsCall(uint8_t type) { return type == kBrCall || type == kBrIcall; }
+
+// Halfword address after a branch at a slot of a window
+inline uint64_t ReturnAddress(uint64_t window, unsigned slot, bool rvc) {
+  return (window * kWindowSlots + (slot & 0xF) + (rvc ? 1u : 2u)) & kPcMask;
+}
 
 // Sequence number age, modulo 2^16 against the thread head
 inline uint16_t FsnOffset(uint16_t fsn, uint16_t head) { return static_cast<uint16_t>(fsn - head); }
@@ -154,6 +169,146 @@ inline BlockPred FallThrough(uint64_t pc) {
   return pred;
 }
 
+// Folded global history of one TAGE table
+struct TageFold {
+  uint16_t idx = 0;   // 10 bits
+  uint16_t tag = 0;   // 11 bits
+  uint16_t tag2 = 0;  // 9 bits
+  bool operator==(const TageFold& other) const {
+    return idx == other.idx && tag == other.tag && tag2 == other.tag2;
+  }
+  bool operator!=(const TageFold& other) const { return !(*this == other); }
+};
+
+// History checkpoint: pointer, path history and folds, never the buffer
+struct HistCkpt {
+  uint16_t ptr = 0;  // 9 bits
+  uint64_t phr = 0;
+  std::array<TageFold, kTageTables> fold{};
+  bool operator==(const HistCkpt& other) const {
+    return ptr == other.ptr && phr == other.phr && fold == other.fold;
+  }
+  bool operator!=(const HistCkpt& other) const { return !(*this == other); }
+};
+
+// Speculative return-stack pointers, 6 bits each
+struct RasCkpt {
+  bool top_valid = false;
+  uint8_t top = 0;
+  uint8_t alloc = 0;
+  uint8_t depth = 0;
+  bool operator==(const RasCkpt& other) const {
+    return top_valid == other.top_valid && top == other.top && alloc == other.alloc &&
+           depth == other.depth;
+  }
+  bool operator!=(const RasCkpt& other) const { return !(*this == other); }
+};
+
+// State before a block and the block's own predicted conditionals
+struct Ckpt {
+  uint64_t window = 0;
+  uint8_t cond_cnt = 0;
+  std::array<uint8_t, kBranchSlots> cond_slot{};
+  std::array<bool, kBranchSlots> cond_dir{};
+  HistCkpt hist;
+  RasCkpt ras;
+};
+
+struct Repair {
+  bool valid = false;
+  bool restore = false;
+  bool apply = false;
+  Ckpt ckpt;
+  uint8_t slot = 0;
+  uint8_t type = kBrNone;
+  bool rvc = false;
+  bool taken = false;
+  uint64_t new_pc = 0;
+};
+
+struct RasPred {
+  bool valid = false;
+  uint64_t pc = 0;
+};
+
+struct TageEntry {
+  bool valid = false;
+  uint16_t tag = 0;
+  Context ctx;
+  uint8_t ctr = 0;  // 3 bits
+  uint8_t u = 0;    // 2 bits
+  bool operator==(const TageEntry& other) const {
+    return valid == other.valid && tag == other.tag && ctx == other.ctx && ctr == other.ctr &&
+           u == other.u;
+  }
+  bool operator!=(const TageEntry& other) const { return !(*this == other); }
+};
+
+struct TageSlotMeta {
+  bool provider_valid = false;
+  uint8_t provider = 0;
+  uint8_t provider_ctr = 0;
+  uint8_t provider_u = 0;
+  bool alt_dir = false;
+};
+
+struct TageMeta {
+  std::array<uint16_t, kTageTables> idx{};
+  std::array<uint16_t, kTageTables> tag{};
+  std::array<TageSlotMeta, kBranchSlots> slot{};
+};
+
+struct IttageCtrl {
+  bool valid = false;
+  uint16_t tag = 0;  // 9 bits
+  Context ctx;
+  uint8_t conf = 0;  // 2 bits
+  bool u = false;
+  bool operator==(const IttageCtrl& other) const {
+    return valid == other.valid && tag == other.tag && ctx == other.ctx && conf == other.conf &&
+           u == other.u;
+  }
+  bool operator!=(const IttageCtrl& other) const { return !(*this == other); }
+};
+
+struct IttageMeta {
+  std::array<uint16_t, kIttageTables> idx{};
+  std::array<uint16_t, kIttageTables> tag{};
+  bool provider_valid = false;
+  uint8_t provider = 0;
+  uint8_t provider_conf = 0;
+  bool provider_u = false;
+};
+
+// Whole-entry writes of the tagged tables, one index per table for both slots
+struct TageWrite {
+  std::array<std::array<bool, kTageTables>, kBranchSlots> we{};
+  std::array<uint16_t, kTageTables> idx{};
+  std::array<std::array<TageEntry, kTageTables>, kBranchSlots> data{};
+  bool Any() const {
+    for (const auto& slot : we) {
+      for (bool bit : slot) {
+        if (bit) return true;
+      }
+    }
+    return false;
+  }
+};
+
+struct IttageWrite {
+  std::array<bool, kIttageTables> ctrl_we{};
+  std::array<bool, kIttageTables> target_we{};
+  std::array<uint16_t, kIttageTables> idx{};
+  std::array<IttageCtrl, kIttageTables> ctrl{};
+  uint64_t target = 0;
+  bool Any() const {
+    for (int j = 0; j < kIttageTables; ++j) {
+      if (ctrl_we[j] || target_we[j]) return true;
+    }
+    return false;
+  }
+};
+
 struct BtbEntry {
   bool valid = false;
   uint16_t tag = 0;
@@ -206,6 +361,8 @@ struct Meta {
   std::array<bool, kBranchSlots> cond_valid{};
   std::array<uint8_t, kBranchSlots> cond_slot{};
   std::array<bool, kBranchSlots> cond_dir{};
+  TageMeta tage;
+  IttageMeta ittage;
 };
 
 struct TrainRecord {
@@ -229,9 +386,32 @@ struct BimWrite {
   BimRow row;
 };
 
+// Allocation of one TAGE slot, done in the second cycle of a two-cycle write slot
+struct TageAlloc {
+  bool valid = false;
+  uint8_t first = 0;  // shortest candidate table
+  bool outcome = false;
+};
+
+struct IttageAlloc {
+  bool valid = false;
+  uint8_t first = 0;
+  uint64_t target = 0;
+};
+
 struct UpdateEntry {
   BtbWrite btb;
   BimWrite bim;
+  Context ctx;
+  TageWrite tage;
+  std::array<TageAlloc, kBranchSlots> tage_alloc{};
+  std::array<uint16_t, kTageTables> tage_tag{};
+  IttageWrite ittage;
+  IttageAlloc ittage_alloc;
+  std::array<uint16_t, kIttageTables> ittage_tag{};
+  bool TwoCycle() const {
+    return tage_alloc[0].valid || tage_alloc[1].valid || ittage_alloc.valid;
+  }
 };
 
 // Redirect as accepted, one per thread and cycle
@@ -257,6 +437,7 @@ struct FtqWrite {
   uint64_t start_pc = 0;
   BlockPred pred;
   Meta meta;
+  Ckpt ckpt;
 };
 
 struct L0Write {
@@ -273,6 +454,24 @@ struct SlotGrant {
   uint8_t pred_tid = 0;
   bool write_valid = false;
   uint8_t write_tid = 0;
+  bool write_first = false;
+};
+
+// History writers of one cycle, already masked by the pipe
+struct HistUpdate {
+  bool valid = false;
+  uint8_t tid = 0;
+  HistCkpt ckpt;  // override only
+  BlockPred pred;
+};
+
+// s2 block written into the FTQ, as the return stack sees it
+struct RasUpdate {
+  bool valid = false;
+  uint8_t tid = 0;
+  Context ctx;
+  uint64_t window = 0;
+  BlockPred pred;
 };
 
 enum class EventKind : uint8_t {
@@ -336,6 +535,9 @@ struct CycleWires {
   std::array<Redirect, kThreads> redirect{};
   SlotGrant grant;
   FtqWrite ftq_write;
+  HistUpdate hist_s0;
+  HistUpdate hist_override;
+  RasUpdate ras_s2;
   std::array<bool, kThreads> overridden{};
   std::array<std::array<uint8_t, kCounters>, kThreads> events{};
   uint8_t errors_set = 0;

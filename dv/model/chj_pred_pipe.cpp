@@ -19,7 +19,8 @@ int PredPipe::Inflight(int tid) const {
   return count;
 }
 
-BlockPred PredPipe::FinalPrediction(const Stage& stage, uint8_t epoch, Meta* meta) {
+BlockPred PredPipe::FinalPrediction(const Stage& stage, uint8_t epoch, const RasPred& ras_pred,
+                                    Meta* meta, Ckpt* ckpt) {
   const uint64_t pc = stage.pc;
   BlockPred pred = FallThrough(pc);
 
@@ -33,15 +34,29 @@ BlockPred PredPipe::FinalPrediction(const Stage& stage, uint8_t epoch, Meta* met
   meta->cond_valid = {};
   meta->cond_slot = {};
   meta->cond_dir = {};
+  meta->tage = stage.tage.meta;
+  meta->ittage = stage.ittage.meta;
   int conditionals = 0;
   for (const BtbHit& hit : stage.btb.hits) {
     if (!hit.valid || hit.type != kBrCond || conditionals == kBranchSlots) continue;
-    const uint8_t counter = Bimodal::Counter(stage.bim_row, stage.ctx, conditionals);
     meta->cond_valid[conditionals] = true;
     meta->cond_slot[conditionals] = hit.slot;
-    meta->cond_dir[conditionals] = ((counter >> 1) & 1) != 0;
+    meta->cond_dir[conditionals] = stage.tage.dir[conditionals];
     ++conditionals;
   }
+
+  // Record the checkpoint before the block, conditionals filled in after the walk
+  *ckpt = Ckpt{};
+  ckpt->window = PcWindow(pc);
+  ckpt->hist = stage.hist;
+  const auto finish = [&](const BlockPred& result) {
+    ckpt->cond_cnt = result.hist_cnt;
+    for (int i = 0; i < result.hist_cnt && i < kBranchSlots; ++i) {
+      ckpt->cond_slot[i] = meta->cond_slot[i];
+      ckpt->cond_dir[i] = meta->cond_dir[i];
+    }
+    return result;
+  };
 
   // Walk the sorted hits to the block end
   int seen = 0;
@@ -53,10 +68,14 @@ BlockPred PredPipe::FinalPrediction(const Stage& stage, uint8_t epoch, Meta* met
       pred.end_type = hit.type;
       pred.taken = true;
       pred.next_pc = hit.target & kPcMask;
-      return pred;
+      if (hit.type == kBrRet && ras_pred.valid) pred.next_pc = ras_pred.pc & kPcMask;
+      if (IsIndirectJump(hit.type) && stage.ittage.meta.provider_valid) {
+        pred.next_pc = stage.ittage.target & kPcMask;
+      }
+      return finish(pred);
     }
     if (hit.type != kBrCond) continue;
-    const bool taken = ((Bimodal::Counter(stage.bim_row, stage.ctx, seen) >> 1) & 1) != 0;
+    const bool taken = stage.tage.dir[seen];
     pred.hist_dir = static_cast<uint8_t>(pred.hist_dir | (taken ? (1u << seen) : 0u));
     pred.hist_cnt = static_cast<uint8_t>(seen + 1);
     if (taken || seen == 1) {
@@ -65,16 +84,17 @@ BlockPred PredPipe::FinalPrediction(const Stage& stage, uint8_t epoch, Meta* met
       pred.end_type = hit.type;
       pred.taken = taken;
       pred.next_pc = taken ? (hit.target & kPcMask)
-                           : ((PcWindow(pc) * kWindowSlots + hit.slot + (hit.rvc ? 1u : 2u)) & kPcMask);
-      return pred;
+                           : ReturnAddress(PcWindow(pc), hit.slot, hit.rvc);
+      return finish(pred);
     }
     ++seen;
   }
-  return pred;
+  return finish(pred);
 }
 
 void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimodal& bim,
-                        const Ftq& ftq, const IsoCtrl& iso) {
+                        const TageTagged& tage, const Ittage& ittage, const History& history,
+                        const ReturnStack& ras, const Ftq& ftq, const IsoCtrl& iso) {
   threads_next_ = threads_;
   s1_next_ = Stage{};
   s2_next_ = Stage{};
@@ -88,7 +108,14 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
     write.tid = tid;
     write.fsn = ftq.thread(tid).tail;
     write.start_pc = s2_.pc;
-    write.pred = FinalPrediction(s2_, iso.epoch(tid), &write.meta);
+    const RasPred ras_pred = ReturnStack::Predict(ras.thread(tid), s2_.ctx);
+    write.pred = FinalPrediction(s2_, iso.epoch(tid), ras_pred, &write.meta, &write.ckpt);
+    write.ckpt.ras = ras.thread(tid).ptr;
+    wires.ras_s2.valid = true;
+    wires.ras_s2.tid = tid;
+    wires.ras_s2.ctx = s2_.ctx;
+    wires.ras_s2.window = PcWindow(s2_.pc);
+    wires.ras_s2.pred = write.pred;
     wires.Count(tid, kCntBlocks);
     if (s2_.l0_hit) wires.Count(tid, kCntL0Hits);
 
@@ -106,6 +133,10 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
     if (write.pred != s2_.s0_pred) {
       wires.overridden[tid] = true;
       override_pc[tid] = write.pred.next_pc;
+      wires.hist_override.valid = true;
+      wires.hist_override.tid = tid;
+      wires.hist_override.ckpt = s2_.hist;
+      wires.hist_override.pred = write.pred;
       wires.Count(tid, kCntOverrides);
       L0Write l0_write;
       l0_write.valid = true;
@@ -124,6 +155,8 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
   if (s1_.valid && !wires.Squashes(s1_.tid) && !wires.overridden[s1_.tid]) {
     s2_next_ = s1_;
     s2_next_.btb = Btb::Respond(s1_.btb_row, s1_.pc, s1_.ctx);
+    s2_next_.tage = TageTagged::Respond(s1_.tage_read, s1_.ctx, s1_.bim_row, tage.use_alt(s1_.tid));
+    s2_next_.ittage = Ittage::Respond(s1_.ittage_read, s1_.ctx);
   }
 
   // Look up the granted thread in s0 and read the SRAM tables
@@ -144,7 +177,13 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
       stage.btb_row = btb.ReadSet(BtbSet(thread.pc, tid, wires.mode));
       stage.bim_idx = BimIndex(thread.pc, thread.ctx, wires.mode);
       stage.bim_row = bim.Read(stage.bim_idx);
+      stage.hist = history.thread(tid).state;
+      stage.tage_read = tage.Lookup(thread.pc, tid, wires.mode, stage.hist);
+      stage.ittage_read = ittage.Lookup(thread.pc, tid, wires.mode, stage.hist.phr);
       threads_next_[tid].pc = pred.next_pc;
+      wires.hist_s0.valid = true;
+      wires.hist_s0.tid = tid;
+      wires.hist_s0.pred = pred;
     }
   }
 

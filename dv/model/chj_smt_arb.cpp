@@ -12,6 +12,10 @@ void SmtArb::Reset() {
   last_pred_winner_next_ = 1;
   last_cache_winner_ = 1;
   last_cache_winner_next_ = 1;
+  second_pending_ = false;
+  second_pending_next_ = false;
+  second_tid_ = 0;
+  second_tid_next_ = 0;
 }
 
 int SmtArb::credits(int tid) const {
@@ -19,9 +23,10 @@ int SmtArb::credits(int tid) const {
 }
 
 void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPipe& pipe,
-                              const Ftq& ftq, const Train& train) {
+                              const Ftq& ftq, const Train& train, const ReturnStack& ras) {
   last_pred_winner_next_ = last_pred_winner_;
   last_cache_winner_next_ = last_cache_winner_;
+  second_pending_next_ = false;
   std::array<bool, kThreads> want{};
   std::array<bool, kThreads> write_request{};
 
@@ -32,15 +37,21 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     const PredPipe::ThreadState& thread = pipe.thread(t);
     const bool gate = thread.started && wires.pred_enable[t] && !thread.recovering;
     const bool room = ftq.Occupancy(t) + pipe.Inflight(t) < share;
-    if (gate && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);
+    const bool ras_room = ras.thread(t).LiveCount() + pipe.Inflight(t) <= kRasLiveLimit;
+    if (gate && ras_room && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);
     write_request[t] = train.queue_size(t) > 0 && !wires.walk_active;
-    want[t] = (gate && room) || write_request[t];
+    want[t] = (gate && room && ras_room) || write_request[t];
   }
 
   // Pick the winner: urgency, then stall hint, then alternation
   int winner = -1;
   std::array<bool, kThreads> charged{};
-  if (wires.walk_active) {
+  if (second_pending_) {
+    // Give the second cycle of a two-cycle write slot without arbitration
+    charged[second_tid_] = true;
+    wires.grant.write_valid = true;
+    wires.grant.write_tid = second_tid_;
+  } else if (wires.walk_active) {
     charged = {true, true};
   } else if (want[0] && want[1]) {
     const bool urgent0 = credits(0) <= kCreditMin;
@@ -64,6 +75,11 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     if (write_request[winner]) {
       wires.grant.write_valid = true;
       wires.grant.write_tid = static_cast<uint8_t>(winner);
+      if (train.write_two(winner)) {
+        wires.grant.write_first = true;
+        second_pending_next_ = true;
+        second_tid_next_ = static_cast<uint8_t>(winner);
+      }
     } else {
       wires.grant.pred_valid = true;
       wires.grant.pred_tid = static_cast<uint8_t>(winner);
@@ -92,6 +108,8 @@ void SmtArb::Commit() {
   history_ = history_next_;
   last_pred_winner_ = last_pred_winner_next_;
   last_cache_winner_ = last_cache_winner_next_;
+  second_pending_ = second_pending_next_;
+  second_tid_ = second_tid_next_;
 }
 
 }  // namespace chj

@@ -35,12 +35,93 @@ void Train::FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx) {
   ++thread.filter_count;
 }
 
-void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record) {
+namespace {
+
+// Provider update, use-alternate step and allocation request of one retired conditional
+void TrainTage(Train::Accumulator& acc, TageTagged& tage, uint8_t tid, const Meta& meta, int slot,
+               bool outcome) {
+  const TageSlotMeta& recorded = meta.tage.slot[slot];
+  if (recorded.provider_valid) {
+    const int table = recorded.provider % kTageTables;
+    uint8_t ctr = recorded.provider_ctr;
+    uint8_t u = recorded.provider_u;
+    const bool provider_dir = ((ctr >> 2) & 1) != 0;
+    if (outcome && ctr < 7) ++ctr;
+    if (!outcome && ctr > 0) --ctr;
+    if (provider_dir != recorded.alt_dir) {
+      if (provider_dir == outcome && u < 3) ++u;
+      if (provider_dir != outcome && u > 0) --u;
+    }
+    if (ctr != recorded.provider_ctr || u != recorded.provider_u) {
+      TageEntry& entry = acc.tage.data[slot][table];
+      acc.tage.we[slot][table] = true;
+      entry.valid = true;
+      entry.tag = meta.tage.tag[table];
+      entry.ctx = meta.ctx;
+      entry.ctr = ctr;
+      entry.u = u;
+    }
+    const bool weak = (recorded.provider_ctr == 3 || recorded.provider_ctr == 4) &&
+                      recorded.provider_u == 0;
+    if (weak && provider_dir != recorded.alt_dir) tage.StepUseAlt(tid, recorded.alt_dir == outcome);
+  }
+  if (meta.cond_dir[slot] != outcome &&
+      (!recorded.provider_valid || recorded.provider != kTageTables - 1)) {
+    TageAlloc& alloc = acc.tage_alloc[slot];
+    alloc.valid = true;
+    alloc.first = recorded.provider_valid ? static_cast<uint8_t>(recorded.provider + 1) : 0;
+    alloc.outcome = outcome;
+  }
+}
+
+// Provider update and allocation request of a retired indirect jump
+void TrainIttage(Train::Accumulator& acc, const TrainRecord& record) {
+  const Meta& meta = record.meta;
+  const IttageMeta& recorded = meta.ittage;
+  const bool mispredicted = record.redirected && record.redirect_slot == record.rec.slot;
+  acc.ittage.target = record.rec.target & kPcMask;
+  if (recorded.provider_valid) {
+    const int table = recorded.provider % kIttageTables;
+    uint8_t conf = recorded.provider_conf;
+    bool u = recorded.provider_u;
+    if (!mispredicted) {
+      if (conf < 3) ++conf;
+      u = true;
+    } else if (conf == 0) {
+      acc.ittage.target_we[table] = true;
+      u = false;
+    } else {
+      --conf;
+      u = false;
+    }
+    if (conf != recorded.provider_conf || u != recorded.provider_u) {
+      IttageCtrl& ctrl = acc.ittage.ctrl[table];
+      acc.ittage.ctrl_we[table] = true;
+      ctrl.valid = true;
+      ctrl.tag = meta.ittage.tag[table];
+      ctrl.ctx = meta.ctx;
+      ctrl.conf = conf;
+      ctrl.u = u;
+    }
+  }
+  if (mispredicted && (!recorded.provider_valid || recorded.provider != kIttageTables - 1)) {
+    acc.ittage_alloc.valid = true;
+    acc.ittage_alloc.first =
+        recorded.provider_valid ? static_cast<uint8_t>(recorded.provider + 1) : 0;
+    acc.ittage_alloc.target = record.rec.target & kPcMask;
+  }
+}
+
+}  // namespace
+
+void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record,
+                       TageTagged& tage) {
   ThreadState& thread = next_[tid];
   Accumulator& acc = thread.acc;
   const Meta& meta = record.meta;
   const RetireIn& rec = record.rec;
   const uint8_t slot = rec.slot;
+  const bool meta_uses_precompute = false;
 
   // Open the accumulator on the first record of a block
   if (!acc.active) {
@@ -55,6 +136,8 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
       acc.bim_row.ctr = {kBimCounterReset, kBimCounterReset};
     }
     acc.set = BtbSet(meta.start_pc, tid, wires.mode);
+    acc.tage.idx = meta.tage.idx;
+    acc.ittage.idx = meta.ittage.idx;
   }
 
   if (rec.type != kBrNone) {
@@ -68,7 +151,13 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
         acc.bim_trained = true;
         if (rec.taken && counter < 3) ++counter;
         if (!rec.taken && counter > 0) --counter;
+        TrainTage(acc, tage, tid, meta, i, rec.taken);
       }
+    }
+
+    // Train ITTAGE on a block-end jalr or indirect call that used no pre-computation
+    if (IsIndirectJump(rec.type) && rec.block_end && !meta_uses_precompute) {
+      TrainIttage(acc, record);
     }
 
     BtbEntry fresh;
@@ -138,8 +227,18 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
   update.bim.we = acc.bim_trained && acc.bim_row != meta.bim_row;
   update.bim.idx = acc.bim_idx;
   update.bim.row = acc.bim_row;
+  update.ctx = meta.ctx;
+  update.tage = acc.tage;
+  update.tage_alloc = acc.tage_alloc;
+  update.tage_tag = meta.tage.tag;
+  update.ittage = acc.ittage;
+  update.ittage_alloc = acc.ittage_alloc;
+  update.ittage_tag = meta.ittage.tag;
   acc = Accumulator{};
-  if (update.btb.way_mask == 0 && !update.bim.we) return;
+  if (update.btb.way_mask == 0 && !update.bim.we && !update.tage.Any() && !update.ittage.Any() &&
+      !update.TwoCycle()) {
+    return;
+  }
 
   Event event;
   event.tid = tid;
@@ -159,8 +258,92 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
   thread.queue[thread.queue_count++] = update;
 }
 
+void Train::WriteHead(CycleWires& wires, uint8_t tid, Btb& btb, Bimodal& bim, TageTagged& tage,
+                      Ittage& ittage) {
+  ThreadState& thread = next_[tid];
+  const UpdateEntry update = thread.queue[0];
+  wires.Count(tid, kCntWriteStolen);
+
+  // Read the allocation candidates in the first cycle of a two-cycle slot
+  if (wires.grant.write_first) {
+    AllocRead& read = thread.alloc_read;
+    for (int i = 0; i < kBranchSlots; ++i) {
+      if (!update.tage_alloc[i].valid) continue;
+      for (int j = update.tage_alloc[i].first; j < kTageTables; ++j) {
+        read.tage[i][j] = tage.entry(j, i, update.tage.idx[j]);
+      }
+    }
+    if (update.ittage_alloc.valid) {
+      for (int j = update.ittage_alloc.first; j < kIttageTables; ++j) {
+        read.ittage[j] = ittage.ctrl(j, update.ittage.idx[j]);
+      }
+    }
+    return;
+  }
+
+  // Allocate the shortest candidate with u = 0, or age every candidate
+  TageWrite tage_write = update.tage;
+  IttageWrite ittage_write = update.ittage;
+  const AllocRead& read = threads_[tid].alloc_read;
+  for (int i = 0; i < kBranchSlots; ++i) {
+    const TageAlloc& alloc = update.tage_alloc[i];
+    if (!alloc.valid) continue;
+    int chosen = -1;
+    for (int j = alloc.first; j < kTageTables && chosen < 0; ++j) {
+      if (read.tage[i][j].u == 0) chosen = j;
+    }
+    if (chosen >= 0) {
+      TageEntry& entry = tage_write.data[i][chosen];
+      tage_write.we[i][chosen] = true;
+      entry.valid = true;
+      entry.tag = update.tage_tag[chosen];
+      entry.ctx = update.ctx;
+      entry.ctr = alloc.outcome ? 4 : 3;
+      entry.u = 0;
+      continue;
+    }
+    for (int j = alloc.first; j < kTageTables; ++j) {
+      tage_write.we[i][j] = true;
+      tage_write.data[i][j] = read.tage[i][j];
+      tage_write.data[i][j].u = static_cast<uint8_t>(read.tage[i][j].u - 1);
+    }
+  }
+  if (update.ittage_alloc.valid) {
+    for (int j = update.ittage_alloc.first; j < kIttageTables; ++j) {
+      if (read.ittage[j].u) continue;
+      IttageCtrl& ctrl = ittage_write.ctrl[j];
+      ittage_write.ctrl_we[j] = true;
+      ittage_write.target_we[j] = true;
+      ctrl.valid = true;
+      ctrl.tag = update.ittage_tag[j];
+      ctrl.ctx = update.ctx;
+      ctrl.conf = 0;
+      ctrl.u = false;
+      ittage_write.target = update.ittage_alloc.target;
+      break;
+    }
+  }
+
+  // Write every table of the entry and pop it
+  if (update.btb.way_mask != 0) btb.Write(update.btb);
+  if (update.bim.we) bim.Write(update.bim);
+  if (tage_write.Any()) tage.Write(tage_write);
+  if (ittage_write.Any()) ittage.Write(ittage_write);
+  for (int i = 1; i < thread.queue_count; ++i) thread.queue[i - 1] = thread.queue[i];
+  --thread.queue_count;
+
+  Event event;
+  event.kind = EventKind::kTrainingWrite;
+  event.tid = tid;
+  event.btb_set = update.btb.set;
+  event.way_mask = update.btb.way_mask;
+  event.bim_we = update.bim.we;
+  event.bim_idx = update.bim.idx;
+  wires.Log(event);
+}
+
 void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb& btb,
-                     Bimodal& bim) {
+                     Bimodal& bim, TageTagged& tage, Ittage& ittage) {
   next_ = threads_;
   alloc_pointer_next_ = alloc_pointer_;
 
@@ -200,7 +383,7 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
       if (mispredicted) wires.Count(tid, kCntRetMispredict);
     }
 
-    Accumulate(wires, tid, record);
+    Accumulate(wires, tid, record, tage);
   }
 
   // Drop the accumulator of a thread restarted in the previous cycle
@@ -210,25 +393,7 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
   }
 
   // Write the head update in a write slot
-  if (wires.grant.write_valid) {
-    const uint8_t tid = wires.grant.write_tid & 1;
-    ThreadState& thread = next_[tid];
-    const UpdateEntry update = thread.queue[0];
-    if (update.btb.way_mask != 0) btb.Write(update.btb);
-    if (update.bim.we) bim.Write(update.bim);
-    for (int i = 1; i < thread.queue_count; ++i) thread.queue[i - 1] = thread.queue[i];
-    --thread.queue_count;
-    wires.Count(tid, kCntWriteStolen);
-
-    Event event;
-    event.kind = EventKind::kTrainingWrite;
-    event.tid = tid;
-    event.btb_set = update.btb.set;
-    event.way_mask = update.btb.way_mask;
-    event.bim_we = update.bim.we;
-    event.bim_idx = update.bim.idx;
-    wires.Log(event);
-  }
+  if (wires.grant.write_valid) WriteHead(wires, wires.grant.write_tid & 1, btb, bim, tage, ittage);
 }
 
 void Train::Commit() {

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <vector>
 
 #include "chj_model_types.h"
 
@@ -11,6 +12,10 @@ namespace chj {
 class Btb;
 class Bimodal;
 class Ftq;
+class History;
+class Ittage;
+class ReturnStack;
+class TageTagged;
 class IsoCtrl;
 class L0Btb;
 class PredPipe;
@@ -87,35 +92,160 @@ class Bimodal {
   BimWrite write_;
 };
 
-// Units not built yet, stepped in their place in the cycle order
+// TAGE tagged tables and the use-alternate counters
 class TageTagged {
  public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
+  struct Read {
+    std::array<uint16_t, kTageTables> idx{};
+    std::array<uint16_t, kTageTables> tag{};
+    std::array<std::array<TageEntry, kTageTables>, kBranchSlots> entry{};
+  };
+  struct Response {
+    std::array<bool, kBranchSlots> dir{};
+    TageMeta meta;
+  };
+
+  void Reset();
+  static uint16_t Index(uint64_t pc, const TageFold& fold, uint8_t tid, uint8_t mode);
+  static uint16_t Tag(uint64_t pc, const TageFold& fold);
+  Read Lookup(uint64_t pc, uint8_t tid, uint8_t mode, const HistCkpt& hist) const;
+  static Response Respond(const Read& read, const Context& ctx, const BimRow& bim_row,
+                          uint8_t use_alt);
+  const TageEntry& entry(int table, int slot, int row) const {
+    return rows_[Position(table, slot, row)];
+  }
+  uint8_t use_alt(int tid) const { return use_alt_[tid & 1]; }
+  void StepUseAlt(int tid, bool up);
+  void ResetUseAlt() { use_alt_reset_ = true; }
+  void Write(const TageWrite& write);
+  void WalkRow(int row);
+  void Commit();
+
+ private:
+  static int Position(int table, int slot, int row) {
+    return (table * kBranchSlots + slot) * kTageRows + (row % kTageRows);
+  }
+
+  std::vector<TageEntry> rows_ = std::vector<TageEntry>(kTageTables * kBranchSlots * kTageRows);
+  std::array<uint8_t, kThreads> use_alt_{};
+  std::array<uint8_t, kThreads> use_alt_next_{};
+  bool use_alt_reset_ = false;
+  bool write_pending_ = false;
+  TageWrite write_;
+  int walk_row_ = -1;
 };
 
+// ITTAGE indirect target tables on the path history
 class Ittage {
  public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
+  struct Read {
+    std::array<uint16_t, kIttageTables> idx{};
+    std::array<uint16_t, kIttageTables> tag{};
+    std::array<IttageCtrl, kIttageTables> ctrl{};
+    std::array<uint64_t, kIttageTables> target{};
+  };
+  struct Response {
+    uint64_t target = 0;
+    IttageMeta meta;
+  };
+
+  void Reset();
+  static uint32_t PathFold(uint64_t phr, int width, int bits);
+  static uint16_t Index(uint64_t pc, uint64_t phr, int table, uint8_t tid, uint8_t mode);
+  static uint16_t Tag(uint64_t pc, uint64_t phr, int table);
+  Read Lookup(uint64_t pc, uint8_t tid, uint8_t mode, uint64_t phr) const;
+  static Response Respond(const Read& read, const Context& ctx);
+  const IttageCtrl& ctrl(int table, int row) const { return ctrl_[table][row % kIttageRows]; }
+  uint64_t target(int table, int row) const { return target_[table][row % kIttageRows]; }
+  void Write(const IttageWrite& write);
+  void WalkRow(int row);
+  void Commit();
+
+ private:
+  std::array<std::array<IttageCtrl, kIttageRows>, kIttageTables> ctrl_{};
+  std::array<std::array<uint64_t, kIttageRows>, kIttageTables> target_{};
+  bool write_pending_ = false;
+  IttageWrite write_;
+  int walk_row_ = -1;
 };
 
+// Speculative global and path histories with their folds
 class History {
  public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
+  struct Thread {
+    std::array<bool, kGhrLength> buffer{};
+    HistCkpt state;
+    // Bit of a given age, 0 the newest
+    bool Bit(int age) const { return buffer[(state.ptr - 1 - age) & (kGhrLength - 1)]; }
+  };
+
+  void Reset();
+  static void PushBit(Thread& thread, bool bit);
+  static void ApplyPrediction(Thread& thread, const BlockPred& pred);
+  static void ApplyRepair(Thread& thread, const Repair& repair);
+  static TageFold FoldFromBuffer(const Thread& thread, int table);
+  void Evaluate(CycleWires& wires, const Ftq& ftq);
+  void Commit() { threads_ = next_; }
+
+  const Thread& thread(int tid) const { return threads_[tid & 1]; }
+
+ private:
+  std::array<Thread, kThreads> threads_{};
+  std::array<Thread, kThreads> next_{};
 };
 
+// Per-thread speculative return queue and committed return stack
 class ReturnStack {
  public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
+  struct QueueEntry {
+    bool valid = false;
+    uint64_t addr = 0;
+    Context ctx;
+    bool link_valid = false;
+    uint8_t link = 0;
+    uint8_t depth = 0;
+    bool operator==(const QueueEntry& other) const {
+      return valid == other.valid && addr == other.addr && ctx == other.ctx &&
+             link_valid == other.link_valid && link == other.link && depth == other.depth;
+    }
+    bool operator!=(const QueueEntry& other) const { return !(*this == other); }
+  };
+  struct StackEntry {
+    bool valid = false;
+    uint64_t addr = 0;
+    Context ctx;
+  };
+  struct Thread {
+    std::array<QueueEntry, kRasDepth> queue{};
+    std::array<StackEntry, kRasDepth> stack{};
+    RasCkpt ptr;
+    uint8_t bottom = 0;
+    uint8_t cdepth = 0;
+    uint8_t cvalid = 0;
+    bool Live(uint8_t index) const {
+      return ((index - bottom) & 63) < ((ptr.alloc - bottom) & 63);
+    }
+    int LiveCount() const { return (ptr.alloc - bottom) & 63; }
+  };
+
+  void Reset();
+  static RasPred Predict(const Thread& thread, const Context& ctx);
+  static void Push(Thread& thread, uint64_t addr, const Context& ctx);
+  static void Pop(Thread& thread);
+  static void Restore(Thread& thread, const RasCkpt& ckpt);
+  void Evaluate(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe);
+  void WalkClear() { walk_clear_ = true; }
+  void Commit();
+
+  const Thread& thread(int tid) const { return threads_[tid & 1]; }
+
+ private:
+  std::array<Thread, kThreads> threads_{};
+  std::array<Thread, kThreads> next_{};
+  bool walk_clear_ = false;
 };
 
+// Units not built yet, stepped in their place in the cycle order
 class DependencePredictor {
  public:
   void Reset() {}
@@ -152,6 +282,11 @@ class PredPipe {
     BtbResponse btb;
     uint16_t bim_idx = 0;
     BimRow bim_row;
+    HistCkpt hist;
+    TageTagged::Read tage_read;
+    TageTagged::Response tage;
+    Ittage::Read ittage_read;
+    Ittage::Response ittage;
   };
   struct ThreadState {
     bool started = false;
@@ -161,11 +296,13 @@ class PredPipe {
   };
 
   void Reset();
-  void Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimodal& bim, const Ftq& ftq,
-                const IsoCtrl& iso);
+  void Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimodal& bim,
+                const TageTagged& tage, const Ittage& ittage, const History& history,
+                const ReturnStack& ras, const Ftq& ftq, const IsoCtrl& iso);
   void Commit();
 
-  static BlockPred FinalPrediction(const Stage& stage, uint8_t epoch, Meta* meta);
+  static BlockPred FinalPrediction(const Stage& stage, uint8_t epoch, const RasPred& ras_pred,
+                                   Meta* meta, Ckpt* ckpt);
 
   const ThreadState& thread(int tid) const { return threads_[tid]; }
   int Inflight(int tid) const;
@@ -197,6 +334,7 @@ class Ftq {
     uint64_t next_pc = 0;
     bool redirected = false;
     uint8_t redirect_slot = 0;
+    Ckpt ckpt;
   };
   struct ThreadState {
     uint16_t head = 0;
@@ -224,6 +362,7 @@ class Ftq {
   bool Empty() const;
   const FetchOut& presented() const { return out_; }
   const std::array<TrainRecord, kRetireLanes>& train_out() const { return train_out_; }
+  const Repair& repair(int tid) const { return repair_[tid & 1]; }
   const Entry& entry(int index) const { return entries_[index]; }
 
  private:
@@ -244,6 +383,8 @@ class Ftq {
   FetchOut out_next_;
   std::array<TrainRecord, kRetireLanes> train_out_{};
   std::array<TrainRecord, kRetireLanes> train_out_next_{};
+  std::array<Repair, kThreads> repair_{};
+  std::array<Repair, kThreads> repair_next_{};
   bool write_pending_ = false;
   int write_index_ = 0;
   Entry write_entry_;
@@ -262,6 +403,15 @@ class Train {
     uint8_t way_mask = 0;
     std::array<BtbEntry, kBtbWays> data{};
     uint16_t retired_slots = 0;
+    TageWrite tage;
+    std::array<TageAlloc, kBranchSlots> tage_alloc{};
+    IttageWrite ittage;
+    IttageAlloc ittage_alloc;
+  };
+  // Entries read in the first cycle of a two-cycle write slot
+  struct AllocRead {
+    std::array<std::array<TageEntry, kTageTables>, kBranchSlots> tage{};
+    std::array<IttageCtrl, kIttageTables> ittage{};
   };
   struct FilterEntry {
     uint64_t pc = 0;
@@ -274,20 +424,27 @@ class Train {
     std::array<FilterEntry, kAllocFilterDepth> filter{};
     int filter_count = 0;
     bool clear_pending = false;
+    AllocRead alloc_read;
   };
 
   void Reset();
-  void Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb& btb, Bimodal& bim);
+  void Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb& btb, Bimodal& bim,
+                TageTagged& tage, Ittage& ittage);
   void ClearAll() { clear_all_pending_ = true; }
   void Commit();
 
   int queue_size(int tid) const { return threads_[tid].queue_count; }
+  bool write_two(int tid) const {
+    return threads_[tid].queue_count > 0 && threads_[tid].queue[0].TwoCycle();
+  }
   bool Idle() const;
   const ThreadState& thread(int tid) const { return threads_[tid]; }
   uint8_t alloc_pointer() const { return alloc_pointer_; }
 
  private:
-  void Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record);
+  void Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record, TageTagged& tage);
+  void WriteHead(CycleWires& wires, uint8_t tid, Btb& btb, Bimodal& bim, TageTagged& tage,
+                 Ittage& ittage);
   static bool FilterHolds(const ThreadState& thread, uint64_t pc, const Context& ctx);
   static void FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx);
 
@@ -303,7 +460,7 @@ class SmtArb {
  public:
   void Reset();
   void EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPipe& pipe, const Ftq& ftq,
-                        const Train& train);
+                        const Train& train, const ReturnStack& ras);
   int ChooseCache(const std::array<bool, kThreads>& ready);
   void Commit();
 
@@ -318,6 +475,10 @@ class SmtArb {
   uint8_t last_pred_winner_next_ = 1;
   uint8_t last_cache_winner_ = 1;
   uint8_t last_cache_winner_next_ = 1;
+  bool second_pending_ = false;
+  bool second_pending_next_ = false;
+  uint8_t second_tid_ = 0;
+  uint8_t second_tid_next_ = 0;
 };
 
 // Isolation and mode control: modes, quiesce, clean walk, ASID map
@@ -343,7 +504,8 @@ class IsoCtrl {
   uint8_t LookupCid(int tid, uint16_t asid) const;
   void AcceptAsid(int tid, uint16_t asid);
   void RequestMode(uint8_t mode);
-  void EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0, Train& train);
+  void EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0, Train& train,
+                    TageTagged& tage, Ittage& ittage, ReturnStack& ras);
   void Commit() { state_ = next_; }
 
   const State& state() const { return state_; }

@@ -437,7 +437,11 @@ void TestAllocationAndLoop() {
   const uint64_t not_taken = cond.model_.cycle();
   cond.Step(cond.Retire(0, 2, 6, chj::kBrCond, false, 0, false));
   cond.Step(cond.Retire(0, 2, 15, chj::kBrNone, false, 0, true));
+
+  // The miss also allocates in TAGE, so the write takes a two-cycle slot
   cond.RunTo(not_taken + 4);
+  CHECK(!cond.model_.bim_row(cond_row).valid, "row still unwritten after the read cycle");
+  cond.RunTo(not_taken + 5);
   CHECK(cond.model_.bim_row(cond_row).ctr[0] == 1, "counter decremented to %u",
         cond.model_.bim_row(cond_row).ctr[0]);
   cond.RunTo(not_taken + 12);
@@ -496,7 +500,13 @@ void TestBlockWalk() {
   stage.ctx = ctx;
   stage.btb = response;
   chj::Meta meta;
-  chj::BlockPred pred = chj::PredPipe::FinalPrediction(stage, 5, &meta);
+  chj::Ckpt ckpt;
+  const chj::RasPred no_ras;
+  const auto respond = [&]() {
+    stage.tage = chj::TageTagged::Respond(stage.tage_read, stage.ctx, stage.bim_row, 8);
+  };
+  respond();
+  chj::BlockPred pred = chj::PredPipe::FinalPrediction(stage, 5, no_ras, &meta, &ckpt);
   CHECK(pred.taken && pred.end_slot == 6 && pred.next_pc == 0x600 && pred.hist_cnt == 1 &&
             pred.hist_dir == 1,
         "taken conditional");
@@ -510,7 +520,8 @@ void TestBlockWalk() {
   stage.bim_row.valid = true;
   stage.bim_row.ctx = ctx;
   stage.bim_row.ctr = {1, 0};
-  pred = chj::PredPipe::FinalPrediction(stage, 0, &meta);
+  respond();
+  pred = chj::PredPipe::FinalPrediction(stage, 0, no_ras, &meta, &ckpt);
   CHECK(!pred.taken && pred.end_slot == 9 && pred.end_rvc && pred.end_type == chj::kBrCond &&
             pred.next_pc == 0x1234A && pred.hist_cnt == 2 && pred.hist_dir == 0,
         "second not-taken conditional");
@@ -518,7 +529,8 @@ void TestBlockWalk() {
 
   // A row of another context reads the reset counters
   stage.bim_row.ctx.cid = 4;
-  pred = chj::PredPipe::FinalPrediction(stage, 0, &meta);
+  respond();
+  pred = chj::PredPipe::FinalPrediction(stage, 0, no_ras, &meta, &ckpt);
   CHECK(pred.taken && pred.end_slot == 6, "context mismatch is weakly taken");
 
   // Window carry of a not-taken end in the last halfword
@@ -530,7 +542,8 @@ void TestBlockWalk() {
   stage.pc = high;
   stage.btb = chj::Btb::Respond(row, high, ctx);
   stage.bim_row.ctx.cid = 3;
-  pred = chj::PredPipe::FinalPrediction(stage, 0, &meta);
+  respond();
+  pred = chj::PredPipe::FinalPrediction(stage, 0, no_ras, &meta, &ckpt);
   CHECK(!pred.taken && pred.end_slot == 15 && pred.next_pc == 0x12351, "carry into the window");
 }
 

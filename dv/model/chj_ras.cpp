@@ -1,0 +1,128 @@
+// Chojnice-BPU model return stacks
+#include "chj_units.h"
+
+namespace chj {
+
+void ReturnStack::Reset() {
+  threads_.fill(Thread{});
+  next_ = threads_;
+  walk_clear_ = false;
+}
+
+RasPred ReturnStack::Predict(const Thread& thread, const Context& ctx) {
+  RasPred pred;
+  const uint8_t depth = thread.ptr.depth;
+  if (thread.ptr.top_valid) {
+    const QueueEntry& entry = thread.queue[thread.ptr.top % kRasDepth];
+    pred.valid = entry.valid && entry.ctx == ctx;
+    pred.pc = entry.addr;
+    return pred;
+  }
+
+  // Fall back to the committed stack while the depth lies within its valid part
+  if (((thread.cdepth - depth) & 63) < thread.cvalid) {
+    const StackEntry& entry = thread.stack[(depth - 1) & (kRasDepth - 1)];
+    pred.valid = entry.valid && entry.ctx == ctx;
+    pred.pc = entry.addr;
+  }
+  return pred;
+}
+
+void ReturnStack::Push(Thread& thread, uint64_t addr, const Context& ctx) {
+  QueueEntry& entry = thread.queue[thread.ptr.alloc % kRasDepth];
+  entry.valid = true;
+  entry.addr = addr & kPcMask;
+  entry.ctx = ctx;
+  entry.link_valid = thread.ptr.top_valid;
+  entry.link = thread.ptr.top;
+  entry.depth = thread.ptr.depth;
+  thread.ptr.top = thread.ptr.alloc;
+  thread.ptr.top_valid = true;
+  thread.ptr.alloc = static_cast<uint8_t>((thread.ptr.alloc + 1) & 63);
+  thread.ptr.depth = static_cast<uint8_t>((thread.ptr.depth + 1) & 63);
+}
+
+void ReturnStack::Pop(Thread& thread) {
+  if (thread.ptr.top_valid) {
+    const QueueEntry& entry = thread.queue[thread.ptr.top % kRasDepth];
+    thread.ptr.top = entry.link;
+    thread.ptr.top_valid = entry.link_valid && thread.Live(entry.link);
+  }
+  thread.ptr.depth = static_cast<uint8_t>((thread.ptr.depth - 1) & 63);
+}
+
+void ReturnStack::Restore(Thread& thread, const RasCkpt& ckpt) {
+  thread.ptr = ckpt;
+  thread.ptr.top_valid = ckpt.top_valid && thread.Live(ckpt.top);
+}
+
+void ReturnStack::Evaluate(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe) {
+  next_ = threads_;
+
+  // Repair from the checkpoint read in the previous cycle, then apply k's push or pop
+  for (int t = 0; t < kThreads; ++t) {
+    const Repair& repair = ftq.repair(t);
+    if (!repair.valid || !repair.restore) continue;
+    Thread& thread = next_[t];
+    Restore(thread, repair.ckpt.ras);
+    if (!repair.apply) continue;
+    if (IsCall(repair.type)) {
+      Push(thread, ReturnAddress(repair.ckpt.window, repair.slot, repair.rvc), pipe.thread(t).ctx);
+    } else if (repair.type == kBrRet) {
+      Pop(thread);
+    }
+  }
+
+  // Push or pop for the block written into the FTQ
+  const RasUpdate& update = wires.ras_s2;
+  if (update.valid) {
+    Thread& thread = next_[update.tid & 1];
+    if (IsCall(update.pred.end_type)) {
+      Push(thread, ReturnAddress(update.window, update.pred.end_slot, update.pred.end_rvc),
+           update.ctx);
+    } else if (update.pred.end_type == kBrRet) {
+      Pop(thread);
+    }
+  }
+
+  // Update the committed stack from the records accepted in the previous cycle
+  for (const TrainRecord& record : ftq.train_out()) {
+    if (!record.valid) continue;
+    const int t = record.rec.tid & 1;
+    Thread& thread = next_[t];
+    if (IsCall(record.rec.type)) {
+      StackEntry& entry = thread.stack[thread.cdepth % kRasDepth];
+      entry.valid = true;
+      entry.addr = ReturnAddress(PcWindow(record.meta.start_pc), record.rec.slot, record.rec.rvc);
+      entry.ctx = record.meta.ctx;
+      thread.cdepth = static_cast<uint8_t>((thread.cdepth + 1) & 63);
+      if (thread.cvalid < kRasDepth) ++thread.cvalid;
+      // The queue is judged by the allocation pointer at the start of the cycle
+      if (threads_[t].ptr.alloc != thread.bottom) {
+        thread.bottom = static_cast<uint8_t>((thread.bottom + 1) & 63);
+      }
+    } else if (record.rec.type == kBrRet) {
+      thread.cdepth = static_cast<uint8_t>((thread.cdepth - 1) & 63);
+      if (thread.cvalid > 0) --thread.cvalid;
+    }
+  }
+
+  // Drop a top that is no longer live
+  for (Thread& thread : next_) {
+    if (thread.ptr.top_valid && !thread.Live(thread.ptr.top)) thread.ptr.top_valid = false;
+  }
+}
+
+void ReturnStack::Commit() {
+  if (walk_clear_) {
+    for (Thread& thread : next_) {
+      for (QueueEntry& entry : thread.queue) entry.valid = false;
+      for (StackEntry& entry : thread.stack) entry.valid = false;
+      thread.cvalid = 0;
+    }
+  }
+  walk_clear_ = false;
+  threads_ = next_;
+}
+
+}  // namespace chj
