@@ -7,7 +7,10 @@ rtl/mem/chj_ram_1p.sv
 rtl/mem/chj_ram_1r1w.sv
 rtl/core/chj_l0_btb.sv
 rtl/core/chj_btb.sv
+rtl/core/chj_hist.sv
 rtl/core/chj_tage.sv
+rtl/core/chj_ittage.sv
+rtl/core/chj_ras.sv
 rtl/core/chj_pred_pipe.sv
 rtl/core/chj_ftq_ptrs.sv
 rtl/core/chj_ftq.sv

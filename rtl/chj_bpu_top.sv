@@ -3,149 +3,176 @@
 module chj_bpu_top
   import chj_bpu_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Fetch request
-  output logic                                 o_fetch_valid,
-  input  logic                                 i_fetch_ready,
-  output tid_t                                 o_fetch_tid,
-  output fsn_t                                 o_fetch_fsn,
-  output pc_t                                  o_fetch_pc,
-  output len_t                                 o_fetch_len,
-  output logic                                 o_fetch_taken,
-  output slot_t                                o_fetch_end_slot,
-  output br_type_e                             o_fetch_end_type,
-  output pc_t                                  o_fetch_next_pc,
-  input  logic [NUM_THREADS-1:0]               i_icache_stall,
+    // Fetch request
+    output logic                       o_fetch_valid,
+    input  logic                       i_fetch_ready,
+    output tid_t                       o_fetch_tid,
+    output fsn_t                       o_fetch_fsn,
+    output pc_t                        o_fetch_pc,
+    output len_t                       o_fetch_len,
+    output logic                       o_fetch_taken,
+    output slot_t                      o_fetch_end_slot,
+    output br_type_e                   o_fetch_end_type,
+    output pc_t                        o_fetch_next_pc,
+    input  logic     [NUM_THREADS-1:0] i_icache_stall,
 
-  // Predecode redirect
-  input  logic                                 i_pd_redirect_valid,
-  input  tid_t                                 i_pd_redirect_tid,
-  input  fsn_t                                 i_pd_redirect_fsn,
-  input  slot_t                                i_pd_redirect_slot,
-  input  br_type_e                             i_pd_redirect_type,
-  input  logic                                 i_pd_redirect_rvc,
-  input  logic                                 i_pd_redirect_taken,
-  input  pc_t                                  i_pd_redirect_pc,
+    // Predecode redirect
+    input logic     i_pd_redirect_valid,
+    input tid_t     i_pd_redirect_tid,
+    input fsn_t     i_pd_redirect_fsn,
+    input slot_t    i_pd_redirect_slot,
+    input br_type_e i_pd_redirect_type,
+    input logic     i_pd_redirect_rvc,
+    input logic     i_pd_redirect_taken,
+    input pc_t      i_pd_redirect_pc,
 
-  // Execute redirect
-  input  logic                                 i_ex_redirect_valid,
-  input  redir_kind_e                          i_ex_redirect_kind,
-  input  tid_t                                 i_ex_redirect_tid,
-  input  fsn_t                                 i_ex_redirect_fsn,
-  input  slot_t                                i_ex_redirect_slot,
-  input  br_type_e                             i_ex_redirect_type,
-  input  logic                                 i_ex_redirect_rvc,
-  input  logic                                 i_ex_redirect_taken,
-  input  pc_t                                  i_ex_redirect_pc,
-  input  priv_t                                i_ex_redirect_priv,
-  input  asid_t                                i_ex_redirect_asid,
+    // Execute redirect
+    input logic        i_ex_redirect_valid,
+    input redir_kind_e i_ex_redirect_kind,
+    input tid_t        i_ex_redirect_tid,
+    input fsn_t        i_ex_redirect_fsn,
+    input slot_t       i_ex_redirect_slot,
+    input br_type_e    i_ex_redirect_type,
+    input logic        i_ex_redirect_rvc,
+    input logic        i_ex_redirect_taken,
+    input pc_t         i_ex_redirect_pc,
+    input priv_t       i_ex_redirect_priv,
+    input asid_t       i_ex_redirect_asid,
 
-  // Retire, lane 0 older than lane 1
-  input  logic     [RETIRE_LANES-1:0]          i_retire_valid,
-  input  tid_t     [RETIRE_LANES-1:0]          i_retire_tid,
-  input  fsn_t     [RETIRE_LANES-1:0]          i_retire_fsn,
-  input  slot_t    [RETIRE_LANES-1:0]          i_retire_slot,
-  input  br_type_e [RETIRE_LANES-1:0]          i_retire_type,
-  input  logic     [RETIRE_LANES-1:0]          i_retire_rvc,
-  input  logic     [RETIRE_LANES-1:0]          i_retire_taken,
-  input  pc_t      [RETIRE_LANES-1:0]          i_retire_target,
-  input  logic     [RETIRE_LANES-1:0]          i_retire_block_end,
+    // Retire, lane 0 older than lane 1
+    input logic     [RETIRE_LANES-1:0] i_retire_valid,
+    input tid_t     [RETIRE_LANES-1:0] i_retire_tid,
+    input fsn_t     [RETIRE_LANES-1:0] i_retire_fsn,
+    input slot_t    [RETIRE_LANES-1:0] i_retire_slot,
+    input br_type_e [RETIRE_LANES-1:0] i_retire_type,
+    input logic     [RETIRE_LANES-1:0] i_retire_rvc,
+    input logic     [RETIRE_LANES-1:0] i_retire_taken,
+    input pc_t      [RETIRE_LANES-1:0] i_retire_target,
+    input logic     [RETIRE_LANES-1:0] i_retire_block_end,
 
-  // Load snoop
-  // The snoop and pre-computation inputs feed the dependence predictor and the engine, which this
-  // build does not instantiate yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic     [SNOOP_LANES-1:0]           i_snoop_valid,
-  input  tid_t     [SNOOP_LANES-1:0]           i_snoop_tid,
-  input  fsn_t     [SNOOP_LANES-1:0]           i_snoop_fsn,
-  input  pc_t      [SNOOP_LANES-1:0]           i_snoop_pc,
-  input  xlen_t    [SNOOP_LANES-1:0]           i_snoop_addr,
-  input  logic     [SNOOP_LANES-1:0][11:0]     i_snoop_imm,
-  input  logic     [SNOOP_LANES-1:0][1:0]      i_snoop_size,
-  input  xlen_t    [SNOOP_LANES-1:0]           i_snoop_value,
+    // Load snoop
+    // The snoop and pre-computation inputs feed the dependence predictor and the engine, which this
+    // build does not instantiate yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic  [SNOOP_LANES-1:0]       i_snoop_valid,
+    input tid_t  [SNOOP_LANES-1:0]       i_snoop_tid,
+    input fsn_t  [SNOOP_LANES-1:0]       i_snoop_fsn,
+    input pc_t   [SNOOP_LANES-1:0]       i_snoop_pc,
+    input xlen_t [SNOOP_LANES-1:0]       i_snoop_addr,
+    input logic  [SNOOP_LANES-1:0][11:0] i_snoop_imm,
+    input logic  [SNOOP_LANES-1:0][ 1:0] i_snoop_size,
+    input xlen_t [SNOOP_LANES-1:0]       i_snoop_value,
 
-  // Pre-computation load port
-  output logic                                 o_pcl_req_valid,
-  input  logic                                 i_pcl_req_ready,
-  output pcl_tag_t                             o_pcl_req_tag,
-  output tid_t                                 o_pcl_req_tid,
-  output priv_t                                o_pcl_req_priv,
-  output asid_t                                o_pcl_req_asid,
-  output dword_addr_t                          o_pcl_req_addr,
-  input  logic                                 i_pcl_rsp_valid,
-  input  pcl_tag_t                             i_pcl_rsp_tag,
-  input  pcl_status_e                          i_pcl_rsp_status,
-  input  xlen_t                                i_pcl_rsp_data,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // Pre-computation load port
+    output logic        o_pcl_req_valid,
+    input  logic        i_pcl_req_ready,
+    output pcl_tag_t    o_pcl_req_tag,
+    output tid_t        o_pcl_req_tid,
+    output priv_t       o_pcl_req_priv,
+    output asid_t       o_pcl_req_asid,
+    output dword_addr_t o_pcl_req_addr,
+    input  logic        i_pcl_rsp_valid,
+    input  pcl_tag_t    i_pcl_rsp_tag,
+    input  pcl_status_e i_pcl_rsp_status,
+    input  xlen_t       i_pcl_rsp_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // APB slave
-  input  logic                                 i_psel,
-  input  logic                                 i_penable,
-  input  logic                                 i_pwrite,
-  input  logic     [APB_ADDR_W-1:0]            i_paddr,
-  input  logic     [APB_DATA_W-1:0]            i_pwdata,
-  input  logic     [APB_DATA_W/8-1:0]          i_pstrb,
-  output logic     [APB_DATA_W-1:0]            o_prdata,
-  output logic                                 o_pready,
-  output logic                                 o_pslverr
+    // APB slave
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr
 );
 
   // Port bundles
-  redirect_in_t pd_redirect_in;
-  redirect_in_t ex_redirect_in;
-  retire_t [RETIRE_LANES-1:0] retire_in;
-  fetch_req_t fetch_req;
+  redirect_in_t                                      pd_redirect_in;
+  redirect_in_t                                      ex_redirect_in;
+  retire_t      [ RETIRE_LANES-1:0]                  retire_in;
+  fetch_req_t                                        fetch_req;
 
   // Unit connections
-  mode_e                         mode;
-  ctrl_t                         ctrl;
-  status_t                       status;
-  logic                          mode_write;
-  logic                          flush_valid;
-  flush_sel_t                    flush_sel;
-  asid_t                         flush_asid;
-  walk_t                         walk;
-  logic [NUM_THREADS-1:0]        pred_enable;
-  logic [NUM_THREADS-1:0]        walk_charge;
-  ctx_t [NUM_THREADS-1:0]        thread_ctx;
-  epoch_t [NUM_THREADS-1:0]      epoch;
-  cid_t                          ex_redirect_cid;
-  logic                          ex_redirect_ctx_change;
-  redirect_t                     redirect_pd;
-  redirect_t                     redirect_ex;
-  slot_grant_t                   grant;
-  logic                          cache_grant_valid;
-  tid_t                          cache_grant_tid;
-  logic                          fetch_slot_free;
-  logic [NUM_THREADS-1:0]        cache_ready;
-  logic [NUM_THREADS-1:0]        started;
-  logic [NUM_THREADS-1:0]        recovering;
-  logic [NUM_THREADS-1:0][1:0]   pipe_inflight;
-  ftq_cnt_t [NUM_THREADS-1:0]    ftq_occupancy;
-  fsn_t [NUM_THREADS-1:0]        ftq_tail_fsn;
-  logic                          ftq_empty;
-  logic [NUM_THREADS-1:0]        write_request;
-  logic                          train_idle;
-  pred_req_t                     pred_req;
-  pc_t                           l0_lookup_pc;
-  ctx_t                          l0_lookup_ctx;
-  l0_resp_t                      l0_resp;
-  l0_wr_t                        l0_wr;
-  btb_resp_t                     btb_resp;
-  btb_wr_t                       btb_wr;
-  bim_resp_t                     bim_resp;
-  bim_wr_t                       bim_wr;
-  ftq_wr_t                       ftq_wr;
-  train_rec_t [RETIRE_LANES-1:0] train_rec;
-  err_t                          err_ftq;
-  err_t                          err_train;
-  events_t [NUM_THREADS-1:0]     events_pipe;
-  events_t [NUM_THREADS-1:0]     events_ftq;
-  events_t [NUM_THREADS-1:0]     events_train;
-  events_t [NUM_THREADS-1:0]     events_arb;
-  events_t [NUM_THREADS-1:0]     events;
+  mode_e                                             mode;
+  ctrl_t                                             ctrl;
+  status_t                                           status;
+  logic                                              mode_write;
+  logic                                              flush_valid;
+  flush_sel_t                                        flush_sel;
+  asid_t                                             flush_asid;
+  walk_t                                             walk;
+  logic         [  NUM_THREADS-1:0]                  pred_enable;
+  logic         [  NUM_THREADS-1:0]                  walk_charge;
+  ctx_t         [  NUM_THREADS-1:0]                  thread_ctx;
+  epoch_t       [  NUM_THREADS-1:0]                  epoch;
+  cid_t                                              ex_redirect_cid;
+  logic                                              ex_redirect_ctx_change;
+  redirect_t                                         redirect_pd;
+  redirect_t                                         redirect_ex;
+  slot_grant_t                                       grant;
+  logic                                              cache_grant_valid;
+  tid_t                                              cache_grant_tid;
+  logic                                              fetch_slot_free;
+  logic         [  NUM_THREADS-1:0]                  cache_ready;
+  logic         [  NUM_THREADS-1:0]                  started;
+  logic         [  NUM_THREADS-1:0]                  recovering;
+  logic         [  NUM_THREADS-1:0][            1:0] pipe_inflight;
+  ftq_cnt_t     [  NUM_THREADS-1:0]                  ftq_occupancy;
+  fsn_t         [  NUM_THREADS-1:0]                  ftq_tail_fsn;
+  logic                                              ftq_empty;
+  logic         [  NUM_THREADS-1:0]                  write_request;
+  logic                                              train_idle;
+  pred_req_t                                         pred_req;
+  pc_t                                               l0_lookup_pc;
+  ctx_t                                              l0_lookup_ctx;
+  l0_resp_t                                          l0_resp;
+  l0_wr_t                                            l0_wr;
+  btb_resp_t                                         btb_resp;
+  btb_wr_t                                           btb_wr;
+  bim_resp_t                                         bim_resp;
+  bim_wr_t                                           bim_wr;
+  tage_resp_t                                        tage_resp;
+  tage_rd_t                                          tage_rd;
+  tage_entry_t  [     BR_SLOTS-1:0][TAGE_TABLES-1:0] tage_rdata;
+  tage_wr_t                                          tage_wr;
+  use_alt_upd_t [ RETIRE_LANES-1:0]                  use_alt_upd;
+  ittage_resp_t                                      ittage_resp;
+  ittage_rd_t                                        ittage_rd;
+  ittage_ctrl_t [ITTAGE_TABLES-1:0]                  ittage_rdata;
+  ittage_wr_t                                        ittage_wr;
+  logic         [  NUM_THREADS-1:0]                  write_two;
+  hist_ckpt_t   [  NUM_THREADS-1:0]                  hist;
+  logic                                              hist_s0_valid;
+  tid_t                                              hist_s0_tid;
+  block_pred_t                                       hist_s0_pred;
+  logic                                              hist_override_valid;
+  tid_t                                              hist_override_tid;
+  hist_ckpt_t                                        hist_override_ckpt;
+  block_pred_t                                       hist_override_pred;
+  repair_t      [  NUM_THREADS-1:0]                  repair;
+  logic                                              ras_s2_valid;
+  tid_t                                              ras_s2_tid;
+  ctx_t                                              ras_s2_ctx;
+  window_t                                           ras_s2_window;
+  block_pred_t                                       ras_s2_pred;
+  ras_pred_t                                         ras_pred;
+  ras_ckpt_t    [  NUM_THREADS-1:0]                  ras_ckpt;
+  logic         [  NUM_THREADS-1:0][ RAS_QPTR_W-1:0] ras_live;
+  ftq_wr_t                                           ftq_wr;
+  train_rec_t   [ RETIRE_LANES-1:0]                  train_rec;
+  err_t                                              err_ftq;
+  err_t                                              err_train;
+  events_t      [  NUM_THREADS-1:0]                  events_pipe;
+  events_t      [  NUM_THREADS-1:0]                  events_ftq;
+  events_t      [  NUM_THREADS-1:0]                  events_train;
+  events_t      [  NUM_THREADS-1:0]                  events_arb;
+  events_t      [  NUM_THREADS-1:0]                  events;
 
   // Bundle port signals
   always_comb begin
@@ -187,153 +214,231 @@ module chj_bpu_top
 
   // Isolation, modes and walker
   chj_iso_ctrl u_iso_ctrl (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_ctrl              (ctrl),
-    .i_mode_write        (mode_write),
-    .i_flush_valid       (flush_valid),
-    .i_flush_sel         (flush_sel),
-    .i_flush_asid        (flush_asid),
-    .i_ex_redirect       (ex_redirect_in),
-    .i_redirect_ex       (redirect_ex),
-    .i_ftq_empty         (ftq_empty),
-    .i_pipe_inflight     (pipe_inflight),
-    .i_train_idle        (train_idle),
-    .i_pcl_idle          (1'b1),
-    .o_mode              (mode),
-    .o_walk              (walk),
-    .o_pred_enable       (pred_enable),
-    .o_walk_charge       (walk_charge),
-    .o_thread_ctx        (thread_ctx),
-    .o_epoch             (epoch),
-    .o_ex_redirect_cid   (ex_redirect_cid),
-    .o_ex_ctx_change     (ex_redirect_ctx_change),
-    .o_status            (status)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_ctrl           (ctrl),
+      .i_mode_write     (mode_write),
+      .i_flush_valid    (flush_valid),
+      .i_flush_sel      (flush_sel),
+      .i_flush_asid     (flush_asid),
+      .i_ex_redirect    (ex_redirect_in),
+      .i_redirect_ex    (redirect_ex),
+      .i_ftq_empty      (ftq_empty),
+      .i_pipe_inflight  (pipe_inflight),
+      .i_train_idle     (train_idle),
+      .i_pcl_idle       (1'b1),
+      .o_mode           (mode),
+      .o_walk           (walk),
+      .o_pred_enable    (pred_enable),
+      .o_walk_charge    (walk_charge),
+      .o_thread_ctx     (thread_ctx),
+      .o_epoch          (epoch),
+      .o_ex_redirect_cid(ex_redirect_cid),
+      .o_ex_ctx_change  (ex_redirect_ctx_change),
+      .o_status         (status)
   );
 
   // Thread choice for prediction, write and cache slots
   chj_smt_arb u_smt_arb (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_mode              (mode),
-    .i_started           (started),
-    .i_recovering        (recovering),
-    .i_pipe_inflight     (pipe_inflight),
-    .i_ftq_occupancy     (ftq_occupancy),
-    .i_pred_enable       (pred_enable),
-    .i_walk_charge       (walk_charge),
-    .i_write_request     (write_request),
-    .i_icache_stall      (i_icache_stall),
-    .i_cache_ready       (cache_ready),
-    .i_fetch_slot_free   (fetch_slot_free),
-    .o_grant             (grant),
-    .o_cache_grant_valid (cache_grant_valid),
-    .o_cache_grant_tid   (cache_grant_tid),
-    .o_events            (events_arb)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_mode             (mode),
+      .i_started          (started),
+      .i_recovering       (recovering),
+      .i_pipe_inflight    (pipe_inflight),
+      .i_ftq_occupancy    (ftq_occupancy),
+      .i_pred_enable      (pred_enable),
+      .i_walk_charge      (walk_charge),
+      .i_write_request    (write_request),
+      .i_write_two        (write_two),
+      .i_ras_live         (ras_live),
+      .i_icache_stall     (i_icache_stall),
+      .i_cache_ready      (cache_ready),
+      .i_fetch_slot_free  (fetch_slot_free),
+      .o_grant            (grant),
+      .o_cache_grant_valid(cache_grant_valid),
+      .o_cache_grant_tid  (cache_grant_tid),
+      .o_events           (events_arb)
   );
 
   // Prediction stages s0 to s2
   chj_pred_pipe u_pred_pipe (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_mode              (mode),
-    .i_grant             (grant),
-    .i_redirect_pd       (redirect_pd),
-    .i_redirect_ex       (redirect_ex),
-    .i_thread_ctx        (thread_ctx),
-    .i_epoch             (epoch),
-    .i_walk              (walk),
-    .i_tail_fsn          (ftq_tail_fsn),
-    .o_l0_lookup_pc      (l0_lookup_pc),
-    .o_l0_lookup_ctx     (l0_lookup_ctx),
-    .i_l0_resp           (l0_resp),
-    .o_l0_wr             (l0_wr),
-    .o_pred_req          (pred_req),
-    .i_btb_resp          (btb_resp),
-    .i_bim_resp          (bim_resp),
-    .o_ftq_wr            (ftq_wr),
-    .o_started           (started),
-    .o_recovering        (recovering),
-    .o_inflight          (pipe_inflight),
-    .o_events            (events_pipe)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_mode               (mode),
+      .i_grant              (grant),
+      .i_redirect_pd        (redirect_pd),
+      .i_redirect_ex        (redirect_ex),
+      .i_thread_ctx         (thread_ctx),
+      .i_epoch              (epoch),
+      .i_walk               (walk),
+      .i_tail_fsn           (ftq_tail_fsn),
+      .o_l0_lookup_pc       (l0_lookup_pc),
+      .o_l0_lookup_ctx      (l0_lookup_ctx),
+      .i_l0_resp            (l0_resp),
+      .o_l0_wr              (l0_wr),
+      .o_pred_req           (pred_req),
+      .i_btb_resp           (btb_resp),
+      .i_bim_resp           (bim_resp),
+      .i_tage_resp          (tage_resp),
+      .i_ittage_resp        (ittage_resp),
+      .i_hist               (hist),
+      .o_hist_s0_valid      (hist_s0_valid),
+      .o_hist_s0_tid        (hist_s0_tid),
+      .o_hist_s0_pred       (hist_s0_pred),
+      .o_hist_override_valid(hist_override_valid),
+      .o_hist_override_tid  (hist_override_tid),
+      .o_hist_override_ckpt (hist_override_ckpt),
+      .o_hist_override_pred (hist_override_pred),
+      .o_ras_valid          (ras_s2_valid),
+      .o_ras_tid            (ras_s2_tid),
+      .o_ras_ctx            (ras_s2_ctx),
+      .o_ras_window         (ras_s2_window),
+      .o_ras_pred           (ras_s2_pred),
+      .i_ras_pred           (ras_pred),
+      .i_ras_ckpt           (ras_ckpt),
+      .o_ftq_wr             (ftq_wr),
+      .o_started            (started),
+      .o_recovering         (recovering),
+      .o_inflight           (pipe_inflight),
+      .o_events             (events_pipe)
   );
 
   // L0 block predictor
   chj_l0_btb u_l0_btb (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_mode              (mode),
-    .i_lookup_pc         (l0_lookup_pc),
-    .i_lookup_ctx        (l0_lookup_ctx),
-    .o_resp              (l0_resp),
-    .i_wr                (l0_wr),
-    .i_walk              (walk)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_mode      (mode),
+      .i_lookup_pc (l0_lookup_pc),
+      .i_lookup_ctx(l0_lookup_ctx),
+      .o_resp      (l0_resp),
+      .i_wr        (l0_wr),
+      .i_walk      (walk)
   );
 
   // Main BTB
   chj_btb u_btb (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_req               (pred_req),
-    .o_resp              (btb_resp),
-    .i_wr                (btb_wr),
-    .i_walk              (walk)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .i_req (pred_req),
+      .o_resp(btb_resp),
+      .i_wr  (btb_wr),
+      .i_walk(walk)
+  );
+
+  // Speculative histories
+  chj_hist u_hist (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_s0_valid      (hist_s0_valid),
+      .i_s0_tid        (hist_s0_tid),
+      .i_s0_pred       (hist_s0_pred),
+      .i_override_valid(hist_override_valid),
+      .i_override_tid  (hist_override_tid),
+      .i_override_ckpt (hist_override_ckpt),
+      .i_override_pred (hist_override_pred),
+      .i_repair        (repair),
+      .o_hist          (hist)
   );
 
   // Direction predictor
   chj_tage u_tage (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_req               (pred_req),
-    .o_bim_resp          (bim_resp),
-    .i_bim_wr            (bim_wr),
-    .i_walk              (walk)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_req        (pred_req),
+      .o_bim_resp   (bim_resp),
+      .o_tage_resp  (tage_resp),
+      .i_bim_wr     (bim_wr),
+      .i_tage_rd    (tage_rd),
+      .o_tage_rdata (tage_rdata),
+      .i_tage_wr    (tage_wr),
+      .i_use_alt_upd(use_alt_upd),
+      .i_walk       (walk)
+  );
+
+  // Indirect target predictor
+  chj_ittage u_ittage (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_req  (pred_req),
+      .o_resp (ittage_resp),
+      .i_rd   (ittage_rd),
+      .o_rdata(ittage_rdata),
+      .i_wr   (ittage_wr),
+      .i_walk (walk)
+  );
+
+  // Return stacks
+  chj_ras u_ras (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_s2_valid  (ras_s2_valid),
+      .i_s2_tid    (ras_s2_tid),
+      .i_s2_ctx    (ras_s2_ctx),
+      .i_s2_window (ras_s2_window),
+      .i_s2_pred   (ras_s2_pred),
+      .o_s2_pred   (ras_pred),
+      .o_ckpt      (ras_ckpt),
+      .i_thread_ctx(thread_ctx),
+      .i_repair    (repair),
+      .i_train_rec (train_rec),
+      .i_walk      (walk),
+      .o_live      (ras_live)
   );
 
   // Fetch target queue
   chj_ftq u_ftq (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_mode              (mode),
-    .i_wr                (ftq_wr),
-    .o_tail_fsn          (ftq_tail_fsn),
-    .o_occupancy         (ftq_occupancy),
-    .o_empty             (ftq_empty),
-    .i_pd_redirect       (pd_redirect_in),
-    .i_ex_redirect       (ex_redirect_in),
-    .i_ex_redirect_cid   (ex_redirect_cid),
-    .i_ex_ctx_change     (ex_redirect_ctx_change),
-    .o_redirect_pd       (redirect_pd),
-    .o_redirect_ex       (redirect_ex),
-    .i_retire            (retire_in),
-    .o_train_rec         (train_rec),
-    .i_cache_grant_valid (cache_grant_valid),
-    .i_cache_grant_tid   (cache_grant_tid),
-    .o_cache_ready       (cache_ready),
-    .o_fetch_slot_free   (fetch_slot_free),
-    .o_fetch_valid       (o_fetch_valid),
-    .i_fetch_ready       (i_fetch_ready),
-    .o_fetch_req         (fetch_req),
-    .o_err               (err_ftq),
-    .o_events            (events_ftq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_mode             (mode),
+      .i_wr               (ftq_wr),
+      .o_tail_fsn         (ftq_tail_fsn),
+      .o_occupancy        (ftq_occupancy),
+      .o_empty            (ftq_empty),
+      .i_pd_redirect      (pd_redirect_in),
+      .i_ex_redirect      (ex_redirect_in),
+      .i_ex_redirect_cid  (ex_redirect_cid),
+      .i_ex_ctx_change    (ex_redirect_ctx_change),
+      .o_redirect_pd      (redirect_pd),
+      .o_redirect_ex      (redirect_ex),
+      .o_repair           (repair),
+      .i_retire           (retire_in),
+      .o_train_rec        (train_rec),
+      .i_cache_grant_valid(cache_grant_valid),
+      .i_cache_grant_tid  (cache_grant_tid),
+      .o_cache_ready      (cache_ready),
+      .o_fetch_slot_free  (fetch_slot_free),
+      .o_fetch_valid      (o_fetch_valid),
+      .i_fetch_ready      (i_fetch_ready),
+      .o_fetch_req        (fetch_req),
+      .o_err              (err_ftq),
+      .o_events           (events_ftq)
   );
 
   // Retire training
   chj_train u_train (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_mode              (mode),
-    .i_rec               (train_rec),
-    .i_redirect_ex       (redirect_ex),
-    .i_epoch             (epoch),
-    .i_walk              (walk),
-    .i_grant             (grant),
-    .o_write_request     (write_request),
-    .o_btb_wr            (btb_wr),
-    .o_bim_wr            (bim_wr),
-    .o_idle              (train_idle),
-    .o_err               (err_train),
-    .o_events            (events_train)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_mode         (mode),
+      .i_rec          (train_rec),
+      .i_redirect_ex  (redirect_ex),
+      .i_epoch        (epoch),
+      .i_walk         (walk),
+      .i_grant        (grant),
+      .o_write_request(write_request),
+      .o_btb_wr       (btb_wr),
+      .o_bim_wr       (bim_wr),
+      .o_idle         (train_idle),
+      .o_err          (err_train),
+      .o_events       (events_train),
+      .o_write_two    (write_two),
+      .o_tage_rd      (tage_rd),
+      .i_tage_rdata   (tage_rdata),
+      .o_tage_wr      (tage_wr),
+      .o_use_alt_upd  (use_alt_upd),
+      .o_ittage_rd    (ittage_rd),
+      .i_ittage_rdata (ittage_rdata),
+      .o_ittage_wr    (ittage_wr)
   );
 
   // Registers and counters
@@ -344,25 +449,25 @@ module chj_bpu_top
   end
 
   chj_apb_regs u_apb_regs (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .i_psel              (i_psel),
-    .i_penable           (i_penable),
-    .i_pwrite            (i_pwrite),
-    .i_paddr             (i_paddr),
-    .i_pwdata            (i_pwdata),
-    .i_pstrb             (i_pstrb),
-    .o_prdata            (o_prdata),
-    .o_pready            (o_pready),
-    .o_pslverr           (o_pslverr),
-    .o_ctrl              (ctrl),
-    .o_mode_write        (mode_write),
-    .o_flush_valid       (flush_valid),
-    .o_flush_sel         (flush_sel),
-    .o_flush_asid        (flush_asid),
-    .i_status            (status),
-    .i_err               (err_ftq | err_train),
-    .i_events            (events)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .o_ctrl       (ctrl),
+      .o_mode_write (mode_write),
+      .o_flush_valid(flush_valid),
+      .o_flush_sel  (flush_sel),
+      .o_flush_asid (flush_asid),
+      .i_status     (status),
+      .i_err        (err_ftq | err_train),
+      .i_events     (events)
   );
 
   // Fetch port fields

@@ -9,3 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*chj_bpu_pkg.sv"
 lint_off -rule DECLFILENAME -file "*asap7_macros_bb.sv"
 lint_off -rule UNUSEDSIGNAL -file "*asap7_macros_bb.sv"
 lint_off -rule UNDRIVEN -file "*asap7_macros_bb.sv"
+
+// The main BTB indexes by PC, thread and mode only, so the history checkpoint that the shared s0
+// request carries for TAGE and ITTAGE goes unused there.
+lint_off -rule UNUSEDSIGNAL -file "*chj_btb.sv" -match "*'i_req'*"
