@@ -29,6 +29,7 @@ void BpuModel::Reset() {
   ftq_.Reset();
   train_.Reset();
   apb_.Reset();
+  check_.Reset();
 }
 
 void BpuModel::Commit() {
@@ -99,7 +100,10 @@ PortsOut BpuModel::step(const PortsIn& in) {
   iso_.EvaluateWalk(wires, btb_, bim_, l0_, train_, tage_, ittage_, ras_);
   apb_.Evaluate(in, wires, iso_);
 
+  // Follow the in-flight blocks, commit, then check any repair against its replay
+  check_.Observe(wires, ftq_, history_);
   Commit();
+  check_.Verify(cycle_, history_, ras_);
   ++cycle_;
   if (callback_) {
     for (const Event& event : events_) callback_(event);

@@ -7,6 +7,7 @@
 
 #include "chj_model_types.h"
 #include "chj_ports.h"
+#include "chj_repair_check.h"
 #include "chj_units.h"
 
 namespace chj {
@@ -68,6 +69,7 @@ class BpuModel {
   const Ftq& ftq() const { return ftq_; }
   const Train& train() const { return train_; }
   const TageTagged& tage() const { return tage_; }
+  const RepairCheck& repair_check() const { return check_; }
   const Ittage& ittage() const { return ittage_; }
   const SmtArb& arbiter() const { return arb_; }
   const IsoCtrl& iso() const { return iso_; }
@@ -101,6 +103,7 @@ class BpuModel {
   Ftq ftq_;
   Train train_;
   ApbRegs apb_;
+  RepairCheck check_;
 };
 
 }  // namespace chj

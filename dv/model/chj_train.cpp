@@ -309,18 +309,26 @@ void Train::WriteHead(CycleWires& wires, uint8_t tid, Btb& btb, Bimodal& bim, Ta
     }
   }
   if (update.ittage_alloc.valid) {
-    for (int j = update.ittage_alloc.first; j < kIttageTables; ++j) {
-      if (read.ittage[j].u) continue;
-      IttageCtrl& ctrl = ittage_write.ctrl[j];
-      ittage_write.ctrl_we[j] = true;
-      ittage_write.target_we[j] = true;
+    int chosen = -1;
+    for (int j = update.ittage_alloc.first; j < kIttageTables && chosen < 0; ++j) {
+      if (!read.ittage[j].u) chosen = j;
+    }
+    if (chosen >= 0) {
+      IttageCtrl& ctrl = ittage_write.ctrl[chosen];
+      ittage_write.ctrl_we[chosen] = true;
+      ittage_write.target_we[chosen] = true;
       ctrl.valid = true;
-      ctrl.tag = update.ittage_tag[j];
+      ctrl.tag = update.ittage_tag[chosen];
       ctrl.ctx = update.ctx;
       ctrl.conf = 0;
       ctrl.u = false;
       ittage_write.target = update.ittage_alloc.target;
-      break;
+    } else {
+      for (int j = update.ittage_alloc.first; j < kIttageTables; ++j) {
+        ittage_write.ctrl_we[j] = true;
+        ittage_write.ctrl[j] = read.ittage[j];
+        ittage_write.ctrl[j].u = false;
+      }
     }
   }
 

@@ -1,0 +1,205 @@
+// Chojnice-BPU model repair invariant check
+#include "chj_repair_check.h"
+
+#include <sstream>
+#include <stdexcept>
+
+namespace chj {
+
+void RepairCheck::Reset() {
+  for (auto& thread : blocks_) thread.clear();
+  pending_.fill(Pending{});
+  pending_next_.fill(Pending{});
+}
+
+void RepairCheck::Fail(uint64_t cycle, int tid, const std::string& what) {
+  std::ostringstream s;
+  s << "model invariant: thread " << tid << " in cycle " << cycle << ": " << what;
+  throw std::runtime_error(s.str());
+}
+
+void RepairCheck::ApplyHistory(History::Thread& thread, const Block& block) {
+  for (int i = 0; i < block.bit_count; ++i) History::PushBit(thread, block.bits[i]);
+  if (block.taken) thread.state.phr = (thread.state.phr << 2) | (block.path & 3u);
+}
+
+void RepairCheck::ApplyRas(ReturnStack::Thread& thread, const Block& block) {
+  if (block.ras_op == RasOp::kPush) ReturnStack::Push(thread, block.push_addr, block.push_ctx);
+  if (block.ras_op == RasOp::kPop) ReturnStack::Pop(thread);
+  if (thread.ptr.top_valid && !thread.Live(thread.ptr.top)) thread.ptr.top_valid = false;
+}
+
+void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History& history) {
+  pending_next_.fill(Pending{});
+  for (int t = 0; t < kThreads; ++t) {
+    std::deque<Block>& blocks = blocks_[t];
+
+    // Drop the blocks that retired in this cycle
+    const uint16_t head = wires.head_after_retire[t];
+    const uint16_t tail = ftq.thread(t).tail;
+    while (!blocks.empty() && !FsnInFlight(blocks.front().fsn, head, tail)) blocks.pop_front();
+
+    const Redirect& redirect = wires.redirect[t];
+    if (!redirect.valid || redirect.kind == kRedirReplay) continue;
+    Pending& pending = pending_next_[t];
+    pending.valid = true;
+
+    // A start restores the head block's checkpoint and applies nothing
+    if (redirect.kind == kRedirStart) {
+      pending.start = true;
+      if (!blocks.empty()) {
+        Block restored = blocks.front();
+        restored.bit_count = 0;
+        restored.taken = false;
+        restored.ras_op = RasOp::kNone;
+        pending.blocks.push_back(restored);
+      }
+      blocks.clear();
+      continue;
+    }
+
+    // Truncate f at k and squash every younger block
+    while (!blocks.empty() && blocks.back().fsn != redirect.fsn) blocks.pop_back();
+    if (blocks.empty()) {
+      Fail(wires.cycle, t, "mispredict at FSN " + std::to_string(redirect.fsn) +
+                               " has no record of the block");
+    }
+    Block& block = blocks.back();
+    block.bit_count = 0;
+    for (int i = 0; i < block.cond_cnt && i < kBranchSlots; ++i) {
+      if (block.cond_slot[i] < redirect.slot) block.bits[block.bit_count++] = block.cond_dir[i];
+    }
+    if (redirect.type == kBrCond) block.bits[block.bit_count++] = redirect.taken;
+    block.taken = redirect.taken;
+    block.path = static_cast<uint8_t>((redirect.slot ^ redirect.new_pc) & 3u);
+    block.ras_op = IsCall(redirect.type) ? RasOp::kPush
+                                         : (redirect.type == kBrRet ? RasOp::kPop : RasOp::kNone);
+    block.push_addr = ReturnAddress(block.window, redirect.slot, redirect.rvc);
+    block.push_ctx = redirect.ctx;
+    pending.blocks = blocks;
+  }
+
+  // Record the block written into the FTQ and check it against the block before it
+  const FtqWrite& write = wires.ftq_write;
+  if (!write.valid) return;
+  const int t = write.tid & 1;
+  Block block;
+  block.fsn = write.fsn;
+  block.window = PcWindow(write.start_pc);
+  block.hist = write.ckpt.hist;
+  block.ras = write.ckpt.ras;
+  block.cond_cnt = write.ckpt.cond_cnt;
+  block.cond_slot = write.ckpt.cond_slot;
+  block.cond_dir = write.ckpt.cond_dir;
+  if (write.ckpt.cond_cnt != write.pred.hist_cnt || write.ckpt.window != block.window) {
+    Fail(wires.cycle, t, "checkpoint conditionals or window differ from the prediction");
+  }
+  for (int i = 0; i < write.pred.hist_cnt && i < kBranchSlots; ++i) {
+    const bool bit = ((write.pred.hist_dir >> i) & 1) != 0;
+    if (write.ckpt.cond_dir[i] != bit) Fail(wires.cycle, t, "checkpoint direction differs");
+    block.bits[block.bit_count++] = bit;
+  }
+  block.taken = write.pred.taken;
+  block.path = static_cast<uint8_t>((write.pred.end_slot ^ write.pred.next_pc) & 3u);
+  block.ras_op = IsCall(write.pred.end_type)
+                     ? RasOp::kPush
+                     : (write.pred.end_type == kBrRet ? RasOp::kPop : RasOp::kNone);
+  block.push_addr = ReturnAddress(block.window, write.pred.end_slot, write.pred.end_rvc);
+  block.push_ctx = write.meta.ctx;
+
+  std::deque<Block>& blocks = blocks_[t];
+  if (!blocks.empty() && blocks.back().fsn == static_cast<uint16_t>(write.fsn - 1)) {
+    const Block& before = blocks.back();
+    History::Thread expected = history.thread(t);
+    expected.state = before.hist;
+    ApplyHistory(expected, before);
+    if (expected.state != block.hist) {
+      Fail(wires.cycle, t, "history checkpoint of FSN " + std::to_string(write.fsn) +
+                               " is not its predecessor's followed by the predecessor's bits");
+    }
+    const int pushes = before.ras_op == RasOp::kPush ? 1 : 0;
+    const int pops = before.ras_op == RasOp::kPop ? 1 : 0;
+    const uint8_t alloc = static_cast<uint8_t>((before.ras.alloc + pushes) & 63);
+    const uint8_t depth = static_cast<uint8_t>((before.ras.depth + pushes - pops) & 63);
+    const bool top_ok = before.ras_op == RasOp::kPop ||
+                        block.ras.top == (pushes ? before.ras.alloc : before.ras.top);
+    if (block.ras.alloc != alloc || block.ras.depth != depth || !top_ok) {
+      Fail(wires.cycle, t, "return-stack checkpoint of FSN " + std::to_string(write.fsn) +
+                               " is not its predecessor's followed by its push or pop");
+    }
+  }
+  blocks.push_back(block);
+}
+
+void RepairCheck::Verify(uint64_t cycle, const History& history, const ReturnStack& ras) {
+  const std::array<Pending, kThreads> due = pending_;
+  pending_ = pending_next_;
+  for (int t = 0; t < kThreads; ++t) {
+    const ReturnStack::Thread& queue = ras.thread(t);
+    if (queue.LiveCount() > kRasDepth) {
+      Fail(cycle, t, "return queue holds " + std::to_string(queue.LiveCount()) +
+                         " live entries (alloc " + std::to_string(queue.ptr.alloc) + ", bottom " +
+                         std::to_string(queue.bottom) + ")");
+    }
+    const Pending& pending = due[t];
+    if (!pending.valid) continue;
+    ++checks_;
+    const History::Thread& actual = history.thread(t);
+
+    // Check every fold against a fold of the buffer from scratch
+    for (int j = 0; j < kTageTables; ++j) {
+      if (History::FoldFromBuffer(actual, j) != actual.state.fold[j]) {
+        Fail(cycle, t, "fold of table " + std::to_string(j + 1) + " differs from the buffer");
+      }
+    }
+    if (pending.blocks.empty()) continue;
+
+    // Replay the history from the oldest in-flight block's checkpoint
+    History::Thread replay = actual;
+    replay.state = pending.blocks.front().hist;
+    for (const Block& block : pending.blocks) ApplyHistory(replay, block);
+    if (replay.state.ptr != actual.state.ptr) Fail(cycle, t, "history pointer differs from replay");
+    if (replay.state.phr != actual.state.phr) Fail(cycle, t, "path history differs from replay");
+    if (replay.state.fold != actual.state.fold) Fail(cycle, t, "folds differ from replay");
+    for (int i = 0; i < kHistoryCheckBits; ++i) {
+      if (replay.Bit(i) != actual.Bit(i)) {
+        Fail(cycle, t, "global history bit " + std::to_string(i) + " differs from replay");
+      }
+    }
+
+    // Replay the return stack the same way and compare pointers and live entries
+    const ReturnStack::Thread& stack = ras.thread(t);
+    ReturnStack::Thread expected = stack;
+    ReturnStack::Restore(expected, pending.blocks.front().ras);
+    for (const Block& block : pending.blocks) ApplyRas(expected, block);
+    const auto describe = [&](const RasCkpt& ptr) {
+      std::ostringstream s;
+      s << "{top " << int{ptr.top} << (ptr.top_valid ? " valid" : " invalid") << ", alloc "
+        << int{ptr.alloc} << ", depth " << int{ptr.depth} << "}";
+      return s.str();
+    };
+    const std::string context = ", replayed " + describe(expected.ptr) + ", actual " +
+                                describe(stack.ptr) + ", checkpoint " +
+                                describe(pending.blocks.front().ras) + ", bottom " +
+                                std::to_string(stack.bottom) + ", blocks " +
+                                std::to_string(pending.blocks.size());
+    if (expected.ptr != stack.ptr) {
+      Fail(cycle, t, "return-stack pointers differ from replay" + context);
+    }
+    // A link flag counts only with a live link, because every pop tests the link again
+    const auto same = [&](const ReturnStack::QueueEntry& a, const ReturnStack::QueueEntry& b) {
+      return a.valid == b.valid && a.addr == b.addr && a.ctx == b.ctx && a.link == b.link &&
+             a.depth == b.depth &&
+             (a.link_valid && stack.Live(a.link)) == (b.link_valid && stack.Live(b.link));
+    };
+    for (int x = 0; x < 64; ++x) {
+      if (!stack.Live(static_cast<uint8_t>(x))) continue;
+      if (!same(expected.queue[x % kRasDepth], stack.queue[x % kRasDepth])) {
+        Fail(cycle, t,
+             "live return-stack entry " + std::to_string(x) + " differs from replay" + context);
+      }
+    }
+  }
+}
+
+}  // namespace chj

@@ -1,0 +1,64 @@
+// Chojnice-BPU model repair invariant check
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+
+#include "chj_units.h"
+
+namespace chj {
+
+// Keeps what each in-flight block contributed to its thread's history and return stack, and
+// after every repair compares the repaired state with a replay of the surviving path
+class RepairCheck {
+ public:
+  enum class RasOp : uint8_t { kNone, kPush, kPop };
+  struct Block {
+    uint16_t fsn = 0;
+    uint64_t window = 0;
+    HistCkpt hist;
+    RasCkpt ras;
+    uint8_t cond_cnt = 0;
+    std::array<uint8_t, kBranchSlots> cond_slot{};
+    std::array<bool, kBranchSlots> cond_dir{};
+    // Contribution as predicted, or as truncated by a mispredict
+    uint8_t bit_count = 0;
+    std::array<bool, kBranchSlots + 1> bits{};
+    bool taken = false;
+    uint8_t path = 0;
+    RasOp ras_op = RasOp::kNone;
+    uint64_t push_addr = 0;
+    Context push_ctx;
+  };
+
+  void Reset();
+
+  // Follow the blocks of this cycle, before the units commit
+  void Observe(const CycleWires& wires, const Ftq& ftq, const History& history);
+
+  // Compare the committed state with the replay scheduled for this cycle
+  void Verify(uint64_t cycle, const History& history, const ReturnStack& ras);
+
+  size_t blocks(int tid) const { return blocks_[tid & 1].size(); }
+  uint64_t checks() const { return checks_; }
+
+ private:
+  struct Pending {
+    bool valid = false;
+    bool start = false;
+    std::deque<Block> blocks;
+  };
+
+  static void Fail(uint64_t cycle, int tid, const std::string& what);
+  static void ApplyHistory(History::Thread& thread, const Block& block);
+  static void ApplyRas(ReturnStack::Thread& thread, const Block& block);
+
+  std::array<std::deque<Block>, kThreads> blocks_{};
+  std::array<Pending, kThreads> pending_{};
+  std::array<Pending, kThreads> pending_next_{};
+  uint64_t checks_ = 0;
+};
+
+}  // namespace chj
