@@ -183,14 +183,19 @@ void RepairCheck::Verify(uint64_t cycle, const History& history, const ReturnSta
                                 describe(pending.blocks.front().ras) + ", bottom " +
                                 std::to_string(stack.bottom) + ", blocks " +
                                 std::to_string(pending.blocks.size());
-    if (expected.ptr != stack.ptr) {
+    // A top without its flag and a link without a live flag are never read again
+    const bool same_ptr = expected.ptr.alloc == stack.ptr.alloc &&
+                          expected.ptr.depth == stack.ptr.depth &&
+                          expected.ptr.top_valid == stack.ptr.top_valid &&
+                          (!stack.ptr.top_valid || expected.ptr.top == stack.ptr.top);
+    if (!same_ptr) {
       Fail(cycle, t, "return-stack pointers differ from replay" + context);
     }
-    // A link flag counts only with a live link, because every pop tests the link again
     const auto same = [&](const ReturnStack::QueueEntry& a, const ReturnStack::QueueEntry& b) {
-      return a.valid == b.valid && a.addr == b.addr && a.ctx == b.ctx && a.link == b.link &&
-             a.depth == b.depth &&
-             (a.link_valid && stack.Live(a.link)) == (b.link_valid && stack.Live(b.link));
+      const bool a_link = a.link_valid && stack.Live(a.link);
+      const bool b_link = b.link_valid && stack.Live(b.link);
+      return a.valid == b.valid && a.addr == b.addr && a.ctx == b.ctx && a.depth == b.depth &&
+             a_link == b_link && (!a_link || a.link == b.link);
     };
     for (int x = 0; x < 64; ++x) {
       if (!stack.Live(static_cast<uint8_t>(x))) continue;
