@@ -131,7 +131,7 @@ module chj_hist
   ghr_t       [NUM_THREADS-1:0] ghr_r;
   hist_ckpt_t [NUM_THREADS-1:0] hist_r;
 
-  // Early base of each thread: the repair checkpoint or the registered state
+  // Early base of each thread, from the repair checkpoint or the registered state
   logic       [NUM_THREADS-1:0] restore;
   hist_ckpt_t [NUM_THREADS-1:0] base;
   leaving_t   [NUM_THREADS-1:0] base_leaving;
@@ -327,10 +327,17 @@ module chj_hist
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_repair[t].valid && i_repair[t].apply && i_repair[t].ckpt.cond_cnt == 2'd2)
         || i_repair[t].ckpt.cond_slot[0] < i_repair[t].ckpt.cond_slot[1]);
-    // Two conditionals before the slot mean the block ended at the second, before the slot.
+    // A block with two conditionals ends at the second and a redirect never lies past the end,
+    // so at most one of them is before the slot.
     a_repair_two_bits :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_repair[t].valid && i_repair[t].apply) || repair_bits[t] != 2'd3);
+    c_repair_two_bits :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        i_repair[t].valid && i_repair[t].apply && repair_bits[t] == 2'd2);
+    c_override_two_bits :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        override_hit[t] && i_override_pred.hist_cnt == 2'd2);
   end
 
 `ifndef SYNTHESIS
