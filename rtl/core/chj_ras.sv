@@ -52,10 +52,22 @@ module chj_ras
 
   localparam ras_depth_t CVALID_MAX = ras_depth_t'(RAS_DEPTH);
 
+  // Increment a window with a log-depth carry prefix
+  // The window comes late with the repair checkpoint and the retire metadata, so the carry is
+  // not left to a ripple chain.
+  function automatic window_t window_increment(window_t window);
+    window_t ones_below;
+    ones_below = window;
+    for (int step = 1; step < WINDOW_W; step = step * 2) begin
+      ones_below = ones_below & ((ones_below << step) | window_t'((1 << step) - 1));
+    end
+    return window ^ {ones_below[WINDOW_W-2:0], 1'b1};
+  endfunction
+
   function automatic pc_t return_addr(window_t window, slot_t slot, logic rvc);
     logic [SLOT_W:0] sum;
     sum = {1'b0, slot} + (rvc ? (SLOT_W + 1)'(1) : (SLOT_W + 1)'(2));
-    return {sum[SLOT_W] ? window + window_t'(1) : window, sum[SLOT_W-1:0]};
+    return {sum[SLOT_W] ? window_increment(window) : window, sum[SLOT_W-1:0]};
   endfunction
 
   function automatic logic is_live(ras_qptr_t index, ras_qptr_t bottom, ras_qptr_t alloc);
@@ -88,6 +100,8 @@ module chj_ras
   pc_t        [RETIRE_LANES-1:0]                   retire_addr;
   logic       [ NUM_THREADS-1:0][RETIRE_LANES-1:0] cwrite_en;
   ras_idx_t   [ NUM_THREADS-1:0][RETIRE_LANES-1:0] cwrite_idx;
+  ras_vec_t   [ NUM_THREADS-1:0]                   cstack_we;
+  ras_data_t  [ NUM_THREADS-1:0][             1:0] cstack_wdata;
   ras_depth_t [ NUM_THREADS-1:0]                   cdepth_nxt;
   ras_depth_t [ NUM_THREADS-1:0]                   cvalid_nxt;
   ras_qptr_t  [ NUM_THREADS-1:0]                   bottom_nxt;
@@ -147,6 +161,28 @@ module chj_ras
       cdepth_nxt[t] = cdepth;
       cvalid_nxt[t] = clear ? '0 : cvalid;
       bottom_nxt[t] = bottom;
+    end
+  end
+
+  // Steer the retired calls to even and odd entries
+  // Two calls of one thread in one cycle land on consecutive entries, so each parity has one
+  // writer and no entry needs a per-lane data mux.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cstack_we[t] = '0;
+      for (int l = 0; l < RETIRE_LANES; l++) begin
+        if (cwrite_en[t][l]) begin
+          cstack_we[t][cwrite_idx[t][l]] = 1'b1;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        cstack_wdata[t][p] = '{addr: retire_addr[0], ctx: i_train_rec[0].meta.ctx};
+        for (int l = 1; l < RETIRE_LANES; l++) begin
+          if (cwrite_en[t][l] && cwrite_idx[t][l][0] == p[0]) begin
+            cstack_wdata[t][p] = '{addr: retire_addr[l], ctx: i_train_rec[l].meta.ctx};
+          end
+        end
+      end
     end
   end
 
@@ -279,10 +315,9 @@ module chj_ras
   // Write entry payloads
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int l = 0; l < RETIRE_LANES; l++) begin
-        if (cwrite_en[t][l]) begin
-          cstack_r[t][cwrite_idx[t][l]].addr <= retire_addr[l];
-          cstack_r[t][cwrite_idx[t][l]].ctx  <= i_train_rec[l].meta.ctx;
+      for (int i = 0; i < RAS_DEPTH; i++) begin
+        if (cstack_we[t][i]) begin
+          cstack_r[t][i] <= cstack_wdata[t][i%2];
         end
       end
       if (push[t]) begin
@@ -386,6 +421,9 @@ module chj_ras
     )) <= $past(
         o_live[t]
     ));
+    a_retire_parity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(cwrite_en[t][0] && cwrite_en[t][1]) || cwrite_idx[t][0][0] != cwrite_idx[t][1][0]);
     a_cvalid_bound :
     assert property (@(posedge clk) disable iff (!rst_n) cvalid_r[t] <= CVALID_MAX);
     a_prediction_copy :
