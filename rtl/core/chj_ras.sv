@@ -128,7 +128,7 @@ module chj_ras
 
   // Apply retired calls and returns, lane 0 first
   // Retire goes before the repair and the s2 update of the same cycle, so their live tests see
-  // the new bottom.
+  // the new bottom. The bottom follows the blocks that pushed, not the retired call types.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       ras_depth_t cdepth;
@@ -147,14 +147,14 @@ module chj_ras
             if (cvalid != CVALID_MAX) begin
               cvalid = cvalid + ras_depth_t'(1);
             end
-            if (spec_r[t].alloc != bottom) begin
-              bottom = bottom + ras_qptr_t'(1);
-            end
           end else if (i_train_rec[l].rec.br_type == BR_RET) begin
             cdepth = cdepth - ras_depth_t'(1);
             if (cvalid != '0) begin
               cvalid = cvalid - ras_depth_t'(1);
             end
+          end
+          if (i_train_rec[l].rec.block_end && i_train_rec[l].ras_push) begin
+            bottom = bottom + ras_qptr_t'(1);
           end
         end
       end
