@@ -35,6 +35,7 @@ constexpr int kWalkRows = 2048;
 constexpr int kUpdateQueueDepth = 4;
 constexpr int kAllocFilterDepth = 4;
 constexpr int kCreditMin = 15;
+constexpr int kUrgentBound = 16;
 constexpr int kCidsPerThread = 8;
 constexpr int kCounters = 32;
 constexpr uint32_t kBpuId = 0x43484A01u;

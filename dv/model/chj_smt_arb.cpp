@@ -54,8 +54,8 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   } else if (wires.walk_active) {
     charged = {true, true};
   } else if (want[0] && want[1]) {
-    const bool urgent0 = credits(0) <= kCreditMin;
-    const bool urgent1 = credits(1) <= kCreditMin;
+    const bool urgent0 = credits(0) <= kUrgentBound;
+    const bool urgent1 = credits(1) <= kUrgentBound;
     if (urgent0 != urgent1) {
       winner = urgent0 ? 0 : 1;
     } else if (in.icache_stall[0] != in.icache_stall[1]) {

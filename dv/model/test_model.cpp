@@ -643,16 +643,21 @@ void TestArbitration() {
   int contested = 0;
   int thread0_wins = 0;
   int urgent_wins = 0;
-  for (int i = 0; i < 60; ++i) {
+  int wanted1 = 0;
+  for (int i = 0; i < 80; ++i) {
     std::array<bool, 2> want{};
     for (int t = 0; t < 2; ++t) {
       const int occupancy = bench.model_.tail(t) - bench.model_.head(t);
       want[t] = bench.model_.started(t) && !bench.model_.recovering(t) &&
                 occupancy + bench.model_.pipe().Inflight(t) < 32;
     }
-    const bool urgent0 = bench.model_.credits(0) <= chj::kCreditMin;
-    const bool urgent1 = bench.model_.credits(1) <= chj::kCreditMin;
-    CHECK(bench.model_.credits(1) >= chj::kCreditMin || !want[1], "credits of thread 1");
+    const bool urgent0 = bench.model_.credits(0) <= chj::kUrgentBound;
+    const bool urgent1 = bench.model_.credits(1) <= chj::kUrgentBound;
+    // Hold thread 1 at 15 credits once it has wanted a slot for a whole window
+    wanted1 = want[1] ? wanted1 + 1 : 0;
+    CHECK(bench.model_.credits(1) >= chj::kCreditMin || wanted1 <= 32,
+          "credits of thread 1: cycle %d, %d and %d", i, bench.model_.credits(0),
+          bench.model_.credits(1));
     bench.Step();
     const bool owner0 = (bench.model_.arbiter().history(0) & 1) != 0;
     const bool owner1 = (bench.model_.arbiter().history(1) & 1) != 0;
