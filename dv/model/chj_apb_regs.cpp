@@ -37,37 +37,45 @@ uint32_t ApbRegs::StatusValue(const IsoCtrl& iso) {
          (state.init_done ? 1u << 4 : 0u) | (state.pending ? 1u << 5 : 0u);
 }
 
-void ApbRegs::Access(const PortsIn& in, const IsoCtrl& iso, PortsOut& out) const {
-  if (!(in.psel && in.penable)) return;
+void ApbRegs::Access(PortsOut& out) const {
+  out.pready = state_.response;
+  out.prdata = state_.response ? state_.response_data : 0u;
+  out.pslverr = state_.response && state_.response_error;
+}
+
+void ApbRegs::Respond(const PortsIn& in, const IsoCtrl& iso, uint32_t* data, bool* error) const {
   const uint16_t addr = in.paddr & 0xFFF;
+  *data = 0;
+  *error = false;
   if (in.pwrite) {
     State written;
-    out.pslverr = Decode(in, iso, &written) == WriteAction::kError;
+    *error = Decode(in, iso, &written) == WriteAction::kError;
     return;
   }
 
   // Read the addressed register
   if ((addr & 3) != 0) {
-    out.pslverr = true;
+    *error = true;
   } else if (addr == kAddrId) {
-    out.prdata = kBpuId;
+    *data = kBpuId;
   } else if (addr == kAddrCtrl) {
-    out.prdata = CtrlValue();
+    *data = CtrlValue();
   } else if (addr == kAddrStatus) {
-    out.prdata = StatusValue(iso);
+    *data = StatusValue(iso);
   } else if (addr == kAddrFlush) {
-    out.prdata = 0;
+    *data = 0;
   } else if (addr == kAddrErr) {
-    out.prdata = state_.err;
+    *data = state_.err;
   } else if (addr == kAddrCounterCtrl) {
-    out.prdata = state_.freeze ? 1u : 0u;
+    *data = state_.freeze ? 1u : 0u;
   } else if (addr >= kAddrCountersT0 && addr < kAddrCountersEnd) {
     const int tid = addr >= kAddrCountersT1 ? 1 : 0;
     const int index = (addr - (tid ? kAddrCountersT1 : kAddrCountersT0)) / 4;
-    out.prdata = index < kCntEvents ? state_.counters[tid][index] : 0u;
+    *data = index < kCntEvents ? state_.counters[tid][index] : 0u;
   } else {
-    out.pslverr = true;
+    *error = true;
   }
+  if (*error) *data = 0;
 }
 
 ApbRegs::WriteAction ApbRegs::Decode(const PortsIn& in, const IsoCtrl& iso, State* written) const {
@@ -97,8 +105,16 @@ void ApbRegs::Evaluate(const PortsIn& in, CycleWires& wires, IsoCtrl& iso) {
   uint8_t err_clear = 0;
   bool counters_clear = false;
 
-  // Apply the write of an access phase
-  if (in.psel && in.penable && in.pwrite) {
+  // Decide the access in its first cycle and register the response for the next one
+  const bool first = in.psel && in.penable && !state_.first_before;
+  next_.first_before = first;
+  next_.response = first;
+  next_.response_data = 0;
+  next_.response_error = false;
+  if (first) Respond(in, iso, &next_.response_data, &next_.response_error);
+
+  // Apply the write of a first access cycle
+  if (first && in.pwrite) {
     State written;
     const bool byte0 = (in.pstrb & 1) != 0;
     switch (Decode(in, iso, &written)) {

@@ -100,6 +100,7 @@ void Ftq::EvaluateRetire(const PortsIn& in, CycleWires& wires) {
     wires.Log(event);
 
     if (rec.block_end) {
+      if (thread.replay_valid && thread.replay_fsn == rec.fsn) thread.replay_valid = false;
       thread.head = static_cast<uint16_t>(thread.head + 1);
       thread.retired_any = false;
     } else {
@@ -252,13 +253,19 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     wires.Log(event);
   }
 
-  // Choose a thread for the cache slot
+  // Choose a thread for the cache slot, never one whose issue block is skipped
+  const std::array<ThreadState, kThreads> after_retire = threads_next_;
   std::array<bool, kThreads> ready{};
+  std::array<bool, kThreads> skipping{};
   for (int t = 0; t < kThreads; ++t) {
+    const ThreadState& thread = threads_[t];
     const bool considered = wires.mode != kModeSingle || t == 0;
-    ready[t] = considered && threads_[t].issue != threads_[t].tail && !in.icache_stall[t];
+    skipping[t] = thread.replay_valid && thread.replay_skip && thread.replay_fsn == thread.issue &&
+                  thread.issue != thread.tail;
+    ready[t] = considered && thread.issue != thread.tail && !in.icache_stall[t] && !skipping[t];
   }
   const int chosen = stage_free ? arb.ChooseCache(ready) : -1;
+  bool consumes_replay = false;
   FetchOut payload;
   if (chosen >= 0) {
     const ThreadState& thread = threads_[chosen];
@@ -266,7 +273,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     uint8_t start_slot = entry.start_slot;
     if (thread.replay_valid && thread.replay_fsn == thread.issue) {
       start_slot = thread.replay_slot;
-      threads_next_[chosen].replay_valid = false;
+      consumes_replay = true;
     }
     payload.valid = true;
     payload.tid = static_cast<uint8_t>(chosen);
@@ -333,11 +340,22 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       const uint16_t next_fsn = static_cast<uint16_t>(fsn + 1);
       thread.tail = next_fsn;
       if (FsnOffset(thread.issue, head) > FsnOffset(next_fsn, head)) thread.issue = next_fsn;
-      // A pending replay after the mispredict position is cancelled
-      const bool replay_younger =
-          FsnOffset(thread.replay_fsn, head) > FsnOffset(fsn, head) ||
-          (thread.replay_fsn == fsn && thread.replay_slot > redirect.slot);
-      if (thread.replay_valid && replay_younger) thread.replay_valid = false;
+      // Meet the pending replay as it stood before this cycle's choice
+      const ThreadState& pending = after_retire[t];
+      if (pending.replay_valid) {
+        const bool after_f = FsnOffset(pending.replay_fsn, head) > FsnOffset(fsn, head);
+        const bool past_k = pending.replay_fsn == fsn && pending.replay_slot > redirect.slot;
+        if (after_f) {
+          thread.replay_valid = false;
+        } else if (past_k && threads_[t].issue == fsn) {
+          // The core already holds f up to the replay slot, so f is not sent again
+          thread.replay_valid = false;
+          thread.issue = next_fsn;
+          cancelled = cancelled || (chosen_here && payload.fsn == fsn);
+        } else if (past_k) {
+          thread.replay_skip = true;
+        }
+      }
       Truncation& truncation = truncations_[t];
       truncation.valid = true;
       truncation.index = Index(t, fsn, wires.mode);
@@ -351,12 +369,38 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     } else {
       // A replay of a block that has not been sent yet leaves the issue pointer alone
       if (FsnOffset(thread.issue, head) > FsnOffset(fsn, head)) thread.issue = fsn;
-      thread.replay_valid = true;
-      thread.replay_fsn = fsn;
-      thread.replay_slot = redirect.slot;
+
+      // Keep an older pending replay, because the core dropped everything after it
+      const ThreadState& pending = after_retire[t];
+      const uint16_t pending_age = FsnOffset(pending.replay_fsn, head);
+      const uint16_t age = FsnOffset(fsn, head);
+      const bool older = age < pending_age ||
+                         (age == pending_age && redirect.slot < pending.replay_slot);
+      if (!pending.replay_valid || older) {
+        thread.replay_valid = true;
+        thread.replay_skip = false;
+        thread.replay_fsn = fsn;
+        thread.replay_slot = redirect.slot;
+      }
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) >= FsnOffset(fsn, head));
       withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) >= FsnOffset(fsn, head));
     }
+  }
+
+  // End a pending replay whose block was chosen, and step issue over a skipped block
+  if (chosen >= 0 && !cancelled && consumes_replay) {
+    ThreadState& thread = threads_next_[chosen];
+    if (thread.replay_valid && thread.replay_fsn == payload.fsn && !thread.replay_skip &&
+        thread.replay_slot == threads_[chosen].replay_slot) {
+      thread.replay_valid = false;
+    }
+  }
+  for (int t = 0; t < kThreads; ++t) {
+    ThreadState& thread = threads_next_[t];
+    if (!skipping[t] || !thread.replay_valid || !thread.replay_skip) continue;
+    if (thread.replay_fsn != threads_[t].issue || thread.issue != threads_[t].issue) continue;
+    thread.issue = static_cast<uint16_t>(thread.issue + 1);
+    thread.replay_valid = false;
   }
 
   // Load the output stage

@@ -62,9 +62,8 @@ PortsOut BpuModel::step(const PortsIn& in) {
   }
 
   // Drive the registered fetch stage and the APB response
-  out.pready = true;
   out.fetch = ftq_.presented();
-  apb_.Access(in, iso_, out);
+  apb_.Access(out);
 
   CycleWires wires;
   wires.cycle = cycle_;

@@ -341,6 +341,7 @@ class Ftq {
     uint16_t issue = 0;
     uint16_t tail = 0;
     bool replay_valid = false;
+    bool replay_skip = false;
     uint16_t replay_fsn = 0;
     uint8_t replay_slot = 0;
     bool retired_any = false;
@@ -528,10 +529,15 @@ class ApbRegs {
     uint8_t err = 0;
     bool freeze = false;
     std::array<std::array<uint32_t, kCounters>, kThreads> counters{};
+    // Registered response of the access whose first cycle was the previous one
+    bool first_before = false;
+    bool response = false;
+    uint32_t response_data = 0;
+    bool response_error = false;
   };
 
   void Reset() { state_ = State{}; next_ = state_; }
-  void Access(const PortsIn& in, const IsoCtrl& iso, PortsOut& out) const;
+  void Access(PortsOut& out) const;
   void Evaluate(const PortsIn& in, CycleWires& wires, IsoCtrl& iso);
   void Commit() { state_ = next_; }
 
@@ -542,6 +548,7 @@ class ApbRegs {
  private:
   enum class WriteAction { kError, kCtrl, kErr, kCounterCtrl };
   WriteAction Decode(const PortsIn& in, const IsoCtrl& iso, State* written) const;
+  void Respond(const PortsIn& in, const IsoCtrl& iso, uint32_t* data, bool* error) const;
 
   State state_;
   State next_;

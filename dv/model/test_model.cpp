@@ -104,7 +104,8 @@ class Bench {
     return in;
   }
 
-  // Run an APB transfer, setup then access; return the access cycle outputs
+  // Run an APB transfer: setup, the first access cycle with its wait state, then the
+  // completing cycle; return the completing cycle outputs
   PortsOut Apb(bool write, uint16_t addr, uint32_t data = 0, uint8_t strobe = 0xF) {
     PortsIn in = idle_;
     in.psel = true;
@@ -113,9 +114,14 @@ class Bench {
     in.pwdata = data;
     in.pstrb = write ? strobe : 0;
     const PortsOut setup = Step(in);
-    CHECK(setup.pready && !setup.pslverr, "setup phase");
+    CHECK(!setup.pready && !setup.pslverr && setup.prdata == 0, "setup phase");
     in.penable = true;
-    return Step(in);
+    const PortsOut wait = Step(in);
+    CHECK(!wait.pready && !wait.pslverr && wait.prdata == 0, "wait state");
+    const PortsOut done = Step(in);
+    CHECK(done.pready, "completing cycle");
+    CHECK(!write || done.prdata == 0, "no read data on a write");
+    return done;
   }
   uint32_t Read(uint16_t addr) { return Apb(false, addr).prdata; }
 
