@@ -802,6 +802,141 @@ void TestModeChangeAndShared() {
         "restart takes the oldest squashed FSN");
 }
 
+// Fold of a history of n ones over the last L bits, straight from the definition of F(W, L)
+uint16_t OnesFold(int width, int length, int ones) {
+  uint32_t fold = 0;
+  for (int i = 0; i < length && i < ones; ++i) fold ^= 1u << (i % width);
+  return static_cast<uint16_t>(fold);
+}
+
+// Retire head blocks with a bare block end below the loop branch until one has enough history
+uint16_t SkipToHistory(Bench& bench, int bits, bool need_provider) {
+  for (int i = 0; i < 200; ++i) {
+    const uint16_t head = bench.model_.head(0);
+    if (head != bench.model_.tail(0)) {
+      const chj::Ftq::Entry& entry = bench.model_.ftq_entry(0, head);
+      const bool provider = entry.meta.tage.slot[0].provider_valid;
+      if (entry.ckpt.hist.ptr >= bits && entry.meta.cond_valid[0] && provider == need_provider &&
+          entry.meta.bim_row.valid) {
+        return head;
+      }
+      bench.Step(bench.Retire(0, head, 5, chj::kBrNone, false, 0, true));
+    } else {
+      bench.Step();
+    }
+  }
+  CHECK(false, "no head block with %d history bits", bits);
+  return bench.model_.head(0);
+}
+
+// Allocate in T1, take the alternate for a weak provider, then let a T2 provider decide
+void TestTageAllocation() {
+  std::printf("TAGE allocation, use-alternate and provider hit\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t loop_pc = 0x7000;  // conditional at slot 6 back to itself
+  bench.Step(bench.Start(0, loop_pc));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 6, chj::kBrCond, true, loop_pc));
+  bench.Step(bench.Retire(0, 0, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 6, chj::kBrCond, true, loop_pc));
+  bench.Step(bench.Retire(0, 1, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(bench.model_.cycle() + 6);
+
+  // FSN 2 is taken as predicted: bimodal 2 -> 3, no allocation, a one-cycle slot
+  const uint16_t first = bench.model_.head(0);
+  CHECK(first == 2 && bench.model_.ftq_entry(0, 2).ckpt.hist.ptr == 2, "FSN 2 after two bits");
+  const uint64_t taken_retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, 2, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(taken_retire + 4);
+  const uint16_t row = chj::BimIndex(loop_pc, bench.model_.context(0), chj::kModeSingle);
+  CHECK(bench.model_.bim_row(row).valid && bench.model_.bim_row(row).ctr[0] == 3, "bimodal 3");
+  const auto one_cycle = bench.Events(EventKind::kTrainingWrite, taken_retire);
+  CHECK(one_cycle.size() == 1 && one_cycle[0].cycle == taken_retire + 2, "one-cycle slot");
+
+  // A not-taken retire with 16 ones of history allocates T1 {tag, ctx, 3, 0}
+  const uint16_t h1 = SkipToHistory(bench, 16, false);
+  const chj::Ftq::Entry& e1 = bench.model_.ftq_entry(0, h1);
+  CHECK(e1.meta.bim_row.ctr[0] == 3 && e1.meta.cond_dir[0], "H1 saw bimodal 3 and predicted taken");
+  for (int j = 0; j < chj::kTageTables; ++j) {
+    const int length = 8 << j;
+    const int ones = e1.ckpt.hist.ptr;
+    CHECK(e1.ckpt.hist.fold[j].idx == OnesFold(10, length, ones) &&
+              e1.ckpt.hist.fold[j].tag == OnesFold(11, length, ones) &&
+              e1.ckpt.hist.fold[j].tag2 == OnesFold(9, length, ones),
+          "fold of table %d over %d ones", j + 1, ones);
+  }
+  const uint16_t credits_before = static_cast<uint16_t>(bench.model_.counter(0, chj::kCntWriteStolen));
+  const uint64_t h1_retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, h1, 6, chj::kBrCond, false, 0, true));
+  bench.RunTo(h1_retire + 6);
+
+  // Two-cycle slot: read in retire + 2, write in retire + 3, both charged, no block predicted
+  const auto writes = bench.Events(EventKind::kTrainingWrite, h1_retire);
+  CHECK(writes.size() == 1 && writes[0].cycle == h1_retire + 3, "write in the second cycle");
+  for (const auto& logged : bench.Events(EventKind::kBlockPredicted, h1_retire)) {
+    CHECK(logged.cycle != h1_retire + 4 && logged.cycle != h1_retire + 5,
+          "no block from the slot cycles, s2 in %llu", static_cast<unsigned long long>(logged.cycle));
+  }
+  CHECK(bench.model_.counter(0, chj::kCntWriteStolen) == credits_before + 2u, "write_stolen + 2");
+  const uint32_t charged = bench.model_.arbiter().history(0);
+  CHECK(((charged >> 2) & 3u) == 3u, "both slot cycles charged to thread 0");
+
+  const chj::Context ctx = bench.model_.context(0);
+  const uint16_t idx1 = 0x1C ^ 0xFF;                    // p[9:0] ^ p[19:10] ^ F(10, 8)
+  const uint16_t tag1 = (0xFF ^ (0xFF << 2)) & 0x7FF;  // p[10:0] ^ F(11, 8) ^ F(9, 8) << 2
+  const chj::TageEntry& t1 = bench.model_.tage_entry(0, 0, idx1);
+  CHECK(t1.valid && t1.tag == tag1 && t1.ctx == ctx && t1.ctr == 3 && t1.u == 0,
+        "T1 entry tag %#x ctr %u u %u", t1.tag, t1.ctr, t1.u);
+  CHECK(!bench.model_.tage_entry(1, 0, idx1).valid, "only the shortest table allocates");
+  CHECK(bench.model_.bim_row(row).ctr[0] == 2, "bimodal 3 -> 2");
+
+  // The weak T1 provider says not taken; use-alternate 8 takes the bimodal taken
+  const uint16_t h2 = SkipToHistory(bench, 16, true);
+  const chj::Ftq::Entry& e2 = bench.model_.ftq_entry(0, h2);
+  const chj::TageSlotMeta& s2 = e2.meta.tage.slot[0];
+  CHECK(s2.provider == 0 && s2.provider_ctr == 3 && s2.provider_u == 0 && s2.alt_dir,
+        "H2 meta provider T%u ctr %u", s2.provider + 1, s2.provider_ctr);
+  CHECK(e2.meta.cond_dir[0] && e2.taken && e2.next_pc == loop_pc, "alternate direction taken");
+  CHECK(bench.model_.use_alt(0) == 8, "use-alternate counter 8");
+
+  // H2 not taken: use-alternate 7 at the end of retire + 1, so the block in s1 at retire + 2
+  // takes the weak T1 provider's own direction and falls through
+  const uint64_t h2_retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, h2, 6, chj::kBrCond, false, 0, true));
+  bench.Step();
+  CHECK(bench.model_.use_alt(0) == 7, "use-alternate counter 7 at retire + 2");
+  bench.RunTo(h2_retire + 4);
+  const auto around = bench.Events(EventKind::kBlockPredicted, h2_retire + 2);
+  CHECK(around.size() == 2 && around[0].cycle == h2_retire + 2 && around[1].cycle == h2_retire + 3,
+        "blocks in s2 at retire + 2 and + 3");
+  if (around.size() == 2) {
+    CHECK(around[0].event.pred.taken, "block in s1 at retire + 1 still takes the alternate");
+    const chj::BlockPred& pred = around[1].event.pred;
+    CHECK(!pred.taken && pred.hist_cnt == 1 && pred.hist_dir == 0 &&
+              pred.end_type == chj::kBrNone && pred.next_pc == chj::NextWindowPc(loop_pc),
+          "provider direction not taken");
+    const chj::Ftq::Entry& e3 = bench.model_.ftq_entry(0, around[1].event.fsn);
+    const chj::TageSlotMeta& s3 = e3.meta.tage.slot[0];
+    CHECK(s3.provider_valid && s3.provider == 0 && s3.provider_ctr == 3 && s3.alt_dir &&
+              !e3.meta.cond_dir[0],
+          "meta of the provider decision");
+  }
+
+  // The slot writes T1 {ctr 2, u 1}, allocates T2 and trains the bimodal row down
+  bench.RunTo(h2_retire + 6);
+  const chj::TageEntry& t1_after = bench.model_.tage_entry(0, 0, idx1);
+  CHECK(t1_after.ctr == 2 && t1_after.u == 1, "T1 ctr %u u %u", t1_after.ctr, t1_after.u);
+  const uint16_t idx2 = 0x1C ^ 0x3C0;                   // F(10, 16) of 16 ones
+  const uint16_t tag2 = (0x7E0 ^ (0x180 << 2)) & 0x7FF;  // F(11, 16) ^ F(9, 16) << 2
+  const chj::TageEntry& t2 = bench.model_.tage_entry(1, 0, idx2);
+  CHECK(t2.valid && t2.tag == tag2 && t2.ctx == ctx && t2.ctr == 3 && t2.u == 0,
+        "T2 entry valid %d tag %#x ctr %u", t2.valid, t2.tag, t2.ctr);
+  CHECK(bench.model_.bim_row(row).ctr[0] == 1, "bimodal 2 -> 1");
+  CHECK(bench.model_.repair_check().checks() >= 2, "repairs checked against the replay");
+}
+
 }  // namespace
 
 int main() {
@@ -816,6 +951,7 @@ int main() {
   TestArbitration();
   TestErrors();
   TestModeChangeAndShared();
+  TestTageAllocation();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
