@@ -937,6 +937,227 @@ void TestTageAllocation() {
   CHECK(bench.model_.repair_check().checks() >= 2, "repairs checked against the replay");
 }
 
+// Allocate an indirect jump in ITTAGE T1, hit it, then train its confidence
+void TestIttage() {
+  std::printf("ITTAGE allocation and hit\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t pc = 0x6003;  // jalr at slot 3 back to itself, path bits 3 ^ 3 = 0
+  bench.Step(bench.Start(0, pc));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 3, chj::kBrJalr, true, pc));
+  const uint64_t retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, 0, 3, chj::kBrJalr, true, pc, true));
+  bench.RunTo(retire + 5);
+
+  // Path history 0: idx = p[7:0] ^ p[15:8] = 0x63, tag = p[16:8] = 0x60
+  const chj::Context ctx = bench.model_.context(0);
+  const chj::IttageCtrl& ctrl = bench.model_.ittage_ctrl(0, 0x63);
+  CHECK(ctrl.valid && ctrl.tag == 0x60 && ctrl.ctx == ctx && ctrl.conf == 0 && !ctrl.u,
+        "T1 allocated, tag %#x conf %u", ctrl.tag, ctrl.conf);
+  CHECK(bench.model_.ittage_target(0, 0x63) == pc, "T1 target");
+  CHECK(!bench.model_.ittage_ctrl(1, 0x63).valid, "only the shortest table allocates");
+  const auto writes = bench.Events(EventKind::kTrainingWrite, retire);
+  CHECK(writes.size() == 1 && writes[0].cycle == retire + 3, "two-cycle slot for ITTAGE");
+
+  // Correct FSN 1, predicted before the writes, then find a block that hit T1
+  const uint16_t second = bench.model_.head(0);
+  CHECK(second == 1, "head %u", second);
+  bench.Step(bench.Mispredict(0, 1, 3, chj::kBrJalr, true, pc));
+  bench.Step(bench.Retire(0, 1, 3, chj::kBrJalr, true, pc, true));
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t head = bench.model_.head(0);
+  const chj::Ftq::Entry& entry = bench.model_.ftq_entry(0, head);
+  CHECK(entry.meta.ittage.provider_valid && entry.meta.ittage.provider == 0 &&
+            entry.meta.ittage.provider_conf == 0 && entry.ckpt.hist.phr == 0,
+        "T1 provider in the metadata");
+  CHECK(entry.taken && entry.end_type == chj::kBrJalr && entry.next_pc == pc, "loop prediction");
+
+  // A correct retire raises conf and sets u in a one-cycle slot
+  const uint64_t correct = bench.model_.cycle();
+  bench.Step(bench.Retire(0, head, 3, chj::kBrJalr, true, pc, true));
+  bench.RunTo(correct + 4);
+  const chj::IttageCtrl& trained = bench.model_.ittage_ctrl(0, 0x63);
+  CHECK(trained.valid && trained.conf == 1 && trained.u, "conf %u u %d", trained.conf, trained.u);
+  const auto conf_writes = bench.Events(EventKind::kTrainingWrite, correct);
+  CHECK(conf_writes.size() == 1 && conf_writes[0].cycle == correct + 2, "one-cycle slot");
+}
+
+// Target priority of s2 on hand-built stages, and the ITTAGE and TAGE hashes
+void TestTargetPriority() {
+  std::printf("s2 target priority and table hashes\n");
+  const uint64_t pc = 0x12340;
+  chj::Context ctx;
+  chj::PredPipe::Stage stage;
+  stage.pc = pc;
+  stage.ctx = ctx;
+  chj::Btb::Row row{};
+  row[0].valid = true;
+  row[0].tag = chj::BtbTag(pc);
+  row[0].slot = 4;
+  row[0].type = chj::kBrRet;
+  row[0].target = 0x500;
+  stage.btb = chj::Btb::Respond(row, pc, ctx);
+  chj::Meta meta;
+  chj::Ckpt ckpt;
+  chj::RasPred ras;
+  ras.valid = true;
+  ras.pc = 0x777;
+  chj::BlockPred pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x777 && pred.end_type == chj::kBrRet, "return from the return stack");
+  ras.valid = false;
+  pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x500, "return from the BTB without a stack entry");
+
+  // An indirect call takes the ITTAGE provider, never the return stack
+  row[0].type = chj::kBrIcall;
+  stage.btb = chj::Btb::Respond(row, pc, ctx);
+  stage.ittage.meta.provider_valid = true;
+  stage.ittage.target = 0x999;
+  ras.valid = true;
+  pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x999, "indirect call from ITTAGE");
+  stage.ittage.meta.provider_valid = false;
+  pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x500, "indirect call from the BTB");
+  CHECK(ckpt.window == 0x1234 && ckpt.cond_cnt == 0, "checkpoint window");
+
+  // Path folds: G(9, 32) of all ones is 9 ^ 9 ^ 9 ^ 5 bits wide chunks
+  CHECK(chj::Ittage::PathFold(~0ull, 9, 32) == (0x1FFu ^ 0x1Fu), "G(9, 32)");
+  CHECK(chj::Ittage::PathFold(0x0102030405060708ull, 8, 64) == (1u ^ 2 ^ 3 ^ 4 ^ 5 ^ 6 ^ 7 ^ 8),
+        "G(8, 64)");
+  CHECK(chj::Ittage::Index(0xAB12CD, 0, 3, 1, chj::kModePart) == ((0xCD ^ 0x12) & 0x7F) + 0x80,
+        "partitioned ITTAGE index takes the thread as top bit");
+  chj::TageFold fold;
+  fold.idx = 0x155;
+  CHECK(chj::TageTagged::Index(0x403, fold, 1, chj::kModePart) == (((0x3 ^ 0x1 ^ 0x155) & 0x1FF) | 0x200),
+        "partitioned TAGE index takes the thread as top bit");
+}
+
+// Call and return on back-to-back blocks, a repair with a call at k, and a start restore
+void TestCallReturn() {
+  std::printf("call and return, repair with a call, start restore\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t caller = 0x1000;
+  const uint64_t callee = 0x2000;
+  const uint64_t btb_return_target = 0x3000;
+  bench.Step(bench.Start(0, caller));
+  bench.RunTo(kWalkEnd + 8);
+
+  // Mispredict FSN 0 at a call in slot 5: the repair pushes 0x100 * 16 + 5 + 2 at c + 1
+  bench.Step(bench.Mispredict(0, 0, 5, chj::kBrCall, true, callee));
+  const chj::Context ctx = bench.model_.context(0);
+  bench.Step();
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.ptr.alloc == 1 && ras.ptr.depth == 1,
+        "repaired pointers top %u alloc %u depth %u", ras.ptr.top, ras.ptr.alloc, ras.ptr.depth);
+  CHECK(ras.queue[0].valid && ras.queue[0].addr == 0x1007 && ras.queue[0].ctx == ctx &&
+            !ras.queue[0].link_valid && ras.queue[0].depth == 0,
+        "pushed entry %#llx", static_cast<unsigned long long>(ras.queue[0].addr));
+  CHECK(bench.model_.hist(0).state.ptr == 0, "no conditional bits from a call");
+
+  // Retire the call: committed entry 0, cdepth 1, cvalid 1, bottom 1, top no longer live
+  bench.Step(bench.Retire(0, 0, 5, chj::kBrCall, true, callee, true));
+  bench.Step();
+  CHECK(ras.stack[0].valid && ras.stack[0].addr == 0x1007 && ras.cdepth == 1 && ras.cvalid == 1 &&
+            ras.bottom == 1 && !ras.ptr.top_valid,
+        "committed call, bottom %u", ras.bottom);
+
+  // Learn a return at slot 2 of the callee whose BTB target is elsewhere
+  bench.RunTo(bench.model_.cycle() + 4);
+  CHECK(bench.model_.tail(0) > 1, "callee block in flight");
+  bench.Step(bench.Mispredict(0, 1, 2, chj::kBrRet, true, btb_return_target));
+  bench.Step(bench.Retire(0, 1, 2, chj::kBrRet, true, btb_return_target, true));
+  CHECK(ras.ptr.depth == 0 && ras.ptr.alloc == 1, "repair pop, depth %u", ras.ptr.depth);
+  bench.Step();
+  CHECK(ras.cdepth == 0 && ras.cvalid == 0, "committed return");
+  bench.RunTo(bench.model_.cycle() + 8);
+
+  // Start with blocks in flight: history and pointers take the head block's checkpoint
+  const uint16_t head = bench.model_.head(0);
+  CHECK(head != bench.model_.tail(0), "blocks in flight before the start");
+  const chj::Ckpt restored = bench.model_.ftq_entry(0, head).ckpt;
+  const uint64_t start = bench.model_.cycle();
+  bench.Step(bench.Start(0, caller));
+  bench.Step();
+  CHECK(bench.model_.hist(0).state == restored.hist, "history restored from the head checkpoint");
+  CHECK(ras.ptr.alloc == restored.ras.alloc && ras.ptr.depth == restored.ras.depth, "pointers");
+
+  // The caller pushes in s2 and the callee's return takes the pushed address
+  bench.RunTo(start + 30);
+  bool call_seen = false;
+  bool return_seen = false;
+  for (const auto& logged : bench.Events(EventKind::kBlockPredicted, start)) {
+    const chj::BlockPred& pred = logged.event.pred;
+    if (logged.event.pc == caller && pred.end_type == chj::kBrCall && pred.next_pc == callee) {
+      call_seen = true;
+    }
+    if (call_seen && logged.event.pc == callee) {
+      return_seen = pred.end_type == chj::kBrRet && pred.end_slot == 2 && pred.next_pc == 0x1007;
+      break;
+    }
+  }
+  CHECK(call_seen && return_seen, "return predicted from the call's push");
+}
+
+// A chain of calls stops at 31 live entries; the committed stack wraps past 32 frames
+void TestReturnStackLimits() {
+  std::printf("return stack overflow and underflow\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t pc = 0x5000;  // call at slot 0 to itself
+  bench.Step(bench.Start(0, pc));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 0, chj::kBrCall, true, pc));
+  bench.Step(bench.Retire(0, 0, 0, chj::kBrCall, true, pc, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 0, chj::kBrCall, true, pc));
+  bench.Step(bench.Retire(0, 1, 0, chj::kBrCall, true, pc, true));
+  bench.RunTo(bench.model_.cycle() + 120);
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  CHECK(ras.LiveCount() == 31, "live entries %d", ras.LiveCount());
+  const int occupancy = bench.model_.tail(0) - bench.model_.head(0);
+  CHECK(occupancy == 31 && occupancy < 64, "stopped by the return stack at %d blocks", occupancy);
+  CHECK(bench.Events(EventKind::kBlockPredicted, bench.model_.cycle() - 40).empty(),
+        "no prediction at the limit");
+
+  // Retire the calls: every one advances the bottom and prediction resumes
+  for (int i = 0; i < 4; ++i) {
+    bench.Step(bench.Retire(0, bench.model_.head(0), 0, chj::kBrCall, true, pc, true));
+  }
+  bench.RunTo(bench.model_.cycle() + 10);
+  CHECK(ras.cdepth == 6 && ras.cvalid == 6, "cdepth %u", ras.cdepth);
+  CHECK(ras.LiveCount() == 31, "refilled to %d", ras.LiveCount());
+
+  // Committed stack past 32 frames, by hand: 40 calls, then returns read (d - 1) mod 32
+  chj::ReturnStack::Thread stack;
+  chj::Context ctx;
+  for (int i = 0; i < 40; ++i) {
+    stack.stack[stack.cdepth % 32] = {true, static_cast<uint64_t>(0x100 + i), ctx};
+    stack.cdepth = static_cast<uint8_t>(stack.cdepth + 1);
+    if (stack.cvalid < 32) ++stack.cvalid;
+  }
+  stack.ptr.depth = 40;
+  for (int d = 40; d >= 0; --d) {
+    stack.ptr.depth = static_cast<uint8_t>(d & 63);
+    const chj::RasPred pred = chj::ReturnStack::Predict(stack, ctx);
+    if (d > 8) {
+      CHECK(pred.valid && pred.pc == static_cast<uint64_t>(0x100 + d - 1), "frame %d", d);
+    } else {
+      CHECK(!pred.valid, "frame %d was overwritten or never pushed", d);
+    }
+  }
+
+  // Underflow: a pop below depth 0 wraps the depth and predicts nothing
+  chj::ReturnStack::Thread empty;
+  chj::ReturnStack::Pop(empty);
+  CHECK(empty.ptr.depth == 63 && !chj::ReturnStack::Predict(empty, ctx).valid, "underflow");
+  chj::Context other = ctx;
+  other.cid = 5;
+  CHECK(!chj::ReturnStack::Predict(stack, other).valid, "another context never reads an entry");
+}
+
 }  // namespace
 
 int main() {
@@ -952,6 +1173,10 @@ int main() {
   TestErrors();
   TestModeChangeAndShared();
   TestTageAllocation();
+  TestIttage();
+  TestTargetPriority();
+  TestCallReturn();
+  TestReturnStackLimits();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
