@@ -96,6 +96,7 @@ void Ftq::EvaluateRetire(const PortsIn& in, CycleWires& wires) {
     record.start_slot = entry.start_slot;
     record.redirected = entry.redirected;
     record.redirect_slot = entry.redirect_slot;
+    record.ras_push = rec.block_end && IsCall(entry.end_type);
     event.kind = EventKind::kRetireAccepted;
     wires.Log(event);
 

@@ -373,6 +373,7 @@ struct TrainRecord {
   uint8_t start_slot = 0;
   bool redirected = false;
   uint8_t redirect_slot = 0;
+  bool ras_push = false;
 };
 
 struct BtbWrite {

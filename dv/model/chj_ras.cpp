@@ -35,7 +35,6 @@ void ReturnStack::Push(Thread& thread, uint64_t addr, const Context& ctx) {
   entry.ctx = ctx;
   entry.link_valid = thread.ptr.top_valid;
   entry.link = thread.ptr.top;
-  entry.depth = thread.ptr.depth;
   thread.ptr.top = thread.ptr.alloc;
   thread.ptr.top_valid = true;
   thread.ptr.alloc = static_cast<uint8_t>((thread.ptr.alloc + 1) & 63);
@@ -51,20 +50,43 @@ void ReturnStack::Pop(Thread& thread) {
   thread.ptr.depth = static_cast<uint8_t>((thread.ptr.depth - 1) & 63);
 }
 
-void ReturnStack::Restore(Thread& thread, const RasCkpt& ckpt) {
+void ReturnStack::Restore(Thread& thread, const RasCkpt& ckpt, bool push) {
+  // Test the restored top against the allocation pointer after the cycle's own push
   thread.ptr = ckpt;
+  thread.ptr.alloc = static_cast<uint8_t>((ckpt.alloc + (push ? 1 : 0)) & 63);
   thread.ptr.top_valid = ckpt.top_valid && thread.Live(ckpt.top);
+  thread.ptr.alloc = ckpt.alloc;
 }
 
 void ReturnStack::Evaluate(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe) {
   next_ = threads_;
+
+  // Apply the records accepted in the previous cycle first
+  for (const TrainRecord& record : ftq.train_out()) {
+    if (!record.valid) continue;
+    Thread& thread = next_[record.rec.tid & 1];
+    if (IsCall(record.rec.type)) {
+      StackEntry& entry = thread.stack[thread.cdepth % kRasDepth];
+      entry.valid = true;
+      entry.addr = ReturnAddress(PcWindow(record.meta.start_pc), record.rec.slot, record.rec.rvc);
+      entry.ctx = record.meta.ctx;
+      thread.cdepth = static_cast<uint8_t>((thread.cdepth + 1) & 63);
+      if (thread.cvalid < kRasDepth) ++thread.cvalid;
+    } else if (record.rec.type == kBrRet) {
+      thread.cdepth = static_cast<uint8_t>((thread.cdepth - 1) & 63);
+      if (thread.cvalid > 0) --thread.cvalid;
+    }
+
+    // The bottom follows the block's own push, not the retired call instruction
+    if (record.ras_push) thread.bottom = static_cast<uint8_t>((thread.bottom + 1) & 63);
+  }
 
   // Repair from the checkpoint read in the previous cycle, then apply k's push or pop
   for (int t = 0; t < kThreads; ++t) {
     const Repair& repair = ftq.repair(t);
     if (!repair.valid || !repair.restore) continue;
     Thread& thread = next_[t];
-    Restore(thread, repair.ckpt.ras);
+    Restore(thread, repair.ckpt.ras, repair.apply && IsCall(repair.type));
     if (!repair.apply) continue;
     if (IsCall(repair.type)) {
       Push(thread, ReturnAddress(repair.ckpt.window, repair.slot, repair.rvc), pipe.thread(t).ctx);
@@ -82,28 +104,6 @@ void ReturnStack::Evaluate(CycleWires& wires, const Ftq& ftq, const PredPipe& pi
            update.ctx);
     } else if (update.pred.end_type == kBrRet) {
       Pop(thread);
-    }
-  }
-
-  // Update the committed stack from the records accepted in the previous cycle
-  for (const TrainRecord& record : ftq.train_out()) {
-    if (!record.valid) continue;
-    const int t = record.rec.tid & 1;
-    Thread& thread = next_[t];
-    if (IsCall(record.rec.type)) {
-      StackEntry& entry = thread.stack[thread.cdepth % kRasDepth];
-      entry.valid = true;
-      entry.addr = ReturnAddress(PcWindow(record.meta.start_pc), record.rec.slot, record.rec.rvc);
-      entry.ctx = record.meta.ctx;
-      thread.cdepth = static_cast<uint8_t>((thread.cdepth + 1) & 63);
-      if (thread.cvalid < kRasDepth) ++thread.cvalid;
-      // The queue is judged by the allocation pointer at the start of the cycle
-      if (threads_[t].ptr.alloc != thread.bottom) {
-        thread.bottom = static_cast<uint8_t>((thread.bottom + 1) & 63);
-      }
-    } else if (record.rec.type == kBrRet) {
-      thread.cdepth = static_cast<uint8_t>((thread.cdepth - 1) & 63);
-      if (thread.cvalid > 0) --thread.cvalid;
     }
   }
 

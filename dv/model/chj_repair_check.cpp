@@ -170,7 +170,9 @@ void RepairCheck::Verify(uint64_t cycle, const History& history, const ReturnSta
     // Replay the return stack the same way and compare pointers and live entries
     const ReturnStack::Thread& stack = ras.thread(t);
     ReturnStack::Thread expected = stack;
-    ReturnStack::Restore(expected, pending.blocks.front().ras);
+    ReturnStack::Restore(expected, pending.blocks.front().ras,
+                         pending.blocks.size() == 1 &&
+                             pending.blocks.front().ras_op == RasOp::kPush);
     for (const Block& block : pending.blocks) ApplyRas(expected, block);
     const auto describe = [&](const RasCkpt& ptr) {
       std::ostringstream s;
@@ -194,8 +196,8 @@ void RepairCheck::Verify(uint64_t cycle, const History& history, const ReturnSta
     const auto same = [&](const ReturnStack::QueueEntry& a, const ReturnStack::QueueEntry& b) {
       const bool a_link = a.link_valid && stack.Live(a.link);
       const bool b_link = b.link_valid && stack.Live(b.link);
-      return a.valid == b.valid && a.addr == b.addr && a.ctx == b.ctx && a.depth == b.depth &&
-             a_link == b_link && (!a_link || a.link == b.link);
+      return a.valid == b.valid && a.addr == b.addr && a.ctx == b.ctx && a_link == b_link &&
+             (!a_link || a.link == b.link);
     };
     for (int x = 0; x < 64; ++x) {
       if (!stack.Live(static_cast<uint8_t>(x))) continue;

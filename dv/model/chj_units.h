@@ -203,10 +203,9 @@ class ReturnStack {
     Context ctx;
     bool link_valid = false;
     uint8_t link = 0;
-    uint8_t depth = 0;
     bool operator==(const QueueEntry& other) const {
       return valid == other.valid && addr == other.addr && ctx == other.ctx &&
-             link_valid == other.link_valid && link == other.link && depth == other.depth;
+             link_valid == other.link_valid && link == other.link;
     }
     bool operator!=(const QueueEntry& other) const { return !(*this == other); }
   };
@@ -232,7 +231,7 @@ class ReturnStack {
   static RasPred Predict(const Thread& thread, const Context& ctx);
   static void Push(Thread& thread, uint64_t addr, const Context& ctx);
   static void Pop(Thread& thread);
-  static void Restore(Thread& thread, const RasCkpt& ckpt);
+  static void Restore(Thread& thread, const RasCkpt& ckpt, bool push = false);
   void Evaluate(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe);
   void WalkClear() { walk_clear_ = true; }
   void Commit();

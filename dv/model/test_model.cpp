@@ -1053,7 +1053,7 @@ void TestCallReturn() {
   CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.ptr.alloc == 1 && ras.ptr.depth == 1,
         "repaired pointers top %u alloc %u depth %u", ras.ptr.top, ras.ptr.alloc, ras.ptr.depth);
   CHECK(ras.queue[0].valid && ras.queue[0].addr == 0x1007 && ras.queue[0].ctx == ctx &&
-            !ras.queue[0].link_valid && ras.queue[0].depth == 0,
+            !ras.queue[0].link_valid,
         "pushed entry %#llx", static_cast<unsigned long long>(ras.queue[0].addr));
   CHECK(bench.model_.hist(0).state.ptr == 0, "no conditional bits from a call");
 
