@@ -580,7 +580,8 @@ Storage
      - Two retire lanes
    * - Per-entry flops
      - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
-       end type, taken, next PC), and the block's context (specified, for snoops)
+       end type, taken, next PC), push flag (end type call or indirect call after any
+       truncation), and the block's context (specified, for snoops)
      - Range checks, retire, issue
 
 s2 writes every array once per cycle. The checkpoints are banked by FTQ half so that both
@@ -656,7 +657,8 @@ was never sent, issue advances with head, so head never passes issue. Retire rec
 before the redirects of the same cycle.
 
 For each accepted record, the metadata is read and handed to ``chj_train`` in c+1 as
-``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops.
+``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops. A
+block-end record also carries the push flag as ``ras_push`` for the return stacks.
 
 Other FTQ rules
 ~~~~~~~~~~~~~~~

@@ -13,3 +13,7 @@ lint_off -rule UNDRIVEN -file "*asap7_macros_bb.sv"
 // The main BTB indexes by PC, thread and mode only, so the history checkpoint that the shared s0
 // request carries for TAGE and ITTAGE goes unused there.
 lint_off -rule UNUSEDSIGNAL -file "*chj_btb.sv" -match "*'i_req'*"
+
+// Training receives the whole retire record, but its return-stack push flag is only for the return
+// stacks.
+lint_off -rule UNUSEDSIGNAL -file "*chj_train.sv" -match "*function variable are not used: 'rec'[0]*"

@@ -93,6 +93,11 @@ module chj_ftq
     return entry[FTQ_IDX_W-1] == tid && ftq_cnt_t'(offset) < count;
   endfunction
 
+  // Block end that pushes a return address
+  function automatic logic ends_in_push(br_type_e end_type);
+    return end_type inside {BR_CALL, BR_ICALL};
+  endfunction
+
   // Thread pointer outputs
   logic         [ NUM_THREADS-1:0]                   thread_enable;
   ftq_cnt_t     [ NUM_THREADS-1:0]                   thread_share;
@@ -126,6 +131,7 @@ module chj_ftq
   slot_t        [   FTQ_DEPTH-1:0]                   entry_end_slot_r;
   logic         [   FTQ_DEPTH-1:0]                   entry_redirected_r;
   trunc_end_t   [   FTQ_DEPTH-1:0]                   entry_trunc_r;
+  logic         [   FTQ_DEPTH-1:0]                   entry_push_r;
 
   // Truncations waiting one cycle for the entry flops, and the views that bypass them
   logic         [ NUM_THREADS-1:0]                   trunc_pend_r;
@@ -139,6 +145,7 @@ module chj_ftq
   trunc_end_t                                        pres_trunc;
   logic         [RETIRE_LANES-1:0]                   lane_redirected;
   slot_t        [RETIRE_LANES-1:0]                   lane_end_slot;
+  logic         [RETIRE_LANES-1:0]                   lane_push;
 
   // s2 write and redirect targets
   logic                                              wr_valid;
@@ -183,6 +190,7 @@ module chj_ftq
   slot_t        [RETIRE_LANES-1:0]                   rec_start_slot_r;
   logic         [RETIRE_LANES-1:0]                   rec_redirected_r;
   slot_t        [RETIRE_LANES-1:0]                   rec_redirect_slot_r;
+  logic         [RETIRE_LANES-1:0]                   rec_ras_push_r;
 
   // Checkpoint read
   logic         [      HALVES-1:0]                   ckpt_re;
@@ -347,17 +355,20 @@ module chj_ftq
       entry_start_slot_r <= '0;
       entry_end_slot_r   <= '0;
       entry_redirected_r <= '0;
+      entry_push_r       <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (trunc_pend_r[t]) begin
           entry_end_slot_r[trunc_pend_entry_r[t]]   <= trunc_pend_slot_r[t];
           entry_redirected_r[trunc_pend_entry_r[t]] <= 1'b1;
+          entry_push_r[trunc_pend_entry_r[t]]       <= ends_in_push(trunc_pend_end_r[t].end_type);
         end
       end
       if (wr_valid) begin
         entry_start_slot_r[wr_entry] <= pc_slot(i_wr.req.start_pc);
         entry_end_slot_r[wr_entry]   <= i_wr.req.pred.end_slot;
         entry_redirected_r[wr_entry] <= 1'b0;
+        entry_push_r[wr_entry]       <= ends_in_push(i_wr.req.pred.end_type);
       end
     end
   end
@@ -531,10 +542,12 @@ module chj_ftq
       hit = pending_hit(lane_entry[lane], trunc_pend_r, trunc_pend_entry_r);
       lane_redirected[lane] = entry_redirected_r[lane_entry[lane]];
       lane_end_slot[lane] = entry_end_slot_r[lane_entry[lane]];
+      lane_push[lane] = entry_push_r[lane_entry[lane]];
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (hit[t]) begin
           lane_redirected[lane] = 1'b1;
           lane_end_slot[lane]   = trunc_pend_slot_r[t];
+          lane_push[lane]       = ends_in_push(trunc_pend_end_r[t].end_type);
         end
       end
     end
@@ -556,6 +569,7 @@ module chj_ftq
       rec_start_slot_r[lane] <= entry_start_slot_r[lane_entry[lane]];
       rec_redirected_r[lane] <= lane_redirected[lane];
       rec_redirect_slot_r[lane] <= lane_redirected[lane] ? lane_end_slot[lane] : '0;
+      rec_ras_push_r[lane] <= i_retire[lane].block_end && lane_push[lane];
     end
   end
 
@@ -568,6 +582,7 @@ module chj_ftq
       o_train_rec[lane].start_slot    = rec_start_slot_r[lane];
       o_train_rec[lane].redirected    = rec_redirected_r[lane];
       o_train_rec[lane].redirect_slot = rec_redirect_slot_r[lane];
+      o_train_rec[lane].ras_push      = rec_ras_push_r[lane];
     end
   end
 
