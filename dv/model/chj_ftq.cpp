@@ -23,6 +23,8 @@ void Ftq::Reset() {
   out_next_ = FetchOut{};
   train_out_.fill(TrainRecord{});
   train_out_next_.fill(TrainRecord{});
+  repair_.fill(Repair{});
+  repair_next_.fill(Repair{});
   write_pending_ = false;
   truncations_.fill(Truncation{});
 }
@@ -94,10 +96,12 @@ void Ftq::EvaluateRetire(const PortsIn& in, CycleWires& wires) {
     record.start_slot = entry.start_slot;
     record.redirected = entry.redirected;
     record.redirect_slot = entry.redirect_slot;
+    record.ras_push = rec.block_end && IsCall(entry.end_type);
     event.kind = EventKind::kRetireAccepted;
     wires.Log(event);
 
     if (rec.block_end) {
+      if (thread.replay_valid && thread.replay_fsn == rec.fsn) thread.replay_valid = false;
       thread.head = static_cast<uint16_t>(thread.head + 1);
       thread.retired_any = false;
     } else {
@@ -111,6 +115,7 @@ void Ftq::EvaluateRetire(const PortsIn& in, CycleWires& wires) {
 
 void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
                             const PredPipe& pipe) {
+  repair_next_.fill(Repair{});
   for (int t = 0; t < kThreads; ++t) {
     const uint16_t head = wires.head_after_retire[t];
     std::array<Redirect, 2> candidates{};
@@ -197,6 +202,25 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     }
 
     wires.redirect[t] = redirect;
+
+    // Read the checkpoint for the repair in the next cycle
+    Repair& repair = repair_next_[t];
+    if (redirect.kind == kRedirMispredict) {
+      repair.valid = true;
+      repair.restore = true;
+      repair.apply = true;
+      repair.ckpt = entries_[Index(t, redirect.fsn, wires.mode)].ckpt;
+      repair.slot = redirect.slot;
+      repair.type = redirect.type;
+      repair.rvc = redirect.rvc;
+      repair.taken = redirect.taken;
+      repair.new_pc = redirect.new_pc;
+    } else if (redirect.kind == kRedirStart) {
+      repair.valid = true;
+      repair.restore = head != threads_[t].tail;
+      if (repair.restore) repair.ckpt = entries_[Index(t, head, wires.mode)].ckpt;
+    }
+
     if (redirect.source == kSourcePredecode) {
       wires.Count(static_cast<uint8_t>(t), kCntRedirPredecode);
     } else if (redirect.kind == kRedirMispredict) {
@@ -230,13 +254,19 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     wires.Log(event);
   }
 
-  // Choose a thread for the cache slot
+  // Choose a thread for the cache slot, never one whose issue block is skipped
+  const std::array<ThreadState, kThreads> after_retire = threads_next_;
   std::array<bool, kThreads> ready{};
+  std::array<bool, kThreads> skipping{};
   for (int t = 0; t < kThreads; ++t) {
+    const ThreadState& thread = threads_[t];
     const bool considered = wires.mode != kModeSingle || t == 0;
-    ready[t] = considered && threads_[t].issue != threads_[t].tail && !in.icache_stall[t];
+    skipping[t] = thread.replay_valid && thread.replay_skip && thread.replay_fsn == thread.issue &&
+                  thread.issue != thread.tail;
+    ready[t] = considered && thread.issue != thread.tail && !in.icache_stall[t] && !skipping[t];
   }
   const int chosen = stage_free ? arb.ChooseCache(ready) : -1;
+  bool consumes_replay = false;
   FetchOut payload;
   if (chosen >= 0) {
     const ThreadState& thread = threads_[chosen];
@@ -244,7 +274,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     uint8_t start_slot = entry.start_slot;
     if (thread.replay_valid && thread.replay_fsn == thread.issue) {
       start_slot = thread.replay_slot;
-      threads_next_[chosen].replay_valid = false;
+      consumes_replay = true;
     }
     payload.valid = true;
     payload.tid = static_cast<uint8_t>(chosen);
@@ -274,6 +304,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     write_entry_.end_type = write.pred.end_type;
     write_entry_.taken = write.pred.taken;
     write_entry_.next_pc = write.pred.next_pc;
+    write_entry_.ckpt = write.ckpt;
     ThreadState& thread = threads_next_[write.tid];
     thread.tail = static_cast<uint16_t>(threads_[write.tid].tail + 1);
   }
@@ -310,11 +341,22 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       const uint16_t next_fsn = static_cast<uint16_t>(fsn + 1);
       thread.tail = next_fsn;
       if (FsnOffset(thread.issue, head) > FsnOffset(next_fsn, head)) thread.issue = next_fsn;
-      // A pending replay after the mispredict position is cancelled
-      const bool replay_younger =
-          FsnOffset(thread.replay_fsn, head) > FsnOffset(fsn, head) ||
-          (thread.replay_fsn == fsn && thread.replay_slot > redirect.slot);
-      if (thread.replay_valid && replay_younger) thread.replay_valid = false;
+      // Meet the pending replay as it stood before this cycle's choice
+      const ThreadState& pending = after_retire[t];
+      if (pending.replay_valid) {
+        const bool after_f = FsnOffset(pending.replay_fsn, head) > FsnOffset(fsn, head);
+        const bool past_k = pending.replay_fsn == fsn && pending.replay_slot > redirect.slot;
+        if (after_f) {
+          thread.replay_valid = false;
+        } else if (past_k && threads_[t].issue == fsn) {
+          // The core already holds f up to the replay slot, so f is not sent again
+          thread.replay_valid = false;
+          thread.issue = next_fsn;
+          cancelled = cancelled || (chosen_here && payload.fsn == fsn);
+        } else if (past_k) {
+          thread.replay_skip = true;
+        }
+      }
       Truncation& truncation = truncations_[t];
       truncation.valid = true;
       truncation.index = Index(t, fsn, wires.mode);
@@ -328,12 +370,38 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     } else {
       // A replay of a block that has not been sent yet leaves the issue pointer alone
       if (FsnOffset(thread.issue, head) > FsnOffset(fsn, head)) thread.issue = fsn;
-      thread.replay_valid = true;
-      thread.replay_fsn = fsn;
-      thread.replay_slot = redirect.slot;
+
+      // Keep an older pending replay, because the core dropped everything after it
+      const ThreadState& pending = after_retire[t];
+      const uint16_t pending_age = FsnOffset(pending.replay_fsn, head);
+      const uint16_t age = FsnOffset(fsn, head);
+      const bool older = age < pending_age ||
+                         (age == pending_age && redirect.slot < pending.replay_slot);
+      if (!pending.replay_valid || older) {
+        thread.replay_valid = true;
+        thread.replay_skip = false;
+        thread.replay_fsn = fsn;
+        thread.replay_slot = redirect.slot;
+      }
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) >= FsnOffset(fsn, head));
       withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) >= FsnOffset(fsn, head));
     }
+  }
+
+  // End a pending replay whose block was chosen, and step issue over a skipped block
+  if (chosen >= 0 && !cancelled && consumes_replay) {
+    ThreadState& thread = threads_next_[chosen];
+    if (thread.replay_valid && thread.replay_fsn == payload.fsn && !thread.replay_skip &&
+        thread.replay_slot == threads_[chosen].replay_slot) {
+      thread.replay_valid = false;
+    }
+  }
+  for (int t = 0; t < kThreads; ++t) {
+    ThreadState& thread = threads_next_[t];
+    if (!skipping[t] || !thread.replay_valid || !thread.replay_skip) continue;
+    if (thread.replay_fsn != threads_[t].issue || thread.issue != threads_[t].issue) continue;
+    thread.issue = static_cast<uint16_t>(thread.issue + 1);
+    thread.replay_valid = false;
   }
 
   // Load the output stage
@@ -377,6 +445,7 @@ void Ftq::Commit() {
   threads_ = threads_next_;
   out_ = out_next_;
   train_out_ = train_out_next_;
+  repair_ = repair_next_;
 }
 
 }  // namespace chj

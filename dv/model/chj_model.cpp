@@ -29,6 +29,7 @@ void BpuModel::Reset() {
   ftq_.Reset();
   train_.Reset();
   apb_.Reset();
+  check_.Reset();
 }
 
 void BpuModel::Commit() {
@@ -61,9 +62,8 @@ PortsOut BpuModel::step(const PortsIn& in) {
   }
 
   // Drive the registered fetch stage and the APB response
-  out.pready = true;
   out.fetch = ftq_.presented();
-  apb_.Access(in, iso_, out);
+  apb_.Access(out);
 
   CycleWires wires;
   wires.cycle = cycle_;
@@ -77,18 +77,16 @@ PortsOut BpuModel::step(const PortsIn& in) {
   ftq_.EvaluateRedirects(in, wires, iso_, pipe_);
 
   // Grant the prediction slot from the state at the start of the cycle
-  arb_.EvaluatePredSlot(in, wires, pipe_, ftq_, train_);
+  arb_.EvaluatePredSlot(in, wires, pipe_, ftq_, train_, ras_);
 
-  // Run s2, s1 and s0
-  history_.Evaluate(wires);
-  tage_.Evaluate(wires);
-  ittage_.Evaluate(wires);
-  ras_.Evaluate(wires);
+  // Run s2, s1 and s0, then update the histories and return stacks
   correspondence_.Evaluate(wires);
-  pipe_.Evaluate(wires, l0_, btb_, bim_, ftq_, iso_);
+  pipe_.Evaluate(wires, l0_, btb_, bim_, tage_, ittage_, history_, ras_, ftq_, iso_);
+  history_.Evaluate(wires, ftq_);
+  ras_.Evaluate(wires, ftq_, pipe_);
 
   // Train from the records of the previous cycle and take a write slot
-  train_.Evaluate(wires, ftq_, iso_, btb_, bim_);
+  train_.Evaluate(wires, ftq_, iso_, btb_, bim_, tage_, ittage_);
 
   // Snoop learning and pre-computation
   dependence_.Evaluate(wires);
@@ -98,10 +96,13 @@ PortsOut BpuModel::step(const PortsIn& in) {
   ftq_.EvaluateIssue(in, wires, arb_);
 
   // Walk one row, then the registers and counters
-  iso_.EvaluateWalk(wires, btb_, bim_, l0_, train_);
+  iso_.EvaluateWalk(wires, btb_, bim_, l0_, train_, tage_, ittage_, ras_);
   apb_.Evaluate(in, wires, iso_);
 
+  // Follow the in-flight blocks, commit, then check any repair against its replay
+  check_.Observe(wires, ftq_, history_);
   Commit();
+  check_.Verify(cycle_, history_, ras_);
   ++cycle_;
   if (callback_) {
     for (const Event& event : events_) callback_(event);
