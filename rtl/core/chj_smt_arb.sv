@@ -27,9 +27,9 @@ module chj_smt_arb
   localparam int CREDIT_COUNT_W = $clog2(CREDIT_WINDOW + 1);
   localparam int RESERVE_W = FTQ_CNT_W + 1;
   localparam int RAS_SUM_W = RAS_QPTR_W + 1;
-  // One above the guarantee, because the unarbitrated second cycle of the other thread's
-  // two-cycle write slot can take one more slot from a thread that has just become urgent
-  localparam int URGENT_BOUND = CREDIT_MIN + 1;
+  // A two-cycle write slot may take two slots in a row from the other thread, so it starts only
+  // while the other thread is above this count
+  localparam int TWO_CYCLE_BOUND = CREDIT_MIN + 1;
   localparam tid_t T0 = tid_t'(0);
   localparam tid_t T1 = tid_t'(1);
 
@@ -58,6 +58,7 @@ module chj_smt_arb
   logic                                               second_r;
   tid_t                                               second_tid_r;
   logic                                               first_grant;
+  logic          [NUM_THREADS-1:0]                    close;
 
   logic          [NUM_THREADS-1:0]                    cache_ok;
   logic                                               cache_contested;
@@ -78,9 +79,14 @@ module chj_smt_arb
       ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t]
           && ras_room[t];
       pred_ok[t] = ready_but_share[t] && below_share[t] && !walking;
-      write_ok[t] = considered[t] && i_write_request[t] && !walking;
+      close[t] = considered[t] && (pred_ok[t] || i_write_request[t])
+          && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      write_ok[t] = considered[t] && i_write_request[t] && !walking
+          && !(i_write_two[t] && close[1-t]);
       want[t] = pred_ok[t] || write_ok[t];
-      urgent[t] = want[t] && 32'(credit_count_r[t]) <= URGENT_BOUND;
+      urgent[t] = want[t] && 32'(credit_count_r[t]) <= CREDIT_MIN;
     end
   end
 

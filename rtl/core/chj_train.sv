@@ -490,6 +490,7 @@ module chj_train
   logic         [     BR_SLOTS-1:0][       TAGE_TABLES-1:0] tage_provider_sel;
   logic         [ITTAGE_TABLES-1:0]                         ittage_candidate;
   logic         [ITTAGE_TABLES-1:0]                         ittage_free;
+  logic         [ITTAGE_TABLES-1:0]                         ittage_decay;
   logic         [ITTAGE_TABLES-1:0]                         ittage_chosen;
   logic         [ITTAGE_TABLES-1:0]                         ittage_provider_sel;
   logic                                                     tage_shorter_free;
@@ -669,8 +670,7 @@ module chj_train
   end
 
   // Pick the ITTAGE allocation and write the provider and the allocation
-  // Without a candidate at u = 0 nothing is written, because clearing u
-  // changes nothing.
+  // Without a candidate at u = 0 every candidate is written back with u cleared.
   always_comb begin
     for (int j = 0; j < ITTAGE_TABLES; j++) begin
       ittage_candidate[j] = write_entry.ittage.alloc
@@ -687,8 +687,10 @@ module chj_train
     o_ittage_wr.idx = write_entry.ittage.idx;
     o_ittage_wr.target = write_entry.ittage.target;
     for (int j = 0; j < ITTAGE_TABLES; j++) begin
+      ittage_decay[j] = ittage_candidate[j] && !ittage_shorter_free;
       o_ittage_wr.ctrl_we[j] = write_now
-          && ((write_entry.ittage.ctrl_we && ittage_provider_sel[j]) || ittage_chosen[j]);
+          && ((write_entry.ittage.ctrl_we && ittage_provider_sel[j]) || ittage_chosen[j]
+              || ittage_decay[j]);
       o_ittage_wr.target_we[j] = write_now
           && ((write_entry.ittage.target_we && ittage_provider_sel[j]) || ittage_chosen[j]);
       if (ittage_chosen[j]) begin
@@ -699,6 +701,9 @@ module chj_train
             conf: '0,
             u: 1'b0
         };
+      end else if (ittage_decay[j]) begin
+        o_ittage_wr.ctrl[j]   = i_ittage_rdata[j];
+        o_ittage_wr.ctrl[j].u = 1'b0;
       end else begin
         o_ittage_wr.ctrl[j] = write_entry.ittage.ctrl;
       end
