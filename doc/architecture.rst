@@ -619,16 +619,51 @@ truncation). Otherwise it is dropped with ``redirect_range`` and the ``errors`` 
 accepted, tail becomes f+1, issue becomes the earlier of issue and f+1 in FSN order from head,
 and block f is truncated. Its end slot becomes k, and its end rvc, end type, taken and next PC
 become the redirect's. The block is marked redirected with redirect slot k. T predicts again from
-the new PC with FSN f+1. A pending replay of T at (f, k') with k' after k is cancelled, so f is
-sent again from its own start slot. A pending replay at or before k stays, and f is then sent from
-k' to its truncated end.
+the new PC with FSN f+1.
 
 A replay redirect at (T, f, k) has the same range check. When accepted, issue becomes the earlier
 of issue and f in FSN order from head, so a replay of a block that has not been sent yet leaves
-issue alone, and f's replay start slot becomes k. The slot applies to the next send of f. Tail, the younger blocks, ``pc_r``, the histories, the return stack,
-the pipeline and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and
-later are sent again, f from slot k. The correspondence unit discards the thread's chains and PBT
-results whose O is at or after (f, k) (specified).
+issue alone. Tail, the younger blocks, ``pc_r``, the histories, the return stack, the pipeline
+and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and later are sent
+again, f from slot k. The correspondence unit discards the thread's chains and PBT results whose
+O is at or after (f, k) (specified).
+
+Pending replay
+  Each thread holds at most one pending replay position (f, k'). An accepted replay at (f, k)
+  sets it to (f, k) when none is pending or the pending one is younger than (f, k). A replay at or
+  after the pending position leaves it as it is, because the core discarded everything from the
+  older position. Issue then moves exactly as above, which leaves it where it is. The pending
+  replay ends when block f is chosen for the cache slot and the choice is not cancelled (the
+  presented request then starts at k'), when f is freed by retire, at a start redirect of T, and
+  as given below for a mispredict. Because it is set only by a replay that moves issue to f or
+  finds issue at or before f, the pending block is never before issue.
+
+Mispredict and a pending replay
+  A mispredict at (f, k) of T meets T's pending replay (g, k'), as it stands at the start of the
+  cycle, in one of four ways:
+
+  * g after f: the replay is cancelled with the squashed blocks.
+  * g before f, or g = f with k' at or below k: the replay stays, and f is then sent from k' to
+    its truncated end k.
+  * g = f with k' above k and issue at f: the replay is cancelled and f is not sent again,
+    because the core holds f from its start slot up to k' and every slot after k is off the path.
+    Issue becomes f+1 at the end of the cycle. If the cache-slot arbiter chooses f in the same
+    cycle, the choice is cancelled, nothing is presented in the next cycle and the turn changes
+    anyway.
+  * g = f with k' above k and issue before f: the replay becomes a skip of f. In the first cycle
+    that starts with issue at f, T is not cache-ready and issue steps to f+1 at the end of that
+    cycle, unless a redirect or a retire of that cycle moves issue. The skip ends as a pending
+    replay does, and a later replay at (f, j), which the range check holds to j at or below k,
+    is older and replaces it.
+
+  A block f that is already presented when the mispredict is accepted (chosen in an earlier
+  cycle, from k' when it was a replay) keeps its payload until it is transferred, as the
+  interface document states for every presented block. The core drops it, because all of it lies
+  after k.
+
+  When a predecode mispredict and an execute replay of T meet in one cycle, only the winner acts,
+  so a mispredict at (f, 2) beats a replay at (f, 5) and cancels a pending replay at (f, 6), while
+  a replay at (f, 2) beats a mispredict at (f, 5) and the mispredict has no effect.
 
 Two redirects of one thread in one cycle are resolved as the interface document states. Redirects
 of different threads in one cycle are both applied.
@@ -878,7 +913,7 @@ equality compares are exact.
 Modes, quiesce and walks
 ------------------------
 
-The mode register resets to single thread. A CTRL write in access cycle a whose new
+The mode register resets to single thread. A CTRL write in first access cycle a whose new
 ``mode_req`` differs from the current mode, while no change is pending, starts a change:
 
 #. From cycle a+1 ``mode_pending`` and ``quiesce`` are set, and ``pred_enable`` is 0 for both
@@ -970,5 +1005,5 @@ Return-stack update by s2 in cycle c                                Read by the 
 POT update by s2 in cycle c (specified)                             Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
 PBT write by a chain completing in cycle c (specified)              Seen by the s2 check of c+1
 Dependence table write in cycle c (specified)                       Visible in c+1
-Event in cycle c                                                    Counter visible to an APB read in c+1
+Event in cycle c                                                    Counter visible to an APB read whose first access cycle is c+1 or later
 ==================================================================  ===========================================================================

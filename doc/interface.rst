@@ -165,19 +165,19 @@ Port                    Dir    Bits  Meaning
 APB slave
 ~~~~~~~~~
 
-===============  =====  ====  ====================================================
+===============  =====  ====  ===========================================================================================
 Port             Dir    Bits  Meaning
-===============  =====  ====  ====================================================
+===============  =====  ====  ===========================================================================================
 ``i_psel``       in     1     PSEL
 ``i_penable``    in     1     PENABLE
 ``i_pwrite``     in     1     PWRITE
 ``i_paddr``      in     12    PADDR, byte offset into the register map
 ``i_pwdata``     in     32    PWDATA
 ``i_pstrb``      in     4     PSTRB, byte write strobes
-``o_prdata``     out    32    PRDATA, valid in the access phase of a read
-``o_pready``     out    1     PREADY, high whenever ``rst_n`` is high
-``o_pslverr``    out    1     PSLVERR, valid in the access phase
-===============  =====  ====  ====================================================
+``o_prdata``     out    32    PRDATA, from a flop, read data in the completing cycle of a read and 0 otherwise
+``o_pready``     out    1     PREADY, from a flop, high only in the completing cycle of an access
+``o_pslverr``    out    1     PSLVERR, from a flop, valid in the completing cycle of an access
+===============  =====  ====  ===========================================================================================
 
 Port contracts
 --------------
@@ -208,7 +208,13 @@ record of type none at slot 0.
 
 The first block sent after a replay redirect at (f, k) starts at slot k of block f's window, and
 its length shrinks to match. A block truncated by a mispredict redirect is sent again after a
-later replay with the truncated end.
+later replay with the truncated end. While a replay of a thread is pending, that is accepted and
+its block not yet chosen for sending, a second replay of the thread at the same or a younger
+position leaves the pending one in force, because you discarded everything from the older
+position. A mispredict at (f, k) while a replay of the thread at (f, k') with k' above k is
+pending cancels the replay, and block f is not sent again, because you already hold f up to k'.
+The thread's next request is then block f+1. The architecture document gives the cycle rules
+under FTQ redirects.
 
 ``i_icache_stall`` is a hint used only to choose between threads. It never stops a transfer.
 
@@ -281,14 +287,41 @@ A response whose tag is not outstanding is dropped and counted. In this build
 APB accesses
 ~~~~~~~~~~~~
 
-The slave has no wait states. ``o_pready`` is high in every cycle with ``rst_n`` high, so an
-access completes in its access phase (``i_psel`` and ``i_penable`` high). A write takes effect at
-the end of that cycle. ``o_prdata`` carries the read data in the access phase of a read and is 0
-on writes and on errors. ``o_pslverr`` is high in the access phase of an access to an offset that
-is not in the register map, a write to a read-only register (any counter address included), and
-the refused writes listed with the registers. An offset that is not a multiple of 4 is not in the
-map. A refused write changes nothing. Partial strobes write only the strobed bytes of a
-read-write register, so a write to ERR or CNT_CTRL acts only when byte 0 is strobed.
+Every access takes exactly one wait state. Call a cycle with ``rst_n``, ``i_psel`` and
+``i_penable`` high an access cycle. An access cycle a is the first cycle of an access unless the
+cycle before it was itself a first cycle. In the first cycle ``o_pready`` is 0, and the slave
+decides the whole access from the inputs and the register state of cycle a:
+
+* A read captures the value that the register shows in cycle a. A counter then includes the
+  events up to cycle a-1, and STATUS shows the state of cycle a.
+* A write takes effect at the end of cycle a, so the register shows the new value from a+1.
+* PSLVERR is decided from the state of cycle a (for example ``STATUS.mode_pending`` for a CTRL
+  write).
+
+In cycle a+1 ``o_pready`` is 1, and ``o_prdata`` and ``o_pslverr`` come from flops loaded at the
+end of a, so the transfer completes. The slave does not look at its inputs in a+1, which the APB
+protocol holds stable. It raises ``o_pready`` in a+1 whatever ``i_psel`` and ``i_penable`` are
+then, and an access cycle right after a+1 is the first cycle of a new access. A transfer
+therefore takes at least three cycles (setup, first and second access cycle), and the next
+setup phase can follow a+1 directly.
+
+``o_prdata`` carries the read data in cycle a+1 of a read and is 0 in every other cycle, on
+writes and on errors. ``o_pslverr`` is high only in cycle a+1 of an access to an offset that is
+not in the register map, a write to a read-only register (any counter address included), or a
+refused write listed with the registers. ``o_pready`` is 0 in every cycle other than a+1. An
+offset that is not a multiple of 4 is not in the map. A refused write changes nothing. Partial
+strobes write only the strobed bytes of a read-write register, so a write to ERR or CNT_CTRL
+acts only when byte 0 is strobed.
+
+The rules that name the cycle of a register write use its first access cycle a. A CTRL write
+that starts a mode change sets ``STATUS.quiesce`` and ``STATUS.mode_pending`` from a+1, a
+CNT_CTRL clear in cycle a wins over the events of cycle a, and a freeze in cycle a lets the
+events of a count and holds the counters from a+1. An ERR write-one-to-clear in cycle a loses to
+a new error of cycle a.
+
+When ``rst_n`` is low in cycle a+1, the three outputs are 0 in that cycle and the access never
+completes. The reset clears whatever its write did. The first access cycle after reset, in cycle
+0 at the earliest, is always a first cycle.
 
 Requests that meet
 ------------------
@@ -313,6 +346,8 @@ POT update and the check of a later block                       The check of a b
 Override and redirect of one thread in one cycle                The redirect wins
 Redirect and the cache-slot choice of a block it squashes       The choice is cancelled and the redirect's pointer update wins
 Mispredict at (f, k) and the cache-slot choice of block f       Block f is presented with the end it had at the start of the cycle, because the choice ignores the redirects of its cycle. Later sends of f, after a replay, carry the truncated end. A block f that is already presented keeps its payload until it is transferred or withdrawn
+Mispredict at (f, k), pending replay at (f, k'), k' above k     The replay is cancelled and f is not sent again. A choice of f in the same cycle is cancelled and nothing is presented in the next cycle. A block f that is already presented keeps its payload, all of which lies after k
+Replay and a pending replay of one thread at an older position  The pending replay stays. The new replay is accepted and counted but changes neither the issue pointer nor the pending replay
 CTRL write that changes mode_req while a change is pending      PSLVERR, nothing written
 CTRL write that starts a mode change during the reset walk      Quiesce and mode_pending are set from the next cycle, and the drain check and the mode-change walk wait until the reset walk has ended
 Counter clear and an event in the same cycle                    The clear wins, so the counter reads 0 in the next cycle
@@ -324,7 +359,7 @@ Reset and the first cycles
 --------------------------
 
 While ``rst_n`` is low, no port accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``,
-``o_pready`` and ``o_pslverr`` are 0, and every other input is ignored. Every control register is
+``o_pready``, ``o_pslverr`` and ``o_prdata`` are 0, and every other input is ignored. Every control register is
 reset, and the RAM contents are never trusted.
 
 Call the first cycle with ``rst_n`` high cycle 0. The block then runs a clean walk in cycles 0 to
@@ -334,7 +369,7 @@ Call the first cycle with ``rst_n`` high cycle 0. The block then runs a clean wa
 =================================  ==========================================================================================
 Access in cycle 0 and later        Outcome
 =================================  ==========================================================================================
-APB read or write                  Completes with no wait state, exactly as later (registers read their reset values)
+APB read or write                  Completes with one wait state, exactly as later (first access cycle 0 at the earliest, registers read their reset values)
 Start redirect                     Accepted. It sets the thread's PC and context
 Mispredict or replay redirect      Nothing is in flight, so it is dropped with ``redirect_range``
 Retire record                      Nothing is in flight, so it is dropped with ``retire_range``
@@ -478,7 +513,7 @@ Counters
 Each counter is 32 bits and wraps. In every cycle it adds that cycle's increment of its event (0
 to 3), unless frozen. Only ``errors`` and ``inputs_dropped`` can occur four times in one cycle
 (both redirects and both retire lanes), and they then add 3. An event in cycle c is visible to a
-read in cycle c+1. Counters 28 to 31 read 0.
+read whose first access cycle is c+1 or later. Counters 28 to 31 read 0.
 
 Events 7 to 12 are counted by training, in the cycle after their retire record. A record that
 trains nothing, because a walk of its thread is running or because it carries the epoch of an
