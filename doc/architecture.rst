@@ -636,7 +636,9 @@ Pending replay
   replay ends when block f is chosen for the cache slot and the choice is not cancelled (the
   presented request then starts at k'), when f is freed by retire, at a start redirect of T, and
   as given below for a mispredict. Because it is set only by a replay that moves issue to f or
-  finds issue at or before f, the pending block is never before issue.
+  finds issue at or before f, the pending block is never before issue. A replay at (f, j) in the
+  cycle in which the arbiter chooses the pending block f cancels that choice, also when j is at
+  or after k' and the pending replay stays, so f is chosen again later and sent from k'.
 
 Mispredict and a pending replay
   A mispredict at (f, k) of T meets T's pending replay (g, k'), as it stands at the start of the

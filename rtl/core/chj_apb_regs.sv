@@ -47,6 +47,7 @@ module chj_apb_regs
   localparam logic [WAIT_LIMIT_W-1:0] CTRL_WAIT_LIMIT_RESET = 4'd4;
 
   logic                                                 access;
+  logic                                                 first;
   logic                                                 write;
   logic                                                 read;
   logic                                                 aligned;
@@ -78,15 +79,21 @@ module chj_apb_regs
   logic                                                 counter_clear;
   logic  [   APB_DATA_W-1:0]                            read_data;
 
+  logic                                                 second_r;
+  logic  [   APB_DATA_W-1:0]                            prdata_r;
+  logic                                                 pslverr_r;
   ctrl_t                                                ctrl_r;
   err_t                                                 err_r;
   logic                                                 freeze_r;
   logic  [  NUM_THREADS-1:0][EVENTS-1:0][COUNTER_W-1:0] counter_r;
 
-  // Decode the access
+  // Decide every access in its first access cycle
+  // The cycle after a first cycle is the wait state's completion, whatever the bus shows then,
+  // so an access cycle that follows it starts a new access.
   assign access = rst_n && i_psel && i_penable;
-  assign write = access && i_pwrite;
-  assign read = access && !i_pwrite;
+  assign first = access && !second_r;
+  assign write = first && i_pwrite;
+  assign read = first && !i_pwrite;
   assign aligned = i_paddr[1:0] == 2'b00;
 
   assign sel_id = i_paddr == ADDR_ID;
@@ -169,10 +176,23 @@ module chj_apb_regs
     end
   end
 
-  // Complete every access in its first cycle
-  assign o_pready  = rst_n;
-  assign o_pslverr = (write && write_error) || (read && read_error);
-  assign o_prdata  = read ? read_data : '0;
+  // Complete every access from flops in its second cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_r  <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else begin
+      second_r  <= first;
+      prdata_r  <= (read && !read_error) ? read_data : '0;
+      pslverr_r <= (write && write_error) || (read && read_error);
+    end
+  end
+
+  // Hold the outputs at 0 in a reset cycle that follows a first cycle
+  assign o_pready  = rst_n && second_r;
+  assign o_pslverr = rst_n && pslverr_r;
+  assign o_prdata  = rst_n ? prdata_r : '0;
 
   // Control register
   always_ff @(posedge clk) begin
@@ -243,12 +263,19 @@ module chj_apb_regs
   end
 
   // Assertions
-  a_pready_out_of_reset :
-  assert property (@(posedge clk) o_pready == rst_n);
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) first |=> o_pready);
+  a_ready_only_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) o_pready |-> $past(first));
+  a_not_ready_in_first :
+  assert property (@(posedge clk) !(first && o_pready));
   a_no_response_in_reset :
-  assert property (@(posedge clk) rst_n || (!o_pslverr && o_prdata == '0 && !o_mode_write));
-  a_error_only_in_access :
-  assert property (@(posedge clk) !o_pslverr || access);
+  assert property (@(posedge clk) rst_n || (!o_pready && !o_pslverr && o_prdata == '0
+      && !o_mode_write));
+  a_response_only_when_ready :
+  assert property (@(posedge clk) o_pready || (!o_pslverr && o_prdata == '0));
+  a_write_only_in_first :
+  assert property (@(posedge clk) !(ctrl_write || err_write || cnt_ctrl_write) || first);
   a_mode_req_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_r.mode_req == MODE_SINGLE || ctrl_r.mode_req == MODE_SHARED);

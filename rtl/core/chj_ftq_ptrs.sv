@@ -69,9 +69,11 @@ module chj_ftq_ptrs
   logic                        pending_r;
   fsn_t                        pending_fsn_r;
   slot_t                       pending_slot_r;
+  logic                        pending_skip_r;
   logic                        pending_nxt;
   fsn_t                        pending_fsn_nxt;
   slot_t                       pending_slot_nxt;
+  logic                        pending_skip_nxt;
 
   ftq_cnt_t                    occupancy;
   ftq_cnt_t                    issue_offset;
@@ -123,6 +125,13 @@ module chj_ftq_ptrs
   logic                        pending_at_issue;
   logic                        pending_freed;
   logic                        pending_cancel;
+  logic                        pd_drops_pending_block;
+  logic                        ex_drops_pending_block;
+  logic                        drop_pending_block;
+  logic                        drop_at_issue;
+  logic                        skip_at_issue;
+  logic                        replay_sets_pending;
+  logic                        choose_taken;
   logic                        rewind_mispredict;
   logic                        rewind_replay;
   logic                        issue_lag;
@@ -238,8 +247,8 @@ module chj_ftq_ptrs
   assign ex_at_issue = issue_offset == ex_offset;
   assign rewind_mispredict = o_mispredict && (pd_wins ? pd_behind_issue : ex_behind_issue);
   assign rewind_replay = o_replay && (ex_behind_issue || ex_at_issue);
-  assign o_issue_cancel = o_start || rewind_mispredict || rewind_replay;
-  assign issue_lag = issue_offset + ftq_cnt_t'(i_issue_choose) < ftq_cnt_t'(freed);
+  assign o_issue_cancel = o_start || rewind_mispredict || rewind_replay || drop_at_issue;
+  assign issue_lag = issue_offset + ftq_cnt_t'(skip_at_issue || i_issue_choose) < ftq_cnt_t'(freed);
 
   // Cancel a pending replay at a younger position than the mispredict
   // A mispredict in the pending block below the replay slot leaves nothing of it to send.
@@ -251,6 +260,24 @@ module chj_ftq_ptrs
   assign ex_cancels_pending = pending_offset > ex_offset
       || (pending_offset == ex_offset && pending_slot_r > i_ex_redirect.slot);
   assign pending_cancel = o_mispredict && (pd_wins ? pd_cancels_pending : ex_cancels_pending);
+
+  // Drop the rest of the pending block when the mispredict lies below the replay slot
+  // The core already holds that block up to the replay slot, so nothing of it is sent again. At
+  // the issue pointer the pointer moves past it now, and further out the replay turns into a skip.
+  assign pd_drops_pending_block = pending_offset == pd_offset
+      && pending_slot_r > i_pd_redirect.slot;
+  assign ex_drops_pending_block = pending_offset == ex_offset
+      && pending_slot_r > i_ex_redirect.slot;
+  assign drop_pending_block = pending_r && o_mispredict
+      && (pd_wins ? pd_drops_pending_block : ex_drops_pending_block);
+  assign drop_at_issue = drop_pending_block && pending_at_issue;
+
+  // Step over a skipped block when the issue pointer reaches it
+  assign skip_at_issue = pending_at_issue && pending_skip_r;
+
+  // Keep an older pending replay, because the core discarded everything from there
+  assign replay_sets_pending = o_replay && (!pending_r || pending_freed || ex_cancels_pending);
+  assign choose_taken = i_issue_choose && !o_issue_cancel;
 
   // Withdraw the presented block when the redirect squashes it
   assign pres_diff = i_pres_fsn - head_r;
@@ -270,7 +297,7 @@ module chj_ftq_ptrs
     if (issue_lag) begin
       issue_nxt = head_new;
     end else begin
-      issue_nxt = issue_r + fsn_t'(i_issue_choose);
+      issue_nxt = issue_r + fsn_t'(skip_at_issue || i_issue_choose);
     end
 
     if (o_start) begin
@@ -278,7 +305,7 @@ module chj_ftq_ptrs
       issue_nxt = head_new;
     end else if (o_mispredict) begin
       tail_nxt = target_fsn_plus1;
-      if (rewind_mispredict) begin
+      if (rewind_mispredict || drop_at_issue) begin
         issue_nxt = target_fsn_plus1;
       end
     end else if (rewind_replay) begin
@@ -293,13 +320,19 @@ module chj_ftq_ptrs
     pending_nxt      = pending_r;
     pending_fsn_nxt  = pending_fsn_r;
     pending_slot_nxt = pending_slot_r;
-    if ((i_issue_choose && pending_at_issue) || pending_freed || pending_cancel || o_start) begin
+    pending_skip_nxt = pending_skip_r;
+    if ((choose_taken && pending_at_issue) || skip_at_issue || pending_freed || pending_cancel
+        || drop_at_issue || o_start) begin
       pending_nxt = 1'b0;
     end
-    if (o_replay) begin
+    if (drop_pending_block && !pending_at_issue) begin
+      pending_skip_nxt = 1'b1;
+    end
+    if (replay_sets_pending) begin
       pending_nxt      = 1'b1;
       pending_fsn_nxt  = target_fsn;
       pending_slot_nxt = target_slot;
+      pending_skip_nxt = 1'b0;
     end
   end
 
@@ -329,6 +362,7 @@ module chj_ftq_ptrs
       pending_r       <= 1'b0;
       pending_fsn_r   <= '0;
       pending_slot_r  <= '0;
+      pending_skip_r  <= 1'b0;
     end else begin
       head_r          <= head_nxt;
       issue_r         <= issue_nxt;
@@ -338,16 +372,17 @@ module chj_ftq_ptrs
       pending_r       <= pending_nxt;
       pending_fsn_r   <= pending_fsn_nxt;
       pending_slot_r  <= pending_slot_nxt;
+      pending_skip_r  <= pending_skip_nxt;
     end
   end
 
-  assign o_replay_pending = pending_at_issue;
+  assign o_replay_pending = pending_at_issue && !pending_skip_r;
   assign o_replay_slot    = pending_slot_r;
   assign o_head           = head_r;
   assign o_issue          = issue_r;
   assign o_tail           = tail_r;
   assign o_occupancy      = occupancy;
-  assign o_cache_ready    = issue_r != tail_r;
+  assign o_cache_ready    = issue_r != tail_r && !skip_at_issue;
 
   // Assertions
   a_occupancy_within_share :
@@ -371,6 +406,17 @@ module chj_ftq_ptrs
   a_redirect_error_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(o_pd_err && o_pd_accept) && !(o_ex_err && o_ex_accept));
+
+  a_skip_only_when_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_skip_r || pending_r);
+
+  a_no_choice_of_skipped_block :
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_issue_choose && skip_at_issue));
+
+  a_dropped_block_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_at_issue |=> issue_r == $past(
+      target_fsn_plus1
+  ));
 
   a_pending_from_issue_to_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
