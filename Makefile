@@ -87,16 +87,25 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
-# Mutant rows (deliberate test bugs, dv/mutants/mutants.tsv), each applied to a copy. CI runs
-# the rows whose catching target is a unit testbench; the rows caught by the top-level tests need a
-# full Verilator build of the top each and run in mutants-all.
-MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w chj_ftq
+# Mutant rows (deliberate test bugs, dv/mutants/mutants.tsv), each applied to a copy. CI runs the
+# rows of every unit whose own tests pass. A row caught at the top level builds its own harness,
+# reusing the harness objects of $(BUILD)/harness where make test-top has left them.
+MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w chj_ftq \
+  chj_iso_ctrl chj_btb chj_l0_btb chj_train chj_pred_pipe chj_smt_arb chj_tage
 MUTANT_FLAGS ?=
+
+# Build a mutant harness on a share of the cores and without C++ optimization, because its one
+# short test runs in a fraction of a second and the compile is nearly all of its time
+ifdef HARNESS_JOBS
+HARNESS_VFLAGS := $(subst -j 0,-j $(HARNESS_JOBS),$(HARNESS_VFLAGS))
+HARNESS_VCFLAGS := $(subst -O2,-O0,$(HARNESS_VCFLAGS))
+endif
 
 .PHONY: mutants mutants-all
 
 mutants:
-	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants $(MUTANT_FLAGS) $(MUTANT_UNITS)
+	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants -s $(BUILD)/harness $(MUTANT_FLAGS) \
+	  $(MUTANT_UNITS)
 
 mutants-all:
-	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants-all $(MUTANT_FLAGS)
+	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants-all -s $(BUILD)/harness $(MUTANT_FLAGS)
