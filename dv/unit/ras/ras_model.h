@@ -149,7 +149,11 @@ inline void step(ThreadRas& t, int tid, const CycleIn& in) {
     if (in.rec[l].valid && in.rec[l].tid == tid) t.retire(in.rec[l], alloc_start);
   }
   if (in.repair.valid) {
-    if (in.repair.restore) t.s = in.repair.ckpt.ras;
+    // A restored top is live-tested before k's push or pop
+    if (in.repair.restore) {
+      t.s = in.repair.ckpt.ras;
+      t.end_of_cycle();
+    }
     if (in.repair.apply) {
       if (is_call(in.repair.br_type)) {
         t.push(return_address(in.repair.ckpt.window, in.repair.slot, in.repair.rvc), in.thread_ctx);

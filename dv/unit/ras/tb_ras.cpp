@@ -204,11 +204,16 @@ class Bench {
     top_->i_tr_taken = rng_() & 3;
     top_->i_tr_block_end = rng_() & 3;
     top_->i_tr_ctx = rng_() & 0xfff;
-    for (auto& w : top_->i_tr_target) w = uint32_t(rng_());
-    for (auto& w : top_->i_tr_start_pc) w = uint32_t(rng_());
-    for (auto& w : top_->i_tr_fill) w = uint32_t(rng_());
+    fill(top_->i_tr_target);
+    fill(top_->i_tr_start_pc);
+    fill(top_->i_tr_fill);
     top_->i_walk_active = 0;
     top_->i_walk_row = rng_() & 2047;
+  }
+
+  template <std::size_t N>
+  void fill(VlWide<N>& port) {
+    for (std::size_t i = 0; i < N; i++) port[i] = uint32_t(rng_());
   }
 
   // Place field v of width w at lane l of a two-lane port
@@ -310,6 +315,7 @@ class Bench {
         drive(t == 0 ? top_->i_repair_0 : top_->i_repair_1, pack(in[t].repair));
         line += " repair" + std::to_string(t) + (in[t].repair.restore ? "R" : "") + (in[t].repair.apply ? "A" : "");
         if (in[t].repair.apply) line += std::string(":") + br_name(in[t].repair.br_type);
+        if (in[t].repair.restore) line += " [" + in[t].repair.ckpt.ras.str() + "]";
       }
     }
     bool recovering_now[kThreads] = {recovering_[0], recovering_[1]};
@@ -527,7 +533,7 @@ class Bench {
       if (!probe.live(in.repair.ckpt.ras.top)) cov.stale_restore++;
     }
     if (in.s2_valid && in.s2_pred.end_type == BR_RET && ref[t].s.depth == 0) cov.underflow++;
-    step(ref[t], t, in);
+    rasref::step(ref[t], t, in);
   }
 
   bool run(uint64_t n) {
@@ -768,6 +774,7 @@ bool test_row2_leaf(Bench& b) {
 // pushes
 bool test_row2_repair(Bench& b) {
   directed(b);
+  b.cfg.share = 64;
   const int t = 0;
   Program p(b, t);
   for (int variant = 0; variant < 4; variant++) {
@@ -846,7 +853,8 @@ bool test_deep_recursion(Bench& b) {
         p.ret_none(0x7200, 4);
       }
       if (!b.run_script()) return false;
-      if (round != 2 && !b.retire_all(t)) return false;
+      // Round 2 leaves up to 24 returns unretired
+      if ((round != 2 || d % 24 == 0) && !b.retire_all(t)) return false;
     }
     (void)outer;
     // The outermost frame was pushed first and was overwritten too
@@ -888,7 +896,10 @@ bool test_overflow(Bench& b) {
   if (!b.retire_all(t)) return false;
   if (!b.run_script()) return false;
   if (!b.retire_all(t)) return false;
-  for (int i = 44; i >= 13; i--) p.ret(0xa000, 2, ras[i]);
+  for (int i = 44; i >= 13; i--) {
+    p.ret(0xa000, 2, ras[i]);
+    if (i % 16 == 0 && (!b.run_script() || !b.retire_all(t))) return false;
+  }
   p.ret_none(0xa000, 2);
   if (!b.run_script() || !b.retire_all(t)) return false;
   return need(b, b.cov.max_live >= 30 ? 1 : 0, "30 live entries");
@@ -960,7 +971,16 @@ bool test_random_deep(Bench& b) {
   b.cfg.w_ret = 0.45;
   b.progress("return-heavy random traffic");
   if (!b.run(60000)) return false;
-  return need(b, b.cov.cvalid_full, "committed stack full") && need(b, b.cov.lap_wraps, "allocation pointer lap") &&
+  b.cfg.w_call = 0.8;
+  b.cfg.w_ret = 0.1;
+  b.cfg.p_retire = 0.04;
+  b.cfg.thread1 = false;
+  b.cfg.share = 64;
+  b.cfg.p_mispredict = 0.01;
+  b.progress("slow retire, queue at the live limit");
+  if (!b.run(40000)) return false;
+  return need(b, b.cov.max_live >= 30 ? 1 : 0, "30 live entries") &&
+         need(b, b.cov.cvalid_full, "committed stack full") && need(b, b.cov.lap_wraps, "allocation pointer lap") &&
          need(b, b.cov.underflow, "return at depth 0") && need(b, b.cov.stale_restore, "stale checkpoint top");
 }
 
@@ -1024,7 +1044,7 @@ const TestEntry kTests[] = {
     {"back_to_back", test_back_to_back, 20000}, {"deep_recursion", test_deep_recursion, 40000},
     {"underflow", test_underflow, 5000},        {"overflow", test_overflow, 5000},
     {"walk", test_walk, 10000},                 {"context", test_context, 5000},
-    {"random", test_random, 70000},             {"random_deep", test_random_deep, 130000},
+    {"random", test_random, 70000},             {"random_deep", test_random_deep, 170000},
     {"random_walks", test_random_walks, 80000}, {"reset_mid", test_reset_mid, 40000},
     {"random_init", test_random_init, 40000},   {"soak", test_soak, 400000},
 };
