@@ -12,8 +12,8 @@ namespace ftq {
 
 constexpr int kThreads = 2;
 constexpr int kLanes = 2;
-constexpr int kMetaBits = 394;
-constexpr int kCkptBits = 277;
+constexpr int kMetaBits = 392;
+constexpr int kCkptBits = 318;
 constexpr int kMetaWords = (kMetaBits + 31) / 32;
 constexpr int kCkptWords = (kCkptBits + 31) / 32;
 constexpr uint64_t kPcMask = (uint64_t(1) << 38) - 1;
@@ -188,8 +188,6 @@ struct Block {
   uint64_t next_pc = 0;
   bool redirected = false;
   uint32_t redirect_slot = 0;
-  // A mispredict at this block cancelled a pending replay at a later slot of it
-  bool replay_cancelled = false;
   // A replay reached this block before it was first chosen
   bool replay_ahead = false;
 };
@@ -203,6 +201,8 @@ struct ThreadState {
   bool replay_pending = false;
   uint16_t replay_fsn = 0;
   uint32_t replay_slot = 0;
+  // The pending position lies past the end of its block: the block is not sent again
+  bool replay_skip = false;
   std::map<uint16_t, Block> blocks;
 };
 
@@ -280,7 +280,14 @@ struct Covers {
   uint64_t replay_cancel_younger = 0;
   uint64_t replay_kept = 0;
   uint64_t replay_kept_same = 0;
-  uint64_t resent_own_start = 0;
+  uint64_t replay_younger_kept = 0;
+  uint64_t replay_older_replaced = 0;
+  uint64_t replay_choice_cancelled = 0;
+  uint64_t replay_cancel_no_resend = 0;
+  uint64_t replay_cancel_chosen = 0;
+  uint64_t skip_set = 0;
+  uint64_t skip_stepped = 0;
+  uint64_t skip_replaced = 0;
   uint64_t choice_truncated = 0;
   uint64_t start_bad_pd = 0;
   uint64_t retire_unsent = 0;
@@ -298,11 +305,20 @@ class Model {
   Covers cov;
   uint64_t next_id = 1;
   std::string fault;
+  // Issue passed a block in the last cycle without sending it
+  bool passed[kThreads] = {false, false};
+  uint16_t passed_fsn[kThreads] = {0, 0};
 
   void reset() {
     for (auto& t : th) t = ThreadState();
     stage = Stage();
     for (auto& r : tr_cur) r = TrainRec();
+  }
+
+  // Issue may choose a block of the thread: one is waiting and it is not a skipped block
+  bool cache_ready(int t) const {
+    const ThreadState& s = th[t];
+    return s.issue != s.tail && !(s.replay_pending && s.replay_skip && s.replay_fsn == s.issue);
   }
 
   bool inflight(int t, uint16_t fsn, uint16_t head) const {
@@ -455,7 +471,7 @@ class Model {
     for (int t = 0; t < kThreads; t++) {
       e.tail[t] = th[t].tail;
       e.occupancy[t] = occupancy(t);
-      e.cache_ready[t] = th[t].issue != th[t].tail;
+      e.cache_ready[t] = cache_ready(t);
     }
     e.empty = empty();
     e.fetch_valid = stage.valid;
@@ -532,9 +548,24 @@ class Model {
     uint16_t g = 0;
     FetchReq creq;
     bool consume_replay = false;
+    for (int t = 0; t < kThreads; t++) passed[t] = false;
+
+    // Pending replay and issue pointer at the start of the cycle
+    bool pend_start[kThreads];
+    uint16_t pend_fsn[kThreads];
+    uint32_t pend_slot[kThreads];
+    uint16_t issue_start[kThreads];
+    for (int t = 0; t < kThreads; t++) {
+      const ThreadState& s = th[t];
+      pend_start[t] = s.replay_pending;
+      pend_fsn[t] = s.replay_fsn;
+      pend_slot[t] = s.replay_skip ? 16 : s.replay_slot;
+      issue_start[t] = s.issue;
+    }
+
     if (in.grant_valid) {
       ThreadState& s = th[ct];
-      if (s.issue == s.tail || (stage.valid && !in.fetch_ready)) {
+      if (!cache_ready(ct) || (stage.valid && !in.fetch_ready)) {
         fault = "testbench granted a cache slot that the rules forbid";
         return e;
       }
@@ -563,8 +594,11 @@ class Model {
       if (r.kind == KIND_START) {
         cancelled = true;
       } else if (r.kind == KIND_MISPREDICT) {
-        cancelled = ga > fa;
+        // A mispredict at (f, k) below a pending replay (f, k') with issue at f: f is not sent again
+        cancelled = ga > fa || (ga == fa && pend_start[ct] && pend_fsn[ct] == g && pend_slot[ct] > r.slot);
+        if (ga == fa && cancelled) cov.replay_cancel_chosen++;
       } else {
+        if (ga == fa && pend_start[ct] && pend_fsn[ct] == g) cov.replay_choice_cancelled++;
         cancelled = ga >= fa;
       }
     }
@@ -579,11 +613,8 @@ class Model {
         s.replay_pending = false;
         cov.replay_slot_sent++;
         if (b.replay_ahead) cov.replay_ahead_sent++;
-      } else if (b.replay_cancelled) {
-        cov.resent_own_start++;
       }
       b.replay_ahead = false;
-      b.replay_cancelled = false;
       if (b.redirected) cov.truncated_sent++;
       if (!inflight(ct, g, p.head_after[ct])) cov.chosen_retired++;
     }
@@ -628,7 +659,10 @@ class Model {
       }
 
       // A retired block is never sent again, so its pending replay goes with it
-      if (s.replay_pending && !inflight(t, s.replay_fsn, s.head)) s.replay_pending = false;
+      if (s.replay_pending && !inflight(t, s.replay_fsn, s.head)) {
+        s.replay_pending = false;
+        s.replay_skip = false;
+      }
 
       // Issue follows head past blocks retired before they were sent
       if (age(s.issue, s.head) > age(s.tail, s.head)) {
@@ -659,16 +693,30 @@ class Model {
         s.tail = uint16_t(f + 1);
         if (age(s.issue, s.head) > age(s.tail, s.head)) s.issue = s.tail;
 
-        // Pending replay after the mispredict position
-        if (s.replay_pending) {
-          uint16_t ra = age(s.replay_fsn, s.head);
+        // Pending replay as it stood at the start of the cycle against the mispredict position
+        if (pend_start[t] && s.replay_pending) {
+          uint16_t ra = age(pend_fsn[t], s.head);
+          // Issue as it stood, or head when a retire of the cycle passed it
+          uint16_t ia = int16_t(uint16_t(issue_start[t] - s.head)) < 0 ? 0 : age(issue_start[t], s.head);
           if (ra > fa) {
             s.replay_pending = false;
+            s.replay_skip = false;
             cov.replay_cancel_younger++;
-          } else if (ra == fa && s.replay_slot > r.slot) {
-            s.replay_pending = false;
-            s.blocks.at(f).replay_cancelled = true;
-            cov.replay_cancel_same++;
+          } else if (ra == fa && pend_slot[t] > r.slot) {
+            if (ia >= fa) {
+              // Issue at f: the core holds f up to k', so issue passes f
+              s.replay_pending = false;
+              s.replay_skip = false;
+              s.issue = uint16_t(f + 1);
+              passed[t] = true;
+              passed_fsn[t] = f;
+              cov.replay_cancel_same++;
+              cov.replay_cancel_no_resend++;
+            } else {
+              // Issue before f: f is skipped when issue reaches it
+              s.replay_skip = true;
+              cov.skip_set++;
+            }
           } else {
             cov.replay_kept++;
             if (ra == fa) cov.replay_kept_same++;
@@ -702,10 +750,6 @@ class Model {
       } else if (r.kind == KIND_REPLAY) {
         uint16_t f = r.fsn;
         uint16_t fa = age(f, s.head);
-        if (s.replay_pending && age(s.replay_fsn, s.head) < fa) {
-          fault = "testbench replayed a block younger than a pending replay of its thread";
-          return e;
-        }
         uint16_t issue_start = stands_here ? uint16_t(s.issue - 1) : s.issue;
         if (age(issue_start, s.head) < fa) {
           s.blocks.at(f).replay_ahead = true;
@@ -719,9 +763,23 @@ class Model {
           stage.valid = false;
           cov.withdrawn++;
         }
-        s.replay_pending = true;
-        s.replay_fsn = f;
-        s.replay_slot = r.slot;
+        // A replay at or after the pending position leaves it; an older one replaces it
+        bool older = !pend_start[t] || fa < age(pend_fsn[t], s.head) ||
+                     (fa == age(pend_fsn[t], s.head) && r.slot < pend_slot[t]);
+        if (!older && !s.replay_pending) {
+          fault = "testbench sent a replay younger than a pending replay that ended in the same cycle";
+          return e;
+        }
+        if (older) {
+          if (s.replay_pending && s.replay_skip) cov.skip_replaced++;
+          if (s.replay_pending) cov.replay_older_replaced++;
+          s.replay_pending = true;
+          s.replay_skip = false;
+          s.replay_fsn = f;
+          s.replay_slot = r.slot;
+        } else {
+          cov.replay_younger_kept++;
+        }
       } else {
         for (uint16_t x = s.head; x != s.tail; x++) {
           s.blocks.erase(x);
@@ -731,10 +789,25 @@ class Model {
         s.issue = s.head;
         s.last_valid = false;
         s.replay_pending = false;
+        s.replay_skip = false;
         if (stage_here) {
           stage.valid = false;
           cov.withdrawn++;
         }
+      }
+    }
+
+    // A skip that stood at issue through the cycle steps issue past its block
+    for (int t = 0; t < kThreads; t++) {
+      ThreadState& s = th[t];
+      if (pend_start[t] && pend_slot[t] == 16 && pend_fsn[t] == issue_start[t] && s.replay_pending &&
+          s.replay_skip && s.replay_fsn == pend_fsn[t] && s.issue == issue_start[t]) {
+        passed[t] = true;
+        passed_fsn[t] = s.issue;
+        s.issue = uint16_t(s.issue + 1);
+        s.replay_pending = false;
+        s.replay_skip = false;
+        cov.skip_stepped++;
       }
     }
 

@@ -9,6 +9,7 @@
 #include <functional>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 
 #include <verilated.h>
@@ -130,9 +131,16 @@ class Bench {
       bool eligible[kThreads];
       // Choose a block that a record of the same cycle frees only when no redirect of its thread comes too
       for (int t = 0; t < kThreads; t++) {
-        eligible[t] = slot_free && model.th[t].issue != model.th[t].tail && !in.stall[t] &&
-                      (in.mode == MODE_SHARED || t == 0) &&
+        eligible[t] = slot_free && model.cache_ready(t) && !in.stall[t] && (in.mode == MODE_SHARED || t == 0) &&
                       (model.inflight(t, model.th[t].issue, p.head_after[t]) || !p.moves_issue(in, t));
+        // A replay younger than the pending one in the cycle that chooses the pending block is left open
+        const ThreadState& s = model.th[t];
+        if (p.winner[t] >= 0 && s.replay_pending && s.issue == s.replay_fsn) {
+          const RedirectIn& r = p.winner[t] == SRC_PREDECODE ? in.pd : in.ex;
+          if (r.kind == KIND_REPLAY && age(r.fsn, p.head_after[t]) > age(s.replay_fsn, p.head_after[t])) {
+            eligible[t] = false;
+          }
+        }
       }
       if (eligible[0] && eligible[1]) {
         in.grant_valid = true;
@@ -165,9 +173,16 @@ class Bench {
     // Testbench view of what the cache has received
     if (!in.rst_n) {
       transferred_[0] = transferred_[1] = 0;
+      passed_[0].clear();
+      passed_[1].clear();
       rr_last_ = 1;
     } else {
       if (transfer) transferred_[transferred.tid] = uint16_t(transferred.fsn + 1);
+
+      // A block that issue passed without sending counts as received, the core holds it already
+      for (int t = 0; t < kThreads; t++) {
+        if (model.passed[t]) passed_[t].insert(model.passed_fsn[t]);
+      }
 
       // Blocks retired before they were sent count as received; the FSN distances here stay far
       // below 2^15, so the sign of the difference tells behind head from past tail
@@ -184,12 +199,43 @@ class Bench {
                          : r.kind == KIND_REPLAY   ? r.fsn
                                                    : head;
         if (age(limit, head) < age(transferred_[t], head)) transferred_[t] = limit;
+        if (r.kind == KIND_REPLAY) {
+          for (auto it = passed_[t].begin(); it != passed_[t].end();) {
+            if (age(*it, head) >= age(r.fsn, head) && !(model.passed[t] && *it == model.passed_fsn[t])) {
+              it = passed_[t].erase(it);
+            } else {
+              ++it;
+            }
+          }
+        }
       }
+      for (int t = 0; t < kThreads; t++) {
+        for (auto it = passed_[t].begin(); it != passed_[t].end();) {
+          if (!model.inflight(t, *it, model.th[t].head)) {
+            it = passed_[t].erase(it);
+          } else {
+            ++it;
+          }
+        }
+        while (passed_[t].count(transferred_[t])) transferred_[t]++;
+      }
+    }
+    // A block that the rules say is never sent again
+    if (forbid_valid && model.stage.valid && model.stage.req.tid == forbid_tid && model.stage.req.fsn == forbid_fsn &&
+        !forbid_seen_) {
+      forbid_seen_ = true;
+      return fail("block " + std::to_string(forbid_fsn) + " of thread " + std::to_string(forbid_tid) +
+                  " presented again after a mispredict below its pending replay");
     }
     cycle++;
     if (cycle % 50000 == 0) progress("running");
     return true;
   }
+
+  // Fail when this block is presented
+  bool forbid_valid = false;
+  int forbid_tid = 0;
+  uint16_t forbid_fsn = 0;
 
   bool run(uint64_t n) {
     for (uint64_t i = 0; i < n; i++) {
@@ -298,6 +344,8 @@ class Bench {
   std::mt19937_64 rng_;
   int rr_last_ = 1;
   uint16_t transferred_[kThreads] = {0, 0};
+  std::set<uint16_t> passed_[kThreads];
+  bool forbid_seen_ = false;
   uint16_t dut_end_next_[kThreads] = {0, 0};
   uint64_t dut_retired_ = 0;
   uint64_t discarded_ = 0;
@@ -502,10 +550,8 @@ class Bench {
     if (occ == 0) return false;
     uint16_t limit = occ - 1;
     if (replay) {
-      // A replay younger than a pending replay of its thread is left open, so stay at or before it
-      if (s.replay_pending && model.inflight(t, s.replay_fsn, pj.head)) {
-        limit = std::min<uint16_t>(limit, age(s.replay_fsn, pj.head));
-      }
+      // A replay in the cycle that retires the pending block is left open
+      if (s.replay_pending && !model.inflight(t, s.replay_fsn, pj.head)) return false;
       // Mostly blocks already chosen, sometimes blocks not sent yet
       uint16_t ia = issue_age(t, pj);
       if (bern(cfg.p_replay_ahead) && ia < limit) {
@@ -1566,6 +1612,93 @@ bool corner_mispredict_after_replay(Bench& b, int t, int variant) {
   return release_and_drain(b, t, mf);
 }
 
+// A mispredict at (f, k) below a pending replay (f, k') cancels the replay and f is not sent again.
+// With issue at f, issue passes f at once, also when the arbiter chooses f in the same cycle. With
+// issue before f, f is skipped when issue reaches it, unless a later replay at (f, j) replaces the skip.
+bool corner_mispredict_below_replay(Bench& b, int t, int variant) {
+  int shape = variant / 2 % 4;
+  bool predecode = variant % 2 == 1;
+  bool issue_at_f = shape < 2;
+  if (!fill_unsent(b, t, issue_at_f ? 5 : 2, issue_at_f ? 3 : 8)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t f = issue_at_f ? uint16_t(s.head + 2) : uint16_t(s.issue + 2);
+  Block blk = s.blocks.at(f);
+  if (blk.end_slot < blk.start_slot + 2) return b.fail("testbench: block too short for the case");
+  uint32_t k_replay = b.uniform(blk.start_slot + 2, blk.end_slot);
+  uint32_t k = b.uniform(blk.start_slot + 1, k_replay - 1);
+  b.hook = [&b, t, f, k_replay](Inputs& in) {
+    clear_inputs(in);
+    in.ex = redirect_at(b, t, KIND_REPLAY, f, k_replay);
+  };
+  if (!b.step()) return false;
+  if (!s.replay_pending || s.replay_fsn != f) return b.fail("testbench: replay not pending");
+  if (issue_at_f != (s.issue == f)) return b.fail("testbench: issue not where the case needs it");
+
+  // The mispredict, with the arbiter free to choose f in the same cycle for shape 1
+  bool choose = shape == 1;
+  b.hook = [&b, t, f, k, predecode, choose](Inputs& in) {
+    clear_inputs(in);
+    if (choose) in.stall[t] = false;
+    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, k);
+    if (predecode) {
+      in.pd = r;
+    } else {
+      in.ex = r;
+    }
+  };
+  uint64_t chosen_before = b.model.cov.replay_cancel_chosen;
+  if (!b.step()) return false;
+  if (choose && b.model.cov.replay_cancel_chosen == chosen_before) return b.fail("testbench: f not chosen with the mispredict");
+  if (choose && b.model.stage.valid) return b.fail("a block is presented after the cancelled choice");
+  if (issue_at_f && (s.replay_pending || s.issue != uint16_t(f + 1))) return b.fail("issue did not pass f");
+  if (!issue_at_f && !(s.replay_pending && s.replay_skip)) return b.fail("testbench: no skip of f");
+
+  // Shape 3: a later replay at (f, j) with j at or below k is older and replaces the skip
+  if (shape == 3) {
+    uint32_t j = b.uniform(blk.start_slot, k);
+    b.hook = [&b, t, f, j](Inputs& in) {
+      clear_inputs(in);
+      in.ex = redirect_at(b, t, KIND_REPLAY, f, j);
+    };
+    if (!b.step()) return false;
+    if (!s.replay_pending || s.replay_skip || s.replay_slot != j) return b.fail("replay did not replace the skip");
+    return release_and_drain(b, t, f);
+  }
+  b.forbid_valid = true;
+  b.forbid_tid = t;
+  b.forbid_fsn = f;
+  bool ok = release_and_drain(b, t, f);
+  b.forbid_valid = false;
+  return ok;
+}
+
+// A replay at or after a pending replay leaves it in force
+bool corner_younger_replay(Bench& b, int t, int variant) {
+  if (!fill_unsent(b, t, 5, 3)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t f = uint16_t(s.head + 1);
+  const Block& blk = s.blocks.at(f);
+  uint32_t k = b.uniform(blk.start_slot, blk.end_slot);
+  b.hook = [&b, t, f, k](Inputs& in) {
+    clear_inputs(in);
+    in.ex = redirect_at(b, t, KIND_REPLAY, f, k);
+  };
+  if (!b.step()) return false;
+  uint16_t g = variant % 2 == 0 ? f : uint16_t(f + 1 + variant / 2 % 2);
+  const Block& gb = s.blocks.at(g);
+  uint32_t j = g == f ? b.uniform(k, blk.end_slot) : b.uniform(gb.start_slot, gb.end_slot);
+  uint64_t kept = b.model.cov.replay_younger_kept;
+  b.hook = [&b, t, g, j](Inputs& in) {
+    clear_inputs(in);
+    in.ex = redirect_at(b, t, KIND_REPLAY, g, j);
+  };
+  if (!b.step()) return false;
+  if (b.model.cov.replay_younger_kept == kept || s.replay_fsn != f || s.replay_slot != k) {
+    return b.fail("a younger replay replaced the pending one");
+  }
+  return release_and_drain(b, t, uint16_t(f + 2));
+}
+
 // A block chosen in the cycle of its truncation goes out with its old end, and later sends carry the new one
 bool corner_choice_truncated(Bench& b, int t, int variant) {
   if (!fill_unsent(b, t, 1, 4)) return false;
@@ -1687,6 +1820,14 @@ bool test_corners(Bench& b) {
       for (int v = 0; v < 16; v++) {
         if (!corner_mispredict_after_replay(b, t, v)) return false;
       }
+      b.progress("mispredict below a pending replay slot");
+      for (int v = 0; v < 8; v++) {
+        if (!corner_mispredict_below_replay(b, t, v)) return false;
+      }
+      b.progress("replay at or after a pending replay");
+      for (int v = 0; v < 4; v++) {
+        if (!corner_younger_replay(b, t, v)) return false;
+      }
       b.progress("choice of a block in the cycle of its truncation");
       for (int v = 0; v < 4; v++) {
         if (!corner_choice_truncated(b, t, v)) return false;
@@ -1733,7 +1874,13 @@ bool test_corners(Bench& b) {
          require(b, "mispredict cancels a pending replay of a younger block", c.replay_cancel_younger) &&
          require(b, "mispredict at or after a pending replay in its block keeps it", c.replay_kept_same) &&
          require(b, "mispredict before a pending replay keeps it", c.replay_kept) &&
-         require(b, "block sent again from its own start slot after a cancelled replay", c.resent_own_start) &&
+         require(b, "mispredict below a pending replay with issue at f", c.replay_cancel_no_resend) &&
+         require(b, "choice of f cancelled by a mispredict below its pending replay", c.replay_cancel_chosen) &&
+         require(b, "skip of f set", c.skip_set) &&
+         require(b, "issue stepped past a skipped block", c.skip_stepped) &&
+         require(b, "skip replaced by an older replay", c.skip_replaced) &&
+         require(b, "replay at or after a pending replay", c.replay_younger_kept) &&
+         require(b, "replay in the cycle that chooses its pending block", c.replay_choice_cancelled) &&
          require(b, "block chosen in the cycle of its truncation", c.choice_truncated) &&
          require(b, "truncated block sent again", c.truncated_sent) &&
          require(b, "start beats an out-of-range predecode redirect", c.start_bad_pd) &&
