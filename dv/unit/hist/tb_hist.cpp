@@ -39,6 +39,7 @@ struct PipeBlock {
   uint64_t window = 0;
   int start_slot = 0;
   BlockPred pred;
+  int cslot[2] = {0, 0};
   HistCkpt ckpt;
 };
 
@@ -116,61 +117,58 @@ class Bench {
     return true;
   }
 
-  // Random s0 or s2 prediction of a block starting at slot s
-  BlockPred random_pred(uint64_t window, int s) {
+  // Random s0 or s2 prediction of a block starting at slot s, as the s2 walk can form it. Two
+  // conditionals end the block at the second, and a conditional before an unconditional end is not
+  // taken. The slots of the conditionals go to cslot.
+  BlockPred random_pred(uint64_t window, int s, int cslot[2]) {
     BlockPred p;
-    if (bern(cfg.p_l0_miss)) {
-      p.next_pc = ((window + 1) & kWindowMask) << 4;
+    cslot[0] = int(uniform(0, 15));
+    cslot[1] = int(uniform(0, 15));
+    p.next_pc = ((window + 1) & kWindowMask) << 4;
+    if (bern(cfg.p_l0_miss)) return p;
+    int kind = int(uniform(0, 9));
+    if (kind < 3) {
+      // Fall through, at most one conditional, not taken
+      p.hist_cnt = int(uniform(0, 1));
+      if (p.hist_cnt) cslot[0] = int(uniform(uint32_t(s), 15));
       return p;
     }
-    int kind = int(uniform(0, 9));
-    p.end_slot = int(uniform(uint32_t(s), 15));
     p.end_rvc = bern(0.4);
-    if (kind < 3) {
-      // Fall through with up to two not-taken conditionals
-      p.end_type = BR_NONE;
-      p.end_slot = 15;
-      p.end_rvc = false;
-      p.taken = false;
-      p.hist_cnt = int(uniform(0, 2));
-      p.hist_dir = 0;
-      p.next_pc = ((window + 1) & kWindowMask) << 4;
-    } else if (kind < 7) {
+    if (kind < 7) {
       p.end_type = BR_COND;
-      p.hist_cnt = int(uniform(1, 2));
+      p.end_slot = int(uniform(uint32_t(s), 15));
       p.taken = bern(0.6);
-      p.hist_dir = p.taken ? (1 << (p.hist_cnt - 1)) : 0;
-      p.next_pc = p.taken ? (rand64() & kPcMask) : (((window << 4) + p.end_slot + (p.end_rvc ? 1 : 2)) & kPcMask);
-      if (!p.taken && p.hist_cnt == 1) p.hist_cnt = 2;
-    } else {
-      static const int types[] = {BR_JAL, BR_JALR, BR_CALL, BR_RET, BR_ICALL};
-      p.end_type = types[uniform(0, 4)];
-      p.taken = true;
-      p.hist_cnt = int(uniform(0, 2));
-      p.hist_dir = 0;
-      p.next_pc = rand64() & kPcMask;
+      p.hist_cnt = p.end_slot > s && (!p.taken || bern(0.5)) ? 2 : 1;
+      if (p.hist_cnt == 1) {
+        // A single conditional ends the block only when taken
+        p.taken = true;
+        cslot[0] = p.end_slot;
+        p.hist_dir = 1;
+      } else {
+        cslot[0] = int(uniform(uint32_t(s), uint32_t(p.end_slot - 1)));
+        cslot[1] = p.end_slot;
+        p.hist_dir = p.taken ? 2 : 0;
+      }
+      p.next_pc = p.taken ? (rand64() & kPcMask)
+                          : (((window << 4) + uint64_t(p.end_slot) + (p.end_rvc ? 1 : 2)) & kPcMask);
+      return p;
     }
+    static const int types[] = {BR_JAL, BR_JALR, BR_CALL, BR_RET, BR_ICALL};
+    p.end_type = types[uniform(0, 4)];
+    p.end_slot = int(uniform(uint32_t(s), 15));
+    p.taken = true;
+    p.hist_cnt = p.end_slot > s ? int(uniform(0, 1)) : 0;
+    if (p.hist_cnt) cslot[0] = int(uniform(uint32_t(s), uint32_t(p.end_slot - 1)));
+    p.next_pc = rand64() & kPcMask;
     return p;
   }
 
-  // Conditional slots of a final prediction, sorted, the ending conditional last
-  void cond_fields(const BlockPred& p, int s, Ckpt& c) {
+  // Conditional fields of the checkpoint from the final prediction
+  static void cond_fields(const BlockPred& p, const int cslot[2], Ckpt& c) {
     c.cond_cnt = p.hist_cnt;
     c.cond_dir = p.hist_dir;
-    int end = p.end_slot;
-    if (p.hist_cnt == 2) {
-      int a = int(uniform(uint32_t(s), uint32_t(std::max(s, end - 1))));
-      int b = p.end_type == BR_COND ? end : int(uniform(uint32_t(a), uint32_t(end)));
-      if (b <= a) b = a + 1;
-      c.cond_slot[0] = a;
-      c.cond_slot[1] = std::min(b, 15);
-    } else if (p.hist_cnt == 1) {
-      c.cond_slot[0] = p.end_type == BR_COND ? end : int(uniform(uint32_t(s), uint32_t(end)));
-      c.cond_slot[1] = int(uniform(0, 15));
-    } else {
-      c.cond_slot[0] = int(uniform(0, 15));
-      c.cond_slot[1] = int(uniform(0, 15));
-    }
+    c.cond_slot[0] = cslot[0];
+    c.cond_slot[1] = cslot[1];
   }
 
   void reset_state() {
@@ -322,9 +320,12 @@ class Bench {
       if (!b.valid || redirect[t]) continue;
       BlockPred final_pred = b.pred;
       if (bern(cfg.p_override)) {
-        BlockPred p = random_pred(b.window, b.start_slot);
+        int cs[2];
+        BlockPred p = random_pred(b.window, b.start_slot, cs);
         if (p != b.pred) {
           final_pred = p;
+          b.cslot[0] = cs[0];
+          b.cslot[1] = cs[1];
           override_tid = t;
           top_->i_override_valid = 1;
           top_->i_override_tid = t;
@@ -342,7 +343,7 @@ class Bench {
       f.ckpt.hist = b.ckpt;
       f.start_slot = b.start_slot;
       f.end_slot = final_pred.end_slot;
-      cond_fields(final_pred, b.start_slot, f.ckpt);
+      cond_fields(final_pred, b.cslot, f.ckpt);
       f.ckpt.ras.top_valid = rng_() & 1;
       f.ckpt.ras.top = uint32_t(rng_() & 63);
       f.ckpt.ras.alloc = uint32_t(rng_() & 63);
@@ -368,7 +369,7 @@ class Bench {
         s0.tid = t;
         s0.window = next_window_[t];
         s0.start_slot = next_slot_[t];
-        s0.pred = random_pred(s0.window, s0.start_slot);
+        s0.pred = random_pred(s0.window, s0.start_slot, s0.cslot);
         s0.ckpt = ref[t].reg;
         top_->i_s0_valid = 1;
         top_->i_s0_tid = t;
