@@ -606,8 +606,10 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
     ApbOp& op = apb_.front();
     if (!op.access) {
       op.access = true;
+    } else if (!out.pready) {
+      // Wait state of the slave
+      if (++op.waits > 2) Fail("no PREADY in the access phase of an APB transfer to " + Hex(op.addr));
     } else {
-      if (!out.pready) Fail("o_pready low in an APB access phase");
       if (out.pslverr) Fail("PSLVERR on an access to " + Hex(op.addr));
       const std::function<void(uint32_t)> done = op.done;
       const uint32_t data = out.prdata;

@@ -157,6 +157,7 @@ class CoreModel : public Stimulus {
     uint32_t data = 0;
     std::function<void(uint32_t)> done;
     bool access = false;
+    unsigned waits = 0;
   };
 
   struct Snapshot {

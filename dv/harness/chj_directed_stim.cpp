@@ -133,7 +133,7 @@ struct SentRedirect {
   uint8_t kind = kRedirMispredict;
 };
 
-// APB master, one transfer every two cycles
+// APB master, one transfer every three cycles with the slave's wait state
 class Apb {
  public:
   using Done = std::function<void(uint32_t, bool, uint64_t)>;
@@ -160,7 +160,7 @@ class Apb {
   }
 
   void Observe(uint64_t now, const PortsOut& out) {
-    if (!access_) return;
+    if (!access_ || !out.pready) return;
     const Op op = ops_.front();
     ops_.pop_front();
     setup_done_ = false;

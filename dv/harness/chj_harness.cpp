@@ -173,7 +173,7 @@ class PortChecker {
 
   // Follow the mode from CTRL writes and STATUS reads
   void ObserveApb(const PortsIn& in, const PortsOut& out) {
-    if (!(in.psel && in.penable) || out.pslverr) return;
+    if (!(in.psel && in.penable && out.pready) || out.pslverr) return;
     if (in.pwrite && in.paddr == kRegCtrl) {
       const uint8_t request = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_req_;
       if (request != ctrl_req_ || (mode_certain_ && request != mode_)) mode_certain_ = false;
@@ -398,7 +398,7 @@ class PortChecker {
 };
 
 // Compare every output with the model, fetch payload only while valid
-std::string Compare(const PortsIn& in, const PortsOut& expected, const PortsOut& seen) {
+std::string Compare(const PortsIn& /*in*/, const PortsOut& expected, const PortsOut& seen) {
   std::ostringstream s;
   auto field = [&s](const char* name, uint64_t e, uint64_t v) {
     if (e != v && s.tellp() == 0) s << name << " expected " << Hex(e) << " seen " << Hex(v);
@@ -423,11 +423,10 @@ std::string Compare(const PortsIn& in, const PortsOut& expected, const PortsOut&
     field("o_pcl_req_asid", expected.pcl_req.asid, seen.pcl_req.asid);
     field("o_pcl_req_addr", expected.pcl_req.addr, seen.pcl_req.addr);
   }
+  // The APB outputs come from flops and are 0 outside the completing cycle, so every cycle counts
   field("o_pready", expected.pready, seen.pready);
-  if (in.psel && in.penable) {
-    field("o_pslverr", expected.pslverr, seen.pslverr);
-    if (in.rst_n) field("o_prdata", expected.prdata, seen.prdata);
-  }
+  field("o_pslverr", expected.pslverr, seen.pslverr);
+  field("o_prdata", expected.prdata, seen.prdata);
   if (s.tellp() != 0 && fetch_differs) {
     s << " (fetch expected " << (expected.fetch.valid ? "{" + FormatFetch(expected.fetch) + "}" : "none")
       << ", seen " << (seen.fetch.valid ? "{" + FormatFetch(seen.fetch) + "}" : "none") << ")";

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <sstream>
+#include <stdexcept>
 
 namespace chj {
 namespace {
@@ -154,6 +155,41 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.predecode_share = 0.2;
     k.context_change = 0.6;
     k.target_blocks = 6000;
+  } else if (test == "dense_redirects") {
+    // Bursts of redirects of every kind, type and source on both threads
+    k.shared_mode = true;
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.02;
+    k.branch_density = 0.2;
+    k.end_branch = 0.2;
+    k.start_rate = 0.002;
+    k.mispredict_rate = 0.05;
+    k.replay_rate = 0.02;
+    k.out_of_range = 0.1;
+    k.both_ports = 0.05;
+    k.both_threads = 0.05;
+    k.context_change = 0.1;
+    k.any_type = 0.6;
+    k.dense_burst = 0.01;
+    k.dense_burst_cycles = 40;
+    k.apb_rate = 0.01;
+    k.target_blocks = 15000;
+    k.target_both_threads = 50;
+  } else if (test == "registers") {
+    // Every register and PSLVERR case against the model, reset values, counters under traffic
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.15;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.apb_rate = 0.05;
+    k.apb_errors = true;
+    k.mode_change_rate = 0.0005;
+    k.register_sweep = true;
+    k.counter_sweeps = 6;
+    k.first_cycle_access = false;
+    k.target_blocks = 6000;
+    k.target_mode_changes = 1;
   } else if (test == "program") {
     // Program runs take their stimulus from the core model and keep the default knobs
   } else if (test == "soak") {
@@ -191,7 +227,7 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
 std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
-          "asid_reuse"};
+          "asid_reuse",  "dense_redirects", "registers"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
@@ -626,7 +662,7 @@ bool RandomStimulus::MakeRedirect(int tid, bool allow_junk, uint8_t kind, Redire
   r.fsn = b.fsn;
   r.slot = static_cast<uint8_t>(Range(low, b.end_slot));
   const uint64_t h = Hash(((b.pc >> 4) << 4) | r.slot);
-  r.type = Chance(0.8) ? StaticType(h) : static_cast<uint8_t>(Range(0, 6));
+  r.type = Chance(knobs_.any_type) ? static_cast<uint8_t>(Range(0, 6)) : StaticType(h);
   return true;
 }
 
@@ -708,6 +744,33 @@ void RandomStimulus::DriveRedirects(PortsIn& in) {
     }
   }
 
+  // Dense bursts: a redirect of some kind and source in nearly every cycle
+  if (dense_left_ == 0 && Chance(knobs_.dense_burst)) {
+    dense_left_ = knobs_.dense_burst_cycles;
+    ++dense_bursts_;
+  }
+  if (dense_left_ > 0) {
+    --dense_left_;
+    const int tid = active[Range(0, count - 1)];
+    const int pick = static_cast<int>(Range(0, 9));
+    RedirectIn r;
+    if (pick < 4 && !in.pd_redirect.valid) {
+      if (MakeRedirect(tid, true, kRedirMispredict, r)) in.pd_redirect = r;
+    } else if (pick < 7 && !in.ex_redirect.valid) {
+      if (MakeRedirect(tid, true, kRedirMispredict, r)) in.ex_redirect = r;
+    } else if (pick < 9 && !in.ex_redirect.valid) {
+      if (MakeRedirect(tid, true, kRedirReplay, r)) in.ex_redirect = r;
+    }
+    if (count == 2 && Chance(0.3)) {
+      const int other = tid == active[0] ? active[1] : active[0];
+      RedirectIn& port = in.pd_redirect.valid ? in.ex_redirect : in.pd_redirect;
+      const bool execute = &port == &in.ex_redirect;
+      if (!port.valid && MakeRedirect(other, true, execute && Chance(0.3) ? kRedirReplay : kRedirMispredict, r)) {
+        port = r;
+      }
+    }
+  }
+
   if (Chance(knobs_.mispredict_rate)) {
     const int tid = active[Range(0, count - 1)];
     const bool predecode = Chance(knobs_.predecode_share);
@@ -757,8 +820,8 @@ void RandomStimulus::PlanWinner(int tid, const PortsIn& in) {
 }
 
 void RandomStimulus::DriveApb(PortsIn& in) {
-  // Access phase of the transfer set up last cycle
-  if (apb_phase_ == ApbPhase::kSetup) {
+  // Access phase of the transfer set up earlier, held until PREADY completes it
+  if (apb_phase_ == ApbPhase::kSetup || apb_phase_ == ApbPhase::kAccess) {
     in.psel = true;
     in.penable = true;
     in.pwrite = apb_write_;
@@ -795,6 +858,20 @@ void RandomStimulus::DriveApb(PortsIn& in) {
     start = true;
     apb_addr_ = kRegStatus;
     last_status_poll_ = cycle_;
+  } else if (!script_.empty() && !(script_.front().addr == kRegCtrl && script_.front().write && mode_pending_ &&
+                                   script_.front().expect_err != 1)) {
+    // Scripted register access
+    start = true;
+    script_op_ = script_.front();
+    script_.pop_front();
+    script_active_ = true;
+    apb_write_ = script_op_.write;
+    apb_addr_ = script_op_.addr;
+    apb_wdata_ = script_op_.data;
+    apb_strb_ = script_op_.strb;
+  } else if (knobs_.register_sweep && script_.empty() && counter_sweeps_done_ < knobs_.counter_sweeps &&
+             sweep_queued_ && !mode_pending_ && blocks_retired_ > 200) {
+    QueueCounterSweep();
   } else if (mode_write_due_ && hold_ready_low_ == 0 && !mode_pending_) {
     start = true;
     apb_write_ = true;
@@ -971,6 +1048,7 @@ void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
     return;
   }
   in.rst_n = true;
+  if (knobs_.register_sweep && !sweep_queued_) QueueRegisterSweep();
 
   if (since_reset_ == 0 && knobs_.first_cycle_access) {
     DriveFirstCycle(in);
@@ -1028,8 +1106,12 @@ void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
 }
 
 void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
-  if (!(in.psel && in.penable)) return;
+  if (!(in.psel && in.penable && out.pready)) return;
   if (apb_phase_ == ApbPhase::kAccess) apb_phase_ = ApbPhase::kIdle;
+  if (script_active_) {
+    script_active_ = false;
+    CheckScriptOp(script_op_, out);
+  }
   if (in.pwrite && in.paddr == kRegCtrl && !out.pslverr) {
     const uint8_t new_req = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_mode_req_;
     if (!mode_pending_ && new_req != mode_) {
@@ -1147,7 +1229,8 @@ void RandomStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& 
 }
 
 bool RandomStimulus::done() const {
-  return !in_reset_ && blocks_retired_ >= knobs_.target_blocks &&
+  return !in_reset_ && blocks_retired_ >= knobs_.target_blocks && counter_sweeps_done_ >= knobs_.counter_sweeps &&
+         (!knobs_.register_sweep || (sweep_queued_ && script_.empty() && !script_active_)) &&
          resets_done_ >= knobs_.mid_resets && mode_changes_done_ >= knobs_.target_mode_changes &&
          replay_rounds_done_ >= knobs_.replay_full_rounds &&
          start_block_end_done_ >= knobs_.target_start_block_end &&
@@ -1165,7 +1248,117 @@ std::string RandomStimulus::summary() const {
     << knobs_.target_start_block_end << ", starts in quiesce " << quiesce_starts_done_ << "/"
     << knobs_.target_quiesce_starts << ", two-thread redirects " << both_threads_done_ << "/"
     << knobs_.target_both_threads;
+  if (knobs_.dense_burst > 0) s << ", dense bursts " << dense_bursts_;
+  if (knobs_.register_sweep) {
+    s << ", register checks " << script_checks_ << ", counter sweeps " << counter_sweeps_done_ << "/"
+      << knobs_.counter_sweeps;
+  }
   return s.str();
+}
+
+// Every register after reset, every write and every PSLVERR case, in the reset walk and after it
+void RandomStimulus::QueueRegisterSweep() {
+  auto read = [this](uint16_t addr, int err, bool check, uint32_t value, uint32_t mask = 0xFFFFFFFF) {
+    ScriptOp op;
+    op.addr = addr;
+    op.expect_err = err;
+    op.expect_data = check;
+    op.data_value = value;
+    op.data_mask = mask;
+    script_.push_back(op);
+  };
+  auto write = [this](uint16_t addr, uint32_t data, uint8_t strb, int err) {
+    ScriptOp op;
+    op.write = true;
+    op.addr = addr;
+    op.data = data;
+    op.strb = strb;
+    op.expect_err = err;
+    script_.push_back(op);
+  };
+
+  // Reset values, read during the reset walk
+  read(kRegId, 0, true, 0x43484A01);
+  read(kRegCtrl, 0, true, 0x42C);
+  read(kRegStatus, 0, true, 0x08, 0x7F);
+  read(kRegFlush, 0, true, 0);
+  read(kRegErr, 0, true, 0);
+  read(kRegCntCtrl, 0, true, 0);
+  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, i != 6, 0);  // thread 0 starts in the walk
+  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
+
+  // Unmapped and unaligned offsets
+  static const uint16_t kUnmapped[] = {0x018, 0x01C, 0x0FC, 0x200, 0x204, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x102, 0x181};
+  for (uint16_t addr : kUnmapped) {
+    read(addr, 1, true, 0);
+    write(addr, 0xFFFFFFFF, 0xF, 1);
+  }
+
+  // Writes to read-only registers and counters, and to FLUSH
+  write(kRegId, 0, 0xF, 1);
+  write(kRegStatus, 0xFFFFFFFF, 0xF, 1);
+  for (int i = 0; i < 32; i += 5) {
+    write(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0x1234, 0xF, 1);
+    write(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0x1234, 0x1, 1);
+  }
+  write(kRegFlush, 0x1, 0xF, 1);
+  write(kRegFlush, 0x00070004, 0xF, 1);
+  read(kRegId, 0, true, 0x43484A01);
+  read(kRegStatus, 0, true, 0x08, 0x7F);
+
+  // CTRL fields with every strobe, the mode kept at 0, and refused mode requests
+  for (uint8_t strb = 0; strb < 16; ++strb) {
+    write(kRegCtrl, (0xFFFFF0FCu ^ (uint32_t(strb) << 8)) & ~3u, strb, 0);
+    read(kRegCtrl, 0, false, 0);
+  }
+  write(kRegCtrl, 0x00000F3E | 2u, 0xF, 1);
+  write(kRegCtrl, 0x3u, 0x1, 1);
+  write(kRegCtrl, 0x2u, 0xE, 0);  // byte 0 not strobed, so mode_req stays 0
+  write(kRegCtrl, 0x42C, 0xF, 0);
+  read(kRegCtrl, 0, true, 0x42C);
+
+  // ERR and CNT_CTRL with partial strobes
+  write(kRegErr, 0xFFFFFFFF, 0xE, 0);
+  write(kRegErr, 0xFFFFFFFF, 0x1, 0);
+  read(kRegErr, 0, false, 0);
+  write(kRegCntCtrl, 0x1, 0xF, 0);
+  read(kRegCntCtrl, 0, true, 0x1);
+  write(kRegCntCtrl, 0x3, 0xE, 0);
+  read(kRegCntCtrl, 0, true, 0x1);
+  write(kRegCntCtrl, 0x2, 0x1, 0);
+  read(kRegCntCtrl, 0, true, 0x0);
+  for (int i = 0; i < 28; i += 3) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, false, 0);
+  for (int i = 28; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
+  sweep_queued_ = true;
+}
+
+// Every counter of both threads, read while traffic runs
+void RandomStimulus::QueueCounterSweep() {
+  for (int t = 0; t < kThreads; ++t) {
+    for (int i = 0; i < 32; ++i) {
+      ScriptOp op;
+      op.addr = static_cast<uint16_t>((t == 0 ? kRegCntT0 : kRegCntT1) + 4 * i);
+      op.expect_err = 0;
+      op.expect_data = i >= 28;
+      op.counter_sweep_end = t == kThreads - 1 && i == 31;
+      script_.push_back(op);
+    }
+  }
+}
+
+void RandomStimulus::CheckScriptOp(const ScriptOp& op, const PortsOut& out) {
+  ++script_checks_;
+  std::ostringstream s;
+  if (op.expect_err >= 0 && static_cast<int>(out.pslverr) != op.expect_err) {
+    s << "APB " << (op.write ? "write" : "read") << " of 0x" << std::hex << op.addr << " gave PSLVERR "
+      << out.pslverr << ", the specification gives " << op.expect_err;
+  } else if (!op.write && (op.expect_data || op.expect_err == 1) &&
+             ((out.prdata ^ op.data_value) & op.data_mask) != 0) {
+    s << "APB read of 0x" << std::hex << op.addr << " returned 0x" << out.prdata << ", the specification gives 0x"
+      << op.data_value << " under mask 0x" << op.data_mask;
+  }
+  if (s.tellp() != 0) throw std::runtime_error("register check: " + s.str());
+  if (op.counter_sweep_end) ++counter_sweeps_done_;
 }
 
 }  // namespace chj

@@ -32,6 +32,9 @@ struct StimKnobs {
   double both_ports = 0.0;         // predecode and execute redirect of one thread in one cycle
   double both_threads = 0.0;       // redirects of both threads in one cycle, with two retires
   double context_change = 0.0;     // execute redirect with a new privilege level or ASID
+  double any_type = 0.2;           // share of in-range mispredicts with a type drawn from all seven
+  double dense_burst = 0.0;        // per-cycle chance to start a burst of a redirect in every cycle
+  int dense_burst_cycles = 40;     // length of such a burst
 
   // Errors and junk
   double retire_junk = 0.0;        // out-of-order or out-of-range retire records
@@ -42,6 +45,8 @@ struct StimKnobs {
   double apb_rate = 0.0;           // chance to start an APB transfer in an idle cycle
   double mode_change_rate = 0.0;   // chance per cycle to request a mode change when none is pending
   bool apb_errors = false;         // unmapped, read-only, FLUSH and refused CTRL writes
+  bool register_sweep = false;     // scripted reads and writes of every register and error case
+  int counter_sweeps = 0;          // reads of every counter of both threads under traffic
 
   // Directed scenarios
   int replay_full_rounds = 0;
@@ -173,6 +178,30 @@ class RandomStimulus : public Stimulus {
   bool mode_write_due_ = false;
   bool shared_requested_ = false;
   uint64_t walk_start_at_ = 0;
+
+  // Scripted register accesses with their expected outcome where it is fixed by the specification
+  struct ScriptOp {
+    bool write = false;
+    uint16_t addr = 0;
+    uint32_t data = 0;
+    uint8_t strb = 0;
+    int expect_err = -1;       // -1 unchecked, else PSLVERR
+    bool expect_data = false;
+    uint32_t data_value = 0;
+    uint32_t data_mask = 0xFFFFFFFF;
+    bool counter_sweep_end = false;
+  };
+  void QueueRegisterSweep();
+  void QueueCounterSweep();
+  void CheckScriptOp(const ScriptOp& op, const PortsOut& out);
+  std::deque<ScriptOp> script_;
+  bool script_active_ = false;
+  ScriptOp script_op_;
+  int counter_sweeps_done_ = 0;
+  uint64_t script_checks_ = 0;
+  bool sweep_queued_ = false;
+  int dense_left_ = 0;
+  uint64_t dense_bursts_ = 0;
 
   // APB transfer in progress
   ApbPhase apb_phase_ = ApbPhase::kIdle;
