@@ -171,10 +171,11 @@ is considered.
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
 done, or when a walk covering it ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
-``want[T]`` with ``count[T]`` at or below 15. The bound is 15 and not 14 because charges from
-before a window leave the count one at a time, so a thread that wants every cycle can be held at
-the bound but never below it, and the guarantee of 15 of any 32 slots needs the bound itself to
-count as urgent.
+``want[T]`` with ``count[T]`` at or below 16. Charges from before a window leave the count one at
+a time, so with one-cycle slots a thread that wants every cycle is held at the bound. The second
+cycle of the other thread's two-cycle write slot is not arbitrated, so a thread that has just
+become urgent can lose one more slot and fall one below the bound. The bound is therefore one
+above the guarantee of 15 of any 32 slots.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 
@@ -470,8 +471,8 @@ The control entry {1, tag_j, ctx, conf, u} is written only when it changed. When
 mispredicted and there is no provider or the provider is not the last table, the update takes a
 two-cycle write slot. Its first cycle reads the control entries of the longer tables (all four
 without a provider). In the second cycle the shortest table m with u = 0 takes the control entry
-{1, tag_m, ctx, 0, 0} and the retired target. If none has u = 0, each of them is written back
-with u cleared, which changes nothing, so such entries are not written.
+{1, tag_m, ctx, 0, 0} and the retired target. If none has u = 0, each of them has u = 1 and is
+written back with u cleared, so that a later allocation can take it.
 
 Return stacks
 -------------

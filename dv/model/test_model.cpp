@@ -104,7 +104,8 @@ class Bench {
     return in;
   }
 
-  // Run an APB transfer, setup then access; return the access cycle outputs
+  // Run an APB transfer: setup, the first access cycle with its wait state, then the
+  // completing cycle; return the completing cycle outputs
   PortsOut Apb(bool write, uint16_t addr, uint32_t data = 0, uint8_t strobe = 0xF) {
     PortsIn in = idle_;
     in.psel = true;
@@ -113,9 +114,14 @@ class Bench {
     in.pwdata = data;
     in.pstrb = write ? strobe : 0;
     const PortsOut setup = Step(in);
-    CHECK(setup.pready && !setup.pslverr, "setup phase");
+    CHECK(!setup.pready && !setup.pslverr && setup.prdata == 0, "setup phase");
     in.penable = true;
-    return Step(in);
+    const PortsOut wait = Step(in);
+    CHECK(!wait.pready && !wait.pslverr && wait.prdata == 0, "wait state");
+    const PortsOut done = Step(in);
+    CHECK(done.pready, "completing cycle");
+    CHECK(!write || done.prdata == 0, "no read data on a write");
+    return done;
   }
   uint32_t Read(uint16_t addr) { return Apb(false, addr).prdata; }
 
@@ -437,7 +443,11 @@ void TestAllocationAndLoop() {
   const uint64_t not_taken = cond.model_.cycle();
   cond.Step(cond.Retire(0, 2, 6, chj::kBrCond, false, 0, false));
   cond.Step(cond.Retire(0, 2, 15, chj::kBrNone, false, 0, true));
+
+  // The miss also allocates in TAGE, so the write takes a two-cycle slot
   cond.RunTo(not_taken + 4);
+  CHECK(!cond.model_.bim_row(cond_row).valid, "row still unwritten after the read cycle");
+  cond.RunTo(not_taken + 5);
   CHECK(cond.model_.bim_row(cond_row).ctr[0] == 1, "counter decremented to %u",
         cond.model_.bim_row(cond_row).ctr[0]);
   cond.RunTo(not_taken + 12);
@@ -496,7 +506,13 @@ void TestBlockWalk() {
   stage.ctx = ctx;
   stage.btb = response;
   chj::Meta meta;
-  chj::BlockPred pred = chj::PredPipe::FinalPrediction(stage, 5, &meta);
+  chj::Ckpt ckpt;
+  const chj::RasPred no_ras;
+  const auto respond = [&]() {
+    stage.tage = chj::TageTagged::Respond(stage.tage_read, stage.ctx, stage.bim_row, 8);
+  };
+  respond();
+  chj::BlockPred pred = chj::PredPipe::FinalPrediction(stage, 5, no_ras, &meta, &ckpt);
   CHECK(pred.taken && pred.end_slot == 6 && pred.next_pc == 0x600 && pred.hist_cnt == 1 &&
             pred.hist_dir == 1,
         "taken conditional");
@@ -510,7 +526,8 @@ void TestBlockWalk() {
   stage.bim_row.valid = true;
   stage.bim_row.ctx = ctx;
   stage.bim_row.ctr = {1, 0};
-  pred = chj::PredPipe::FinalPrediction(stage, 0, &meta);
+  respond();
+  pred = chj::PredPipe::FinalPrediction(stage, 0, no_ras, &meta, &ckpt);
   CHECK(!pred.taken && pred.end_slot == 9 && pred.end_rvc && pred.end_type == chj::kBrCond &&
             pred.next_pc == 0x1234A && pred.hist_cnt == 2 && pred.hist_dir == 0,
         "second not-taken conditional");
@@ -518,7 +535,8 @@ void TestBlockWalk() {
 
   // A row of another context reads the reset counters
   stage.bim_row.ctx.cid = 4;
-  pred = chj::PredPipe::FinalPrediction(stage, 0, &meta);
+  respond();
+  pred = chj::PredPipe::FinalPrediction(stage, 0, no_ras, &meta, &ckpt);
   CHECK(pred.taken && pred.end_slot == 6, "context mismatch is weakly taken");
 
   // Window carry of a not-taken end in the last halfword
@@ -530,7 +548,8 @@ void TestBlockWalk() {
   stage.pc = high;
   stage.btb = chj::Btb::Respond(row, high, ctx);
   stage.bim_row.ctx.cid = 3;
-  pred = chj::PredPipe::FinalPrediction(stage, 0, &meta);
+  respond();
+  pred = chj::PredPipe::FinalPrediction(stage, 0, no_ras, &meta, &ckpt);
   CHECK(!pred.taken && pred.end_slot == 15 && pred.next_pc == 0x12351, "carry into the window");
 }
 
@@ -630,16 +649,21 @@ void TestArbitration() {
   int contested = 0;
   int thread0_wins = 0;
   int urgent_wins = 0;
-  for (int i = 0; i < 60; ++i) {
+  int wanted1 = 0;
+  for (int i = 0; i < 80; ++i) {
     std::array<bool, 2> want{};
     for (int t = 0; t < 2; ++t) {
       const int occupancy = bench.model_.tail(t) - bench.model_.head(t);
       want[t] = bench.model_.started(t) && !bench.model_.recovering(t) &&
                 occupancy + bench.model_.pipe().Inflight(t) < 32;
     }
-    const bool urgent0 = bench.model_.credits(0) <= chj::kCreditMin;
-    const bool urgent1 = bench.model_.credits(1) <= chj::kCreditMin;
-    CHECK(bench.model_.credits(1) >= chj::kCreditMin || !want[1], "credits of thread 1");
+    const bool urgent0 = bench.model_.credits(0) <= chj::kUrgentBound;
+    const bool urgent1 = bench.model_.credits(1) <= chj::kUrgentBound;
+    // Hold thread 1 at 15 credits once it has wanted a slot for a whole window
+    wanted1 = want[1] ? wanted1 + 1 : 0;
+    CHECK(bench.model_.credits(1) >= chj::kCreditMin || wanted1 <= 32,
+          "credits of thread 1: cycle %d, %d and %d", i, bench.model_.credits(0),
+          bench.model_.credits(1));
     bench.Step();
     const bool owner0 = (bench.model_.arbiter().history(0) & 1) != 0;
     const bool owner1 = (bench.model_.arbiter().history(1) & 1) != 0;
