@@ -133,8 +133,12 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       return number;
     };
     if (key == "perf") {
-      if (value != "blocks" && value != "share") throw std::invalid_argument("perf wants blocks or share");
+      if (value != "blocks" && value != "share" && value != "mispredicts") {
+        throw std::invalid_argument("perf wants blocks, share or mispredicts");
+      }
       config.perf = value;
+    } else if (key == "ret_clean") {
+      config.ret_clean_after = static_cast<uint64_t>(need(1, 1e9));
     } else if (key == "reset") {
       config.reset_cycles = static_cast<uint64_t>(need(1, 1000));
     } else if (key == "start") {
@@ -347,7 +351,23 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   // Read the counters for the measurements
   bool all_started = true;
   for (int t = 0; t < thread_count_; ++t) all_started = all_started && threads_[t].started;
-  if (!config_.perf.empty() && all_started && !AllFinished() && now >= next_snapshot_) {
+  // Baseline of ret_mispredict once the warm-up has retired
+  if (config_.ret_clean_after > 0 && all_started && !ret_baseline_queued_) {
+    bool warm = true;
+    for (int t = 0; t < thread_count_; ++t) warm = warm && threads_[t].stats.retired >= config_.ret_clean_after;
+    if (warm) {
+      ret_baseline_queued_ = true;
+      for (int t = 0; t < thread_count_; ++t) {
+        QueueRead(CounterAddress(t, 12), [this, t](uint32_t value) {
+          ret_baseline_[t] = value;
+          if (t == thread_count_ - 1) ret_baseline_read_ = true;
+        });
+      }
+    }
+  }
+
+  if ((config_.perf == "blocks" || config_.perf == "share") && all_started && !AllFinished() &&
+      now >= next_snapshot_) {
     QueueSnapshot();
     next_snapshot_ = now + config_.snapshot_interval;
   }
@@ -1035,6 +1055,19 @@ void CoreModel::QueueFinalCheck() {
   expects.push_back({1, kCntInputsDropped, 0, "inputs_dropped"});
   for (const Expect& expect : expects) {
     QueueRead(CounterAddress(expect.tid, expect.index), [this, expect](uint32_t value) {
+      if (expect.index >= 7 && expect.index <= 12) final_counters_[expect.tid][expect.index] = value;
+      if (expect.index == 12 && config_.ret_clean_after > 0) {
+        if (!ret_baseline_read_) {
+          check_failures_.push_back("ret_mispredict was never read after the warm-up of " +
+                                    std::to_string(config_.ret_clean_after) + " instructions");
+        } else if (value != ret_baseline_[expect.tid]) {
+          check_failures_.push_back("ret_mispredict of thread " + std::to_string(expect.tid) + " rose from " +
+                                    std::to_string(ret_baseline_[expect.tid]) + " after the warm-up to " +
+                                    std::to_string(value));
+        } else {
+          std::printf("core: t%d ret_mispredict %u after the warm-up and at the end\n", expect.tid, value);
+        }
+      }
       if (value != static_cast<uint32_t>(expect.value)) {
         check_failures_.push_back("counter " + std::string(expect.name) + " of thread " + std::to_string(expect.tid) +
                                   " reads " + std::to_string(value) + ", the replayed stream gives " +
@@ -1126,6 +1159,21 @@ std::vector<std::string> CoreModel::report() const {
                                  : ", no two counter snapshots inside"));
   }
 
+  if (config_.perf == "mispredicts") {
+    // Counters 7 to 12 as read over APB at the end of the run
+    for (int t = 0; t < thread_count_; ++t) {
+      const auto& c = final_counters_[t];
+      auto rate = [](uint32_t miss, uint32_t total) {
+        return total ? Fixed(100.0 * miss / total, 2) + "%" : std::string("-");
+      };
+      std::ostringstream line;
+      line << "perf: " << threads_[t].name << " t" << t << " cond_mispredict " << c[10] << " of " << c[7] << " ("
+           << rate(c[10], c[7]) << ") ind_mispredict " << c[11] << " of " << c[8] << " (" << rate(c[11], c[8])
+           << ") ret_mispredict " << c[12] << " of " << c[9] << " (" << rate(c[12], c[9]) << ")";
+      lines.push_back(line.str());
+    }
+    return lines;
+  }
   if (config_.perf == "blocks") {
     double rate = 0;
     if (window_ok) {

@@ -57,6 +57,10 @@ struct CoreConfig {
 
   // Compare the event counters with the replayed stream at the end
   bool final_check = true;
+
+  // Require ret_mispredict to stay where it was once every thread has retired this many
+  // instructions (0 for no such check)
+  uint64_t ret_clean_after = 0;
 };
 
 // Parses "key=value,key=value" into the knobs. Throws std::invalid_argument.
@@ -248,6 +252,12 @@ class CoreModel : public Stimulus {
   uint64_t final_start_ = 0;
   std::vector<std::string> check_failures_;
   bool finished_ = false;
+
+  // Retired and mispredicted branch counters read at the end, and the warm-up read
+  std::array<std::array<uint32_t, 13>, kThreads> final_counters_{};
+  bool ret_baseline_queued_ = false;
+  bool ret_baseline_read_ = false;
+  std::array<uint32_t, kThreads> ret_baseline_{};
 };
 
 // Builds the core model from the command line when it holds --program; returns nullptr

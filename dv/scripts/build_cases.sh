@@ -26,6 +26,9 @@ PROGRAMS=(
   vcall_list_interleaved
   straddle
   hostile_alias
+  rvc_jalr_edge
+  call_leaf_loop
+  deep_calls
 )
 MEMORY_BASE=0x80000000
 MEMORY_BYTES=0x400000
