@@ -564,10 +564,10 @@ Storage
      - One ``chj_ram_1r1w`` of 64 x ``ftq_req_t`` (89 bits)
      - Instruction cache issue
    * - Checkpoints
-     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (277 bits), one per FTQ half
+     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (318 bits), one per FTQ half
      - Redirect of each thread
    * - Metadata
-     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (394 bits), by FTQ half and FSN bit 0
+     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (392 bits), by FTQ half and FSN bit 0
      - Two retire lanes
    * - Per-entry flops
      - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
@@ -578,10 +578,10 @@ s2 writes every array once per cycle. The checkpoints are banked by FTQ half so 
 threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
 retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
 
-The metadata is 394 bits per block. It holds only what training decides on or writes, and the
+The metadata is 392 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
-to be stored. The checkpoint is 277 bits, because ITTAGE indexes from the 64-bit path history
-directly and needs no folds. Together with the request array the FTQ holds about 49 Kbit.
+to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
+directly and needs no folds. Together with the request array the FTQ holds about 51 Kbit.
 
 
 Issue to the instruction cache
@@ -705,7 +705,8 @@ s2 records for each block: the thread's walk epoch, the context, the start PC, t
 summaries from s1, the bimodal index and row as read, and the first two conditional hits at or
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
-counter bit even past the end. The TAGE, ITTAGE and pre-computation fields are zero in this build.
+final TAGE direction of its slot even past the end. The TAGE and ITTAGE fields are the s1
+metadata of those tables. The pre-computation fields are zero in this build.
 
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
