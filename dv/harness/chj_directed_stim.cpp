@@ -1628,6 +1628,144 @@ class TwoThreadScenario : public Scenario {
   uint64_t inject_cycle_ = 0;
 };
 
+// Design review row 5: a redirect at (f, k) takes k's taken effect in the path history, whatever
+// the branch type at k. The expected history is formed here from f's checkpoint and compared with
+// the model's history after the repair; the design is compared with the model at the ports.
+class PathRepairScenario : public Scenario {
+ public:
+  PathRepairScenario(uint64_t seed, const BpuModel& model) : Scenario("path_repair", seed, model) {
+    base_ = 0xA3000 + (rng_() % 0x100) * 32;
+    Program& p = core_.thread(0).program;
+    p.rule = [this](uint64_t pc, Branch& b) { return Rule(pc, b); };
+    core_.retire_latency = 10;
+    core_.redirect_latency = 3 + rng_() % 4;
+  }
+
+ protected:
+  static constexpr int kTypes = 7;
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(W(0), 0), kUser, kAsidA);
+    bool covered = checked_[kBrIcall] >= 1 && checked_[kBrRet] >= 1;
+    for (int type : {int(kBrCond), int(kBrJal), int(kBrJalr)}) covered = covered && checked_[type] >= 2;
+    if (covered && core_.thread(0).retired_blocks >= 1500) finished_ = true;
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut&) override {
+    // The repair of a redirect accepted in cycle c is applied at the end of c+1
+    for (auto it = pending_.begin(); it != pending_.end();) {
+      if (it->due != now_) {
+        ++it;
+        continue;
+      }
+      const HistCkpt& seen = model_.hist(0).state;
+      if (seen.phr != it->expect.phr || seen.ptr != it->expect.ptr) {
+        Fail("history after the repair of a redirect at (" + std::to_string(it->fsn) + ", " +
+             std::to_string(it->slot) + ") of type " + std::to_string(it->type) + " to " + Hex(it->pc) +
+             ": path " + Hex(seen.phr) + " pointer " + std::to_string(seen.ptr) + ", expected path " +
+             Hex(it->expect.phr) + " pointer " + std::to_string(it->expect.ptr) + " from the checkpoint path " +
+             Hex(it->ckpt_phr));
+      }
+      ++checked_[it->type];
+      it = pending_.erase(it);
+    }
+
+    // Redirects of this cycle that the model accepted
+    for (const RedirectIn* r : {&in.pd_redirect, &in.ex_redirect}) {
+      if (!r->valid || (r->tid & 1) != 0 || r->kind != kRedirMispredict) continue;
+      const Ftq::Entry& e = model_.ftq_entry(0, r->fsn);
+      if (!e.redirected || e.redirect_slot != r->slot) continue;
+      Pending check;
+      check.due = now_ + 1;
+      check.fsn = r->fsn;
+      check.slot = r->slot;
+      check.type = r->type;
+      check.pc = r->pc;
+      check.ckpt_phr = e.ckpt.hist.phr;
+      check.expect = e.ckpt.hist;
+      int bits = 0;
+      for (int i = 0; i < e.ckpt.cond_cnt && i < kBranchSlots; ++i) {
+        if (e.ckpt.cond_slot[i] < r->slot) ++bits;
+      }
+      if (r->type == kBrCond) ++bits;
+      check.expect.ptr = static_cast<uint16_t>((check.expect.ptr + bits) & (kGhrLength - 1));
+      if (r->taken) check.expect.phr = (check.expect.phr << 2) | ((r->slot ^ r->pc) & 3U);
+      if (r->taken && r->type < kTypes) pending_.push_back(check);
+    }
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "repairs checked cond " << checked_[kBrCond] << " jal " << checked_[kBrJal] << " jalr "
+      << checked_[kBrJalr] << " call " << checked_[kBrCall] << " icall " << checked_[kBrIcall] << " ret "
+      << checked_[kBrRet];
+    return s.str();
+  }
+
+ private:
+  struct Pending {
+    uint64_t due = 0;
+    uint16_t fsn = 0;
+    uint8_t slot = 0;
+    uint8_t type = 0;
+    uint64_t pc = 0;
+    uint64_t ckpt_phr = 0;
+    HistCkpt expect;
+  };
+
+  uint64_t W(int i) const { return base_ + 3 * static_cast<uint64_t>(i); }
+
+  // A loop through an indirect jump with a period-3 target, a conditional that alternates, a jal,
+  // an indirect call and its return
+  bool Rule(uint64_t pc, Branch& b) {
+    const uint64_t window = PcWindow(pc);
+    const unsigned slot = PcSlot(pc);
+    if (window == W(0) && slot == 4) {
+      b.type = kBrJalr;
+      b.target = Pc(jalr_count_++ % 3 == 2 ? W(2) : W(1), 0);
+      return true;
+    }
+    if (window == W(1) && slot == 2) {
+      b.type = kBrCond;
+      b.taken = (cond_count_++ & 1) != 0;
+      b.target = Pc(W(1), 8);
+      return true;
+    }
+    if (window == W(1) && slot == 10) {
+      b.type = kBrJal;
+      b.target = Pc(W(3), 0);
+      return true;
+    }
+    if (window == W(2) && slot == 6) {
+      b.type = kBrIcall;
+      b.target = Pc(W(4), 0);
+      return true;
+    }
+    if (window == W(2) && slot == 8) {
+      b.type = kBrJal;
+      b.target = Pc(W(3), 0);
+      return true;
+    }
+    if (window == W(4) && slot == 2) {
+      b.type = kBrRet;
+      b.target = Pc(W(2), 8);
+      return true;
+    }
+    if (window == W(3) && slot == 12) {
+      b.type = kBrJal;
+      b.target = Pc(W(0), 0);
+      return true;
+    }
+    return false;
+  }
+
+  uint64_t base_ = 0;
+  uint64_t jalr_count_ = 0;
+  uint64_t cond_count_ = 0;
+  std::vector<Pending> pending_;
+  std::array<uint64_t, 8> checked_{};
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "straddle_mode_change") return std::unique_ptr<Scenario>(new StraddleScenario(seed, model));
   if (test == "bimodal_tenant") return std::unique_ptr<Scenario>(new BimodalScenario(seed, model));
@@ -1635,6 +1773,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "epoch_drop") return std::unique_ptr<Scenario>(new EpochScenario(seed, model));
   if (test == "start_same_cycle_block_end") return std::unique_ptr<Scenario>(new StartBlockEndScenario(seed, model));
   if (test == "two_thread_redirect_retire") return std::unique_ptr<Scenario>(new TwoThreadScenario(seed, model));
+  if (test == "path_repair") return std::unique_ptr<Scenario>(new PathRepairScenario(seed, model));
   return nullptr;
 }
 
@@ -1642,7 +1781,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
 
 std::vector<std::string> DirectedTestNames() {
   return {"straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
-          "two_thread_redirect_retire"};
+          "two_thread_redirect_retire", "path_repair"};
 }
 
 bool IsDirectedTest(const std::string& test) {

@@ -38,6 +38,14 @@ uint8_t StaticType(uint64_t h) {
   return h % 10 < 5 ? static_cast<uint8_t>(kBrCond) : static_cast<uint8_t>(2 + (h >> 8) % 5);
 }
 
+// A call, indirect call or return retires only where its block ends in it, because the return
+// stack pushed or popped for it there
+uint8_t InsideType(uint8_t type) {
+  if (type == kBrCall) return kBrJal;
+  if (type == kBrIcall || type == kBrRet) return kBrJalr;
+  return type;
+}
+
 }  // namespace
 
 bool KnobsForTest(const std::string& test, StimKnobs& k) {
@@ -331,7 +339,8 @@ void RandomStimulus::MakeRecords(int tid) {
         r.tid = static_cast<uint8_t>(tid);
         r.fsn = b.fsn;
         r.slot = static_cast<uint8_t>(s);
-        r.type = StaticType(h);
+        // Calls and returns end their block, so inside a block they retire as plain jumps
+        r.type = InsideType(StaticType(h));
         r.rvc = (h >> 16) & 1;
         r.taken = r.type == kBrCond ? Chance(0.5) : Chance(0.9);
         r.target = (r.type == kBrCond || r.type == kBrJal || r.type == kBrCall)
@@ -352,6 +361,7 @@ void RandomStimulus::MakeRecords(int tid) {
     r.rvc = (h >> 16) & 1;
     if (burst_active_) {
       r.type = static_cast<uint8_t>(2 + (h >> 8) % 5);
+      if (r.type != b.end_type) r.type = InsideType(r.type);
       r.taken = true;
       r.target = PoolPc();
     } else if (b.end_type != kBrNone) {
