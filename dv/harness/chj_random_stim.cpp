@@ -1338,7 +1338,7 @@ void RandomStimulus::QueueRegisterSweep() {
   write(kRegCntCtrl, 0x2, 0x1, 0);
   read(kRegCntCtrl, 0, true, 0x0);
   for (int i = 0; i < 28; i += 3) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, false, 0);
-  for (int i = 28; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
+  for (int i = 29; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
   sweep_queued_ = true;
 }
 
@@ -1349,7 +1349,7 @@ void RandomStimulus::QueueCounterSweep() {
       ScriptOp op;
       op.addr = static_cast<uint16_t>((t == 0 ? kRegCntT0 : kRegCntT1) + 4 * i);
       op.expect_err = 0;
-      op.expect_data = i >= 28;
+      op.expect_data = i >= 29;
       op.counter_sweep_end = t == kThreads - 1 && i == 31;
       script_.push_back(op);
     }

@@ -43,6 +43,9 @@ struct RetireRec {
   bool rvc = false;
   uint64_t start_pc = 0;
   int ctx = 0;
+  // Block-end record of a block whose end type in the FTQ is a call or an indirect call
+  bool ras_push = false;
+  bool block_end = false;
 };
 
 inline uint64_t return_address(uint64_t window, int slot, bool rvc) {
@@ -103,9 +106,10 @@ struct ThreadRas {
     s.depth = (s.depth - 1) & kQmask;
   }
 
-  // Committed stack update of one retired record; alloc_start is the allocation pointer at the start
-  // of the cycle
-  void retire(const RetireRec& r, uint32_t alloc_start) {
+  // Committed stack update of one retired record. The bottom follows the pushes of retired blocks,
+  // the committed stack the retired call instructions.
+  void retire(const RetireRec& r) {
+    if (r.ras_push) bottom = (bottom + 1) & kQmask;
     if (is_call(r.br_type)) {
       StackEntry& e = c[cdepth % kDepth];
       e.valid = true;
@@ -113,7 +117,6 @@ struct ThreadRas {
       e.ctx = r.ctx;
       cdepth = (cdepth + 1) & kQmask;
       if (cvalid < uint32_t(kDepth)) cvalid++;
-      if (((alloc_start - bottom) & kQmask) != 0) bottom = (bottom + 1) & kQmask;
     } else if (r.br_type == BR_RET) {
       cdepth = (cdepth - 1) & kQmask;
       if (cvalid > 0) cvalid--;
@@ -144,9 +147,8 @@ struct CycleIn {
 };
 
 inline void step(ThreadRas& t, int tid, const CycleIn& in) {
-  uint32_t alloc_start = t.s.alloc;
   for (int l = 0; l < 2; l++) {
-    if (in.rec[l].valid && in.rec[l].tid == tid) t.retire(in.rec[l], alloc_start);
+    if (in.rec[l].valid && in.rec[l].tid == tid) t.retire(in.rec[l]);
   }
   if (in.repair.valid) {
     // A restored top is live-tested before k's push or pop

@@ -34,6 +34,7 @@ struct Config {
   double p_both = 0.2;
   double w_call = 0.25, w_icall = 0.05, w_ret = 0.3;
   double p_extra_record = 0.3;
+  double p_call_as_jump = 0.03;
   bool thread1 = true;
   bool scripted = false;
   int share = 32;
@@ -81,6 +82,7 @@ struct Covers {
   uint64_t stale_restore = 0, retired_calls = 0, retired_rets = 0, both_lanes_same = 0, walks = 0;
   uint64_t max_live = 0, cvalid_full = 0, underflow = 0, expects = 0, lap_wraps = 0, top_cleared = 0;
   uint64_t pred_with_retire = 0;
+  uint64_t call_as_jump = 0;
 };
 
 class Bench {
@@ -203,6 +205,7 @@ class Bench {
     top_->i_tr_rvc = rng_() & 3;
     top_->i_tr_taken = rng_() & 3;
     top_->i_tr_block_end = rng_() & 3;
+    top_->i_tr_ras_push = rng_() & 3;
     top_->i_tr_ctx = rng_() & 0xfff;
     fill(top_->i_tr_target);
     fill(top_->i_tr_start_pc);
@@ -285,16 +288,17 @@ class Bench {
     // Records accepted in the previous cycle
     std::vector<RetireRec> recs = pending_recs_;
     pending_recs_.clear();
-    uint32_t tr_valid = 0, tr_tid = 0;
+    uint32_t tr_valid = 0, tr_tid = 0, tr_push = 0;
     for (size_t l = 0; l < recs.size(); l++) {
       const RetireRec& r = recs[l];
       tr_valid |= 1u << l;
       tr_tid |= uint32_t(r.tid) << l;
+      tr_push |= uint32_t(r.ras_push) << l;
       set_lane(top_->i_tr_slot, int(l), 4, r.slot);
       set_lane(top_->i_tr_type, int(l), 3, r.br_type);
       set_lane(top_->i_tr_rvc, int(l), 1, r.rvc);
       set_lane(top_->i_tr_taken, int(l), 1, r.br_type != BR_NONE && r.br_type != BR_COND ? 1 : rng_() & 1);
-      set_lane(top_->i_tr_block_end, int(l), 1, r.br_type != BR_NONE && r.br_type != BR_COND ? 1 : rng_() & 1);
+      set_lane(top_->i_tr_block_end, int(l), 1, r.block_end);
       set_lane(top_->i_tr_ctx, int(l), kCtxW, r.ctx);
       set_lane(top_->i_tr_start_pc, int(l), kPcW, r.start_pc);
       for (int t = 0; t < kThreads; t++) in[t].rec[l] = r;
@@ -304,6 +308,7 @@ class Bench {
     }
     top_->i_tr_valid = tr_valid;
     top_->i_tr_tid = tr_tid;
+    top_->i_tr_ras_push = tr_push;
     if (recs.size() == 2 && recs[0].tid == recs[1].tid) cov.both_lanes_same++;
 
     // Repairs of the previous cycle's redirects
@@ -355,6 +360,13 @@ class Bench {
           r.br_type = b.end_type;
           r.slot = b.end_slot;
           r.rvc = b.rvc;
+          r.ras_push = is_call(b.end_type);
+          r.block_end = true;
+          // A predicted call that turns out to be a jump to the same target keeps its push
+          if (r.ras_push && bern(cfg.p_call_as_jump)) {
+            r.br_type = b.end_type == BR_CALL ? BR_JAL : BR_JALR;
+            cov.call_as_jump++;
+          }
           ftq[t].pop_front();
           if (cfg.scripted) retire_budget[t]--;
         }
@@ -525,9 +537,8 @@ class Bench {
     if (in.repair.valid && in.repair.restore && in.repair.ckpt.ras.top_valid) {
       // A restored top that retired pushes left behind
       ThreadRas probe = ref[t];
-      uint32_t alloc_start = probe.s.alloc;
       for (int l = 0; l < 2; l++) {
-        if (in.rec[l].valid && in.rec[l].tid == t) probe.retire(in.rec[l], alloc_start);
+        if (in.rec[l].valid && in.rec[l].tid == t) probe.retire(in.rec[l]);
       }
       probe.s = in.repair.ckpt.ras;
       if (!probe.live(in.repair.ckpt.ras.top)) cov.stale_restore++;
@@ -740,6 +751,7 @@ struct Program {
 void directed(Bench& b) {
   b.cfg.scripted = true;
   b.cfg.p_override = 0;
+  b.cfg.p_call_as_jump = 0;
 }
 
 // Design-review row 2: a call's push retires while it is the top, then a leaf is called n times
@@ -957,7 +969,8 @@ bool test_random(Bench& b) {
          need(b, b.cov.preds_queue, "queue prediction") && need(b, b.cov.preds_committed, "committed prediction") &&
          need(b, b.cov.starts_restore, "start restore") && need(b, b.cov.starts_keep, "start keep") &&
          need(b, b.cov.both_lanes_same, "two records of one thread") &&
-         need(b, b.cov.pred_with_retire, "prediction beside a retire");
+         need(b, b.cov.pred_with_retire, "prediction beside a retire") &&
+         need(b, b.cov.call_as_jump, "pushed call retired as a jump");
 }
 
 bool test_random_deep(Bench& b) {

@@ -39,6 +39,7 @@ module tb_ras
     input logic [RETIRE_LANES-1:0]                        i_tr_block_end,
     input logic [RETIRE_LANES-1:0][            CTX_W-1:0] i_tr_ctx,
     input logic [RETIRE_LANES-1:0][             PC_W-1:0] i_tr_start_pc,
+    input logic [RETIRE_LANES-1:0]                        i_tr_ras_push,
     input logic [RETIRE_LANES-1:0][$bits(train_rec_t)-1:0] i_tr_fill,
 
     // Walker
@@ -93,6 +94,7 @@ module tb_ras
       train_rec[l].meta.ctx = ctx_t'(i_tr_ctx[l]);
       train_rec[l].meta.start_pc = i_tr_start_pc[l];
       train_rec[l].start_slot = pc_slot(i_tr_start_pc[l]);
+      train_rec[l].ras_push = i_tr_ras_push[l];
     end
   end
 
