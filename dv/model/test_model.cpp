@@ -1158,6 +1158,74 @@ void TestReturnStackLimits() {
   CHECK(!chj::ReturnStack::Predict(stack, other).valid, "another context never reads an entry");
 }
 
+// A mispredict below a pending replay slot with issue at f: f is not sent again
+void TestReplayBelowMispredict() {
+  std::printf("mispredict below a pending replay\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x4000));
+  bench.RunTo(kWalkEnd + 14);
+  CHECK(bench.model_.issue(0) > 4, "block 3 already sent, issue %u", bench.model_.issue(0));
+  const uint64_t replay = bench.model_.cycle();
+  bench.Step(bench.Replay(0, 3, 9));
+  CHECK(bench.model_.issue(0) == 3 && bench.model_.ftq().thread(0).replay_valid, "pending (3, 9)");
+  bench.Step(bench.Mispredict(0, 3, 4, chj::kBrCond, true, 0x9000));
+  CHECK(bench.model_.issue(0) == 4 && bench.model_.tail(0) == 4 &&
+            !bench.model_.ftq().thread(0).replay_valid,
+        "replay cancelled, issue %u", bench.model_.issue(0));
+  bench.RunTo(replay + 12);
+  const Bench::Fetched* next = nullptr;
+  for (const auto& fetched : bench.fetch_) {
+    if (fetched.cycle <= replay) continue;
+    CHECK(fetched.fetch.fsn != 3, "block 3 presented again in cycle %llu",
+          static_cast<unsigned long long>(fetched.cycle));
+    if (next == nullptr) next = &fetched;
+  }
+  CHECK(next != nullptr && next->fetch.fsn == 4 && next->fetch.pc == 0x9000 &&
+            next->cycle == replay + 1 + 6,
+        "next request is block 4 at the new PC");
+
+  // A second replay at or after a pending one leaves it in force
+  const uint64_t again = bench.model_.cycle();
+  bench.RunTo(again + 4);
+  const uint16_t f = static_cast<uint16_t>(bench.model_.issue(0) - 2);
+  bench.Step(bench.Replay(0, f, 2));
+  bench.Step(bench.Replay(0, f, 6));
+  CHECK(bench.model_.ftq().thread(0).replay_slot == 2 && bench.Read(CounterAddr(0, chj::kCntRedirReplay)) == 3,
+        "older pending replay kept, both counted");
+}
+
+// One wait state: outputs from flops in a + 1, the next access cycle starts a new access
+void TestApbWaitState() {
+  std::printf("APB wait state\n");
+  Bench bench;
+  bench.Reset();
+  PortsIn in = bench.idle_;
+  in.psel = true;
+  in.penable = true;
+  in.paddr = 0x000;
+  const PortsOut first = bench.Step(in);
+  CHECK(!first.pready && first.prdata == 0, "first access cycle in cycle 0 waits");
+  in.paddr = 0x020;  // ignored in the completing cycle
+  const PortsOut done = bench.Step(in);
+  CHECK(done.pready && done.prdata == chj::kBpuId && !done.pslverr, "ID in the completing cycle");
+  const PortsOut next_first = bench.Step(in);
+  CHECK(!next_first.pready, "access cycle after a + 1 starts a new access");
+  const PortsOut error = bench.Step(in);
+  CHECK(error.pready && error.pslverr && error.prdata == 0, "unmapped offset");
+  in.psel = false;
+  in.penable = false;
+  const PortsOut idle = bench.Step(in);
+  CHECK(!idle.pready && !idle.pslverr && idle.prdata == 0, "idle cycle");
+
+  // A CTRL write in first access cycle a sets quiesce from a + 1
+  bench.RunTo(kWalkEnd + 4);
+  const uint64_t a = bench.model_.cycle() + 1;
+  bench.Apb(true, kAddrCtrl, 0x42D);
+  const auto walks = bench.Events(EventKind::kWalkStarted);
+  CHECK(walks.size() == 1 && walks[0].cycle == a + 1, "mode-change walk starts in a + 1");
+}
+
 }  // namespace
 
 int main() {
@@ -1177,6 +1245,8 @@ int main() {
   TestTargetPriority();
   TestCallReturn();
   TestReturnStackLimits();
+  TestReplayBelowMispredict();
+  TestApbWaitState();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
