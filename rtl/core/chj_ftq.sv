@@ -123,6 +123,7 @@ module chj_ftq
   slot_t        [ NUM_THREADS-1:0]                   replay_slot;
   logic         [ NUM_THREADS-1:0]                   pres_of_thread;
   logic         [ NUM_THREADS-1:0]                   withdraw;
+  logic         [ NUM_THREADS-1:0]                   issue_skip;
   logic         [ NUM_THREADS-1:0]                   thread_wr;
   logic         [ NUM_THREADS-1:0]                   thread_retiring;
 
@@ -279,6 +280,7 @@ module chj_ftq
         .i_pres_valid      (pres_of_thread[t]),
         .i_pres_fsn        (pres_fsn_r),
         .o_withdraw        (withdraw[t]),
+        .o_issue_skip      (issue_skip[t]),
         .i_wr              (thread_wr[t]),
         .o_head            (head[t]),
         .o_issue           (issue[t]),
@@ -744,7 +746,7 @@ module chj_ftq
       past_fetch_hold_r  <= 1'b0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (choose_valid && i_cache_grant_tid == tid_t'(t)) begin
+        if ((choose_valid && i_cache_grant_tid == tid_t'(t)) || issue_skip[t]) begin
           seq_valid_r[t] <= 1'b1;
           seq_fsn_r[t]   <= issue[t];
         end

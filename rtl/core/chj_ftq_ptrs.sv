@@ -44,6 +44,7 @@ module chj_ftq_ptrs
     input  logic  i_pres_valid,
     input  fsn_t  i_pres_fsn,
     output logic  o_withdraw,
+    output logic  o_issue_skip,
     input  logic  i_wr,
 
     // Pointers
@@ -114,7 +115,6 @@ module chj_ftq_ptrs
   logic                        pd_behind_issue;
   logic                        ex_behind_issue;
   logic                        ex_at_issue;
-  logic                        pd_cancels_pending;
   logic                        ex_cancels_pending;
   logic                        pd_behind_pres;
   logic                        ex_behind_pres;
@@ -255,11 +255,11 @@ module chj_ftq_ptrs
   assign pending_offset = ftq_cnt_t'(pending_fsn_r - head_r);
   assign pending_at_issue = pending_r && pending_fsn_r == issue_r;
   assign pending_freed = pending_r && pending_fsn_r - head_r < fsn_t'(freed);
-  assign pd_cancels_pending = pending_offset > pd_offset
-      || (pending_offset == pd_offset && pending_slot_r > i_pd_redirect.slot);
   assign ex_cancels_pending = pending_offset > ex_offset
       || (pending_offset == ex_offset && pending_slot_r > i_ex_redirect.slot);
-  assign pending_cancel = o_mispredict && (pd_wins ? pd_cancels_pending : ex_cancels_pending);
+  // A mispredict in the pending block itself drops the block below instead of cancelling
+  assign pending_cancel = o_mispredict && (pd_wins ? pending_offset > pd_offset
+      : pending_offset > ex_offset);
 
   // Drop the rest of the pending block when the mispredict lies below the replay slot
   // The core already holds that block up to the replay slot, so nothing of it is sent again. At
@@ -334,6 +334,9 @@ module chj_ftq_ptrs
       pending_slot_nxt = target_slot;
       pending_skip_nxt = 1'b0;
     end
+    if (!pending_nxt) begin
+      pending_skip_nxt = 1'b0;
+    end
   end
 
   // Track the last retired slot of the head block
@@ -377,6 +380,7 @@ module chj_ftq_ptrs
   end
 
   assign o_replay_pending = pending_at_issue && !pending_skip_r;
+  assign o_issue_skip     = skip_at_issue;
   assign o_replay_slot    = pending_slot_r;
   assign o_head           = head_r;
   assign o_issue          = issue_r;
