@@ -8,8 +8,11 @@ model, which was written from the specification by someone who had not read the 
 RTL and the model disagree, the specification decides which one is fixed. The program tests also
 take the committed path from Spike, and the trace library is checked against objdump.
 
-Only the FTQ has a testbench of its own, because its squash, replay and retire rules are the
-easiest to get wrong and the hardest to reach from the top. The RAM wrappers, the primitives and
+Three units have a testbench of their own: the FTQ, the history unit and the return stacks.
+Their squash, replay, repair and retire rules are the easiest to get wrong and the hardest to
+reach from the top, and an error in them shows at the ports only much later. Each unit testbench
+drives the unit alone from C++ on Verilator and checks it against a scoreboard of its own, written
+from the specification independently of the reference model. The RAM wrappers, the primitives and
 the trace library have small unit tests.
 
 Reference model
@@ -43,6 +46,11 @@ values worked out by hand from the specification:
 * errors and registers,
 * a mode change and shared mode.
 
+After every repair the model also compares its repaired history and return stack with a replay
+of what the surviving blocks contributed since the restored checkpoint
+(``dv/model/chj_repair_check.h``), so every top-level and program test checks that each redirect
+restores them exactly.
+
 Top-level harness
 -----------------
 
@@ -53,7 +61,13 @@ the stimulus, applies them to the design and to the model and compares these out
 
 * ``o_fetch_valid``, and the whole fetch payload while it is valid,
 * ``o_pcl_req_valid``, and the pre-computation request while it is valid,
-* ``o_pready`` in every cycle, and ``o_pslverr`` and ``o_prdata`` in every access phase.
+* ``o_pready``, ``o_pslverr`` and ``o_prdata`` in every cycle, because all three come from
+  flops and are 0 outside the completing cycle of an access.
+
+Every APB master of the harness (random stimulus, directed scenarios, core model) holds an
+access until ``o_pready`` completes it, so each transfer takes a setup cycle, the wait state and
+the completing cycle. A master that sees no ``o_pready`` within two access cycles fails the
+test.
 
 Beside the comparison, a port checker follows each thread from the ports alone. It fails the
 test when a thread transfers a block out of FSN order, when a new block does not start where the
@@ -127,6 +141,9 @@ Program                        Content
 ``vcall_list_interleaved``     The same with interleaved types
 ``straddle``                   4-byte jumps that straddle a 32-byte fetch window
 ``hostile_alias``              Branches that alias in every predictor table
+``rvc_jalr_edge``              A compressed indirect call (``c.jalr``) and a compressed return (``c.jr ra``) in the last halfword of a window, and a 4-byte indirect call and return across the window end
+``call_leaf_loop``             Tight loops around one-block leaves, so call and return blocks follow each other, then a call whose callee calls a leaf. It leaves ``main`` by a jump, so no return runs only once
+``deep_calls``                 Call chains 20 to 70 deep with a data-dependent branch before every call, a leaf call after every return, and one leaf called 40 times after a call
 =============================  =================================================================
 
 The core model stands for the instruction cache, the core and the load pipeline:
@@ -151,6 +168,10 @@ The core model stands for the instruction cache, the core and the load pipeline:
 * At the end it reads the redirect, retire and mispredict counters of each thread and compares
   them with its own counts from the replayed stream, and checks that ``errors``,
   ``inputs_dropped`` and the input error flags in ERR read 0.
+* With ``ret_clean=N`` it reads ``ret_mispredict`` of each thread once every thread has retired N
+  instructions, and fails the run when the counter reads more at the end.
+* With ``perf=mispredicts`` it prints the final counters 7 to 12 of each thread as one ``perf:``
+  line: retired and mispredicted conditional branches, jalr and indirect calls, and returns.
 
 Measured targets
 ----------------
@@ -163,6 +184,7 @@ Target                                        Run                               
 ============================================  ====================================  ===================================================================================
 At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``                  ``loop_kernel`` on thread 0 in single-thread mode, cache always ready. Committed-path blocks transferred per cycle over the steady part of the run (the first and last 100 blocks left out)
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
+Mispredictions per program (no target)       ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
 Pre-computation cuts indirect mispredictions  not built                             ``vcall`` programs with ``pce_en`` 1 and 0, ``ind_mispredict`` counters compared (planned)
 Partitioned thread 0 stream bit-identical     not built                             Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared (planned)
 ============================================  ====================================  ===================================================================================
@@ -262,14 +284,137 @@ not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_te
      - Verilator random initial state, then reset and traffic in both modes
      - 10, 11, 12
    * - ``corners``
-     - A replay of a block not yet sent, a mispredict below a pending replay slot, a block chosen
+     - A replay of a block not yet sent, a mispredict after a pending replay, a block chosen
        in the cycle of its truncation, a start over an out-of-range predecode redirect, retire of
-       blocks never sent, and four dropped inputs in one cycle, each with a cover point
+       blocks never sent, and four dropped inputs in one cycle, each with a cover point. A
+       mispredict at (f, k) below a pending replay (f, k') from both sources: with issue at f,
+       also when the arbiter chooses f in the same cycle (the choice is cancelled, nothing is
+       presented, f is never presented again), and with issue before f (f is skipped when issue
+       reaches it, or sent from j after a later replay at (f, j)). Replays at or after a pending
+       replay, which leave it in force
      - 14
    * - ``soak``
      - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
        wrapped their FSN counters, with the corner stimulus of ``corners`` switched in at random
      - 13
+
+History testbench
+~~~~~~~~~~~~~~~~~
+
+``dv/unit/hist`` drives ``chj_hist`` alone (``tb_hist.sv``, ``tb_hist.cpp``) against its own
+scoreboard (``hist_model.h``), which keeps the 512-bit buffer, the pointer, the path history and
+the folds of each thread by the rules of "Histories and repair". The testbench models the
+prediction stages around the unit: one s0 update per cycle, overrides in s2 with the block's s0
+checkpoint, an FTQ list of written blocks with their checkpoints, retire from its head, and
+mispredict and start repairs in the cycle after their redirect, with the recovering thread kept
+out of s0. Predictions and checkpoints take only the shapes that the s2 walk can form (two
+conditionals end the block at the second). Every input that is not valid carries random bits.
+In every cycle ``o_hist`` of both threads is compared with the scoreboard, and the six folds of
+each table are compared with a fold computed from scratch over the scoreboard's buffer. The
+scoreboard's own folds are checked against the same computation, so a stimulus that broke the
+buffer bound would fail too. Each test fails when one of its cover points is not reached. ``make
+test-hist`` runs every line of ``dv/unit/hist/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - ``fold_stream``
+     - s0 updates alone, thread 0 and then both threads, until the pointer has wrapped
+     - 1
+   * - ``override``
+     - Overrides of both threads at a high rate
+     - 2
+   * - ``repair``
+     - Dense mispredicts of every branch type at every slot of in-flight blocks, conditionals
+       below and at or above k, repairs of both threads in one cycle, and an s0 update or an
+       override of one thread beside a repair of the other
+     - 3
+   * - ``start``
+     - Starts with a block in flight (head checkpoint restored) and with nothing in flight (state
+       kept)
+     - 4
+   * - ``path_repair``
+     - Design-review row 5: taken redirects at k with a jalr, a jal, an indirect call, a return, a
+       call and a conditional. The path history after the repair is also checked against the
+       checkpoint shifted by two with ``k[1:0] ^ new_pc[1:0]``
+     - 5
+   * - ``two_threads``
+     - Redirects of both threads in one cycle at a high rate
+     - 6
+   * - ``reset_mid``
+     - Five resets in mid-traffic, the state all zero after each
+     - 7
+   * - ``random_init``
+     - Verilator random initial state, then reset and traffic
+     - 8, 9
+   * - ``soak``
+     - 300,000 cycles in six phases of changing rates with a reset in between
+     - 10
+
+Return-stack testbench
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ras`` drives ``chj_ras`` alone (``tb_ras.sv``, ``tb_ras.cpp``) against its own
+scoreboard (``ras_model.h``) of the committed stack, the speculative queue, the bottom and the
+live test of "Return stacks". The testbench models s0 to s2 with the live limit (live entries
+plus blocks in s1 and s2 at most 30) and the FTQ share, an FTQ list of written blocks with their
+return-stack checkpoints, retire records one cycle after acceptance (lane 0 first, block-end
+records marked when their block pushed, some conditional records inside blocks, and now and then
+a pushed call that retires as a jump), mispredict repairs with a push or a pop at k and the
+thread's context register of the repair cycle, starts, context changes and clean walks. The
+record fields that the unit does not use carry random bits. In every cycle ``o_ckpt`` and
+``o_live`` of both threads are compared with the scoreboard, and ``o_s2_pred`` in every cycle with
+an s2 block. The directed tests also check each return against the return address of the program
+they run, so a rule of the specification that mispredicts a return of a correct program fails
+too. ``make test-ras`` runs every line of ``dv/unit/ras/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - ``row2_leaf``
+     - Design-review row 2: a call whose push retires while it is the top, a leaf called 40 times
+       (and 70 times, past the lap of the queue pointers), then the return, on both threads
+     - 1
+   * - ``row2_repair``
+     - Design-review row 2 with a mispredict pending: block B is written while the call's entry
+       is live, the call retires, up to 28 leaf calls follow, and a mispredict at B restores a
+       checkpoint whose top is no longer live (with no effect, a call or an indirect call at k)
+     - 2
+   * - ``back_to_back``
+     - Design-review row 4 at the unit: a call block in s2 and its callee's return block in s2 in
+       the next cycle, 200 times per thread
+     - 3
+   * - ``deep_recursion``
+     - Recursion 40 deep, three times with different retire timing: the innermost 32 returns are
+       predicted, the outer 8 make no prediction
+     - 4
+   * - ``underflow``
+     - Returns on an empty stack, then a call and its return
+     - 5
+   * - ``overflow``
+     - Calls that do not retire until the live limit stops prediction, then 32 returns
+     - 6
+   * - ``walk``
+     - A clean walk with both committed stacks in use, returns after it make no prediction
+     - 7
+   * - ``context``
+     - Returns in another context ID or privilege make no prediction
+     - 8
+   * - ``random``, ``random_deep``, ``random_walks``
+     - Random calls, returns and redirects on both threads, call-heavy and return-heavy phases, a
+       phase at the live limit, and clean walks between phases
+     - 9, 10, 11
+   * - ``reset_mid``, ``random_init``, ``soak``
+     - Resets in mid-traffic, random initial state, and 320,000 cycles of changing traffic
+     - 12, 13, 14
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -351,6 +496,24 @@ every line.
        lanes retire a block end and each thread takes a mispredict, and the rate, the L0 hits and
        the redirect counters are checked over 256-cycle windows
      - 161
+   * - ``dense_redirects``
+     - Shared mode with bursts of 40 cycles with a redirect in nearly every cycle: mispredicts on
+       both ports, replays and starts, branch types drawn from all seven, both threads at once,
+       context changes and redirects out of range
+     - 181, 182
+   * - ``registers``
+     - Every register and counter read during the reset walk and checked against its reset value,
+       unmapped and unaligned offsets, writes to read-only registers, counters and FLUSH, CTRL
+       with every byte strobe and refused mode requests, ERR and CNT_CTRL with partial strobes,
+       all with their PSLVERR checked, then six reads of every counter of both threads under
+       traffic and a mode change. The harness compares every read with the model
+     - 191
+   * - ``path_repair``
+     - Design-review row 5: a loop through a jalr with a period-3 target, an alternating
+       conditional, jal, an indirect call and its return. After each taken redirect the model's
+       history must equal block f's checkpoint with the conditionals below k, k's conditional
+       bit and k's path bits applied, computed here from the checkpoint
+     - 201
 
 Program tests
 ~~~~~~~~~~~~~
@@ -370,6 +533,17 @@ line.
      - The program on thread 0 with random backpressure, stall hints, replays, wrong-path
        predecode redirects, and redirect and retire latencies that differ from line to line
      - 1 to 13
+   * - ``rvc_jalr_edge``
+     - Compressed indirect call and return in the last halfword, 4-byte jalr across the window end
+     - 14
+   * - ``call_leaf_loop``, ``call_leaf_loop_l0``
+     - Design-review row 4: back-to-back call and return blocks, with traffic and with the cache
+       always ready (L0 hits). ``ret_mispredict`` must not rise after the first round
+     - 15, 16
+   * - ``deep_calls``
+     - Design-review row 2 and recursion past 32 frames: deep and repeated call chains with
+       mispredicted branches in flight
+     - 17
    * - ``mix_vcall_call_return``
      - ``vcall_list_random`` with ``call_return``
      - 21
@@ -388,6 +562,9 @@ line.
    * - ``perf_share_loop_hostile``
      - Slot share target with a heavily training thread, run by ``make perf``
      - 32
+   * - ``perf_mispredicts_*``
+     - Mispredictions of each single-thread program, run by ``make perf``
+     - 41 to 56
 
 Assertions
 ----------
@@ -416,7 +593,7 @@ Target                  What it runs
 ======================  ===========================================================================
 ``make lint``           Verilator ``-Wall`` and slang on the simulation build and on the synthesis build (ASAP7 macro stubs), every waiver with a reason in ``rtl/lint_waivers.vlt``
 ``make elab``           Yosys ``read_slang`` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net
-``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-top`` and ``test-programs``
+``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-top`` and ``test-programs``
 ``make perf``           The measured targets above
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
@@ -453,12 +630,8 @@ These parts are planned and do not exist yet:
 * ``make formal``, with SymbiYosys proofs at small sizes of FTQ ordering (nothing lost or
   duplicated) and progress within a bound, each property also written as concurrent SVA.
 * The remaining mutant rows, each run against its test in CI once its unit's tests pass.
-* The check that every redirect restores the histories and the return stack to a replay of the
-  surviving path, once those units exist, and the check that a pre-computation is used only
-  with a matching FSN.
-* Tests of the units not built, added with each unit: TAGE and history repair after every
-  redirect kind, return stacks with deep and repeated calls and a mispredict pending across them,
-  the return-stack context check, a redirect with chains in flight and with O after the
+* The check that a pre-computation is used only with a matching FSN.
+* Tests of the units not built, added with each unit: a redirect with chains in flight and with O after the
   redirecting slot, a pre-computation that completes after its jalr was fetched, FSN wraparound
   over several laps with chains, a context change and a flush with chains in flight, a list test
   in which a self-link result never predicts the current instance, the device-address "no
