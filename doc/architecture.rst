@@ -654,9 +654,10 @@ Mispredict and a pending replay
     anyway.
   * g = f with k' above k and issue before f: the replay becomes a skip of f. In the first cycle
     that starts with issue at f, T is not cache-ready and issue steps to f+1 at the end of that
-    cycle, unless a redirect or a retire of that cycle moves issue. The skip ends as a pending
-    replay does, and a later replay at (f, j), which the range check holds to j at or below k,
-    is older and replaces it.
+    cycle, and the skip ends there. A redirect or retire of that cycle that moves issue wins
+    over the step, while one that leaves issue where it is (a mispredict at a block after f, for
+    example) does not stop it. Until then the skip ends as a pending replay does, and a later
+    replay at (f, j), which the range check holds to j at or below k, is older and replaces it.
 
   A block f that is already presented when the mispredict is accepted (chosen in an earlier
   cycle, from k' when it was a replay) keeps its payload until it is transferred, as the
