@@ -165,11 +165,13 @@ thread is recovering only in cycle c+1 after a mispredict or start redirect of t
 accepted in cycle c. A replay never makes a thread recover. In single-thread mode only thread 0
 is considered.
 
-``write_request[T]`` is set when T's update queue is not empty, no walk is running, and T may
-start the head update's write slot. An update that needs a two-cycle slot may start only when the
-other thread is not close to its guarantee, that is unless the other thread is considered, has
-``pred_ok`` or a non-empty update queue, and has ``count`` at or below 16. ``want[T]`` is
-``pred_ok[T]`` or ``write_request[T]``.
+``write_request[T]`` is set when T's update queue is not empty, no walk is running, and T's head
+update is not held. A head update that needs a two-cycle slot is held while the other thread is
+close to its guarantee, that is while the other thread is considered, has ``pred_ok`` or a
+non-empty update queue, and has ``count`` at or below 16, unless the other thread's head update
+also needs a two-cycle slot and is held by T in the same way. While T's head update is held, T
+does not predict either, so that the other thread's count rises above 16 and the write can start.
+``want[T]`` is ``pred_ok[T]`` or ``write_request[T]``.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
@@ -180,7 +182,8 @@ guarantee of 15 of any 32 slots needs the bound itself to count as urgent. A thr
 every cycle of a window is charged in every cycle that the other thread is not, so the two counts
 add up to at least 32 and the two threads are never urgent together. The second cycle of a
 two-cycle write slot is not arbitrated, so such a slot starts only while the other thread is at
-17 or more and can lose two slots without falling below 15.
+17 or more and can lose two slots without falling below 15. The one exception is two threads at
+16 whose head updates both need two-cycle slots, where the loser can fall to 14 for one window.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 
