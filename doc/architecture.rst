@@ -169,9 +169,9 @@ is considered.
 update is not held. A head update that needs a two-cycle slot is held while the other thread is
 close to its guarantee, that is while the other thread is considered, has ``pred_ok`` or a
 non-empty update queue, and has ``count`` at or below 16, unless the other thread's head update
-also needs a two-cycle slot and is held by T in the same way. While T's head update is held, T
-does not predict either, so that the other thread's count rises above 16 and the write can start.
-``want[T]`` is ``pred_ok[T]`` or ``write_request[T]``.
+also needs a two-cycle slot and is held by T in the same way. ``want[T]`` is ``pred_ok[T]`` or
+``write_request[T]``, except that a thread whose head update is held wants nothing and predicts
+nothing, so that the other thread's count rises above 16 and the write can start.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was

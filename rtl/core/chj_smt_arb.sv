@@ -59,6 +59,9 @@ module chj_smt_arb
   tid_t                                               second_tid_r;
   logic                                               first_grant;
   logic          [NUM_THREADS-1:0]                    close;
+  logic          [NUM_THREADS-1:0]                    pred_free;
+  logic          [NUM_THREADS-1:0]                    holds;
+  logic          [NUM_THREADS-1:0]                    held;
 
   logic          [NUM_THREADS-1:0]                    cache_ok;
   logic                                               cache_contested;
@@ -78,13 +81,20 @@ module chj_smt_arb
           <= ras_sum_t'(RAS_PUSH_LIMIT);
       ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t]
           && ras_room[t];
-      pred_ok[t] = ready_but_share[t] && below_share[t] && !walking;
-      close[t] = considered[t] && (pred_ok[t] || i_write_request[t])
+      pred_free[t] = ready_but_share[t] && below_share[t] && !walking;
+      close[t] = considered[t] && (pred_free[t] || i_write_request[t])
           && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
     end
+
+    // Hold an allocating update, and the thread's predictions, while the other thread is close
+    // to its guarantee. Two threads that would hold each other are both let go.
     for (int t = 0; t < NUM_THREADS; t++) begin
-      write_ok[t] = considered[t] && i_write_request[t] && !walking
-          && !(i_write_two[t] && close[1-t]);
+      holds[t] = considered[t] && i_write_request[t] && i_write_two[t] && close[1-t];
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      held[t] = holds[t] && !holds[1-t];
+      pred_ok[t] = pred_free[t] && !held[t];
+      write_ok[t] = considered[t] && i_write_request[t] && !walking && !held[t];
       want[t] = pred_ok[t] || write_ok[t];
       urgent[t] = want[t] && 32'(credit_count_r[t]) <= CREDIT_MIN;
     end
