@@ -27,20 +27,34 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   last_pred_winner_next_ = last_pred_winner_;
   last_cache_winner_next_ = last_cache_winner_;
   second_pending_next_ = false;
+  std::array<bool, kThreads> considered{};
+  std::array<bool, kThreads> pred_ok{};
   std::array<bool, kThreads> want{};
   std::array<bool, kThreads> write_request{};
 
-  // Find the threads that can use the slot
+  // Find the threads that can predict
   for (int t = 0; t < kThreads; ++t) {
-    if (wires.mode == kModeSingle && t != 0) continue;
+    considered[t] = wires.mode != kModeSingle || t == 0;
+    if (!considered[t]) continue;
     const int share = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
     const PredPipe::ThreadState& thread = pipe.thread(t);
     const bool gate = thread.started && wires.pred_enable[t] && !thread.recovering;
     const bool room = ftq.Occupancy(t) + pipe.Inflight(t) < share;
     const bool ras_room = ras.thread(t).LiveCount() + pipe.Inflight(t) <= kRasLiveLimit;
     if (gate && ras_room && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);
-    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active;
-    want[t] = (gate && room && ras_room) || write_request[t];
+    pred_ok[t] = gate && room && ras_room;
+  }
+
+  // Hold back a two-cycle write slot while the other thread is close to its guarantee
+  for (int t = 0; t < kThreads; ++t) {
+    if (!considered[t]) continue;
+    const int other = 1 - t;
+    const bool other_close = considered[other] &&
+                             (pred_ok[other] || train.queue_size(other) > 0) &&
+                             credits(other) <= kTwoCycleHoldBound;
+    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active &&
+                       !(train.write_two(t) && other_close);
+    want[t] = pred_ok[t] || write_request[t];
   }
 
   // Pick the winner: urgency, then stall hint, then alternation
