@@ -1195,6 +1195,156 @@ void TestReplayBelowMispredict() {
         "older pending replay kept, both counted");
 }
 
+// Thread 0's allocating update waits while thread 1 is at 16 credits and goes at 17
+void TestTwoCycleHold() {
+  std::printf("two-cycle write slot held near the other thread's guarantee\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(kWalkEnd + 1);
+  bench.Apb(true, kAddrCtrl, 0x42D);
+  while (bench.model_.mode() != chj::kModeShared) bench.Step();
+
+  // Learn thread 0's loop branch, then let it fill its share and go idle
+  const uint64_t loop_pc = 0x7000;  // conditional at slot 6 back to itself
+  bench.Step(bench.Start(0, loop_pc));
+  bench.RunTo(bench.model_.cycle() + 8);
+  bench.Step(bench.Mispredict(0, 0, 6, chj::kBrCond, true, loop_pc));
+  bench.Step(bench.Retire(0, 0, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 6, chj::kBrCond, true, loop_pc));
+  bench.Step(bench.Retire(0, 1, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(bench.model_.cycle() + 80);
+  CHECK(bench.model_.head(0) == 2 && bench.model_.tail(0) == 34, "thread 0 share full, tail %u",
+        bench.model_.tail(0));
+  CHECK(bench.model_.credits(0) == 0 && bench.model_.credits(1) == 0 &&
+            bench.model_.update_queue_size(0) == 0,
+        "idle: credits %d and %d", bench.model_.credits(0), bench.model_.credits(1));
+  CHECK(bench.model_.arbiter().last_pred_winner() == 1, "no contest yet");
+
+  // FSN 2 predicted taken from the untrained bimodal row without a provider
+  const chj::Ftq::Entry& head = bench.model_.ftq_entry(0, 2);
+  CHECK(head.meta.cond_valid[0] && head.meta.cond_slot[0] == 6 && head.meta.cond_dir[0] &&
+            !head.meta.tage.slot[0].provider_valid,
+        "FSN 2 predicted taken by the bimodal default");
+
+  // Start thread 1 in s: it predicts alone in s + 2 to s + 17, so 16 credits in r + 1
+  const uint64_t s = bench.model_.cycle();
+  bench.Step(bench.Start(1, 0x20000));
+  const uint64_t r = s + 17;
+  std::vector<int> owners;
+  const auto step_and_record = [&](const PortsIn& in) {
+    bench.Step(in);
+    const bool owner0 = (bench.model_.arbiter().history(0) & 1) != 0;
+    const bool owner1 = (bench.model_.arbiter().history(1) & 1) != 0;
+    owners.push_back(owner0 && owner1 ? 2 : (owner0 ? 0 : (owner1 ? 1 : -1)));
+  };
+  while (bench.model_.cycle() < r) step_and_record(bench.idle_);
+
+  // Retire FSN 2 not taken in r, so the update allocates and is queued from r + 2, and stall
+  // thread 0 from r + 1 so that only urgency gives it a contested slot
+  step_and_record(bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true));
+  bench.idle_.icache_stall[0] = true;
+  std::array<int, 2> credits_at[3];
+  for (int i = 0; i < 3; ++i) {
+    credits_at[i] = {bench.model_.credits(0), bench.model_.credits(1)};
+    step_and_record(bench.idle_);
+  }
+  step_and_record(bench.idle_);
+  step_and_record(bench.idle_);
+
+  // Expected owners of s + 1 to r + 5, worked by hand:
+  //   s + 1        nobody (thread 1 recovering, thread 0 full)
+  //   s + 2 to r   thread 1 alone
+  //   r + 1        thread 0 predicts into its freed entry: urgent at 0 against 16, despite its stall
+  //   r + 2        thread 0's write held (thread 1 at 16), thread 1 alone
+  //   r + 3        thread 1 at 17: thread 0 urgent at 1 wins the first cycle of its slot
+  //   r + 4        second cycle of the slot, writes done
+  //   r + 5        thread 1 alone, thread 0 full again
+  std::vector<int> expected{-1};
+  for (uint64_t c = s + 2; c <= r; ++c) expected.push_back(1);
+  for (int owner : {0, 1, 0, 0, 1}) expected.push_back(owner);
+  CHECK(owners == expected, "slot owners from s + 1, %zu cycles", owners.size());
+  for (size_t i = 0; i < owners.size() && i < expected.size(); ++i) {
+    if (owners[i] != expected[i]) {
+      std::printf("    cycle s + %zu: owner %d, expected %d\n", i + 1, owners[i], expected[i]);
+    }
+  }
+  const std::array<int, 2> credits_expected[3] = {{0, 16}, {1, 16}, {1, 17}};
+  for (int i = 0; i < 3; ++i) {
+    CHECK(credits_at[i] == credits_expected[i], "credits in r + %d: %d and %d", i + 1,
+          credits_at[i][0], credits_at[i][1]);
+  }
+  const auto writes = bench.Events(EventKind::kTrainingWrite, r);
+  CHECK(writes.size() == 1 && writes[0].cycle == r + 4 && writes[0].event.tid == 0,
+        "one write of thread 0 in r + 4");
+  const auto blocks = bench.Events(EventKind::kBlockPredicted, r + 3);
+  CHECK(!blocks.empty() && blocks[0].cycle == r + 3 && blocks[0].event.tid == 0 &&
+            blocks[0].event.fsn == 34,
+        "thread 0's block of r + 1 written in r + 3");
+
+  // Retire thread 0's loop blocks at random with random outcomes, so that it keeps allocating,
+  // while a stalled thread 1 wants every cycle: thread 1 is pushed to 15 of 32 and never below
+  bench.idle_.icache_stall[0] = false;
+  bench.idle_.icache_stall[1] = true;
+  uint32_t random = 12345;
+  int wanted1 = 0;
+  int low = 0;
+  int lowest = 32;
+  int contests16 = 0;
+  int lost16 = 0;
+  for (int i = 0; i < 400; ++i) {
+    PortsIn in = bench.idle_;
+    const uint16_t head0 = bench.model_.head(0);
+    random = random * 1103515245u + 12345u;
+    if (head0 != bench.model_.tail(0) && ((random >> 20) & 1) == 0) {
+      chj::RetireIn& rec = in.retire[0];
+      rec.valid = true;
+      rec.tid = 0;
+      rec.fsn = head0;
+      rec.slot = 6;
+      rec.type = chj::kBrCond;
+      rec.taken = ((random >> 16) & 1) != 0;
+      rec.target = rec.taken ? loop_pc : 0;
+      rec.block_end = true;
+    }
+    const uint16_t head1 = bench.model_.head(1);
+    if (head1 != bench.model_.tail(1)) {
+      chj::RetireIn& rec = in.retire[1];
+      rec.valid = true;
+      rec.tid = 1;
+      rec.fsn = head1;
+      rec.slot = 15;
+      rec.block_end = true;
+    }
+    const int occupancy1 = static_cast<uint16_t>(bench.model_.tail(1) - head1);
+    const bool want1 = !bench.model_.recovering(1) &&
+                       occupancy1 + bench.model_.pipe().Inflight(1) < chj::kFtqShareSmt &&
+                       bench.model_.ras(1).LiveCount() + bench.model_.pipe().Inflight(1) <= 30;
+    const int occupancy0 = static_cast<uint16_t>(bench.model_.tail(0) - head0);
+    const bool pred_ok0 = !bench.model_.recovering(0) &&
+                          occupancy0 + bench.model_.pipe().Inflight(0) < chj::kFtqShareSmt &&
+                          bench.model_.ras(0).LiveCount() + bench.model_.pipe().Inflight(0) <= 30;
+    const bool at16 = want1 && pred_ok0 && bench.model_.credits(1) == 16;
+    wanted1 = want1 ? wanted1 + 1 : 0;
+    if (wanted1 > 32) {
+      if (bench.model_.credits(1) < 15) ++low;
+      if (bench.model_.credits(1) < lowest) lowest = bench.model_.credits(1);
+    }
+    bench.Step(in);
+
+    // Thread 1 at 16 is not urgent, so the stall hint gives the slot to thread 0
+    if (at16) {
+      ++contests16;
+      if ((bench.model_.arbiter().history(0) & 1) == 0) ++lost16;
+    }
+  }
+  const uint32_t stolen = bench.model_.counter(0, chj::kCntWriteStolen);
+  CHECK(low == 0, "thread 1 below 15 credits in %d cycles", low);
+  CHECK(lowest == 15, "thread 1 held at 15, lowest %d", lowest);
+  CHECK(contests16 > 10 && lost16 == 0, "thread 1 at 16 won %d of %d slots", lost16, contests16);
+  CHECK(stolen > 20, "thread 0 write cycles %u", stolen);
+}
+
 // One wait state: outputs from flops in a + 1, the next access cycle starts a new access
 void TestApbWaitState() {
   std::printf("APB wait state\n");
@@ -1247,6 +1397,7 @@ int main() {
   TestReturnStackLimits();
   TestReplayBelowMispredict();
   TestApbWaitState();
+  TestTwoCycleHold();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
