@@ -1345,6 +1345,30 @@ void TestTwoCycleHold() {
   CHECK(stolen > 20, "thread 0 write cycles %u", stolen);
 }
 
+// A replay in c + 1 changes the context only from c + 2, so the repair push keeps the old one
+void TestRepairPushContext() {
+  std::printf("context of a repair push\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x1000));
+  bench.RunTo(kWalkEnd + 8);
+
+  // Mispredict at a call in slot 5 with ASID 3 (context ID 1), replay in c + 1 with ASID 9
+  PortsIn mispredict = bench.Mispredict(0, 0, 5, chj::kBrCall, true, 0x2000);
+  mispredict.ex_redirect.asid = 3;
+  bench.Step(mispredict);
+  CHECK(bench.model_.context(0).cid == 1, "context ID 1 after the mispredict");
+  PortsIn replay = bench.Replay(0, 0, 3);
+  replay.ex_redirect.asid = 9;
+  bench.Step(replay);
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  CHECK(bench.model_.context(0).cid == 2, "context ID 2 after the replay");
+  CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.queue[0].valid &&
+            ras.queue[0].addr == 0x1007 && ras.queue[0].ctx.tid == 0 &&
+            ras.queue[0].ctx.priv == chj::kPrivUser && ras.queue[0].ctx.cid == 1,
+        "pushed entry context ID %u", ras.queue[0].ctx.cid);
+}
+
 // One wait state: outputs from flops in a + 1, the next access cycle starts a new access
 void TestApbWaitState() {
   std::printf("APB wait state\n");
@@ -1398,6 +1422,7 @@ int main() {
   TestReplayBelowMispredict();
   TestApbWaitState();
   TestTwoCycleHold();
+  TestRepairPushContext();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
