@@ -16,6 +16,7 @@ void SmtArb::Reset() {
   second_pending_next_ = false;
   second_tid_ = 0;
   second_tid_next_ = 0;
+  held_.fill(false);
 }
 
 int SmtArb::credits(int tid) const {
@@ -27,6 +28,7 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   last_pred_winner_next_ = last_pred_winner_;
   last_cache_winner_next_ = last_cache_winner_;
   second_pending_next_ = false;
+  held_.fill(false);
   std::array<bool, kThreads> considered{};
   std::array<bool, kThreads> pred_ok{};
   std::array<bool, kThreads> want{};
@@ -45,16 +47,23 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     pred_ok[t] = gate && room && ras_room;
   }
 
-  // Hold back a two-cycle write slot while the other thread is close to its guarantee
+  // Find the threads close to their guarantee
+  std::array<bool, kThreads> close{};
+  for (int t = 0; t < kThreads; ++t) {
+    close[t] = considered[t] && (pred_ok[t] || train.queue_size(t) > 0) &&
+               credits(t) <= kTwoCycleHoldBound;
+  }
+
+  // Hold a two-cycle head update while the other thread is close, unless both hold each other
+  std::array<bool, kThreads> blocked{};
+  for (int t = 0; t < kThreads; ++t) {
+    blocked[t] = considered[t] && train.write_two(t) && close[1 - t];
+  }
   for (int t = 0; t < kThreads; ++t) {
     if (!considered[t]) continue;
-    const int other = 1 - t;
-    const bool other_close = considered[other] &&
-                             (pred_ok[other] || train.queue_size(other) > 0) &&
-                             credits(other) <= kTwoCycleHoldBound;
-    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active &&
-                       !(train.write_two(t) && other_close);
-    want[t] = pred_ok[t] || write_request[t];
+    held_[t] = blocked[t] && !blocked[1 - t];
+    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active && !held_[t];
+    want[t] = !held_[t] && (pred_ok[t] || write_request[t]);
   }
 
   // Pick the winner: urgency, then stall hint, then alternation

@@ -467,6 +467,9 @@ class SmtArb {
   uint32_t history(int tid) const { return history_[tid]; }
   int credits(int tid) const;
   uint8_t last_pred_winner() const { return last_pred_winner_; }
+  bool second_pending() const { return second_pending_; }
+  // Hold of the cycle evaluated last
+  bool held(int tid) const { return held_[tid]; }
 
  private:
   std::array<uint32_t, kThreads> history_{};
@@ -479,6 +482,7 @@ class SmtArb {
   bool second_pending_next_ = false;
   uint8_t second_tid_ = 0;
   uint8_t second_tid_next_ = 0;
+  std::array<bool, kThreads> held_{};
 };
 
 // Isolation and mode control: modes, quiesce, clean walk, ASID map

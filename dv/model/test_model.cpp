@@ -1195,153 +1195,248 @@ void TestReplayBelowMispredict() {
         "older pending replay kept, both counted");
 }
 
-// Thread 0's allocating update waits while thread 1 is at 16 credits and goes at 17
-void TestTwoCycleHold() {
-  std::printf("two-cycle write slot held near the other thread's guarantee\n");
-  Bench bench;
+// Shared mode with thread 0 (and thread 1 if asked) full of blocks of a learned loop, idle
+constexpr std::array<uint64_t, 2> kLoopPc{0x7000, 0x9000};  // conditional at slot 6 to itself
+
+void SetUpIdleLoops(Bench& bench, int threads) {
   bench.Reset();
   bench.RunTo(kWalkEnd + 1);
   bench.Apb(true, kAddrCtrl, 0x42D);
   while (bench.model_.mode() != chj::kModeShared) bench.Step();
 
-  // Learn thread 0's loop branch, then let it fill its share and go idle
-  const uint64_t loop_pc = 0x7000;  // conditional at slot 6 back to itself
-  bench.Step(bench.Start(0, loop_pc));
-  bench.RunTo(bench.model_.cycle() + 8);
-  bench.Step(bench.Mispredict(0, 0, 6, chj::kBrCond, true, loop_pc));
-  bench.Step(bench.Retire(0, 0, 6, chj::kBrCond, true, loop_pc, true));
-  bench.RunTo(bench.model_.cycle() + 4);
-  bench.Step(bench.Mispredict(0, 1, 6, chj::kBrCond, true, loop_pc));
-  bench.Step(bench.Retire(0, 1, 6, chj::kBrCond, true, loop_pc, true));
-  bench.RunTo(bench.model_.cycle() + 80);
-  CHECK(bench.model_.head(0) == 2 && bench.model_.tail(0) == 34, "thread 0 share full, tail %u",
-        bench.model_.tail(0));
-  CHECK(bench.model_.credits(0) == 0 && bench.model_.credits(1) == 0 &&
-            bench.model_.update_queue_size(0) == 0,
-        "idle: credits %d and %d", bench.model_.credits(0), bench.model_.credits(1));
-  CHECK(bench.model_.arbiter().last_pred_winner() == 1, "no contest yet");
+  // Learn each loop branch, then let the thread fill its share
+  for (uint8_t t = 0; t < threads; ++t) {
+    bench.Step(bench.Start(t, kLoopPc[t]));
+    bench.RunTo(bench.model_.cycle() + 8);
+    bench.Step(bench.Mispredict(t, 0, 6, chj::kBrCond, true, kLoopPc[t]));
+    bench.Step(bench.Retire(t, 0, 6, chj::kBrCond, true, kLoopPc[t], true));
+    bench.RunTo(bench.model_.cycle() + 4);
+    bench.Step(bench.Mispredict(t, 1, 6, chj::kBrCond, true, kLoopPc[t]));
+    bench.Step(bench.Retire(t, 1, 6, chj::kBrCond, true, kLoopPc[t], true));
+    bench.RunTo(bench.model_.cycle() + 40);
+  }
+  bench.RunTo(bench.model_.cycle() + 40);
+  for (int t = 0; t < threads; ++t) {
+    CHECK(bench.model_.head(t) == 2 && bench.model_.tail(t) == 34,
+          "thread %d share full, tail %u", t, bench.model_.tail(t));
+    CHECK(bench.model_.credits(t) == 0 && bench.model_.update_queue_size(t) == 0,
+          "thread %d idle: credits %d", t, bench.model_.credits(t));
 
-  // FSN 2 predicted taken from the untrained bimodal row without a provider
-  const chj::Ftq::Entry& head = bench.model_.ftq_entry(0, 2);
-  CHECK(head.meta.cond_valid[0] && head.meta.cond_slot[0] == 6 && head.meta.cond_dir[0] &&
-            !head.meta.tage.slot[0].provider_valid,
-        "FSN 2 predicted taken by the bimodal default");
+    // FSN 2 predicted taken from the untrained bimodal row without a provider
+    const chj::Ftq::Entry& head = bench.model_.ftq_entry(t, 2);
+    CHECK(head.meta.cond_valid[0] && head.meta.cond_slot[0] == 6 && head.meta.cond_dir[0] &&
+              !head.meta.tage.slot[0].provider_valid,
+          "thread %d FSN 2 predicted taken by the bimodal default", t);
+  }
+  CHECK(bench.model_.arbiter().last_pred_winner() == 1, "no contest yet");
+}
+
+// Record the owner of each cycle: -1 nobody, 0 or 1, 2 both
+int StepOwner(Bench& bench, const PortsIn& in) {
+  bench.Step(in);
+  const bool owner0 = (bench.model_.arbiter().history(0) & 1) != 0;
+  const bool owner1 = (bench.model_.arbiter().history(1) & 1) != 0;
+  return owner0 && owner1 ? 2 : (owner0 ? 0 : (owner1 ? 1 : -1));
+}
+
+void CheckOwners(const std::vector<int>& owners, const std::vector<int>& expected,
+                 const char* origin) {
+  CHECK(owners == expected, "slot owners from %s, %zu cycles", origin, owners.size());
+  for (size_t i = 0; i < owners.size() && i < expected.size(); ++i) {
+    if (owners[i] != expected[i]) {
+      std::printf("    cycle %s + %zu: owner %d, expected %d\n", origin, i, owners[i], expected[i]);
+    }
+  }
+}
+
+bool PredOk(const Bench& bench, int t) {
+  const int occupancy = static_cast<uint16_t>(bench.model_.tail(t) - bench.model_.head(t));
+  const int inflight = bench.model_.pipe().Inflight(t);
+  return bench.model_.started(t) && !bench.model_.recovering(t) &&
+         occupancy + inflight < chj::kFtqShareSmt &&
+         bench.model_.ras(t).LiveCount() + inflight <= chj::kRasLiveLimit;
+}
+
+// Random retire traffic with the guarantee checked every cycle. A thread that wanted a slot for
+// a whole window must hold 15 credits, or 14 within a window after a cycle in which both head
+// updates needed two-cycle slots and each thread was close to its guarantee.
+struct CreditStats {
+  int below_floor = 0;
+  std::array<int, 2> lowest{32, 32};
+  int lowest_waived = 32;
+  int mutual = 0;
+  int held_cycles = 0;
+  int held_charged = 0;
+  int held_mismatch = 0;
+  int contests16 = 0;
+  int lost16 = 0;
+};
+
+CreditStats RunCreditTraffic(Bench& bench, bool loop1, int cycles, uint32_t seed) {
+  CreditStats stats;
+  std::array<int, 2> wanted{};
+  std::array<int, 2> waived{};
+  uint32_t random = seed;
+  for (int i = 0; i < cycles; ++i) {
+    PortsIn in = bench.idle_;
+
+    // Retire loop blocks with random outcomes, thread 0's at random unless both loop, so that
+    // they keep allocating, and thread 1's fall-through blocks every cycle
+    for (int t = 0; t < 2; ++t) {
+      const uint16_t head = bench.model_.head(t);
+      random = random * 1103515245u + 12345u;
+      const bool loop = t == 0 || loop1;
+      if (head == bench.model_.tail(t) || (!loop1 && loop && ((random >> 20) & 1) != 0)) continue;
+      chj::RetireIn& rec = in.retire[t];
+      rec.valid = true;
+      rec.tid = static_cast<uint8_t>(t);
+      rec.fsn = head;
+      rec.block_end = true;
+      rec.slot = 15;
+      if (loop) {
+        rec.slot = 6;
+        rec.type = chj::kBrCond;
+        rec.taken = ((random >> 16) & 1) != 0;
+        rec.target = rec.taken ? kLoopPc[t] : 0;
+      }
+    }
+
+    // Work out the holds and wants of this cycle from the rule
+    std::array<bool, 2> pred_ok{};
+    std::array<bool, 2> queued{};
+    std::array<bool, 2> close{};
+    std::array<bool, 2> blocked{};
+    std::array<bool, 2> held{};
+    std::array<bool, 2> want{};
+    std::array<int, 2> credits{};
+    for (int t = 0; t < 2; ++t) {
+      pred_ok[t] = PredOk(bench, t);
+      queued[t] = bench.model_.update_queue_size(t) > 0;
+      credits[t] = bench.model_.credits(t);
+      close[t] = (pred_ok[t] || queued[t]) && credits[t] <= 16;
+    }
+    for (int t = 0; t < 2; ++t) blocked[t] = bench.model_.train().write_two(t) && close[1 - t];
+    for (int t = 0; t < 2; ++t) {
+      held[t] = blocked[t] && !blocked[1 - t];
+      want[t] = !held[t] && (pred_ok[t] || queued[t]);
+    }
+    const bool second = bench.model_.arbiter().second_pending();
+    if (blocked[0] && blocked[1] && !second) {
+      ++stats.mutual;
+      waived = {33, 33};
+    }
+
+    // Check the floor of each thread that wanted for a whole window
+    for (int t = 0; t < 2; ++t) {
+      wanted[t] = want[t] ? wanted[t] + 1 : 0;
+      if (wanted[t] <= 32) continue;
+      const int floor = waived[t] > 0 ? 14 : chj::kCreditMin;
+      if (credits[t] < floor) {
+        ++stats.below_floor;
+        std::printf("    thread %d at %d credits, floor %d\n", t, credits[t], floor);
+      }
+      if (credits[t] < stats.lowest[t]) stats.lowest[t] = credits[t];
+      if (waived[t] > 0 && credits[t] < stats.lowest_waived) stats.lowest_waived = credits[t];
+    }
+    const bool at16 = want[1] && pred_ok[0] && !held[0] && credits[1] == 16;
+    bench.Step(in);
+    for (int t = 0; t < 2; ++t) {
+      if (waived[t] > 0) --waived[t];
+    }
+
+    // A held thread neither predicts nor writes, outside the second cycle of its own slot
+    for (int t = 0; t < 2; ++t) {
+      if (bench.model_.arbiter().held(t) != held[t]) ++stats.held_mismatch;
+      if (!held[t] || second) continue;
+      ++stats.held_cycles;
+      if ((bench.model_.arbiter().history(t) & 1) != 0) ++stats.held_charged;
+    }
+
+    // Thread 1 at 16 is not urgent, so the stall hint gives the slot to thread 0
+    if (at16 && in.icache_stall[1] && !in.icache_stall[0]) {
+      ++stats.contests16;
+      if ((bench.model_.arbiter().history(0) & 1) == 0) ++stats.lost16;
+    }
+  }
+  return stats;
+}
+
+// Thread 0's allocating update is held, with its predictions, while thread 1 is at 16 credits
+void TestTwoCycleHold() {
+  std::printf("two-cycle write slot held near the other thread's guarantee\n");
+  Bench bench;
+  SetUpIdleLoops(bench, 1);
 
   // Start thread 1 in s: it predicts alone in s + 2 to s + 17, so 16 credits in r + 1
   const uint64_t s = bench.model_.cycle();
   bench.Step(bench.Start(1, 0x20000));
   const uint64_t r = s + 17;
   std::vector<int> owners;
-  const auto step_and_record = [&](const PortsIn& in) {
-    bench.Step(in);
-    const bool owner0 = (bench.model_.arbiter().history(0) & 1) != 0;
-    const bool owner1 = (bench.model_.arbiter().history(1) & 1) != 0;
-    owners.push_back(owner0 && owner1 ? 2 : (owner0 ? 0 : (owner1 ? 1 : -1)));
-  };
-  while (bench.model_.cycle() < r) step_and_record(bench.idle_);
+  while (bench.model_.cycle() < r) owners.push_back(StepOwner(bench, bench.idle_));
 
-  // Retire FSN 2 not taken in r, so the update allocates and is queued from r + 2, and stall
-  // thread 0 from r + 1 so that only urgency gives it a contested slot
-  step_and_record(bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true));
+  // Retire FSN 2 not taken and FSN 3 taken in r, so that an allocating update and a bimodal
+  // update are queued from r + 2 and thread 0 has a free entry left, and stall thread 0 from
+  // r + 1 so that only urgency gives it a contested slot
+  PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
+  retire.retire[1] = bench.Retire(0, 3, 6, chj::kBrCond, true, kLoopPc[0], true).retire[0];
+  owners.push_back(StepOwner(bench, retire));
   bench.idle_.icache_stall[0] = true;
-  std::array<int, 2> credits_at[3];
-  for (int i = 0; i < 3; ++i) {
-    credits_at[i] = {bench.model_.credits(0), bench.model_.credits(1)};
-    step_and_record(bench.idle_);
+  std::vector<std::array<int, 2>> credits_at;
+  bool pred_ok_held = false;
+  bool held_flags = true;
+  for (uint64_t c = r + 1; c <= r + 7; ++c) {
+    credits_at.push_back({bench.model_.credits(0), bench.model_.credits(1)});
+    if (c == r + 2) pred_ok_held = PredOk(bench, 0);
+    owners.push_back(StepOwner(bench, bench.idle_));
+    held_flags = held_flags && bench.model_.arbiter().held(0) == (c == r + 2);
   }
-  step_and_record(bench.idle_);
-  step_and_record(bench.idle_);
 
-  // Expected owners of s + 1 to r + 5, worked by hand:
+  // Expected owners of s + 1 to r + 7, worked by hand:
   //   s + 1        nobody (thread 1 recovering, thread 0 full)
   //   s + 2 to r   thread 1 alone
-  //   r + 1        thread 0 predicts into its freed entry: urgent at 0 against 16, despite its stall
-  //   r + 2        thread 0's write held (thread 1 at 16), thread 1 alone
+  //   r + 1        thread 0 predicts into a freed entry: urgent at 0 against 16, despite its stall
+  //   r + 2        thread 0's write held (thread 1 at 16), so it does not predict into its
+  //                second free entry either, and thread 1 wins alone
   //   r + 3        thread 1 at 17: thread 0 urgent at 1 wins the first cycle of its slot
   //   r + 4        second cycle of the slot, writes done
-  //   r + 5        thread 1 alone, thread 0 full again
+  //   r + 5        thread 0 urgent at 3 wins the one-cycle write of FSN 3
+  //   r + 6        thread 0 urgent at 4 predicts into its free entry
+  //   r + 7        thread 1 alone, thread 0 full again
   std::vector<int> expected{-1};
   for (uint64_t c = s + 2; c <= r; ++c) expected.push_back(1);
-  for (int owner : {0, 1, 0, 0, 1}) expected.push_back(owner);
-  CHECK(owners == expected, "slot owners from s + 1, %zu cycles", owners.size());
-  for (size_t i = 0; i < owners.size() && i < expected.size(); ++i) {
-    if (owners[i] != expected[i]) {
-      std::printf("    cycle s + %zu: owner %d, expected %d\n", i + 1, owners[i], expected[i]);
-    }
-  }
-  const std::array<int, 2> credits_expected[3] = {{0, 16}, {1, 16}, {1, 17}};
-  for (int i = 0; i < 3; ++i) {
-    CHECK(credits_at[i] == credits_expected[i], "credits in r + %d: %d and %d", i + 1,
+  for (int owner : {0, 1, 0, 0, 0, 0, 1}) expected.push_back(owner);
+  CheckOwners(owners, expected, "s + 1");
+  const std::vector<std::array<int, 2>> credits_expected{{0, 16}, {1, 16}, {1, 17}, {2, 17},
+                                                         {3, 17}, {4, 17}, {5, 17}};
+  for (size_t i = 0; i < credits_at.size() && i < credits_expected.size(); ++i) {
+    CHECK(credits_at[i] == credits_expected[i], "credits in r + %zu: %d and %d", i + 1,
           credits_at[i][0], credits_at[i][1]);
   }
+  CHECK(pred_ok_held, "thread 0 had room in r + 2");
+  CHECK(held_flags, "thread 0 held in r + 2 only");
   const auto writes = bench.Events(EventKind::kTrainingWrite, r);
-  CHECK(writes.size() == 1 && writes[0].cycle == r + 4 && writes[0].event.tid == 0,
-        "one write of thread 0 in r + 4");
+  CHECK(writes.size() == 2 && writes[0].cycle == r + 4 && writes[0].event.tid == 0 &&
+            writes[1].cycle == r + 5 && writes[1].event.tid == 0,
+        "writes of thread 0 in r + 4 and r + 5, %zu writes", writes.size());
   const auto blocks = bench.Events(EventKind::kBlockPredicted, r + 3);
   CHECK(!blocks.empty() && blocks[0].cycle == r + 3 && blocks[0].event.tid == 0 &&
             blocks[0].event.fsn == 34,
         "thread 0's block of r + 1 written in r + 3");
 
-  // Retire thread 0's loop blocks at random with random outcomes, so that it keeps allocating,
-  // while a stalled thread 1 wants every cycle: thread 1 is pushed to 15 of 32 and never below
+  // Let thread 0 keep allocating while a stalled thread 1 wants every cycle: thread 1 is pushed
+  // to 15 of 32 and never below, because thread 1 never needs a two-cycle slot
   bench.idle_.icache_stall[0] = false;
   bench.idle_.icache_stall[1] = true;
-  uint32_t random = 12345;
-  int wanted1 = 0;
-  int low = 0;
-  int lowest = 32;
-  int contests16 = 0;
-  int lost16 = 0;
-  for (int i = 0; i < 400; ++i) {
-    PortsIn in = bench.idle_;
-    const uint16_t head0 = bench.model_.head(0);
-    random = random * 1103515245u + 12345u;
-    if (head0 != bench.model_.tail(0) && ((random >> 20) & 1) == 0) {
-      chj::RetireIn& rec = in.retire[0];
-      rec.valid = true;
-      rec.tid = 0;
-      rec.fsn = head0;
-      rec.slot = 6;
-      rec.type = chj::kBrCond;
-      rec.taken = ((random >> 16) & 1) != 0;
-      rec.target = rec.taken ? loop_pc : 0;
-      rec.block_end = true;
-    }
-    const uint16_t head1 = bench.model_.head(1);
-    if (head1 != bench.model_.tail(1)) {
-      chj::RetireIn& rec = in.retire[1];
-      rec.valid = true;
-      rec.tid = 1;
-      rec.fsn = head1;
-      rec.slot = 15;
-      rec.block_end = true;
-    }
-    const int occupancy1 = static_cast<uint16_t>(bench.model_.tail(1) - head1);
-    const bool want1 = !bench.model_.recovering(1) &&
-                       occupancy1 + bench.model_.pipe().Inflight(1) < chj::kFtqShareSmt &&
-                       bench.model_.ras(1).LiveCount() + bench.model_.pipe().Inflight(1) <= 30;
-    const int occupancy0 = static_cast<uint16_t>(bench.model_.tail(0) - head0);
-    const bool pred_ok0 = !bench.model_.recovering(0) &&
-                          occupancy0 + bench.model_.pipe().Inflight(0) < chj::kFtqShareSmt &&
-                          bench.model_.ras(0).LiveCount() + bench.model_.pipe().Inflight(0) <= 30;
-    const bool at16 = want1 && pred_ok0 && bench.model_.credits(1) == 16;
-    wanted1 = want1 ? wanted1 + 1 : 0;
-    if (wanted1 > 32) {
-      if (bench.model_.credits(1) < 15) ++low;
-      if (bench.model_.credits(1) < lowest) lowest = bench.model_.credits(1);
-    }
-    bench.Step(in);
-
-    // Thread 1 at 16 is not urgent, so the stall hint gives the slot to thread 0
-    if (at16) {
-      ++contests16;
-      if ((bench.model_.arbiter().history(0) & 1) == 0) ++lost16;
-    }
-  }
+  const CreditStats stats = RunCreditTraffic(bench, false, 400, 12345);
   const uint32_t stolen = bench.model_.counter(0, chj::kCntWriteStolen);
-  CHECK(low == 0, "thread 1 below 15 credits in %d cycles", low);
-  CHECK(lowest == 15, "thread 1 held at 15, lowest %d", lowest);
-  CHECK(contests16 > 10 && lost16 == 0, "thread 1 at 16 won %d of %d slots", lost16, contests16);
+  CHECK(stats.mutual == 0 && stats.below_floor == 0, "below the floor in %d cycles",
+        stats.below_floor);
+  CHECK(stats.lowest[1] == 15, "thread 1 held at 15, lowest %d", stats.lowest[1]);
+  CHECK(stats.contests16 > 10 && stats.lost16 == 0, "thread 1 at 16 won %d of %d slots",
+        stats.lost16, stats.contests16);
+  CHECK(stats.held_cycles > 0 && stats.held_charged == 0 && stats.held_mismatch == 0,
+        "held thread charged in %d of %d cycles, %d hold mismatches", stats.held_charged,
+        stats.held_cycles, stats.held_mismatch);
   CHECK(stolen > 20, "thread 0 write cycles %u", stolen);
 }
 
