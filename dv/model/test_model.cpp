@@ -1440,6 +1440,65 @@ void TestTwoCycleHold() {
   CHECK(stolen > 20, "thread 0 write cycles %u", stolen);
 }
 
+// Both head updates need two-cycle slots and each thread holds the other: neither is held
+void TestMutualTwoCycleHold() {
+  std::printf("two-cycle write slots of both threads close to their guarantees\n");
+  Bench bench;
+  SetUpIdleLoops(bench, 2);
+
+  // Retire FSN 2 of both threads not taken in q, so that both queue an allocating update from
+  // q + 2, and stall thread 1 from q + 1
+  const uint64_t q = bench.model_.cycle();
+  PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
+  retire.retire[1] = bench.Retire(1, 2, 6, chj::kBrCond, false, 0, true).retire[0];
+  std::vector<int> owners{StepOwner(bench, retire)};
+  bench.idle_.icache_stall[1] = true;
+  bool mutual_seen = false;
+  bool held_flags = true;
+  for (uint64_t c = q + 1; c <= q + 7; ++c) {
+    if (c == q + 2) {
+      mutual_seen = bench.model_.train().write_two(0) && bench.model_.train().write_two(1) &&
+                    bench.model_.credits(0) == 1 && bench.model_.credits(1) == 0;
+    }
+    owners.push_back(StepOwner(bench, bench.idle_));
+    held_flags = held_flags && !bench.model_.arbiter().held(0) && !bench.model_.arbiter().held(1);
+  }
+
+  // Expected owners of q to q + 7, worked by hand:
+  //   q            nobody, both full
+  //   q + 1        both urgent at 0, thread 1 stalled: thread 0 predicts and fills its share
+  //   q + 2        both head updates allocate and both threads are at 16 or less, so neither is
+  //                held; both urgent, thread 1 stalled: thread 0 starts its two-cycle slot
+  //   q + 3        second cycle of thread 0's slot
+  //   q + 4        thread 0 full with an empty queue is not close, thread 1's slot starts alone
+  //   q + 5        second cycle of thread 1's slot
+  //   q + 6        thread 1 predicts into its free entry
+  //   q + 7        nobody, both full
+  CheckOwners(owners, {-1, 0, 0, 0, 1, 1, 1, -1}, "q");
+  CHECK(mutual_seen, "both heads allocate in q + 2 at credits 1 and 0");
+  CHECK(held_flags, "no thread held in q + 1 to q + 7");
+  const auto writes = bench.Events(EventKind::kTrainingWrite, q);
+  CHECK(writes.size() == 2 && writes[0].cycle == q + 3 && writes[0].event.tid == 0 &&
+            writes[1].cycle == q + 5 && writes[1].event.tid == 1,
+        "writes of thread 0 in q + 3 and thread 1 in q + 5, %zu writes", writes.size());
+
+  // Retire both loops every cycle with random outcomes, so that both keep allocating and want
+  // every cycle: the loser of a slot started by the exception may fall to 14, no one lower
+  bench.idle_.icache_stall[1] = false;
+  const CreditStats stats = RunCreditTraffic(bench, true, 600, 777);
+  std::printf("  mutual cycles %d, lowest credits %d and %d, lowest after the exception %d\n",
+              stats.mutual, stats.lowest[0], stats.lowest[1], stats.lowest_waived);
+  CHECK(stats.mutual > 0, "both threads held each other in %d cycles", stats.mutual);
+  CHECK(stats.below_floor == 0, "below the floor in %d cycles", stats.below_floor);
+  CHECK(stats.held_cycles > 0 && stats.held_charged == 0 && stats.held_mismatch == 0,
+        "held thread charged in %d of %d cycles, %d hold mismatches", stats.held_charged,
+        stats.held_cycles, stats.held_mismatch);
+  CHECK(bench.model_.counter(0, chj::kCntWriteStolen) > 20 &&
+            bench.model_.counter(1, chj::kCntWriteStolen) > 20,
+        "write cycles %u and %u", bench.model_.counter(0, chj::kCntWriteStolen),
+        bench.model_.counter(1, chj::kCntWriteStolen));
+}
+
 // A replay in c + 1 changes the context only from c + 2, so the repair push keeps the old one
 void TestRepairPushContext() {
   std::printf("context of a repair push\n");
@@ -1517,6 +1576,7 @@ int main() {
   TestReplayBelowMispredict();
   TestApbWaitState();
   TestTwoCycleHold();
+  TestMutualTwoCycleHold();
   TestRepairPushContext();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
