@@ -711,8 +711,8 @@ Other FTQ rules
 
 Thread 1 redirects and retire records in single-thread mode are dropped and counted in
 ``inputs_dropped`` of thread 1. The FTQ is empty when head equals tail for both threads. The
-``ftq_full`` event counts the cycles in which a thread could not predict only because of the share
-rule. Each accepted redirect counts one of ``redir_predecode``, ``redir_execute`` (execute
+``ftq_full`` event counts the cycles in which a thread meets every condition of ``pred_ok`` but the
+share rule, whatever the hold of its head update. Each accepted redirect counts one of ``redir_predecode``, ``redir_execute`` (execute
 mispredict), ``redir_replay`` and ``redir_start``.
 
 Training
