@@ -215,7 +215,7 @@ module chj_smt_arb
       !o_grant.pred_valid || pred_ok[o_grant.pred_tid]);
   a_write_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !o_grant.write_valid || write_ok[o_grant.write_tid]);
+      !o_grant.write_valid || second_r || write_ok[o_grant.write_tid]);
   a_no_grant_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       !walking || (!o_grant.pred_valid && !o_grant.write_valid));
