@@ -140,9 +140,16 @@ at the thread's 3-bit victim pointer, which advances by one after each reuse. Th
 only when the redirect is accepted. Reset makes every entry invalid and the victim pointers 0.
 Walks clear neither the map nor the victim pointers.
 
-A reused context ID is flushed by a selective walk of that thread and context ID before the
-thread predicts again (specified). In this build selective walks are not built, so a reuse simply
-reassigns the entry and the old ASID's entries stay visible to the new one until replaced.
+A reuse gives the redirect the reused context ID at once. The map entry takes the new ASID and
+``ctx_r[T]`` takes {T, priv, v} at the end of the acceptance cycle a, and the redirect acts on the
+FTQ, the histories and the return stack as any other. It also requests a selective walk of thread
+T and context ID v in cycle a (see modes, quiesce and walks), so T predicts nothing from a+1 until
+that walk has ended, and then predicts in the new context. Two exceptions apply:
+
+* While ``quiesce`` is set or a clean walk runs, a reuse requests no walk, because T cannot
+  predict before the end of a clean walk that clears every table after the reuse.
+* While a selective walk of T is pending or running, a reuse restarts it as a walk of the whole
+  thread T, which covers both context IDs.
 
 Slot arbitration
 ----------------
@@ -165,17 +172,20 @@ thread is recovering only in cycle c+1 after a mispredict or start redirect of t
 accepted in cycle c. A replay never makes a thread recover. In single-thread mode only thread 0
 is considered.
 
-``write_request[T]`` is set when T's update queue is not empty, no walk is running, and T's head
-update is not held. A head update that needs a two-cycle slot is held while the other thread is
-close to its guarantee, that is while the other thread is considered, has ``pred_ok`` or a
-non-empty update queue, and has ``count`` at or below 16, unless the other thread's head update
-also needs a two-cycle slot and is held by T in the same way. ``want[T]`` is ``pred_ok[T]`` or
-``write_request[T]``, except that a thread whose head update is held wants nothing and predicts
-nothing, so that the other thread's count rises above 16 and the write can start.
+``write_request[T]`` is set when T's update queue is not empty, no clean walk is running, no
+selective walk of T is pending or running, and T's head update is not held. ``walk_request[T]``
+is set while a selective walk of T is running and its next step has not been granted.
+``two[T]`` is set when T has a walk request, or a write request whose head update needs a
+two-cycle slot. Such a request is held while the other thread is close to its guarantee, that is
+while the other thread is considered, has ``pred_ok``, a non-empty update queue or a walk request,
+and has ``count`` at or below 16, unless the other thread also has ``two`` set and is held by T in
+the same way. ``want[T]`` is ``pred_ok[T]``, ``write_request[T]`` or ``walk_request[T]``, except
+that a thread whose request is held wants nothing and predicts nothing, so that the other
+thread's count rises above 16 and the two-cycle slot can start.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
-done, or when a walk covering it ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
+done, when one of its walk steps read or wrote, or when a clean walk ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
 ``want[T]`` with ``count[T]`` at or below 15. Charges from before a window leave the count one at
 a time, so a thread that wants every cycle is held at the bound but never below it, and the
 guarantee of 15 of any 32 slots needs the bound itself to count as urgent. A thread that wants in
@@ -193,22 +203,22 @@ When only one thread wants, it wins. When both want, the cycle is contested:
    ``last_winner`` resets to thread 1, so thread 0 wins the first contest. Only contested cycles
    update it.
 
-If the winner W has ``write_request[W]`` set, the cycle is a write slot for W and no thread
-predicts. A write slot for an update that allocates in TAGE or ITTAGE lasts two cycles (see
-two-cycle write slots). Otherwise W predicts. While a walk is active no slot is granted, and the walk cycle is
-charged to the threads it covers (a clean walk covers both).
+If the winner W has ``walk_request[W]`` set, the cycle is the first cycle of a walk step of W.
+Otherwise, if W has ``write_request[W]`` set, the cycle is a write slot for W. In both cases no
+thread predicts. A walk step, and a write slot for an update that allocates in TAGE or ITTAGE,
+last two cycles (see two-cycle write slots). Otherwise W predicts. While a clean walk runs no slot
+is granted, and every clean walk cycle is charged to both threads. ``pred_ok[T]`` is also false
+while T waits for a chain (see the wait rule).
 
-Specified additions:
-
-* ``pred_ok[T]`` is also false while T waits for a chain (see the wait rule).
-* A selective walk step takes a two-cycle slot like an allocating update. In partitioned mode
-  the second cycle of a two-cycle slot is the thread's next own cycle instead.
-* A selective walk covering one thread T in shared mode sets ``want[T]`` and takes T's slots one
-  step at a time, so the other thread keeps its minimum share. A clean walk still takes every
-  cycle.
-* In partitioned mode, even cycles belong to thread 0 and odd cycles to thread 1, counted from
-  cycle 0 after reset. A thread uses its own cycles for a prediction, a write or a walk step and
-  never gives one away.
+Partitioned mode
+  Even cycles belong to thread 0 and odd cycles to thread 1, counted from cycle 0 after reset (a
+  one-bit register that resets to 0 and toggles every cycle). Nothing is contested and no credit,
+  hold or ``last_winner`` rule applies. In an own cycle of T, the first that applies of these is
+  granted to T: the write cycle of T's walk step, the first cycle of a walk step when
+  ``walk_request[T]`` is set, the second cycle of T's two-cycle write slot, a write slot when
+  ``write_request[T]`` is set, a prediction when ``pred_ok[T]`` is set. The second cycle of a
+  two-cycle slot that starts in own cycle e is e+2, and e+1 belongs to the other thread. A cycle
+  that T does not use stays unused, and every granted cycle is charged to T.
 
 Prediction pipeline
 -------------------
@@ -257,7 +267,10 @@ block's s0 lookup hit, the entry it hit (index recorded at s0) is overwritten wi
 l0_tag(start pc), s2 prediction}. Otherwise an entry is allocated at the lowest invalid index, or
 else at the index of a 6-bit round-robin pointer, which then advances by one. A write in cycle c
 is visible to a lookup in c+1. Reset and every cycle of a clean walk clear every entry and the
-pointer.
+pointers. In partitioned mode entries 0 to 31 belong to thread 0 and 32 to 63 to thread 1. A
+lookup of T looks at T's half only, and an allocation takes the lowest invalid index of T's half,
+or else index {T, ``l0_ptr[T]``}, where ``l0_ptr[T]`` is a 5-bit round-robin pointer of T that
+then advances. The 6-bit pointer of the other modes is a separate register and is left alone.
 
 Final prediction in s2
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -528,7 +541,10 @@ the window of f. The pushed entry takes the thread's context register as it is i
 the mispredict left it. A replay of the thread in c+1 changes the register only from c+2.
 
 Every retire record accepted by the FTQ in cycle c updates the committed stack at the end of
-c+1, also while a walk runs and whatever its epoch, lane 0 first. A call or indirect call writes
+c+1, also while a walk runs and whatever its epoch, lane 0 first. A record that trains nothing
+(a selective walk of its thread pending or running in c+1, or an epoch other than the thread's)
+moves the pointers as below but writes its entry with valid 0, so that a block predicted before
+a walk cannot put back an entry that the walk removed. A call or indirect call writes
 {1, return address, block ctx} at ``cdepth mod 32``, increments ``cdepth`` (6 bits) and
 increments ``cvalid`` up to 32. A return decrements ``cdepth`` and decrements ``cvalid`` down to
 0. A block-end record advances the bottom by one when its block holds a push, that is when the
@@ -547,7 +563,9 @@ the cycle. The block and a repair at one of its slots then add at most one more 
 
 The first cycle of every clean walk makes both threads' queue and stack entries invalid and sets
 ``cvalid`` to 0. Pointers and depths are kept. A clean walk runs with the FTQ empty, so the queue
-holds no live entry then.
+holds no live entry then. The flop clear of a selective walk of T makes every queue and stack
+entry of T whose context matches the selection invalid, and keeps ``cvalid``, pointers and
+depths.
 
 Two-cycle write slots
 ---------------------
@@ -559,6 +577,14 @@ Cycle c+1 is granted to W again as the second cycle without arbitration, nobody 
 every write of the entry is done then. Both cycles are charged to W, only c can be a contested
 cycle, and the entry leaves the queue at the end of c+1. An entry without an allocation takes a
 one-cycle write slot as before. ``write_stolen`` counts every cycle of a write slot.
+
+In partitioned mode the second cycle is W's next own cycle c+2, and c+1 belongs to the other
+thread, whose own accesses change the RAM outputs. ``chj_train`` therefore keeps the TAGE and
+ITTAGE data read for W in a register of W, loaded at the end of c+1, and forms the writes of c+2
+from it. The entry leaves the queue at the end of c+2, and both cycles count ``write_stolen``.
+
+A walk step of a selective walk is granted like a two-cycle write slot and uses the same second
+cycle (c+1, or c+2 in partitioned mode). It counts no ``write_stolen``.
 
 FTQ
 ---
@@ -589,7 +615,7 @@ Storage
    * - Per-entry flops
      - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
        end type, taken, next PC), push flag (end type call or indirect call after any
-       truncation), and the block's context (specified, for snoops)
+       truncation), the block's context and a stale bit (specified, for snoops)
      - Range checks, retire, issue
 
 s2 writes every array once per cycle. The checkpoints are banked by FTQ half so that both
@@ -610,9 +636,18 @@ at the start of c and its stall hint is low in c. In cycle c, when the stage is 
 transferred, the cache-slot arbiter may choose a cache-ready thread. In single-thread mode only
 thread 0 can be chosen. In shared mode a cycle in which the stage is free and both threads are
 cache-ready is contested. It goes to the thread that did not win the previous contest, and the
-first contest goes to thread 0. Only contested cycles change the turn. In partitioned mode
-(specified) even cycles may choose thread 0 and odd cycles thread 1. The chosen block is presented from c+1 until
-transferred, and ``issue[T]`` advances at the end of c.
+first contest goes to thread 0. Only contested cycles change the turn. The chosen block is
+presented from c+1 until transferred, and ``issue[T]`` advances at the end of c.
+
+Partitioned mode
+  Each thread has its own output stage, and the port shows thread 0's stage in even cycles and
+  thread 1's stage in odd cycles, so a request of T is transferred only in an own cycle of T. In
+  cycle c the arbiter may choose a block of the thread that does not own c, when that thread's
+  stage is empty at the start of c and it is cache-ready. The block is presented from c+1, an own
+  cycle, and in every later own cycle until transferred. A block written into the FTQ in cycle x
+  can therefore still be presented in x+2. Every other rule of this section holds per thread, with
+  "presented" meaning held in the thread's stage. In the other modes only the stage of thread 0
+  is used, for both threads.
 
 The choice ignores the redirects of cycle c. If a redirect accepted in c squashes the chosen block,
 or a replay rewinds past it, the choice is cancelled, nothing is presented, and the redirect's
@@ -721,7 +756,7 @@ Training
 Metadata
 ~~~~~~~~
 
-s2 records for each block: the thread's walk epoch, the context, the start PC, the four BTB way
+s2 records for each block: the thread's walk epoch as it is in the s2 cycle, the context, the start PC, the four BTB way
 summaries from s1, the bimodal index and row as read, and the first two conditional hits at or
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
@@ -753,17 +788,20 @@ BTB rules for a retired record at slot s of type t other than none:
 * Without a hit, a taken record allocates unless the thread's allocation filter holds the branch
   (PC ``window*16 + s`` and context). The filter is a 4-entry FIFO per thread of the last allocated
   (PC, context) pairs. The victim is the lowest way whose summary is not valid and that this
-  block's update does not already write, or else the way of a global 2-bit round-robin counter,
-  which advances after each use and is cleared only by reset. The allocated pair is pushed into
+  block's update does not already write, or else the way of a 2-bit round-robin counter,
+  which advances after each use. The other modes use one global counter, and partitioned mode
+  uses one counter per thread (``victim[T]``). Reset and the first cycle of every clean walk
+  clear all three. The allocated pair is pushed into
   the filter, and nothing else enters it.
 * At the block end, every way whose summary shows a hit at a slot between the start slot and the
   block-end record's slot, with no retired record at that slot in this block, is invalidated
   (written all zero). A way that this block's update already writes is left to that write.
 
 An update entry is {``btb_wr_t`` (set, way mask, four entries), ``bim_wr_t``}. The head entry of
-T's queue is written in a write slot of T, and a write in cycle c is visible in c+1. A walk
-covering T clears T's queue, accumulator and filter, and records of T that arrive while it runs
-train nothing.
+T's queue is written in a write slot of T, and a write in cycle c is visible in c+1. The first
+cycle of a clean walk clears both threads' queues, accumulators and filters. A selective walk of
+T requested in cycle a clears T's queue, accumulator and filter at the end of a+2, and records of
+T in their training stage from a+1 until the walk ends train nothing.
 
 Events per record that trains: ``retired_cond`` for a conditional, ``retired_ind`` for a jalr or
 indirect call, ``retired_ret`` for a return. A retired branch at slot s of a block redirected at s also
@@ -806,6 +844,11 @@ P2     Stride table update and chain launch (see the pre-computation engine)
 A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped``. A
 snoop whose FSN is not in flight at the start of c is dropped and counted in ``snoops_dropped``.
 A snoop whose size is not 3 (doubleword) is accepted by nothing after P0 and counts nothing.
+A snoop of a thread T with a selective walk pending or running is dropped in every stage and
+counts nothing, and so is a snoop whose block has its stale bit set in the FTQ. The stale bit of
+every entry of T's FTQ range is set at the end of cycle a+2 of a selective walk of T requested in
+a, and an s2 write of the entry clears it, so a load of a block predicted before the walk never
+trains or launches after it.
 
 A redirect of thread T accepted in cycle x drops T's snoops in P0, P1 and P2 of cycle x as
 follows. The slot of a snoop is ``pc[3:0]``.
@@ -934,7 +977,8 @@ start of L.
 Stride table
 ~~~~~~~~~~~~
 
-A 32-entry table indexed by ``H(O.pc)[4:0]`` with tag ``H[9:5]`` and context holds {address,
+A 32-entry table indexed by ``H(O.pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode) with tag
+``H[9:5]`` and context holds {address,
 stride (16 bits signed), conf (2 bits)}. Every launching snoop with at least one confident link
 updates it in P2, lane 0 before lane 1, and each update sees every earlier one:
 
@@ -972,8 +1016,9 @@ cycle the port presents the oldest queue entry of both threads, by push cycle wi
 0. A transfer pops it at the end of the cycle, and the chain's load is outstanding from the next
 cycle. When a chain is aborted, its queued request leaves the queue at the end of the abort cycle,
 so it is presented in that cycle for the last time. A request transferred in the cycle of its
-chain's abort counts as sent. In partitioned mode thread 0's queue uses even cycles and thread
-1's odd cycles.
+chain's abort counts as sent. In partitioned mode the port presents the oldest entry of thread
+0's queue in even cycles and of thread 1's queue in odd cycles, and only that entry can be
+transferred.
 
 Responses
 ~~~~~~~~~
@@ -1016,7 +1061,10 @@ of y aborts, does this at the end of y:
   invalid}. The result, lookahead for a lookahead chain and simple otherwise, takes {valid,
   ``V[38:1]``, O PC, O FSN}.
 * When the POT has no entry for (O PC, ctx), the lowest invalid entry, or else the entry at a
-  5-bit round-robin pointer, which then advances by one, is allocated with no instances.
+  5-bit round-robin pointer, which then advances by one, is allocated with no instances. In
+  partitioned mode the entry is the lowest invalid one of T's half (0 to 15 for thread 0, 16 to
+  31 for thread 1), or else {T, ``pot_ptr[T]``} with a 4-bit pointer per thread. Reset and the
+  first cycle of every clean walk clear the three pointers.
 * The chain counts ``chain_completed`` and frees its entry.
 
 Abort
@@ -1033,13 +1081,17 @@ Mispredict at (f, k)         Those whose O is in flight at the start of x and yo
 Replay at (f, k)             Those whose O is in flight at the start of x and at or after (f, k)
 ===========================  ========================================================================
 
-A flush that covers T (specified) and the FSN wraparound scrub abort the same way. An aborted
+The FSN wraparound scrub aborts the same way. A selective walk of T aborts every chain of T in
+each cycle from a+1, its request cycle plus one, until it ends (each chain once), and no chain of
+T is launched in those cycles. An aborted
 chain with a load outstanding keeps its entry and tag until the response and is then freed. Any
 other aborted chain is freed at the end of x, and its queued request leaves the queue.
 
 The engine is idle (``pcl_idle`` for the mode-change check) when no chain entry is valid, both
 request queues are empty and no snoop is in P1 or P2. The first cycle of a clean walk clears the
-windows, the dependence table, the learning queues, the stride table, the POT and the PBT.
+windows, the dependence table, the learning queues, the stride table, the POT and the PBT. The
+flop clear of a selective walk clears the entries of those tables whose context matches the
+selection, and T's learning queue.
 
 Correspondence (specified)
 --------------------------
@@ -1165,76 +1217,224 @@ are exact. The push of w in c is not affected.
 Modes, quiesce and walks
 ------------------------
 
-The mode register resets to single thread. A CTRL write in first access cycle a whose new
-``mode_req`` differs from the current mode, while no change is pending, starts a change:
+The mode register resets to single thread. A change can go between any two of the three modes,
+and every change runs the same sequence. A CTRL write in first access cycle a whose new
+``mode_req`` differs from the current mode, while ``quiesce`` is clear, starts a change. A FLUSH
+write of kind 1 accepted in cycle a starts the same sequence and keeps the mode.
 
-#. From cycle a+1 ``mode_pending`` and ``quiesce`` are set, and ``pred_enable`` is 0 for both
-   threads.
-#. In every quiesce cycle q outside a walk the unit checks, on the register state at the start
-   of q, that the FTQ is empty, that no valid block is in s1 or s2, that training is idle and
-   that the pre-computation port is idle. Instruction cache issue and training writes go on
-   meanwhile, and the training writes use the idle prediction slots. Redirects update the
-   restart PC and context, and retire goes on.
+#. From cycle a+1 ``quiesce`` is set, ``mode_pending`` for a change or ``flush_busy`` for a
+   flush is set, and ``pred_enable`` is 0 for both threads.
+#. In every quiesce cycle q outside a clean walk the unit checks, on the register state at the
+   start of q, that the FTQ is empty, that the fetch output stages are empty, that no valid block
+   is in s1 or s2, that training is idle, that the pre-computation path is idle and that no
+   selective walk is pending or running. Instruction cache issue, training writes and selective
+   walk steps go on meanwhile and use the idle prediction slots. Redirects update the restart PC
+   and context, and retire goes on.
 #. In the first cycle q in which the check passes, the epochs of both threads increment (visible
    from q+1). The clean walk runs in cycles q+1 to q+2048 exactly as at reset, row i in cycle
    q+1+i.
-#. At the end of cycle q+2048 the mode takes the new value and ``quiesce`` and ``mode_pending``
-   are cleared. The first prediction slot in the new mode can be granted in cycle q+2049.
+#. At the end of cycle q+2048 the mode takes the new value, and ``quiesce``, ``mode_pending`` and
+   ``flush_busy`` are cleared. The first prediction slot can be granted in cycle q+2049, in
+   partitioned mode only to the thread that owns that cycle.
 
-``pred_enable[T]`` is 0 while quiesced or while a walk runs. Each thread has an 8-bit epoch, 0
-after reset, that increments when a walk covering that thread starts. The reset walk leaves the
-epochs at 0. The epoch is kept per thread so that a walk of
-one thread never drops another thread's training, which partitioned mode needs for
-bit-identical streams. Eight bits suffice, because a stale update passes only if its block stays
-in flight across a multiple of 256 walks.
+Every change resets the same state, whichever modes it joins. The clean walk zeroes every RAM
+row and, in its first cycle, clears the flop tables (L0, both return stacks with ``cvalid``,
+producer windows, dependence table, learning queues, stride table, POT, PBT, update queues,
+accumulators and allocation filters), sets the use-alternate counters to 8 and clears the
+replacement pointers (the L0 pointers, the BTB victim counters and the POT pointers). The started
+flags, ``pc_r``, ``ctx_r``, the ASID maps and their victim pointers, the FSN counters, the
+histories, the return-stack pointers and depths, the credit windows, ``last_winner``, the cache
+turn and the cycle parity are kept. A thread 1 that was started before a change into
+single-thread mode therefore predicts again from its ``pc_r`` after a later change out of it. The
+FTQ is empty, so its new bases and sizes take effect without moving any block.
+
+``pred_enable[T]`` is 0 while quiesced, while a clean walk runs, and while a selective walk of T
+is pending or running. Each thread has an 8-bit epoch, 0 after reset, that increments when a walk
+covering that thread starts: in the drain cycle q of a clean walk (visible from q+1) and at the
+end of cycle a+2 of a selective walk requested in a (visible from a+3). The reset walk leaves the
+epochs at 0. The epoch is kept per thread so that a walk of one thread never drops another
+thread's training, which partitioned mode needs for bit-identical streams. Eight bits suffice,
+because a stale update passes only if its block stays in flight across a multiple of 256 walks.
 
 Clean walk
-  In walk cycle i (0 to 2047) row i of every RAM table whose depth exceeds i is written clean
-  (BTB: all four ways zero, bimodal: zero, TAGE and ITTAGE specified the same). The L0 is
-  cleared in every walk cycle, and the other flop tables (specified) in the first. A clean walk
-  covers both threads and runs at reset and for a mode change.
+~~~~~~~~~~
 
-Selective walk (specified)
-  A flush command or a context-ID reuse walks the tables for one selection: a thread, a thread
-  and privilege, or a thread and context ID (a flush by ASID uses the ASID's context ID and
-  invalidates its map entry, and an unmapped ASID needs no walk). Each row takes a two-cycle step
-  that reads the row of every RAM table and writes back, with every entry whose context matches
-  the selection written zero. An array whose row holds no matching entry is not written. The
-  bimodal table is tagged and is included, so a walk takes 2048 steps. Flop tables (L0, return
-  stacks, dependence table, stride table, POT, PBT) drop matching entries in the first step, and
-  chains of the covered thread are aborted. In partitioned mode a walk covers only its thread's
-  half of each table and uses its thread's cycles.
+In walk cycle i (0 to 2047) row i of every RAM array whose depth exceeds i is written zero: the
+four BTB way arrays, the bimodal array, the twelve TAGE arrays and the ITTAGE control and target
+arrays. The L0 is cleared in every walk cycle and the other flop tables in the first. A clean walk
+covers both threads, takes every cycle, is charged to both threads and grants no slot. It runs at
+reset, for a mode change and for FLUSH kind 1.
 
-Flush commands (specified)
-  FLUSH kind 1 runs a clean walk. Kinds 2, 3 and 4 run a selective walk for the thread, the thread
-  and privilege, or the thread and ASID. ``flush_busy`` is set until the walk ends. A flush write
-  while a walk or mode change is pending returns PSLVERR.
+Selective walk
+~~~~~~~~~~~~~~
 
-A walk stalls prediction of the threads it covers, and their retire records train nothing until
-it ends.
+A selective walk removes one selection of thread T from every predictor table: the whole thread
+(flush kind 2), T and privilege P (kind 3), or T and context ID C (kind 4 and a context-ID
+reuse). An entry matches when it is valid, its context has thread T and, for kind 3, privilege
+P, or for kind 4, context ID C. Each thread has its own walker, so the walks of the two threads
+run independently and can overlap. The walk is requested in cycle a, the first access cycle of
+the FLUSH write or the cycle that accepts the reusing redirect.
 
-Partitioned mode (specified)
-----------------------------
+=========  ======================================================================================
+Cycle      What happens for thread T
+=========  ======================================================================================
+a+1 on     The walk is pending. T predicts nothing, takes no new write slot, and its records in
+           the training stage train nothing. T's snoops are dropped in every stage, every chain of
+           T is aborted and none is launched. This lasts until the walk ends. A two-cycle write
+           slot of T whose first cycle was at or before a still completes its second cycle
+a+2        At the end of the cycle T's update queue, accumulator and allocation filter are
+           cleared, T's epoch increments and the stale bits of T's FTQ entries are set. T's last
+           block in s0 (at most in cycle a) has passed s2 with the old epoch
+w = a+3    The walk runs. At the end of w the flop clear removes every matching entry from the
+           state at the start of w. A write of cycle w (a repair push, a committed-stack write)
+           lands after it. The RAM steps can start in w
+=========  ======================================================================================
 
-In partitioned mode each RAM table's top index bit is the thread, the flop tables are split in
-halves, and every shared resource is split or time-sliced:
+The flop clear covers the L0, T's return-stack queue and committed stack (pointers, depths and
+``cvalid`` are kept), T's producer window, the dependence table, T's learning queue (all of
+it), the stride table, the POT and the PBT. A kind 4 flush also makes the ASID's map entry
+invalid at the end of a. Nothing else in the map, the FTQ or the histories changes.
 
-* prediction slots, write slots and walk steps use the thread's own cycles,
-* instruction cache slots and pre-computation port slots use the thread's own cycles,
-* the FTQ, the update queues, the learning queues and the chain entries (four per thread) are
-  split, and retire and snoop records are handled per thread whatever lane carries them.
+The RAM part has N steps, j = 0 to N-1 in order, with N = 2048 in single-thread mode and 1024 in
+the other modes. In the first cycle of step j, row r(j) of every array that has one is read. The
+array compares the row in the next cycle, and in the second cycle of the step it writes the row
+zero when it held a matching entry. An array whose row held no matching entry is not written.
+Each row of these arrays holds exactly one entry, so no merge is needed. The ITTAGE target arrays
+are neither read nor written, because a zero control entry never hits.
 
-The pre-computation path is split the same way. Chain entries 0 to 3 belong to thread 0 and 4 to
-7 to thread 1, so a tag names its thread. The shared read port, the address generators, the
-completion port, the learning port and the request port serve the thread of the cycle only. The
-POT is split in halves of 16 and its round-robin pointer is kept per thread, and launch,
-completion and dropped-response counts are charged to the thread of the entry or tag. These
-rules are not yet given cycle by cycle for partitioned mode.
+====================  ===================  ===================  ========================
+Array (rows)          Single thread        Shared               Partitioned
+====================  ===================  ===================  ========================
+BTB way (1024)        j, for j < 1024      j, for j < 1024      {T, j[8:0]}, j < 512
+Bimodal (2048)        j                    {T, j[9:0]}          {T, j[9:0]}
+TAGE array (1024)     j, for j < 1024      j, for j < 1024      {T, j[8:0]}, j < 512
+ITTAGE control (256)  j, for j < 256       j, for j < 256       {T, j[6:0]}, j < 128
+====================  ===================  ===================  ========================
 
-No decision about thread 0 then depends on thread 1, so thread 0's fetch requests and
-pre-computation requests, each with its payload and transfer cycle, are bit-identical whatever
-thread 1 does, provided that the instruction cache and load pipeline answer thread 0 independently
-of thread 1.
+In shared mode the top bimodal index bit is the thread, so T's rows all lie in T's half.
+
+The steps use T's slots. In single-thread mode thread 0 is never contested, so step j reads in
+cycle w+2j and writes in w+2j+1. In shared mode ``walk_request[T]`` takes part in arbitration
+like an allocating write (two-cycle slot, hold rule, credits), and each step's second cycle
+directly follows its first without arbitration. In both modes the write uses the compare of the
+RAM output of that cycle. In partitioned mode step j reads in an own cycle e and writes in e+2,
+and the next step reads in e+4. The first read is the first own cycle at or after w, so the walk
+takes 4096 cycles from that read. The array keeps each thread's compare in a flag of its own,
+loaded in e+1 and used in e+2. No write to a walked row can come between a step's two cycles:
+the second cycle is not arbitrated, the other thread's own cycle in partitioned mode reaches only
+the other half, and no write of another thread ever carries T's context.
+
+The walk ends at the end of the second cycle z of its last step. From z+1 T can predict again
+(in its next own cycle in partitioned mode) and its records train again, and
+``STATUS.thread_walk[T]`` reads 0, as does ``flush_busy`` when it was set only for this walk.
+
+A context-ID reuse, or a kind 4 flush, of T in a cycle a' in which T's walk is pending or running
+restarts it. The selection becomes the whole thread T and the sequence above starts again from
+a'+1, with a new epoch at the end of a'+2, a new flop clear in a'+3 and steps from j = 0. A step
+whose read was done completes its write with its old selection. Two requests of one thread in one
+cycle (a FLUSH and a reuse) give one walk of the whole thread.
+
+Flush commands
+~~~~~~~~~~~~~~
+
+A FLUSH write is judged in its first access cycle a, on the state at the start of a, with
+unstrobed bytes read as 0. Every write is either carried out or refused with PSLVERR and no
+effect. Nothing is queued.
+
+======================================  ==============================================================
+FLUSH write                             Outcome
+======================================  ==============================================================
+Kind 0, 5, 6 or 7                       PSLVERR
+Any kind while ``quiesce`` is set       PSLVERR
+Kind 1                                  Accepted. The drain and clean walk sequence above, also during
+                                        the reset walk or a selective walk, for which the drain waits
+Kind 2 to 4 while the reset walk runs   PSLVERR
+Kind 2 to 4 of thread 1 in single-      PSLVERR, because thread 1 holds no state in that mode
+thread mode
+Kind 2 to 4 of T while a selective      PSLVERR. The other thread's walks never refuse it
+walk of T is pending or running
+Kind 3 with privilege 2                 PSLVERR
+Kind 4 with an ASID that T's map        Accepted. Nothing is walked, and ``flush_busy`` stays 0
+does not hold at the start of a
+Other kind 2 to 4                       Accepted. A selective walk of T is requested in a
+======================================  ==============================================================
+
+``flush_busy`` is set from a+1 until the walk of an accepted command has ended. A walk requested
+by a context-ID reuse sets ``thread_walk[T]`` but not ``flush_busy``. A walk stalls prediction of
+the threads it covers, and their retire records train nothing until it ends.
+
+Partitioned mode
+----------------
+
+Partitioned mode gives each thread half of every table and its own cycles on every shared port,
+so that no register read by a decision about thread 0 is written by a decision about thread 1.
+Even cycles belong to thread 0 and odd cycles to thread 1, counted from cycle 0 after reset. The
+split is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Resource
+     - Thread T's part
+   * - Prediction, write and walk slots
+     - T's own cycles, as under slot arbitration. A two-cycle slot from own cycle e ends in e+2
+   * - Main BTB
+     - Sets ``{T, w[8:0]}`` and victim counter ``victim[T]``
+   * - Bimodal
+     - Rows with top index bit T, as in shared mode
+   * - TAGE and ITTAGE
+     - Rows with top index bit T, in every table and slot
+   * - L0 BTB
+     - Entries 32T to 32T+31 and pointer ``l0_ptr[T]``
+   * - FTQ
+     - Half T (32 entries), as in shared mode, and T's own fetch output stage, shown on the port
+       in T's own cycles
+   * - Return stack, histories, use-alternate counter, ASID map, update queue, accumulator,
+       allocation filter, producer window, learning queue
+     - Per thread in every mode
+   * - Dependence table
+     - Sets ``{T, H[4:0]}``. The shared read port serves, in an own cycle of T, T's lowest chain
+       that needs a link read, or else T's head learning request, which also writes in that
+       cycle. Launch reads keep their own port per lane
+   * - Stride table, PBT
+     - Entries ``{T, H[3:0]}``, tag ``H[9:5]`` and context as in the other modes
+   * - POT
+     - Entries 16T to 16T+15 and pointer ``pot_ptr[T]``
+   * - Chain table
+     - Entries 4T to 4T+3, so tag bit 2 is the thread. A launch of T takes the lowest free
+       entries of T's four, lane 0 first
+   * - Address generators
+     - Both serve only the cycle's owner: the response handled in the cycle when its chain is
+       the owner's, then the owner's chains that want a load, in index order. A chain of the
+       other thread keeps its value and waits for its own cycle
+   * - Completion port
+     - In an own cycle of T, the response handled in the cycle when its chain is T's, or else
+       T's lowest chain that waits to complete. A load-to-jalr response handled in the other
+       thread's cycle makes its chain wait to complete
+   * - Pre-computation request port
+     - T's queue (2 entries), its oldest entry presented and transferable only in T's own cycles
+   * - Events of chains, snoops and responses
+     - Counted on the thread of the chain, snoop or tag. A response with a tag that is not
+       outstanding counts ``pcl_rsp_dropped`` on the thread of tag bit 2, also for tags 8 to 15
+
+The redirect, retire, snoop and response ports, the ERR flags and the counters stay shared, and
+every record on them is handled by its own thread's state. An address that T's chain gets in own
+cycle g is pushed at the end of g and presented from g+2. The first request of a chain launched
+in L therefore appears in g+2 for T's first own cycle g at or after L+1, and the request after a
+response of cycle r in g+2 for T's first own cycle g at or after r+1.
+
+A selective walk of T in partitioned mode reaches only T's rows and T's flop entries, and uses
+only T's cycles. FLUSH kind 1 and mode changes cover both threads.
+
+With these rules thread 0's fetch requests and pre-computation requests, each with its payload
+and transfer cycle, are bit-identical whatever thread 1 does, whether idle, aliasing, flushing its
+own contexts or changing ASIDs, under three conditions: the instruction cache and the load
+pipeline answer thread 0 (``i_fetch_ready`` in even cycles, the thread 0 stall hint, and the
+responses to thread 0's tags with their cycles) independently of thread 1, the state at the
+start of partitioned mode is the same, and no APB write other than thread 1's FLUSH commands
+differs. The cycle at which a mode change ends depends on when both threads have drained, so a
+comparison starts in partitioned mode.
 
 Cycle rules for the reference model
 -----------------------------------
@@ -1270,5 +1470,11 @@ Pre-computation response in cycle r (specified)                     Handled in r
 Completion in cycle c (specified)                                   PBT and POT written at the end of c
 Wait squash in s2 in cycle c (specified)                            No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
 Retire record accepted in cycle c (specified)                       PBT confidence update and load-to-jalr window lookup in c+1
+Selective walk requested in cycle a (specified)                     T stops in a+1, queue cleared and epoch visible from a+3, flop clear at the end of a+3, steps from a+3
+Selective walk step from cycle g (specified)                        Read in g, write in g+1 (own next cycle g+2 in partitioned mode), 1024 steps (2048 in single-thread mode)
+Selective walk whose last step writes in cycle z (specified)        T can be granted from z+1
+FLUSH kind 1 accepted in cycle a (specified)                        As a mode change started in a, without a change of mode
+Partitioned mode (specified)                                        Even cycles thread 0, odd cycles thread 1, for every slot, port and shared read
+Cache-slot choice for T in cycle c, partitioned (specified)         Only when c is not T's own cycle, presented in c+1 and T's later own cycles
 Event in cycle c                                                    Counter visible to an APB read whose first access cycle is c+1 or later
 ==================================================================  ===========================================================================

@@ -218,6 +218,12 @@ under FTQ redirects.
 
 ``i_icache_stall`` is a hint used only to choose between threads. It never stops a transfer.
 
+In partitioned mode each thread has its own request, and the port shows thread 0's request in
+even cycles and thread 1's in odd cycles (cycle 0 is the first cycle after reset). A request of a
+thread is transferred only in that thread's cycles, and once presented it is presented unchanged
+in every later cycle of its thread until transferred or squashed. The other thread's request, or
+nothing, is shown in between, and ``o_fetch_valid`` follows the thread of the cycle.
+
 Redirects
 ~~~~~~~~~
 
@@ -278,7 +284,9 @@ A request is transferred in a cycle with ``o_pcl_req_valid`` and ``i_pcl_req_rea
 every cycle the block presents the oldest request waiting in its two per-thread queues (ties to
 thread 0). A request that was not transferred stays presented until it is transferred, except
 that it is withdrawn in the cycle after a redirect aborts its chain. Then the next oldest request,
-if any, is presented. In partitioned mode the port is time-sliced between threads.
+if any, is presented. In partitioned mode the port presents the oldest request of thread 0's
+queue in even cycles and of thread 1's queue in odd cycles, and a request is transferred only in
+its thread's cycles.
 
 Each tag from 0 to 7 is the index of one chain, and tags 8 to 15 are never sent. A tag is
 outstanding from the cycle after its transfer until its response, so the block never sends a tag
@@ -383,6 +391,16 @@ Mispredict at (f, k) and the cache-slot choice of block f       Block f is prese
 Mispredict at (f, k), pending replay at (f, k'), k' above k     The replay is cancelled and f is not sent again. A choice of f in the same cycle is cancelled and nothing is presented in the next cycle. A block f that is already presented keeps its payload, all of which lies after k
 Replay and a pending replay of one thread at an older position  The pending replay stays. The new replay is accepted and counted but changes neither the issue pointer nor the pending replay
 CTRL write that changes mode_req while a change is pending      PSLVERR, nothing written
+CTRL write that starts a change during a selective walk         Accepted. The drain waits until every selective walk has ended
+FLUSH write during a mode change or a FLUSH kind 1              PSLVERR, nothing done
+FLUSH kind 2 to 4 during a walk of the same thread              PSLVERR, nothing done
+FLUSH kind 2 to 4 during a walk of the other thread             Accepted. The two walks run at the same time, each in its own thread's slots
+FLUSH kind 1 during a selective walk                            Accepted. The drain waits for the selective walk
+Context-ID reuse during a selective walk of the same thread     The walk restarts as a walk of the whole thread, three cycles after the redirect
+Context-ID reuse during a quiesce or a clean walk               No walk of its own. The clean walk covers it
+FLUSH kind 4 and a reusing redirect of one thread in one cycle  One walk of the whole thread. When both name the same context ID, the redirect's map update wins
+Redirect of a thread whose walk is pending or running           Applied as usual (FTQ, context, history and return-stack repair). A repair push after the walk's flop clear stays
+Retire record of a thread whose walk is pending or running      Applied to the FTQ, trains nothing. A retired call writes an invalid committed return-stack entry
 CTRL write that starts a mode change during the reset walk      Quiesce and mode_pending are set from the next cycle, and the drain check and the mode-change walk wait until the reset walk has ended
 Counter clear and an event in the same cycle                    The clear wins, so the counter reads 0 in the next cycle
 Counter freeze and an event in the same cycle                   The event counts, and the counters hold from the next cycle on
@@ -451,10 +469,12 @@ register until you clear them.
      - Dropped, ``snoops_dropped`` event, no error flag
    * - APB access to an unmapped offset, or write to a read-only register or a counter
      - PSLVERR, no effect
-   * - CTRL write that changes ``mode_req`` while a change is pending, or sets it to 2 or 3
+   * - CTRL write that changes ``mode_req`` while ``STATUS.quiesce`` is 1, or sets it to 3
      - PSLVERR, no effect
-   * - Write to FLUSH
-     - PSLVERR, no effect (flush commands are not built)
+   * - FLUSH write of kind 0 or 5 to 7, any FLUSH write while ``STATUS.quiesce`` is 1, kind 2 to
+       4 during the reset walk, for thread 1 in single-thread mode or for a thread whose
+       selective walk is pending or running, kind 3 with privilege 2
+     - PSLVERR, no effect
 
 Registers
 ---------
@@ -488,10 +508,12 @@ Bits      Field               Reset  Meaning
 ========  ==================  =====  =============================================================================================
 
 A CTRL write is judged by its new ``mode_req``, the field after the byte strobes are applied. A
-write whose new ``mode_req`` is 2 or 3 returns PSLVERR and writes nothing, because the partitioned
-mode is not built yet. While a change is pending, a write whose new ``mode_req`` differs from the
-current ``CTRL.mode_req`` returns PSLVERR and writes nothing, and a write that keeps it writes the
-other fields.
+write whose new ``mode_req`` is 3 returns PSLVERR and writes nothing. Values 0, 1 and 2 are
+accepted, and a change can go between any two of them. While ``STATUS.quiesce`` is 1 (a mode
+change or a FLUSH kind 1 in progress), a write whose new ``mode_req`` differs from the current
+``CTRL.mode_req`` returns PSLVERR and writes nothing, and a write that keeps it writes the other
+fields. A change started while a selective walk runs is accepted, and its drain waits for the
+walk.
 
 STATUS
 ~~~~~~
@@ -501,10 +523,12 @@ Bits    Field             Meaning
 ======  ================  ===============================================================
 [1:0]   ``mode``          Current mode (reset 0, single thread)
 [2]     ``quiesce``       Prediction is stopped for a mode change
-[3]     ``walk_busy``     A walk is running
+[3]     ``walk_busy``     A clean walk is running (reset, mode change or FLUSH kind 1)
 [4]     ``init_done``     The reset walk has finished
 [5]     ``mode_pending``  A mode change has started and not finished
-[6]     ``flush_busy``    A flush command is running (always 0 in this build)
+[6]     ``flush_busy``    An accepted FLUSH command has not finished
+[9:8]   ``thread_walk``   Per thread (bit 8 thread 0), a selective walk is pending or running,
+                          from a FLUSH command or a context-ID reuse
 ======  ================  ===============================================================
 
 FLUSH
@@ -519,7 +543,37 @@ Bits     Field       Meaning
 [31:16]  ``asid``    ASID for kind 4
 =======  ==========  =========================================================
 
-A write to FLUSH returns PSLVERR in this build.
+A FLUSH write is judged in its first access cycle a on the state of cycle a, with the bytes that
+are not strobed taken as 0. It is either carried out or refused with PSLVERR. Nothing is queued,
+so a refused command must be written again. Kinds 2 to 4 act on thread ``thread``.
+
+=======================================  ==========================================================================
+Write                                    Outcome
+=======================================  ==========================================================================
+Kind 0, 5, 6 or 7                        PSLVERR
+Any kind while ``STATUS.quiesce`` is 1   PSLVERR
+Kind 1 (all)                             Accepted. ``quiesce`` and ``flush_busy`` read 1 from a+1. Both threads stop predicting, the block drains as for a mode change, walks every table clean and clears ``quiesce`` and ``flush_busy`` after the walk. Accepted during the reset walk and during selective walks, which the drain waits for
+Kind 2 to 4 while ``init_done`` is 0     PSLVERR
+Kind 2 to 4 for thread 1 in single-      PSLVERR
+thread mode
+Kind 2 to 4 while ``thread_walk`` of     PSLVERR. A walk of the other thread never refuses it
+the thread is 1
+Kind 3 with ``priv`` = 2                 PSLVERR
+Kind 4 with an ASID that the thread      Accepted, nothing is done and ``flush_busy`` stays 0
+has not mapped
+Other kind 2 (thread)                    Accepted. Every entry of the thread is removed
+Other kind 3 (thread and privilege)      Accepted. Every entry of the thread with that privilege level is removed
+Other kind 4 (thread and ASID)           Accepted. The ASID's map entry is freed at the end of a, and every entry of its context ID is removed
+=======================================  ==========================================================================
+
+An accepted kind 2 to 4 sets ``flush_busy`` and ``thread_walk`` of the thread from a+1. The
+thread predicts nothing from a+1, its retire records train nothing, its snoops are ignored and its
+chains are aborted, until the walk has ended. The walk takes 2,048 two-cycle steps in
+single-thread mode and 1,024 in the other modes, charged to the thread's slots (its own cycles in
+partitioned mode). When it ends both bits read 0 (``flush_busy`` unless another command is still
+running) and the thread predicts again. The other thread goes on predicting throughout, with its
+minimum share in shared mode. Blocks of the thread that were in flight when the command was
+accepted are still sent, redirected and retired, but never train.
 
 ERR
 ~~~
@@ -559,8 +613,8 @@ of the snoop, chain or block named in the table, in the cycle named there. They 
 build.
 
 Events 7 to 12 are counted by training, in the cycle after their retire record. A record that
-trains nothing, because a walk of its thread is running or because it carries the epoch of an
-earlier walk, counts none of them. Retired jal and calls are counted in no counter, also when
+trains nothing, because a walk of its thread is pending or running or because it carries the
+epoch of an earlier walk, counts none of them. Retired jal and calls are counted in no counter, also when
 they were mispredicted.
 
 ===  ======================  ====================================================================
@@ -600,9 +654,11 @@ i    Event                   Counted per thread
 Modes and isolation
 -------------------
 
-The mode is chosen with ``CTRL.mode_req`` and is single thread after reset. A mode change stops
-prediction for both threads, waits until the prediction stages, the fetch target queue and
-training are empty, walks every predictor table clean and then switches. Instruction cache issue,
+The mode is chosen with ``CTRL.mode_req`` and is single thread after reset. A change can go
+between any two modes. It stops prediction for both threads, waits until the prediction stages,
+the fetch target queue, the fetch output, training, the pre-computation path and every selective
+walk are idle, walks every predictor table clean and then switches. FLUSH kind 1 runs the same
+sequence and keeps the mode. Instruction cache issue,
 retire and training writes go on while it waits, and redirects update the restart PC and context.
 
 A CTRL write in cycle a that starts a change sets ``STATUS.quiesce`` and ``STATUS.mode_pending``
@@ -625,9 +681,10 @@ be predicted. The architecture document gives the drain check cycle by cycle.
    * - Shared
      - Tables shared with entries tagged by context, queue split 32 + 32
      - Stall-aware round-robin with a minimum share
-   * - Partitioned (not built)
-     - Each table split by thread, queue split 32 + 32
-     - Even cycles thread 0, odd cycles thread 1
+   * - Partitioned
+     - Each table split by thread, queue split 32 + 32, fetch and pre-computation ports
+       time-sliced
+     - Even cycles thread 0, odd cycles thread 1, for predictions, training writes and walks
 
 A context is the thread, the privilege level and a 3-bit context ID that each thread maps from up
 to eight ASIDs. In shared mode these are isolated, so one context never uses another's entries:
@@ -637,18 +694,24 @@ to eight ASIDs. In shared mode these are isolated, so one context never uses ano
 * Bimodal rows carry the full context tag. A row of another context reads as the reset counter
   value 2'b10. The row index also includes the thread, so the threads use separate halves.
 * Return stack entries carry the full context tag, and a return whose top entry belongs to
-  another context makes no return-stack prediction (not built).
+  another context makes no return-stack prediction.
 * Each thread has its own return stack, histories, FTQ share and update queue.
-* Selective flushes cover every tagged table, the bimodal rows and the return stacks (not built).
+* Selective flushes cover every tagged table, the bimodal rows, the return stacks and the
+  pre-computation tables.
 
 What stays shared in shared mode is capacity and time. The two threads, and the contexts of one
 thread, compete for L0, BTB, TAGE, ITTAGE, dependence, POT and PBT entries, so one context can
 evict another's entries and can see the other's activity in its own prediction rate. They also
 share prediction slots, write slots and instruction cache slots under the minimum-share rule.
 
-In this build, a thread that needs a ninth ASID reuses a context ID without flushing it, because
-selective walks are not built. Entries of the old ASID can then hit for the new one until they
-are replaced. This is a limit of the specification's current build.
+A thread that needs a ninth ASID reuses a context ID. The execute redirect that brings the new
+ASID is accepted as usual and gives the thread the reused context ID, and the block then walks
+every table for that thread and context ID before the thread predicts again. The walk starts
+three cycles after the redirect and takes at least 4,096 cycles (2,048 two-cycle steps in
+single-thread mode, 1,024 in the others). Entries of the old ASID are therefore never seen by
+the new one. ``STATUS.thread_walk`` shows the walk.
 
-Partitioned mode is specified in the architecture document. It splits or time-slices every
-shared resource, so that thread 0's prediction stream is bit-identical whatever thread 1 does.
+Partitioned mode splits every table by thread and gives each thread every other cycle on every
+shared slot and port, so that thread 0's fetch and pre-computation requests, with their transfer
+cycles, are bit-identical whatever thread 1 does, as long as the instruction cache and the load
+pipeline answer thread 0 independently of thread 1. The architecture document gives the split.
