@@ -307,6 +307,7 @@ package chj_bpu_pkg;
   // FTQ check of one snoop lane in P0 (combinational, late)
   typedef struct packed {
     logic ok;            // in flight at the start of the cycle, not dropped by a redirect, mode allows it
+    logic stale;         // the block was predicted before a selective walk of its thread
     logic not_inflight;  // counts snoops_dropped
     ctx_t ctx;           // context of the snoop's block
   } snoop_chk_t;
@@ -742,23 +743,72 @@ package chj_bpu_pkg;
     cid_t        cid;
   } flush_sel_t;
 
+  // Walker step. active is set only in a cycle that reaches the RAM arrays (a clean walk cycle or
+  // one cycle of a selective step), so the existing "no prediction read with a walk" checks hold.
   typedef struct packed {
-    logic       active;
-    logic       clean;
-    logic       rd;
-    logic       wr;
-    walk_row_t  row;
-    flush_sel_t sel;
+    logic       active;  // clean cycle, or rd or wr cycle of a selective step
+    logic       clean;   // clean walk: write row zero (every array whose depth exceeds row)
+    logic       rd;      // first cycle of a selective step: read row of every array that has one
+    logic       wr;      // second cycle: write zero where the row held a match
+    logic       late;    // partitioned mode: wr is two cycles after rd, use the compare held for sel.tid
+    mode_e      mode;    // mode of the walk, picks the row mapping below
+    walk_row_t  row;     // clean: row i; selective: step j
+    flush_sel_t sel;     // selective: kind (2 thread, 3 thread and priv, 4 thread and cid), tid, priv, cid
   } walk_t;
 
-  // Slot grants. The first cycle of a two-cycle write slot reads the tables and writes nothing.
+  // One-cycle clear of the flop tables for one thread's selective walk (cycle a+3 of a request in a)
+  typedef struct packed {
+    logic       valid;
+    flush_sel_t sel;
+  } flop_clear_t;
+
   typedef struct packed {
     logic pred_valid;
     tid_t pred_tid;
     logic write_valid;
     tid_t write_tid;
     logic write_first;
+    logic walk_valid;   // a selective walk step cycle of walk_tid (first or second)
+    tid_t walk_tid;
+    logic walk_first;   // first (read) cycle of the step
   } slot_grant_t;
+
+  typedef struct packed {
+    logic [NUM_THREADS-1:0] thread_walk;  // STATUS[9:8], bit 8 thread 0
+    mode_e mode;
+    logic  quiesce;
+    logic  walk_busy;     // clean walk running
+    logic  init_done;
+    logic  mode_pending;
+    logic  flush_busy;    // accepted FLUSH command not finished
+  } status_t;
+
+  // Selection match of an entry (valid and context)
+  function automatic logic sel_match(flush_sel_t sel, logic valid, ctx_t ctx);
+    logic m;
+    m = valid && ctx.tid == sel.tid;
+    case (sel.kind)
+      FLUSH_THREAD_PRIV: m = m && ctx.priv == sel.priv;
+      FLUSH_THREAD_ASID: m = m && ctx.cid == sel.cid;
+      default: ;
+    endcase
+    return m;
+  endfunction
+
+  // Selective walk row of an array with ROWS rows. thread_top: the array's top index bit is the
+  // thread for this walk (every array in partitioned mode, the bimodal array in shared mode).
+  function automatic logic walk_reaches(walk_t w, int unsigned rows, logic thread_top);
+    return thread_top ? 32'(w.row) < (rows >> 1) : 32'(w.row) < rows;
+  endfunction
+
+  function automatic walk_row_t walk_row(walk_t w, int unsigned rows, logic thread_top);
+    walk_row_t r;
+    r = w.row;
+    if (thread_top) begin
+      r = (w.row & walk_row_t'((rows >> 1) - 1)) | (walk_row_t'(w.sel.tid) * walk_row_t'((rows >> 1)));
+    end
+    return r;
+  endfunction
 
   // Control fields from the registers
   typedef struct packed {
@@ -769,14 +819,6 @@ package chj_bpu_pkg;
     logic [WAIT_LIMIT_W-1:0] wait_limit;
   } ctrl_t;
 
-  typedef struct packed {
-    mode_e mode;
-    logic  quiesce;
-    logic  walk_busy;
-    logic  init_done;
-    logic  mode_pending;
-    logic  flush_busy;
-  } status_t;
 
   // Sticky error flags, one per cause
   typedef struct packed {
