@@ -19,8 +19,9 @@ void IsoCtrl::Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, con
   // Start the walk once the quiesced block has drained
   bool records_pending = false;
   for (const TrainRecord& record : ftq.train_out()) records_pending = records_pending || record.valid;
+  const bool pcl_idle = wires.pce == nullptr || wires.pce->pcl_idle;
   wires.walk_start = state_.pending && !state_.walk_active && ftq.Empty() && pipe.Empty() &&
-                     train.Idle() && !records_pending;
+                     train.Idle() && !records_pending && pcl_idle;
   if (wires.walk_start) {
     next_.walk_active = true;
     next_.walk_for_mode = true;

@@ -63,11 +63,17 @@ PortsOut BpuModel::step(const PortsIn& in) {
 
   // Drive the registered fetch stage and the APB response
   out.fetch = ftq_.presented();
+  out.pcl_req = pce_.Presented();
   apb_.Access(out);
 
   CycleWires wires;
   wires.cycle = cycle_;
   wires.log = &events_;
+  PceWires pce_wires;
+  wires.pce = &pce_wires;
+  pce_wires.pcl_idle = pce_.Idle() && dependence_.Idle();
+  const ApbRegs::State& regs = apb_.state();
+  const PceCtrl pce_ctrl{regs.pce_en, regs.lookahead_en, regs.conf_threshold, regs.wait_limit};
 
   // Read the mode and walk state, and check the drain of a mode change
   iso_.Begin(wires, ftq_, pipe_, train_);
@@ -76,11 +82,11 @@ PortsOut BpuModel::step(const PortsIn& in) {
   ftq_.EvaluateRetire(in, wires);
   ftq_.EvaluateRedirects(in, wires, iso_, pipe_);
 
-  // Grant the prediction slot from the state at the start of the cycle
+  // Check the s2 block against the PBT and POT, then grant the prediction slot
+  correspondence_.Begin(wires, pipe_, ftq_, pce_, pce_ctrl);
   arb_.EvaluatePredSlot(in, wires, pipe_, ftq_, train_, ras_);
 
   // Run s2, s1 and s0, then update the histories and return stacks
-  correspondence_.Evaluate(wires);
   pipe_.Evaluate(wires, l0_, btb_, bim_, tage_, ittage_, history_, ras_, ftq_, iso_);
   history_.Evaluate(wires, ftq_);
   ras_.Evaluate(wires, ftq_, pipe_);
@@ -89,8 +95,10 @@ PortsOut BpuModel::step(const PortsIn& in) {
   train_.Evaluate(wires, ftq_, iso_, btb_, bim_, tage_, ittage_);
 
   // Snoop learning and pre-computation
-  dependence_.Evaluate(wires);
-  pce_.Evaluate(wires);
+  dependence_.Evaluate(in, wires, ftq_, iso_, pce_.ReadRequest() >= 0);
+  pce_.Evaluate(in, wires, dependence_, ftq_, iso_, pce_ctrl);
+  correspondence_.Evaluate(wires, ftq_, pce_ctrl,
+                           iso_.state().walk_active && iso_.state().walk_row == 0);
 
   // Issue to the cache and move the FTQ pointers
   ftq_.EvaluateIssue(in, wires, arb_);

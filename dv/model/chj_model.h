@@ -74,6 +74,9 @@ class BpuModel {
   const SmtArb& arbiter() const { return arb_; }
   const IsoCtrl& iso() const { return iso_; }
   const ApbRegs& registers() const { return apb_; }
+  const DependencePredictor& dependence() const { return dependence_; }
+  const PrecomputeEngine& pce() const { return pce_; }
+  const Correspondence& correspondence() const { return correspondence_; }
 
   // Events of the last step, and a callback for each as it is logged
   const std::vector<Event>& events() const { return events_; }

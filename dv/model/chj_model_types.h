@@ -74,7 +74,8 @@ enum Counter : uint8_t {
   kCntErrors = 25,
   kCntPclRspDropped = 26,
   kCntPredSlots = 27,
-  kCntEvents = 28
+  kCntPceWait = 28,
+  kCntEvents = 29
 };
 
 enum ErrorBit : uint8_t {
@@ -352,6 +353,15 @@ struct BimRow {
   bool operator!=(const BimRow& other) const { return !(*this == other); }
 };
 
+// Pre-computation result recorded with a block
+struct PceMeta {
+  bool usable = false;
+  bool used = false;
+  bool lookahead = false;
+  uint8_t pbt_idx = 0;
+  uint64_t target = 0;
+};
+
 struct Meta {
   uint8_t epoch = 0;
   Context ctx;
@@ -364,6 +374,7 @@ struct Meta {
   std::array<bool, kBranchSlots> cond_dir{};
   TageMeta tage;
   IttageMeta ittage;
+  PceMeta pce;
 };
 
 struct TrainRecord {
@@ -525,6 +536,8 @@ struct Event {
   uint8_t mode = kModeSingle;
 };
 
+struct PceWires;
+
 // Signals of one cycle, computed from the state at its start
 struct CycleWires {
   uint64_t cycle = 0;
@@ -543,6 +556,7 @@ struct CycleWires {
   std::array<std::array<uint8_t, kCounters>, kThreads> events{};
   uint8_t errors_set = 0;
   std::vector<Event>* log = nullptr;
+  PceWires* pce = nullptr;
 
   void Count(uint8_t tid, Counter counter) { ++events[tid & 1][counter]; }
   void Flag(ErrorBit bit) { errors_set = static_cast<uint8_t>(errors_set | (1u << bit)); }

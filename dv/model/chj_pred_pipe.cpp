@@ -100,8 +100,22 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
   s2_next_ = Stage{};
   std::array<uint64_t, kThreads> override_pc{};
 
+  // Squash an s2 block that waits for a chain, as an override without a write
+  const PceS2Check& pce_s2 = wires.pce->s2;
+  const bool s2_waits = s2_.valid && !wires.Squashes(s2_.tid) && pce_s2.wait && !s2_.nowait;
+  if (s2_waits) {
+    wires.pce->wait_squash = true;
+    wires.pce->wait_tid = s2_.tid;
+    wires.overridden[s2_.tid] = true;
+    override_pc[s2_.tid] = s2_.pc;
+    wires.hist_override.valid = true;
+    wires.hist_override.tid = s2_.tid;
+    wires.hist_override.ckpt = s2_.hist;
+    wires.hist_override.pred = BlockPred{};
+  }
+
   // Resolve the s2 block and write it into the FTQ
-  if (s2_.valid && !wires.Squashes(s2_.tid)) {
+  if (s2_.valid && !wires.Squashes(s2_.tid) && !s2_waits) {
     const uint8_t tid = s2_.tid;
     FtqWrite& write = wires.ftq_write;
     write.valid = true;
@@ -110,6 +124,10 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
     write.start_pc = s2_.pc;
     const RasPred ras_pred = ReturnStack::Predict(ras.thread(tid), s2_.ctx);
     write.pred = FinalPrediction(s2_, iso.epoch(tid), ras_pred, &write.meta, &write.ckpt);
+    if (pce_s2.applies) {
+      write.meta.pce = pce_s2.meta;
+      if (pce_s2.meta.used) write.pred.next_pc = pce_s2.meta.target & kPcMask;
+    }
     write.ckpt.ras = ras.thread(tid).ptr;
     wires.ras_s2.valid = true;
     wires.ras_s2.tid = tid;
@@ -180,6 +198,7 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
       stage.hist = history.thread(tid).state;
       stage.tage_read = tage.Lookup(thread.pc, tid, wires.mode, stage.hist);
       stage.ittage_read = ittage.Lookup(thread.pc, tid, wires.mode, stage.hist.phr);
+      stage.nowait = wires.pce->nowait[tid];
       threads_next_[tid].pc = pred.next_pc;
       wires.hist_s0.valid = true;
       wires.hist_s0.tid = tid;

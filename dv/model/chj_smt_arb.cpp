@@ -35,7 +35,8 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     if (wires.mode == kModeSingle && t != 0) continue;
     const int share = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
     const PredPipe::ThreadState& thread = pipe.thread(t);
-    const bool gate = thread.started && wires.pred_enable[t] && !thread.recovering;
+    const bool gate = thread.started && wires.pred_enable[t] && !thread.recovering &&
+                      !(wires.pce != nullptr && wires.pce->waiting[t]);
     const bool room = ftq.Occupancy(t) + pipe.Inflight(t) < share;
     const bool ras_room = ras.thread(t).LiveCount() + pipe.Inflight(t) <= kRasLiveLimit;
     if (gate && ras_room && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);

@@ -121,7 +121,7 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
   const Meta& meta = record.meta;
   const RetireIn& rec = record.rec;
   const uint8_t slot = rec.slot;
-  const bool meta_uses_precompute = false;
+  const bool meta_uses_precompute = meta.pce.used;
 
   // Open the accumulator on the first record of a block
   if (!acc.active) {
@@ -376,6 +376,7 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
       wires.Log(event);
       continue;
     }
+    if (wires.pce != nullptr) wires.pce->trains[lane] = true;
 
     // Count retired branches and mispredictions
     const uint8_t type = record.rec.type;

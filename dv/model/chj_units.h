@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "chj_model_types.h"
+#include "chj_precompute.h"
 
 namespace chj {
 
@@ -245,28 +246,6 @@ class ReturnStack {
   bool walk_clear_ = false;
 };
 
-// Units not built yet, stepped in their place in the cycle order
-class DependencePredictor {
- public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
-};
-
-class PrecomputeEngine {
- public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
-};
-
-class Correspondence {
- public:
-  void Reset() {}
-  void Evaluate(CycleWires&) {}
-  void Commit() {}
-};
-
 // Prediction pipeline s0 to s2 with the thread PC registers
 class PredPipe {
  public:
@@ -287,6 +266,7 @@ class PredPipe {
     TageTagged::Response tage;
     Ittage::Read ittage_read;
     Ittage::Response ittage;
+    bool nowait = false;
   };
   struct ThreadState {
     bool started = false;

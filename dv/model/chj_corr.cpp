@@ -1,0 +1,287 @@
+// Chojnice-BPU model correspondence unit
+#include "chj_units.h"
+
+namespace chj {
+
+namespace {
+
+using InstanceList = std::array<PotInstance, kPotInstances>;
+
+// Drop the instances that a predicate selects, moving the younger ones up
+template <typename Predicate>
+void DropInstances(PotEntry& entry, Predicate drops) {
+  InstanceList kept{};
+  int count = 0;
+  for (const PotInstance& instance : entry.inst) {
+    if (instance.valid && !drops(instance.fsn)) kept[count++] = instance;
+  }
+  entry.inst = kept;
+}
+
+}  // namespace
+
+void Correspondence::Reset() {
+  pot_.fill(PotEntry{});
+  pot_next_ = pot_;
+  pointer_ = 0;
+  pointer_next_ = 0;
+  pbt_.fill(PbtEntry{});
+  pbt_next_ = pbt_;
+  waiting_.fill(false);
+  wait_mask_.fill(0);
+  wait_end_.fill(0);
+  nowait_.fill(false);
+  waiting_next_ = waiting_;
+  wait_mask_next_ = wait_mask_;
+  wait_end_next_ = wait_end_;
+  nowait_next_ = nowait_;
+}
+
+int Correspondence::FindPot(uint64_t opc, const Context& ctx) const {
+  for (int i = 0; i < kPotEntries; ++i) {
+    if (pot_[i].valid && pot_[i].opc == opc && pot_[i].ctx == ctx) return i;
+  }
+  return -1;
+}
+
+void Correspondence::Begin(CycleWires& wires, const PredPipe& pipe, const Ftq& ftq,
+                           const PrecomputeEngine& pce, const PceCtrl& ctrl) const {
+  PceWires& out = *wires.pce;
+  out.waiting = waiting_;
+  out.nowait = nowait_;
+  out.s2 = PceS2Check{};
+
+  // Find the jalr that ends the s2 block
+  const PredPipe::Stage& stage = pipe.s2();
+  if (!stage.valid) return;
+  Meta meta;
+  Ckpt ckpt;
+  const BlockPred pred = PredPipe::FinalPrediction(stage, 0, RasPred{}, &meta, &ckpt);
+  if (!IsIndirectJump(pred.end_type)) return;
+  out.s2.applies = true;
+
+  // Look up the PBT entry of the jalr
+  const uint8_t tid = stage.tid & 1;
+  const Context& ctx = stage.ctx;
+  const uint16_t fsn = ftq.thread(tid).tail;
+  const uint8_t start_slot = PcSlot(stage.pc);
+  const uint8_t end_slot = pred.end_slot;
+  const uint16_t hash = DepHash(WindowPc(PcWindow(stage.pc), end_slot));
+  const int index = PbtIndex(hash, tid, wires.mode);
+  const PbtEntry& entry = pbt_[index];
+  if (!entry.valid || entry.tag != (hash >> 5) || entry.ctx != ctx) return;
+
+  // Build the instance list of a result, with this block's own push for O before the jalr
+  const auto list = [&](const PbtResult& result, InstanceList* instances) {
+    if (!result.valid) return false;
+    const int pot = FindPot(result.opc, ctx);
+    if (pot < 0) return false;
+    const uint8_t slot = PcSlot(result.opc);
+    if (PcWindow(result.opc) == PcWindow(stage.pc) && slot >= start_slot && slot <= end_slot) {
+      (*instances)[0].valid = true;
+      (*instances)[0].fsn = fsn;
+      for (int i = 1; i < kPotInstances; ++i) (*instances)[i] = pot_[pot].inst[i - 1];
+    } else {
+      *instances = pot_[pot].inst;
+    }
+    return true;
+  };
+  InstanceList simple_list{};
+  InstanceList lookahead_list{};
+  const bool simple_known = list(entry.simple, &simple_list);
+  const bool lookahead_known = list(entry.lookahead, &lookahead_list);
+  const bool simple_usable = simple_known && simple_list[0].valid &&
+                             simple_list[0].fsn == entry.simple.ofsn;
+  const bool lookahead_usable = ctrl.lookahead_en && lookahead_known && lookahead_list[1].valid &&
+                                lookahead_list[1].fsn == entry.lookahead.ofsn;
+  const bool confident = entry.conf >= ctrl.conf_threshold;
+
+  // Pick the result, the simple one first
+  PceMeta& result = out.s2.meta;
+  if (simple_usable || lookahead_usable) {
+    result.usable = true;
+    result.used = ctrl.pce_en && confident;
+    result.lookahead = !simple_usable;
+    result.pbt_idx = static_cast<uint8_t>(index);
+    result.target = simple_usable ? entry.simple.target : entry.lookahead.target;
+  }
+
+  // Wait for a chain of the latest instances when nothing is used
+  if (result.used || !ctrl.pce_en || ctrl.wait_limit == 0 || !confident) return;
+  for (int i = 0; i < kChains; ++i) {
+    const PrecomputeEngine::Chain& chain = pce.chain(i);
+    if (!chain.Valid() || chain.aborted || chain.tid != tid || chain.ctx != ctx) continue;
+    const bool simple_match = !chain.lookahead && simple_known && simple_list[0].valid &&
+                              chain.opc == entry.simple.opc && chain.ofsn == simple_list[0].fsn;
+    const bool lookahead_match = chain.lookahead && ctrl.lookahead_en && lookahead_known &&
+                                 lookahead_list[1].valid && chain.opc == entry.lookahead.opc &&
+                                 chain.ofsn == lookahead_list[1].fsn;
+    if (simple_match || lookahead_match) {
+      out.s2.wait_mask = static_cast<uint8_t>(out.s2.wait_mask | (1u << i));
+    }
+  }
+  out.s2.wait = out.s2.wait_mask != 0;
+}
+
+void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& ctrl,
+                              bool walk_clear) {
+  pot_next_ = pot_;
+  pbt_next_ = pbt_;
+  pointer_next_ = pointer_;
+  waiting_next_ = waiting_;
+  wait_mask_next_ = wait_mask_;
+  wait_end_next_ = wait_end_;
+  nowait_next_ = nowait_;
+  const PceWires& pce = *wires.pce;
+  const FtqWrite& write = wires.ftq_write;
+
+  // Count the blocks written with a usable or used result
+  if (write.valid && write.meta.pce.usable) wires.Count(write.tid, kCntPceUsable);
+  if (write.valid && write.meta.pce.used) wires.Count(write.tid, kCntPceUsed);
+
+  // Update the PBT confidence from the training stage, lane 0 first
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    const TrainRecord& record = ftq.train_out()[lane];
+    if (!record.valid || !pce.trains[lane] || !IsIndirectJump(record.rec.type)) continue;
+    const Meta& meta = record.meta;
+    const uint8_t tid = record.rec.tid & 1;
+    const bool correct = (record.rec.target & kPcMask) == meta.pce.target;
+    if (meta.pce.used && correct) wires.Count(tid, kCntPceCorrect);
+    if (!meta.pce.usable) continue;
+    const uint16_t hash = DepHash(WindowPc(PcWindow(meta.start_pc), record.rec.slot));
+    const int index = PbtIndex(hash, tid, wires.mode);
+    if (index != meta.pce.pbt_idx) continue;
+    const PbtEntry& start = pbt_[index];
+    if (!start.valid || start.tag != (hash >> 5) || start.ctx != meta.ctx) continue;
+    PbtEntry& entry = pbt_next_[index];
+    if (correct && entry.conf < kConfMax) ++entry.conf;
+    if (!correct && entry.conf > 0) --entry.conf;
+  }
+
+  // Invalidate the results and instances that a redirect squashes
+  for (int t = 0; t < kThreads; ++t) {
+    const Redirect& redirect = wires.redirect[t];
+    if (!redirect.valid) continue;
+    const uint16_t head = ftq.thread(t).head;
+    const uint16_t tail = ftq.thread(t).tail;
+    for (PbtEntry& entry : pbt_next_) {
+      if (!entry.valid || entry.ctx.tid != t) continue;
+      for (PbtResult* result : {&entry.simple, &entry.lookahead}) {
+        if (result->valid &&
+            RedirectDrops(redirect, result->ofsn, PcSlot(result->opc), head, tail, false)) {
+          result->valid = false;
+        }
+      }
+    }
+    if (redirect.kind == kRedirReplay) continue;
+    for (PotEntry& entry : pot_next_) {
+      if (!entry.valid || entry.ctx.tid != t) continue;
+      const uint8_t slot = PcSlot(entry.opc);
+      DropInstances(entry, [&](uint16_t fsn) {
+        return RedirectDrops(redirect, fsn, slot, head, tail, false);
+      });
+    }
+  }
+
+  // Scrub the quarter of the FSN range that the tail enters
+  if (write.valid && (write.fsn & 0x3FFF) == 0x3FFF) {
+    const int quarter = (static_cast<uint16_t>(write.fsn + 1) >> 14) & 3;
+    const auto scrubbed = [quarter](uint16_t fsn) { return ((fsn >> 14) & 3) == quarter; };
+    for (PbtEntry& entry : pbt_next_) {
+      if (!entry.valid || entry.ctx.tid != write.tid) continue;
+      if (entry.simple.valid && scrubbed(entry.simple.ofsn)) entry.simple.valid = false;
+      if (entry.lookahead.valid && scrubbed(entry.lookahead.ofsn)) entry.lookahead.valid = false;
+    }
+    for (PotEntry& entry : pot_next_) {
+      if (entry.valid && entry.ctx.tid == write.tid) DropInstances(entry, scrubbed);
+    }
+  }
+
+  // Push the written block into every POT entry whose O lies in it
+  if (write.valid) {
+    const uint8_t start_slot = PcSlot(write.start_pc);
+    for (int i = 0; i < kPotEntries; ++i) {
+      const PotEntry& start = pot_[i];
+      if (!start.valid || start.ctx != write.meta.ctx) continue;
+      const uint8_t slot = PcSlot(start.opc);
+      if (PcWindow(start.opc) != PcWindow(write.start_pc) || slot < start_slot ||
+          slot > write.pred.end_slot) {
+        continue;
+      }
+      PotEntry& entry = pot_next_[i];
+      for (int k = kPotInstances - 1; k > 0; --k) entry.inst[k] = entry.inst[k - 1];
+      entry.inst[0].valid = true;
+      entry.inst[0].fsn = write.fsn;
+    }
+  }
+
+  // Write the completed result, then allocate its POT entry
+  const PceComplete& complete = pce.complete;
+  if (complete.valid) {
+    const int index = PbtIndex(complete.jalr_hash, complete.ctx.tid, wires.mode);
+    const uint8_t tag = static_cast<uint8_t>(complete.jalr_hash >> 5);
+    const PbtEntry& start = pbt_[index];
+    PbtEntry& entry = pbt_next_[index];
+    if (!start.valid || start.tag != tag || start.ctx != complete.ctx) {
+      entry = PbtEntry{};
+      entry.valid = true;
+      entry.tag = tag;
+      entry.ctx = complete.ctx;
+    }
+    (complete.lookahead ? entry.lookahead : entry.simple) = complete.result;
+
+    if (FindPot(complete.result.opc, complete.ctx) < 0) {
+      int victim = -1;
+      for (int i = 0; i < kPotEntries && victim < 0; ++i) {
+        if (!pot_[i].valid) victim = i;
+      }
+      if (victim < 0) {
+        victim = pointer_;
+        pointer_next_ = static_cast<uint8_t>((pointer_ + 1) % kPotEntries);
+      }
+      PotEntry& allocated = pot_next_[victim];
+      allocated = PotEntry{};
+      allocated.valid = true;
+      allocated.opc = complete.result.opc;
+      allocated.ctx = complete.ctx;
+    }
+  }
+
+  // End a wait, clear the no-wait mark, then start a wait
+  for (int t = 0; t < kThreads; ++t) {
+    const Redirect& redirect = wires.redirect[t];
+    const bool sets_pc = redirect.valid && redirect.kind != kRedirReplay;
+    const bool chain_done = (pce.chain_end & wait_mask_[t]) != 0;
+    if (waiting_[t] && (chain_done || wires.cycle == wait_end_[t] || sets_pc)) {
+      waiting_next_[t] = false;
+    }
+    const bool granted = wires.grant.pred_valid && wires.grant.pred_tid == t;
+    if (granted || sets_pc) nowait_next_[t] = false;
+  }
+  if (pce.wait_squash) {
+    const uint8_t tid = pce.wait_tid & 1;
+    waiting_next_[tid] = true;
+    wait_mask_next_[tid] = pce.s2.wait_mask;
+    wait_end_next_[tid] = wires.cycle + ctrl.wait_limit;
+    nowait_next_[tid] = true;
+    wires.Count(tid, kCntPceWait);
+  }
+
+  // Clear the tables in the first cycle of a clean walk
+  if (walk_clear) {
+    pot_next_.fill(PotEntry{});
+    pbt_next_.fill(PbtEntry{});
+  }
+}
+
+void Correspondence::Commit() {
+  pot_ = pot_next_;
+  pointer_ = pointer_next_;
+  pbt_ = pbt_next_;
+  waiting_ = waiting_next_;
+  wait_mask_ = wait_mask_next_;
+  wait_end_ = wait_end_next_;
+  nowait_ = nowait_next_;
+}
+
+}  // namespace chj

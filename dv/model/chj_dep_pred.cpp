@@ -1,0 +1,265 @@
+// Chojnice-BPU model dependence predictor
+#include "chj_units.h"
+
+namespace chj {
+
+bool RedirectDrops(const Redirect& redirect, uint16_t fsn, uint8_t slot, uint16_t head,
+                   uint16_t tail, bool context_change_drops_all) {
+  if (!redirect.valid) return false;
+  if (context_change_drops_all && (redirect.kind == kRedirStart || redirect.ctx_change)) {
+    return true;
+  }
+  if (!FsnInFlight(fsn, head, tail)) return false;
+  if (redirect.kind == kRedirStart) return true;
+  const uint16_t age = FsnOffset(fsn, head);
+  const uint16_t redirect_age = FsnOffset(redirect.fsn, head);
+  if (age != redirect_age) return age > redirect_age;
+  if (redirect.kind == kRedirReplay) return (slot & 0xF) >= redirect.slot;
+  return (slot & 0xF) > redirect.slot;
+}
+
+void DependencePredictor::Reset() {
+  windows_.fill(Window{});
+  windows_next_ = windows_;
+  for (DepRow& row : table_) row.fill(DepLink{});
+  table_write_ = false;
+  queues_.fill(LearnQueue{});
+  queues_next_ = queues_;
+  last_learn_ = 1;
+  last_learn_next_ = 1;
+  p1_.fill(SnoopRec{});
+  p1_next_ = p1_;
+  launch_.fill(SnoopRec{});
+  clear_ = false;
+}
+
+bool DependencePredictor::Idle() const {
+  for (const SnoopRec& snoop : p1_) {
+    if (snoop.valid) return false;
+  }
+  return true;
+}
+
+int DependencePredictor::FindProducer(const Window& window, const Context& ctx, uint64_t value) {
+  for (int age = 1; age <= kProducerWindow; ++age) {
+    const int slot = (window.next - age + kProducerWindow) % kProducerWindow;
+    const WindowEntry& entry = window.entry[slot];
+    if (entry.valid && entry.ctx == ctx && entry.value == value) return slot;
+  }
+  return -1;
+}
+
+void DependencePredictor::Insert(Window& window, const SnoopRec& snoop) {
+  WindowEntry& entry = window.entry[window.next];
+  entry.valid = true;
+  entry.ctx = snoop.ctx;
+  entry.hash = snoop.hash;
+  entry.value = snoop.value;
+  window.next = (window.next + 1) % kProducerWindow;
+}
+
+void DependencePredictor::Learn(CycleWires& wires, uint8_t tid, const LearnReq& request) {
+  const int set = DepSet(request.phash, tid, wires.mode);
+  DepRow row = table_[set];
+  const uint8_t ptag = static_cast<uint8_t>(request.phash >> 6);
+
+  // Strengthen a matching link
+  for (DepLink& link : row) {
+    if (link.valid && link.kind == request.kind && link.ctx == request.ctx && link.ptag == ptag &&
+        link.chash == request.chash && link.offset == request.offset) {
+      if (link.conf < kConfMax) ++link.conf;
+      table_write_ = true;
+      table_write_set_ = set;
+      table_write_row_ = row;
+      return;
+    }
+  }
+
+  // Allocate an invalid way, else a way with conf 0, else age the set
+  int victim = -1;
+  for (int w = 0; w < kDepWays && victim < 0; ++w) {
+    if (!row[w].valid) victim = w;
+  }
+  for (int w = 0; w < kDepWays && victim < 0; ++w) {
+    if (row[w].conf == 0) victim = w;
+  }
+  if (victim >= 0) {
+    DepLink& link = row[victim];
+    link.valid = true;
+    link.kind = request.kind;
+    link.ctx = request.ctx;
+    link.ptag = ptag;
+    link.chash = request.chash;
+    link.offset = request.offset & 0xFFF;
+    link.conf = 1;
+  } else {
+    for (DepLink& link : row) {
+      if (link.conf > 0) --link.conf;
+    }
+  }
+  table_write_ = true;
+  table_write_set_ = set;
+  table_write_row_ = row;
+}
+
+void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const Ftq& ftq,
+                                   const IsoCtrl& iso, bool port_taken) {
+  windows_next_ = windows_;
+  queues_next_ = queues_;
+  last_learn_next_ = last_learn_;
+  p1_next_.fill(SnoopRec{});
+  launch_.fill(SnoopRec{});
+  table_write_ = false;
+  clear_ = iso.state().walk_active && iso.state().walk_row == 0;
+
+  // P0: check each snoop against the queue and the redirects of this cycle
+  for (int lane = 0; lane < kSnoopLanes; ++lane) {
+    const SnoopIn& snoop = in.snoop[lane];
+    if (!snoop.valid) continue;
+    const uint8_t tid = snoop.tid & 1;
+    if (wires.mode == kModeSingle && tid == 1) {
+      wires.Count(1, kCntInputsDropped);
+      continue;
+    }
+    const Ftq::ThreadState& thread = ftq.thread(tid);
+    if (!FsnInFlight(snoop.fsn, thread.head, thread.tail)) {
+      wires.Count(tid, kCntSnoopsDropped);
+      continue;
+    }
+    if (RedirectDrops(wires.redirect[tid], snoop.fsn, PcSlot(snoop.pc), thread.head, thread.tail,
+                      true)) {
+      continue;
+    }
+    if ((snoop.size & 3) != 3) continue;
+    SnoopRec& rec = p1_next_[lane];
+    rec.valid = true;
+    rec.tid = tid;
+    rec.ctx = ftq.entry(Ftq::Index(tid, snoop.fsn, wires.mode)).meta.ctx;
+    rec.fsn = snoop.fsn;
+    rec.pc = snoop.pc & kPcMask;
+    rec.hash = DepHash(rec.pc);
+    rec.addr = snoop.addr;
+    rec.imm = snoop.imm & 0xFFF;
+    rec.base = snoop.addr - SignExtend12(snoop.imm);
+    rec.value = snoop.value;
+  }
+
+  // Gather the learning requests in push order
+  struct Push {
+    uint8_t tid;
+    LearnReq request;
+  };
+  std::array<Push, kSnoopLanes + kRetireLanes> pushes{};
+  int push_count = 0;
+
+  // P1: window lookup and insert, launch read
+  for (int lane = 0; lane < kSnoopLanes; ++lane) {
+    const SnoopRec& snoop = p1_[lane];
+    if (!snoop.valid) continue;
+    const Ftq::ThreadState& thread = ftq.thread(snoop.tid);
+    if (RedirectDrops(wires.redirect[snoop.tid], snoop.fsn, PcSlot(snoop.pc), thread.head,
+                      thread.tail, true)) {
+      continue;
+    }
+    Window& window = windows_next_[snoop.tid];
+    if ((snoop.addr & 7) == 0) {
+      const int producer = FindProducer(window, snoop.ctx, snoop.base);
+      if (producer >= 0) {
+        Push& push = pushes[push_count++];
+        push.tid = snoop.tid;
+        push.request.kind = kDepL2L;
+        push.request.ctx = snoop.ctx;
+        push.request.phash = window.entry[producer].hash;
+        push.request.chash = snoop.hash;
+        push.request.offset = snoop.imm;
+      }
+    }
+    Insert(window, snoop);
+
+    SnoopRec& rec = launch_[lane];
+    rec = snoop;
+    const uint8_t ptag = static_cast<uint8_t>(snoop.hash >> 6);
+    const DepRow& row = table_[DepSet(snoop.hash, snoop.tid, wires.mode)];
+    for (int w = 0; w < kDepWays; ++w) {
+      const DepLink& link = row[w];
+      if (link.valid && link.ptag == ptag && link.ctx == snoop.ctx) rec.links[w] = link;
+    }
+  }
+
+  // Training stage: load-to-jalr lookups on the window at the start of the cycle
+  if (wires.pce != nullptr) {
+    for (int lane = 0; lane < kRetireLanes; ++lane) {
+      const TrainRecord& record = ftq.train_out()[lane];
+      if (!record.valid || !wires.pce->trains[lane] || !IsIndirectJump(record.rec.type)) continue;
+      const uint8_t tid = record.rec.tid & 1;
+      const Context& ctx = record.meta.ctx;
+      const int producer = FindProducer(windows_[tid], ctx, PcToVa(record.rec.target));
+      if (producer < 0) continue;
+      const uint64_t jalr_pc = WindowPc(PcWindow(record.meta.start_pc), record.rec.slot);
+      Push& push = pushes[push_count++];
+      push.tid = tid;
+      push.request.kind = kDepL2J;
+      push.request.ctx = ctx;
+      push.request.phash = windows_[tid].entry[producer].hash;
+      push.request.chash = DepHash(jalr_pc);
+      push.request.offset = 0;
+    }
+  }
+
+  // Push into the learning queues, a pop of this cycle making no room
+  std::array<int, kThreads> pushed{};
+  for (int i = 0; i < push_count; ++i) {
+    const uint8_t tid = pushes[i].tid;
+    if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
+      wires.Count(tid, kCntSnoopsDropped);
+      continue;
+    }
+    ++pushed[tid];
+  }
+
+  // Learn on the shared port when no chain reads it
+  int learner = -1;
+  if (!port_taken) {
+    const bool ready0 = queues_[0].count > 0;
+    const bool ready1 = queues_[1].count > 0;
+    if (ready0 && ready1) {
+      learner = last_learn_ == 0 ? 1 : 0;
+    } else if (ready0) {
+      learner = 0;
+    } else if (ready1) {
+      learner = 1;
+    }
+  }
+  if (learner >= 0) {
+    Learn(wires, static_cast<uint8_t>(learner), queues_[learner].entry[0]);
+    LearnQueue& queue = queues_next_[learner];
+    for (int i = 1; i < queue.count; ++i) queue.entry[i - 1] = queue.entry[i];
+    --queue.count;
+    last_learn_next_ = static_cast<uint8_t>(learner);
+  }
+  std::array<int, kThreads> accepted{};
+  for (int i = 0; i < push_count; ++i) {
+    const uint8_t tid = pushes[i].tid;
+    if (accepted[tid] >= pushed[tid]) continue;
+    ++accepted[tid];
+    LearnQueue& queue = queues_next_[tid];
+    queue.entry[queue.count++] = pushes[i].request;
+  }
+}
+
+void DependencePredictor::Commit() {
+  windows_ = windows_next_;
+  queues_ = queues_next_;
+  last_learn_ = last_learn_next_;
+  p1_ = p1_next_;
+  if (table_write_) table_[table_write_set_] = table_write_row_;
+  table_write_ = false;
+  if (clear_) {
+    windows_.fill(Window{});
+    for (DepRow& row : table_) row.fill(DepLink{});
+    queues_.fill(LearnQueue{});
+  }
+  clear_ = false;
+}
+
+}  // namespace chj
