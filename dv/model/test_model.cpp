@@ -802,6 +802,430 @@ void TestModeChangeAndShared() {
         "restart takes the oldest squashed FSN");
 }
 
+// Fold of a history of n ones over the last L bits, straight from the definition of F(W, L)
+uint16_t OnesFold(int width, int length, int ones) {
+  uint32_t fold = 0;
+  for (int i = 0; i < length && i < ones; ++i) fold ^= 1u << (i % width);
+  return static_cast<uint16_t>(fold);
+}
+
+// Retire head blocks with a bare block end below the loop branch until one has enough history
+uint16_t SkipToHistory(Bench& bench, int bits, bool need_provider) {
+  for (int i = 0; i < 200; ++i) {
+    const uint16_t head = bench.model_.head(0);
+    if (head != bench.model_.tail(0)) {
+      const chj::Ftq::Entry& entry = bench.model_.ftq_entry(0, head);
+      const bool provider = entry.meta.tage.slot[0].provider_valid;
+      if (entry.ckpt.hist.ptr >= bits && entry.meta.cond_valid[0] && provider == need_provider &&
+          entry.meta.bim_row.valid) {
+        return head;
+      }
+      bench.Step(bench.Retire(0, head, 5, chj::kBrNone, false, 0, true));
+    } else {
+      bench.Step();
+    }
+  }
+  CHECK(false, "no head block with %d history bits", bits);
+  return bench.model_.head(0);
+}
+
+// Allocate in T1, take the alternate for a weak provider, then let a T2 provider decide
+void TestTageAllocation() {
+  std::printf("TAGE allocation, use-alternate and provider hit\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t loop_pc = 0x7000;  // conditional at slot 6 back to itself
+  bench.Step(bench.Start(0, loop_pc));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 6, chj::kBrCond, true, loop_pc));
+  bench.Step(bench.Retire(0, 0, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 6, chj::kBrCond, true, loop_pc));
+  bench.Step(bench.Retire(0, 1, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(bench.model_.cycle() + 6);
+
+  // FSN 2 is taken as predicted: bimodal 2 -> 3, no allocation, a one-cycle slot
+  const uint16_t first = bench.model_.head(0);
+  CHECK(first == 2 && bench.model_.ftq_entry(0, 2).ckpt.hist.ptr == 2, "FSN 2 after two bits");
+  const uint64_t taken_retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, 2, 6, chj::kBrCond, true, loop_pc, true));
+  bench.RunTo(taken_retire + 4);
+  const uint16_t row = chj::BimIndex(loop_pc, bench.model_.context(0), chj::kModeSingle);
+  CHECK(bench.model_.bim_row(row).valid && bench.model_.bim_row(row).ctr[0] == 3, "bimodal 3");
+  const auto one_cycle = bench.Events(EventKind::kTrainingWrite, taken_retire);
+  CHECK(one_cycle.size() == 1 && one_cycle[0].cycle == taken_retire + 2, "one-cycle slot");
+
+  // A not-taken retire with 16 ones of history allocates T1 {tag, ctx, 3, 0}
+  const uint16_t h1 = SkipToHistory(bench, 16, false);
+  const chj::Ftq::Entry& e1 = bench.model_.ftq_entry(0, h1);
+  CHECK(e1.meta.bim_row.ctr[0] == 3 && e1.meta.cond_dir[0], "H1 saw bimodal 3 and predicted taken");
+  for (int j = 0; j < chj::kTageTables; ++j) {
+    const int length = 8 << j;
+    const int ones = e1.ckpt.hist.ptr;
+    CHECK(e1.ckpt.hist.fold[j].idx == OnesFold(10, length, ones) &&
+              e1.ckpt.hist.fold[j].tag == OnesFold(11, length, ones) &&
+              e1.ckpt.hist.fold[j].tag2 == OnesFold(9, length, ones),
+          "fold of table %d over %d ones", j + 1, ones);
+  }
+  const uint16_t credits_before = static_cast<uint16_t>(bench.model_.counter(0, chj::kCntWriteStolen));
+  const uint64_t h1_retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, h1, 6, chj::kBrCond, false, 0, true));
+  bench.RunTo(h1_retire + 6);
+
+  // Two-cycle slot: read in retire + 2, write in retire + 3, both charged, no block predicted
+  const auto writes = bench.Events(EventKind::kTrainingWrite, h1_retire);
+  CHECK(writes.size() == 1 && writes[0].cycle == h1_retire + 3, "write in the second cycle");
+  for (const auto& logged : bench.Events(EventKind::kBlockPredicted, h1_retire)) {
+    CHECK(logged.cycle != h1_retire + 4 && logged.cycle != h1_retire + 5,
+          "no block from the slot cycles, s2 in %llu", static_cast<unsigned long long>(logged.cycle));
+  }
+  CHECK(bench.model_.counter(0, chj::kCntWriteStolen) == credits_before + 2u, "write_stolen + 2");
+  const uint32_t charged = bench.model_.arbiter().history(0);
+  CHECK(((charged >> 2) & 3u) == 3u, "both slot cycles charged to thread 0");
+
+  const chj::Context ctx = bench.model_.context(0);
+  const uint16_t idx1 = 0x1C ^ 0xFF;                    // p[9:0] ^ p[19:10] ^ F(10, 8)
+  const uint16_t tag1 = (0xFF ^ (0xFF << 2)) & 0x7FF;  // p[10:0] ^ F(11, 8) ^ F(9, 8) << 2
+  const chj::TageEntry& t1 = bench.model_.tage_entry(0, 0, idx1);
+  CHECK(t1.valid && t1.tag == tag1 && t1.ctx == ctx && t1.ctr == 3 && t1.u == 0,
+        "T1 entry tag %#x ctr %u u %u", t1.tag, t1.ctr, t1.u);
+  CHECK(!bench.model_.tage_entry(1, 0, idx1).valid, "only the shortest table allocates");
+  CHECK(bench.model_.bim_row(row).ctr[0] == 2, "bimodal 3 -> 2");
+
+  // The weak T1 provider says not taken; use-alternate 8 takes the bimodal taken
+  const uint16_t h2 = SkipToHistory(bench, 16, true);
+  const chj::Ftq::Entry& e2 = bench.model_.ftq_entry(0, h2);
+  const chj::TageSlotMeta& s2 = e2.meta.tage.slot[0];
+  CHECK(s2.provider == 0 && s2.provider_ctr == 3 && s2.provider_u == 0 && s2.alt_dir,
+        "H2 meta provider T%u ctr %u", s2.provider + 1, s2.provider_ctr);
+  CHECK(e2.meta.cond_dir[0] && e2.taken && e2.next_pc == loop_pc, "alternate direction taken");
+  CHECK(bench.model_.use_alt(0) == 8, "use-alternate counter 8");
+
+  // H2 not taken: use-alternate 7 at the end of retire + 1, so the block in s1 at retire + 2
+  // takes the weak T1 provider's own direction and falls through
+  const uint64_t h2_retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, h2, 6, chj::kBrCond, false, 0, true));
+  bench.Step();
+  CHECK(bench.model_.use_alt(0) == 7, "use-alternate counter 7 at retire + 2");
+  bench.RunTo(h2_retire + 4);
+  const auto around = bench.Events(EventKind::kBlockPredicted, h2_retire + 2);
+  CHECK(around.size() == 2 && around[0].cycle == h2_retire + 2 && around[1].cycle == h2_retire + 3,
+        "blocks in s2 at retire + 2 and + 3");
+  if (around.size() == 2) {
+    CHECK(around[0].event.pred.taken, "block in s1 at retire + 1 still takes the alternate");
+    const chj::BlockPred& pred = around[1].event.pred;
+    CHECK(!pred.taken && pred.hist_cnt == 1 && pred.hist_dir == 0 &&
+              pred.end_type == chj::kBrNone && pred.next_pc == chj::NextWindowPc(loop_pc),
+          "provider direction not taken");
+    const chj::Ftq::Entry& e3 = bench.model_.ftq_entry(0, around[1].event.fsn);
+    const chj::TageSlotMeta& s3 = e3.meta.tage.slot[0];
+    CHECK(s3.provider_valid && s3.provider == 0 && s3.provider_ctr == 3 && s3.alt_dir &&
+              !e3.meta.cond_dir[0],
+          "meta of the provider decision");
+  }
+
+  // The slot writes T1 {ctr 2, u 1}, allocates T2 and trains the bimodal row down
+  bench.RunTo(h2_retire + 6);
+  const chj::TageEntry& t1_after = bench.model_.tage_entry(0, 0, idx1);
+  CHECK(t1_after.ctr == 2 && t1_after.u == 1, "T1 ctr %u u %u", t1_after.ctr, t1_after.u);
+  const uint16_t idx2 = 0x1C ^ 0x3C0;                   // F(10, 16) of 16 ones
+  const uint16_t tag2 = (0x7E0 ^ (0x180 << 2)) & 0x7FF;  // F(11, 16) ^ F(9, 16) << 2
+  const chj::TageEntry& t2 = bench.model_.tage_entry(1, 0, idx2);
+  CHECK(t2.valid && t2.tag == tag2 && t2.ctx == ctx && t2.ctr == 3 && t2.u == 0,
+        "T2 entry valid %d tag %#x ctr %u", t2.valid, t2.tag, t2.ctr);
+  CHECK(bench.model_.bim_row(row).ctr[0] == 1, "bimodal 2 -> 1");
+  CHECK(bench.model_.repair_check().checks() >= 2, "repairs checked against the replay");
+}
+
+// Allocate an indirect jump in ITTAGE T1, hit it, then train its confidence
+void TestIttage() {
+  std::printf("ITTAGE allocation and hit\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t pc = 0x6003;  // jalr at slot 3 back to itself, path bits 3 ^ 3 = 0
+  bench.Step(bench.Start(0, pc));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 3, chj::kBrJalr, true, pc));
+  const uint64_t retire = bench.model_.cycle();
+  bench.Step(bench.Retire(0, 0, 3, chj::kBrJalr, true, pc, true));
+  bench.RunTo(retire + 5);
+
+  // Path history 0: idx = p[7:0] ^ p[15:8] = 0x63, tag = p[16:8] = 0x60
+  const chj::Context ctx = bench.model_.context(0);
+  const chj::IttageCtrl& ctrl = bench.model_.ittage_ctrl(0, 0x63);
+  CHECK(ctrl.valid && ctrl.tag == 0x60 && ctrl.ctx == ctx && ctrl.conf == 0 && !ctrl.u,
+        "T1 allocated, tag %#x conf %u", ctrl.tag, ctrl.conf);
+  CHECK(bench.model_.ittage_target(0, 0x63) == pc, "T1 target");
+  CHECK(!bench.model_.ittage_ctrl(1, 0x63).valid, "only the shortest table allocates");
+  const auto writes = bench.Events(EventKind::kTrainingWrite, retire);
+  CHECK(writes.size() == 1 && writes[0].cycle == retire + 3, "two-cycle slot for ITTAGE");
+
+  // Correct FSN 1, predicted before the writes, then find a block that hit T1
+  const uint16_t second = bench.model_.head(0);
+  CHECK(second == 1, "head %u", second);
+  bench.Step(bench.Mispredict(0, 1, 3, chj::kBrJalr, true, pc));
+  bench.Step(bench.Retire(0, 1, 3, chj::kBrJalr, true, pc, true));
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t head = bench.model_.head(0);
+  const chj::Ftq::Entry& entry = bench.model_.ftq_entry(0, head);
+  CHECK(entry.meta.ittage.provider_valid && entry.meta.ittage.provider == 0 &&
+            entry.meta.ittage.provider_conf == 0 && entry.ckpt.hist.phr == 0,
+        "T1 provider in the metadata");
+  CHECK(entry.taken && entry.end_type == chj::kBrJalr && entry.next_pc == pc, "loop prediction");
+
+  // A correct retire raises conf and sets u in a one-cycle slot
+  const uint64_t correct = bench.model_.cycle();
+  bench.Step(bench.Retire(0, head, 3, chj::kBrJalr, true, pc, true));
+  bench.RunTo(correct + 4);
+  const chj::IttageCtrl& trained = bench.model_.ittage_ctrl(0, 0x63);
+  CHECK(trained.valid && trained.conf == 1 && trained.u, "conf %u u %d", trained.conf, trained.u);
+  const auto conf_writes = bench.Events(EventKind::kTrainingWrite, correct);
+  CHECK(conf_writes.size() == 1 && conf_writes[0].cycle == correct + 2, "one-cycle slot");
+}
+
+// Target priority of s2 on hand-built stages, and the ITTAGE and TAGE hashes
+void TestTargetPriority() {
+  std::printf("s2 target priority and table hashes\n");
+  const uint64_t pc = 0x12340;
+  chj::Context ctx;
+  chj::PredPipe::Stage stage;
+  stage.pc = pc;
+  stage.ctx = ctx;
+  chj::Btb::Row row{};
+  row[0].valid = true;
+  row[0].tag = chj::BtbTag(pc);
+  row[0].slot = 4;
+  row[0].type = chj::kBrRet;
+  row[0].target = 0x500;
+  stage.btb = chj::Btb::Respond(row, pc, ctx);
+  chj::Meta meta;
+  chj::Ckpt ckpt;
+  chj::RasPred ras;
+  ras.valid = true;
+  ras.pc = 0x777;
+  chj::BlockPred pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x777 && pred.end_type == chj::kBrRet, "return from the return stack");
+  ras.valid = false;
+  pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x500, "return from the BTB without a stack entry");
+
+  // An indirect call takes the ITTAGE provider, never the return stack
+  row[0].type = chj::kBrIcall;
+  stage.btb = chj::Btb::Respond(row, pc, ctx);
+  stage.ittage.meta.provider_valid = true;
+  stage.ittage.target = 0x999;
+  ras.valid = true;
+  pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x999, "indirect call from ITTAGE");
+  stage.ittage.meta.provider_valid = false;
+  pred = chj::PredPipe::FinalPrediction(stage, 0, ras, &meta, &ckpt);
+  CHECK(pred.next_pc == 0x500, "indirect call from the BTB");
+  CHECK(ckpt.window == 0x1234 && ckpt.cond_cnt == 0, "checkpoint window");
+
+  // Path folds: G(9, 32) of all ones is 9 ^ 9 ^ 9 ^ 5 bits wide chunks
+  CHECK(chj::Ittage::PathFold(~0ull, 9, 32) == (0x1FFu ^ 0x1Fu), "G(9, 32)");
+  CHECK(chj::Ittage::PathFold(0x0102030405060708ull, 8, 64) == (1u ^ 2 ^ 3 ^ 4 ^ 5 ^ 6 ^ 7 ^ 8),
+        "G(8, 64)");
+  CHECK(chj::Ittage::Index(0xAB12CD, 0, 3, 1, chj::kModePart) == ((0xCD ^ 0x12) & 0x7F) + 0x80,
+        "partitioned ITTAGE index takes the thread as top bit");
+  chj::TageFold fold;
+  fold.idx = 0x155;
+  CHECK(chj::TageTagged::Index(0x403, fold, 1, chj::kModePart) == (((0x3 ^ 0x1 ^ 0x155) & 0x1FF) | 0x200),
+        "partitioned TAGE index takes the thread as top bit");
+}
+
+// Call and return on back-to-back blocks, a repair with a call at k, and a start restore
+void TestCallReturn() {
+  std::printf("call and return, repair with a call, start restore\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t caller = 0x1000;
+  const uint64_t callee = 0x2000;
+  const uint64_t btb_return_target = 0x3000;
+  bench.Step(bench.Start(0, caller));
+  bench.RunTo(kWalkEnd + 8);
+
+  // Mispredict FSN 0 at a call in slot 5: the repair pushes 0x100 * 16 + 5 + 2 at c + 1
+  bench.Step(bench.Mispredict(0, 0, 5, chj::kBrCall, true, callee));
+  const chj::Context ctx = bench.model_.context(0);
+  bench.Step();
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.ptr.alloc == 1 && ras.ptr.depth == 1,
+        "repaired pointers top %u alloc %u depth %u", ras.ptr.top, ras.ptr.alloc, ras.ptr.depth);
+  CHECK(ras.queue[0].valid && ras.queue[0].addr == 0x1007 && ras.queue[0].ctx == ctx &&
+            !ras.queue[0].link_valid,
+        "pushed entry %#llx", static_cast<unsigned long long>(ras.queue[0].addr));
+  CHECK(bench.model_.hist(0).state.ptr == 0, "no conditional bits from a call");
+
+  // Retire the call: committed entry 0, cdepth 1, cvalid 1, bottom 1, top no longer live
+  bench.Step(bench.Retire(0, 0, 5, chj::kBrCall, true, callee, true));
+  bench.Step();
+  CHECK(ras.stack[0].valid && ras.stack[0].addr == 0x1007 && ras.cdepth == 1 && ras.cvalid == 1 &&
+            ras.bottom == 1 && !ras.ptr.top_valid,
+        "committed call, bottom %u", ras.bottom);
+
+  // Learn a return at slot 2 of the callee whose BTB target is elsewhere
+  bench.RunTo(bench.model_.cycle() + 4);
+  CHECK(bench.model_.tail(0) > 1, "callee block in flight");
+  bench.Step(bench.Mispredict(0, 1, 2, chj::kBrRet, true, btb_return_target));
+  bench.Step(bench.Retire(0, 1, 2, chj::kBrRet, true, btb_return_target, true));
+  CHECK(ras.ptr.depth == 0 && ras.ptr.alloc == 1, "repair pop, depth %u", ras.ptr.depth);
+  bench.Step();
+  CHECK(ras.cdepth == 0 && ras.cvalid == 0, "committed return");
+  bench.RunTo(bench.model_.cycle() + 8);
+
+  // Start with blocks in flight: history and pointers take the head block's checkpoint
+  const uint16_t head = bench.model_.head(0);
+  CHECK(head != bench.model_.tail(0), "blocks in flight before the start");
+  const chj::Ckpt restored = bench.model_.ftq_entry(0, head).ckpt;
+  const uint64_t start = bench.model_.cycle();
+  bench.Step(bench.Start(0, caller));
+  bench.Step();
+  CHECK(bench.model_.hist(0).state == restored.hist, "history restored from the head checkpoint");
+  CHECK(ras.ptr.alloc == restored.ras.alloc && ras.ptr.depth == restored.ras.depth, "pointers");
+
+  // The caller pushes in s2 and the callee's return takes the pushed address
+  bench.RunTo(start + 30);
+  bool call_seen = false;
+  bool return_seen = false;
+  for (const auto& logged : bench.Events(EventKind::kBlockPredicted, start)) {
+    const chj::BlockPred& pred = logged.event.pred;
+    if (logged.event.pc == caller && pred.end_type == chj::kBrCall && pred.next_pc == callee) {
+      call_seen = true;
+    }
+    if (call_seen && logged.event.pc == callee) {
+      return_seen = pred.end_type == chj::kBrRet && pred.end_slot == 2 && pred.next_pc == 0x1007;
+      break;
+    }
+  }
+  CHECK(call_seen && return_seen, "return predicted from the call's push");
+}
+
+// A chain of calls stops at 31 live entries; the committed stack wraps past 32 frames
+void TestReturnStackLimits() {
+  std::printf("return stack overflow and underflow\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t pc = 0x5000;  // call at slot 0 to itself
+  bench.Step(bench.Start(0, pc));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 0, chj::kBrCall, true, pc));
+  bench.Step(bench.Retire(0, 0, 0, chj::kBrCall, true, pc, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 0, chj::kBrCall, true, pc));
+  bench.Step(bench.Retire(0, 1, 0, chj::kBrCall, true, pc, true));
+  bench.RunTo(bench.model_.cycle() + 120);
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  CHECK(ras.LiveCount() == 31, "live entries %d", ras.LiveCount());
+  const int occupancy = bench.model_.tail(0) - bench.model_.head(0);
+  CHECK(occupancy == 31 && occupancy < 64, "stopped by the return stack at %d blocks", occupancy);
+  CHECK(bench.Events(EventKind::kBlockPredicted, bench.model_.cycle() - 40).empty(),
+        "no prediction at the limit");
+
+  // Retire the calls: every one advances the bottom and prediction resumes
+  for (int i = 0; i < 4; ++i) {
+    bench.Step(bench.Retire(0, bench.model_.head(0), 0, chj::kBrCall, true, pc, true));
+  }
+  bench.RunTo(bench.model_.cycle() + 10);
+  CHECK(ras.cdepth == 6 && ras.cvalid == 6, "cdepth %u", ras.cdepth);
+  CHECK(ras.LiveCount() == 31, "refilled to %d", ras.LiveCount());
+
+  // Committed stack past 32 frames, by hand: 40 calls, then returns read (d - 1) mod 32
+  chj::ReturnStack::Thread stack;
+  chj::Context ctx;
+  for (int i = 0; i < 40; ++i) {
+    stack.stack[stack.cdepth % 32] = {true, static_cast<uint64_t>(0x100 + i), ctx};
+    stack.cdepth = static_cast<uint8_t>(stack.cdepth + 1);
+    if (stack.cvalid < 32) ++stack.cvalid;
+  }
+  stack.ptr.depth = 40;
+  for (int d = 40; d >= 0; --d) {
+    stack.ptr.depth = static_cast<uint8_t>(d & 63);
+    const chj::RasPred pred = chj::ReturnStack::Predict(stack, ctx);
+    if (d > 8) {
+      CHECK(pred.valid && pred.pc == static_cast<uint64_t>(0x100 + d - 1), "frame %d", d);
+    } else {
+      CHECK(!pred.valid, "frame %d was overwritten or never pushed", d);
+    }
+  }
+
+  // Underflow: a pop below depth 0 wraps the depth and predicts nothing
+  chj::ReturnStack::Thread empty;
+  chj::ReturnStack::Pop(empty);
+  CHECK(empty.ptr.depth == 63 && !chj::ReturnStack::Predict(empty, ctx).valid, "underflow");
+  chj::Context other = ctx;
+  other.cid = 5;
+  CHECK(!chj::ReturnStack::Predict(stack, other).valid, "another context never reads an entry");
+}
+
+// A mispredict below a pending replay slot with issue at f: f is not sent again
+void TestReplayBelowMispredict() {
+  std::printf("mispredict below a pending replay\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x4000));
+  bench.RunTo(kWalkEnd + 14);
+  CHECK(bench.model_.issue(0) > 4, "block 3 already sent, issue %u", bench.model_.issue(0));
+  const uint64_t replay = bench.model_.cycle();
+  bench.Step(bench.Replay(0, 3, 9));
+  CHECK(bench.model_.issue(0) == 3 && bench.model_.ftq().thread(0).replay_valid, "pending (3, 9)");
+  bench.Step(bench.Mispredict(0, 3, 4, chj::kBrCond, true, 0x9000));
+  CHECK(bench.model_.issue(0) == 4 && bench.model_.tail(0) == 4 &&
+            !bench.model_.ftq().thread(0).replay_valid,
+        "replay cancelled, issue %u", bench.model_.issue(0));
+  bench.RunTo(replay + 12);
+  const Bench::Fetched* next = nullptr;
+  for (const auto& fetched : bench.fetch_) {
+    if (fetched.cycle <= replay) continue;
+    CHECK(fetched.fetch.fsn != 3, "block 3 presented again in cycle %llu",
+          static_cast<unsigned long long>(fetched.cycle));
+    if (next == nullptr) next = &fetched;
+  }
+  CHECK(next != nullptr && next->fetch.fsn == 4 && next->fetch.pc == 0x9000 &&
+            next->cycle == replay + 1 + 6,
+        "next request is block 4 at the new PC");
+
+  // A second replay at or after a pending one leaves it in force
+  const uint64_t again = bench.model_.cycle();
+  bench.RunTo(again + 4);
+  const uint16_t f = static_cast<uint16_t>(bench.model_.issue(0) - 2);
+  bench.Step(bench.Replay(0, f, 2));
+  bench.Step(bench.Replay(0, f, 6));
+  CHECK(bench.model_.ftq().thread(0).replay_slot == 2 && bench.Read(CounterAddr(0, chj::kCntRedirReplay)) == 3,
+        "older pending replay kept, both counted");
+}
+
+// One wait state: outputs from flops in a + 1, the next access cycle starts a new access
+void TestApbWaitState() {
+  std::printf("APB wait state\n");
+  Bench bench;
+  bench.Reset();
+  PortsIn in = bench.idle_;
+  in.psel = true;
+  in.penable = true;
+  in.paddr = 0x000;
+  const PortsOut first = bench.Step(in);
+  CHECK(!first.pready && first.prdata == 0, "first access cycle in cycle 0 waits");
+  in.paddr = 0x020;  // ignored in the completing cycle
+  const PortsOut done = bench.Step(in);
+  CHECK(done.pready && done.prdata == chj::kBpuId && !done.pslverr, "ID in the completing cycle");
+  const PortsOut next_first = bench.Step(in);
+  CHECK(!next_first.pready, "access cycle after a + 1 starts a new access");
+  const PortsOut error = bench.Step(in);
+  CHECK(error.pready && error.pslverr && error.prdata == 0, "unmapped offset");
+  in.psel = false;
+  in.penable = false;
+  const PortsOut idle = bench.Step(in);
+  CHECK(!idle.pready && !idle.pslverr && idle.prdata == 0, "idle cycle");
+
+  // A CTRL write in first access cycle a sets quiesce from a + 1
+  bench.RunTo(kWalkEnd + 4);
+  const uint64_t a = bench.model_.cycle() + 1;
+  bench.Apb(true, kAddrCtrl, 0x42D);
+  const auto walks = bench.Events(EventKind::kWalkStarted);
+  CHECK(walks.size() == 1 && walks[0].cycle == a + 1, "mode-change walk starts in a + 1");
+}
+
 }  // namespace
 
 int main() {
@@ -816,6 +1240,13 @@ int main() {
   TestArbitration();
   TestErrors();
   TestModeChangeAndShared();
+  TestTageAllocation();
+  TestIttage();
+  TestTargetPriority();
+  TestCallReturn();
+  TestReturnStackLimits();
+  TestReplayBelowMispredict();
+  TestApbWaitState();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
