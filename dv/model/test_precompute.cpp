@@ -4,6 +4,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "chj_model.h"
@@ -139,7 +140,26 @@ class Core {
 
   PortsOut Step(PortsIn in) {
     const uint64_t cycle = model_.cycle();
+    if (inject_.valid) {
+      // Apply a mispredict of the test at an in-flight block, squashing the younger ones
+      in.pd_redirect = inject_;
+      size_t keep = 0;
+      while (keep < blocks_.size() && blocks_[keep].fsn != inject_.fsn) ++keep;
+      if (keep < blocks_.size()) {
+        blocks_[keep].redirect = false;
+        blocks_[keep].truth.slot = inject_.slot;
+        blocks_.resize(keep + 1);
+      }
+      inject_ = chj::RedirectIn{};
+    }
     if (!manual_) Drive(cycle, in);
+    if (inject_rsp_valid_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = inject_rsp_tag_;
+      in.pcl_rsp_status = 0;
+      in.pcl_rsp_data = 0;
+      inject_rsp_valid_ = false;
+    }
     in.pcl_req_ready = pcl_ready_;
     const PortsOut out = model_.step(in);
     if (out.pcl_req.valid && in.pcl_req_ready) {
@@ -153,6 +173,9 @@ class Core {
       if (answer_) responses_.push_back(pending);
     }
     if (out.pcl_req.valid) presented_.push_back({cycle, out.pcl_req});
+    std::array<uint32_t, chj::kCounters> counts{};
+    for (int i = 0; i < chj::kCounters; ++i) counts[i] = model_.counter(0, i);
+    counts_[cycle] = counts;
     return out;
   }
   PortsOut Step() { return Step(idle_); }
@@ -166,6 +189,33 @@ class Core {
   }
 
   uint32_t Counter(int index) const { return model_.counter(0, index); }
+
+  // Events of one counter counted in a cycle, read after that cycle
+  uint32_t Counted(uint64_t cycle, int index) const {
+    const auto now = counts_.find(cycle);
+    const auto before = counts_.find(cycle - 1);
+    if (now == counts_.end() || before == counts_.end()) return 0xFFFFFFFF;
+    return now->second[index] - before->second[index];
+  }
+
+  // First cycle at or after from in which a counter counted
+  uint64_t FirstCount(int index, uint64_t from) const {
+    for (auto it = counts_.lower_bound(from); it != counts_.end(); ++it) {
+      if (Counted(it->first, index) != 0 && Counted(it->first, index) != 0xFFFFFFFF) return it->first;
+    }
+    return 0;
+  }
+
+  // Inject a mispredict redirect in the next step
+  void Mispredict(uint16_t fsn, uint8_t slot, uint8_t type, uint64_t pc) {
+    inject_.valid = true;
+    inject_.tid = 0;
+    inject_.fsn = fsn;
+    inject_.slot = slot;
+    inject_.type = type;
+    inject_.taken = true;
+    inject_.pc = pc;
+  }
 
   // Write CTRL through the APB like a bus master: setup, access, wait for PREADY
   void WriteCtrl(uint32_t value) {
@@ -212,7 +262,11 @@ class Core {
   std::vector<Transfer> presented_;
   std::vector<Block> written_;
   std::vector<Block> retired_;
-  std::vector<uint64_t> waits_;
+  std::set<uint64_t> skip_pcs_;
+  std::map<uint64_t, std::array<uint32_t, chj::kCounters>> counts_;
+  chj::RedirectIn inject_;
+  bool inject_rsp_valid_ = false;
+  uint8_t inject_rsp_tag_ = 0;
 
  private:
   void OnEvent(const Event& event) {
@@ -244,7 +298,7 @@ class Core {
 
   void Drive(uint64_t cycle, PortsIn& in) {
     // Redirect the oldest wrong block and squash the younger ones
-    for (size_t i = 0; i < blocks_.size(); ++i) {
+    for (size_t i = 0; i < blocks_.size() && !in.pd_redirect.valid; ++i) {
       Block& block = blocks_[i];
       if (!block.correct) break;
       if (!block.redirect) continue;
@@ -278,6 +332,7 @@ class Core {
       }
       for (; block.loads_done < due.size() && lanes < chj::kSnoopLanes; ++block.loads_done) {
         const auto& [slot, load] = due[block.loads_done];
+        if (skip_pcs_.count(Pc(block.pc >> 4, slot)) != 0) continue;
         chj::SnoopIn& snoop = in.snoop[lanes++];
         snoop.valid = true;
         snoop.tid = 0;
@@ -319,7 +374,7 @@ class Core {
     }
 
     // Answer one pre-computation load whose latency has passed
-    if (!responses_.empty() && responses_.front().due <= cycle) {
+    if (!inject_rsp_valid_ && !responses_.empty() && responses_.front().due <= cycle) {
       in.pcl_rsp_valid = true;
       in.pcl_rsp_tag = responses_.front().tag;
       in.pcl_rsp_status = responses_.front().status;
@@ -342,38 +397,60 @@ constexpr uint64_t kObjects = 0x90000;
 constexpr uint64_t kVtables[2] = {0xA0000, 0xA1000};
 constexpr uint64_t kFunctions[2] = {0x4000, 0x6000};  // byte addresses, windows 0x200 and 0x300
 
-Program DispatchLoop(std::function<int(int)> type_of) {
+struct LoopShape {
+  uint64_t jalr_window = kJalrWindow;
+  unsigned jalr_slot = kJalrSlot;
+  bool scattered = false;   // objects at addresses without a stride
+  bool two_loads = false;   // O, then the function load in the jalr block
+  uint64_t o_window = kHeadWindow;
+  int exit_after = -1;      // last iteration before the loop runs into a straight stream
+};
+constexpr uint64_t kStreamWindow = 0x10000;
+
+uint64_t Object(const LoopShape& shape, int iteration) {
+  const int index = shape.scattered ? (37 * iteration) % 256 : iteration % 256;
+  return kObjects + 0x40 * static_cast<uint64_t>(index);
+}
+
+Program DispatchLoop(std::function<int(int)> type_of, LoopShape shape = LoopShape{}) {
   Program program;
   program.head = Pc(kHeadWindow, 0);
-  program.branch = [type_of](uint64_t window, unsigned from, int iteration) {
+  program.branch = [type_of, shape](uint64_t window, unsigned from, int iteration) {
     Branch branch;
-    if (window == kJalrWindow && from <= kJalrSlot) {
+    if (window == shape.jalr_window && from <= shape.jalr_slot) {
       branch.valid = true;
-      branch.slot = kJalrSlot;
+      branch.slot = static_cast<uint8_t>(shape.jalr_slot);
       branch.type = chj::kBrJalr;
       branch.target = kFunctions[type_of(iteration)] >> 1;
     } else if (window == (kFunctions[0] >> 5) || window == (kFunctions[1] >> 5)) {
       branch.valid = true;
       branch.slot = 0;
       branch.type = chj::kBrJal;
-      branch.target = Pc(kHeadWindow, 0);
+      const bool leave = shape.exit_after >= 0 && iteration >= shape.exit_after;
+      branch.target = leave ? Pc(kStreamWindow, 0) : Pc(kHeadWindow, 0);
     }
     return branch;
   };
-  program.loads = [type_of](uint64_t window, int iteration) {
+  program.loads = [type_of, shape](uint64_t window, int iteration) {
     std::map<unsigned, Load> loads;
-    if (window != kHeadWindow) return loads;
     const int type = type_of(iteration);
-    const uint64_t object = kObjects + 0x40 * static_cast<uint64_t>(iteration);
-    loads[0] = {kArray + 8 * static_cast<uint64_t>(iteration), 0, object};
-    loads[2] = {object, 0, kVtables[type]};
-    loads[4] = {kVtables[type] + 8, 8, kFunctions[type]};
+    const uint64_t object = Object(shape, iteration);
+    if (window == shape.o_window) {
+      loads[0] = {kArray + 8 * static_cast<uint64_t>(iteration), 0, object};
+      if (!shape.two_loads) {
+        loads[2] = {object, 0, kVtables[type]};
+        loads[4] = {kVtables[type] + 8, 8, kFunctions[type]};
+      }
+    } else if (window == shape.jalr_window && shape.two_loads) {
+      loads[0] = {object + 8, 8, kFunctions[type]};
+    }
     return loads;
   };
-  for (int i = 0; i < 64; ++i) {
-    const uint64_t object = kObjects + 0x40 * static_cast<uint64_t>(i);
+  for (int i = 0; i < 256; ++i) {
+    const uint64_t object = Object(shape, i);
     program.memory[kArray + 8 * static_cast<uint64_t>(i)] = object;
     program.memory[object] = kVtables[type_of(i)];
+    program.memory[object + 8] = kFunctions[type_of(i)];
   }
   program.memory[kVtables[0] + 8] = kFunctions[0];
   program.memory[kVtables[1] + 8] = kFunctions[1];
@@ -381,6 +458,53 @@ Program DispatchLoop(std::function<int(int)> type_of) {
 }
 
 int RandomType(int iteration) { return ((iteration * 7 + 3) / 5) & 1; }
+
+// Reset, start thread 0 at the loop head with ASID 7 and pass the walk
+void Boot(Core& core, uint32_t ctrl) {
+  core.Reset();
+  core.Start(Pc(kHeadWindow, 0), 7);
+  core.Run(kWalkEnd - 1);
+  core.WriteCtrl(ctrl);
+}
+
+// Run until two jalr blocks have retired, so that every link has been learned twice
+void Learn(Core& core) {
+  core.RunUntil([&] {
+    int jalrs = 0;
+    for (const Core::Block& block : core.retired_) jalrs += block.truth.type == chj::kBrJalr;
+    return jalrs >= 2;
+  }, 3000);
+  core.Run(3);
+}
+
+struct Snooped {
+  uint64_t cycle = 0;
+  uint16_t fsn = 0;
+  int iteration = 0;
+};
+
+// Run to the next snoop of a PC and return it
+Snooped NextSnoop(Core& core, uint64_t pc) {
+  const size_t seen = core.snooped_.size();
+  Snooped found;
+  core.RunUntil([&] {
+    for (size_t i = seen; i < core.snooped_.size(); ++i) {
+      if (core.snooped_[i].pc != pc) continue;
+      found.cycle = core.snooped_[i].cycle;
+      found.fsn = core.snooped_[i].fsn;
+      found.iteration = core.snooped_[i].iteration;
+      return true;
+    }
+    return false;
+  }, 3000);
+  CHECK(found.cycle != 0, "snoop of %#llx seen", static_cast<ull>(pc));
+  return found;
+}
+
+// Run to the start of a cycle
+void RunTo(Core& core, uint64_t cycle) {
+  while (core.model_.cycle() < cycle) core.Step();
+}
 
 // Learn the links, launch on O, follow the loads, write the PBT, then use the result
 void TestChainAndUse() {
@@ -514,10 +638,342 @@ void TestChainAndUse() {
         core.Counter(kUsed));
 }
 
+
+// A mispredict that squashes O aborts its chains; the transferred load keeps its tag
+void TestRedirectAbort() {
+  std::printf("redirect with chains in flight\n");
+  Core core(DispatchLoop(RandomType));
+  Boot(core, kCtrlReset & ~0x8u);
+  Learn(core);
+  core.pcl_latency_ = 12;
+  const uint64_t o_pc = Pc(kHeadWindow, 0);
+  const Snooped o = NextSnoop(core, o_pc);
+  const uint64_t c = o.cycle;
+  const uint64_t object = Object(LoopShape{}, o.iteration);
+
+  // Squash from the F block before O in c+4, when O's first load is transferred
+  RunTo(core, c + 4);
+  const uint32_t aborted = core.Counter(kAborted);
+  core.Mispredict(static_cast<uint16_t>(o.fsn - 1), 0, chj::kBrJal, o_pc);
+  core.Step();
+  CHECK(core.Counted(c + 4, kAborted) == 3, "three chains aborted, %u", core.Counted(c + 4, kAborted));
+  CHECK(!core.transfers_.empty() && core.transfers_.back().cycle == c + 4 &&
+            core.transfers_.back().req.tag == 0,
+        "O load transferred in the abort cycle");
+  const chj::PrecomputeEngine& pce = core.model_.pce();
+  CHECK(pce.chain(0).Valid() && pce.chain(0).aborted, "O chain keeps its entry");
+  CHECK(!pce.chain(1).Valid() && !pce.chain(2).Valid(), "other chains freed");
+  CHECK(pce.queue(0).count == 0, "vtable request left the queue");
+
+  // Hold the tag until the response in c+16, handled in c+17
+  RunTo(core, c + 17);
+  CHECK(pce.chain(0).Valid() && pce.chain(0).aborted, "tag held until its response is handled");
+  core.Step();
+  CHECK(!pce.chain(0).Valid() || !pce.chain(0).aborted, "tag freed after its response");
+  uint32_t later = 0;
+  for (uint64_t cycle = c + 4; cycle <= c + 12; ++cycle) later += core.Counted(cycle, kCompleted);
+  CHECK(core.Counter(kAborted) == aborted + 3 && later == 0,
+        "nothing else counted for the aborted chains");
+  for (const Core::Transfer& seen : core.presented_) {
+    CHECK(!(seen.cycle > c + 4 && seen.cycle < c + 13), "nothing presented in c+%lld",
+          static_cast<long long>(seen.cycle - c));
+  }
+
+  // O is fetched again in c+8, snooped in c+9, and its new chain takes entry 1
+  bool found = false;
+  for (const Core::Transfer& seen : core.presented_) {
+    if (seen.cycle != c + 13) continue;
+    found = true;
+    CHECK(seen.req.tag == 1 && seen.req.addr == object >> 3, "new O chain tag %u addr %#llx",
+          seen.req.tag, static_cast<ull>(seen.req.addr << 3));
+  }
+  CHECK(found, "new O chain presented in c+13");
+}
+
+// No translation ends a chain; unknown tags set the error and count on thread 0
+void TestNoTranslationAndTags() {
+  std::printf("no translation and unknown tags\n");
+  {
+    Core core(DispatchLoop(RandomType));
+    core.Reset();
+
+    // A response in cycle 0 finds nothing outstanding
+    PortsIn in = core.idle_;
+    in.pcl_rsp_valid = true;
+    in.pcl_rsp_tag = 3;
+    core.manual_ = true;
+    core.Step(in);
+    CHECK(core.Read(kAddrErr) == 0x10, "pcl_tag flag after a response in cycle 0");
+    CHECK(core.Counter(kPclDropped) == 1 && core.Counter(25) == 0,
+          "pcl_rsp_dropped %u, errors %u", core.Counter(kPclDropped), core.Counter(25));
+    CHECK(core.Counted(1, kPclDropped) == 1, "counted in the cycle after the response");
+  }
+
+  Core core(DispatchLoop(RandomType));
+  Boot(core, kCtrlReset & ~0x8u);
+  Learn(core);
+  const uint64_t o_pc = Pc(kHeadWindow, 0);
+  const uint64_t fn_pc = Pc(kHeadWindow, 4);
+
+  // A response in the cycle of its own transfer, and a tag of 8 or more in a free cycle
+  const Snooped first = NextSnoop(core, o_pc);
+  RunTo(core, first.cycle + 4);
+  core.inject_rsp_valid_ = true;
+  core.inject_rsp_tag_ = 0;
+  core.Step();
+  RunTo(core, first.cycle + 7);
+  core.inject_rsp_valid_ = true;
+  core.inject_rsp_tag_ = 12;
+  core.Run(10);
+  CHECK(core.Counted(first.cycle + 5, kPclDropped) == 1 &&
+            core.Counted(first.cycle + 8, kPclDropped) == 1 && core.Counter(kPclDropped) == 2,
+        "both responses dropped in the next cycle");
+  CHECK(core.Counted(first.cycle + 9, kCompleted) == 1, "O chain still completes in c+9");
+  CHECK((core.Read(kAddrErr) & 0x10) != 0 && core.Counter(25) == 0, "pcl_tag without errors");
+
+  // Every load answers no translation
+  core.no_translation_ = true;
+  const Snooped o = NextSnoop(core, o_pc);
+  const uint64_t c = o.cycle;
+  const uint32_t completed = core.Counter(kCompleted);
+  const uint32_t no_trans = core.Counter(kNoTrans);
+  core.Run(14);
+  CHECK(core.Counted(c + 6, kNoTrans) == 1 && core.Counted(c + 7, kNoTrans) == 1 &&
+            core.Counter(kNoTrans) == no_trans + 2,
+        "two chains end without translation");
+  CHECK(core.Counted(c + 4, kCompleted) == 1 && core.Counter(kCompleted) == completed + 1,
+        "only the zero-load chain completes");
+  const uint16_t hj = Hash(Pc(kJalrWindow, kJalrSlot));
+  const chj::PbtEntry& pbt = core.model_.correspondence().pbt(hj & 31);
+  CHECK(pbt.simple.valid && pbt.simple.opc == fn_pc && pbt.simple.ofsn == o.fsn,
+        "PBT keeps the function load's result");
+  for (int i = 0; i < chj::kChains; ++i) {
+    CHECK(!core.model_.pce().chain(i).Valid(), "chain %d ended", i);
+  }
+}
+
+// The jalr block waits for O's chain: ended by the chain, or by the limit and then marked
+void TestWaitRule() {
+  std::printf("wait rule\n");
+  LoopShape shape;
+  shape.jalr_window = kHeadWindow + 8;
+  shape.jalr_slot = 2;
+  shape.two_loads = true;
+  shape.scattered = true;
+  const uint64_t jalr_block = Pc(shape.jalr_window, 0);
+  const uint64_t fn_pc = Pc(shape.jalr_window, 0);
+  for (unsigned latency : {6u, 30u}) {
+    Core core(DispatchLoop(RandomType, shape));
+    Boot(core, kCtrlReset & ~0x8u);
+    core.RunUntil([&] { return core.Counter(kUsed) >= 2; }, 4000);
+    CHECK(core.Counter(kUsed) >= 2, "results used before the wait phase");
+
+    // Stop the function load's own chains and slow the loads down
+    core.skip_pcs_.insert(fn_pc);
+    core.pcl_latency_ = latency;
+    const uint64_t from = core.model_.cycle();
+    core.RunUntil([&] { return core.Counter(kWait) >= 1; }, 3000);
+    const uint64_t c = core.FirstCount(kWait, from);
+    CHECK(c != 0, "a block waited");
+    core.Run(60);
+
+    // Find the block predicted again and the end of the wait
+    const Core::Block* again = nullptr;
+    for (const Core::Block& block : core.written_) {
+      CHECK(!(block.written == c && block.pc == jalr_block), "waiting block not written");
+      if (block.written > c && block.pc == jalr_block && again == nullptr) again = &block;
+    }
+    uint64_t y = core.FirstCount(kCompleted, c + 1);
+    if (y == 0 || y > c + 4) y = c + 4;
+    for (uint64_t cycle = c + 1; cycle <= y; ++cycle) {
+      CHECK(core.Counted(cycle, 27) == 0, "no prediction slot in c+%lld",
+            static_cast<long long>(cycle - c));
+    }
+    CHECK(again != nullptr && again->written == y + 3, "predicted again in c+%lld, expected c+%lld",
+          again == nullptr ? -1LL : static_cast<long long>(again->written - c),
+          static_cast<long long>(y + 3 - c));
+    CHECK(core.Counted(y + 3, kWait) == 0 && core.Counter(kWait) >= 1, "no second wait");
+    if (again != nullptr) {
+      const chj::Ftq::Entry& entry = core.model_.ftq_entry(0, again->fsn);
+      const bool chain_done = latency == 6;
+      CHECK(entry.meta.pce.used == chain_done, "latency %u: used %d", latency, entry.meta.pce.used);
+      if (chain_done) {
+        CHECK(entry.meta.pce.target == kFunctions[RandomType(again->iteration)] >> 1,
+              "waited-for target");
+      }
+    }
+  }
+}
+
+// A stride-predicted next object gives a lookahead result that a later jalr uses
+void TestLookahead() {
+  std::printf("lookahead on a strided array\n");
+  LoopShape shape;
+  shape.two_loads = true;
+  shape.o_window = kHeadWindow + 13;  // stride index 20, apart from the function load's 4
+  shape.jalr_window = kHeadWindow + 20;
+  shape.jalr_slot = 2;
+  Core core(DispatchLoop(RandomType, shape));
+  Boot(core, kCtrlReset & ~0xF00u);  // no waiting
+
+  // Loads of 5 cycles make every simple chain late for its jalr, 7 blocks on
+  core.pcl_latency_ = 5;
+  core.Run(600);
+  const uint64_t o_pc = Pc(shape.o_window, 0);
+  const uint16_t ho = Hash(o_pc);
+  const chj::PrecomputeEngine::StrideEntry& stride = core.model_.pce().stride(ho & 31);
+  CHECK(stride.valid && stride.tag == (ho >> 5) && stride.stride == 8 && stride.conf == 3,
+        "stride entry %d conf %u", stride.stride, stride.conf);
+  int lookahead_used = 0;
+  for (const Core::Block& block : core.written_) {
+    if (block.pc != Pc(shape.jalr_window, 0) || !block.correct) continue;
+    const chj::Ftq::Entry& entry = core.model_.ftq_entry(0, block.fsn);
+    if (entry.start_pc != block.pc || !entry.meta.pce.used) continue;
+    CHECK(entry.meta.pce.lookahead, "a late simple chain leaves only lookahead results");
+    CHECK(entry.meta.pce.target == kFunctions[RandomType(block.iteration)] >> 1,
+          "lookahead target of iteration %d", block.iteration);
+    ++lookahead_used;
+  }
+  CHECK(lookahead_used >= 3, "lookahead results used %d", lookahead_used);
+  CHECK(core.Counter(kCorrect) >= 1,
+        "used %u correct %u", core.Counter(kUsed), core.Counter(kCorrect));
+  const chj::PbtEntry& pbt =
+      core.model_.correspondence().pbt(Hash(Pc(shape.jalr_window, shape.jalr_slot)) & 31);
+  CHECK(pbt.lookahead.valid && pbt.lookahead.opc == o_pc, "PBT lookahead result from O");
+}
+
+// Clearing pce_en lets running chains finish and stops launches and use
+void TestPceDisable() {
+  std::printf("pce_en cleared with chains in flight\n");
+  Core core(DispatchLoop(RandomType));
+  Boot(core, kCtrlReset & ~0x8u);
+  core.RunUntil([&] { return core.Counter(kUsed) >= 2; }, 4000);
+  const Snooped o = NextSnoop(core, Pc(kHeadWindow, 0));
+  RunTo(core, o.cycle + 3);
+  const uint32_t completed = core.Counter(kCompleted);
+  core.WriteCtrl(kCtrlReset & ~0xCu);
+  const uint32_t launched = core.Counter(kLaunched);
+  const uint32_t used = core.Counter(kUsed);
+  const uint32_t usable = core.Counter(kUsable);
+  core.Run(300);
+  CHECK(core.Counter(kCompleted) == completed + 3, "running chains complete, %u",
+        core.Counter(kCompleted) - completed);
+  CHECK(core.Counter(kLaunched) == launched, "nothing launched");
+  CHECK(core.Counter(kUsed) == used, "nothing used");
+  CHECK(core.Counter(kUsable) == usable + 1, "the last result is still usable, %u",
+        core.Counter(kUsable) - usable);
+}
+
+// A mode change waits for the chains to end, then the walk clears the tables
+void TestModeChange() {
+  std::printf("mode change with chains in flight\n");
+  Core core(DispatchLoop(RandomType));
+  Boot(core, kCtrlReset & ~0x8u);
+  Learn(core);
+  core.pcl_latency_ = 40;
+  const Snooped o = NextSnoop(core, Pc(kHeadWindow, 0));
+  RunTo(core, o.cycle + 3);
+  const uint32_t aborted = core.Counter(kAborted);
+  core.WriteCtrl(kCtrlReset | 1u);
+  uint64_t last_busy = 0;
+  uint64_t walk = 0;
+  while (core.model_.cycle() < o.cycle + 3000 && walk == 0) {
+    if (!core.model_.pce().Idle() || !core.model_.dependence().Idle()) last_busy = core.model_.cycle();
+    if (core.model_.walk_busy()) walk = core.model_.cycle();
+    core.Step();
+  }
+  CHECK(walk != 0 && last_busy != 0 && walk >= last_busy + 2,
+        "walk from %llu, engine busy until %llu", static_cast<ull>(walk),
+        static_cast<ull>(last_busy));
+  CHECK(core.Counter(kAborted) == aborted, "a mode change aborts nothing");
+  core.Step();
+  const chj::Correspondence& corr = core.model_.correspondence();
+  bool clear = true;
+  for (int i = 0; i < chj::kPbtEntries; ++i) clear = clear && !corr.pbt(i).valid && !corr.pot(i).valid;
+  for (int set = 0; set < chj::kDepSets; ++set) {
+    for (int way = 0; way < chj::kDepWays; ++way) {
+      clear = clear && !core.model_.dependence().link(set, way).valid;
+    }
+  }
+  for (int i = 0; i < chj::kStrideEntries; ++i) clear = clear && !core.model_.pce().stride(i).valid;
+  CHECK(clear, "first walk cycle clears the tables");
+  core.Run(2100);
+  CHECK(core.model_.mode() == chj::kModeShared, "shared mode");
+}
+
+// Entering a quarter of the FSN range scrubs its results, instances and chains
+void TestWraparound() {
+  std::printf("sequence-number wraparound\n");
+  LoopShape shape;
+  shape.exit_after = 8;
+  Core core(DispatchLoop(RandomType, shape));
+  Boot(core, kCtrlReset & ~0x8u);
+  Learn(core);
+
+  // Keep the O chain of the last loop iteration waiting for its first load
+  Snooped o;
+  do {
+    o = NextSnoop(core, Pc(kHeadWindow, 0));
+  } while (o.iteration < 8);
+  RunTo(core, o.cycle + 4);
+  core.answer_ = false;
+  core.Step();
+  core.answer_ = true;
+  core.Run(40);
+  const uint64_t o_pc = Pc(kHeadWindow, 0);
+  const chj::Correspondence& corr = core.model_.correspondence();
+  const chj::PrecomputeEngine& pce = core.model_.pce();
+  const uint16_t hj = Hash(Pc(kJalrWindow, kJalrSlot));
+  CHECK(pce.chain(0).Valid() && !pce.chain(0).aborted && pce.chain(0).ofsn == o.fsn,
+        "O chain waits for its load");
+  CHECK(corr.pbt(hj & 31).simple.valid, "a simple result before the wrap");
+  int pot = -1;
+  for (int i = 0; i < chj::kPotEntries; ++i) {
+    if (corr.pot(i).valid && corr.pot(i).opc == o_pc) pot = i;
+  }
+  CHECK(pot >= 0 && corr.pot(pot).inst[0].valid, "O instances before the wrap");
+
+  // Stream to FSN 0xFFFF; the quarters 1 to 3 scrubbed on the way leave quarter 0 alone
+  const uint32_t aborted = core.Counter(kAborted);
+  core.RunUntil([&] { return core.model_.tail(0) == 0xFFFF; }, 70000);
+  CHECK(core.model_.tail(0) == 0xFFFF, "tail at 0xFFFF");
+  CHECK(corr.pbt(hj & 31).simple.valid && pot >= 0 && corr.pot(pot).inst[0].valid &&
+            core.Counter(kAborted) == aborted,
+        "quarter 0 kept through the other scrubs");
+
+  // Writing FSN 0xFFFF enters quarter 0
+  core.RunUntil([&] { return core.model_.tail(0) == 0; }, 100);
+  CHECK(!corr.pbt(hj & 31).simple.valid && !corr.pbt(hj & 31).lookahead.valid,
+        "results of quarter 0 invalidated");
+  bool none = true;
+  for (int i = 0; i < chj::kPotEntries; ++i) {
+    for (const chj::PotInstance& instance : corr.pot(i).inst) none = none && !instance.valid;
+  }
+  CHECK(none, "instances of quarter 0 dropped");
+  CHECK(core.Counter(kAborted) == aborted + 1 && pce.chain(0).Valid() && pce.chain(0).aborted,
+        "O chain aborted and holding its tag");
+
+  // Its response frees the entry and counts nothing
+  const uint32_t completed = core.Counter(kCompleted);
+  core.inject_rsp_valid_ = true;
+  core.inject_rsp_tag_ = 0;
+  core.Step();
+  core.Step();
+  CHECK(!pce.chain(0).Valid() && core.Counter(kCompleted) == completed &&
+            core.Counter(kPclDropped) == 0,
+        "late response frees the tag");
+}
 }  // namespace
 
 int main() {
   TestChainAndUse();
+  TestRedirectAbort();
+  TestNoTranslationAndTags();
+  TestWaitRule();
+  TestLookahead();
+  TestPceDisable();
+  TestModeChange();
+  TestWraparound();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
