@@ -165,11 +165,13 @@ thread is recovering only in cycle c+1 after a mispredict or start redirect of t
 accepted in cycle c. A replay never makes a thread recover. In single-thread mode only thread 0
 is considered.
 
-``write_request[T]`` is set when T's update queue is not empty, no walk is running, and T may
-start the head update's write slot. An update that needs a two-cycle slot may start only when the
-other thread is not close to its guarantee, that is unless the other thread is considered, has
-``pred_ok`` or a non-empty update queue, and has ``count`` at or below 16. ``want[T]`` is
-``pred_ok[T]`` or ``write_request[T]``.
+``write_request[T]`` is set when T's update queue is not empty, no walk is running, and T's head
+update is not held. A head update that needs a two-cycle slot is held while the other thread is
+close to its guarantee, that is while the other thread is considered, has ``pred_ok`` or a
+non-empty update queue, and has ``count`` at or below 16, unless the other thread's head update
+also needs a two-cycle slot and is held by T in the same way. ``want[T]`` is ``pred_ok[T]`` or
+``write_request[T]``, except that a thread whose head update is held wants nothing and predicts
+nothing, so that the other thread's count rises above 16 and the write can start.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
@@ -180,7 +182,8 @@ guarantee of 15 of any 32 slots needs the bound itself to count as urgent. A thr
 every cycle of a window is charged in every cycle that the other thread is not, so the two counts
 add up to at least 32 and the two threads are never urgent together. The second cycle of a
 two-cycle write slot is not arbitrated, so such a slot starts only while the other thread is at
-17 or more and can lose two slots without falling below 15.
+17 or more and can lose two slots without falling below 15. The one exception is two threads at
+16 whose head updates both need two-cycle slots, where the loser can fall to 14 for one window.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 
@@ -578,24 +581,25 @@ Storage
      - One ``chj_ram_1r1w`` of 64 x ``ftq_req_t`` (89 bits)
      - Instruction cache issue
    * - Checkpoints
-     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (277 bits), one per FTQ half
+     - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (318 bits), one per FTQ half
      - Redirect of each thread
    * - Metadata
-     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (394 bits), by FTQ half and FSN bit 0
+     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (392 bits), by FTQ half and FSN bit 0
      - Two retire lanes
    * - Per-entry flops
      - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
-       end type, taken, next PC), and the block's context (specified, for snoops)
+       end type, taken, next PC), push flag (end type call or indirect call after any
+       truncation), and the block's context (specified, for snoops)
      - Range checks, retire, issue
 
 s2 writes every array once per cycle. The checkpoints are banked by FTQ half so that both
 threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
 retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
 
-The metadata is 394 bits per block. It holds only what training decides on or writes, and the
+The metadata is 392 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
-to be stored. The checkpoint is 277 bits, because ITTAGE indexes from the 64-bit path history
-directly and needs no folds. Together with the request array the FTQ holds about 49 Kbit.
+to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
+directly and needs no folds. Together with the request array the FTQ holds about 51 Kbit.
 
 
 Issue to the instruction cache
@@ -634,16 +638,54 @@ truncation). Otherwise it is dropped with ``redirect_range`` and the ``errors`` 
 accepted, tail becomes f+1, issue becomes the earlier of issue and f+1 in FSN order from head,
 and block f is truncated. Its end slot becomes k, and its end rvc, end type, taken and next PC
 become the redirect's. The block is marked redirected with redirect slot k. T predicts again from
-the new PC with FSN f+1. A pending replay of T at (f, k') with k' after k is cancelled, so f is
-sent again from its own start slot. A pending replay at or before k stays, and f is then sent from
-k' to its truncated end.
+the new PC with FSN f+1.
 
 A replay redirect at (T, f, k) has the same range check. When accepted, issue becomes the earlier
 of issue and f in FSN order from head, so a replay of a block that has not been sent yet leaves
-issue alone, and f's replay start slot becomes k. The slot applies to the next send of f. Tail, the younger blocks, ``pc_r``, the histories, the return stack,
-the pipeline and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and
-later are sent again, f from slot k. The correspondence unit discards the thread's chains and PBT
-results whose O is at or after (f, k) (specified).
+issue alone. Tail, the younger blocks, ``pc_r``, the histories, the return stack, the pipeline
+and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and later are sent
+again, f from slot k. The correspondence unit discards the thread's chains and PBT results whose
+O is at or after (f, k) (specified).
+
+Pending replay
+  Each thread holds at most one pending replay position (f, k'). An accepted replay at (f, k)
+  sets it to (f, k) when none is pending or the pending one is younger than (f, k). A replay at or
+  after the pending position leaves it as it is, because the core discarded everything from the
+  older position. Issue then moves exactly as above, which leaves it where it is. The pending
+  replay ends when block f is chosen for the cache slot and the choice is not cancelled (the
+  presented request then starts at k'), when f is freed by retire, at a start redirect of T, and
+  as given below for a mispredict. Because it is set only by a replay that moves issue to f or
+  finds issue at or before f, the pending block is never before issue. A replay at (f, j) in the
+  cycle in which the arbiter chooses the pending block f cancels that choice, also when j is at
+  or after k' and the pending replay stays, so f is chosen again later and sent from k'.
+
+Mispredict and a pending replay
+  A mispredict at (f, k) of T meets T's pending replay (g, k'), as it stands at the start of the
+  cycle, in one of four ways:
+
+  * g after f: the replay is cancelled with the squashed blocks.
+  * g before f, or g = f with k' at or below k: the replay stays, and f is then sent from k' to
+    its truncated end k.
+  * g = f with k' above k and issue at f: the replay is cancelled and f is not sent again,
+    because the core holds f from its start slot up to k' and every slot after k is off the path.
+    Issue becomes f+1 at the end of the cycle. If the cache-slot arbiter chooses f in the same
+    cycle, the choice is cancelled, nothing is presented in the next cycle and the turn changes
+    anyway.
+  * g = f with k' above k and issue before f: the replay becomes a skip of f. In the first cycle
+    that starts with issue at f, T is not cache-ready and issue steps to f+1 at the end of that
+    cycle, and the skip ends there. A redirect or retire of that cycle that moves issue wins
+    over the step, while one that leaves issue where it is (a mispredict at a block after f, for
+    example) does not stop it. Until then the skip ends as a pending replay does, and a later
+    replay at (f, j), which the range check holds to j at or below k, is older and replaces it.
+
+  A block f that is already presented when the mispredict is accepted (chosen in an earlier
+  cycle, from k' when it was a replay) keeps its payload until it is transferred, as the
+  interface document states for every presented block. The core drops it, because all of it lies
+  after k.
+
+  When a predecode mispredict and an execute replay of T meet in one cycle, only the winner acts,
+  so a mispredict at (f, 2) beats a replay at (f, 5) and cancels a pending replay at (f, 6), while
+  a replay at (f, 2) beats a mispredict at (f, 5) and the mispredict has no effect.
 
 Two redirects of one thread in one cycle are resolved as the interface document states. Redirects
 of different threads in one cycle are both applied.
@@ -661,7 +703,8 @@ was never sent, issue advances with head, so head never passes issue. Retire rec
 before the redirects of the same cycle.
 
 For each accepted record, the metadata is read and handed to ``chj_train`` in c+1 as
-``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops.
+``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops. A
+block-end record also carries the push flag as ``ras_push`` for the return stacks.
 
 Other FTQ rules
 ~~~~~~~~~~~~~~~
@@ -1122,7 +1165,7 @@ are exact. The push of w in c is not affected.
 Modes, quiesce and walks
 ------------------------
 
-The mode register resets to single thread. A CTRL write in access cycle a whose new
+The mode register resets to single thread. A CTRL write in first access cycle a whose new
 ``mode_req`` differs from the current mode, while no change is pending, starts a change:
 
 #. From cycle a+1 ``mode_pending`` and ``quiesce`` are set, and ``pred_enable`` is 0 for both
@@ -1227,5 +1270,5 @@ Pre-computation response in cycle r (specified)                     Handled in r
 Completion in cycle c (specified)                                   PBT and POT written at the end of c
 Wait squash in s2 in cycle c (specified)                            No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
 Retire record accepted in cycle c (specified)                       PBT confidence update and load-to-jalr window lookup in c+1
-Event in cycle c                                                    Counter visible to an APB read in c+1
+Event in cycle c                                                    Counter visible to an APB read whose first access cycle is c+1 or later
 ==================================================================  ===========================================================================

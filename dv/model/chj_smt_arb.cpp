@@ -16,6 +16,7 @@ void SmtArb::Reset() {
   second_pending_next_ = false;
   second_tid_ = 0;
   second_tid_next_ = 0;
+  held_.fill(false);
 }
 
 int SmtArb::credits(int tid) const {
@@ -27,12 +28,16 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   last_pred_winner_next_ = last_pred_winner_;
   last_cache_winner_next_ = last_cache_winner_;
   second_pending_next_ = false;
+  held_.fill(false);
+  std::array<bool, kThreads> considered{};
+  std::array<bool, kThreads> pred_ok{};
   std::array<bool, kThreads> want{};
   std::array<bool, kThreads> write_request{};
 
-  // Find the threads that can use the slot
+  // Find the threads that can predict
   for (int t = 0; t < kThreads; ++t) {
-    if (wires.mode == kModeSingle && t != 0) continue;
+    considered[t] = wires.mode != kModeSingle || t == 0;
+    if (!considered[t]) continue;
     const int share = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
     const PredPipe::ThreadState& thread = pipe.thread(t);
     const bool gate = thread.started && wires.pred_enable[t] && !thread.recovering &&
@@ -40,8 +45,26 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     const bool room = ftq.Occupancy(t) + pipe.Inflight(t) < share;
     const bool ras_room = ras.thread(t).LiveCount() + pipe.Inflight(t) <= kRasLiveLimit;
     if (gate && ras_room && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);
-    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active;
-    want[t] = (gate && room && ras_room) || write_request[t];
+    pred_ok[t] = gate && room && ras_room;
+  }
+
+  // Find the threads close to their guarantee
+  std::array<bool, kThreads> close{};
+  for (int t = 0; t < kThreads; ++t) {
+    close[t] = considered[t] && (pred_ok[t] || train.queue_size(t) > 0) &&
+               credits(t) <= kTwoCycleHoldBound;
+  }
+
+  // Hold a two-cycle head update while the other thread is close, unless both hold each other
+  std::array<bool, kThreads> blocked{};
+  for (int t = 0; t < kThreads; ++t) {
+    blocked[t] = considered[t] && train.write_two(t) && close[1 - t];
+  }
+  for (int t = 0; t < kThreads; ++t) {
+    if (!considered[t]) continue;
+    held_[t] = blocked[t] && !blocked[1 - t];
+    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active && !held_[t];
+    want[t] = !held_[t] && (pred_ok[t] || write_request[t]);
   }
 
   // Pick the winner: urgency, then stall hint, then alternation
