@@ -42,6 +42,8 @@ using Words = std::vector<uint32_t>;
 
 inline uint16_t age(uint16_t fsn, uint16_t head) { return uint16_t(fsn - head); }
 
+inline bool is_call(uint32_t type) { return type == BR_CALL || type == BR_ICALL; }
+
 inline int share(int mode, int tid) {
   if (mode == MODE_SINGLE) return tid == 0 ? 64 : 0;
   return 32;
@@ -156,6 +158,20 @@ struct TrainRec {
   bool alt_valid = false;
   bool alt_redirected = false;
   uint32_t alt_redirect_slot = 0;
+  bool ras_push = false;
+};
+
+// Repair of one thread in the cycle after its mispredict or start redirect
+struct Repair {
+  bool valid = false;
+  bool restore = false;
+  bool apply = false;
+  Words ckpt = Words(kCkptWords, 0);
+  uint32_t slot = 0;
+  uint32_t type = 0;
+  uint32_t rvc = 0;
+  uint32_t taken = 0;
+  uint64_t pc = 0;
 };
 
 struct Expected {
@@ -170,6 +186,7 @@ struct Expected {
   RedirectOut pd;
   RedirectOut ex;
   TrainRec tr[kLanes];
+  Repair rep[kThreads];
   uint32_t err_must = 0;
   int ev_lo[kThreads][kEvents] = {};
   int ev_hi[kThreads][kEvents] = {};
@@ -180,6 +197,7 @@ struct Block {
   uint64_t start_pc = 0;
   BlockPred pred;
   Words meta;
+  Words ckpt;
   uint32_t start_slot = 0;
   uint32_t end_slot = 15;
   uint32_t end_rvc = 0;
@@ -295,6 +313,15 @@ struct Covers {
   uint64_t chosen_retired = 0;
   uint64_t errors_saturated = 0;
   uint64_t dropped_saturated = 0;
+  uint64_t repair_mispredict = 0;
+  // Starts that restore the head left by 0, 1 or 2 block-end records of their thread
+  uint64_t start_restore[3] = {0, 0, 0};
+  uint64_t start_no_restore = 0;
+  uint64_t start_freed_all = 0;
+  uint64_t two_thread_repairs = 0;
+  uint64_t ras_push_records = 0;
+  uint64_t retired_call_to_noncall = 0;
+  uint64_t retired_noncall_to_call = 0;
 };
 
 class Model {
@@ -302,6 +329,7 @@ class Model {
   ThreadState th[kThreads];
   Stage stage;
   TrainRec tr_cur[kLanes];
+  Repair rep_cur[kThreads];
   Covers cov;
   uint64_t next_id = 1;
   std::string fault;
@@ -313,6 +341,7 @@ class Model {
     for (auto& t : th) t = ThreadState();
     stage = Stage();
     for (auto& r : tr_cur) r = TrainRec();
+    for (auto& r : rep_cur) r = Repair();
   }
 
   // Issue may choose a block of the thread: one is waiting and it is not a skipped block
@@ -478,6 +507,7 @@ class Model {
     e.req = stage.req;
     e.slot_free = !stage.valid || in.fetch_ready;
     for (int lane = 0; lane < kLanes; lane++) e.tr[lane] = tr_cur[lane];
+    for (int t = 0; t < kThreads; t++) e.rep[t] = rep_cur[t];
     e.err_must = p.err_must;
     for (int t = 0; t < kThreads; t++) {
       for (int ev = 0; ev < kEvents; ev++) {
@@ -636,6 +666,11 @@ class Model {
       tr.redirect_slot = b.redirect_slot;
       cov.records++;
       if (r.block_end) {
+        // Push flag from the end type as stored, after any truncation
+        tr.ras_push = is_call(b.end_type);
+        if (tr.ras_push) cov.ras_push_records++;
+        if (b.redirected && is_call(b.pred.end_type) && !is_call(b.end_type)) cov.retired_call_to_noncall++;
+        if (b.redirected && !is_call(b.pred.end_type) && is_call(b.end_type)) cov.retired_noncall_to_call++;
         if (r.fsn != s.head) {
           fault = "model retired a block that is not the head";
           return e;
@@ -673,11 +708,38 @@ class Model {
     }
 
     // Redirects
+    Repair rep_next[kThreads];
     for (int t = 0; t < kThreads; t++) {
       if (p.winner[t] < 0) continue;
       const RedirectIn& r = p.winner[t] == SRC_PREDECODE ? in.pd : in.ex;
       ThreadState& s = th[t];
       cov.redirects[r.kind][p.winner[t]]++;
+
+      // Repair of the next cycle: a mispredict restores f and applies k, a start restores the head
+      // left by the retire records of this cycle, a replay repairs nothing
+      Repair& rp = rep_next[t];
+      if (r.kind == KIND_MISPREDICT) {
+        rp.valid = true;
+        rp.restore = true;
+        rp.apply = true;
+        rp.ckpt = s.blocks.at(r.fsn).ckpt;
+        rp.slot = r.slot;
+        rp.type = r.type;
+        rp.rvc = r.rvc;
+        rp.taken = r.taken;
+        rp.pc = r.pc;
+        cov.repair_mispredict++;
+      } else if (r.kind == KIND_START) {
+        rp.valid = true;
+        rp.restore = s.head != s.tail;
+        if (rp.restore) {
+          rp.ckpt = s.blocks.at(s.head).ckpt;
+          cov.start_restore[block_ends[t]]++;
+        } else {
+          cov.start_no_restore++;
+          if (block_ends[t] > 0) cov.start_freed_all++;
+        }
+      }
       if (r.kind == KIND_START && block_ends[t] > 0) cov.start_with_block_end++;
       bool stands_here = chosen && !cancelled && ct == t;
       bool stage_here = stage.valid && !transfer && stage.req.tid == t;
@@ -830,6 +892,7 @@ class Model {
       b.start_pc = in.wr.start_pc;
       b.pred = in.wr.pred;
       b.meta = in.wr.meta;
+      b.ckpt = in.wr.ckpt;
       b.start_slot = uint32_t(in.wr.start_pc & 15);
       b.end_slot = in.wr.pred.end_slot;
       b.end_rvc = in.wr.pred.end_rvc;
@@ -846,6 +909,8 @@ class Model {
       if (occupancy(t) == uint32_t(share(in.mode, t)) && share(in.mode, t) > 0) cov.full_cycles[t]++;
     }
     for (int lane = 0; lane < kLanes; lane++) tr_cur[lane] = tr_next[lane];
+    if (rep_next[0].valid && rep_next[1].valid) cov.two_thread_repairs++;
+    for (int t = 0; t < kThreads; t++) rep_cur[t] = rep_next[t];
     return e;
   }
 

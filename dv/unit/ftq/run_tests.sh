@@ -26,6 +26,7 @@ runs=(
   "random_init 11 +verilator+seed+11 +verilator+rand+reset+2"
   "random_init 12 +verilator+seed+12 +verilator+rand+reset+2"
   "corners 14"
+  "repair 15"
   "soak 13"
 )
 

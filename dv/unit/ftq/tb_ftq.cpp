@@ -876,7 +876,7 @@ class Bench {
   template <typename W>
   bool compare_train(int lane, const TrainRec& e, bool valid, int tid, uint16_t fsn, uint32_t slot,
                      uint32_t type, uint32_t rvc, uint32_t taken, uint64_t target, bool block_end,
-                     const W& meta, uint32_t start_slot, bool redirected, uint32_t redirect_slot) {
+                     const W& meta, uint32_t start_slot, bool redirected, uint32_t redirect_slot, bool ras_push) {
     std::string n = "o_train_rec[" + std::to_string(lane) + "]";
     if (!check((n + ".valid").c_str(), e.valid, valid)) return false;
     if (!e.valid) return true;
@@ -898,7 +898,30 @@ class Bench {
       return mismatch(n + ".{redirected, redirect_slot}", exp,
                       "{" + std::to_string(redirected) + ", " + std::to_string(redirect_slot) + "}");
     }
-    return true;
+    return check((n + ".ras_push").c_str(), e.ras_push, ras_push);
+  }
+
+  template <typename W>
+  bool compare_repair(int t, const Repair& e, bool valid, bool restore, bool apply, const W& ckpt, uint32_t slot,
+                      uint32_t type, uint32_t rvc, uint32_t taken, uint64_t pc) {
+    std::string n = "o_repair[" + std::to_string(t) + "]";
+    if (!check((n + ".valid").c_str(), e.valid, valid)) return false;
+    if (!e.valid) return true;
+    if (!check((n + ".restore").c_str(), e.restore, restore) || !check((n + ".apply").c_str(), e.apply, apply))
+      return false;
+    if (e.restore) {
+      for (int i = 0; i < kCkptWords; i++) {
+        if (ckpt[i] != e.ckpt[i]) {
+          char buf[80];
+          snprintf(buf, sizeof buf, " (word %d expected 0x%08x seen 0x%08x)", i, e.ckpt[i], uint32_t(ckpt[i]));
+          return mismatch(n + ".ckpt", "the checkpoint written with the restored block", std::string("other bits") + buf);
+        }
+      }
+    }
+    if (!e.apply) return true;
+    return check((n + ".slot").c_str(), e.slot, slot) && check((n + ".br_type").c_str(), e.type, type) &&
+           check((n + ".rvc").c_str(), e.rvc, rvc) && check((n + ".taken").c_str(), e.taken, taken) &&
+           check((n + ".new_pc").c_str(), e.pc, pc);
   }
 
   bool compare(const Expected& e) {
@@ -936,10 +959,17 @@ class Bench {
     // Training records
     ok = compare_train(0, e.tr[0], d.o_tr0_valid, d.o_tr0_tid, d.o_tr0_fsn, d.o_tr0_slot, d.o_tr0_type, d.o_tr0_rvc,
                        d.o_tr0_taken, d.o_tr0_target, d.o_tr0_block_end, d.o_tr0_meta, d.o_tr0_start_slot,
-                       d.o_tr0_redirected, d.o_tr0_redirect_slot) &&
+                       d.o_tr0_redirected, d.o_tr0_redirect_slot, d.o_tr0_ras_push) &&
          compare_train(1, e.tr[1], d.o_tr1_valid, d.o_tr1_tid, d.o_tr1_fsn, d.o_tr1_slot, d.o_tr1_type, d.o_tr1_rvc,
                        d.o_tr1_taken, d.o_tr1_target, d.o_tr1_block_end, d.o_tr1_meta, d.o_tr1_start_slot,
-                       d.o_tr1_redirected, d.o_tr1_redirect_slot);
+                       d.o_tr1_redirected, d.o_tr1_redirect_slot, d.o_tr1_ras_push);
+    if (!ok) return false;
+
+    // Repairs of both threads
+    ok = compare_repair(0, e.rep[0], d.o_rep0_valid, d.o_rep0_restore, d.o_rep0_apply, d.o_rep0_ckpt, d.o_rep0_slot,
+                        d.o_rep0_type, d.o_rep0_rvc, d.o_rep0_taken, d.o_rep0_pc) &&
+         compare_repair(1, e.rep[1], d.o_rep1_valid, d.o_rep1_restore, d.o_rep1_apply, d.o_rep1_ckpt, d.o_rep1_slot,
+                        d.o_rep1_type, d.o_rep1_rvc, d.o_rep1_taken, d.o_rep1_pc);
     if (!ok) return false;
 
     // Errors
@@ -1891,6 +1921,271 @@ bool test_corners(Bench& b) {
          require(b, "four thread 1 inputs dropped in one cycle", c.dropped_saturated);
 }
 
+// Repairs and the push flag
+
+// Write n blocks of thread t with end types of one group and send them all
+bool fill_sent(Bench& b, int t, uint16_t n, int call_group) {
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  b.every = [&b, t, n, call_group](Inputs& in) {
+    if (b.model.occupancy(t) >= n) return;
+    in.wr = b.wide_write(t);
+    if (call_group == 1) {
+      in.wr.pred.end_type = b.uniform(0, 1) ? BR_CALL : BR_ICALL;
+    } else if (call_group == 0) {
+      static const uint32_t others[4] = {BR_COND, BR_JAL, BR_JALR, BR_RET};
+      in.wr.pred.end_type = others[b.uniform(0, 3)];
+    }
+    in.wr.pred.taken = in.wr.pred.end_type == BR_COND ? b.uniform(0, 1) : 1;
+  };
+  bool ok = b.run_until(
+      [&] {
+        return b.model.occupancy(t) >= n && b.transferred_end(t) == b.model.th[t].tail && !b.model.stage.valid;
+      },
+      400, "blocks written and sent");
+  b.every = nullptr;
+  return ok;
+}
+
+// Block-end record of block fsn of thread t, the first record of that block
+RetireIn block_end_record(Bench& b, int t, uint16_t fsn) {
+  const Block& blk = b.model.th[t].blocks.at(fsn);
+  RetireIn r;
+  r.valid = true;
+  r.tid = t;
+  r.fsn = fsn;
+  r.slot = blk.end_slot;
+  r.type = blk.end_type;
+  r.rvc = blk.end_rvc;
+  r.taken = blk.taken;
+  r.target = blk.next_pc;
+  r.block_end = true;
+  return r;
+}
+
+Repair mispredict_repair(const Block& blk, const RedirectIn& r) {
+  Repair p;
+  p.valid = true;
+  p.restore = true;
+  p.apply = true;
+  p.ckpt = blk.ckpt;
+  p.slot = r.slot;
+  p.type = r.type;
+  p.rvc = r.rvc;
+  p.taken = r.taken;
+  p.pc = r.pc;
+  return p;
+}
+
+// Check the scoreboard's repair for the next cycle against the value worked out for the case
+bool expect_repair(Bench& b, int t, const Repair& want, const char* what) {
+  const Repair& got = b.model.rep_cur[t];
+  bool same = got.valid == want.valid;
+  if (same && want.valid) {
+    same = got.restore == want.restore && got.apply == want.apply && (!want.restore || got.ckpt == want.ckpt);
+    if (same && want.apply) {
+      same = got.slot == want.slot && got.type == want.type && got.rvc == want.rvc && got.taken == want.taken &&
+             got.pc == want.pc;
+    }
+  }
+  if (same) return true;
+  return b.fail(std::string("testbench: scoreboard repair of thread ") + std::to_string(t) + " differs from the " +
+                what + " case");
+}
+
+// Start of thread t in the cycle of one or two block-end records of t. The repair restores the
+// block that is head after the records, or nothing when they free every block.
+bool repair_start_with_records(Bench& b, int t, int ends, bool free_all, int variant) {
+  if (!b.drain()) return false;
+  uint16_t n = free_all ? uint16_t(ends) : uint16_t(ends + 1 + b.uniform(0, 3));
+  if (!fill_sent(b, t, n, -1)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t h = s.head;
+  Repair want;
+  want.valid = true;
+  want.restore = !free_all;
+  if (want.restore) want.ckpt = s.blocks.at(uint16_t(h + ends)).ckpt;
+  b.hook = [&b, t, ends, free_all, variant, h](Inputs& in) {
+    clear_inputs(in);
+    const Block& head = b.model.th[t].blocks.at(h);
+    if (ends == 2) {
+      in.ret[0] = block_end_record(b, t, h);
+      in.ret[1] = block_end_record(b, t, uint16_t(h + 1));
+    } else if (variant % 3 == 0) {
+      in.ret[0] = block_end_record(b, t, h);
+    } else if (variant % 3 == 1) {
+      // Lane 0 empty or another thread's record, lane 1 the block end
+      in.ret[1] = block_end_record(b, t, h);
+      if (b.active(1 - t) && b.model.occupancy(1 - t) > 0) in.ret[0] = head_record(b, 1 - t, false);
+    } else {
+      // A record inside the head block, then its block end
+      in.ret[0] = block_end_record(b, t, h);
+      in.ret[0].block_end = false;
+      in.ret[0].slot = head.start_slot;
+      in.ret[0].type = BR_COND;
+      in.ret[0].taken = 0;
+      in.ret[1] = block_end_record(b, t, h);
+    }
+    in.ex = start_redirect(b, t);
+    // A predecode mispredict of the same thread loses to the start
+    if (!free_all && variant % 2 == 1) {
+      uint16_t f = uint16_t(h + ends);
+      in.pd = redirect_at(b, t, KIND_MISPREDICT, f, b.model.th[t].blocks.at(f).start_slot);
+    }
+  };
+  if (!b.step()) return false;
+  if (b.model.occupancy(t) != 0) return b.fail("testbench: start left blocks in flight");
+  if (!expect_repair(b, t, want, "start with block-end records")) return false;
+  b.cfg = quiet_config();
+  if (!b.run(2)) return false;
+  return b.drain();
+}
+
+// Mispredict that truncates a call block to another end type, or another block to a call at k.
+// The repair restores the block's checkpoint, and its block-end record later carries the push
+// flag of the truncated end.
+bool repair_truncate(Bench& b, int t, bool to_call, int variant) {
+  if (!b.drain()) return false;
+  uint16_t n = uint16_t(3 + b.uniform(0, 2));
+  if (!fill_sent(b, t, n, to_call ? 0 : 1)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t h = s.head;
+  uint16_t f = uint16_t(h + variant % 3);
+  const Block& blk = s.blocks.at(f);
+  RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, b.uniform(blk.start_slot, blk.end_slot));
+  if (to_call) {
+    r.type = variant % 2 ? BR_CALL : BR_ICALL;
+    r.taken = 1;
+  } else {
+    static const uint32_t others[5] = {BR_NONE, BR_COND, BR_JAL, BR_JALR, BR_RET};
+    r.type = others[b.uniform(0, 4)];
+    r.taken = r.type == BR_NONE ? 0 : r.type == BR_COND ? b.uniform(0, 1) : 1;
+  }
+  Repair want = mispredict_repair(blk, r);
+  bool predecode = variant / 2 % 2 == 1;
+  b.hook = [r, predecode](Inputs& in) {
+    clear_inputs(in);
+    if (predecode) {
+      in.pd = r;
+    } else {
+      in.ex = r;
+    }
+  };
+  if (!b.step()) return false;
+  if (!expect_repair(b, t, want, to_call ? "truncation to a call" : "truncation of a call")) return false;
+
+  // Retire up to f, one block end per cycle
+  for (uint16_t x = h; x != uint16_t(f + 1); x++) {
+    b.hook = [&b, t, x](Inputs& in) {
+      clear_inputs(in);
+      in.ret[0] = block_end_record(b, t, x);
+    };
+    if (!b.step()) return false;
+  }
+  const TrainRec& tr = b.model.tr_cur[0];
+  if (!tr.valid || tr.rec.fsn != f || tr.ras_push != to_call) {
+    return b.fail("testbench: scoreboard push flag of the truncated block differs from the case");
+  }
+  b.cfg = quiet_config();
+  if (!b.run(2)) return false;
+  return b.drain();
+}
+
+// Redirects of both threads in one cycle, the predecode one of thread a a mispredict and the
+// execute one of the other thread a mispredict, start or replay, with or without block ends
+bool repair_both_threads(Bench& b, int variant) {
+  if (!b.drain()) return false;
+  int a = variant % 2;
+  uint32_t kind = uint32_t(variant / 2 % 3);
+  bool records = variant / 6 % 2 == 1;
+  for (int t = 0; t < kThreads; t++) {
+    if (!fill_sent(b, t, uint16_t(3 + b.uniform(0, 3)), -1)) return false;
+  }
+  uint16_t h[kThreads] = {b.model.th[0].head, b.model.th[1].head};
+  uint16_t first = records ? 1 : 0;
+  uint16_t fa = uint16_t(h[a] + first + b.uniform(0, 1));
+  uint16_t fb = uint16_t(h[1 - a] + first + b.uniform(0, 1));
+  const Block& ba = b.model.th[a].blocks.at(fa);
+  const Block& bb = b.model.th[1 - a].blocks.at(fb);
+  RedirectIn pd = redirect_at(b, a, KIND_MISPREDICT, fa, b.uniform(ba.start_slot, ba.end_slot));
+  RedirectIn ex = kind == KIND_START ? start_redirect(b, 1 - a)
+                                     : redirect_at(b, 1 - a, kind, fb, b.uniform(bb.start_slot, bb.end_slot));
+  Repair want[kThreads];
+  want[a] = mispredict_repair(ba, pd);
+  if (kind == KIND_MISPREDICT) {
+    want[1 - a] = mispredict_repair(bb, ex);
+  } else if (kind == KIND_START) {
+    want[1 - a].valid = true;
+    want[1 - a].restore = true;
+    want[1 - a].ckpt = b.model.th[1 - a].blocks.at(uint16_t(h[1 - a] + first)).ckpt;
+  }
+  b.hook = [&b, pd, ex, records, h](Inputs& in) {
+    clear_inputs(in);
+    in.pd = pd;
+    in.ex = ex;
+    if (records) {
+      in.ret[0] = block_end_record(b, 0, h[0]);
+      in.ret[1] = block_end_record(b, 1, h[1]);
+    }
+  };
+  if (!b.step()) return false;
+  for (int t = 0; t < kThreads; t++) {
+    if (!expect_repair(b, t, want[t], "two-thread redirect")) return false;
+  }
+  b.cfg = quiet_config();
+  if (!b.run(2)) return false;
+  return b.drain();
+}
+
+bool test_repair(Bench& b) {
+  if (!b.reset(2)) return false;
+  for (int m = 0; m < 2; m++) {
+    if (b.mode != m && !b.switch_mode(m)) return false;
+    for (int t = 0; t < kThreads; t++) {
+      if (!b.active(t)) continue;
+      b.progress("start with one and two block-end records");
+      for (int v = 0; v < 6; v++) {
+        for (int ends = 1; ends <= 2; ends++) {
+          if (!repair_start_with_records(b, t, ends, false, v)) return false;
+          if (!repair_start_with_records(b, t, ends, true, v)) return false;
+        }
+      }
+      b.progress("mispredict that truncates a call and one that truncates to a call");
+      for (int v = 0; v < 6; v++) {
+        if (!repair_truncate(b, t, false, v) || !repair_truncate(b, t, true, v)) return false;
+      }
+    }
+    if (m == MODE_SHARED) {
+      b.progress("redirects of both threads in one cycle");
+      for (int v = 0; v < 24; v++) {
+        if (!repair_both_threads(b, v % 12)) return false;
+      }
+    }
+
+    // Random mispredicts and starts with block-end bursts
+    b.progress("random repairs");
+    b.cfg = traffic_config();
+    b.cfg.p_retire = 0.9;
+    b.cfg.p_block_end = 0.8;
+    b.cfg.p_pd = 0.05;
+    b.cfg.p_ex = 0.1;
+    b.cfg.w_start = 0.5;
+    b.cfg.p_pair = m == MODE_SHARED ? 0.2 : 0;
+    for (double& w : b.cfg.w_target) w = 1;
+    if (!b.run(6000) || !b.drain()) return false;
+  }
+  const Covers& c = b.model.cov;
+  return require(b, "mispredict repair", c.repair_mispredict) &&
+         require(b, "start restoring the head after one block end", c.start_restore[1]) &&
+         require(b, "start restoring the head after two block ends", c.start_restore[2]) &&
+         require(b, "start with nothing in flight", c.start_no_restore) &&
+         require(b, "start after records that free every block", c.start_freed_all) &&
+         require(b, "repairs of both threads in one cycle", c.two_thread_repairs) &&
+         require(b, "block end with the push flag", c.ras_push_records) &&
+         require(b, "call block truncated to another end type retired", c.retired_call_to_noncall) &&
+         require(b, "block truncated to a call retired", c.retired_noncall_to_call);
+}
+
 bool test_soak(Bench& b) {
   if (!b.reset(2)) return false;
   const uint64_t total = 800000;
@@ -1947,6 +2242,7 @@ const TestEntry kTests[] = {
     {"reset_mid", test_reset_mid, 80000},
     {"random_init", test_random_init, 20000},
     {"corners", test_corners, 200000},
+    {"repair", test_repair, 120000},
     {"soak", test_soak, 2000000},
 };
 

@@ -77,6 +77,26 @@ module tb_ftq
     output logic              o_rex_ctx_change,
     output logic [ CTX_W-1:0] o_rex_ctx,
 
+    // Repairs, one per thread
+    output logic              o_rep0_valid,
+    output logic              o_rep0_restore,
+    output logic              o_rep0_apply,
+    output logic [CKPT_W-1:0] o_rep0_ckpt,
+    output logic [SLOT_W-1:0] o_rep0_slot,
+    output logic [       2:0] o_rep0_type,
+    output logic              o_rep0_rvc,
+    output logic              o_rep0_taken,
+    output logic [  PC_W-1:0] o_rep0_pc,
+    output logic              o_rep1_valid,
+    output logic              o_rep1_restore,
+    output logic              o_rep1_apply,
+    output logic [CKPT_W-1:0] o_rep1_ckpt,
+    output logic [SLOT_W-1:0] o_rep1_slot,
+    output logic [       2:0] o_rep1_type,
+    output logic              o_rep1_rvc,
+    output logic              o_rep1_taken,
+    output logic [  PC_W-1:0] o_rep1_pc,
+
     // Retire lane 0
     input logic              i_ret0_valid,
     input logic              i_ret0_tid,
@@ -113,6 +133,7 @@ module tb_ftq
     output logic [SLOT_W-1:0] o_tr0_start_slot,
     output logic              o_tr0_redirected,
     output logic [SLOT_W-1:0] o_tr0_redirect_slot,
+    output logic              o_tr0_ras_push,
 
     // Training record lane 1
     output logic              o_tr1_valid,
@@ -128,6 +149,7 @@ module tb_ftq
     output logic [SLOT_W-1:0] o_tr1_start_slot,
     output logic              o_tr1_redirected,
     output logic [SLOT_W-1:0] o_tr1_redirect_slot,
+    output logic              o_tr1_ras_push,
 
     // Cache issue
     input  logic              i_cache_grant_valid,
@@ -156,6 +178,7 @@ module tb_ftq
   redirect_in_t ex_redirect;
   redirect_t redirect_pd;
   redirect_t redirect_ex;
+  repair_t [NUM_THREADS-1:0] repair;
   retire_t [RETIRE_LANES-1:0] retire;
   train_rec_t [RETIRE_LANES-1:0] train_rec;
   fetch_req_t fetch_req;
@@ -244,6 +267,7 @@ module tb_ftq
       .i_ex_ctx_change    (i_ex_ctx_change),
       .o_redirect_pd      (redirect_pd),
       .o_redirect_ex      (redirect_ex),
+      .o_repair           (repair),
       .i_retire           (retire),
       .o_train_rec        (train_rec),
       .i_cache_grant_valid(i_cache_grant_valid),
@@ -306,6 +330,7 @@ module tb_ftq
   assign o_tr0_start_slot = train_rec[0].start_slot;
   assign o_tr0_redirected = train_rec[0].redirected;
   assign o_tr0_redirect_slot = train_rec[0].redirect_slot;
+  assign o_tr0_ras_push = train_rec[0].ras_push;
 
   assign o_tr1_valid = train_rec[1].valid;
   assign o_tr1_tid = train_rec[1].rec.tid;
@@ -320,6 +345,27 @@ module tb_ftq
   assign o_tr1_start_slot = train_rec[1].start_slot;
   assign o_tr1_redirected = train_rec[1].redirected;
   assign o_tr1_redirect_slot = train_rec[1].redirect_slot;
+  assign o_tr1_ras_push = train_rec[1].ras_push;
+
+  // Unpack the repairs
+  assign o_rep0_valid = repair[0].valid;
+  assign o_rep0_restore = repair[0].restore;
+  assign o_rep0_apply = repair[0].apply;
+  assign o_rep0_ckpt = repair[0].ckpt;
+  assign o_rep0_slot = repair[0].slot;
+  assign o_rep0_type = repair[0].br_type;
+  assign o_rep0_rvc = repair[0].rvc;
+  assign o_rep0_taken = repair[0].taken;
+  assign o_rep0_pc = repair[0].new_pc;
+  assign o_rep1_valid = repair[1].valid;
+  assign o_rep1_restore = repair[1].restore;
+  assign o_rep1_apply = repair[1].apply;
+  assign o_rep1_ckpt = repair[1].ckpt;
+  assign o_rep1_slot = repair[1].slot;
+  assign o_rep1_type = repair[1].br_type;
+  assign o_rep1_rvc = repair[1].rvc;
+  assign o_rep1_taken = repair[1].taken;
+  assign o_rep1_pc = repair[1].new_pc;
 
   // Unpack the fetch request
   assign o_fetch_tid = fetch_req.tid;
