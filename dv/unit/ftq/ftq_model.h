@@ -318,6 +318,8 @@ struct Covers {
   uint64_t start_restore[3] = {0, 0, 0};
   uint64_t start_no_restore = 0;
   uint64_t start_freed_all = 0;
+  // Starts whose restored block lies past a multiple of 32 from the head at the start of the cycle
+  uint64_t start_restore_wrap = 0;
   uint64_t two_thread_repairs = 0;
   uint64_t ras_push_records = 0;
   uint64_t retired_call_to_noncall = 0;
@@ -735,6 +737,7 @@ class Model {
         if (rp.restore) {
           rp.ckpt = s.blocks.at(s.head).ckpt;
           cov.start_restore[block_ends[t]]++;
+          if (((s.head ^ uint16_t(s.head - block_ends[t])) & 32) != 0) cov.start_restore_wrap++;
         } else {
           cov.start_no_restore++;
           if (block_ends[t] > 0) cov.start_freed_all++;

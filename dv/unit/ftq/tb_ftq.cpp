@@ -1995,8 +1995,13 @@ bool expect_repair(Bench& b, int t, const Repair& want, const char* what) {
 
 // Start of thread t in the cycle of one or two block-end records of t. The repair restores the
 // block that is head after the records, or nothing when they free every block.
-bool repair_start_with_records(Bench& b, int t, int ends, bool free_all, int variant) {
+bool repair_start_with_records(Bench& b, int t, int ends, bool free_all, int variant, bool wrap = false) {
   if (!b.drain()) return false;
+
+  // Move head so that the restored block is the first past a multiple of 32
+  while (wrap && uint16_t(b.model.th[t].head + ends) % 32 != 0) {
+    if (!fill_sent(b, t, 1, -1) || !b.drain()) return false;
+  }
   uint16_t n = free_all ? uint16_t(ends) : uint16_t(ends + 1 + b.uniform(0, 3));
   if (!fill_sent(b, t, n, -1)) return false;
   const ThreadState& s = b.model.th[t];
@@ -2150,6 +2155,10 @@ bool test_repair(Bench& b) {
           if (!repair_start_with_records(b, t, ends, true, v)) return false;
         }
       }
+      b.progress("start restoring a block past a multiple of 32");
+      for (int ends = 1; ends <= 2; ends++) {
+        if (!repair_start_with_records(b, t, ends, false, ends, true)) return false;
+      }
       b.progress("mispredict that truncates a call and one that truncates to a call");
       for (int v = 0; v < 6; v++) {
         if (!repair_truncate(b, t, false, v) || !repair_truncate(b, t, true, v)) return false;
@@ -2180,6 +2189,7 @@ bool test_repair(Bench& b) {
          require(b, "start restoring the head after two block ends", c.start_restore[2]) &&
          require(b, "start with nothing in flight", c.start_no_restore) &&
          require(b, "start after records that free every block", c.start_freed_all) &&
+         require(b, "start restoring a block past a multiple of 32", c.start_restore_wrap) &&
          require(b, "repairs of both threads in one cycle", c.two_thread_repairs) &&
          require(b, "block end with the push flag", c.ras_push_records) &&
          require(b, "call block truncated to another end type retired", c.retired_call_to_noncall) &&
