@@ -238,8 +238,9 @@ FTQ testbench
 
 ``dv/unit/ftq`` drives ``chj_ftq`` alone from C++ (``tb_ftq.sv``, ``tb_ftq.cpp``) against its own
 scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks as s2 would, and
-drives issue, redirects, retire and modes. Each test also fails when one of its cover points is
-not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
+drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both
+threads and the ``ras_push`` flag of every training record, and compares them in every cycle. Each
+test also fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -293,6 +294,13 @@ not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_te
        reaches it, or sent from j after a later replay at (f, j)). Replays at or after a pending
        replay, which leave it in force
      - 14
+   * - ``repair``
+     - Start redirects beside one and two block-end records of their thread (the repair restores
+       the block that is head after them, or nothing when they free every block, also with the
+       restored block past a multiple of 32), mispredicts that truncate a call block to another
+       end type and another block to a call (repair, then the push flag of its block end), and
+       redirects of both threads in one cycle with and without block ends
+     - 15
    * - ``soak``
      - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
        wrapped their FSN counters, with the corner stimulus of ``corners`` switched in at random
