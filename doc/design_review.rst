@@ -34,10 +34,13 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        repair is not exact.
      - high
      - Bottom-of-stack scheme. Entries free when their push retires, indices carry a lap bit,
-       pushes record the depth, and a top below the bottom reads the committed stack.
-     - specified
-     - No test yet. Planned: deep and repeated call loops with a mispredict pending, repair check
-       after every redirect.
+       and a top below the bottom reads the committed stack at the speculative depth. A
+       ``top_valid`` flag is cleared as soon as the top falls behind the bottom, so a top left
+       behind by 40 retired leaf calls never looks live again after the lap bit wraps.
+     - built
+     - ``make test-ras`` tests ``row2_leaf`` and ``row2_repair``, ``deep_calls`` and
+       ``call_leaf_loop`` in ``make test-programs``, and the model's replay check of the history
+       and return stack after every mispredict and start in every top-level test.
    * - 3
      - One block writes a checkpoint and metadata per cycle while two retire lanes and two
        redirects read. Single-port arrays cap prediction at 0.5 blocks per cycle.
@@ -54,18 +57,19 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - high
      - The return-stack top is read in s2, and the s2 update of cycle c is seen by the s2 block
        of c+1.
-     - specified
-     - No test yet. Planned: back-to-back call and return blocks on L0 hits, no return
-       mispredictions.
+     - built
+     - ``make test-ras`` test ``back_to_back``, and program ``call_leaf_loop``, which fails when
+       ``ret_mispredict`` rises after warm-up.
    * - 5
      - Redirect at (f, k). An indirect jump or jal at k gets no path-history bits, and a wrong-path
        O after k in block f launches a chain whose result later matches.
      - high
      - Every squash compares (FSN, slot) with (f, k), for chains, PBT, POT and snoops. The path
        history takes k's taken effect whatever its type.
-     - specified
-     - No test yet. Planned: redirect with O after the redirecting slot, path-history repair
-       check after indirect mispredicts.
+     - path history built, pre-computation part specified
+     - ``path_repair`` (the model's history after each taken redirect of types jal, jalr, call,
+       indirect call and return, checked against the test's own calculation) and ``make
+       test-hist`` test ``path_repair``.
    * - 6
      - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
        blocked cache slots and training writes, so the FTQ never drained.
@@ -166,9 +170,9 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - Bimodal rows and return-stack entries carry the full context. A mismatched row reads
        ``2'b10``, a mismatched return makes no return-stack prediction, and selective flushes
        cover both.
-     - bimodal built, return stack specified
-     - ``bimodal_tenant`` for the bimodal part. Planned: return-stack context test once the
-       return stacks are built.
+     - bimodal and return-stack tags built, selective flushes specified
+     - ``bimodal_tenant`` for the bimodal part, ``make test-ras`` test ``context`` for the return
+       stack.
    * - 17
      - In partitioned mode a thread 1 ASID reuse walk advances a global epoch, so thread 0's
        in-flight updates are dropped and its later predictions change.
