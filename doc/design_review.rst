@@ -3,7 +3,8 @@ Chojnice-BPU design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults that they could show. A second review of the plan
-added cases 14 to 18. Each fix below is part of the specification. The state column says whether
+added cases 14 to 18. Cases 19 to 22 were found while the history, return-stack, TAGE and
+register designs were worked through against the specification, and were reviewed the same way. Each fix below is part of the specification. The state column says whether
 the fix is in the RTL that exists today. The last column names the test or run that covers it,
 from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
 list (``make test-programs``) or ``make perf``, all described in the verification document.
@@ -190,3 +191,39 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - FTQ part built, correspondence specified
      - ``replay_keeps_tail`` and FTQ testbench ``replay`` for the FTQ part. Planned: replay with
        chains in flight once the correspondence unit is built.
+   * - 19
+     - The return-stack bottom advanced on every retired call, but a block can push for a call
+       that turns out to be a jump to the same target and draws no redirect. The push never
+       retires, the live count stays at 31 and the thread never predicts again.
+     - high
+     - The bottom advances on a block-end record whose block, as stored in the FTQ after any
+       truncation, ends in a call (``ras_push`` in the training record), so it follows the
+       pushes and not the retired instructions.
+     - built
+     - FTQ testbench ``repair`` (the push flag after truncations), ``make test-ras``, and every
+       top-level test, whose random retire stream retires calls where no push was made.
+   * - 20
+     - The unarbitrated second cycle of a two-cycle write slot takes two slots in a row from the
+       other thread, so a thread at 16 of 32 falls to 14.
+     - medium
+     - An allocating update is held, with its thread's predictions, while the other thread is at
+       16 or below and wants slots. Two threads that would hold each other are both let go, and
+       only then can the loser reach 14 for one window.
+     - built
+     - The arbiter's ``a_minimum_share`` assertion in every test, the model's directed cases
+       ``TestTwoCycleHold`` and ``TestMutualTwoCycleHold``, and ``perf_share_loop_hostile``.
+   * - 21
+     - A mispredict at (f, k) below a pending replay slot k' sent f again from its start, and a
+       second replay of f replaced the first. Either way the core received bytes twice or never.
+     - high
+     - The pending replay is cancelled and f is not sent again (a skip when issue has not reached
+       f), and an older pending replay stays in force.
+     - built
+     - FTQ testbench ``corners`` and ``soak``, and every top-level test through the port checker.
+   * - 22
+     - A failed ITTAGE allocation wrote nothing, so four candidates with u = 1 stayed in place
+       until each mispredicted as provider.
+     - low
+     - A failed allocation clears the useful bit of every candidate.
+     - built
+     - The top-level and program tests compare every indirect prediction with the model.
