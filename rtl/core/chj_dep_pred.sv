@@ -1,0 +1,576 @@
+// Dependence predictor
+
+module chj_dep_pred
+  import chj_bpu_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  mode_e                               i_mode,
+    // verilator lint_off UNUSEDSIGNAL
+    // Learning runs whatever the control fields say.
+    input  ctrl_t                               i_ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+    input  redirect_t                           i_redirect_pd,
+    input  redirect_t                           i_redirect_ex,
+    input  fsn_t        [ NUM_THREADS-1:0]      i_head_fsn,
+    input  fsn_t        [ NUM_THREADS-1:0]      i_tail_fsn,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the first cycle of a clean walk matters.
+    input  walk_t                               i_walk,
+    // verilator lint_on UNUSEDSIGNAL
+    input  snoop_t      [ SNOOP_LANES-1:0]      i_snoop,
+    input  snoop_chk_t  [ SNOOP_LANES-1:0]      i_snoop_chk,
+    input  l2j_rec_t    [RETIRE_LANES-1:0]      i_l2j_rec,
+    output launch_rec_t [ SNOOP_LANES-1:0]      o_launch,
+    input  dep_rd_req_t                         i_rd_req,
+    output dep_link_t   [    DEP_WAYS-1:0]      o_rd_set,
+    output logic                                o_idle,
+    output logic        [ NUM_THREADS-1:0][2:0] o_snoop_drops
+);
+
+  localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
+  localparam int LEARN_SOURCES = SNOOP_LANES + RETIRE_LANES;
+  localparam int LEARN_CNT_W = $clog2(LEARN_QUEUE_DEPTH + 1);
+  localparam logic [CONF_W-1:0] CONF_MAX = '1;
+
+  typedef logic [PRODUCER_WINDOW-1:0] window_vec_t;
+  typedef logic [DEP_SET_W-1:0] dep_set_t;
+  typedef logic [DEP_WAYS-1:0] way_vec_t;
+  typedef logic [DEP_SETS-1:0] set_vec_t;
+  typedef logic [LEARN_CNT_W-1:0] learn_cnt_t;
+
+  // Producer window entry without its valid bit
+  typedef struct packed {
+    ctx_t      ctx;
+    dep_hash_t hash;
+    logic      va_ok;
+    xlen_t     value;
+  } producer_t;
+
+  // Snoop held from P0 into P1
+  typedef struct packed {
+    tid_t                    tid;
+    ctx_t                    ctx;
+    fsn_t                    fsn;
+    pc_t                     pc;
+    dep_hash_t               hash;
+    xlen_t                   addr;
+    xlen_t                   base;
+    logic [DEP_OFFSET_W-1:0] imm;
+    logic                    aligned;
+    logic                    va_ok;
+    xlen_t                   value;
+  } p1_snoop_t;
+
+  // Keep the lowest set bit, with a log-depth prefix OR
+  function automatic window_vec_t lowest_set(window_vec_t bits);
+    window_vec_t seen;
+    seen = bits;
+    for (int level = 0; level < WINDOW_IDX_W; level++) begin
+      seen = seen | (seen << (1 << level));
+    end
+    return bits & ~(seen << 1);
+  endfunction
+
+  function automatic way_vec_t lowest_way(way_vec_t bits);
+    way_vec_t below;
+    below = '0;
+    for (int w = 1; w < DEP_WAYS; w++) begin
+      below[w] = below[w-1] || bits[w-1];
+    end
+    return bits & ~below;
+  endfunction
+
+  // Set of a producer or consumer hash, split by thread in partitioned mode
+  function automatic dep_set_t dep_set(dep_set_t low, tid_t tid, mode_e mode);
+    return mode == MODE_PART ? {tid, low[DEP_SET_W-2:0]} : low;
+  endfunction
+
+  // A value that is a canonical Sv39 byte address of a halfword PC
+  function automatic logic value_is_va(logic [XLEN-1:PC_W] upper, logic low);
+    return !low && (&upper || ~|upper);
+  endfunction
+
+  // A redirect that drops a snoop of its thread at (fsn, slot)
+  // verilator lint_off UNUSEDSIGNAL
+  // The new PC, branch fields and new context of the redirect do not matter here.
+  function automatic logic redirect_drops(redirect_t redirect, tid_t tid, fsn_t fsn, slot_t slot,
+                                          fsn_t head, fsn_t tail);
+    fsn_t position;
+    fsn_t limit;
+    fsn_t redirect_position;
+    logic in_flight;
+    logic after;
+    position = fsn - head;
+    limit = tail - head;
+    redirect_position = redirect.fsn - head;
+    in_flight = position < limit;
+    after = position > redirect_position
+        || (position == redirect_position
+            && (redirect.kind == REDIR_REPLAY ? slot >= redirect.slot : slot > redirect.slot));
+    return redirect.valid && redirect.tid == tid
+        && (redirect.kind == REDIR_START || redirect.ctx_change || (in_flight && after));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // P1 registers
+  logic        [  SNOOP_LANES-1:0]                        p1_valid_r;
+  p1_snoop_t   [  SNOOP_LANES-1:0]                        p1_r;
+
+  // Producer windows, index 0 newest
+  window_vec_t [  NUM_THREADS-1:0]                        window_valid_r;
+  producer_t   [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0] window_r;
+
+  // Dependence table
+  way_vec_t    [     DEP_SETS-1:0]                        link_valid_r;
+  dep_link_t   [     DEP_SETS-1:0][         DEP_WAYS-1:0] link_r;
+
+  // Learning queues, entry 0 oldest
+  learn_req_t  [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0] queue_r;
+  tid_t                                                   last_learn_r;
+
+  logic                                                   clear;
+  logic        [  SNOOP_LANES-1:0]                        p0_valid;
+  p1_snoop_t   [  SNOOP_LANES-1:0]                        p0_snoop;
+  logic        [  SNOOP_LANES-1:0]                        p1_live;
+  logic                                                   forward;
+  window_vec_t [  SNOOP_LANES-1:0]                        lane_match;
+  logic                                                   forward_match;
+  dep_hash_t   [  SNOOP_LANES-1:0]                        lane_producer;
+  window_vec_t [ RETIRE_LANES-1:0]                        jump_match;
+  dep_hash_t   [ RETIRE_LANES-1:0]                        jump_producer;
+  learn_req_t  [LEARN_SOURCES-1:0]                        request;
+  tid_t        [LEARN_SOURCES-1:0]                        request_tid;
+  logic        [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0] push;
+  logic        [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0] drop;
+  logic        [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0] push_slot;
+  learn_req_t  [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0] queue_nxt;
+  logic        [  NUM_THREADS-1:0]                        queue_busy;
+  logic                                                   learn;
+  tid_t                                                   learn_tid;
+  learn_req_t                                             learn_head;
+  dep_set_t                                               learn_set;
+  dep_set_t                                               port_set;
+  way_vec_t                                               port_valid;
+  dep_link_t   [     DEP_WAYS-1:0]                        port_row;
+  dep_link_t   [     DEP_WAYS-1:0]                        learn_row;
+  way_vec_t                                               learn_valid;
+  set_vec_t                                               set_we;
+  logic        [  NUM_THREADS-1:0][      SNOOP_LANES-1:0] window_insert;
+  window_vec_t [  NUM_THREADS-1:0]                        window_valid_nxt;
+  producer_t   [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0] window_nxt;
+
+  // Detect the first cycle of a clean walk
+  assign clear = i_walk.active && i_walk.clean && i_walk.wr && i_walk.row == '0;
+
+  // Form the P0 base and hash
+  // The FTQ check arrives late, so it only gates the valid bit of the P1 register.
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      p0_valid[l] = i_snoop[l].valid && i_snoop_chk[l].ok && i_snoop[l].size == 2'd3;
+      p0_snoop[l].tid = i_snoop[l].tid;
+      p0_snoop[l].ctx = i_snoop_chk[l].ctx;
+      p0_snoop[l].fsn = i_snoop[l].fsn;
+      p0_snoop[l].pc = i_snoop[l].pc;
+      p0_snoop[l].hash = dep_hash(i_snoop[l].pc);
+      p0_snoop[l].addr = i_snoop[l].addr;
+      p0_snoop[l].base = i_snoop[l].addr - {{(XLEN - DEP_OFFSET_W) {i_snoop[l].imm[11]}},
+                                            i_snoop[l].imm};
+      p0_snoop[l].imm = i_snoop[l].imm;
+      p0_snoop[l].aligned = i_snoop[l].addr[2:0] == 3'd0;
+      p0_snoop[l].va_ok = value_is_va(i_snoop[l].value[XLEN-1:PC_W], i_snoop[l].value[0]);
+      p0_snoop[l].value = i_snoop[l].value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_r <= '0;
+    end else begin
+      p1_valid_r <= p0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_r <= p0_snoop;
+  end
+
+  // Drop P1 snoops on this cycle's redirects
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      p1_live[l] = p1_valid_r[l] && !redirect_drops(
+        i_redirect_pd,
+        p1_r[l].tid,
+        p1_r[l].fsn,
+        p1_r[l].pc[SLOT_W-1:0],
+        i_head_fsn[p1_r[l].tid],
+        i_tail_fsn[p1_r[l].tid]
+      ) && !redirect_drops(
+        i_redirect_ex,
+        p1_r[l].tid,
+        p1_r[l].fsn,
+        p1_r[l].pc[SLOT_W-1:0],
+        i_head_fsn[p1_r[l].tid],
+        i_tail_fsn[p1_r[l].tid]
+      );
+    end
+  end
+
+  // Look up the base of each P1 snoop
+  // Lane 1 sees lane 0's insert of the same thread as its newest entry, and then only the 15
+  // older entries that survive that insert.
+  assign forward = p1_live[0] && p1_r[0].tid == p1_r[1].tid;
+
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      window_vec_t candidates;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        candidates[i] = window_valid_r[p1_r[l].tid][i]
+            && window_r[p1_r[l].tid][i].ctx == p1_r[l].ctx
+            && window_r[p1_r[l].tid][i].value == p1_r[l].base;
+      end
+      lane_match[l] = candidates;
+    end
+    lane_match[1][PRODUCER_WINDOW-1] = lane_match[1][PRODUCER_WINDOW-1] && !forward;
+  end
+
+  assign forward_match = forward && p1_r[0].ctx == p1_r[1].ctx && p1_r[0].value == p1_r[1].base;
+
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      window_vec_t newest;
+      newest = lowest_set(lane_match[l]);
+      lane_producer[l] = '0;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        lane_producer[l] = lane_producer[l] | ({DEP_HASH_W{newest[i]}}
+            & window_r[p1_r[l].tid][i].hash);
+      end
+    end
+    if (forward_match) begin
+      lane_producer[1] = p1_r[0].hash;
+    end
+  end
+
+  // Look up the target of each training record
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      window_vec_t newest;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        jump_match[l][i] = window_valid_r[i_l2j_rec[l].tid][i]
+            && window_r[i_l2j_rec[l].tid][i].ctx == i_l2j_rec[l].ctx
+            && window_r[i_l2j_rec[l].tid][i].va_ok
+            && window_r[i_l2j_rec[l].tid][i].value[PC_W:1] == i_l2j_rec[l].target;
+      end
+      newest = lowest_set(jump_match[l]);
+      jump_producer[l] = '0;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        jump_producer[l] = jump_producer[l] | ({DEP_HASH_W{newest[i]}}
+            & window_r[i_l2j_rec[l].tid][i].hash);
+      end
+    end
+  end
+
+  // Build the learning requests in push order
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      request[l].valid = p1_live[l] && p1_r[l].aligned
+          && (lane_match[l] != '0 || (l == 1 && forward_match));
+      request[l].kind = DEP_L2L;
+      request[l].ctx = p1_r[l].ctx;
+      request[l].phash = lane_producer[l];
+      request[l].chash = p1_r[l].hash;
+      request[l].offset = p1_r[l].imm;
+      request_tid[l] = p1_r[l].tid;
+    end
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      request[SNOOP_LANES+l].valid = i_l2j_rec[l].valid && jump_match[l] != '0;
+      request[SNOOP_LANES+l].kind = DEP_L2J;
+      request[SNOOP_LANES+l].ctx = i_l2j_rec[l].ctx;
+      request[SNOOP_LANES+l].phash = jump_producer[l];
+      request[SNOOP_LANES+l].chash = dep_hash(i_l2j_rec[l].pc);
+      request[SNOOP_LANES+l].offset = '0;
+      request_tid[SNOOP_LANES+l] = i_l2j_rec[l].tid;
+    end
+  end
+
+  // Push into the learning queues
+  // Room is judged before this cycle's pop, and a request of a thread takes the next free_ways entry
+  // after the earlier requests of that thread.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      learn_cnt_t used;
+      used = learn_cnt_t'(queue_r[t][0].valid) + learn_cnt_t'(queue_r[t][1].valid);
+      for (int k = 0; k < LEARN_SOURCES; k++) begin
+        logic mine;
+        mine = request[k].valid && request_tid[k] == tid_t'(t);
+        push[t][k] = mine && used < learn_cnt_t'(LEARN_QUEUE_DEPTH);
+        drop[t][k] = mine && !push[t][k];
+        push_slot[t][k] = used[0];
+        if (push[t][k]) begin
+          used = used + learn_cnt_t'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      learn_req_t [LEARN_QUEUE_DEPTH-1:0] filled;
+      filled = queue_r[t];
+      for (int k = 0; k < LEARN_SOURCES; k++) begin
+        if (push[t][k]) begin
+          filled[push_slot[t][k]] = request[k];
+        end
+      end
+      queue_nxt[t] = filled;
+      if (learn && learn_tid == tid_t'(t)) begin
+        queue_nxt[t][0] = filled[1];
+        queue_nxt[t][1] = '0;
+      end
+    end
+  end
+
+  // Count the P0 and learning drops
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_snoop_drops[t] = '0;
+      for (int l = 0; l < SNOOP_LANES; l++) begin
+        o_snoop_drops[t] = o_snoop_drops[t]
+            + 3'(i_snoop[l].valid && i_snoop_chk[l].not_inflight && i_snoop[l].tid == tid_t'(t));
+      end
+      for (int k = 0; k < LEARN_SOURCES; k++) begin
+        o_snoop_drops[t] = o_snoop_drops[t] + 3'(drop[t][k]);
+      end
+    end
+  end
+
+  // Give the shared port to learning when no chain reads
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      queue_busy[t] = queue_r[t][0].valid;
+    end
+    learn = !i_rd_req.valid && queue_busy != '0;
+    if (queue_busy[0] && queue_busy[1]) begin
+      learn_tid = ~last_learn_r;
+    end else begin
+      learn_tid = queue_busy[1] ? tid_t'(1) : tid_t'(0);
+    end
+    learn_head = queue_r[learn_tid][0];
+    learn_set  = dep_set(learn_head.phash[DEP_SET_W-1:0], learn_tid, i_mode);
+  end
+
+  // Read the shared port
+  assign port_set   = i_rd_req.valid ? i_rd_req.chash[DEP_SET_W-1:0] : learn_set;
+  assign port_valid = link_valid_r[port_set];
+  assign port_row   = link_r[port_set];
+
+  always_comb begin
+    for (int w = 0; w < DEP_WAYS; w++) begin
+      o_rd_set[w] = i_rd_req.valid && port_valid[w] ? port_row[w] : '0;
+    end
+  end
+
+  // Update the set of the learning request
+  always_comb begin
+    way_vec_t  matching;
+    way_vec_t  free_ways;
+    way_vec_t  weak_ways;
+    way_vec_t  victim;
+    dep_link_t fresh;
+    victim = '0;
+    fresh.valid = 1'b1;
+    fresh.kind = learn_head.kind;
+    fresh.ctx = learn_head.ctx;
+    fresh.ptag = learn_head.phash[DEP_HASH_W-1:DEP_SET_W];
+    fresh.chash = learn_head.chash;
+    fresh.offset = learn_head.offset;
+    fresh.conf = CONF_W'(1);
+    for (int w = 0; w < DEP_WAYS; w++) begin
+      matching[w] = port_valid[w] && port_row[w].kind == fresh.kind
+          && port_row[w].ctx == fresh.ctx && port_row[w].ptag == fresh.ptag
+          && port_row[w].chash == fresh.chash && port_row[w].offset == fresh.offset;
+      free_ways[w] = !port_valid[w];
+      weak_ways[w] = port_valid[w] && port_row[w].conf == '0;
+    end
+    learn_row   = port_row;
+    learn_valid = port_valid;
+    if (matching != '0) begin
+      victim = lowest_way(matching);
+      for (int w = 0; w < DEP_WAYS; w++) begin
+        if (victim[w] && port_row[w].conf != CONF_MAX) begin
+          learn_row[w].conf = port_row[w].conf + CONF_W'(1);
+        end
+      end
+    end else if (free_ways != '0 || weak_ways != '0) begin
+      victim = free_ways != '0 ? lowest_way(free_ways) : lowest_way(weak_ways);
+      for (int w = 0; w < DEP_WAYS; w++) begin
+        if (victim[w]) begin
+          learn_row[w]   = fresh;
+          learn_valid[w] = 1'b1;
+        end
+      end
+    end else begin
+      for (int w = 0; w < DEP_WAYS; w++) begin
+        learn_row[w].conf = port_row[w].conf - CONF_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < DEP_SETS; s++) begin
+      set_we[s] = learn && learn_set == dep_set_t'(s);
+    end
+  end
+
+  // Write the table, the walk clear last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < DEP_SETS; s++) begin
+        if (clear) begin
+          link_valid_r[s] <= '0;
+        end else if (set_we[s]) begin
+          link_valid_r[s] <= learn_valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < DEP_SETS; s++) begin
+      if (set_we[s]) begin
+        link_r[s] <= learn_row;
+      end
+    end
+  end
+
+  // Advance the learning queues and the thread turn
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int e = 0; e < LEARN_QUEUE_DEPTH; e++) begin
+          queue_r[t][e].valid <= 1'b0;
+        end
+      end
+      last_learn_r <= tid_t'(1);
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int e = 0; e < LEARN_QUEUE_DEPTH; e++) begin
+          queue_r[t][e] <= queue_nxt[t][e];
+          if (clear) begin
+            queue_r[t][e].valid <= 1'b0;
+          end
+        end
+      end
+      if (learn) begin
+        last_learn_r <= learn_tid;
+      end
+    end
+  end
+
+  // Insert the P1 snoops into their windows, lane 0 first
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      producer_t [SNOOP_LANES-1:0] incoming;
+      for (int l = 0; l < SNOOP_LANES; l++) begin
+        window_insert[t][l] = p1_live[l] && p1_r[l].tid == tid_t'(t);
+        incoming[l].ctx = p1_r[l].ctx;
+        incoming[l].hash = p1_r[l].hash;
+        incoming[l].va_ok = p1_r[l].va_ok;
+        incoming[l].value = p1_r[l].value;
+      end
+      window_valid_nxt[t] = window_valid_r[t];
+      window_nxt[t] = window_r[t];
+      if (window_insert[t] == 2'b11) begin
+        window_valid_nxt[t] = {window_valid_r[t][PRODUCER_WINDOW-3:0], 2'b11};
+        window_nxt[t] = {window_r[t][PRODUCER_WINDOW-3:0], incoming[0], incoming[1]};
+      end else if (window_insert[t] != 2'b00) begin
+        window_valid_nxt[t] = {window_valid_r[t][PRODUCER_WINDOW-2:0], 1'b1};
+        window_nxt[t] = {
+          window_r[t][PRODUCER_WINDOW-2:0], window_insert[t][0] ? incoming[0] : incoming[1]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid_r <= '0;
+    end else if (clear) begin
+      window_valid_r <= '0;
+    end else begin
+      window_valid_r <= window_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (window_insert[t] != '0) begin
+        window_r[t] <= window_nxt[t];
+      end
+    end
+  end
+
+  // Present the launch reads
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      dep_set_t set;
+      set = dep_set(p1_r[l].hash[DEP_SET_W-1:0], p1_r[l].tid, i_mode);
+      o_launch[l].valid = p1_live[l];
+      o_launch[l].tid = p1_r[l].tid;
+      o_launch[l].ctx = p1_r[l].ctx;
+      o_launch[l].fsn = p1_r[l].fsn;
+      o_launch[l].pc = p1_r[l].pc;
+      o_launch[l].hash = p1_r[l].hash;
+      o_launch[l].addr = p1_r[l].addr;
+      o_launch[l].value = p1_r[l].value;
+      for (int w = 0; w < DEP_WAYS; w++) begin
+        o_launch[l].links[w] = link_valid_r[set][w] && link_r[set][w].ptag == p1_r[l].hash[DEP_HASH_W-1:DEP_SET_W] && link_r[set][w].ctx == p1_r[l].ctx ? link_r[set][w] : '0;
+      end
+    end
+  end
+
+  assign o_idle = p1_valid_r == '0;
+
+  // Assertions
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_queue_checks
+    a_queue_compact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !queue_r[t][1].valid || queue_r[t][0].valid);
+    a_queue_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        push[t]
+    ) + 32'(queue_r[t][0].valid) + 32'(queue_r[t][1].valid) <= LEARN_QUEUE_DEPTH);
+    a_window_prefix :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (window_valid_r[t] & (window_valid_r[t] + window_vec_t'(1))) == '0);
+    a_lane_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_insert[t] == 2'b11 && !clear |=> window_r[t][1].value == $past(
+        p1_r[0].value
+    ) && window_r[t][0].value == $past(
+        p1_r[1].value
+    ));
+  end
+  a_one_table_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(set_we));
+  a_learn_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(learn && i_rd_req.valid));
+  a_learn_from_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !learn || learn_head.valid);
+  a_p1_dword :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && p1_valid_r[0] |-> $past(
+      i_snoop[0].size
+  ) == 2'd3);
+
+`ifndef SYNTHESIS
+  a_inputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {i_rd_req.valid, i_l2j_rec[0].valid, i_l2j_rec[1].valid, i_walk.active}
+  ));
+`endif
+
+endmodule
