@@ -294,7 +294,7 @@ module chj_dep_pred
   end
 
   // Push into the learning queues
-  // Room is judged before this cycle's pop, and a request of a thread takes the next free_ways entry
+  // Room is judged before this cycle's pop, and a request of a thread takes the next free entry
   // after the earlier requests of that thread.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
