@@ -1,0 +1,898 @@
+// Pre-computation engine
+
+module chj_pce
+  import chj_bpu_pkg::*;
+(
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // Partitioned mode is not built, so the mode does not change the engine yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mode_e                                                i_mode,
+    input  ctrl_t                                                i_ctrl,
+    input  redirect_t                                            i_redirect_pd,
+    input  redirect_t                                            i_redirect_ex,
+    input  walk_t                                                i_walk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  fsn_t          [NUM_THREADS-1:0]                      i_head_fsn,
+    input  fsn_t          [NUM_THREADS-1:0]                      i_tail_fsn,
+    input  launch_rec_t   [SNOOP_LANES-1:0]                      i_launch,
+    output dep_rd_req_t                                          o_rd_req,
+    input  dep_link_t     [   DEP_WAYS-1:0]                      i_rd_set,
+    input  asid_t         [NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] i_asid_map,
+    input  logic          [NUM_THREADS-1:0][                2:0] i_snoop_drops,
+    output logic                                                 o_pcl_req_valid,
+    input  logic                                                 i_pcl_req_ready,
+    output pcl_req_t                                             o_pcl_req,
+    input  pcl_rsp_t                                             i_pcl_rsp,
+    output pce_complete_t                                        o_complete,
+    output chain_info_t   [     CHAINS-1:0]                      o_chain_info,
+    output logic          [     CHAINS-1:0]                      o_chain_end,
+    input  logic          [NUM_THREADS-1:0]                      i_scrub_valid,
+    input  logic          [NUM_THREADS-1:0][                1:0] i_scrub_quarter,
+    output logic                                                 o_idle,
+    output err_t                                                 o_err,
+    output events_t       [NUM_THREADS-1:0]                      o_events
+);
+
+  localparam int CANDIDATES = CHAINS + 1;
+  localparam int SLOTS = SNOOP_LANES * LAUNCH_PER_LANE;
+  localparam int COUNT_W = 4;
+
+  typedef enum logic [2:0] {
+    ST_LOAD   = 3'd0,
+    ST_QUEUED = 3'd1,
+    ST_OUT    = 3'd2,
+    ST_RSP    = 3'd3,
+    ST_LINK   = 3'd4,
+    ST_DONE   = 3'd5
+  } chain_state_e;
+
+  typedef enum logic [1:0] {
+    CAND_L2J  = 2'd0,
+    CAND_L2L  = 2'd1,
+    CAND_LOOK = 2'd2
+  } cand_kind_e;
+
+  typedef struct packed {
+    logic                    found;
+    dep_kind_e               kind;
+    dep_hash_t               chash;
+    logic [DEP_OFFSET_W-1:0] offset;
+  } next_link_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   aborted;
+    chain_state_e           state;
+    logic                   need_read;
+    dep_hash_t              read_hash;
+    logic                   next_known;
+    next_link_t             next;
+    logic                   advance;
+    xlen_t                  value;
+    logic [STRIDE_W-1:0]    offset;
+    logic [CHAIN_CNT_W-1:0] loads;
+    tid_t                   tid;
+    ctx_t                   ctx;
+    pc_t                    opc;
+    fsn_t                   ofsn;
+    dep_hash_t              ohash;
+    asid_t                  asid;
+    logic                   lookahead;
+  } chain_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        ok;
+    pcl_tag_t    tag;
+    pcl_status_e status;
+    xlen_t       data;
+  } rsp_reg_t;
+
+  typedef struct packed {
+    logic       valid;
+    cand_kind_e kind;
+    next_link_t link;
+  } cand_t;
+
+  typedef logic [$clog2(PCL_QUEUE_DEPTH+1)-1:0] queue_cnt_t;
+
+  chain_t      [         CHAINS-1:0]                         chain_r;
+  chain_t      [         CHAINS-1:0]                         chain_nxt;
+  rsp_reg_t                                                  rsp_r;
+  rsp_reg_t                                                  rsp_nxt;
+  pcl_req_t    [    NUM_THREADS-1:0][   PCL_QUEUE_DEPTH-1:0] queue_r;
+  pcl_req_t    [    NUM_THREADS-1:0][   PCL_QUEUE_DEPTH-1:0] queue_nxt;
+  queue_cnt_t  [    NUM_THREADS-1:0]                         queue_cnt_r;
+  queue_cnt_t  [    NUM_THREADS-1:0]                         queue_cnt_nxt;
+  // older_r[a][b]: entry a of thread 0 was pushed before entry b of thread 1
+  logic        [PCL_QUEUE_DEPTH-1:0][   PCL_QUEUE_DEPTH-1:0] older_r;
+  logic        [PCL_QUEUE_DEPTH-1:0][   PCL_QUEUE_DEPTH-1:0] older_nxt;
+  logic                                                      pres_valid_r;
+  logic                                                      pres_valid_nxt;
+  pcl_req_t                                                  pres_r;
+  pcl_req_t                                                  pres_nxt;
+
+  // Launch stage
+  launch_rec_t [    SNOOP_LANES-1:0]                         p2;
+  logic        [    SNOOP_LANES-1:0]                         p2_conf_ok;
+  logic        [    SNOOP_LANES-1:0][          STRIDE_W-1:0] p2_stride;
+  logic        [    SNOOP_LANES-1:0]                         p2_live;
+  logic        [    SNOOP_LANES-1:0]                         p2_update;
+  logic        [    SNOOP_LANES-1:0][          DEP_WAYS-1:0] p2_conf_mask;
+  next_link_t  [    SNOOP_LANES-1:0]                         p2_look_link;
+  logic        [    SNOOP_LANES-1:0]                         p2_look;
+  cand_t       [    SNOOP_LANES-1:0][   LAUNCH_PER_LANE-1:0] p2_cand;
+  logic        [    SNOOP_LANES-1:0][                   2:0] p2_cand_count;
+  logic        [         CHAINS-1:0]                         launch_we;
+  logic        [         CHAINS-1:0][     $clog2(SLOTS)-1:0] launch_slot;
+  logic        [          SLOTS-1:0]                         slot_launched;
+
+  // Aborts, response, generators, completion, read port
+  logic        [         CHAINS-1:0]                         abort_hit;
+  chain_idx_t                                                rsp_idx;
+  tid_t                                                      rsp_tid;
+  logic                                                      rsp_aborted;
+  logic                                                      rsp_next_known;
+  logic                                                      rsp_next_found;
+  dep_kind_e                                                 rsp_next_kind;
+  logic        [   DEP_OFFSET_W-1:0]                         rsp_next_offset;
+  logic        [    CHAIN_CNT_W-1:0]                         rsp_loads;
+  logic                                                      rsp_drop;
+  logic                                                      rsp_live;
+  logic                                                      rsp_data;
+  logic                                                      rsp_no_trans;
+  logic                                                      rsp_complete;
+  logic                                                      rsp_step;
+  // The request names a doubleword, so the low three bits of the sum are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  xlen_t                                                     rsp_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dword_addr_t                                               rsp_addr;
+  xlen_t       [         CHAINS-1:0]                         chain_sum;
+  logic        [     CANDIDATES-1:0]                         gen_want;
+  logic        [     CANDIDATES-1:0]                         gen_grant;
+  logic        [      ADDR_GENS-1:0]                         gen_valid;
+  logic        [      ADDR_GENS-1:0][$clog2(CANDIDATES)-1:0] gen_cand;
+  pcl_req_t    [      ADDR_GENS-1:0]                         gen_req;
+  logic        [      ADDR_GENS-1:0]                         gen_push;
+  logic                                                      comp_sel;
+  chain_idx_t                                                comp_idx;
+  xlen_t                                                     comp_value;
+  logic                                                      rd_any;
+  chain_idx_t                                                rd_idx;
+  next_link_t                                                rd_choice;
+  logic                                                      transfer;
+  chain_idx_t                                                transfer_idx;
+  logic        [         CHAINS-1:0]                         chain_freed;
+  logic        [         CHAINS-1:0]                         chain_ended;
+  logic        [         CHAINS-1:0]                         chain_done;
+  logic        [         CHAINS-1:0]                         withdraw;
+  logic        [    NUM_THREADS-1:0][           COUNT_W-1:0] count_launched;
+  logic        [    NUM_THREADS-1:0][           COUNT_W-1:0] count_dropped;
+  logic        [    NUM_THREADS-1:0][           COUNT_W-1:0] count_aborted;
+
+  // Sign-extend a link offset or a stride to an address
+  function automatic xlen_t sext_offset(logic [DEP_OFFSET_W-1:0] offset);
+    return {{(XLEN - DEP_OFFSET_W) {offset[DEP_OFFSET_W-1]}}, offset};
+  endfunction
+
+  function automatic xlen_t sext_stride(logic [STRIDE_W-1:0] stride);
+    return {{(XLEN - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
+  endfunction
+
+  function automatic logic [STRIDE_W-1:0] offset_to_stride(logic [DEP_OFFSET_W-1:0] offset);
+    return {{(STRIDE_W - DEP_OFFSET_W) {offset[DEP_OFFSET_W-1]}}, offset};
+  endfunction
+
+  function automatic logic [1:0] saturate(logic [COUNT_W-1:0] count);
+    return count > COUNT_W'(3) ? 2'd3 : count[1:0];
+  endfunction
+
+  // Position (fsn, slot) of thread tid hit by an accepted redirect
+  // A start or context change takes every position of its thread. A mispredict takes the
+  // in-flight positions younger than (f, k), a replay those at or after (f, k).
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the position, kind and context change of a redirect matter here.
+  function automatic logic redirect_hits(redirect_t redirect, tid_t tid, fsn_t fsn, slot_t slot,
+                                         fsn_t head, fsn_t tail);
+    fsn_t offset;
+    fsn_t span;
+    fsn_t redirect_offset;
+    logic after;
+    logic at;
+    if (!redirect.valid || redirect.tid != tid) begin
+      return 1'b0;
+    end
+    if (redirect.kind == REDIR_START || redirect.ctx_change) begin
+      return 1'b1;
+    end
+    offset = fsn - head;
+    span = tail - head;
+    redirect_offset = redirect.fsn - head;
+    after = offset > redirect_offset;
+    at = offset == redirect_offset;
+    if (offset >= span) begin
+      return 1'b0;
+    end
+    if (redirect.kind == REDIR_REPLAY) begin
+      return after || (at && slot >= redirect.slot);
+    end
+    return after || (at && slot > redirect.slot);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic position_dropped(tid_t tid, fsn_t fsn, slot_t slot);
+    return redirect_hits(i_redirect_pd, tid, fsn, slot, i_head_fsn[tid], i_tail_fsn[tid]) ||
+        redirect_hits(i_redirect_ex, tid, fsn, slot, i_head_fsn[tid], i_tail_fsn[tid]);
+  endfunction
+
+  // Link choice over the set of consumer hash x
+  function automatic next_link_t choose_link(dep_link_t [DEP_WAYS-1:0] set, ctx_t ctx,
+                                             logic [DEP_TAG_W-1:0] ptag, dep_hash_t ohash,
+                                             logic lookahead);
+    next_link_t choice;
+    logic [DEP_WAYS-1:0] usable;
+    choice = '0;
+    for (int way = 0; way < DEP_WAYS; way++) begin
+      usable[way] = set[way].valid && set[way].ctx == ctx
+          && set[way].ptag == ptag && set[way].conf >= CONF_W'(2)
+          && !(lookahead && set[way].chash == ohash);
+    end
+    for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+      if (usable[way] && set[way].kind == DEP_L2L) begin
+        choice = '{found: 1'b1, kind: DEP_L2L, chash: set[way].chash, offset: set[way].offset};
+      end
+    end
+    for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+      if (usable[way] && set[way].kind == DEP_L2J) begin
+        choice = '{found: 1'b1, kind: DEP_L2J, chash: set[way].chash, offset: set[way].offset};
+      end
+    end
+    return choice;
+  endfunction
+
+  // Stride table and the launch stage registers
+  chj_pce_stride u_stride (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_launch (i_launch),
+      .i_clear  (i_walk.active && i_walk.clean && i_walk.row == '0),
+      .i_update (p2_update),
+      .o_p2     (p2),
+      .o_conf_ok(p2_conf_ok),
+      .o_stride (p2_stride)
+  );
+
+  // Check the snoops of the launch cycle
+  always_comb begin
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      p2_live[lane] = p2[lane].valid && i_ctrl.pce_en &&
+          !position_dropped(p2[lane].tid, p2[lane].fsn, pc_slot(p2[lane].pc));
+      for (int way = 0; way < DEP_WAYS; way++) begin
+        p2_conf_mask[lane][way] = p2[lane].links[way].valid
+            && p2[lane].links[way].ctx == p2[lane].ctx
+            && p2[lane].links[way].ptag == p2[lane].hash[DEP_HASH_W-1:DEP_SET_W]
+            && p2[lane].links[way].conf >= CONF_W'(2);
+      end
+      p2_update[lane] = p2_live[lane] && p2_conf_mask[lane] != '0;
+    end
+  end
+
+  // Build the launch candidates of each lane
+  always_comb begin
+    logic [2:0] listed;
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      p2_look_link[lane] = choose_link(p2[lane].links, p2[lane].ctx,
+                                       p2[lane].hash[DEP_HASH_W-1:DEP_SET_W], p2[lane].hash, 1'b1);
+      p2_look[lane] = p2_update[lane] && i_ctrl.lookahead_en && p2_conf_ok[lane]
+          && p2_look_link[lane].found;
+
+      p2_cand[lane] = '0;
+      listed = '0;
+      for (int way = 0; way < DEP_WAYS; way++) begin
+        if (p2_live[lane] && p2_conf_mask[lane][way]) begin
+          if (listed < 3'(LAUNCH_PER_LANE)) begin
+            p2_cand[lane][listed[0]].valid = 1'b1;
+            p2_cand[lane][listed[0]].kind =
+                p2[lane].links[way].kind == DEP_L2J ? CAND_L2J : CAND_L2L;
+            p2_cand[lane][listed[0]].link = '{
+                found: 1'b1,
+                kind: p2[lane].links[way].kind,
+                chash: p2[lane].links[way].chash,
+                offset: p2[lane].links[way].offset
+            };
+          end
+          listed = listed + 3'd1;
+        end
+      end
+      if (p2_look[lane]) begin
+        if (listed < 3'(LAUNCH_PER_LANE)) begin
+          p2_cand[lane][listed[0]].valid = 1'b1;
+          p2_cand[lane][listed[0]].kind  = CAND_LOOK;
+          p2_cand[lane][listed[0]].link  = p2_look_link[lane];
+        end
+        listed = listed + 3'd1;
+      end
+      p2_cand_count[lane] = listed;
+    end
+  end
+
+  // Give the candidates the lowest entries free at the start of the cycle
+  always_comb begin
+    logic [CHAINS-1:0] taken;
+    logic              placed;
+    taken = '0;
+    launch_we = '0;
+    launch_slot = '0;
+    slot_launched = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      placed = 1'b0;
+      for (int entry = 0; entry < CHAINS; entry++) begin
+        if (p2_cand[slot/LAUNCH_PER_LANE][slot%LAUNCH_PER_LANE].valid && !placed
+            && !chain_r[entry].valid && !taken[entry]) begin
+          placed = 1'b1;
+          taken[entry] = 1'b1;
+          launch_we[entry] = 1'b1;
+          launch_slot[entry] = ($clog2(SLOTS))'(slot);
+        end
+      end
+      slot_launched[slot] = placed;
+    end
+  end
+
+  // Count launches and dropped candidates
+  always_comb begin
+    logic [2:0] launched;
+    count_launched = '0;
+    count_dropped  = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      count_dropped[t] = COUNT_W'(i_snoop_drops[t]);
+    end
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      launched = 3'(slot_launched[lane*LAUNCH_PER_LANE]) + 3'(slot_launched[lane*LAUNCH_PER_LANE+1]);
+      count_launched[p2[lane].tid] = count_launched[p2[lane].tid] + COUNT_W'(launched);
+      count_dropped[p2[lane].tid] = count_dropped[p2[lane].tid]
+          + COUNT_W'(p2_cand_count[lane] - launched);
+    end
+  end
+
+  // Find the aborted chains
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      abort_hit[i] = chain_r[i].valid && !chain_r[i].aborted &&
+          (position_dropped(chain_r[i].tid, chain_r[i].ofsn, pc_slot(chain_r[i].opc)) ||
+           (i_scrub_valid[chain_r[i].tid] &&
+            chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
+    end
+  end
+
+  // Decode the response registered in the previous cycle
+  assign rsp_idx = rsp_r.tag[CHAIN_IDX_W-1:0];
+  assign rsp_tid = chain_r[rsp_idx].tid;
+  assign rsp_aborted = chain_r[rsp_idx].aborted;
+  assign rsp_next_known = chain_r[rsp_idx].next_known;
+  assign rsp_next_found = chain_r[rsp_idx].next.found;
+  assign rsp_next_kind = chain_r[rsp_idx].next.kind;
+  assign rsp_next_offset = chain_r[rsp_idx].next.offset;
+  assign rsp_loads = chain_r[rsp_idx].loads;
+  assign rsp_drop = rsp_r.valid && !rsp_r.ok;
+  assign rsp_live = rsp_r.valid && rsp_r.ok && !rsp_aborted;
+  assign rsp_no_trans = rsp_live && rsp_r.status == PCL_NO_TRANS;
+  assign rsp_data = rsp_live && rsp_r.status == PCL_DATA;
+  assign rsp_complete = rsp_data && rsp_next_known && rsp_next_found && rsp_next_kind == DEP_L2J;
+  assign rsp_step = rsp_data && rsp_next_known && rsp_next_found
+      && rsp_next_kind == DEP_L2L && rsp_loads < CHAIN_CNT_W'(CHAIN_LOADS);
+
+  // Form every candidate address from flops
+  // Each chain adds its own offset so that the 64-bit add runs in parallel with the grant
+  // instead of behind it. The two generators then only select finished sums.
+  assign rsp_sum = rsp_r.data + sext_offset(rsp_next_offset);
+  assign rsp_addr = rsp_sum[XLEN-1:3];
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      chain_sum[i] = chain_r[i].value + sext_stride(chain_r[i].offset);
+    end
+  end
+
+  // Grant the address generators
+  always_comb begin
+    logic [NUM_THREADS-1:0][1:0] pushes;
+    logic [            1:0]      used;
+    tid_t                        tid;
+    pushes = '0;
+    used = '0;
+    gen_want = '0;
+    gen_grant = '0;
+    gen_valid = '0;
+    gen_cand = '0;
+    gen_want[0] = rsp_step;
+    for (int i = 0; i < CHAINS; i++) begin
+      gen_want[i+1] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_LOAD;
+    end
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (c == 0) begin
+        tid = rsp_tid;
+      end else begin
+        tid = chain_r[c-1].tid;
+      end
+      if (gen_want[c] && used < 2'(ADDR_GENS)
+          && 32'(pushes[tid]) + 32'(queue_cnt_r[tid]) < PCL_QUEUE_DEPTH) begin
+        gen_grant[c] = 1'b1;
+        gen_valid[used[0]] = 1'b1;
+        gen_cand[used[0]] = ($clog2(CANDIDATES))'(c);
+        pushes[tid] = pushes[tid] + 2'd1;
+        used = used + 2'd1;
+      end
+    end
+  end
+
+  // Build the generator requests
+  always_comb begin
+    chain_idx_t  idx;
+    dword_addr_t addr;
+    for (int g = 0; g < ADDR_GENS; g++) begin
+      idx = gen_cand[g] == '0 ? rsp_idx : chain_idx_t'(gen_cand[g] - 1'b1);
+      addr = gen_cand[g] == '0 ? rsp_addr : chain_sum[idx][XLEN-1:3];
+      gen_req[g].tag = {1'b0, idx};
+      gen_req[g].tid = chain_r[idx].tid;
+      gen_req[g].priv = chain_r[idx].ctx.priv;
+      gen_req[g].asid = chain_r[idx].asid;
+      gen_req[g].addr = addr;
+      gen_push[g] = gen_valid[g] && !abort_hit[idx];
+    end
+  end
+
+  // Choose the completion of the cycle
+  always_comb begin
+    comp_sel   = 1'b0;
+    comp_idx   = '0;
+    comp_value = '0;
+    if (rsp_complete) begin
+      comp_sel   = 1'b1;
+      comp_idx   = rsp_idx;
+      comp_value = rsp_r.data;
+    end else begin
+      for (int i = CHAINS - 1; i >= 0; i--) begin
+        if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE) begin
+          comp_sel   = 1'b1;
+          comp_idx   = chain_idx_t'(i);
+          comp_value = chain_r[i].value;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_complete = '0;
+    o_complete.valid = comp_sel && !abort_hit[comp_idx] && pce_target_ok(comp_value);
+    o_complete.jalr_hash = chain_r[comp_idx].next.chash;
+    o_complete.ctx = chain_r[comp_idx].ctx;
+    o_complete.lookahead = chain_r[comp_idx].lookahead;
+    o_complete.result.valid = 1'b1;
+    o_complete.result.target = comp_value[PC_W:1];
+    o_complete.result.opc = chain_r[comp_idx].opc;
+    o_complete.result.ofsn = chain_r[comp_idx].ofsn;
+  end
+
+  // Give the shared read port to the lowest chain that needs a link read
+  always_comb begin
+    rd_any = 1'b0;
+    rd_idx = '0;
+    for (int i = CHAINS - 1; i >= 0; i--) begin
+      if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read) begin
+        rd_any = 1'b1;
+        rd_idx = chain_idx_t'(i);
+      end
+    end
+    o_rd_req.valid = rd_any;
+    o_rd_req.chash = chain_r[rd_idx].read_hash;
+    rd_choice = choose_link(
+      i_rd_set,
+      chain_r[rd_idx].ctx,
+      chain_r[rd_idx].read_hash[DEP_HASH_W-1:DEP_SET_W],
+      chain_r[rd_idx].ohash,
+      chain_r[rd_idx].lookahead
+    );
+  end
+
+  assign transfer = pres_valid_r && i_pcl_req_ready;
+  assign transfer_idx = pres_r.tag[CHAIN_IDX_W-1:0];
+
+  // Next state of every chain
+  always_comb begin
+    chain_t     chain;
+    chain_t     fresh;
+    cand_kind_e kind;
+    next_link_t link;
+    int         slot;
+    logic       holds_value;
+    logic       granted;
+    logic       read_now;
+    int         lane;
+
+    chain_nxt = chain_r;
+    chain_freed = '0;
+    chain_ended = '0;
+    chain_done = '0;
+    withdraw = '0;
+    count_aborted = '0;
+
+    for (int i = 0; i < CHAINS; i++) begin
+      chain = chain_r[i];
+      granted = gen_grant[i+1] || (gen_grant[0] && rsp_idx == chain_idx_t'(i));
+      read_now = rd_any && rd_idx == chain_idx_t'(i);
+      holds_value = 1'b0;
+
+      // Apply the link read
+      if (read_now) begin
+        chain.need_read = 1'b0;
+        chain.next_known = 1'b1;
+        chain.next = rd_choice;
+        if (!chain_r[i].lookahead && rd_choice.found && rd_choice.chash == chain_r[i].ohash) begin
+          chain.lookahead = 1'b1;
+        end
+      end
+
+      // Advance the state
+      unique case (chain_r[i].state)
+        ST_LOAD: begin
+          if (granted) begin
+            chain.state = ST_QUEUED;
+            chain.loads = chain.loads + 1'b1;
+            if (chain_r[i].advance) begin
+              chain.advance = 1'b0;
+              chain.need_read = 1'b1;
+              chain.read_hash = chain_r[i].next.chash;
+              chain.next_known = 1'b0;
+            end
+          end
+        end
+        ST_QUEUED: begin
+          if (transfer && transfer_idx == chain_idx_t'(i)) begin
+            chain.state = ST_OUT;
+          end
+        end
+        ST_OUT: begin
+          if (i_pcl_rsp.valid && rsp_nxt.ok && rsp_nxt.tag[CHAIN_IDX_W-1:0] == chain_idx_t'(i)) begin
+            chain.state = ST_RSP;
+          end
+        end
+        ST_RSP: begin
+          chain.value = rsp_r.data;
+          if (chain_r[i].aborted) begin
+            chain_freed[i] = 1'b1;
+          end else if (rsp_r.status == PCL_NO_TRANS) begin
+            chain_ended[i] = 1'b1;
+          end else if (!chain_r[i].next_known) begin
+            chain.state = ST_LINK;
+            holds_value = 1'b1;
+          end else if (rsp_complete) begin
+            chain_done[i] = 1'b1;
+          end else if (rsp_step) begin
+            if (granted) begin
+              chain.state = ST_QUEUED;
+              chain.loads = chain.loads + 1'b1;
+              chain.need_read = 1'b1;
+              chain.read_hash = chain_r[i].next.chash;
+              chain.next_known = 1'b0;
+            end else begin
+              chain.state   = ST_LOAD;
+              chain.offset  = offset_to_stride(chain_r[i].next.offset);
+              chain.advance = 1'b1;
+            end
+          end else begin
+            chain_ended[i] = 1'b1;
+          end
+        end
+        ST_LINK: begin
+          holds_value = 1'b1;
+        end
+        ST_DONE: begin
+          if (comp_sel && comp_idx == chain_idx_t'(i)) begin
+            chain_done[i] = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+
+      // Decide a chain that waited with its value for the link read
+      if (holds_value && read_now) begin
+        if (!rd_choice.found) begin
+          chain_ended[i] = 1'b1;
+        end else if (rd_choice.kind == DEP_L2J) begin
+          chain.state = ST_DONE;
+        end else if (chain_r[i].loads == CHAIN_CNT_W'(CHAIN_LOADS)) begin
+          chain_ended[i] = 1'b1;
+        end else begin
+          chain.state   = ST_LOAD;
+          chain.offset  = offset_to_stride(rd_choice.offset);
+          chain.advance = 1'b1;
+        end
+      end
+
+      // Apply an abort of this cycle
+      // A chain whose load is outstanding, or whose request is transferred in this cycle,
+      // keeps its entry and tag until the response.
+      if (abort_hit[i]) begin
+        count_aborted[chain_r[i].tid] = count_aborted[chain_r[i].tid] + 1'b1;
+        if (chain_r[i].state == ST_OUT
+            || (chain_r[i].state == ST_QUEUED && transfer && transfer_idx == chain_idx_t'(i))) begin
+          chain.aborted   = 1'b1;
+          chain.need_read = 1'b0;
+        end else begin
+          chain_freed[i] = 1'b1;
+          withdraw[i] = chain_r[i].state == ST_QUEUED;
+        end
+      end
+
+      if (chain_ended[i] || chain_done[i]) begin
+        chain_freed[i] = 1'b1;
+      end
+      if (chain_freed[i]) begin
+        chain = '0;
+      end
+
+      // Write a launched chain into a free entry
+      if (launch_we[i]) begin
+        slot = 32'(launch_slot[i]);
+        lane = slot / LAUNCH_PER_LANE;
+        kind = p2_cand[lane][slot%LAUNCH_PER_LANE].kind;
+        link = p2_cand[lane][slot%LAUNCH_PER_LANE].link;
+        fresh = '0;
+        fresh.valid = 1'b1;
+        fresh.tid = p2[lane].tid;
+        fresh.ctx = p2[lane].ctx;
+        fresh.opc = p2[lane].pc;
+        fresh.ofsn = p2[lane].fsn;
+        fresh.ohash = p2[lane].hash;
+        fresh.asid = i_asid_map[p2[lane].tid][p2[lane].ctx.cid];
+        fresh.value = p2[lane].value;
+        fresh.offset = offset_to_stride(link.offset);
+        unique case (kind)
+          CAND_L2J: begin
+            fresh.state = ST_DONE;
+            fresh.next_known = 1'b1;
+            fresh.next = link;
+          end
+          CAND_L2L: begin
+            fresh.state = ST_LOAD;
+            fresh.need_read = 1'b1;
+            fresh.read_hash = link.chash;
+            fresh.lookahead = link.chash == p2[lane].hash;
+          end
+          default: begin
+            fresh.state = ST_LOAD;
+            fresh.value = p2[lane].addr;
+            fresh.offset = p2_stride[lane];
+            fresh.next_known = 1'b1;
+            fresh.next = link;
+            fresh.lookahead = 1'b1;
+          end
+        endcase
+        chain = fresh;
+      end
+
+      chain_nxt[i] = chain;
+    end
+  end
+
+  // Register the response and check its tag against the start of the cycle
+  always_comb begin
+    chain_idx_t idx;
+    idx = i_pcl_rsp.tag[CHAIN_IDX_W-1:0];
+    rsp_nxt.valid = i_pcl_rsp.valid;
+    rsp_nxt.ok = i_pcl_rsp.valid && !i_pcl_rsp.tag[PCL_TAG_W-1] && chain_r[idx].valid
+        && chain_r[idx].state == ST_OUT;
+    rsp_nxt.tag = i_pcl_rsp.tag;
+    rsp_nxt.status = i_pcl_rsp.status;
+    rsp_nxt.data = i_pcl_rsp.data;
+  end
+
+  // Next state of the request queues and the presented request
+  always_comb begin
+    logic       [NUM_THREADS-1:0][PCL_QUEUE_DEPTH-1:0]                              keep;
+    logic       [NUM_THREADS-1:0][PCL_QUEUE_DEPTH-1:0]                              is_new;
+    logic       [NUM_THREADS-1:0][PCL_QUEUE_DEPTH-1:0][$clog2(PCL_QUEUE_DEPTH)-1:0] from;
+    queue_cnt_t                                                                     count;
+    tid_t                                                                           pop_tid;
+
+    queue_nxt = queue_r;
+    older_nxt = '0;
+    is_new = '0;
+    from = '0;
+    pop_tid = pres_r.tid;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      // Drop the transferred head and withdrawn requests
+      for (int p = 0; p < PCL_QUEUE_DEPTH; p++) begin
+        keep[t][p] = queue_cnt_r[t] > queue_cnt_t'(p)
+            && !(transfer && p == 0 && pop_tid == tid_t'(t))
+            && !withdraw[queue_r[t][p].tag[CHAIN_IDX_W-1:0]];
+      end
+      count = '0;
+      for (int p = 0; p < PCL_QUEUE_DEPTH; p++) begin
+        if (keep[t][p]) begin
+          queue_nxt[t][count[0]] = queue_r[t][p];
+          from[t][count[0]] = ($clog2(PCL_QUEUE_DEPTH))'(p);
+          count = count + 1'b1;
+        end
+      end
+
+      // Append the pushes in grant order
+      for (int g = 0; g < ADDR_GENS; g++) begin
+        if (gen_push[g] && gen_req[g].tid == tid_t'(t)) begin
+          queue_nxt[t][count[0]] = gen_req[g];
+          is_new[t][count[0]] = 1'b1;
+          count = count + 1'b1;
+        end
+      end
+      queue_cnt_nxt[t] = count;
+    end
+
+    // Order thread 0 entries against thread 1 entries
+    // Pushes of one cycle are younger than every kept entry, and thread 0 wins a tie.
+    for (int a = 0; a < PCL_QUEUE_DEPTH; a++) begin
+      for (int b = 0; b < PCL_QUEUE_DEPTH; b++) begin
+        if (!is_new[0][a] && !is_new[1][b]) begin
+          older_nxt[a][b] = older_r[from[0][a]][from[1][b]];
+        end else if (!is_new[0][a]) begin
+          older_nxt[a][b] = 1'b1;
+        end else if (!is_new[1][b]) begin
+          older_nxt[a][b] = 1'b0;
+        end else begin
+          older_nxt[a][b] = 1'b1;
+        end
+      end
+    end
+
+    pres_valid_nxt = queue_cnt_nxt[0] != '0 || queue_cnt_nxt[1] != '0;
+    if (queue_cnt_nxt[0] != '0 && (queue_cnt_nxt[1] == '0 || older_nxt[0][0])) begin
+      pres_nxt = queue_nxt[0][0];
+    end else begin
+      pres_nxt = queue_nxt[1][0];
+    end
+  end
+
+  // Registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_r      <= '0;
+      rsp_r        <= '0;
+      queue_cnt_r  <= '0;
+      older_r      <= '0;
+      pres_valid_r <= 1'b0;
+    end else begin
+      chain_r      <= chain_nxt;
+      rsp_r        <= rsp_nxt;
+      queue_cnt_r  <= queue_cnt_nxt;
+      older_r      <= older_nxt;
+      pres_valid_r <= pres_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    queue_r <= queue_nxt;
+    pres_r  <= pres_nxt;
+  end
+
+  // Outputs
+  assign o_pcl_req_valid = pres_valid_r;
+  assign o_pcl_req = pres_r;
+
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      o_chain_info[i].valid = chain_r[i].valid && !chain_r[i].aborted;
+      o_chain_info[i].tid = chain_r[i].tid;
+      o_chain_info[i].ctx = chain_r[i].ctx;
+      o_chain_info[i].opc = chain_r[i].opc;
+      o_chain_info[i].ofsn = chain_r[i].ofsn;
+      o_chain_info[i].lookahead = chain_r[i].lookahead;
+    end
+  end
+
+  assign o_chain_end = chain_ended | chain_done | abort_hit;
+
+  always_comb begin
+    logic idle;
+    idle = queue_cnt_r[0] == '0 && queue_cnt_r[1] == '0;
+    for (int i = 0; i < CHAINS; i++) begin
+      idle = idle && !chain_r[i].valid;
+    end
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      idle = idle && !p2[lane].valid;
+    end
+    o_idle = idle;
+  end
+
+  always_comb begin
+    o_err = '0;
+    o_err.pcl_tag = rsp_drop;
+  end
+
+  // Events of this cycle
+  always_comb begin
+    o_events = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_events[t].chain_launched = saturate(count_launched[t]);
+      o_events[t].chain_aborted  = saturate(count_aborted[t]);
+      o_events[t].snoops_dropped = saturate(count_dropped[t]);
+    end
+    if (o_complete.valid) begin
+      o_events[chain_r[comp_idx].tid].chain_completed = 2'd1;
+    end
+    if (rsp_no_trans && !abort_hit[rsp_idx]) begin
+      o_events[rsp_tid].chain_no_trans = 2'd1;
+    end
+    o_events[0].pcl_rsp_dropped = {1'b0, rsp_drop};
+  end
+
+  // Invariant helpers
+  function automatic logic [CHAINS-1:0] chain_valid_vector(chain_t [CHAINS-1:0] chains);
+    logic [CHAINS-1:0] valid;
+    for (int i = 0; i < CHAINS; i++) begin
+      valid[i] = chains[i].valid;
+    end
+    return valid;
+  endfunction
+
+  logic [CHAINS-1:0] chain_queued;
+  logic [CHAINS-1:0] chain_rsp;
+  logic [CHAINS-1:0] chain_bad_abort;
+  logic [CHAINS-1:0] chain_bad_read;
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      chain_queued[i] = chain_r[i].valid && chain_r[i].state == ST_QUEUED;
+      chain_rsp[i] = chain_r[i].valid && chain_r[i].state == ST_RSP;
+      chain_bad_abort[i] = chain_r[i].valid && chain_r[i].aborted
+          && !(chain_r[i].state inside {ST_OUT, ST_RSP});
+      chain_bad_read[i] = chain_r[i].valid && !chain_r[i].aborted && !chain_r[i].next_known
+          && !chain_r[i].need_read;
+    end
+  end
+
+  // Assertions
+  // verilog_format: off
+  a_tag_below_eight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_pcl_req_valid -> !o_pcl_req.tag[PCL_TAG_W-1]);
+  a_one_outstanding_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      transfer -> chain_r[transfer_idx].valid && chain_r[transfer_idx].state == ST_QUEUED);
+  a_queued_matches_queues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'($countones(chain_queued)) == 32'(queue_cnt_r[0]) + 32'(queue_cnt_r[1]));
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_pcl_req_valid && !i_pcl_req_ready && !withdraw[transfer_idx]
+      |=> o_pcl_req_valid && o_pcl_req == $past(o_pcl_req));
+  a_presented_is_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pres_valid_r == (queue_cnt_r[0] != '0 || queue_cnt_r[1] != '0)
+      && (!pres_valid_r || pres_r == ((queue_cnt_r[0] != '0
+          && (queue_cnt_r[1] == '0 || older_r[0][0])) ? queue_r[0][0] : queue_r[1][0])));
+  a_launch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(launch_we) <= SLOTS);
+  a_launch_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (launch_we & chain_valid_vector(chain_r)) == '0);
+  a_one_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(chain_done) <= 1);
+  a_two_generators :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(gen_grant) <= ADDR_GENS);
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(queue_cnt_r[0]) <= PCL_QUEUE_DEPTH && 32'(queue_cnt_r[1]) <= PCL_QUEUE_DEPTH);
+  a_response_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain_rsp == ((rsp_r.valid && rsp_r.ok) ? CHAINS'(1) << rsp_idx : '0));
+  a_aborted_waits_for_response :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_bad_abort == '0);
+  a_unknown_link_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_bad_read == '0);
+  a_idle_at_clean_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_walk.active && i_walk.clean && i_walk.row == '0 -> o_idle);
+  // verilog_format: on
+
+endmodule
