@@ -124,9 +124,19 @@ module chj_pce
   logic        [    SNOOP_LANES-1:0]                         p2_look;
   cand_t       [    SNOOP_LANES-1:0][   LAUNCH_PER_LANE-1:0] p2_cand;
   logic        [    SNOOP_LANES-1:0][                   2:0] p2_cand_count;
+  chain_t      [          SLOTS-1:0]                         slot_chain;
   logic        [         CHAINS-1:0]                         launch_we;
   logic        [         CHAINS-1:0][     $clog2(SLOTS)-1:0] launch_slot;
   logic        [          SLOTS-1:0]                         slot_launched;
+
+  // Redirects of this cycle
+  fsn_t        [    NUM_THREADS-1:0]                         span;
+  logic        [                1:0]                         redir_valid;
+  tid_t        [                1:0]                         redir_tid;
+  logic        [                1:0]                         redir_all;
+  logic        [                1:0]                         redir_replay;
+  slot_t       [                1:0]                         redir_slot;
+  fsn_t        [                1:0]                         redir_offset;
 
   // Aborts, response, generators, completion, read port
   logic        [         CHAINS-1:0]                         abort_hit;
@@ -192,39 +202,29 @@ module chj_pce
   // Position (fsn, slot) of thread tid hit by an accepted redirect
   // A start or context change takes every position of its thread. A mispredict takes the
   // in-flight positions younger than (f, k), a replay those at or after (f, k).
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the position, kind and context change of a redirect matter here.
-  function automatic logic redirect_hits(redirect_t redirect, tid_t tid, fsn_t fsn, slot_t slot,
-                                         fsn_t head, fsn_t tail);
-    fsn_t offset;
-    fsn_t span;
-    fsn_t redirect_offset;
-    logic after;
-    logic at;
-    if (!redirect.valid || redirect.tid != tid) begin
-      return 1'b0;
-    end
-    if (redirect.kind == REDIR_START || redirect.ctx_change) begin
-      return 1'b1;
-    end
-    offset = fsn - head;
-    span = tail - head;
-    redirect_offset = redirect.fsn - head;
-    after = offset > redirect_offset;
-    at = offset == redirect_offset;
-    if (offset >= span) begin
-      return 1'b0;
-    end
-    if (redirect.kind == REDIR_REPLAY) begin
-      return after || (at && slot >= redirect.slot);
-    end
-    return after || (at && slot > redirect.slot);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // Position of thread tid hit by an accepted redirect
+  // A start or context change takes every position of its thread. A mispredict takes the
+  // in-flight positions younger than (f, k), a replay those at or after (f, k). The offsets from
+  // head are shared, so each position needs one subtraction.
   function automatic logic position_dropped(tid_t tid, fsn_t fsn, slot_t slot);
-    return redirect_hits(i_redirect_pd, tid, fsn, slot, i_head_fsn[tid], i_tail_fsn[tid]) ||
-        redirect_hits(i_redirect_ex, tid, fsn, slot, i_head_fsn[tid], i_tail_fsn[tid]);
+    fsn_t offset;
+    logic hit;
+    offset = fsn - i_head_fsn[tid];
+    hit = 1'b0;
+    for (int r = 0; r < 2; r++) begin
+      if (redir_valid[r] && redir_tid[r] == tid) begin
+        if (redir_all[r]) begin
+          hit = 1'b1;
+        end else if (offset < span[tid]) begin
+          if (offset > redir_offset[r]
+              || (offset == redir_offset[r] && (slot > redir_slot[r]
+              || (redir_replay[r] && slot == redir_slot[r])))) begin
+            hit = 1'b1;
+          end
+        end
+      end
+    end
+    return hit;
   endfunction
 
   // Link choice over the set of consumer hash x
@@ -251,6 +251,26 @@ module chj_pce
     end
     return choice;
   endfunction
+
+  // Prepare the accepted redirects of this cycle
+  // Only the position, kind and context change of a redirect matter here.
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    redirect_t redirect;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      span[t] = i_tail_fsn[t] - i_head_fsn[t];
+    end
+    for (int r = 0; r < 2; r++) begin
+      redirect = r == 0 ? i_redirect_pd : i_redirect_ex;
+      redir_valid[r] = redirect.valid;
+      redir_tid[r] = redirect.tid;
+      redir_all[r] = redirect.kind == REDIR_START || redirect.ctx_change;
+      redir_replay[r] = redirect.kind == REDIR_REPLAY;
+      redir_slot[r] = redirect.slot;
+      redir_offset[r] = redirect.fsn - i_head_fsn[redirect.tid];
+    end
+  end
 
   // Stride table and the launch stage registers
   chj_pce_stride u_stride (
@@ -315,6 +335,47 @@ module chj_pce
         listed = listed + 3'd1;
       end
       p2_cand_count[lane] = listed;
+    end
+  end
+
+  // Build the chain that each launch slot writes
+  always_comb begin
+    int         lane;
+    next_link_t link;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      lane = slot / LAUNCH_PER_LANE;
+      link = p2_cand[lane][slot%LAUNCH_PER_LANE].link;
+      slot_chain[slot] = '0;
+      slot_chain[slot].valid = 1'b1;
+      slot_chain[slot].tid = p2[lane].tid;
+      slot_chain[slot].ctx = p2[lane].ctx;
+      slot_chain[slot].opc = p2[lane].pc;
+      slot_chain[slot].ofsn = p2[lane].fsn;
+      slot_chain[slot].ohash = p2[lane].hash;
+      slot_chain[slot].asid = i_asid_map[p2[lane].tid][p2[lane].ctx.cid];
+      slot_chain[slot].value = p2[lane].value;
+      slot_chain[slot].offset = offset_to_stride(link.offset);
+      unique case (p2_cand[lane][slot%LAUNCH_PER_LANE].kind)
+        CAND_L2J: begin
+          slot_chain[slot].state = ST_DONE;
+          slot_chain[slot].next_known = 1'b1;
+          slot_chain[slot].next = link;
+        end
+        CAND_L2L: begin
+          slot_chain[slot].state = ST_LOAD;
+          slot_chain[slot].need_read = 1'b1;
+          slot_chain[slot].read_hash = link.chash;
+          slot_chain[slot].lookahead = link.chash == p2[lane].hash;
+        end
+        default: begin
+          slot_chain[slot].state = ST_LOAD;
+          slot_chain[slot].value = p2[lane].addr;
+          slot_chain[slot].offset = p2_stride[lane];
+          slot_chain[slot].next_known = 1'b1;
+          slot_chain[slot].next = link;
+          slot_chain[slot].lookahead = 1'b1;
+        end
+      endcase
     end
   end
 
@@ -501,15 +562,10 @@ module chj_pce
 
   // Next state of every chain
   always_comb begin
-    chain_t     chain;
-    chain_t     fresh;
-    cand_kind_e kind;
-    next_link_t link;
-    int         slot;
-    logic       holds_value;
-    logic       granted;
-    logic       read_now;
-    int         lane;
+    chain_t chain;
+    logic   holds_value;
+    logic   granted;
+    logic   read_now;
 
     chain_nxt = chain_r;
     chain_freed = '0;
@@ -635,42 +691,7 @@ module chj_pce
 
       // Write a launched chain into a free entry
       if (launch_we[i]) begin
-        slot = 32'(launch_slot[i]);
-        lane = slot / LAUNCH_PER_LANE;
-        kind = p2_cand[lane][slot%LAUNCH_PER_LANE].kind;
-        link = p2_cand[lane][slot%LAUNCH_PER_LANE].link;
-        fresh = '0;
-        fresh.valid = 1'b1;
-        fresh.tid = p2[lane].tid;
-        fresh.ctx = p2[lane].ctx;
-        fresh.opc = p2[lane].pc;
-        fresh.ofsn = p2[lane].fsn;
-        fresh.ohash = p2[lane].hash;
-        fresh.asid = i_asid_map[p2[lane].tid][p2[lane].ctx.cid];
-        fresh.value = p2[lane].value;
-        fresh.offset = offset_to_stride(link.offset);
-        unique case (kind)
-          CAND_L2J: begin
-            fresh.state = ST_DONE;
-            fresh.next_known = 1'b1;
-            fresh.next = link;
-          end
-          CAND_L2L: begin
-            fresh.state = ST_LOAD;
-            fresh.need_read = 1'b1;
-            fresh.read_hash = link.chash;
-            fresh.lookahead = link.chash == p2[lane].hash;
-          end
-          default: begin
-            fresh.state = ST_LOAD;
-            fresh.value = p2[lane].addr;
-            fresh.offset = p2_stride[lane];
-            fresh.next_known = 1'b1;
-            fresh.next = link;
-            fresh.lookahead = 1'b1;
-          end
-        endcase
-        chain = fresh;
+        chain = slot_chain[launch_slot[i]];
       end
 
       chain_nxt[i] = chain;
