@@ -14,6 +14,10 @@ rtl/core/chj_ras.sv
 rtl/core/chj_pred_pipe.sv
 rtl/core/chj_ftq_ptrs.sv
 rtl/core/chj_ftq.sv
+rtl/core/chj_dep_pred.sv
+rtl/core/chj_pce_stride.sv
+rtl/core/chj_pce.sv
+rtl/core/chj_corr.sv
 rtl/core/chj_train.sv
 rtl/core/chj_smt_arb.sv
 rtl/core/chj_iso_ctrl.sv

@@ -54,9 +54,6 @@ module chj_bpu_top
     input logic     [RETIRE_LANES-1:0] i_retire_block_end,
 
     // Load snoop
-    // The snoop and pre-computation inputs feed the dependence predictor and the engine, which this
-    // build does not instantiate yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic  [SNOOP_LANES-1:0]       i_snoop_valid,
     input tid_t  [SNOOP_LANES-1:0]       i_snoop_tid,
     input fsn_t  [SNOOP_LANES-1:0]       i_snoop_fsn,
@@ -78,7 +75,6 @@ module chj_bpu_top
     input  pcl_tag_t    i_pcl_rsp_tag,
     input  pcl_status_e i_pcl_rsp_status,
     input  xlen_t       i_pcl_rsp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // APB slave
     input  logic                    i_psel,
@@ -93,86 +89,117 @@ module chj_bpu_top
 );
 
   // Port bundles
-  redirect_in_t                                      pd_redirect_in;
-  redirect_in_t                                      ex_redirect_in;
-  retire_t      [ RETIRE_LANES-1:0]                  retire_in;
-  fetch_req_t                                        fetch_req;
+  redirect_in_t                                           pd_redirect_in;
+  redirect_in_t                                           ex_redirect_in;
+  retire_t       [ RETIRE_LANES-1:0]                      retire_in;
+  fetch_req_t                                             fetch_req;
 
   // Unit connections
-  mode_e                                             mode;
-  ctrl_t                                             ctrl;
-  status_t                                           status;
-  logic                                              mode_write;
-  logic                                              flush_valid;
-  flush_sel_t                                        flush_sel;
-  asid_t                                             flush_asid;
-  walk_t                                             walk;
-  logic         [  NUM_THREADS-1:0]                  pred_enable;
-  logic         [  NUM_THREADS-1:0]                  walk_charge;
-  ctx_t         [  NUM_THREADS-1:0]                  thread_ctx;
-  epoch_t       [  NUM_THREADS-1:0]                  epoch;
-  cid_t                                              ex_redirect_cid;
-  logic                                              ex_redirect_ctx_change;
-  redirect_t                                         redirect_pd;
-  redirect_t                                         redirect_ex;
-  slot_grant_t                                       grant;
-  logic                                              cache_grant_valid;
-  tid_t                                              cache_grant_tid;
-  logic                                              fetch_slot_free;
-  logic         [  NUM_THREADS-1:0]                  cache_ready;
-  logic         [  NUM_THREADS-1:0]                  started;
-  logic         [  NUM_THREADS-1:0]                  recovering;
-  logic         [  NUM_THREADS-1:0][            1:0] pipe_inflight;
-  ftq_cnt_t     [  NUM_THREADS-1:0]                  ftq_occupancy;
-  fsn_t         [  NUM_THREADS-1:0]                  ftq_tail_fsn;
-  logic                                              ftq_empty;
-  logic         [  NUM_THREADS-1:0]                  write_request;
-  logic                                              train_idle;
-  pred_req_t                                         pred_req;
-  pc_t                                               l0_lookup_pc;
-  ctx_t                                              l0_lookup_ctx;
-  l0_resp_t                                          l0_resp;
-  l0_wr_t                                            l0_wr;
-  btb_resp_t                                         btb_resp;
-  btb_wr_t                                           btb_wr;
-  bim_resp_t                                         bim_resp;
-  bim_wr_t                                           bim_wr;
-  tage_resp_t                                        tage_resp;
-  tage_rd_t                                          tage_rd;
-  tage_entry_t  [     BR_SLOTS-1:0][TAGE_TABLES-1:0] tage_rdata;
-  tage_wr_t                                          tage_wr;
-  use_alt_upd_t [ RETIRE_LANES-1:0]                  use_alt_upd;
-  ittage_resp_t                                      ittage_resp;
-  ittage_rd_t                                        ittage_rd;
-  ittage_ctrl_t [ITTAGE_TABLES-1:0]                  ittage_rdata;
-  ittage_wr_t                                        ittage_wr;
-  logic         [  NUM_THREADS-1:0]                  write_two;
-  hist_ckpt_t   [  NUM_THREADS-1:0]                  hist;
-  logic                                              hist_s0_valid;
-  tid_t                                              hist_s0_tid;
-  block_pred_t                                       hist_s0_pred;
-  logic                                              hist_override_valid;
-  tid_t                                              hist_override_tid;
-  hist_ckpt_t                                        hist_override_ckpt;
-  block_pred_t                                       hist_override_pred;
-  repair_t      [  NUM_THREADS-1:0]                  repair;
-  logic                                              ras_s2_valid;
-  tid_t                                              ras_s2_tid;
-  ctx_t                                              ras_s2_ctx;
-  window_t                                           ras_s2_window;
-  block_pred_t                                       ras_s2_pred;
-  ras_pred_t                                         ras_pred;
-  ras_ckpt_t    [  NUM_THREADS-1:0]                  ras_ckpt;
-  logic         [  NUM_THREADS-1:0][ RAS_QPTR_W-1:0] ras_live;
-  ftq_wr_t                                           ftq_wr;
-  train_rec_t   [ RETIRE_LANES-1:0]                  train_rec;
-  err_t                                              err_ftq;
-  err_t                                              err_train;
-  events_t      [  NUM_THREADS-1:0]                  events_pipe;
-  events_t      [  NUM_THREADS-1:0]                  events_ftq;
-  events_t      [  NUM_THREADS-1:0]                  events_train;
-  events_t      [  NUM_THREADS-1:0]                  events_arb;
-  events_t      [  NUM_THREADS-1:0]                  events;
+  mode_e                                                  mode;
+  ctrl_t                                                  ctrl;
+  status_t                                                status;
+  logic                                                   mode_write;
+  logic                                                   flush_valid;
+  flush_sel_t                                             flush_sel;
+  asid_t                                                  flush_asid;
+  walk_t                                                  walk;
+  logic          [  NUM_THREADS-1:0]                      pred_enable;
+  logic          [  NUM_THREADS-1:0]                      walk_charge;
+  ctx_t          [  NUM_THREADS-1:0]                      thread_ctx;
+  epoch_t        [  NUM_THREADS-1:0]                      epoch;
+  cid_t                                                   ex_redirect_cid;
+  logic                                                   ex_redirect_ctx_change;
+  redirect_t                                              redirect_pd;
+  redirect_t                                              redirect_ex;
+  slot_grant_t                                            grant;
+  logic                                                   cache_grant_valid;
+  tid_t                                                   cache_grant_tid;
+  logic                                                   fetch_slot_free;
+  logic          [  NUM_THREADS-1:0]                      cache_ready;
+  logic          [  NUM_THREADS-1:0]                      started;
+  logic          [  NUM_THREADS-1:0]                      recovering;
+  logic          [  NUM_THREADS-1:0][                1:0] pipe_inflight;
+  ftq_cnt_t      [  NUM_THREADS-1:0]                      ftq_occupancy;
+  fsn_t          [  NUM_THREADS-1:0]                      ftq_tail_fsn;
+  fsn_t          [  NUM_THREADS-1:0]                      ftq_head_fsn;
+  logic                                                   ftq_empty;
+  logic          [  NUM_THREADS-1:0]                      write_request;
+  logic                                                   train_idle;
+  pred_req_t                                              pred_req;
+  pc_t                                                    l0_lookup_pc;
+  ctx_t                                                   l0_lookup_ctx;
+  l0_resp_t                                               l0_resp;
+  l0_wr_t                                                 l0_wr;
+  btb_resp_t                                              btb_resp;
+  btb_wr_t                                                btb_wr;
+  bim_resp_t                                              bim_resp;
+  bim_wr_t                                                bim_wr;
+  tage_resp_t                                             tage_resp;
+  tage_rd_t                                               tage_rd;
+  tage_entry_t   [     BR_SLOTS-1:0][    TAGE_TABLES-1:0] tage_rdata;
+  tage_wr_t                                               tage_wr;
+  use_alt_upd_t  [ RETIRE_LANES-1:0]                      use_alt_upd;
+  ittage_resp_t                                           ittage_resp;
+  ittage_rd_t                                             ittage_rd;
+  ittage_ctrl_t  [ITTAGE_TABLES-1:0]                      ittage_rdata;
+  ittage_wr_t                                             ittage_wr;
+  logic          [  NUM_THREADS-1:0]                      write_two;
+  hist_ckpt_t    [  NUM_THREADS-1:0]                      hist;
+  logic                                                   hist_s0_valid;
+  tid_t                                                   hist_s0_tid;
+  block_pred_t                                            hist_s0_pred;
+  logic                                                   hist_override_valid;
+  tid_t                                                   hist_override_tid;
+  hist_ckpt_t                                             hist_override_ckpt;
+  block_pred_t                                            hist_override_pred;
+  repair_t       [  NUM_THREADS-1:0]                      repair;
+  logic                                                   ras_s2_valid;
+  tid_t                                                   ras_s2_tid;
+  ctx_t                                                   ras_s2_ctx;
+  window_t                                                ras_s2_window;
+  block_pred_t                                            ras_s2_pred;
+  ras_pred_t                                              ras_pred;
+  ras_ckpt_t     [  NUM_THREADS-1:0]                      ras_ckpt;
+  logic          [  NUM_THREADS-1:0][     RAS_QPTR_W-1:0] ras_live;
+  ftq_wr_t                                                ftq_wr;
+  train_rec_t    [ RETIRE_LANES-1:0]                      train_rec;
+  err_t                                                   err_ftq;
+  err_t                                                   err_train;
+  events_t       [  NUM_THREADS-1:0]                      events_pipe;
+  events_t       [  NUM_THREADS-1:0]                      events_ftq;
+  events_t       [  NUM_THREADS-1:0]                      events_train;
+  events_t       [  NUM_THREADS-1:0]                      events_arb;
+  events_t       [  NUM_THREADS-1:0]                      events;
+
+  // Pre-computation path
+  snoop_t        [  SNOOP_LANES-1:0]                      snoop_in;
+  pcl_rsp_t                                               pcl_rsp_in;
+  pcl_req_t                                               pcl_req;
+  snoop_chk_t    [  SNOOP_LANES-1:0]                      snoop_chk;
+  asid_t         [  NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] asid_map;
+  l2j_rec_t      [ RETIRE_LANES-1:0]                      l2j_rec;
+  pbt_conf_upd_t [ RETIRE_LANES-1:0]                      conf_upd;
+  launch_rec_t   [  SNOOP_LANES-1:0]                      launch;
+  dep_rd_req_t                                            dep_rd_req;
+  dep_link_t     [     DEP_WAYS-1:0]                      dep_rd_set;
+  logic                                                   dep_idle;
+  logic          [  NUM_THREADS-1:0][                2:0] snoop_drops;
+  logic                                                   pce_idle;
+  logic                                                   pcl_idle;
+  pce_complete_t                                          pce_complete;
+  chain_info_t   [       CHAINS-1:0]                      chain_info;
+  logic          [       CHAINS-1:0]                      chain_end;
+  logic          [  NUM_THREADS-1:0]                      scrub_valid;
+  logic          [  NUM_THREADS-1:0][                1:0] scrub_quarter;
+  pce_s1_req_t                                            pce_s1_req;
+  pce_s2_resp_t                                           pce_s2_resp;
+  pce_s2_push_t                                           pce_s2_push;
+  logic                                                   pce_s2_wait;
+  logic          [  NUM_THREADS-1:0]                      nowait;
+  logic          [  NUM_THREADS-1:0]                      waiting;
+  err_t                                                   err_pce;
+  events_t       [  NUM_THREADS-1:0]                      events_pce;
+  events_t       [  NUM_THREADS-1:0]                      events_corr;
 
   // Bundle port signals
   always_comb begin
@@ -210,6 +237,22 @@ module chj_bpu_top
       retire_in[lane].target = i_retire_target[lane];
       retire_in[lane].block_end = i_retire_block_end[lane];
     end
+
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      snoop_in[lane].valid = i_snoop_valid[lane];
+      snoop_in[lane].tid = i_snoop_tid[lane];
+      snoop_in[lane].fsn = i_snoop_fsn[lane];
+      snoop_in[lane].pc = i_snoop_pc[lane];
+      snoop_in[lane].addr = i_snoop_addr[lane];
+      snoop_in[lane].imm = i_snoop_imm[lane];
+      snoop_in[lane].size = i_snoop_size[lane];
+      snoop_in[lane].value = i_snoop_value[lane];
+    end
+
+    pcl_rsp_in.valid = i_pcl_rsp_valid;
+    pcl_rsp_in.tag = i_pcl_rsp_tag;
+    pcl_rsp_in.status = i_pcl_rsp_status;
+    pcl_rsp_in.data = i_pcl_rsp_data;
   end
 
   // Isolation, modes and walker
@@ -226,12 +269,13 @@ module chj_bpu_top
       .i_ftq_empty      (ftq_empty),
       .i_pipe_inflight  (pipe_inflight),
       .i_train_idle     (train_idle),
-      .i_pcl_idle       (1'b1),
+      .i_pcl_idle       (pcl_idle),
       .o_mode           (mode),
       .o_walk           (walk),
       .o_pred_enable    (pred_enable),
       .o_walk_charge    (walk_charge),
       .o_thread_ctx     (thread_ctx),
+      .o_asid_map       (asid_map),
       .o_epoch          (epoch),
       .o_ex_redirect_cid(ex_redirect_cid),
       .o_ex_ctx_change  (ex_redirect_ctx_change),
@@ -245,6 +289,7 @@ module chj_bpu_top
       .i_mode             (mode),
       .i_started          (started),
       .i_recovering       (recovering),
+      .i_waiting          (waiting),
       .i_pipe_inflight    (pipe_inflight),
       .i_ftq_occupancy    (ftq_occupancy),
       .i_pred_enable      (pred_enable),
@@ -297,6 +342,11 @@ module chj_bpu_top
       .o_ras_pred           (ras_s2_pred),
       .i_ras_pred           (ras_pred),
       .i_ras_ckpt           (ras_ckpt),
+      .o_pce_s1_req         (pce_s1_req),
+      .i_pce_s2_resp        (pce_s2_resp),
+      .o_pce_s2_push        (pce_s2_push),
+      .o_s2_wait            (pce_s2_wait),
+      .i_nowait             (nowait),
       .o_ftq_wr             (ftq_wr),
       .o_started            (started),
       .o_recovering         (recovering),
@@ -393,6 +443,7 @@ module chj_bpu_top
       .i_mode             (mode),
       .i_wr               (ftq_wr),
       .o_tail_fsn         (ftq_tail_fsn),
+      .o_head_fsn         (ftq_head_fsn),
       .o_occupancy        (ftq_occupancy),
       .o_empty            (ftq_empty),
       .i_pd_redirect      (pd_redirect_in),
@@ -404,6 +455,8 @@ module chj_bpu_top
       .o_repair           (repair),
       .i_retire           (retire_in),
       .o_train_rec        (train_rec),
+      .i_snoop            (snoop_in),
+      .o_snoop_chk        (snoop_chk),
       .i_cache_grant_valid(cache_grant_valid),
       .i_cache_grant_tid  (cache_grant_tid),
       .o_cache_ready      (cache_ready),
@@ -438,13 +491,97 @@ module chj_bpu_top
       .o_use_alt_upd  (use_alt_upd),
       .o_ittage_rd    (ittage_rd),
       .i_ittage_rdata (ittage_rdata),
-      .o_ittage_wr    (ittage_wr)
+      .o_ittage_wr    (ittage_wr),
+      .o_l2j_rec      (l2j_rec),
+      .o_conf_upd     (conf_upd)
+  );
+
+  // Dependence predictor
+  chj_dep_pred u_dep_pred (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_mode       (mode),
+      .i_ctrl       (ctrl),
+      .i_redirect_pd(redirect_pd),
+      .i_redirect_ex(redirect_ex),
+      .i_head_fsn   (ftq_head_fsn),
+      .i_tail_fsn   (ftq_tail_fsn),
+      .i_walk       (walk),
+      .i_snoop      (snoop_in),
+      .i_snoop_chk  (snoop_chk),
+      .i_l2j_rec    (l2j_rec),
+      .o_launch     (launch),
+      .i_rd_req     (dep_rd_req),
+      .o_rd_set     (dep_rd_set),
+      .o_idle       (dep_idle),
+      .o_snoop_drops(snoop_drops)
+  );
+
+  // Pre-computation engine
+  chj_pce u_pce (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_mode         (mode),
+      .i_ctrl         (ctrl),
+      .i_redirect_pd  (redirect_pd),
+      .i_redirect_ex  (redirect_ex),
+      .i_head_fsn     (ftq_head_fsn),
+      .i_tail_fsn     (ftq_tail_fsn),
+      .i_walk         (walk),
+      .i_launch       (launch),
+      .o_rd_req       (dep_rd_req),
+      .i_rd_set       (dep_rd_set),
+      .i_asid_map     (asid_map),
+      .i_snoop_drops  (snoop_drops),
+      .o_pcl_req_valid(o_pcl_req_valid),
+      .i_pcl_req_ready(i_pcl_req_ready),
+      .o_pcl_req      (pcl_req),
+      .i_pcl_rsp      (pcl_rsp_in),
+      .o_complete     (pce_complete),
+      .o_chain_info   (chain_info),
+      .o_chain_end    (chain_end),
+      .i_scrub_valid  (scrub_valid),
+      .i_scrub_quarter(scrub_quarter),
+      .o_idle         (pce_idle),
+      .o_err          (err_pce),
+      .o_events       (events_pce)
+  );
+
+  // The engine's idle flag covers its P2 stage, the predictor's covers P1
+  assign pcl_idle = pce_idle && dep_idle;
+
+  // Correspondence of results and predictions
+  chj_corr u_corr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_mode         (mode),
+      .i_ctrl         (ctrl),
+      .i_redirect_pd  (redirect_pd),
+      .i_redirect_ex  (redirect_ex),
+      .i_head_fsn     (ftq_head_fsn),
+      .i_tail_fsn     (ftq_tail_fsn),
+      .i_walk         (walk),
+      .i_s1_req       (pce_s1_req),
+      .o_s2_resp      (pce_s2_resp),
+      .i_s2_push      (pce_s2_push),
+      .i_s2_wait      (pce_s2_wait),
+      .i_grant        (grant),
+      .o_nowait       (nowait),
+      .o_waiting      (waiting),
+      .i_complete     (pce_complete),
+      .i_chain_info   (chain_info),
+      .i_chain_end    (chain_end),
+      .i_conf_upd     (conf_upd),
+      .o_scrub_valid  (scrub_valid),
+      .o_scrub_quarter(scrub_quarter),
+      .o_events       (events_corr)
   );
 
   // Registers and counters
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      events[t] = events_pipe[t] | events_ftq[t] | events_train[t] | events_arb[t];
+      events[t] = events_pipe[t] | events_ftq[t] | events_train[t] | events_arb[t]
+          | events_pce[t] | events_corr[t];
     end
   end
 
@@ -466,7 +603,7 @@ module chj_bpu_top
       .o_flush_sel  (flush_sel),
       .o_flush_asid (flush_asid),
       .i_status     (status),
-      .i_err        (err_ftq | err_train),
+      .i_err        (err_ftq | err_train | err_pce),
       .i_events     (events)
   );
 
@@ -480,12 +617,11 @@ module chj_bpu_top
   assign o_fetch_end_type = fetch_req.end_type;
   assign o_fetch_next_pc = fetch_req.next_pc;
 
-  // Pre-computation port idle until the engine is integrated
-  assign o_pcl_req_valid = 1'b0;
-  assign o_pcl_req_tag = '0;
-  assign o_pcl_req_tid = '0;
-  assign o_pcl_req_priv = '0;
-  assign o_pcl_req_asid = '0;
-  assign o_pcl_req_addr = '0;
+  // Pre-computation port fields
+  assign o_pcl_req_tag = pcl_req.tag;
+  assign o_pcl_req_tid = pcl_req.tid;
+  assign o_pcl_req_priv = pcl_req.priv;
+  assign o_pcl_req_asid = pcl_req.asid;
+  assign o_pcl_req_addr = pcl_req.addr;
 
 endmodule

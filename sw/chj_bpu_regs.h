@@ -117,7 +117,8 @@
 #define CHJ_BPU_CNT_ERRORS          25u
 #define CHJ_BPU_CNT_PCL_RSP_DROPPED 26u
 #define CHJ_BPU_CNT_PRED_SLOTS      27u
-#define CHJ_BPU_CNT_COUNT           28u
+#define CHJ_BPU_CNT_PCE_WAIT        28u
+#define CHJ_BPU_CNT_COUNT           29u
 #define CHJ_BPU_CNT_WINDOW          32u
 
 #endif

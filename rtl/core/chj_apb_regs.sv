@@ -34,6 +34,7 @@ module chj_apb_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h100;
 
   // Counter window: 32 words per thread, the first EVENTS of them implemented
+  // The events end with pce_wait at index 28, so counters 29 to 31 read 0.
   localparam int COUNTER_W = 32;
   localparam int COUNTER_IDX_W = $clog2(COUNTERS_PER_THREAD);
   localparam int COUNTER_WINDOW_W = $clog2(NUM_THREADS * COUNTERS_PER_THREAD * 4);

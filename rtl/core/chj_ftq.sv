@@ -10,6 +10,7 @@ module chj_ftq
     // s2 write and pointers seen by prediction
     input  ftq_wr_t                    i_wr,
     output fsn_t     [NUM_THREADS-1:0] o_tail_fsn,
+    output fsn_t     [NUM_THREADS-1:0] o_head_fsn,
     output ftq_cnt_t [NUM_THREADS-1:0] o_occupancy,
     output logic                       o_empty,
 
@@ -25,6 +26,10 @@ module chj_ftq
     // Retire and training records
     input  retire_t    [RETIRE_LANES-1:0] i_retire,
     output train_rec_t [RETIRE_LANES-1:0] o_train_rec,
+
+    // Load snoop check
+    input  snoop_t     [SNOOP_LANES-1:0] i_snoop,
+    output snoop_chk_t [SNOOP_LANES-1:0] o_snoop_chk,
 
     // Instruction cache issue
     input  logic                         i_cache_grant_valid,
@@ -133,6 +138,7 @@ module chj_ftq
   logic         [   FTQ_DEPTH-1:0]                   entry_redirected_r;
   trunc_end_t   [   FTQ_DEPTH-1:0]                   entry_trunc_r;
   logic         [   FTQ_DEPTH-1:0]                   entry_push_r;
+  ctx_t         [   FTQ_DEPTH-1:0]                   entry_ctx_r;
 
   // Truncations waiting one cycle for the entry flops, and the views that bypass them
   logic         [ NUM_THREADS-1:0]                   trunc_pend_r;
@@ -214,7 +220,12 @@ module chj_ftq
   logic         [ NUM_THREADS-1:0]                   repair_taken_r;
   pc_t          [ NUM_THREADS-1:0]                   repair_pc_r;
 
-  // Inputs dropped in single mode and errors, up to four per cycle
+  // Snoop positions against the redirect of their thread
+  logic         [ SNOOP_LANES-1:0]                   snoop_enable;
+  logic         [ SNOOP_LANES-1:0]                   snoop_inflight;
+  logic         [ SNOOP_LANES-1:0]                   snoop_dropped;
+
+  // Inputs dropped in single mode and errors, up to six and four per cycle
   logic         [             2:0]                   dropped_count;
   logic         [ NUM_THREADS-1:0][             2:0] error_count;
 
@@ -320,6 +331,7 @@ module chj_ftq
   end
 
   assign o_tail_fsn  = tail;
+  assign o_head_fsn  = head;
   assign o_occupancy = occupancy;
   assign o_empty     = occupancy[0] == '0 && occupancy[1] == '0;
 
@@ -380,6 +392,50 @@ module chj_ftq
       if (trunc_pend_r[t]) begin
         entry_trunc_r[trunc_pend_entry_r[t]] <= trunc_pend_end_r[t];
       end
+    end
+  end
+
+  // Keep the context of every written block for the snoops of its loads
+  // An entry is read only while its block is in flight, so the flops need no reset.
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      entry_ctx_r[wr_entry] <= i_wr.meta.ctx;
+    end
+  end
+
+  // Check each snoop against the pointers and this cycle's accepted redirects
+  // The positions are compared with both redirect inputs from the head registers, so only the
+  // final select waits for the range checks. A start or a context change drops every snoop of
+  // its thread, a mispredict those after its slot and a replay those at or after it.
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      tid_t  tid;
+      slot_t slot;
+      fsn_t  position;
+      fsn_t  pd_position;
+      fsn_t  ex_position;
+      logic  pd_after;
+      logic  ex_after;
+      logic  ex_at_after;
+      tid = i_snoop[l].tid;
+      slot = pc_slot(i_snoop[l].pc);
+      position = i_snoop[l].fsn - head[tid];
+      pd_position = i_pd_redirect.fsn - head[tid];
+      ex_position = i_ex_redirect.fsn - head[tid];
+      pd_after = position > pd_position || (position == pd_position && slot > i_pd_redirect.slot);
+      ex_after = position > ex_position || (position == ex_position && slot > i_ex_redirect.slot);
+      ex_at_after = position > ex_position
+          || (position == ex_position && slot >= i_ex_redirect.slot);
+
+      snoop_enable[l] = i_snoop[l].valid && thread_enable[tid];
+      snoop_inflight[l] = position < fsn_t'(tail[tid] - head[tid]);
+      snoop_dropped[l] = start[tid] || (ex_accept[tid] && i_ex_ctx_change)
+          || (mispredict[tid] && (pd_wins[tid] ? pd_after : ex_after))
+          || (replay[tid] && ex_at_after);
+
+      o_snoop_chk[l].ok = snoop_enable[l] && snoop_inflight[l] && !snoop_dropped[l];
+      o_snoop_chk[l].not_inflight = snoop_enable[l] && !snoop_inflight[l];
+      o_snoop_chk[l].ctx = entry_ctx_r[entry_index(i_mode, tid, ftq_idx_t'(i_snoop[l].fsn))];
     end
   end
 
@@ -698,6 +754,9 @@ module chj_ftq
       dropped_count = dropped_count + 3'(i_ex_redirect.valid && i_ex_redirect.tid != '0);
       for (int lane = 0; lane < RETIRE_LANES; lane++) begin
         dropped_count = dropped_count + 3'(i_retire[lane].valid && i_retire[lane].tid != '0);
+      end
+      for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+        dropped_count = dropped_count + 3'(i_snoop[lane].valid && i_snoop[lane].tid != '0);
       end
     end
   end

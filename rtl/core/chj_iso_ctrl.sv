@@ -3,40 +3,41 @@
 module chj_iso_ctrl
   import chj_bpu_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    // Only mode_req is used until the pre-computation engine is built.
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    // Only mode_req is read here, the pre-computation fields go to their own units.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctrl_t                               i_ctrl,
+    input  ctrl_t                                               i_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                i_mode_write,
+    input  logic                                                i_mode_write,
     // Flush commands and selective walks are not built in this version, and
     // the register block rejects every flush write, so these stay unread.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                i_flush_valid,
-    input  flush_sel_t                          i_flush_sel,
-    input  asid_t                               i_flush_asid,
+    input  logic                                                i_flush_valid,
+    input  flush_sel_t                                          i_flush_sel,
+    input  asid_t                                               i_flush_asid,
     /* verilator lint_on UNUSEDSIGNAL */
     // The map lookup needs thread, kind, privilege and ASID of the port
     // redirect, and the context update needs thread and context of the
     // accepted one. Their other fields belong to the queue.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_in_t                        i_ex_redirect,
-    input  redirect_t                           i_redirect_ex,
+    input  redirect_in_t                                        i_ex_redirect,
+    input  redirect_t                                           i_redirect_ex,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                i_ftq_empty,
-    input  logic         [NUM_THREADS-1:0][1:0] i_pipe_inflight,
-    input  logic                                i_train_idle,
-    input  logic                                i_pcl_idle,
-    output mode_e                               o_mode,
-    output walk_t                               o_walk,
-    output logic         [NUM_THREADS-1:0]      o_pred_enable,
-    output logic         [NUM_THREADS-1:0]      o_walk_charge,
-    output ctx_t         [NUM_THREADS-1:0]      o_thread_ctx,
-    output epoch_t       [NUM_THREADS-1:0]      o_epoch,
-    output cid_t                                o_ex_redirect_cid,
-    output logic                                o_ex_ctx_change,
-    output status_t                             o_status
+    input  logic                                                i_ftq_empty,
+    input  logic         [NUM_THREADS-1:0][                1:0] i_pipe_inflight,
+    input  logic                                                i_train_idle,
+    input  logic                                                i_pcl_idle,
+    output mode_e                                               o_mode,
+    output walk_t                                               o_walk,
+    output logic         [NUM_THREADS-1:0]                      o_pred_enable,
+    output logic         [NUM_THREADS-1:0]                      o_walk_charge,
+    output ctx_t         [NUM_THREADS-1:0]                      o_thread_ctx,
+    output asid_t        [NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] o_asid_map,
+    output epoch_t       [NUM_THREADS-1:0]                      o_epoch,
+    output cid_t                                                o_ex_redirect_cid,
+    output logic                                                o_ex_ctx_change,
+    output status_t                                             o_status
 );
 
   typedef enum logic [1:0] {
@@ -222,6 +223,10 @@ module chj_iso_ctrl
       map_asid_r[lookup_tid][lookup_cid] <= i_ex_redirect.asid;
     end
   end
+
+  // Give the engine the ASID of each context ID
+  // An entry is read only for the context of a snooped block, which a redirect mapped first.
+  assign o_asid_map = map_asid_r;
 
   // Track the context of each thread
   always_ff @(posedge clk) begin

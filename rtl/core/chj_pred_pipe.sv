@@ -18,9 +18,8 @@ module chj_pred_pipe
     // verilator lint_off UNUSEDSIGNAL
     // The walk is only checked, because the arbiter grants nothing while it runs.
     input  walk_t                               i_walk,
-    // The tails are kept on the port for the correspondence unit, which is not built yet.
-    input  fsn_t         [NUM_THREADS-1:0]      i_tail_fsn,
     // verilator lint_on UNUSEDSIGNAL
+    input  fsn_t         [NUM_THREADS-1:0]      i_tail_fsn,
     output pc_t                                 o_l0_lookup_pc,
     output ctx_t                                o_l0_lookup_ctx,
     input  l0_resp_t                            i_l0_resp,
@@ -47,6 +46,12 @@ module chj_pred_pipe
     output block_pred_t                         o_ras_pred,
     input  ras_pred_t                           i_ras_pred,
     input  ras_ckpt_t    [NUM_THREADS-1:0]      i_ras_ckpt,
+    // Correspondence unit
+    output pce_s1_req_t                         o_pce_s1_req,
+    input  pce_s2_resp_t                        i_pce_s2_resp,
+    output pce_s2_push_t                        o_pce_s2_push,
+    output logic                                o_s2_wait,
+    input  logic         [NUM_THREADS-1:0]      i_nowait,
     output ftq_wr_t                             o_ftq_wr,
     output logic         [NUM_THREADS-1:0]      o_started,
     output logic         [NUM_THREADS-1:0]      o_recovering,
@@ -70,6 +75,7 @@ module chj_pred_pipe
   logic                            s1_l0_hit_r;
   logic          [   L0_IDX_W-1:0] s1_l0_idx_r;
   hist_ckpt_t                      s1_hist_r;
+  logic                            s1_nowait_r;
 
   // Stage s2
   logic                            s2_valid_r;
@@ -86,6 +92,9 @@ module chj_pred_pipe
   hist_ckpt_t                      s2_hist_r;
   tage_resp_t                      s2_tage_r;
   ittage_resp_t                    s2_ittage_r;
+  logic                            s2_nowait_r;
+  logic                            s2_cand_valid_r;
+  slot_t                           s2_cand_slot_r;
 
   // Redirects
   logic                            pd_redirect_take;
@@ -101,6 +110,10 @@ module chj_pred_pipe
   ctx_t                            s0_ctx;
   window_t                         s0_window_next;
   block_pred_t                     s0_pred;
+
+  // Stage s1 candidate jalr
+  logic                            s1_cand_valid;
+  slot_t                           s1_cand_slot;
 
   // Stage s2 result
   window_t                         s2_window;
@@ -119,8 +132,12 @@ module chj_pred_pipe
   logic          [   BR_SLOTS-1:0] s2_cond_dir;
   ckpt_t                           s2_ckpt;
   logic                            s2_live;
+  logic                            s2_ends_at_cand;
+  logic                            s2_wait;
+  logic                            s2_write;
   logic                            override;
   logic          [NUM_THREADS-1:0] override_hit;
+  logic          [NUM_THREADS-1:0] wait_hit;
   logic          [NUM_THREADS-1:0] squash;
 
   // Take the redirects that move the PC
@@ -175,6 +192,30 @@ module chj_pred_pipe
     o_pred_req.hist = i_hist[s0_tid];
   end
 
+  // Find the jalr that can end the s1 block
+  // Only the first unconditional hit of the sort can end the block, so it is the one candidate.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    s1_cand_valid = 1'b0;
+    s1_cand_slot = '0;
+    for (int i = 0; i < BTB_WAYS; i++) begin
+      if (i_btb_resp.hits[i].valid && br_is_taken_type(i_btb_resp.hits[i].br_type) && !found) begin
+        found = 1'b1;
+        s1_cand_valid = i_btb_resp.hits[i].br_type inside {BR_JALR, BR_ICALL};
+        s1_cand_slot = i_btb_resp.hits[i].slot;
+      end
+    end
+  end
+
+  always_comb begin
+    o_pce_s1_req.valid = s1_valid_r && s1_cand_valid;
+    o_pce_s1_req.tid = s1_tid_r;
+    o_pce_s1_req.ctx = s1_ctx_r;
+    o_pce_s1_req.start_pc = s1_pc_r;
+    o_pce_s1_req.jalr_slot = s1_cand_slot;
+  end
+
   // Stage s2 address arithmetic
   assign s2_window = pc_window(s2_pc_r);
   assign s2_window_next = s2_window + window_t'(1);
@@ -198,16 +239,21 @@ module chj_pred_pipe
   always_comb begin
     logic ras_match;
     logic ittage_match;
+    logic pce_match;
     ras_match = i_ras_pred.pc == s2_pred_r.next_pc;
     ittage_match = s2_ittage_r.target == s2_pred_r.next_pc;
+    pce_match = i_pce_s2_resp.target == s2_pred_r.next_pc;
     for (int i = 0; i < BTB_WAYS; i++) begin
       s2_sequential_match[i] = s2_sequential_pc[i] == s2_pred_r.next_pc;
       s2_target_match[i] = s2_hits_r[i].target == s2_pred_r.next_pc;
       if (s2_hits_r[i].br_type == BR_RET && i_ras_pred.valid) begin
         s2_target_match[i] = ras_match;
-      end else if (s2_hits_r[i].br_type inside {BR_JALR, BR_ICALL}
-          && s2_ittage_r.meta.provider_valid) begin
-        s2_target_match[i] = ittage_match;
+      end else if (s2_hits_r[i].br_type inside {BR_JALR, BR_ICALL}) begin
+        if (i_pce_s2_resp.used) begin
+          s2_target_match[i] = pce_match;
+        end else if (s2_ittage_r.meta.provider_valid) begin
+          s2_target_match[i] = ittage_match;
+        end
       end
     end
   end
@@ -234,12 +280,16 @@ module chj_pred_pipe
     direction = 1'b0;
     for (int i = 0; i < BTB_WAYS; i++) begin
       // Choose the target source by branch type
+      // A jalr that ends the block is the s1 candidate, so a used result belongs to it.
       target = s2_hits_r[i].target;
       if (s2_hits_r[i].br_type == BR_RET && i_ras_pred.valid) begin
         target = i_ras_pred.pc;
-      end else if (s2_hits_r[i].br_type inside {BR_JALR, BR_ICALL}
-          && s2_ittage_r.meta.provider_valid) begin
-        target = s2_ittage_r.target;
+      end else if (s2_hits_r[i].br_type inside {BR_JALR, BR_ICALL}) begin
+        if (i_pce_s2_resp.used) begin
+          target = i_pce_s2_resp.target;
+        end else if (s2_ittage_r.meta.provider_valid) begin
+          target = s2_ittage_r.target;
+        end
       end
 
       if (s2_hits_r[i].valid && !block_ended) begin
@@ -296,13 +346,20 @@ module chj_pred_pipe
     s2_pred_fields.next_pc = '0;
   end
 
-  assign s2_live  = s2_valid_r && !redirect_hit[s2_tid_r];
-  assign override = s2_live && (s2_final_fields != s2_pred_fields || !s2_next_match);
+  // Squash a block that waits for a chain, and write or override with every other live block
+  assign s2_live = s2_valid_r && !redirect_hit[s2_tid_r];
+  assign s2_ends_at_cand = s2_cand_valid_r && s2_final.end_type inside {BR_JALR, BR_ICALL}
+      && s2_final.end_slot == s2_cand_slot_r;
+  assign s2_wait = s2_live && i_pce_s2_resp.wait_req && !s2_nowait_r && s2_ends_at_cand;
+  assign s2_write = s2_live && !s2_wait;
+  assign override = s2_write && (s2_final_fields != s2_pred_fields || !s2_next_match);
+  assign o_s2_wait = s2_wait;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       override_hit[t] = override && s2_tid_r == tid_t'(t);
-      squash[t] = redirect_hit[t] || override_hit[t];
+      wait_hit[t] = s2_wait && s2_tid_r == tid_t'(t);
+      squash[t] = redirect_hit[t] || override_hit[t] || wait_hit[t];
     end
   end
 
@@ -317,16 +374,17 @@ module chj_pred_pipe
   end
 
   // Update the history from s0, or reload it on an override
+  // A waiting block reloads its checkpoint with nothing applied.
   assign o_hist_s0_valid = s0_valid && !squash[s0_tid];
   assign o_hist_s0_tid = s0_tid;
   assign o_hist_s0_pred = s0_pred;
-  assign o_hist_override_valid = override;
+  assign o_hist_override_valid = override || s2_wait;
   assign o_hist_override_tid = s2_tid_r;
   assign o_hist_override_ckpt = s2_hist_r;
-  assign o_hist_override_pred = s2_final;
+  assign o_hist_override_pred = s2_wait ? '0 : s2_final;
 
   // Move the return stack with every block written
-  assign o_ras_valid = s2_live;
+  assign o_ras_valid = s2_write;
   assign o_ras_tid = s2_tid_r;
   assign o_ras_ctx = s2_ctx_r;
   assign o_ras_window = s2_window;
@@ -347,10 +405,20 @@ module chj_pred_pipe
     s2_ckpt.ras  = i_ras_ckpt[s2_tid_r];
   end
 
+  // Push the written block into the POT
+  always_comb begin
+    o_pce_s2_push.valid = s2_write;
+    o_pce_s2_push.tid = s2_tid_r;
+    o_pce_s2_push.ctx = s2_ctx_r;
+    o_pce_s2_push.fsn = i_tail_fsn[s2_tid_r];
+    o_pce_s2_push.start_pc = s2_pc_r;
+    o_pce_s2_push.end_slot = s2_final.end_slot;
+  end
+
   // Write the block into the queue
   always_comb begin
     o_ftq_wr = '0;
-    o_ftq_wr.valid = s2_live;
+    o_ftq_wr.valid = s2_write;
     o_ftq_wr.tid = s2_tid_r;
     o_ftq_wr.req.start_pc = s2_pc_r;
     o_ftq_wr.req.pred = s2_final;
@@ -366,10 +434,18 @@ module chj_pred_pipe
     o_ftq_wr.meta.cond_dir = s2_cond_dir;
     o_ftq_wr.meta.tage = s2_tage_r.meta;
     o_ftq_wr.meta.ittage = s2_ittage_r.meta;
+    if (s2_ends_at_cand) begin
+      o_ftq_wr.meta.pce.usable = i_pce_s2_resp.usable;
+      o_ftq_wr.meta.pce.used = i_pce_s2_resp.used;
+      o_ftq_wr.meta.pce.lookahead = i_pce_s2_resp.lookahead;
+      o_ftq_wr.meta.pce.pbt_idx = i_pce_s2_resp.pbt_idx;
+      o_ftq_wr.meta.pce.target = i_pce_s2_resp.target;
+    end
   end
 
   // Thread state
-  // A redirect wins over an override, and both win over the s0 block, which they squash.
+  // A redirect wins over an override or a wait, and both win over the s0 block, which they
+  // squash. A waiting block predicts again from its own start PC.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started_r <= '0;
@@ -385,6 +461,8 @@ module chj_pred_pipe
           pc_r[t] <= redirect_pc[t];
         end else if (override_hit[t]) begin
           pc_r[t] <= s2_final.next_pc;
+        end else if (wait_hit[t]) begin
+          pc_r[t] <= s2_pc_r;
         end else if (s0_valid && s0_tid == tid_t'(t)) begin
           pc_r[t] <= s0_pred.next_pc;
         end
@@ -416,6 +494,7 @@ module chj_pred_pipe
       s1_l0_hit_r <= i_l0_resp.hit;
       s1_l0_idx_r <= i_l0_resp.idx;
       s1_hist_r <= i_hist[s0_tid];
+      s1_nowait_r <= i_nowait[s0_tid];
     end
     if (s1_valid_r) begin
       s2_ctx_r <= s1_ctx_r;
@@ -430,6 +509,9 @@ module chj_pred_pipe
       s2_hist_r <= s1_hist_r;
       s2_tage_r <= i_tage_resp;
       s2_ittage_r <= i_ittage_resp;
+      s2_nowait_r <= s1_nowait_r;
+      s2_cand_valid_r <= s1_cand_valid;
+      s2_cand_slot_r <= s1_cand_slot;
     end
   end
 
@@ -442,8 +524,8 @@ module chj_pred_pipe
       o_inflight[t] = 2'(s1_valid_r && s1_tid_r == tid_t'(t))
           + 2'(s2_valid_r && s2_tid_r == tid_t'(t));
       o_events[t] = '0;
-      o_events[t].blocks = 2'(s2_live && s2_tid_r == tid_t'(t));
-      o_events[t].l0_hits = 2'(s2_live && s2_l0_hit_r && s2_tid_r == tid_t'(t));
+      o_events[t].blocks = 2'(s2_write && s2_tid_r == tid_t'(t));
+      o_events[t].l0_hits = 2'(s2_write && s2_l0_hit_r && s2_tid_r == tid_t'(t));
       o_events[t].overrides = 2'(override_hit[t]);
     end
   end
@@ -468,7 +550,20 @@ module chj_pred_pipe
       !o_ftq_wr.valid || (s2_valid_r && !redirect_hit[s2_tid_r]));
   a_override_compare :
   assert property (@(posedge clk) disable iff (!rst_n)
-      override == (s2_live && s2_final != s2_pred_r));
+      override == (s2_write && s2_final != s2_pred_r));
+  a_wait_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_s2_wait || !(o_ftq_wr.valid || o_l0_wr.valid || o_ras_valid || o_pce_s2_push.valid));
+  a_wait_unmarked_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_s2_wait || (!s2_nowait_r && s2_final.end_slot == s2_cand_slot_r
+          && s2_final.end_type inside {BR_JALR, BR_ICALL}));
+  a_used_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(o_ftq_wr.valid && o_ftq_wr.meta.pce.used)
+      || o_ftq_wr.req.pred.next_pc == i_pce_s2_resp.target);
+  a_push_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) o_pce_s2_push.valid == o_ftq_wr.valid);
   a_hist_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(o_hist_s0_valid && o_hist_override_valid && o_hist_s0_tid == o_hist_override_tid));
@@ -526,6 +621,9 @@ module chj_pred_pipe
         o_hist_s0_valid,
         o_hist_override_valid,
         o_ras_valid,
+        o_s2_wait,
+        o_pce_s1_req.valid,
+        o_pce_s2_push.valid,
         o_pred_req.valid,
         o_started,
         o_recovering,

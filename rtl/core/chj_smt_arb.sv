@@ -8,6 +8,7 @@ module chj_smt_arb
     input  mode_e                                         i_mode,
     input  logic        [NUM_THREADS-1:0]                 i_started,
     input  logic        [NUM_THREADS-1:0]                 i_recovering,
+    input  logic        [NUM_THREADS-1:0]                 i_waiting,
     input  logic        [NUM_THREADS-1:0][           1:0] i_pipe_inflight,
     input  ftq_cnt_t    [NUM_THREADS-1:0]                 i_ftq_occupancy,
     input  logic        [NUM_THREADS-1:0]                 i_pred_enable,
@@ -77,7 +78,7 @@ module chj_smt_arb
       ras_room[t] = ras_sum_t'(i_ras_live[t]) + ras_sum_t'(i_pipe_inflight[t])
           <= ras_sum_t'(RAS_PUSH_LIMIT);
       ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t]
-          && ras_room[t];
+          && !i_waiting[t] && ras_room[t];
       pred_ok[t] = ready_but_share[t] && below_share[t] && !walking;
       close[t] = considered[t] && (pred_ok[t] || i_write_request[t])
           && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
@@ -203,6 +204,9 @@ module chj_smt_arb
   a_pred_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_grant.pred_valid || pred_ok[o_grant.pred_tid]);
+  a_no_grant_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_grant.pred_valid || !i_waiting[o_grant.pred_tid]);
   a_write_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_grant.write_valid || write_ok[o_grant.write_tid]);

@@ -3,33 +3,35 @@
 module chj_train
   import chj_bpu_pkg::*;
 (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  mode_e                                             i_mode,
-    // The queue fills in the record fields that training does not read
-    // (pre-computation metadata other than the used flag).
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  mode_e                                              i_mode,
+    // The queue fills in record fields that training does not read (the return-stack push flag,
+    // the pre-computation lookahead flag).
     /* verilator lint_off UNUSEDSIGNAL */
-    input  train_rec_t   [ RETIRE_LANES-1:0]                  i_rec,
-    input  redirect_t                                         i_redirect_ex,
-    input  walk_t                                             i_walk,
-    input  slot_grant_t                                       i_grant,
+    input  train_rec_t    [ RETIRE_LANES-1:0]                  i_rec,
+    input  redirect_t                                          i_redirect_ex,
+    input  walk_t                                              i_walk,
+    input  slot_grant_t                                        i_grant,
     // Only the useful bit of an ITTAGE allocation candidate is read.
-    input  ittage_ctrl_t [ITTAGE_TABLES-1:0]                  i_ittage_rdata,
+    input  ittage_ctrl_t  [ITTAGE_TABLES-1:0]                  i_ittage_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  epoch_t       [  NUM_THREADS-1:0]                  i_epoch,
-    input  tage_entry_t  [     BR_SLOTS-1:0][TAGE_TABLES-1:0] i_tage_rdata,
-    output logic         [  NUM_THREADS-1:0]                  o_write_request,
-    output logic         [  NUM_THREADS-1:0]                  o_write_two,
-    output btb_wr_t                                           o_btb_wr,
-    output bim_wr_t                                           o_bim_wr,
-    output tage_rd_t                                          o_tage_rd,
-    output tage_wr_t                                          o_tage_wr,
-    output use_alt_upd_t [ RETIRE_LANES-1:0]                  o_use_alt_upd,
-    output ittage_rd_t                                        o_ittage_rd,
-    output ittage_wr_t                                        o_ittage_wr,
-    output logic                                              o_idle,
-    output err_t                                              o_err,
-    output events_t      [  NUM_THREADS-1:0]                  o_events
+    input  epoch_t        [  NUM_THREADS-1:0]                  i_epoch,
+    input  tage_entry_t   [     BR_SLOTS-1:0][TAGE_TABLES-1:0] i_tage_rdata,
+    output logic          [  NUM_THREADS-1:0]                  o_write_request,
+    output logic          [  NUM_THREADS-1:0]                  o_write_two,
+    output btb_wr_t                                            o_btb_wr,
+    output bim_wr_t                                            o_bim_wr,
+    output tage_rd_t                                           o_tage_rd,
+    output tage_wr_t                                           o_tage_wr,
+    output use_alt_upd_t  [ RETIRE_LANES-1:0]                  o_use_alt_upd,
+    output ittage_rd_t                                         o_ittage_rd,
+    output ittage_wr_t                                         o_ittage_wr,
+    output l2j_rec_t      [ RETIRE_LANES-1:0]                  o_l2j_rec,
+    output pbt_conf_upd_t [ RETIRE_LANES-1:0]                  o_conf_upd,
+    output logic                                               o_idle,
+    output err_t                                               o_err,
+    output events_t       [  NUM_THREADS-1:0]                  o_events
 );
 
   localparam int QUEUE_PTR_W = $clog2(UPDATE_QUEUE_DEPTH);
@@ -497,6 +499,8 @@ module chj_train
   logic                                                     ittage_shorter_free;
   logic                                                     first_pending_r;
   tid_t                                                     first_tid_r;
+  logic         [ RETIRE_LANES-1:0]                         pce_correct;
+  logic         [ RETIRE_LANES-1:0]                         pce_correct_event;
 
   // Threads covered by the walk in this cycle
   always_comb begin
@@ -774,6 +778,39 @@ module chj_train
     end
   end
 
+  // Hand the indirect jumps that train to the dependence predictor and the PBT
+  // A jump updates the PBT confidence only when its own PC indexes the entry that the block
+  // recorded, so a jump other than the block's predicted one leaves the entry alone.
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      logic      indirect;
+      pc_t       jump_pc;
+      dep_hash_t jump_hash;
+      pbt_idx_t  jump_idx;
+      indirect = lane_rec[l].valid && lane_rec[l].rec.br_type inside {BR_JALR, BR_ICALL};
+      jump_pc = {pc_window(lane_rec[l].meta.start_pc), lane_rec[l].rec.slot};
+      jump_hash = dep_hash(jump_pc);
+      jump_idx = (i_mode == MODE_PART) ? {lane_tid[l], jump_hash[PBT_IDX_W-2:0]}
+          : jump_hash[PBT_IDX_W-1:0];
+      pce_correct[l] = lane_rec[l].rec.target == lane_rec[l].meta.pce.target;
+
+      o_l2j_rec[l].valid = indirect;
+      o_l2j_rec[l].tid = lane_tid[l];
+      o_l2j_rec[l].ctx = lane_rec[l].meta.ctx;
+      o_l2j_rec[l].pc = jump_pc;
+      o_l2j_rec[l].target = lane_rec[l].rec.target;
+
+      o_conf_upd[l].valid = indirect && lane_rec[l].meta.pce.usable
+          && jump_idx == lane_rec[l].meta.pce.pbt_idx;
+      o_conf_upd[l].idx = lane_rec[l].meta.pce.pbt_idx;
+      o_conf_upd[l].tag = jump_hash[DEP_HASH_W-1:PBT_IDX_W];
+      o_conf_upd[l].ctx = lane_rec[l].meta.ctx;
+      o_conf_upd[l].correct = pce_correct[l];
+
+      pce_correct_event[l] = indirect && lane_rec[l].meta.pce.used && pce_correct[l];
+    end
+  end
+
   // Idle when nothing is queued, open or arriving
   always_comb begin
     o_idle = queue_busy == '0 && accum_busy == '0;
@@ -803,6 +840,7 @@ module chj_train
           o_events[t].ind_mispredict += {1'b0, lane_out[l].events.ind_mispredict};
           o_events[t].ret_mispredict += {1'b0, lane_out[l].events.ret_mispredict};
           o_events[t].updates_dropped += {1'b0, drop[l]};
+          o_events[t].pce_correct += {1'b0, pce_correct_event[l]};
         end
       end
     end
