@@ -174,6 +174,7 @@ module chj_bpu_top
   // Pre-computation path
   snoop_t        [  SNOOP_LANES-1:0]                      snoop_in;
   pcl_rsp_t                                               pcl_rsp_in;
+  logic                                                   pcl_req_valid;
   pcl_req_t                                               pcl_req;
   snoop_chk_t    [  SNOOP_LANES-1:0]                      snoop_chk;
   asid_t         [  NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] asid_map;
@@ -533,7 +534,7 @@ module chj_bpu_top
       .i_rd_set       (dep_rd_set),
       .i_asid_map     (asid_map),
       .i_snoop_drops  (snoop_drops),
-      .o_pcl_req_valid(o_pcl_req_valid),
+      .o_pcl_req_valid(pcl_req_valid),
       .i_pcl_req_ready(i_pcl_req_ready),
       .o_pcl_req      (pcl_req),
       .i_pcl_rsp      (pcl_rsp_in),
@@ -618,6 +619,9 @@ module chj_bpu_top
   assign o_fetch_next_pc = fetch_req.next_pc;
 
   // Pre-computation port fields
+  // The engine's request flops hold their reset values only from the first cycle after reset,
+  // so the port is gated to present nothing while reset is held.
+  assign o_pcl_req_valid = rst_n && pcl_req_valid;
   assign o_pcl_req_tag = pcl_req.tag;
   assign o_pcl_req_tid = pcl_req.tid;
   assign o_pcl_req_priv = pcl_req.priv;

@@ -217,9 +217,11 @@ module chj_smt_arb
   a_no_grant_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_grant.pred_valid || !i_waiting[o_grant.pred_tid]);
+  // The second cycle of a two-cycle slot is given without arbitration, so only the first is
+  // checked against the write rule
   a_write_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !o_grant.write_valid || write_ok[o_grant.write_tid]);
+      !o_grant.write_valid || second_r || write_ok[o_grant.write_tid]);
   a_no_grant_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       !walking || (!o_grant.pred_valid && !o_grant.write_valid));
