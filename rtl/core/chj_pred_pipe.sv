@@ -348,8 +348,10 @@ module chj_pred_pipe
 
   // Squash a block that waits for a chain, and write or override with every other live block
   assign s2_live = s2_valid_r && !redirect_hit[s2_tid_r];
-  assign s2_ends_at_cand = s2_cand_valid_r && s2_final.end_type inside {BR_JALR, BR_ICALL}
-      && s2_final.end_slot == s2_cand_slot_r;
+
+  // Only the candidate can end the block as a jalr, so its end type alone says that the block
+  // ends there, and the slot compare stays in the assertions.
+  assign s2_ends_at_cand = s2_cand_valid_r && s2_final.end_type inside {BR_JALR, BR_ICALL};
   assign s2_wait = s2_live && i_pce_s2_resp.wait_req && !s2_nowait_r && s2_ends_at_cand;
   assign s2_write = s2_live && !s2_wait;
   assign override = s2_write && (s2_final_fields != s2_pred_fields || !s2_next_match);
@@ -558,6 +560,9 @@ module chj_pred_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_s2_wait || (!s2_nowait_r && s2_final.end_slot == s2_cand_slot_r
           && s2_final.end_type inside {BR_JALR, BR_ICALL}));
+  a_jalr_end_is_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s2_live && s2_ends_at_cand) || s2_final.end_slot == s2_cand_slot_r);
   a_used_target :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(o_ftq_wr.valid && o_ftq_wr.meta.pce.used)
