@@ -45,6 +45,9 @@ module chj_corr
   localparam int POT_HALF_W = $clog2(POT_HALF);
   localparam int SHIFT_W = $clog2(POT_INSTANCES + 1);
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
+  localparam int FSN_LOW_W = $clog2(FTQ_DEPTH) + 1;
+
+  typedef logic [FSN_W-FSN_LOW_W-1:0] fsn_hi_t;
 
   typedef struct packed {
     logic valid;
@@ -52,6 +55,7 @@ module chj_corr
   } pot_inst_t;
 
   typedef pot_inst_t [POT_INSTANCES-1:0] pot_list_t;
+  typedef logic [$clog2(POT_INSTANCES)-1:0] pot_ptr_t;
 
   // One result of the s2 block as the state stands after the s1 cycle, with the first two
   // instances of its POT list as they were at the start of that cycle
@@ -67,7 +71,8 @@ module chj_corr
   logic        [POT_ENTRIES-1:0]                    pot_valid_r;
   pc_t         [POT_ENTRIES-1:0]                    pot_opc_r;
   ctx_t        [POT_ENTRIES-1:0]                    pot_ctx_r;
-  pot_list_t   [POT_ENTRIES-1:0]                    pot_list_r;
+  pot_list_t   [POT_ENTRIES-1:0]                    pot_slot_r;
+  pot_ptr_t    [POT_ENTRIES-1:0]                    pot_ptr_r;
   pot_idx_t                                         pot_rr_r;
   logic        [NUM_THREADS-1:0][   POT_HALF_W-1:0] pot_rr_part_r;
   pbt_entry_t  [PBT_ENTRIES-1:0]                    pbt_r;
@@ -109,6 +114,7 @@ module chj_corr
   slot_t       [NUM_THREADS-1:0]                    red_slot;
   fsn_t        [NUM_THREADS-1:0]                    red_base;
   fsn_t        [NUM_THREADS-1:0]                    red_span;
+  fsn_hi_t     [NUM_THREADS-1:0]                    red_base_hi_next;
 
   // Scrub and walk
   logic                                             scrub_valid;
@@ -124,7 +130,8 @@ module chj_corr
   pbt_result_t                                      comp_res;
   logic        [POT_ENTRIES-1:0]                    comp_pot_match;
   logic                                             comp_pot_hit;
-  pot_list_t                                        comp_pot_list;
+  pot_inst_t                                        comp_pot_head0;
+  pot_inst_t                                        comp_pot_head1;
   logic                                             pot_alloc;
   pot_idx_t                                         pot_alloc_idx;
   logic                                             pot_alloc_from_rr;
@@ -132,7 +139,11 @@ module chj_corr
   // POT and PBT next state
   logic        [POT_ENTRIES-1:0][POT_INSTANCES-1:0] pot_drop;
   logic        [POT_ENTRIES-1:0]                    pot_push;
-  pot_list_t   [POT_ENTRIES-1:0]                    pot_list_nxt;
+  pot_list_t   [POT_ENTRIES-1:0]                    pot_slot_nxt;
+  pot_ptr_t    [POT_ENTRIES-1:0]                    pot_ptr_nxt;
+  pot_inst_t   [POT_ENTRIES-1:0]                    pot_head0;
+  pot_inst_t   [POT_ENTRIES-1:0]                    pot_head1;
+  pot_list_t   [POT_ENTRIES-1:0]                    pot_list;
   logic        [PBT_ENTRIES-1:0][      RESULTS-1:0] pbt_mid_valid;
   logic        [PBT_ENTRIES-1:0][       CONF_W-1:0] pbt_mid_conf;
   pbt_entry_t  [PBT_ENTRIES-1:0]                    pbt_nxt;
@@ -168,11 +179,20 @@ module chj_corr
   logic        [NUM_THREADS-1:0]                    wait_end;
 
   // Position of a sequence number against a squash point. The value counts when it lies past
-  // the base and before the tail, or sits on the base itself and at_base holds.
-  function automatic logic fsn_squashed(fsn_t value, fsn_t base, fsn_t span, logic at_base);
-    fsn_t distance;
-    distance = value - base;
-    return (distance == '0) ? at_base : (distance < span);
+  // the base and before the tail, or sits on the base itself and at_base holds. The span is at
+  // most the queue depth, so the distance is formed on the low bits, and the high bits only
+  // have to equal those of the base or of the base plus one when the low subtraction borrows.
+  function automatic logic fsn_squashed(fsn_t value, fsn_t base, fsn_hi_t base_hi_next,
+                                        logic [FSN_LOW_W-1:0] span, logic at_base);
+    logic [FSN_LOW_W:0] low;
+    logic               hi_ok;
+    low = {1'b0, value[FSN_LOW_W-1:0]} - {1'b0, base[FSN_LOW_W-1:0]};
+    hi_ok = low[FSN_LOW_W] ? value[FSN_W-1:FSN_LOW_W] == base_hi_next
+                           : value[FSN_W-1:FSN_LOW_W] == base[FSN_W-1:FSN_LOW_W];
+    if (low[FSN_LOW_W-1:0] == '0) begin
+      return hi_ok && at_base;
+    end
+    return hi_ok && low[FSN_LOW_W-1:0] < span;
   endfunction
 
   // Slot test at the base block: past the slot for a mispredict, at or past it for a replay,
@@ -213,6 +233,7 @@ module chj_corr
       red_slot[t] = take_ex ? i_redirect_ex.slot : i_redirect_pd.slot;
       red_base[t] = red_start[t] ? i_head_fsn[t] : (take_ex ? i_redirect_ex.fsn : i_redirect_pd.fsn);
       red_span[t] = i_tail_fsn[t] - red_base[t];
+      red_base_hi_next[t] = red_base[t][FSN_W-1:FSN_LOW_W] + fsn_hi_t'(1);
     end
   end
 
@@ -243,12 +264,14 @@ module chj_corr
   end
 
   always_comb begin
-    comp_pot_list = '0;
+    comp_pot_head0 = '0;
+    comp_pot_head1 = '0;
     for (int p = 0; p < POT_ENTRIES; p++) begin
       comp_pot_match[p] = pot_valid_r[p] && pot_opc_r[p] == i_complete.result.opc
           && pot_ctx_r[p] == i_complete.ctx;
       if (comp_pot_match[p]) begin
-        comp_pot_list = comp_pot_list | pot_list_r[p];
+        comp_pot_head0 = comp_pot_head0 | pot_head0[p];
+        comp_pot_head1 = comp_pot_head1 | pot_head1[p];
       end
     end
     comp_pot_hit = |comp_pot_match;
@@ -278,49 +301,65 @@ module chj_corr
     end
   end
 
+  // Read each POT list in order from its newest instance
+  always_comb begin
+    for (int p = 0; p < POT_ENTRIES; p++) begin
+      for (int j = 0; j < POT_INSTANCES; j++) begin
+        pot_list[p][j] = pot_slot_r[p][pot_ptr_t'(pot_ptr_r[p]+pot_ptr_t'(j))];
+      end
+      pot_head0[p] = pot_list[p][0];
+      pot_head1[p] = pot_list[p][1];
+    end
+  end
+
   // Apply squash drops, the scrub and the s2 push to every POT list
-  // Squashed instances are always the newest ones of a list, so the survivors move up by
-  // their count.
+  // Each list is a ring whose pointer names the newest instance. Squashed instances are
+  // always the newest ones, so the pointer skips them and the older ones move up unchanged. A
+  // push writes the slot before the pointer, which held the oldest instance.
   always_comb begin
     for (int p = 0; p < POT_ENTRIES; p++) begin
       tid_t                    owner;
       logic                    at_base;
       logic      [SHIFT_W-1:0] drops;
-      pot_list_t               list;
+      pot_list_t               slots;
+      pot_ptr_t                ptr;
 
       owner = pot_ctx_r[p].tid;
       at_base = slot_squashed(pc_slot(pot_opc_r[p]), red_start[owner], 1'b0, red_slot[owner],
                               red_span[owner]);
       drops = '0;
       for (int j = 0; j < POT_INSTANCES; j++) begin
-        pot_drop[p][j] = red_pot[owner] && pot_list_r[p][j].valid &&
-            fsn_squashed(pot_list_r[p][j].fsn, red_base[owner], red_span[owner], at_base);
+        pot_drop[p][j] = red_pot[owner] && pot_slot_r[p][j].valid && fsn_squashed(
+          pot_slot_r[p][j].fsn,
+          red_base[owner],
+          red_base_hi_next[owner],
+          red_span[owner][FSN_LOW_W-1:0],
+          at_base
+        );
         drops = drops + SHIFT_W'(pot_drop[p][j]);
       end
+      ptr   = pot_ptr_r[p] + pot_ptr_t'(drops);
 
-      list = '0;
+      // Drop and scrub, then push
+      slots = pot_slot_r[p];
       for (int j = 0; j < POT_INSTANCES; j++) begin
-        if (j + int'(drops) < POT_INSTANCES) begin
-          list[j] = pot_list_r[p][j+int'(drops)];
-        end
-      end
-
-      // Scrub the old instances, then push
-      if (scrub_valid && scrub_tid == owner) begin
-        for (int j = 0; j < POT_INSTANCES; j++) begin
-          if (list[j].fsn[FSN_W-1:FSN_W-2] == scrub_quarter) begin
-            list[j].valid = 1'b0;
-          end
-        end
+        slots[j].valid = slots[j].valid && !pot_drop[p][j] && !(scrub_valid && scrub_tid == owner
+            && slots[j].fsn[FSN_W-1:FSN_W-2] == scrub_quarter);
       end
 
       pot_push[p] = pot_valid_r[p] && i_s2_push.valid && pot_ctx_r[p] == i_s2_push.ctx &&
           in_block(pot_opc_r[p], pc_window(i_s2_push.start_pc), pc_slot(i_s2_push.start_pc),
                    i_s2_push.end_slot);
       if (pot_push[p]) begin
-        list = {list[POT_INSTANCES-2:0], pot_inst_t'({1'b1, i_s2_push.fsn})};
+        ptr = ptr - pot_ptr_t'(1);
       end
-      pot_list_nxt[p] = list;
+      for (int j = 0; j < POT_INSTANCES; j++) begin
+        if (pot_push[p] && ptr == pot_ptr_t'(j)) begin
+          slots[j] = pot_inst_t'({1'b1, i_s2_push.fsn});
+        end
+      end
+      pot_slot_nxt[p] = slots;
+      pot_ptr_nxt[p]  = ptr;
     end
   end
 
@@ -346,8 +385,9 @@ module chj_corr
         res_fsn = (r == RES_SIMPLE) ? pbt_r[e].simple.ofsn : pbt_r[e].lookahead.ofsn;
         at_base = slot_squashed(pc_slot(res_opc), red_start[owner], red_replay[owner],
                                 red_slot[owner], red_span[owner]);
-        kill = (red_valid[owner] && fsn_squashed(res_fsn, red_base[owner], red_span[owner], at_base)
-            ) || (scrub_valid && scrub_tid == owner && res_fsn[FSN_W-1:FSN_W-2] == scrub_quarter);
+        kill = (red_valid[owner] && fsn_squashed(res_fsn, red_base[owner], red_base_hi_next[owner],
+                                                 red_span[owner][FSN_LOW_W-1:0], at_base)) ||
+            (scrub_valid && scrub_tid == owner && res_fsn[FSN_W-1:FSN_W-2] == scrub_quarter);
         pbt_mid_valid[e][r] = res_valid && !kill;
       end
       entry.simple.valid = pbt_mid_valid[e][RES_SIMPLE];
@@ -390,16 +430,19 @@ module chj_corr
   always_ff @(posedge clk) begin
     if (!rst_n || walk_clear) begin
       pot_valid_r <= '0;
-      pot_list_r <= '0;
+      pot_slot_r <= '0;
+      pot_ptr_r <= '0;
       pot_rr_r <= '0;
       pot_rr_part_r <= '0;
       pbt_r <= '0;
     end else begin
-      pot_list_r <= pot_list_nxt;
+      pot_slot_r <= pot_slot_nxt;
+      pot_ptr_r <= pot_ptr_nxt;
       pbt_r <= pbt_nxt;
       if (pot_alloc) begin
         pot_valid_r[pot_alloc_idx] <= 1'b1;
-        pot_list_r[pot_alloc_idx]  <= '0;
+        pot_slot_r[pot_alloc_idx]  <= '0;
+        pot_ptr_r[pot_alloc_idx]   <= '0;
         if (pot_alloc_from_rr) begin
           if (i_mode == MODE_PART) begin
             pot_rr_part_r[i_complete.ctx.tid] <= pot_rr_part_r[i_complete.ctx.tid] + POT_HALF_W'(1);
@@ -449,17 +492,20 @@ module chj_corr
     for (int r = 0; r < RESULTS; r++) begin
       pbt_result_t                   res;
       logic        [POT_ENTRIES-1:0] match;
-      pot_list_t                     list;
+      pot_inst_t                     list0;
+      pot_inst_t                     list1;
       logic                          hit_start;
       logic                          realloc;
       logic                          new_alloc;
 
-      res  = (r == RES_SIMPLE) ? s1_entry.simple : s1_entry.lookahead;
-      list = '0;
+      res   = (r == RES_SIMPLE) ? s1_entry.simple : s1_entry.lookahead;
+      list0 = '0;
+      list1 = '0;
       for (int p = 0; p < POT_ENTRIES; p++) begin
         match[p] = pot_valid_r[p] && pot_opc_r[p] == res.opc && pot_ctx_r[p] == i_s1_req.ctx;
         if (match[p]) begin
-          list = list | pot_list_r[p];
+          list0 = list0 | pot_head0[p];
+          list1 = list1 | pot_head1[p];
         end
       end
       hit_start = |match;
@@ -470,8 +516,8 @@ module chj_corr
         s1_res[r].res = comp_res;
         s1_res[r].pot_hit = 1'b1;
         s1_res[r].list_valid = comp_pot_hit;
-        s1_res[r].list0 = comp_pot_hit ? comp_pot_list[0] : '0;
-        s1_res[r].list1 = comp_pot_hit ? comp_pot_list[1] : '0;
+        s1_res[r].list0 = comp_pot_hit ? comp_pot_head0 : '0;
+        s1_res[r].list1 = comp_pot_hit ? comp_pot_head1 : '0;
       end else begin
         s1_res[r].res = res;
         if (s1_comp_to_idx && comp_reset) begin
@@ -479,8 +525,8 @@ module chj_corr
         end
         s1_res[r].pot_hit = (hit_start && !realloc) || new_alloc;
         s1_res[r].list_valid = hit_start && !realloc;
-        s1_res[r].list0 = (hit_start && !realloc) ? list[0] : '0;
-        s1_res[r].list1 = (hit_start && !realloc) ? list[1] : '0;
+        s1_res[r].list0 = (hit_start && !realloc) ? list0 : '0;
+        s1_res[r].list1 = (hit_start && !realloc) ? list1 : '0;
       end
     end
   end
@@ -682,7 +728,7 @@ module chj_corr
       for (int p = 0; p < POT_ENTRIES; p++) begin
         if (pot_valid_r[p] && pot_opc_r[p] == res.opc && pot_ctx_r[p] == s2_ctx_r) begin
           found = 1'b1;
-          list  = pot_list_r[p];
+          list  = pot_list[p];
         end
       end
       if (in_block(res.opc, s2_window, pc_slot(s2_pc_r), s2_jalr_slot_r)) begin
@@ -754,17 +800,26 @@ module chj_corr
       for (genvar k = j + 1; k < POT_INSTANCES; k++) begin : g_pair
         a_newest_first :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !(pot_valid_r[p] && pot_list_r[p][j].valid && pot_list_r[p][k].valid)
-            || (fsn_t'(i_tail_fsn[pot_ctx_r[p].tid] - pot_list_r[p][j].fsn)
-                < fsn_t'(i_tail_fsn[pot_ctx_r[p].tid] - pot_list_r[p][k].fsn)));
+            !(pot_valid_r[p] && pot_list[p][j].valid && pot_list[p][k].valid)
+            || (fsn_t'(i_tail_fsn[pot_ctx_r[p].tid] - pot_list[p][j].fsn)
+                < fsn_t'(i_tail_fsn[pot_ctx_r[p].tid] - pot_list[p][k].fsn)));
       end
       if (j > 0) begin : g_prefix
         a_drop_prefix :
-        assert property (@(posedge clk) disable iff (!rst_n) !pot_drop[p][j] || pot_drop[p][j-1]);
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !pot_drop[p][pot_ptr_t'(pot_ptr_r[p]+pot_ptr_t'(j))]
+            || pot_drop[p][pot_ptr_t'(pot_ptr_r[p]+pot_ptr_t'(j-1))]);
       end
     end
     a_push_or_drop :
     assert property (@(posedge clk) disable iff (!rst_n) !(pot_push[p] && |pot_drop[p]));
+  end
+
+  // The squash compares rely on at most a queue's depth in flight
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_span_assert
+    a_span_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !red_valid[t] || red_span[t] <= fsn_t'(FTQ_DEPTH));
   end
 
   // One redirect per thread, and the POT never holds one key twice
