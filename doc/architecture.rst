@@ -21,7 +21,7 @@ Build status
 ------------
 
 The units below marked built exist in RTL and follow this document. The others are specified
-here at the same level of detail and will be built to it. Until then their ports are tied off.
+here at the same level of detail and will be built to it.
 
 =================  =========================================================================  ==========
 Unit               Owns                                                                        Status
@@ -34,9 +34,9 @@ Unit               Owns                                                         
 ``chj_hist``       Global and path histories, folded histories, checkpoint and repair         built
 ``chj_ittage``     Indirect target tables on path history                                      built
 ``chj_ras``        Per-thread return stacks with exact repair                                  built
-``chj_dep_pred``   Producer windows and the dependence table                                   specified
-``chj_pce``        Chain table, address generators, stride table, load port                    specified
-``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  specified
+``chj_dep_pred``   Producer windows and the dependence table                                   built    
+``chj_pce``        Chain table, address generators, stride table, load port                    built    
+``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  built    
 ``chj_ftq``        Per-thread queues, issue, squash and replay, retire, storage                built
 ``chj_train``      Retire records to table updates, write scheduling                           built
 ``chj_smt_arb``    Thread choice for prediction, write and cache slots                         built
@@ -104,7 +104,7 @@ Struct                                From and to               Content
 ``walk_t``                            iso ctrl to tables        Walker step
 ``ctrl_t``, ``status_t``, ``err_t``   registers and units       Control, status and error flags
 ``events_t``                          units to registers        Per-thread event increments
-``snoop_t``                           ports to dep pred, pce    Snooped load (specified)
+``snoop_t``                           ports to dep pred, pce    Snooped load
 ``ckpt_t``                            hist, RAS to FTQ          Checkpoint before each block
 ``meta_t``                            pipe to FTQ to train      Training metadata of a block
 ====================================  ========================  ==================================================
@@ -775,8 +775,8 @@ The TAGE and ITTAGE rules are given in their sections, and the committed return 
 return-stack section. PBT confidence and load-to-jalr learning are specified with the
 correspondence unit and the dependence predictor.
 
-Dependence predictor (specified)
---------------------------------
+Dependence predictor
+--------------------
 
 The dependence predictor learns two kinds of link from the snooped loads and the retired
 indirect jumps. Every table entry carries the full context, and a snoop's context is the context
@@ -876,8 +876,8 @@ same cycle and leaves its queue at the end of it:
 Learning runs whatever ``CTRL.pce_en`` says, so that the table is trained when the engine is
 switched on.
 
-Pre-computation engine (specified)
-----------------------------------
+Pre-computation engine
+----------------------
 
 Nothing the engine does is visible to the program. ``CTRL.pce_en`` gates launches and the use of
 results. A chain already running when ``pce_en`` is cleared runs to its end.
@@ -1041,8 +1041,8 @@ The engine is idle (``pcl_idle`` for the mode-change check) when no chain entry 
 request queues are empty and no snoop is in P1 or P2. The first cycle of a clean walk clears the
 windows, the dependence table, the learning queues, the stride table, the POT and the PBT.
 
-Correspondence (specified)
---------------------------
+Correspondence
+--------------
 
 The correspondence unit matches results to predictions by FSN and relies on non-interleaving of O
 and C instances, as in *Improving Virtual Function Call Target Prediction via Dependence-Based
@@ -1261,14 +1261,14 @@ Retire record accepted in cycle c                                   Committed re
 Clean walk                                                          2048 cycles from its first cycle, row i in cycle i
 Reset walk                                                          Cycles 0 to 2047, first grant in cycle 2048
 Return-stack update by s2 in cycle c                                Read by the s2 block of c+1
-POT update by s2 in cycle c (specified)                             Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
-PBT write by a chain completing in cycle c (specified)              Seen by the s2 check of c+1
-Dependence table write in cycle c (specified)                       Visible in c+1
-Snoop presented in cycle c (specified)                              FTQ check in c, window, learning request and launch read in c+1, stride update and launch at the end of c+2
-Chain launched in cycle L (specified)                               First address generated in L+1 at the earliest, first request presented in L+2
-Pre-computation response in cycle r (specified)                     Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
-Completion in cycle c (specified)                                   PBT and POT written at the end of c
-Wait squash in s2 in cycle c (specified)                            No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
-Retire record accepted in cycle c (specified)                       PBT confidence update and load-to-jalr window lookup in c+1
+POT update by s2 in cycle c                                         Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
+PBT write by a chain completing in cycle c                          Seen by the s2 check of c+1
+Dependence table write in cycle c                                   Visible in c+1
+Snoop presented in cycle c                                          FTQ check in c, window, learning request and launch read in c+1, stride update and launch at the end of c+2
+Chain launched in cycle L                                           First address generated in L+1 at the earliest, first request presented in L+2
+Pre-computation response in cycle r                                 Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
+Completion in cycle c                                               PBT and POT written at the end of c
+Wait squash in s2 in cycle c                                        No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
+Retire record accepted in cycle c                                   PBT confidence update and load-to-jalr window lookup in c+1
 Event in cycle c                                                    Counter visible to an APB read whose first access cycle is c+1 or later
 ==================================================================  ===========================================================================

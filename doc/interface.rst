@@ -268,8 +268,7 @@ presented. It is then handled over three cycles, and a redirect of its thread ac
 them drops it as the architecture document states. A start or a context change drops every
 snoop of the thread in those cycles. Only doubleword loads (``i_snoop_size`` = 3) train or launch
 anything, and only an 8-byte aligned one can be a consumer. A snoop changes nothing that you can
-see at the ports except pre-computation requests and counters. In this build the snoop inputs
-are ignored.
+see at the ports except pre-computation requests and counters.
 
 Pre-computation requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -306,7 +305,7 @@ tag arrived since. Otherwise the response is dropped in r+1, sets ``ERR.pcl_tag`
 case. "No translation" ends the chain without a result. Data that is not a valid Sv39 target
 (bits 63 to 38 not all equal) is accepted but gives no result. The first request of a new chain
 can be presented two cycles after its launch, and the next request of a chain two cycles after
-the response it depends on. In this build ``o_pcl_req_valid`` stays 0 and responses are ignored.
+the response it depends on.
 
 APB accesses
 ~~~~~~~~~~~~
@@ -409,8 +408,8 @@ APB read or write                  Completes with one wait state, exactly as lat
 Start redirect                     Accepted. It sets the thread's PC and context
 Mispredict or replay redirect      Nothing is in flight, so it is dropped with ``redirect_range``
 Retire record                      Nothing is in flight, so it is dropped with ``retire_range``
-Snoop                              Nothing is in flight, so it is dropped and counts ``snoops_dropped`` (ignored in this build)
-Pre-computation response           No tag is outstanding, so it is dropped with ``pcl_tag`` and counts ``pcl_rsp_dropped`` (ignored in this build)
+Snoop                              Nothing is in flight, so it is dropped and counts ``snoops_dropped``
+Pre-computation response           No tag is outstanding, so it is dropped with ``pcl_tag`` and counts ``pcl_rsp_dropped``
 ``i_fetch_ready``, stall hints     No effect, because no request is presented
 =================================  ==========================================================================================
 
@@ -442,12 +441,12 @@ register until you clear them.
    * - Training update with its thread's update queue full
      - Dropped, ``update_drop`` flag, ``updates_dropped`` event
    * - Pre-computation response with a tag that is not outstanding in its cycle, a tag of 8 or
-       more included (not built)
+       more included
      - Dropped in the next cycle, ``pcl_tag`` flag, ``pcl_rsp_dropped`` event on thread 0, no
        ``errors`` event
-   * - Pre-computation response "no translation" (not built)
+   * - Pre-computation response "no translation"
      - The chain ends without a result, ``chain_no_trans`` event, unless the chain was aborted
-   * - Snoop for an FSN not in flight at the start of its cycle (not built)
+   * - Snoop for an FSN not in flight at the start of its cycle
      - Dropped, ``snoops_dropped`` event, no error flag
    * - APB access to an unmapped offset, or write to a read-only register or a counter
      - PSLVERR, no effect
@@ -555,8 +554,7 @@ event in cycle c is visible to a read whose first access cycle is c+1 or later. 
 read 0.
 
 Counters 13 to 20, 26 and 28 belong to the pre-computation units. Each is counted on the thread
-of the snoop, chain or block named in the table, in the cycle named there. They read 0 in this
-build.
+of the snoop, chain or block named in the table, in the cycle named there.
 
 Events 7 to 12 are counted by training, in the cycle after their retire record. A record that
 trains nothing, because a walk of its thread is running or because it carries the epoch of an
