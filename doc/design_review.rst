@@ -3,7 +3,8 @@ Chojnice-BPU design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults that they could show. A second review of the plan
-added cases 14 to 18. Each fix below is part of the specification. The state column says whether
+added cases 14 to 18. Cases 19 to 22 were found while the history, return-stack, TAGE and
+register designs were worked through against the specification, and were reviewed the same way. Each fix below is part of the specification. The state column says whether
 the fix is in the RTL that exists today. The last column names the test or run that covers it,
 from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
 list (``make test-programs``) or ``make perf``, all described in the verification document.
@@ -34,10 +35,13 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        repair is not exact.
      - high
      - Bottom-of-stack scheme. Entries free when their push retires, indices carry a lap bit,
-       pushes record the depth, and a top below the bottom reads the committed stack.
-     - specified
-     - No test yet. Planned: deep and repeated call loops with a mispredict pending, repair check
-       after every redirect.
+       and a top below the bottom reads the committed stack at the speculative depth. A
+       ``top_valid`` flag is cleared as soon as the top falls behind the bottom, so a top left
+       behind by 40 retired leaf calls never looks live again after the lap bit wraps.
+     - built
+     - ``make test-ras`` tests ``row2_leaf`` and ``row2_repair``, ``deep_calls`` and
+       ``call_leaf_loop`` in ``make test-programs``, and the model's replay check of the history
+       and return stack after every mispredict and start in every top-level test.
    * - 3
      - One block writes a checkpoint and metadata per cycle while two retire lanes and two
        redirects read. Single-port arrays cap prediction at 0.5 blocks per cycle.
@@ -54,18 +58,19 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - high
      - The return-stack top is read in s2, and the s2 update of cycle c is seen by the s2 block
        of c+1.
-     - specified
-     - No test yet. Planned: back-to-back call and return blocks on L0 hits, no return
-       mispredictions.
+     - built
+     - ``make test-ras`` test ``back_to_back``, and program ``call_leaf_loop``, which fails when
+       ``ret_mispredict`` rises after warm-up.
    * - 5
      - Redirect at (f, k). An indirect jump or jal at k gets no path-history bits, and a wrong-path
        O after k in block f launches a chain whose result later matches.
      - high
      - Every squash compares (FSN, slot) with (f, k), for chains, PBT, POT and snoops. The path
        history takes k's taken effect whatever its type.
-     - specified
-     - No test yet. Planned: redirect with O after the redirecting slot, path-history repair
-       check after indirect mispredicts.
+     - path history built, pre-computation part specified
+     - ``path_repair`` (the model's history after each taken redirect of types jal, jalr, call,
+       indirect call and return, checked against the test's own calculation) and ``make
+       test-hist`` test ``path_repair``.
    * - 6
      - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
        blocked cache slots and training writes, so the FTQ never drained.
@@ -166,9 +171,9 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - Bimodal rows and return-stack entries carry the full context. A mismatched row reads
        ``2'b10``, a mismatched return makes no return-stack prediction, and selective flushes
        cover both.
-     - bimodal built, return stack specified
-     - ``bimodal_tenant`` for the bimodal part. Planned: return-stack context test once the
-       return stacks are built.
+     - bimodal and return-stack tags built, selective flushes specified
+     - ``bimodal_tenant`` for the bimodal part, ``make test-ras`` test ``context`` for the return
+       stack.
    * - 17
      - In partitioned mode a thread 1 ASID reuse walk advances a global epoch, so thread 0's
        in-flight updates are dropped and its later predictions change.
@@ -186,3 +191,39 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - FTQ part built, correspondence specified
      - ``replay_keeps_tail`` and FTQ testbench ``replay`` for the FTQ part. Planned: replay with
        chains in flight once the correspondence unit is built.
+   * - 19
+     - The return-stack bottom advanced on every retired call, but a block can push for a call
+       that turns out to be a jump to the same target and draws no redirect. The push never
+       retires, the live count stays at 31 and the thread never predicts again.
+     - high
+     - The bottom advances on a block-end record whose block, as stored in the FTQ after any
+       truncation, ends in a call (``ras_push`` in the training record), so it follows the
+       pushes and not the retired instructions.
+     - built
+     - FTQ testbench ``repair`` (the push flag after truncations), ``make test-ras``, and every
+       top-level test, whose random retire stream retires calls where no push was made.
+   * - 20
+     - The unarbitrated second cycle of a two-cycle write slot takes two slots in a row from the
+       other thread, so a thread at 16 of 32 falls to 14.
+     - medium
+     - An allocating update is held, with its thread's predictions, while the other thread is at
+       16 or below and wants slots. Two threads that would hold each other are both let go, and
+       only then can the loser reach 14 for one window.
+     - built
+     - The arbiter's ``a_minimum_share`` assertion in every test, the model's directed cases
+       ``TestTwoCycleHold`` and ``TestMutualTwoCycleHold``, and ``perf_share_loop_hostile``.
+   * - 21
+     - A mispredict at (f, k) below a pending replay slot k' sent f again from its start, and a
+       second replay of f replaced the first. Either way the core received bytes twice or never.
+     - high
+     - The pending replay is cancelled and f is not sent again (a skip when issue has not reached
+       f), and an older pending replay stays in force.
+     - built
+     - FTQ testbench ``corners`` and ``soak``, and every top-level test through the port checker.
+   * - 22
+     - A failed ITTAGE allocation wrote nothing, so four candidates with u = 1 stayed in place
+       until each mispredicted as provider.
+     - low
+     - A failed allocation clears the useful bit of every candidate.
+     - built
+     - The top-level and program tests compare every indirect prediction with the model.
