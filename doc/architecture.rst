@@ -383,12 +383,14 @@ its context equals the block's. The provider is the hitting table with the longe
 alternate is the next longest hit, and its direction is its ``ctr[2]``, or the bimodal direction
 when there is no second hit. Without a provider the direction is the bimodal direction. With a
 provider, the provider is weak when its ctr is 3 or 4 and its u is 0. A weak provider gives the
-alternate direction when the thread's use-alternate counter has bit 3 set, and otherwise every
+alternate direction when the use-alternate counter of the block's context has bit 3 set, and otherwise every
 provider gives its ``ctr[2]``. Direction i of the block is that of slot i, and it is used for the
 i-th conditional hit of the s2 walk.
 
-Each thread has a 4-bit use-alternate counter, 8 after reset and after every clean walk. The
-metadata records per slot the provider valid flag and table, its ctr and u and the alternate
+Each context (thread, privilege and context ID, 64 values) has a 4-bit use-alternate counter, 8
+after reset and after every clean walk, so that one tenant's training never changes another
+tenant's choice between provider and alternate. A selective walk sets the counters of the
+contexts that its selection covers to 8 in its flop-clear cycle. The metadata records per slot the provider valid flag and table, its ctr and u and the alternate
 direction, and per table the index and tag of the block.
 
 Training for a retired conditional that maps to slot i (``cond_valid[i]`` and ``cond_slot[i]``
@@ -398,8 +400,8 @@ equal to its slot) with outcome o:
    direction (``ctr[2]`` as recorded) differed from the alternate direction, u is incremented when
    the provider's direction equals o and decremented otherwise (saturating at 0 and 3). The entry
    {1, tag_j, ctx, ctr, u} is written if ctr or u changed.
-#. With a weak provider whose direction differed from the alternate direction, the thread's
-   use-alternate counter is incremented when the alternate direction equals o and decremented
+#. With a weak provider whose direction differed from the alternate direction, the use-alternate
+   counter of the block's context is incremented when the alternate direction equals o and decremented
    otherwise (saturating at 0 and 15). This is done in the training stage of the record (c+1
    for a record accepted in c), lane 0 before lane 1, whatever the write slots, and a block in
    s1 in c+2 reads the new value. TAGE forms the final directions in s1.
@@ -1286,13 +1288,15 @@ a+2        At the end of the cycle T's update queue, accumulator and allocation 
            cleared, T's epoch increments and the stale bits of T's FTQ entries are set. T's last
            block in s0 (at most in cycle a) has passed s2 with the old epoch
 w = a+3    The walk runs. At the end of w the flop clear removes every matching entry from the
-           state at the start of w. A write of cycle w (a repair push, a committed-stack write)
-           lands after it. The RAM steps can start in w
+           state at the start of w. A write of cycle w (a repair push, a committed-stack write,
+           an L0 allocation) lands after it, and an L0 allocation in w chooses its entry from the
+           state at the start of w. The RAM steps can start in w
 =========  ======================================================================================
 
 The flop clear covers the L0, T's return-stack queue and committed stack (pointers, depths and
 ``cvalid`` are kept), T's producer window, the dependence table, T's learning queue (all of
-it), the stride table, the POT and the PBT. A kind 4 flush also makes the ASID's map entry
+it), the stride table, the POT, the PBT and the use-alternate counters of the covered contexts
+(set to 8). A selective step never meets a clean walk cycle. A kind 4 flush also makes the ASID's map entry
 invalid at the end of a. Nothing else in the map, the FTQ or the histories changes.
 
 The RAM part has N steps, j = 0 to N-1 in order, with N = 2048 in single-thread mode and 1024 in
@@ -1390,7 +1394,7 @@ split is:
    * - FTQ
      - Half T (32 entries), as in shared mode, and T's own fetch output stage, shown on the port
        in T's own cycles
-   * - Return stack, histories, use-alternate counter, ASID map, update queue, accumulator,
+   * - Return stack, histories, use-alternate counters, ASID map, update queue, accumulator,
        allocation filter, producer window, learning queue
      - Per thread in every mode
    * - Dependence table
