@@ -1296,7 +1296,13 @@ w = a+3    The walk runs. At the end of w the flop clear removes every matching 
 The flop clear covers the L0, T's return-stack queue and committed stack (pointers, depths and
 ``cvalid`` are kept), T's producer window, the dependence table, T's learning queue (all of
 it), the stride table, the POT, the PBT and the use-alternate counters of the covered contexts
-(set to 8). A selective step never meets a clean walk cycle. A kind 4 flush also makes the ASID's map entry
+(set to 8). A selective step never meets a clean walk cycle. A return-stack queue entry that
+the clear removes at a live top leaves ``top_valid`` set, so a return reads the invalid entry and
+makes no return-stack prediction. When a partitioned second write cycle meets its thread's queue
+clear, the clear wins. A held thread learns nothing, pushes no learning request, and its learning
+queue is emptied from a+1. A learning write of another thread in cycle w brings back no link that
+the clear removes, and only a way that it allocates becomes valid. The producer window keeps the
+holes that the clear leaves and is not compacted. A kind 4 flush also makes the ASID's map entry
 invalid at the end of a. Nothing else in the map, the FTQ or the histories changes.
 
 The RAM part has N steps, j = 0 to N-1 in order, with N = 2048 in single-thread mode and 1024 in
