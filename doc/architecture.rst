@@ -1302,8 +1302,10 @@ makes no return-stack prediction. When a partitioned second write cycle meets it
 clear, the clear wins. A held thread learns nothing, pushes no learning request, and its learning
 queue is emptied from a+1. A learning write of another thread in cycle w brings back no link that
 the clear removes, and only a way that it allocates becomes valid. The producer window keeps the
-holes that the clear leaves and is not compacted. A kind 4 flush also makes the ASID's map entry
-invalid at the end of a. Nothing else in the map, the FTQ or the histories changes.
+holes that the clear leaves and is not compacted. A kind 4 flush leaves the ASID's map entry in
+place, because the thread can still be running that ASID, and an entry freed while its context
+ID is in use would let a later ASID take that ID without a walk and see entries trained after the
+flush. Nothing in the map, the FTQ or the histories changes.
 
 The RAM part has N steps, j = 0 to N-1 in order, with N = 2048 in single-thread mode and 1024 in
 the other modes. In the first cycle of step j, row r(j) of every array that has one is read. The
@@ -1338,11 +1340,13 @@ The walk ends at the end of the second cycle z of its last step. From z+1 T can 
 (in its next own cycle in partitioned mode) and its records train again, and
 ``STATUS.thread_walk[T]`` reads 0, as does ``flush_busy`` when it was set only for this walk.
 
-A context-ID reuse, or a kind 4 flush, of T in a cycle a' in which T's walk is pending or running
-restarts it. The selection becomes the whole thread T and the sequence above starts again from
+A context-ID reuse of T in a cycle a' in which T's walk is pending or running restarts it (a
+FLUSH of T is refused then). The selection becomes the whole thread T and the sequence above starts again from
 a'+1, with a new epoch at the end of a'+2, a new flop clear in a'+3 and steps from j = 0. A step
 whose read was done completes its write with its old selection. Two requests of one thread in one
-cycle (a FLUSH and a reuse) give one walk of the whole thread.
+cycle (a FLUSH and a reuse) give one walk of the whole thread. A restart keeps the events of the
+first request that happened before a' and replaces the later ones, so the epoch increments once
+for each queue clear that takes place.
 
 Flush commands
 ~~~~~~~~~~~~~~

@@ -397,7 +397,7 @@ FLUSH kind 2 to 4 during a walk of the other thread             Accepted. The tw
 FLUSH kind 1 during a selective walk                            Accepted. The drain waits for the selective walk
 Context-ID reuse during a selective walk of the same thread     The walk restarts as a walk of the whole thread, three cycles after the redirect
 Context-ID reuse during a quiesce or a clean walk               No walk of its own. The clean walk covers it
-FLUSH kind 4 and a reusing redirect of one thread in one cycle  One walk of the whole thread. When both name the same context ID, the redirect's map update wins
+FLUSH kind 4 and a reusing redirect of one thread in one cycle  One walk of the whole thread
 Redirect of a thread whose walk is pending or running           Applied as usual (FTQ, context, history and return-stack repair). A repair push after the walk's flop clear stays
 Retire record of a thread whose walk is pending or running      Applied to the FTQ, trains nothing. A retired call writes an invalid committed return-stack entry
 CTRL write that starts a mode change during the reset walk      Quiesce and mode_pending are set from the next cycle, and the drain check and the mode-change walk wait until the reset walk has ended
@@ -562,7 +562,7 @@ Kind 4 with an ASID that the thread      Accepted, nothing is done and ``flush_b
 has not mapped
 Other kind 2 (thread)                    Accepted. Every entry of the thread is removed
 Other kind 3 (thread and privilege)      Accepted. Every entry of the thread with that privilege level is removed
-Other kind 4 (thread and ASID)           Accepted. The ASID's map entry is freed at the end of a, and every entry of its context ID is removed
+Other kind 4 (thread and ASID)           Accepted. Every entry of its context ID is removed, and the map entry stays
 =======================================  ==========================================================================
 
 An accepted kind 2 to 4 sets ``flush_busy`` and ``thread_walk`` of the thread from a+1. The
