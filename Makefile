@@ -13,7 +13,7 @@ MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
 SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
 
 .PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
-  test-hist test-ras test-top test-programs perf synth clean
+  test-hist test-ras test-corr test-top test-programs perf synth clean
 
 all: lint test elab
 
@@ -50,7 +50,7 @@ elab:
 	@echo "elab: PASS"
 
 # Self-checking tests
-test: test-prims test-trace test-model test-ftq test-hist test-ras test-top test-programs
+test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-top test-programs
 
 test-prims:
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/prims BUILD_DIR=$(BUILD)/prims test
@@ -62,6 +62,7 @@ include $(ROOT)/dv/model/model.mk
 include $(ROOT)/dv/unit/ftq/ftq.mk
 include $(ROOT)/dv/unit/hist/hist.mk
 include $(ROOT)/dv/unit/ras/ras.mk
+include $(ROOT)/dv/unit/corr/corr.mk
 HARNESS_ROOT := $(ROOT)
 HARNESS_BUILD := $(BUILD)/harness
 include $(ROOT)/dv/harness/harness.mk
