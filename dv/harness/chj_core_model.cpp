@@ -22,6 +22,12 @@ constexpr uint16_t kAddrCountersT1 = 0x180;
 // CTRL with mode_req = shared and every other field at its reset value
 constexpr uint32_t kCtrlShared = 0x1u | (1u << 2) | (1u << 3) | (2u << 4) | (4u << 8);
 
+// Names of the pre-computation counters read at the end
+constexpr std::pair<int, const char*> kPceCounters[] = {
+    {13, "chain_launched"}, {14, "chain_completed"}, {15, "chain_aborted"}, {16, "chain_no_trans"},
+    {17, "pce_usable"},     {18, "pce_used"},        {19, "pce_correct"},   {20, "snoops_dropped"},
+    {26, "pcl_rsp_dropped"}, {28, "pce_wait"}};
+
 // Counter indices
 constexpr int kCntBlocks = 0;
 constexpr int kCntRedirPredecode = 3;
@@ -171,6 +177,45 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       config.pcl_ready_probability = need(0.01, 1);
     } else if (key == "pcl_no_trans") {
       config.pcl_no_translation_probability = need(0, 1);
+    } else if (key == "pcl_jitter") {
+      config.pcl_jitter = static_cast<unsigned>(need(0, 1000));
+    } else if (key == "pcl_stall") {
+      config.pcl_stall_probability = need(0, 1);
+    } else if (key == "pcl_stall_cycles") {
+      config.pcl_stall_cycles = static_cast<unsigned>(need(1, 100000));
+    } else if (key == "pcl_junk") {
+      config.pcl_junk_probability = need(0, 1);
+    } else if (key == "device") {
+      // BASE:SIZE in hexadecimal or decimal
+      const size_t colon = value.find(':');
+      if (colon == std::string::npos) throw std::invalid_argument("device wants BASE:SIZE");
+      config.device_base = std::stoull(value.substr(0, colon), nullptr, 0);
+      config.device_size = std::stoull(value.substr(colon + 1), nullptr, 0);
+    } else if (key == "fifo") {
+      config.fifo_address = std::stoull(value, nullptr, 0);
+    } else if (key == "pce_en") {
+      config.pce_en = static_cast<int>(need(0, 1));
+    } else if (key == "lookahead_en") {
+      config.lookahead_en = static_cast<int>(need(0, 1));
+    } else if (key == "conf_threshold") {
+      config.conf_threshold = static_cast<int>(need(0, 3));
+    } else if (key == "wait_limit") {
+      config.wait_limit = static_cast<int>(need(0, 15));
+    } else if (key == "snoop_every_load") {
+      config.snoop_every_load = need(0, 1) != 0;
+    } else if (key == "min_device") {
+      config.device_minimum = static_cast<uint64_t>(need(0, 1e12));
+    } else if (key.rfind("min_", 0) == 0) {
+      static const std::pair<const char*, int> kNames[] = {
+          {"chain_launched", 13}, {"chain_completed", 14}, {"chain_aborted", 15}, {"chain_no_trans", 16},
+          {"pce_usable", 17},     {"pce_used", 18},        {"pce_correct", 19},   {"snoops_dropped", 20},
+          {"pcl_rsp_dropped", 26}, {"pce_wait", 28}};
+      int index = -1;
+      for (const auto& [name, i] : kNames) {
+        if (key.substr(4) == name) index = i;
+      }
+      if (index < 0) throw std::invalid_argument("unknown core option: " + key);
+      config.counter_minimum.emplace_back(index, static_cast<uint64_t>(need(0, 1e12)));
     } else if (key == "snapshot") {
       config.snapshot_interval = static_cast<unsigned>(need(32, 1e6));
     } else if (key == "margin") {
@@ -250,6 +295,9 @@ void CoreModel::Restart() {
   next_poll_ = 0;
   apb_.clear();
   pcl_pending_.clear();
+  pcl_stall_left_ = 0;
+  ctrl_written_ = false;
+  fifo_.clear();
   snapshots_.clear();
   next_snapshot_ = 0;
   final_queued_ = false;
@@ -267,6 +315,17 @@ bool CoreModel::AllFinished() const {
     if (!threads_[t].finished) return false;
   }
   return true;
+}
+
+// CTRL with the requested pre-computation fields
+uint32_t CoreModel::CtrlValue(bool shared) const {
+  uint32_t value = kCtrlShared & ~0x3u;
+  if (shared) value |= kModeShared;
+  if (config_.pce_en >= 0) value = (value & ~(1u << 2)) | (uint32_t(config_.pce_en) << 2);
+  if (config_.lookahead_en >= 0) value = (value & ~(1u << 3)) | (uint32_t(config_.lookahead_en) << 3);
+  if (config_.conf_threshold >= 0) value = (value & ~(3u << 4)) | (uint32_t(config_.conf_threshold) << 4);
+  if (config_.wait_limit >= 0) value = (value & ~(0xFu << 8)) | (uint32_t(config_.wait_limit) << 8);
+  return value;
 }
 
 // Drive
@@ -287,8 +346,14 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   in.snoop = {};
 
   // Switch to shared mode before a two-thread start
+  if (thread_count_ == 1 && !ctrl_written_ && now >= config_.mode_cycle &&
+      (config_.pce_en >= 0 || config_.lookahead_en >= 0 || config_.conf_threshold >= 0 ||
+       config_.wait_limit >= 0)) {
+    QueueWrite(kAddrCtrl, CtrlValue(false));
+    ctrl_written_ = true;
+  }
   if (thread_count_ == kThreads && !mode_written_ && now >= config_.mode_cycle) {
-    QueueWrite(kAddrCtrl, kCtrlShared);
+    QueueWrite(kAddrCtrl, CtrlValue(true));
     mode_written_ = true;
     next_poll_ = now;
   }
@@ -398,6 +463,14 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
 
   // Answer pre-computation loads
   in.pcl_req_ready = Random() < config_.pcl_ready_probability;
+  if (pcl_stall_left_ > 0) {
+    --pcl_stall_left_;
+    in.pcl_req_ready = false;
+  } else if (config_.pcl_stall_probability > 0 && Random() < config_.pcl_stall_probability) {
+    pcl_stall_left_ = config_.pcl_stall_cycles;
+    in.pcl_req_ready = false;
+  }
+  if (!in.pcl_req_ready) ++pcl_ready_low_;
   in.pcl_rsp_valid = false;
   in.pcl_rsp_tag = 0;
   in.pcl_rsp_status = 0;
@@ -408,6 +481,18 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
     in.pcl_rsp_tag = pcl_pending_.front().tag;
     in.pcl_rsp_status = pcl_pending_.front().status;
     in.pcl_rsp_data = pcl_pending_.front().data;
+  } else if (config_.pcl_junk_probability > 0 && Random() < config_.pcl_junk_probability) {
+    // A response whose tag is not outstanding, tags 8 to 15 included
+    uint8_t tag = static_cast<uint8_t>(rng_() & 15);
+    bool outstanding = false;
+    for (const PclResponse& response : pcl_pending_) outstanding = outstanding || response.tag == tag;
+    if (!outstanding) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = tag;
+      in.pcl_rsp_status = static_cast<uint8_t>(rng_() & 1);
+      in.pcl_rsp_data = rng_();
+      ++pcl_junk_;
+    }
   }
 }
 
@@ -514,6 +599,8 @@ void CoreModel::PlanRetire(PortsIn& in) {
     for (size_t i = 0; i < limit; ++i) {
       const Item& item = thread.queue[i];
       if (item.ready > now || item.wait_redirect) break;
+      const bool load = item.index >= 0 && IsLoad(thread.program->retired[static_cast<size_t>(item.index)]);
+      if (load && snoop_lanes >= kSnoopLanes && config_.snoop_every_load) break;
       if (item.record) {
         if (lanes >= kRetireLanes) break;
         in.retire[lanes++] = MakeRecord(thread, tid, item);
@@ -643,11 +730,20 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
   if (out.pcl_req.valid && in.pcl_req_ready) {
     PclResponse response;
     response.due = Now() + config_.pcl_latency;
+    if (config_.pcl_jitter > 0) response.due += rng_() % (config_.pcl_jitter + 1);
     response.tag = out.pcl_req.tag;
     const uint64_t address = out.pcl_req.addr << 3;
     const int tid = out.pcl_req.tid & 1;
     ++pcl_requests_;
-    bool translated = tid < thread_count_ && threads_[tid].memory.mapped(address) &&
+    for (const PclResponse& pending : pcl_pending_) {
+      if (pending.tag == response.tag) Fail("pre-computation tag " + std::to_string(response.tag) + " sent while outstanding");
+    }
+    if (response.tag >= 8) Fail("pre-computation request with tag " + std::to_string(response.tag));
+    // Device addresses are refused without any access; every other address outside the image too
+    const bool device = config_.device_size > 0 && address + 8 > config_.device_base &&
+                        address < config_.device_base + config_.device_size;
+    if (device) ++pcl_device_;
+    bool translated = !device && tid < thread_count_ && threads_[tid].memory.mapped(address) &&
                       Random() >= config_.pcl_no_translation_probability;
     if (translated) {
       try {
@@ -660,6 +756,12 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
       response.status = 1;
       response.data = 0;
       ++pcl_no_translation_;
+    }
+    for (const PclResponse& pending : pcl_pending_) {
+      if (pending.due > response.due) {
+        ++pcl_out_of_order_;
+        break;
+      }
     }
     pcl_pending_.push_back(response);
     std::stable_sort(pcl_pending_.begin(), pcl_pending_.end(),
@@ -974,6 +1076,19 @@ void CoreModel::CommitRetire(int tid, size_t count) {
       if (instruction.memory.valid && instruction.memory.is_store) {
         thread.memory.write(instruction.memory.address, instruction.memory.size, instruction.memory.value);
         ++thread.stats.stores;
+        if (config_.fifo_address != 0 && instruction.memory.address == config_.fifo_address) {
+          fifo_.push_back(instruction.memory.value);
+          ++fifo_pushes_;
+        }
+      }
+      if (config_.fifo_address != 0 && IsLoad(instruction) && instruction.memory.address == config_.fifo_address) {
+        // The program must read back every entry in order
+        if (fifo_.empty()) Fail("device FIFO read while empty at " + Hex(instruction.pc));
+        if (fifo_.front() != instruction.memory.value) {
+          Fail("device FIFO entry lost: read " + Hex(instruction.memory.value) + ", oldest entry " + Hex(fifo_.front()));
+        }
+        fifo_.pop_front();
+        ++fifo_pops_;
       }
       const uint8_t type = BranchType(instruction.decoded.control);
       const bool indirect = type == kBrJalr || type == kBrIcall;
@@ -1075,8 +1190,32 @@ void CoreModel::QueueFinalCheck() {
       }
     });
   }
+  for (int t = 0; t < thread_count_; ++t) {
+    for (const auto& [index, name] : kPceCounters) {
+      QueueRead(CounterAddress(t, index), [this, t, index = index](uint32_t value) { pce_counters_[t][index] = value; });
+    }
+  }
   QueueRead(kAddrErr, [this](uint32_t value) {
     if ((value & 0x7u) != 0) check_failures_.push_back("ERR reads " + Hex(value) + " after the run");
+    for (const auto& [index, minimum] : config_.counter_minimum) {
+      uint64_t sum = 0;
+      for (int t = 0; t < thread_count_; ++t) sum += pce_counters_[t][index];
+      const char* name = "?";
+      for (const auto& [i, n] : kPceCounters) {
+        if (i == index) name = n;
+      }
+      if (sum < minimum) {
+        check_failures_.push_back("counter " + std::string(name) + " reads " + std::to_string(sum) + ", below " +
+                                  std::to_string(minimum));
+      }
+    }
+    if (pcl_device_ < config_.device_minimum) {
+      check_failures_.push_back("pre-computation requests to the device region " + std::to_string(pcl_device_) +
+                                ", below " + std::to_string(config_.device_minimum));
+    }
+    if (config_.fifo_address != 0 && !fifo_.empty()) {
+      check_failures_.push_back("device FIFO holds " + std::to_string(fifo_.size()) + " entries at the end");
+    }
     Finish();
   });
 }
@@ -1117,9 +1256,22 @@ std::vector<std::string> CoreModel::report() const {
          << ") stores " << s.stores;
     lines.push_back(line.str());
   }
-  if (pcl_requests_ > 0) {
+  if (pcl_requests_ > 0 || pcl_junk_ > 0) {
     lines.push_back("core: pcl requests " + std::to_string(pcl_requests_) + " no_translation " +
-                    std::to_string(pcl_no_translation_));
+                    std::to_string(pcl_no_translation_) + " device " + std::to_string(pcl_device_) +
+                    " out_of_order " + std::to_string(pcl_out_of_order_) + " junk_responses " +
+                    std::to_string(pcl_junk_) + " ready_low_cycles " + std::to_string(pcl_ready_low_));
+  }
+  if (config_.fifo_address != 0) {
+    lines.push_back("core: device FIFO pushes " + std::to_string(fifo_pushes_) + " pops " + std::to_string(fifo_pops_));
+  }
+  if (final_queued_) {
+    for (int t = 0; t < thread_count_; ++t) {
+      std::ostringstream line;
+      line << "core: t" << t << " pce";
+      for (const auto& [index, name] : kPceCounters) line << " " << name << " " << pce_counters_[t][index];
+      lines.push_back(line.str());
+    }
   }
   if (config_.perf.empty()) return lines;
 

@@ -45,8 +45,30 @@ struct CoreConfig {
 
   // Pre-computation loads
   unsigned pcl_latency = 4;
+  unsigned pcl_jitter = 0;
   double pcl_ready_probability = 1.0;
   double pcl_no_translation_probability = 0.0;
+  double pcl_stall_probability = 0.0;
+  unsigned pcl_stall_cycles = 200;
+  double pcl_junk_probability = 0.0;
+
+  // Device region, answered "no translation" and never read, with an optional FIFO data register
+  uint64_t device_base = 0;
+  uint64_t device_size = 0;
+  uint64_t fifo_address = 0;
+
+  // CTRL fields written before the start, -1 keeps the reset value
+  int pce_en = -1;
+  int lookahead_en = -1;
+  int conf_threshold = -1;
+  int wait_limit = -1;
+
+  // Hold retire rather than leave a third load of a cycle unsnooped
+  bool snoop_every_load = true;
+
+  // Lowest sum over both threads of pre-computation counters read at the end, by counter index
+  std::vector<std::pair<int, uint64_t>> counter_minimum;
+  uint64_t device_minimum = 0;
 
   // Measurements: "" (none), "blocks" (blocks per cycle) or "share" (slot share)
   std::string perf;
@@ -193,6 +215,7 @@ class CoreModel : public Stimulus {
   };
 
   void Restart();
+  uint32_t CtrlValue(bool shared) const;
   uint64_t Now() const { return ticks_; }
   double Random() { return uniform_(rng_); }
   [[noreturn]] void Fail(const std::string& message) const;
@@ -244,6 +267,16 @@ class CoreModel : public Stimulus {
   std::vector<PclResponse> pcl_pending_;
   uint64_t pcl_requests_ = 0;
   uint64_t pcl_no_translation_ = 0;
+  uint64_t pcl_device_ = 0;
+  uint64_t pcl_junk_ = 0;
+  uint64_t pcl_stall_left_ = 0;
+  uint64_t pcl_ready_low_ = 0;
+  uint64_t pcl_out_of_order_ = 0;
+  std::deque<uint64_t> fifo_;
+  uint64_t fifo_pushes_ = 0;
+  uint64_t fifo_pops_ = 0;
+  bool ctrl_written_ = false;
+  std::array<std::array<uint32_t, 32>, kThreads> pce_counters_{};
 
   // Measurements
   std::vector<Snapshot> snapshots_;

@@ -29,10 +29,12 @@ PROGRAMS=(
   rvc_jalr_edge
   call_leaf_loop
   deep_calls
+  vcall_list_long
+  device_fifo
 )
 MEMORY_BASE=0x80000000
 MEMORY_BYTES=0x400000
-MAX_LOG_LINES=200000
+MAX_LOG_LINES=1000000
 
 # Find the tools
 CC=${RISCV_CC:-riscv64-unknown-elf-gcc}

@@ -131,10 +131,15 @@ __attribute__((noipa)) static uint64_t walk_list(struct object *head, uint64_t t
 
 uint64_t vcall_run(enum vcall_container container, enum vcall_order order)
 {
+  return vcall_run_rounds(container, order, ROUNDS);
+}
+
+uint64_t vcall_run_rounds(enum vcall_container container, enum vcall_order order, int rounds)
+{
   uint64_t total = 0;
 
   build(order);
-  for (int round = 0; round < ROUNDS; round++) {
+  for (int round = 0; round < rounds; round++) {
     if (container == VCALL_ARRAY) {
       total = walk_array(total);
     } else {

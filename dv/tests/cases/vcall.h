@@ -30,5 +30,6 @@ enum vcall_order {
 };
 
 uint64_t vcall_run(enum vcall_container container, enum vcall_order order);
+uint64_t vcall_run_rounds(enum vcall_container container, enum vcall_order order, int rounds);
 
 #endif
