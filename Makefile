@@ -72,10 +72,11 @@ test-top: harness-test
 test-programs: $(HARNESS_BIN)
 	@$(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/programs $(HARNESS_BIN)
 
-# Measured targets: blocks per cycle and prediction-slot share
+# Measured targets: blocks per cycle, prediction-slot share and the pre-computation cut
 perf: $(HARNESS_BIN)
-	@PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
-	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN)
+	@status=0; PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
+	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; \
+	  $(ROOT)/dv/scripts/run_pce_perf.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; exit $$status
 
 # Synthesis and setup timing of the whole design in the OpenROAD flow (outside CI)
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs

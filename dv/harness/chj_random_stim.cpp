@@ -198,6 +198,86 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.first_cycle_access = false;
     k.target_blocks = 6000;
     k.target_mode_changes = 1;
+  } else if (test == "pcl_backpressure") {
+    // Long stretches of i_pcl_req_ready low and out-of-order responses with chains in flight
+    k.shared_mode = true;
+    k.fetch_ready = 0.85;
+    k.branch_density = 0.15;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.snoop_sites = 0.3;
+    k.pcl_ready = 0.6;
+    k.pcl_stall = 0.004;
+    k.pcl_stall_cycles = 400;
+    k.pcl_latency = 6;
+    k.pcl_jitter = 30;
+    k.target_blocks = 20000;
+    k.target_pcl_requests = 200;
+    k.target_ready_low_stretches = 3;
+  } else if (test == "pcl_errors") {
+    // No translation, responses with tags that are not outstanding, snoops out of flight
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.snoop_sites = 0.3;
+    k.snoop_stale = 0.1;
+    k.pcl_no_trans = 0.3;
+    k.pcl_junk = 0.05;
+    k.pcl_jitter = 10;
+    k.target_blocks = 15000;
+    k.target_pcl_requests = 200;
+  } else if (test == "pcl_reset" || test == "pcl_reset_answer") {
+    // Resets with pre-computation loads outstanding, each followed by an access in the first cycle
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.snoop_sites = 0.4;
+    k.pcl_latency = 40;
+    k.pcl_jitter = 40;
+    k.mid_resets = 4;
+    k.pcl_answer_in_reset = test == "pcl_reset_answer";
+    k.target_blocks = 20000;
+    k.target_pcl_requests = 200;
+  } else if (test == "chains_redirect") {
+    // Mispredicts, replays and starts while chains are in flight
+    k.shared_mode = true;
+    k.fetch_ready = 0.85;
+    k.branch_density = 0.15;
+    k.start_rate = 0.001;
+    k.mispredict_rate = 0.03;
+    k.replay_rate = 0.01;
+    k.dense_burst = 0.002;
+    k.both_threads = 0.01;
+    k.snoop_sites = 0.4;
+    k.pcl_latency = 8;
+    k.pcl_jitter = 8;
+    k.target_blocks = 20000;
+    k.target_pcl_requests = 200;
+  } else if (test == "chains_context") {
+    // Context changes, ASID changes and mode changes while chains are in flight
+    k.shared_mode = true;
+    k.fetch_ready = 0.85;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.02;
+    k.context_change = 0.15;
+    k.start_rate = 0.0005;
+    k.mode_change_rate = 0.00005;
+    k.apb_rate = 0.01;
+    k.snoop_sites = 0.4;
+    k.pcl_latency = 12;
+    k.pcl_jitter = 12;
+    k.target_blocks = 20000;
+    k.target_mode_changes = 2;
+    k.target_pcl_requests = 200;
+  } else if (test == "fsn_wrap") {
+    // One thread past 65,536 blocks with chains and snoops throughout
+    k.fetch_ready = 1.0;
+    k.retire_lane = 0.9;
+    k.branch_density = 0.05;
+    k.mispredict_rate = 0.002;
+    k.snoop_sites = 0.3;
+    k.target_blocks = 70000;
+    k.target_pcl_requests = 1000;
   } else if (test == "program") {
     // Program runs take their stimulus from the core model and keep the default knobs
   } else if (test == "soak") {
@@ -235,7 +315,8 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
 std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
-          "asid_reuse",  "dense_redirects", "registers"};
+          "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
+          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
@@ -245,6 +326,18 @@ RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(k
     uint64_t window = base_window + Range(0, 127);
     if (i % 8 == 7) window = base_window + Range(0, 7) + 1024 * Range(1, 3);
     pool_.push_back(((window << 4) | Range(0, 15)) & kPcMask);
+  }
+
+  // Producer and consumer load sites of each thread, objects 8-byte aligned
+  for (int t = 0; t < kThreads; ++t) {
+    for (int i = 0; i < 6; ++i) {
+      LoadSite site;
+      site.producer_pc = ((uint64_t{0x90000 + 0x40 * t + 3 * i} << 4) | Range(0, 15)) & kPcMask;
+      site.consumer_pc = ((uint64_t{0x90020 + 0x40 * t + 3 * i} << 4) | Range(0, 15)) & kPcMask;
+      site.imm = static_cast<uint16_t>(8 * Range(0, 6));
+      site.object = 0x80100000ULL + 0x1000ULL * t + 0x40ULL * i;
+      sites_[t].push_back(site);
+    }
   }
 
   // Reset at the start and at fixed shares of the work
@@ -414,6 +507,15 @@ void RandomStimulus::DriveReset(PortsIn& in) {
   in.retire[0].block_end = true;
   in.snoop[0].valid = Chance(0.3);
   in.pcl_rsp_valid = Chance(0.3);
+  pcl_rsp_planned_ = false;
+  if (knobs_.pcl_answer_in_reset && !pcl_pending_.empty()) {
+    // The load pipeline answers a request of before the reset while the reset lasts
+    in.pcl_rsp_valid = true;
+    in.pcl_rsp_tag = pcl_pending_.front().tag;
+    in.pcl_rsp_status = pcl_pending_.front().status;
+    in.pcl_rsp_data = pcl_pending_.front().data;
+    pcl_rsp_planned_ = true;
+  }
   in.psel = Chance(0.3);
   in.penable = Chance(0.5);
   in.pwrite = Chance(0.5);
@@ -504,7 +606,7 @@ void RandomStimulus::DriveFirstCycle(PortsIn& in) {
 // Inputs that this build ignores, and thread 1 inputs in single mode
 void RandomStimulus::DriveJunk(PortsIn& in) {
   for (int lane = 0; lane < kSnoopLanes; ++lane) {
-    if (!Chance(0.05)) continue;
+    if (in.snoop[lane].valid || !Chance(knobs_.snoop_junk)) continue;
     SnoopIn& s = in.snoop[lane];
     s.valid = true;
     s.tid = static_cast<uint8_t>(Range(0, 1));
@@ -515,13 +617,7 @@ void RandomStimulus::DriveJunk(PortsIn& in) {
     s.size = static_cast<uint8_t>(Range(0, 3));
     s.value = Range(0, ~0ULL);
   }
-  in.pcl_req_ready = Chance(0.7);
-  if (Chance(0.01)) {
-    in.pcl_rsp_valid = true;
-    in.pcl_rsp_tag = static_cast<uint8_t>(Range(0, 15));
-    in.pcl_rsp_status = static_cast<uint8_t>(Range(0, 1));
-    in.pcl_rsp_data = Range(0, ~0ULL);
-  }
+  DrivePcl(in);
 
   // Thread 1 traffic in single mode, always at an FSN that cannot be in flight
   if (mode_ != 0 || mode_pending_ || !Chance(knobs_.thread1_junk)) return;
@@ -1109,6 +1205,7 @@ void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
     DriveRetire(in, two_retires);
     if (!in.ex_redirect.valid) DriveRedirects(in);
   }
+  DriveSnoops(in);
   DriveJunk(in);
   DriveApb(in);
   for (int tid = 0; tid < kThreads; ++tid) PlanWinner(tid, in);
@@ -1219,6 +1316,7 @@ void RandomStimulus::ApplyRedirect(const RedirectIn& r, bool execute) {
 
 void RandomStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) {
   cycle_ = cycle;
+  ObservePcl(in, out);
   if (!in.rst_n) {
     const uint64_t retired = blocks_retired_;
     const ApbPhase phase = apb_phase_;
@@ -1245,7 +1343,8 @@ bool RandomStimulus::done() const {
          replay_rounds_done_ >= knobs_.replay_full_rounds &&
          start_block_end_done_ >= knobs_.target_start_block_end &&
          quiesce_starts_done_ >= knobs_.target_quiesce_starts &&
-         both_threads_done_ >= knobs_.target_both_threads;
+         both_threads_done_ >= knobs_.target_both_threads && pcl_requests_ >= knobs_.target_pcl_requests &&
+         pcl_stretches_ >= knobs_.target_ready_low_stretches;
 }
 
 std::string RandomStimulus::summary() const {
@@ -1259,6 +1358,10 @@ std::string RandomStimulus::summary() const {
     << knobs_.target_quiesce_starts << ", two-thread redirects " << both_threads_done_ << "/"
     << knobs_.target_both_threads;
   if (knobs_.dense_burst > 0) s << ", dense bursts " << dense_bursts_;
+  s << ", site snoops " << site_snoops_ << ", pcl requests " << pcl_requests_ << "/" << knobs_.target_pcl_requests
+    << " answered " << pcl_answered_ << " no_trans " << pcl_no_trans_sent_ << " out_of_order " << pcl_out_of_order_
+    << " junk " << pcl_junk_sent_ << " ready_low_stretches " << pcl_stretches_ << "/"
+    << knobs_.target_ready_low_stretches << " dropped_by_reset " << pcl_dropped_by_reset_;
   if (knobs_.register_sweep) {
     s << ", register checks " << script_checks_ << ", counter sweeps " << counter_sweeps_done_ << "/"
       << knobs_.counter_sweeps;
@@ -1369,6 +1472,134 @@ void RandomStimulus::CheckScriptOp(const ScriptOp& op, const PortsOut& out) {
   }
   if (s.tellp() != 0) throw std::runtime_error("register check: " + s.str());
   if (op.counter_sweep_end) ++counter_sweeps_done_;
+}
+
+// Snoops of load sites: a producer whose value is an object address, then a consumer that loads from it
+void RandomStimulus::DriveSnoops(PortsIn& in) {
+  if (knobs_.snoop_sites <= 0) return;
+  int lane = 0;
+  auto fsn_for = [this](int tid, uint64_t pc, uint16_t* fsn) {
+    const ThreadView& v = threads_[tid];
+    std::vector<uint16_t> fits;
+    for (const Block& b : v.blocks) {
+      const uint8_t slot = pc & 15U;
+      if (b.fetched && slot >= b.start_slot && slot <= b.end_slot) fits.push_back(b.fsn);
+    }
+    if (fits.empty()) return false;
+    *fsn = fits[Range(0, fits.size() - 1)];
+    if (Chance(knobs_.snoop_stale)) *fsn = static_cast<uint16_t>(v.head + v.blocks.size() + Range(1, 40));
+    return true;
+  };
+  auto emit = [&](int tid, uint64_t pc, uint64_t addr, uint16_t imm, uint64_t value) {
+    uint16_t fsn = 0;
+    if (lane >= kSnoopLanes || !fsn_for(tid, pc, &fsn)) return false;
+    SnoopIn& s = in.snoop[lane++];
+    s.valid = true;
+    s.tid = static_cast<uint8_t>(tid);
+    s.fsn = fsn;
+    s.pc = pc;
+    s.addr = addr;
+    s.imm = imm;
+    s.size = Chance(0.9) ? 3 : static_cast<uint8_t>(Range(0, 2));
+    s.value = value;
+    ++site_snoops_;
+    return true;
+  };
+
+  // Consumers of earlier producers first
+  while (!consumer_due_.empty() && lane < kSnoopLanes) {
+    const auto [tid, index] = consumer_due_.front();
+    consumer_due_.pop_front();
+    const LoadSite& site = sites_[tid][index];
+    const uint64_t target = site.object + site.imm;
+    emit(tid, site.consumer_pc, target, site.imm, 0x80100000ULL + ((target * 0x9E3779B97F4A7C15ULL) >> 52) * 8);
+  }
+  for (int tid = 0; tid < kThreads && lane < kSnoopLanes; ++tid) {
+    if (!ThreadActive(tid) || !threads_[tid].started || !Chance(knobs_.snoop_sites)) continue;
+    const size_t index = Range(0, sites_[tid].size() - 1);
+    const LoadSite& site = sites_[tid][index];
+    if (emit(tid, site.producer_pc, 0x80200000ULL + 8 * index, 0, site.object)) {
+      if (consumer_due_.size() < 8) consumer_due_.emplace_back(tid, index);
+    }
+  }
+}
+
+// Pre-computation port: ready with long low stretches, answers after a jittered latency, junk tags
+void RandomStimulus::DrivePcl(PortsIn& in) {
+  in.pcl_req_ready = Chance(knobs_.pcl_ready);
+  if (pcl_stall_left_ > 0) {
+    --pcl_stall_left_;
+    in.pcl_req_ready = false;
+  } else if (Chance(knobs_.pcl_stall)) {
+    pcl_stall_left_ = knobs_.pcl_stall_cycles;
+    ++pcl_stretches_;
+    in.pcl_req_ready = false;
+  }
+  pcl_rsp_planned_ = false;
+  if (!pcl_pending_.empty() && pcl_pending_.front().due <= cycle_) {
+    in.pcl_rsp_valid = true;
+    in.pcl_rsp_tag = pcl_pending_.front().tag;
+    in.pcl_rsp_status = pcl_pending_.front().status;
+    in.pcl_rsp_data = pcl_pending_.front().data;
+    pcl_rsp_planned_ = true;
+  } else if (Chance(knobs_.pcl_junk)) {
+    const uint8_t tag = static_cast<uint8_t>(Range(0, 15));
+    bool outstanding = false;
+    for (const PclPending& p : pcl_pending_) outstanding = outstanding || p.tag == tag;
+    if (!outstanding) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = tag;
+      in.pcl_rsp_status = static_cast<uint8_t>(Range(0, 1));
+      in.pcl_rsp_data = Range(0, ~0ULL);
+      ++pcl_junk_sent_;
+    }
+  }
+}
+
+void RandomStimulus::ObservePcl(const PortsIn& in, const PortsOut& out) {
+  if (pcl_rsp_planned_) {
+    pcl_pending_.erase(pcl_pending_.begin());
+    ++pcl_answered_;
+  }
+  pcl_rsp_planned_ = false;
+  if (!in.rst_n) {
+    // Requests of before a reset are answered while it lasts or never
+    if (!knobs_.pcl_answer_in_reset) {
+      pcl_dropped_by_reset_ += pcl_pending_.size();
+      pcl_pending_.clear();
+    }
+    consumer_due_.clear();
+    pcl_stall_left_ = 0;
+    return;
+  }
+  if (knobs_.pcl_answer_in_reset && since_reset_ == 0) {
+    pcl_dropped_by_reset_ += pcl_pending_.size();
+    pcl_pending_.clear();
+  }
+  if (!(out.pcl_req.valid && in.pcl_req_ready)) return;
+  ++pcl_requests_;
+  for (const PclPending& p : pcl_pending_) {
+    if (p.tag == out.pcl_req.tag) {
+      throw std::runtime_error("pre-computation tag " + std::to_string(out.pcl_req.tag) + " sent while outstanding");
+    }
+  }
+  PclPending r;
+  r.due = cycle_ + static_cast<uint64_t>(knobs_.pcl_latency) + Range(0, static_cast<uint64_t>(knobs_.pcl_jitter));
+  r.tag = out.pcl_req.tag;
+  r.status = Chance(knobs_.pcl_no_trans) ? 1 : 0;
+  const uint64_t address = out.pcl_req.addr << 3;
+  // Memory of the sites: another object address, so that chains go on
+  r.data = r.status ? 0 : 0x80100000ULL + ((address * 0x9E3779B97F4A7C15ULL) >> 52) * 8;
+  if (r.status) ++pcl_no_trans_sent_;
+  for (const PclPending& p : pcl_pending_) {
+    if (p.due > r.due) {
+      ++pcl_out_of_order_;
+      break;
+    }
+  }
+  pcl_pending_.push_back(r);
+  std::stable_sort(pcl_pending_.begin(), pcl_pending_.end(),
+                   [](const PclPending& a, const PclPending& b) { return a.due < b.due; });
 }
 
 }  // namespace chj

@@ -57,6 +57,21 @@ struct StimKnobs {
   bool first_cycle_access = true;
   bool random_init = false;
 
+  // Snooped loads and the pre-computation port
+  double snoop_junk = 0.05;        // per lane, a snoop near the head with random fields
+  double snoop_sites = 0.0;        // per cycle, a producer and consumer pair that teaches a load-to-load link
+  double snoop_stale = 0.0;        // share of site snoops sent with an FSN that is not in flight
+  double pcl_ready = 0.7;          // chance that i_pcl_req_ready is high
+  double pcl_stall = 0.0;          // per-cycle chance to start a stretch with i_pcl_req_ready low
+  int pcl_stall_cycles = 300;      // length of such a stretch
+  int pcl_latency = 4;             // response latency of a transferred request
+  int pcl_jitter = 0;              // extra latency 0 to this, so responses come back out of order
+  double pcl_no_trans = 0.0;       // share of responses that say no translation
+  double pcl_junk = 0.01;          // per-cycle chance of a response whose tag is not outstanding
+  bool pcl_answer_in_reset = false;  // answer requests of before a reset while it lasts
+  uint64_t target_pcl_requests = 0;
+  uint64_t target_ready_low_stretches = 0;
+
   // Work to finish before the watchdog
   uint64_t target_blocks = 1000;
   int target_mode_changes = 0;
@@ -142,6 +157,9 @@ class RandomStimulus : public Stimulus {
   void DriveRedirects(PortsIn& in);
   void DriveApb(PortsIn& in);
   void DriveReplayFull(PortsIn& in);
+  void DriveSnoops(PortsIn& in);
+  void DrivePcl(PortsIn& in);
+  void ObservePcl(const PortsIn& in, const PortsOut& out);
   void PlanWinner(int tid, const PortsIn& in);
 
   // Observe parts
@@ -217,6 +235,33 @@ class RandomStimulus : public Stimulus {
   int hold_ready_low_ = 0;
   int burst_hold_ = 0;
   bool burst_active_ = false;
+
+  // Load sites that teach links, and the pre-computation responder
+  struct LoadSite {
+    uint64_t producer_pc = 0;
+    uint64_t consumer_pc = 0;
+    uint16_t imm = 0;
+    uint64_t object = 0;
+  };
+  struct PclPending {
+    uint64_t due = 0;
+    uint8_t tag = 0;
+    uint8_t status = 0;
+    uint64_t data = 0;
+  };
+  std::vector<LoadSite> sites_[kThreads];
+  std::deque<std::pair<int, size_t>> consumer_due_;  // (thread, site) of a consumer snoop to send
+  std::vector<PclPending> pcl_pending_;
+  bool pcl_rsp_planned_ = false;
+  int pcl_stall_left_ = 0;
+  uint64_t pcl_requests_ = 0;
+  uint64_t pcl_answered_ = 0;
+  uint64_t pcl_no_trans_sent_ = 0;
+  uint64_t pcl_junk_sent_ = 0;
+  uint64_t pcl_out_of_order_ = 0;
+  uint64_t pcl_stretches_ = 0;
+  uint64_t pcl_dropped_by_reset_ = 0;
+  uint64_t site_snoops_ = 0;
 
   // Progress
   uint64_t blocks_retired_ = 0;

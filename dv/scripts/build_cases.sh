@@ -30,6 +30,8 @@ PROGRAMS=(
   call_leaf_loop
   deep_calls
   vcall_list_long
+  vcall_array_shuffled
+  vcall_list_shuffled
   device_fifo
 )
 MEMORY_BASE=0x80000000

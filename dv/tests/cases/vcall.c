@@ -98,7 +98,7 @@ static void build(enum vcall_order order)
     unsigned type_index;
     if (order == VCALL_SORTED) {
       type_index = index * TYPE_COUNT / OBJECT_COUNT;
-    } else if (order == VCALL_RANDOM) {
+    } else if (order == VCALL_RANDOM || order == VCALL_SHUFFLED) {
       type_index = lcg_next(&seed) % TYPE_COUNT;
     } else {
       type_index = index % TYPE_COUNT;
@@ -137,9 +137,16 @@ uint64_t vcall_run(enum vcall_container container, enum vcall_order order)
 uint64_t vcall_run_rounds(enum vcall_container container, enum vcall_order order, int rounds)
 {
   uint64_t total = 0;
+  uint64_t seed = 0x7654321;
 
   build(order);
   for (int round = 0; round < rounds; round++) {
+    /* Draw every object's type again, so that no round repeats the last */
+    if (order == VCALL_SHUFFLED) {
+      for (unsigned index = 0; index < OBJECT_COUNT; index++) {
+        pool[index].type = &types[lcg_next(&seed) % TYPE_COUNT];
+      }
+    }
     if (container == VCALL_ARRAY) {
       total = walk_array(total);
     } else {

@@ -26,7 +26,8 @@ enum vcall_container {
 enum vcall_order {
   VCALL_SORTED,
   VCALL_RANDOM,
-  VCALL_INTERLEAVED
+  VCALL_INTERLEAVED,
+  VCALL_SHUFFLED
 };
 
 uint64_t vcall_run(enum vcall_container container, enum vcall_order order);
