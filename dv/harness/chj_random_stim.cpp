@@ -530,7 +530,7 @@ void RandomStimulus::DriveReset(PortsIn& in) {
     if (knobs_.shared_mode) {
       apb_write_ = true;
       apb_addr_ = kRegCtrl;
-      apb_wdata_ = 0x421;
+      apb_wdata_ = 0x42D;
       apb_strb_ = 0xF;
       shared_requested_ = true;
     } else if (apb_write_) {
@@ -957,7 +957,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
     start = true;
     apb_write_ = true;
     apb_addr_ = kRegCtrl;
-    apb_wdata_ = 0x421;
+    apb_wdata_ = 0x42D;
     apb_strb_ = 0xF;
     shared_requested_ = true;
   } else if (mode_pending_ && cycle_ >= last_status_poll_ + 50) {
@@ -1397,8 +1397,11 @@ void RandomStimulus::QueueRegisterSweep() {
   read(kRegFlush, 0, true, 0);
   read(kRegErr, 0, true, 0);
   read(kRegCntCtrl, 0, true, 0);
-  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, i != 6, 0);  // thread 0 starts in the walk
-  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
+  // Thread 0 starts in the walk, and snoops and responses with nothing in flight count drops
+  // (counters 20, 24 and 26), so those are left to the comparison with the model
+  auto fixed_zero = [](int i) { return i != 6 && i != 20 && i != 24 && i != 26; };
+  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, fixed_zero(i), 0);
+  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, fixed_zero(i), 0);
 
   // Unmapped and unaligned offsets
   static const uint16_t kUnmapped[] = {0x018, 0x01C, 0x0FC, 0x200, 0x204, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x102, 0x181};

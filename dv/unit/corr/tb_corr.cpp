@@ -518,7 +518,8 @@ class Bench {
     // Retire at most two blocks, their pointers move at the end of the cycle
     int retired[kThreads] = {0, 0};
     for (int l = 0; l < kLanes; l++) {
-      int t = int(uniform(0, cfg.thread1 ? 1 : 0));
+      // Blocks of thread 1 left from a shared phase still retire
+      int t = int(uniform(0, cfg.thread1 || !ftq_[1].empty() ? 1 : 0));
       if (ftq_[t].size() > size_t(retired[t]) && bern(cfg.p_retire)) retired[t]++;
     }
 
