@@ -45,7 +45,7 @@ for program in $programs; do
   total_on=$((total_on + on))
 done
 verdict=$(awk -v a="$total_off" -v b="$total_on" -v t="$target" \
-  'BEGIN { c = a > 0 ? 100 * (a - b) / a : 0; printf "%.1f%% (target %.1f%%) %s", c, t, c >= t ? "PASS" : "FAIL" }')
+  'BEGIN { c = a > 0 ? 100 * (a - b) / a : 0; printf "%.1f%% (target %.1f%%) %s", c, t, (c >= t ? "PASS" : "FAIL") }')
 printf '%-24s %10s %14s %14s\n' all "" "$total_off" "$total_on"
 echo "perf: pce indirect misprediction cut $verdict"
 if [ $status -ne 0 ] || [[ $verdict == *FAIL ]]; then
