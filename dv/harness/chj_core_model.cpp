@@ -203,6 +203,11 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       config.wait_limit = static_cast<int>(need(0, 15));
     } else if (key == "snoop_every_load") {
       config.snoop_every_load = need(0, 1) != 0;
+    } else if (key == "snoop_at") {
+      if (value != "execute" && value != "retire") throw std::invalid_argument("snoop_at wants execute or retire");
+      config.snoop_at_execute = value == "execute";
+    } else if (key == "snoop_delay") {
+      config.snoop_delay_max = static_cast<unsigned>(need(config.snoop_delay_min, 1000));
     } else if (key == "min_device") {
       config.device_minimum = static_cast<uint64_t>(need(0, 1e12));
     } else if (key.rfind("min_", 0) == 0) {
@@ -295,6 +300,7 @@ void CoreModel::Restart() {
   next_poll_ = 0;
   apb_.clear();
   pcl_pending_.clear();
+  unsent_loads_.clear();
   pcl_stall_left_ = 0;
   ctrl_written_ = false;
   fifo_.clear();
@@ -588,6 +594,25 @@ void CoreModel::PlanRetire(PortsIn& in) {
   const uint64_t now = Now();
   int lanes = 0;
   int snoop_lanes = 0;
+
+  // Loads that execute in this cycle, the earliest due first
+  if (config_.snoop_at_execute) {
+    for (int round = 0; round < kSnoopLanes; ++round) {
+      int best = -1;
+      for (int t = 0; t < thread_count_; ++t) {
+        const Thread& thread = threads_[t];
+        if (!thread.active || thread.snoops.empty() || thread.snoops.front().due > now) continue;
+        if (best < 0 || thread.snoops.front().due < threads_[best].snoops.front().due) best = t;
+      }
+      if (best < 0) break;
+      Thread& thread = threads_[best];
+      in.snoop[snoop_lanes++] = thread.snoops.front().snoop;
+      unsent_loads_.erase(thread.snoops.front().id);
+      if (thread.snoops.front().id == 0) ++thread.stats.wrong_path_snoops;
+      thread.snoops.pop_front();
+      ++plan_.snoops[best];
+    }
+  }
   retire_priority_ ^= 1;
   for (int n = 0; n < kThreads; ++n) {
     const int tid = (retire_priority_ + n) % kThreads;
@@ -599,7 +624,10 @@ void CoreModel::PlanRetire(PortsIn& in) {
     for (size_t i = 0; i < limit; ++i) {
       const Item& item = thread.queue[i];
       if (item.ready > now || item.wait_redirect) break;
-      const bool load = item.index >= 0 && IsLoad(thread.program->retired[static_cast<size_t>(item.index)]);
+      // A load retires only after it was snooped
+      if (item.load_id != 0 && unsent_loads_.count(item.load_id) != 0) break;
+      const bool load = !config_.snoop_at_execute && item.index >= 0 &&
+                        IsLoad(thread.program->retired[static_cast<size_t>(item.index)]);
       if (load && snoop_lanes >= kSnoopLanes && config_.snoop_every_load) break;
       if (item.record) {
         if (lanes >= kRetireLanes) break;
@@ -607,7 +635,7 @@ void CoreModel::PlanRetire(PortsIn& in) {
       }
       if (item.index >= 0) {
         const trace::Retired& instruction = thread.program->retired[static_cast<size_t>(item.index)];
-        if (IsLoad(instruction)) {
+        if (!config_.snoop_at_execute && IsLoad(instruction)) {
           if (snoop_lanes < kSnoopLanes) {
             SnoopIn& snoop = in.snoop[snoop_lanes++];
             snoop.valid = true;
@@ -896,7 +924,13 @@ void CoreModel::AcceptCorrectPath(Thread& thread, int tid, const FetchOut& reque
         divergence.redirect.priv = static_cast<uint8_t>(retired[index + 1].privilege);
       }
       const bool block_end = last || breaks || !has_next;
-      add_item(static_cast<int64_t>(index), Slot(pc), type != kBrNone || block_end, block_end);
+      Item* added = add_item(static_cast<int64_t>(index), Slot(pc), type != kBrNone || block_end, block_end);
+      if (config_.snoop_at_execute && IsLoad(instruction)) {
+        added->load_id = next_load_id_++;
+        ScheduleSnoop(thread, tid, request.fsn, pc, instruction.memory.address,
+                      static_cast<uint16_t>(instruction.decoded.immediate & 0xFFF), instruction.memory.size,
+                      instruction.memory.value, added->load_id);
+      }
       ++index;
       if (block_end) break;
     }
@@ -929,6 +963,34 @@ void CoreModel::AcceptWrongPath(Thread& thread, int tid, const FetchOut& request
   ++thread.stats.wrong_blocks;
   const uint64_t start = request.pc;
   const uint64_t end = WindowBase(start) + request.end_slot;
+
+  // Wrong-path loads execute with the registers of the last retired instruction
+  for (uint64_t pc = start; config_.snoop_at_execute && pc <= end;) {
+    const uint64_t address = pc << 1;
+    if (!thread.memory.mapped(address)) break;
+    uint32_t bits = thread.memory.fetch_halfword(address);
+    const unsigned length = trace::instruction_length(bits);
+    if (length == 4) {
+      if (!thread.memory.mapped(address + 2)) break;
+      bits = thread.memory.fetch_instruction(address);
+    }
+    const trace::Decoded decoded = trace::decode(bits, address);
+    if (decoded.is_load && !decoded.is_float && decoded.memory_bytes > 0) {
+      const uint64_t target = thread.regs[decoded.rs1] + static_cast<uint64_t>(static_cast<int64_t>(decoded.immediate));
+      const bool device = config_.device_size > 0 && target + 8 > config_.device_base &&
+                          target < config_.device_base + config_.device_size;
+      if (!device && (target % decoded.memory_bytes) == 0 && thread.memory.mapped(target)) {
+        uint64_t value = thread.memory.read(target, decoded.memory_bytes);
+        const unsigned bits_read = 8 * decoded.memory_bytes;
+        if (bits_read < 64 && !decoded.is_unsigned && ((value >> (bits_read - 1)) & 1) != 0) {
+          value |= ~((uint64_t{1} << bits_read) - 1);
+        }
+        ScheduleSnoop(thread, tid, request.fsn, pc, target, static_cast<uint16_t>(decoded.immediate & 0xFFF),
+                      decoded.memory_bytes, value, 0);
+      }
+    }
+    pc += length / 2;
+  }
 
   // Fetch the requested halfwords from the image
   for (uint64_t halfword = start; halfword < start + request.len; ++halfword) {
@@ -999,6 +1061,7 @@ void CoreModel::AcceptWrongPath(Thread& thread, int tid, const FetchOut& request
 
 void CoreModel::ApplyRedirect(int tid, const RedirectIn& redirect, bool execute, bool correct_path) {
   Thread& thread = threads_[tid];
+  CancelSnoops(thread, redirect);
 
   if (redirect.kind == kRedirStart) {
     thread.started = true;
@@ -1073,6 +1136,9 @@ void CoreModel::CommitRetire(int tid, size_t count) {
       ++thread.retired_index;
       ++thread.stats.retired;
       const trace::Retired& instruction = retired[index];
+      if (instruction.rd.valid && !instruction.rd.is_float && instruction.rd.index != 0) {
+        thread.regs[instruction.rd.index & 31] = instruction.rd.value;
+      }
       if (instruction.memory.valid && instruction.memory.is_store) {
         thread.memory.write(instruction.memory.address, instruction.memory.size, instruction.memory.value);
         ++thread.stats.stores;
@@ -1253,7 +1319,8 @@ std::vector<std::string> CoreModel::report() const {
     line << "core: t" << t << " retired cond " << s.retired_cond << " ind " << s.retired_indirect << " ret "
          << s.retired_return << " mispredicted cond " << s.cond_mispredict << " ind " << s.indirect_mispredict
          << " ret " << s.return_mispredict << " snoops " << s.snoops << " (skipped " << s.snoops_skipped
-         << ") stores " << s.stores;
+         << ") wrong-path snoops " << s.wrong_path_snoops << " cancelled " << s.snoops_cancelled << " stores "
+         << s.stores;
     lines.push_back(line.str());
   }
   if (pcl_requests_ > 0 || pcl_junk_ > 0) {
@@ -1399,6 +1466,46 @@ std::string CoreModel::summary() const {
   }
   line << (finished_ ? ", done" : ", not done");
   return line.str();
+}
+
+// Snoop of a load, sent in a cycle between the minimum and maximum delay from now
+void CoreModel::ScheduleSnoop(Thread& thread, int tid, uint16_t fsn, uint64_t pc, uint64_t address, uint16_t imm,
+                              unsigned bytes, uint64_t value, uint64_t id) {
+  ScheduledSnoop scheduled;
+  const unsigned spread = config_.snoop_delay_max - config_.snoop_delay_min;
+  scheduled.due = Now() + config_.snoop_delay_min + (spread ? rng_() % (spread + 1) : 0);
+  if (!thread.snoops.empty()) scheduled.due = std::max(scheduled.due, thread.snoops.back().due);
+  scheduled.id = id;
+  scheduled.snoop.valid = true;
+  scheduled.snoop.tid = static_cast<uint8_t>(tid);
+  scheduled.snoop.fsn = fsn;
+  scheduled.snoop.pc = pc & kPcMask;
+  scheduled.snoop.addr = address;
+  scheduled.snoop.imm = imm;
+  scheduled.snoop.size = Log2Bytes(bytes);
+  scheduled.snoop.value = value;
+  thread.snoops.push_back(scheduled);
+  if (id != 0) unsent_loads_[id] = true;
+}
+
+// Drop the loads that a redirect squashes; they are never snooped after its cycle
+void CoreModel::CancelSnoops(Thread& thread, const RedirectIn& redirect) {
+  auto& snoops = thread.snoops;
+  const auto squashed = [&](const ScheduledSnoop& scheduled) {
+    if (redirect.kind == kRedirStart) return true;
+    const uint8_t slot = scheduled.snoop.pc & 15;
+    if (redirect.kind == kRedirReplay) {
+      return !Older(scheduled.snoop.fsn, slot, redirect.fsn, redirect.slot);
+    }
+    return Older(redirect.fsn, redirect.slot, scheduled.snoop.fsn, slot);
+  };
+  for (const ScheduledSnoop& scheduled : snoops) {
+    if (squashed(scheduled)) {
+      unsent_loads_.erase(scheduled.id);
+      ++thread.stats.snoops_cancelled;
+    }
+  }
+  snoops.erase(std::remove_if(snoops.begin(), snoops.end(), squashed), snoops.end());
 }
 
 }  // namespace chj

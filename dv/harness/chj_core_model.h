@@ -66,6 +66,12 @@ struct CoreConfig {
   // Hold retire rather than leave a third load of a cycle unsnooped
   bool snoop_every_load = true;
 
+  // Snoop loads when they execute, a few cycles after their block is fetched, wrong path
+  // included, rather than at retire
+  bool snoop_at_execute = true;
+  unsigned snoop_delay_min = 3;
+  unsigned snoop_delay_max = 12;
+
   // Lowest sum over both threads of pre-computation counters read at the end, by counter index
   std::vector<std::pair<int, uint64_t>> counter_minimum;
   uint64_t device_minimum = 0;
@@ -115,6 +121,14 @@ class CoreModel : public Stimulus {
     bool wait_redirect = false;
     bool mispredicted = false;
     uint64_t ready = 0;
+    uint64_t load_id = 0;  // snoop of this load that must be sent before it retires
+  };
+
+  // Load that completes some cycles after its block was fetched
+  struct ScheduledSnoop {
+    uint64_t due = 0;
+    uint64_t id = 0;
+    SnoopIn snoop;
   };
 
   struct PendingRedirect {
@@ -146,6 +160,8 @@ class CoreModel : public Stimulus {
     uint64_t return_mispredict = 0;
     uint64_t snoops = 0;
     uint64_t snoops_skipped = 0;
+    uint64_t wrong_path_snoops = 0;
+    uint64_t snoops_cancelled = 0;
     uint64_t stores = 0;
     uint64_t wrong_path_halfwords = 0;
     uint64_t unmapped_halfwords = 0;
@@ -174,6 +190,8 @@ class CoreModel : public Stimulus {
     size_t retired_index = 0;
     bool finished = false;
     std::vector<uint64_t> block_cycles;
+    std::deque<ScheduledSnoop> snoops;
+    std::array<uint64_t, 32> regs{};
     Stats stats;
   };
 
@@ -273,6 +291,11 @@ class CoreModel : public Stimulus {
   uint64_t pcl_ready_low_ = 0;
   uint64_t pcl_out_of_order_ = 0;
   std::deque<uint64_t> fifo_;
+  uint64_t next_load_id_ = 1;
+  std::unordered_map<uint64_t, bool> unsent_loads_;
+  void ScheduleSnoop(Thread& thread, int tid, uint16_t fsn, uint64_t pc, uint64_t address, uint16_t imm,
+                     unsigned bytes, uint64_t value, uint64_t id);
+  void CancelSnoops(Thread& thread, const RedirectIn& redirect);
   uint64_t fifo_pushes_ = 0;
   uint64_t fifo_pops_ = 0;
   bool ctrl_written_ = false;
