@@ -8,8 +8,8 @@ model, which was written from the specification by someone who had not read the 
 RTL and the model disagree, the specification decides which one is fixed. The program tests also
 take the committed path from Spike, and the trace library is checked against objdump.
 
-Three units have a testbench of their own: the FTQ, the history unit and the return stacks.
-Their squash, replay, repair and retire rules are the easiest to get wrong and the hardest to
+Four units have a testbench of their own: the FTQ, the history unit, the return stacks and the
+correspondence unit. Their squash, replay, repair, retire and sequence-number rules are the easiest to get wrong and the hardest to
 reach from the top, and an error in them shows at the ports only much later. Each unit testbench
 drives the unit alone from C++ on Verilator and checks it against a scoreboard of its own, written
 from the specification independently of the reference model. The RAM wrappers, the primitives and
@@ -22,14 +22,15 @@ The model lives in ``dv/model`` and is written in C++. You step it once per cloc
 values of that cycle (``PortsIn`` in ``chj_ports.h``), and it returns the outputs it expects in
 that cycle. Inside, it keeps one object per unit of the architecture document (mode control,
 arbiter, pipeline, L0 BTB, main BTB, bimodal table, FTQ, training and registers) and steps them in
-the order of the cycle rules. The units that are not built (TAGE tagged tables, histories, ITTAGE,
-return stacks, dependence predictor, pre-computation engine and correspondence) are empty objects
-that are stepped in their place, so they can be filled in without changing how the model is
-stepped. Besides the outputs, the model logs an event for each action (block predicted,
+the order of the cycle rules. The dependence predictor, the pre-computation engine and the
+correspondence unit are modelled in ``chj_dep_pred.cpp``, ``chj_pce.cpp`` and ``chj_corr.cpp``,
+so every pre-computation request, its cycle and every target that a result supplies are compared
+with the design as well. Besides the outputs, the model logs an event for each action (block predicted,
 redirect accepted or dropped, record dropped and why, training write, walk started) and lets a
 test read its tables, epochs and counters.
 
-``make test-model`` builds and runs the model's own self-test (``dv/model/test_model.cpp``). It
+``make test-model`` builds and runs the model's own self-tests (``dv/model/test_model.cpp``, and
+``dv/model/test_precompute.cpp`` for the pre-computation path). The first
 drives the model alone through directed cases and checks its outputs, events and state against
 values worked out by hand from the specification:
 
@@ -96,7 +97,17 @@ Random stimulus (``chj_random_stim``)
   out-of-order and out-of-range retire records, thread 1 inputs in single-thread mode, retire
   bursts of two block ends per cycle, APB traffic with every error case, mode changes, a replay
   at a full share with the cache stalled, starts during the walk, during a quiesce and with a
-  block-end record, resets in mid-traffic and random initial state. In every test but
+  block-end record, resets in mid-traffic and random initial state. Load sites teach the
+  dependence predictor load-to-load links: a producer snoop whose value is an object address and,
+  a few cycles later, a consumer snoop that loads from that address, both at an in-flight block
+  that was transferred and whose slot range holds the load (now and then at an FSN out of flight,
+  or with a size other than a doubleword). A responder stands for the load pipeline. It answers
+  every transferred request once, after a latency with random jitter (so responses come back out
+  of order), with data that points at another object or with "no translation", holds
+  ``i_pcl_req_ready`` low at random and for stretches of hundreds of cycles, sends responses with
+  tags that are not outstanding (8 to 15 included), and fails the test when a tag is sent while it
+  is outstanding. Requests of before a reset are answered while the reset lasts or never. In
+  every test but
   ``smoke`` it drives every input in the first cycle after each reset (a start redirect, a
   predecode redirect and two retire records that are out of range, snoops, a pre-computation
   response, ``i_fetch_ready`` and stall hints) and a replay in the second.
@@ -144,6 +155,10 @@ Program                        Content
 ``rvc_jalr_edge``              A compressed indirect call (``c.jalr``) and a compressed return (``c.jr ra``) in the last halfword of a window, and a 4-byte indirect call and return across the window end
 ``call_leaf_loop``             Tight loops around one-block leaves, so call and return blocks follow each other, then a call whose callee calls a leaf. It leaves ``main`` by a jump, so no return runs only once
 ``deep_calls``                 Call chains 20 to 70 deep with a data-dependent branch before every call, a leaf call after every return, and one leaf called 40 times after a call
+``vcall_array_shuffled``       Dispatch over an array whose object types are drawn again in every round, so no round repeats the last
+``vcall_list_shuffled``        The same over a linked list
+``vcall_list_long``            ``vcall_list_random`` for 110 rounds, over 65,536 blocks of one thread
+``device_fifo``                Four driver objects hold the address of a device FIFO data register in the last page of RAM, outside the loaded image. The program pushes an entry, then a driver loads the register through its pointer and calls its handler with the value
 =============================  =================================================================
 
 The core model stands for the instruction cache, the core and the load pipeline:
@@ -161,13 +176,33 @@ The core model stands for the instruction cache, the core and the load pipeline:
   predecodes them and sends predecode redirects for the direct jumps it finds there.
 * At random points it sends a replay from an unretired instruction of a block on the committed
   path.
+* It snoops every load when it executes, 3 to 12 cycles after its block was transferred, with
+  the PC, effective address, immediate, size, value and FSN of the commit log, up to two per
+  cycle. A load retires only after its snoop. Loads of wrong-path blocks are snooped too, with
+  the address formed from the registers of the last retired instruction and the value read from
+  the image. A redirect drops the scheduled snoops that it squashes, so no squashed load is
+  snooped after the cycle of its redirect, and a replayed block's loads are snooped again when it
+  is sent again. ``snoop_at=retire`` snoops at retire instead.
 * It retires the replayed log after the test's retire latency, up to two records per cycle, one
-  record per control transfer and one block-end record per block, and snoops up to two completed
-  loads per cycle. Stores update its memory image in retire order. It answers pre-computation
-  loads from the image (none are sent in this build).
+  record per control transfer and one block-end record per block. Stores update its memory image
+  in retire order.
+* It answers pre-computation loads from that image after ``pcl_latency`` plus a random
+  ``pcl_jitter`` (responses out of order), holds ``i_pcl_req_ready`` low at random
+  (``pcl_ready``) and for stretches (``pcl_stall``, ``pcl_stall_cycles``), sends responses with
+  tags that are not outstanding (``pcl_junk``) and answers "no translation" at random
+  (``pcl_no_trans``) and for every address outside the image. An address in the device region
+  (``device=BASE:SIZE``) is answered "no translation" without any access and counted. With
+  ``fifo=ADDR`` it models a device FIFO data register there: each retired store pushes an entry,
+  each retired load pops the oldest and must read it, and entries left at the end fail the run.
+  It fails the run when a tag is sent while outstanding or a tag of 8 or more is sent.
+* It can write the pre-computation fields of CTRL (``pce_en``, ``lookahead_en``,
+  ``conf_threshold``, ``wait_limit``) before the start.
 * At the end it reads the redirect, retire and mispredict counters of each thread and compares
   them with its own counts from the replayed stream, and checks that ``errors``,
-  ``inputs_dropped`` and the input error flags in ERR read 0.
+  ``inputs_dropped`` and the input error flags in ERR read 0. It also reads and prints the
+  pre-computation counters 13 to 20, 26 and 28 of each thread (so ``snoops_dropped`` is read after
+  every dispatch program), and ``min_NAME=N`` fails the run when a counter's sum over both threads
+  is below N (``min_device=N`` does the same for requests to the device region).
 * With ``ret_clean=N`` it reads ``ret_mispredict`` of each thread once every thread has retired N
   instructions, and fails the run when the counter reads more at the end.
 * With ``perf=mispredicts`` it prints the final counters 7 to 12 of each thread as one ``perf:``
@@ -177,7 +212,8 @@ Measured targets
 ----------------
 
 ``make perf`` runs the lines of ``dv/tests/perf_tests.txt`` through the core model, which prints
-one ``perf:`` line per figure and fails the run when a figure misses its target.
+one ``perf:`` line per figure and fails the run when a figure misses its target, and then the
+pre-computation comparison below.
 
 ============================================  ====================================  ===================================================================================
 Target                                        Run                                   Measurement
@@ -185,7 +221,7 @@ Target                                        Run                               
 At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``                  ``loop_kernel`` on thread 0 in single-thread mode, cache always ready. Committed-path blocks transferred per cycle over the steady part of the run (the first and last 100 blocks left out)
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
 Mispredictions per program (no target)       ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
-Pre-computation cuts indirect mispredictions  not built                             ``vcall`` programs with ``pce_en`` 1 and 0, ``ind_mispredict`` counters compared (planned)
+Pre-computation cuts indirect mispredictions  ``dv/scripts/run_pce_perf.sh``        ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
 Partitioned thread 0 stream bit-identical     not built                             Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared (planned)
 ============================================  ====================================  ===================================================================================
 
@@ -416,6 +452,79 @@ too. ``make test-ras`` runs every line of ``dv/unit/ras/tests.txt``.
      - Resets in mid-traffic, random initial state, and 320,000 cycles of changing traffic
      - 12, 13, 14
 
+Correspondence testbench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/corr`` drives ``chj_corr`` alone (``tb_corr.sv``, ``tb_corr.cpp``) against its own
+scoreboard (``corr_model.h``) of the POT, the PBT, the s2 check, the wait rule and the no-wait
+mark, the squashes and the FSN scrub of "Correspondence". The testbench stands for the units
+around it. A program of load sites per thread (an O load and its jalr, in one block for a list
+walk or in separate blocks for an array walk) feeds s1 requests and s2 pushes through a pipeline
+of grants, with filler blocks, blocks that end before their candidate jalr, the share limit and
+the recovery cycle. An FTQ list of written blocks gives the head and tail pointers and the
+positions of mispredicts, replays and starts, with context changes. Chains are launched a few
+cycles after their O block is written, run for a random time, complete (one per cycle) or end
+without a result, are aborted by the redirect rules and the scrub, and keep their entry for a
+while after an abort. Confidence updates, write slots, CTRL changes and clean walks after a drain
+come at random. Every input that is not valid carries random bits.
+
+In every cycle the testbench compares ``o_s2_resp`` (usable, used, lookahead, PBT index, target
+and the wait request) for a block that was in s1 in the previous cycle, and ``o_nowait``,
+``o_waiting``, ``o_scrub_valid``, ``o_scrub_quarter`` and every field of ``o_events`` (the three
+counted here exactly, all others 0). The wait request is not compared in a cycle with a redirect
+of the block's thread, because the pipe decides the wait of a squashed block. The scoreboard
+also gives every O instance an identity that the design never sees, and fails when a usable
+result names another instance than the list entry it matched, so a false match after the FSN
+wraps fails even where design and scoreboard agree. Each test fails when one of its cover points
+is not reached. ``make test-corr`` runs every line of ``dv/unit/corr/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - ``basic``
+     - Both threads, simple and lookahead results, the own push of an O before the jalr, results
+       that are usable but not confident
+     - 1
+   * - ``forward``
+     - One block per cycle with results completing one cycle before their check, so the check
+       must see last cycle's completion and last cycle's POT push
+     - 2
+   * - ``lookahead``
+     - List walks with lookahead chains, both results usable (simple wins), ``lookahead_en``
+       toggled
+     - 3
+   * - ``threshold``
+     - Confidence training both ways with saturation, every threshold, ``pce_en`` toggled, a
+       completion that resets an entry beside a confidence update of it
+     - 4
+   * - ``wait``
+     - Slow chains: waits that end by a chain of the mask, by ``wait_limit`` and by a redirect,
+       the mark on the next block (which never waits), a grant beside the wait
+     - 5
+   * - ``squash``
+     - Mispredicts, replays and starts with live results, instances and chains
+     - 6
+   * - ``evict``
+     - More O loads than POT entries, so allocation takes the round-robin pointer, and an
+       allocation beside a push of the same entry
+     - 7
+   * - ``wrap``
+     - Thread 0 past two laps of its FSN. Results stay usable across quarter boundaries and a
+       lookahead match crosses the wrap. One site is visited at FSN 0x1234 and not again until
+       the same FSN a lap later, where its old result must be gone
+     - 8
+   * - ``walk``
+     - Three clean walks after a drain, with the POT evicting after each
+     - 9
+   * - ``reset_mid``, ``random_init``, ``soak``
+     - Resets in mid-traffic with an access in the first cycle, random initial state, and twelve
+       phases of changing traffic, modes and walks over 540,000 cycles
+     - 10, 11, 12
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -514,6 +623,30 @@ every line.
        history must equal block f's checkpoint with the conditionals below k, k's conditional
        bit and k's path bits applied, computed here from the checkpoint
      - 201
+   * - ``pcl_backpressure``
+     - Shared mode with load sites and chains in flight, ``i_pcl_req_ready`` at 0.6 with
+       400-cycle stretches held low, responses jittered by up to 30 cycles
+     - 211
+   * - ``pcl_errors``
+     - "No translation" on 30% of responses, responses with tags that are not outstanding, snoops
+       out of flight and of other sizes
+     - 221
+   * - ``pcl_reset``, ``pcl_reset_answer``
+     - Four resets with requests outstanding (40 to 80 cycles of latency), each followed by an
+       access on every input in the first cycle. Old requests are never answered, or answered
+       while the reset lasts
+     - 231, 232
+   * - ``chains_redirect``
+     - Mispredicts, replays, starts and dense bursts of redirects of both threads while chains
+       are in flight
+     - 241
+   * - ``chains_context``
+     - Context and ASID changes, starts and mode changes while chains are in flight
+       (design-review row 8), with CTRL writes that change the pre-computation fields
+     - 251
+   * - ``fsn_wrap``
+     - Thread 0 past 70,000 blocks with load sites and chains throughout
+     - 261
 
 Program tests
 ~~~~~~~~~~~~~
@@ -556,6 +689,40 @@ line.
    * - ``mix_*_hostile``
      - Each of the six ``vcall`` programs with ``hostile_alias`` on thread 1
      - 24 to 29
+   * - ``vcall_array_shuffled``, ``vcall_list_shuffled``
+     - The reshuffled dispatch programs with traffic, pre-computation on
+     - 60, 61
+   * - ``device_fifo``
+     - Design-review row 14: the learned link from the driver's pointer load leads chains to the
+       FIFO register. At least one request must reach the device region and at least one chain
+       must end with ``chain_no_trans``, the core model answers them without any access, and the
+       FIFO model sees every entry read back in order
+     - 18
+   * - ``vcall_list_long_wrap``
+     - ``vcall_list_long`` past 65,536 blocks of thread 0, so the FSN wraps with live PBT results
+       and POT instances, with out-of-order responses. At least one chain must complete and one
+       result be used
+     - 19
+   * - ``pce_late_completion``
+     - Responses 20 cycles late and ``wait_limit`` 15: chains that complete after their jalr was
+       fetched. At least one wait (``pce_wait``) and one completion are required
+     - 62
+   * - ``pce_redirects``
+     - Design-review rows 5, 8 and 10: a high replay rate, wrong-path predecode redirects and
+       wrong-path snoops with chains in flight. At least one chain must be aborted
+     - 63
+   * - ``pce_replay_live``
+     - Replays that remove live references: replayed blocks' chains are aborted and their loads
+       snooped again. At least one abort and one completion are required
+     - 64
+   * - ``pce_port_stress``
+     - Ready at 0.5, 500-cycle stretches of ready low, jittered responses, tags that are not
+       outstanding and "no translation". At least one ``pcl_rsp_dropped`` and one
+       ``chain_no_trans`` are required
+     - 65
+   * - ``mix_shuffled_pair``
+     - The two reshuffled programs as a two-thread mix with pre-computation on
+     - 66
    * - ``perf_loop_kernel``
      - Throughput target, run by ``make perf`` from ``dv/tests/perf_tests.txt``
      - 31
@@ -593,7 +760,7 @@ Target                  What it runs
 ======================  ===========================================================================
 ``make lint``           Verilator ``-Wall`` and slang on the simulation build and on the synthesis build (ASAP7 macro stubs), every waiver with a reason in ``rtl/lint_waivers.vlt``
 ``make elab``           Yosys ``read_slang`` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net
-``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-top`` and ``test-programs``
+``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs``
 ``make perf``           The measured targets above
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
@@ -630,13 +797,15 @@ These parts are planned and do not exist yet:
 * ``make formal``, with SymbiYosys proofs at small sizes of FTQ ordering (nothing lost or
   duplicated) and progress within a bound, each property also written as concurrent SVA.
 * The remaining mutant rows, each run against its test in CI once its unit's tests pass.
-* The check that a pre-computation is used only with a matching FSN.
-* Tests of the units not built, added with each unit: a redirect with chains in flight and with O after the
-  redirecting slot, a pre-computation that completes after its jalr was fetched, FSN wraparound
-  over several laps with chains, a context change and a flush with chains in flight, a list test
-  in which a self-link result never predicts the current instance, the device-address "no
-  translation" case, selective walks and flush commands, and partitioned mode with a hostile
-  thread 1.
+* A check at the top level, outside the model, that a pre-computation is used only with a
+  matching FSN. The correspondence testbench checks it against its own scoreboard, and the
+  top-level tests compare every target with the model.
+* A directed list test in which a self-link result never predicts the current instance
+  (design-review row 11). The correspondence testbench covers the usable rules of such results,
+  and the list programs compare every target with the model, but no test yet checks the engine's
+  self-link step on its own.
+* Tests of the units not built: a flush with chains in flight, selective walks and flush
+  commands, and partitioned mode with a hostile thread 1.
 * A top-level test of the synthesized netlist, started from unknown values in Icarus.
 
 This document describes the tests and records no results. The README gives the measured figures
