@@ -720,6 +720,13 @@ line.
        outstanding and "no translation". At least one ``pcl_rsp_dropped`` and one
        ``chain_no_trans`` are required
      - 65
+   * - ``pce_list_selflink``
+     - Design-review row 11 at program level: ``vcall_list_interleaved``, in which neighbouring
+       objects always differ in type, so a self-link result used for the current instance would
+       give the wrong target every time. At least 50 results must be used and at least 80% of
+       them must retire with the right target (``pce_correct`` against ``pce_used``, which also
+       counts blocks that a redirect later squashed)
+     - 67
    * - ``mix_shuffled_pair``
      - The two reshuffled programs as a two-thread mix with pre-computation on
      - 66
@@ -801,9 +808,8 @@ These parts are planned and do not exist yet:
   matching FSN. The correspondence testbench checks it against its own scoreboard, and the
   top-level tests compare every target with the model.
 * A directed list test in which a self-link result never predicts the current instance
-  (design-review row 11). The correspondence testbench covers the usable rules of such results,
-  and the list programs compare every target with the model, but no test yet checks the engine's
-  self-link step on its own.
+  (design-review row 11), checked result by result. ``pce_list_selflink`` checks it only as a
+  share of correct targets over the whole run.
 * Tests of the units not built: a flush with chains in flight, selective walks and flush
   commands, and partitioned mode with a hostile thread 1.
 * A top-level test of the synthesized netlist, started from unknown values in Icarus.

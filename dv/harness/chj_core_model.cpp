@@ -208,6 +208,8 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       config.snoop_at_execute = value == "execute";
     } else if (key == "snoop_delay") {
       config.snoop_delay_max = static_cast<unsigned>(need(config.snoop_delay_min, 1000));
+    } else if (key == "min_correct_share") {
+      config.correct_share_minimum = need(0, 1);
     } else if (key == "min_device") {
       config.device_minimum = static_cast<uint64_t>(need(0, 1e12));
     } else if (key.rfind("min_", 0) == 0) {
@@ -1274,6 +1276,17 @@ void CoreModel::QueueFinalCheck() {
         check_failures_.push_back("counter " + std::string(name) + " reads " + std::to_string(sum) + ", below " +
                                   std::to_string(minimum));
       }
+    }
+    uint64_t used = 0;
+    uint64_t correct = 0;
+    for (int t = 0; t < thread_count_; ++t) {
+      used += pce_counters_[t][18];
+      correct += pce_counters_[t][19];
+    }
+    if (config_.correct_share_minimum > 0 &&
+        (used == 0 || static_cast<double>(correct) < config_.correct_share_minimum * static_cast<double>(used))) {
+      check_failures_.push_back("pce_correct " + std::to_string(correct) + " of pce_used " + std::to_string(used) +
+                                ", below the share " + Fixed(config_.correct_share_minimum, 2));
     }
     if (pcl_device_ < config_.device_minimum) {
       check_failures_.push_back("pre-computation requests to the device region " + std::to_string(pcl_device_) +

@@ -75,6 +75,8 @@ struct CoreConfig {
   // Lowest sum over both threads of pre-computation counters read at the end, by counter index
   std::vector<std::pair<int, uint64_t>> counter_minimum;
   uint64_t device_minimum = 0;
+  // Lowest share of used pre-computation results that retired with the right target
+  double correct_share_minimum = 0.0;
 
   // Measurements: "" (none), "blocks" (blocks per cycle) or "share" (slot share)
   std::string perf;
