@@ -166,7 +166,6 @@ class CorrModel {
   uint64_t wait_end[kThreads] = {0, 0};
   bool nowait[kThreads] = {false, false};
   Stats stats;
-  bool walk_clears_pointer = false;
 
   void reset() {
     for (auto& e : pbt) e = PbtEntry();
@@ -446,7 +445,7 @@ class CorrModel {
       stats.walk_clears++;
       for (auto& e : pbt_next) e = PbtEntry();
       for (auto& e : pot_next) e = PotEntry();
-      if (walk_clears_pointer) pointer_next = 0;
+      pointer_next = 0;
     }
 
     for (int i = 0; i < kPbtEntries; i++) pbt[i] = pbt_next[i];

@@ -1410,14 +1410,12 @@ int main(int argc, char** argv) {
     return 2;
   }
   uint64_t seed = seed_text.empty() ? 1 : std::strtoull(seed_text.c_str(), nullptr, 0);
-  bool walk_pointer = !plusarg(argc, argv, "walk_clears_pointer").empty();
 
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   Bench bench(context.get(), entry->name, seed);
   bench.max_cycles = entry->max_cycles;
-  bench.ref.walk_clears_pointer = walk_pointer;
   bool ok = bench.check_widths();
   if (ok) {
     bench.reset(3);
