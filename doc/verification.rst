@@ -213,15 +213,15 @@ Measured targets
 
 ``make perf`` runs the lines of ``dv/tests/perf_tests.txt`` through the core model, which prints
 one ``perf:`` line per figure and fails the run when a figure misses its target, and then the
-pre-computation comparison below.
+pre-computation comparison below (``dv/scripts/run_pce_perf.sh``).
 
 ============================================  ====================================  ===================================================================================
 Target                                        Run                                   Measurement
 ============================================  ====================================  ===================================================================================
 At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``                  ``loop_kernel`` on thread 0 in single-thread mode, cache always ready. Committed-path blocks transferred per cycle over the steady part of the run (the first and last 100 blocks left out)
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
-Mispredictions per program (no target)       ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
-Pre-computation cuts indirect mispredictions  ``dv/scripts/run_pce_perf.sh``        ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
+Mispredictions per program (no target)        ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
+Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
 Partitioned thread 0 stream bit-identical     not built                             Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared (planned)
 ============================================  ====================================  ===================================================================================
 
