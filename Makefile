@@ -13,7 +13,7 @@ MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
 SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
 
 .PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
-  test-hist test-ras test-top test-programs perf synth clean
+  test-hist test-ras test-corr test-top test-programs perf synth clean
 
 all: lint test elab
 
@@ -50,7 +50,7 @@ elab:
 	@echo "elab: PASS"
 
 # Self-checking tests
-test: test-prims test-trace test-model test-ftq test-hist test-ras test-top test-programs
+test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-top test-programs
 
 test-prims:
 	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/prims BUILD_DIR=$(BUILD)/prims test
@@ -62,6 +62,7 @@ include $(ROOT)/dv/model/model.mk
 include $(ROOT)/dv/unit/ftq/ftq.mk
 include $(ROOT)/dv/unit/hist/hist.mk
 include $(ROOT)/dv/unit/ras/ras.mk
+include $(ROOT)/dv/unit/corr/corr.mk
 HARNESS_ROOT := $(ROOT)
 HARNESS_BUILD := $(BUILD)/harness
 include $(ROOT)/dv/harness/harness.mk
@@ -71,10 +72,11 @@ test-top: harness-test
 test-programs: $(HARNESS_BIN)
 	@$(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/programs $(HARNESS_BIN)
 
-# Measured targets: blocks per cycle and prediction-slot share
+# Measured targets: blocks per cycle, prediction-slot share and the pre-computation cut
 perf: $(HARNESS_BIN)
-	@PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
-	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN)
+	@status=0; PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
+	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; \
+	  $(ROOT)/dv/scripts/run_pce_perf.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; exit $$status
 
 # Synthesis and setup timing of the whole design in the OpenROAD flow (outside CI)
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs
