@@ -34,7 +34,9 @@ uint32_t ApbRegs::CtrlValue() const {
 uint32_t ApbRegs::StatusValue(const IsoCtrl& iso) {
   const IsoCtrl::State& state = iso.state();
   return (state.mode & 3u) | (state.quiesce ? 1u << 2 : 0u) | (state.walk_active ? 1u << 3 : 0u) |
-         (state.init_done ? 1u << 4 : 0u) | (state.pending ? 1u << 5 : 0u);
+         (state.init_done ? 1u << 4 : 0u) | (state.pending ? 1u << 5 : 0u) |
+         (iso.flush_busy() ? 1u << 6 : 0u) | (iso.thread_walk(0) ? 1u << 8 : 0u) |
+         (iso.thread_walk(1) ? 1u << 9 : 0u);
 }
 
 void ApbRegs::Access(PortsOut& out) const {
@@ -86,14 +88,19 @@ ApbRegs::WriteAction ApbRegs::Decode(const PortsIn& in, const IsoCtrl& iso, Stat
     // Merge the strobed bytes, then check the mode request
     const uint32_t value = (CtrlValue() & ~mask) | (in.pwdata & mask);
     const uint8_t mode_req = value & 3u;
-    if (mode_req == kModePart || mode_req == 3) return WriteAction::kError;
-    if (iso.state().pending && mode_req != state_.mode_req) return WriteAction::kError;
+    if (mode_req == 3) return WriteAction::kError;
+    if (iso.state().quiesce && mode_req != state_.mode_req) return WriteAction::kError;
     written->mode_req = mode_req;
     written->pce_en = ((value >> 2) & 1u) != 0;
     written->lookahead_en = ((value >> 3) & 1u) != 0;
     written->conf_threshold = (value >> 4) & 3u;
     written->wait_limit = (value >> 8) & 0xFu;
     return WriteAction::kCtrl;
+  }
+  if (addr == kAddrFlush) {
+    const uint32_t value = in.pwdata & mask;
+    return iso.JudgeFlush(value) == IsoCtrl::FlushOutcome::kRefused ? WriteAction::kError
+                                                                     : WriteAction::kFlush;
   }
   if (addr == kAddrErr) return WriteAction::kErr;
   if (addr == kAddrCounterCtrl) return WriteAction::kCounterCtrl;
@@ -124,9 +131,12 @@ void ApbRegs::Evaluate(const PortsIn& in, CycleWires& wires, IsoCtrl& iso) {
         next_.lookahead_en = written.lookahead_en;
         next_.conf_threshold = written.conf_threshold;
         next_.wait_limit = written.wait_limit;
-        if (!iso.state().pending && written.mode_req != iso.state().mode) {
+        if (!iso.state().quiesce && written.mode_req != iso.state().mode) {
           iso.RequestMode(written.mode_req);
         }
+        break;
+      case WriteAction::kFlush:
+        iso.ApplyFlush(wires, in.pwdata & ByteMask(in.pstrb));
         break;
       case WriteAction::kErr:
         if (byte0) err_clear = in.pwdata & 0x1Fu;

@@ -25,6 +25,12 @@ void Correspondence::Reset() {
   pot_next_ = pot_;
   pointer_ = 0;
   pointer_next_ = 0;
+  thread_pointer_.fill(0);
+  thread_pointer_next_.fill(0);
+  pot_clear_.fill(false);
+  pot_alloc_.fill(false);
+  pbt_clear_.fill(false);
+  pbt_reset_.fill(false);
   pbt_.fill(PbtEntry{});
   pbt_next_ = pbt_;
   waiting_.fill(false);
@@ -128,6 +134,11 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
   pot_next_ = pot_;
   pbt_next_ = pbt_;
   pointer_next_ = pointer_;
+  thread_pointer_next_ = thread_pointer_;
+  pot_alloc_.fill(false);
+  pbt_reset_.fill(false);
+  pot_clear_.fill(false);
+  pbt_clear_.fill(false);
   waiting_next_ = waiting_;
   wait_mask_next_ = wait_mask_;
   wait_end_next_ = wait_end_;
@@ -223,6 +234,7 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
     const PbtEntry& start = pbt_[index];
     PbtEntry& entry = pbt_next_[index];
     if (!start.valid || start.tag != tag || start.ctx != complete.ctx) {
+      pbt_reset_[index] = true;
       entry = PbtEntry{};
       entry.valid = true;
       entry.tag = tag;
@@ -231,14 +243,23 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
     (complete.lookahead ? entry.lookahead : entry.simple) = complete.result;
 
     if (FindPot(complete.result.opc, complete.ctx) < 0) {
+      // Allocate in the thread's half in partitioned mode
+      const bool part = wires.mode == kModePart;
+      const uint8_t tid = complete.ctx.tid & 1;
+      const int base = part ? tid * (kPotEntries / 2) : 0;
+      const int size = part ? kPotEntries / 2 : kPotEntries;
       int victim = -1;
-      for (int i = 0; i < kPotEntries && victim < 0; ++i) {
+      for (int i = base; i < base + size && victim < 0; ++i) {
         if (!pot_[i].valid) victim = i;
       }
-      if (victim < 0) {
+      if (victim < 0 && part) {
+        victim = base + thread_pointer_[tid];
+        thread_pointer_next_[tid] = static_cast<uint8_t>((thread_pointer_[tid] + 1) % size);
+      } else if (victim < 0) {
         victim = pointer_;
         pointer_next_ = static_cast<uint8_t>((pointer_ + 1) % kPotEntries);
       }
+      pot_alloc_[victim] = true;
       PotEntry& allocated = pot_next_[victim];
       allocated = PotEntry{};
       allocated.valid = true;
@@ -267,17 +288,41 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
     wires.Count(tid, kCntPceWait);
   }
 
-  // Clear the tables in the first cycle of a clean walk
+  // Clear the tables and pointers in the first cycle of a clean walk
   if (walk_clear) {
     pot_next_.fill(PotEntry{});
     pbt_next_.fill(PbtEntry{});
+    pointer_next_ = 0;
+    thread_pointer_next_.fill(0);
+  }
+
+  // Find the entries that a selective walk removes, on the state at the start of the cycle
+  for (const FlopClear& clear : wires.flop_clear) {
+    if (!clear.valid) continue;
+    for (int i = 0; i < kPotEntries; ++i) {
+      if (SelMatch(clear.sel, pot_[i].valid, pot_[i].ctx)) pot_clear_[i] = true;
+    }
+    for (int i = 0; i < kPbtEntries; ++i) {
+      if (SelMatch(clear.sel, pbt_[i].valid, pbt_[i].ctx)) pbt_clear_[i] = true;
+    }
   }
 }
 
 void Correspondence::Commit() {
   pot_ = pot_next_;
   pointer_ = pointer_next_;
+  thread_pointer_ = thread_pointer_next_;
   pbt_ = pbt_next_;
+
+  // Keep a removed entry out unless this cycle allocated or reset it anew
+  for (int i = 0; i < kPotEntries; ++i) {
+    if (pot_clear_[i] && !pot_alloc_[i]) pot_[i].valid = false;
+  }
+  for (int i = 0; i < kPbtEntries; ++i) {
+    if (pbt_clear_[i] && !pbt_reset_[i]) pbt_[i].valid = false;
+  }
+  pot_clear_.fill(false);
+  pbt_clear_.fill(false);
   waiting_ = waiting_next_;
   wait_mask_ = wait_mask_next_;
   wait_end_ = wait_end_next_;

@@ -23,6 +23,8 @@ void DependencePredictor::Reset() {
   windows_next_ = windows_;
   for (DepRow& row : table_) row.fill(DepLink{});
   table_write_ = false;
+  table_write_alloc_ = -1;
+  flop_clear_ = {};
   queues_.fill(LearnQueue{});
   queues_next_ = queues_;
   last_learn_ = 1;
@@ -84,6 +86,7 @@ void DependencePredictor::Learn(CycleWires& wires, uint8_t tid, const LearnReq& 
     if (row[w].conf == 0) victim = w;
   }
   if (victim >= 0) {
+    table_write_alloc_ = victim;
     DepLink& link = row[victim];
     link.valid = true;
     link.kind = request.kind;
@@ -103,14 +106,17 @@ void DependencePredictor::Learn(CycleWires& wires, uint8_t tid, const LearnReq& 
 }
 
 void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const Ftq& ftq,
-                                   const IsoCtrl& iso, bool port_taken) {
+                                   bool port_taken) {
   windows_next_ = windows_;
   queues_next_ = queues_;
   last_learn_next_ = last_learn_;
   p1_next_.fill(SnoopRec{});
   launch_.fill(SnoopRec{});
   table_write_ = false;
-  clear_ = iso.state().walk_active && iso.state().walk_row == 0;
+  table_write_alloc_ = -1;
+  clear_ = wires.walk_clear;
+  flop_clear_ = wires.flop_clear;
+  const bool part = wires.mode == kModePart;
 
   // P0: check each snoop against the queue and the redirects of this cycle
   for (int lane = 0; lane < kSnoopLanes; ++lane) {
@@ -121,11 +127,13 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
       wires.Count(1, kCntInputsDropped);
       continue;
     }
+    if (wires.hold[tid]) continue;
     const Ftq::ThreadState& thread = ftq.thread(tid);
     if (!FsnInFlight(snoop.fsn, thread.head, thread.tail)) {
       wires.Count(tid, kCntSnoopsDropped);
       continue;
     }
+    if (ftq.stale(Ftq::Index(tid, snoop.fsn, wires.mode))) continue;
     if (RedirectDrops(wires.redirect[tid], snoop.fsn, PcSlot(snoop.pc), thread.head, thread.tail,
                       true)) {
       continue;
@@ -155,7 +163,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
   // P1: window lookup and insert, launch read
   for (int lane = 0; lane < kSnoopLanes; ++lane) {
     const SnoopRec& snoop = p1_[lane];
-    if (!snoop.valid) continue;
+    if (!snoop.valid || wires.hold[snoop.tid]) continue;
     const Ftq::ThreadState& thread = ftq.thread(snoop.tid);
     if (RedirectDrops(wires.redirect[snoop.tid], snoop.fsn, PcSlot(snoop.pc), thread.head,
                       thread.tail, true)) {
@@ -219,7 +227,10 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
 
   // Learn on the shared port when no chain reads it
   int learner = -1;
-  if (!port_taken) {
+  if (part) {
+    const int owner = wires.cycle_tid & 1;
+    if (!port_taken && queues_[owner].count > 0) learner = owner;
+  } else if (!port_taken) {
     const bool ready0 = queues_[0].count > 0;
     const bool ready1 = queues_[1].count > 0;
     if (ready0 && ready1) {
@@ -248,11 +259,40 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
 }
 
 void DependencePredictor::Commit() {
+  // Find the links that a selective walk removes, on the table at the start of the cycle
+  std::array<std::array<bool, kDepWays>, kDepSets> removed{};
+  for (const FlopClear& clear : flop_clear_) {
+    if (!clear.valid) continue;
+    for (int set = 0; set < kDepSets; ++set) {
+      for (int w = 0; w < kDepWays; ++w) {
+        const DepLink& link = table_[set][w];
+        if (SelMatch(clear.sel, link.valid, link.ctx)) removed[set][w] = true;
+      }
+    }
+  }
+
   windows_ = windows_next_;
   queues_ = queues_next_;
   last_learn_ = last_learn_next_;
   p1_ = p1_next_;
   if (table_write_) table_[table_write_set_] = table_write_row_;
+
+  // Keep a removed link out unless this cycle's learning allocated its way anew
+  for (int set = 0; set < kDepSets; ++set) {
+    for (int w = 0; w < kDepWays; ++w) {
+      const bool allocated = table_write_ && table_write_set_ == set && table_write_alloc_ == w;
+      if (removed[set][w] && !allocated) table_[set][w].valid = false;
+    }
+  }
+  for (int t = 0; t < kThreads; ++t) {
+    const FlopClear& clear = flop_clear_[t];
+    if (!clear.valid) continue;
+    for (WindowEntry& entry : windows_[t].entry) {
+      if (SelMatch(clear.sel, entry.valid, entry.ctx)) entry.valid = false;
+    }
+    queues_[t] = LearnQueue{};
+  }
+  flop_clear_ = {};
   table_write_ = false;
   if (clear_) {
     windows_.fill(Window{});

@@ -17,10 +17,12 @@ uint8_t ExecuteKind(uint8_t kind) {
 
 void Ftq::Reset() {
   entries_.fill(Entry{});
+  stale_.fill(false);
+  stale_set_.fill(false);
   threads_.fill(ThreadState{});
   threads_next_ = threads_;
-  out_ = FetchOut{};
-  out_next_ = FetchOut{};
+  stages_.fill(FetchOut{});
+  stages_next_.fill(FetchOut{});
   train_out_.fill(TrainRecord{});
   train_out_next_.fill(TrainRecord{});
   repair_.fill(Repair{});
@@ -195,7 +197,7 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
       redirect.ctx.tid = static_cast<uint8_t>(t);
       redirect.ctx.priv = in.ex_redirect.priv & 3;
       redirect.ctx.cid = iso.LookupCid(t, in.ex_redirect.asid);
-      iso.AcceptAsid(t, in.ex_redirect.asid);
+      iso.AcceptAsid(wires, t, in.ex_redirect.asid);
       redirect.ctx_change = redirect.ctx != current || redirect.kind == kRedirStart;
     } else {
       redirect.ctx = current;
@@ -243,14 +245,16 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
 }
 
 void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
-  const bool handshake = out_.valid && in.fetch_ready;
-  const bool stage_free = !out_.valid || in.fetch_ready;
+  const bool part = wires.mode == kModePart;
+  const int port_stage = part ? wires.cycle_tid & 1 : 0;
+  const FetchOut& port = stages_[port_stage];
+  const bool handshake = port.valid && in.fetch_ready;
   if (handshake) {
     Event event;
     event.kind = EventKind::kFetchAccepted;
-    event.tid = out_.tid;
-    event.fsn = out_.fsn;
-    event.pc = out_.pc;
+    event.tid = port.tid;
+    event.fsn = port.fsn;
+    event.pc = port.pc;
     wires.Log(event);
   }
 
@@ -265,7 +269,15 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
                   thread.issue != thread.tail;
     ready[t] = considered && thread.issue != thread.tail && !in.icache_stall[t] && !skipping[t];
   }
-  const int chosen = stage_free ? arb.ChooseCache(ready) : -1;
+  // Choose for the free stage, in partitioned mode only the thread that does not own the cycle
+  int chosen = -1;
+  if (part) {
+    const int other = 1 - port_stage;
+    if (ready[other] && !stages_[other].valid) chosen = other;
+  } else {
+    const bool stage_free = !stages_[0].valid || in.fetch_ready;
+    if (stage_free) chosen = arb.ChooseCache(ready);
+  }
   bool consumes_replay = false;
   FetchOut payload;
   if (chosen >= 0) {
@@ -309,6 +321,15 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     thread.tail = static_cast<uint16_t>(threads_[write.tid].tail + 1);
   }
 
+  // Mark every entry of a walked thread's range stale, over the s2 write of the same cycle
+  stale_set_.fill(false);
+  for (int t = 0; t < kThreads; ++t) {
+    if (!wires.queue_clear[t]) continue;
+    const int base = wires.mode == kModeSingle ? 0 : t * kFtqShareSmt;
+    const int size = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
+    for (int i = base; i < base + size; ++i) stale_set_[i] = true;
+  }
+
   // Keep issue at or after head when the core retires a block it was never sent
   for (int t = 0; t < kThreads; ++t) {
     ThreadState& thread = threads_next_[t];
@@ -319,7 +340,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
 
   // Apply the accepted redirects to the pointers
   bool cancelled = false;
-  bool withdrawn = false;
+  std::array<bool, kThreads> withdrawn{};
   truncations_.fill(Truncation{});
   for (int t = 0; t < kThreads; ++t) {
     const Redirect& redirect = wires.redirect[t];
@@ -328,7 +349,10 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     const uint16_t head = wires.head_after_retire[t];
     const uint16_t fsn = redirect.fsn;
     const bool chosen_here = chosen == t;
-    const bool presented_here = out_.valid && out_.tid == t;
+    const int own_stage = part ? t : 0;
+    const FetchOut& presented = stages_[own_stage];
+    const bool presented_here = presented.valid && presented.tid == t;
+    bool& withdraws = withdrawn[own_stage];
 
     if (redirect.kind == kRedirStart) {
       thread.tail = head;
@@ -336,7 +360,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       thread.replay_valid = false;
       thread.retired_any = false;
       cancelled = cancelled || chosen_here;
-      withdrawn = withdrawn || presented_here;
+      withdraws = withdraws || presented_here;
     } else if (redirect.kind == kRedirMispredict) {
       const uint16_t next_fsn = static_cast<uint16_t>(fsn + 1);
       thread.tail = next_fsn;
@@ -366,7 +390,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
       truncation.taken = redirect.taken;
       truncation.next_pc = redirect.new_pc;
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) > FsnOffset(fsn, head));
-      withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) > FsnOffset(fsn, head));
+      withdraws = withdraws || (presented_here && FsnOffset(presented.fsn, head) > FsnOffset(fsn, head));
     } else {
       // A replay of a block that has not been sent yet leaves the issue pointer alone
       if (FsnOffset(thread.issue, head) > FsnOffset(fsn, head)) thread.issue = fsn;
@@ -384,7 +408,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
         thread.replay_slot = redirect.slot;
       }
       cancelled = cancelled || (chosen_here && FsnOffset(payload.fsn, head) >= FsnOffset(fsn, head));
-      withdrawn = withdrawn || (presented_here && FsnOffset(out_.fsn, head) >= FsnOffset(fsn, head));
+      withdraws = withdraws || (presented_here && FsnOffset(presented.fsn, head) >= FsnOffset(fsn, head));
     }
   }
 
@@ -404,31 +428,43 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     thread.replay_valid = false;
   }
 
-  // Load the output stage
-  Event event;
-  if (chosen >= 0 && !cancelled) {
-    out_next_ = payload;
-    event.kind = EventKind::kFetchChosen;
-    event.tid = payload.tid;
-    event.fsn = payload.fsn;
-    event.pc = payload.pc;
-    wires.Log(event);
-  } else if (handshake || withdrawn) {
-    out_next_ = FetchOut{};
-  } else {
-    out_next_ = out_;
-  }
-  if (withdrawn && !handshake) {
-    event.kind = EventKind::kFetchWithdrawn;
-    event.tid = out_.tid;
-    event.fsn = out_.fsn;
-    event.pc = out_.pc;
-    wires.Log(event);
+  // Load the output stages
+  const int chosen_stage = part ? chosen : 0;
+  for (int stage = 0; stage < kThreads; ++stage) {
+    const FetchOut& current = stages_[stage];
+    const bool transfer = handshake && stage == port_stage;
+    Event event;
+    if (chosen >= 0 && chosen_stage == stage && !cancelled) {
+      stages_next_[stage] = payload;
+      event.kind = EventKind::kFetchChosen;
+      event.tid = payload.tid;
+      event.fsn = payload.fsn;
+      event.pc = payload.pc;
+      wires.Log(event);
+    } else if (transfer || withdrawn[stage]) {
+      stages_next_[stage] = FetchOut{};
+    } else {
+      stages_next_[stage] = current;
+    }
+    if (withdrawn[stage] && !transfer) {
+      event.kind = EventKind::kFetchWithdrawn;
+      event.tid = current.tid;
+      event.fsn = current.fsn;
+      event.pc = current.pc;
+      wires.Log(event);
+    }
   }
 }
 
 void Ftq::Commit() {
-  if (write_pending_) entries_[write_index_] = write_entry_;
+  if (write_pending_) {
+    entries_[write_index_] = write_entry_;
+    stale_[write_index_] = false;
+  }
+  for (int i = 0; i < kFtqDepth; ++i) {
+    if (stale_set_[i]) stale_[i] = true;
+  }
+  stale_set_.fill(false);
   for (const Truncation& truncation : truncations_) {
     if (!truncation.valid) continue;
     Entry& entry = entries_[truncation.index];
@@ -443,7 +479,7 @@ void Ftq::Commit() {
   write_pending_ = false;
   truncations_.fill(Truncation{});
   threads_ = threads_next_;
-  out_ = out_next_;
+  stages_ = stages_next_;
   train_out_ = train_out_next_;
   repair_ = repair_next_;
 }

@@ -61,9 +61,11 @@ PortsOut BpuModel::step(const PortsIn& in) {
     return out;
   }
 
-  // Drive the registered fetch stage and the APB response
-  out.fetch = ftq_.presented();
-  out.pcl_req = pce_.Presented();
+  // Drive the registered fetch stage of the cycle, the pre-computation request and the APB
+  // response
+  const uint8_t cycle_tid = static_cast<uint8_t>(cycle_ & 1);
+  out.fetch = ftq_.Port(iso_.state().mode, cycle_tid);
+  out.pcl_req = pce_.Presented(iso_.state().mode, cycle_tid);
   apb_.Access(out);
 
   CycleWires wires;
@@ -77,6 +79,19 @@ PortsOut BpuModel::step(const PortsIn& in) {
 
   // Read the mode and walk state, and check the drain of a mode change
   iso_.Begin(wires, ftq_, pipe_, train_);
+
+  // Find the training-stage records that train, for the committed return stack
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    const TrainRecord& record = ftq_.train_out()[lane];
+    const uint8_t tid = record.rec.tid & 1;
+    wires.rec_trains[lane] = record.valid && !wires.walk_active && !wires.hold[tid] &&
+                             record.meta.epoch == iso_.epoch(tid);
+  }
+
+  // Remove a walked selection from the L0 at the end of the walk's cycle w
+  for (int t = 0; t < kThreads; ++t) {
+    if (wires.flop_clear[t].valid) l0_.ClearMatching(wires.flop_clear[t].sel);
+  }
 
   // Apply retire, then the redirects of the same cycle
   ftq_.EvaluateRetire(in, wires);
@@ -95,10 +110,9 @@ PortsOut BpuModel::step(const PortsIn& in) {
   train_.Evaluate(wires, ftq_, iso_, btb_, bim_, tage_, ittage_);
 
   // Snoop learning and pre-computation
-  dependence_.Evaluate(in, wires, ftq_, iso_, pce_.ReadRequest() >= 0);
+  dependence_.Evaluate(in, wires, ftq_, pce_.ReadRequest(wires.mode, cycle_tid) >= 0);
   pce_.Evaluate(in, wires, dependence_, ftq_, iso_, pce_ctrl);
-  correspondence_.Evaluate(wires, ftq_, pce_ctrl,
-                           iso_.state().walk_active && iso_.state().walk_row == 0);
+  correspondence_.Evaluate(wires, ftq_, pce_ctrl, wires.walk_clear);
 
   // Issue to the cache and move the FTQ pointers
   ftq_.EvaluateIssue(in, wires, arb_);

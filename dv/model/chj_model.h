@@ -39,6 +39,8 @@ class BpuModel {
   bool mode_pending() const { return iso_.state().pending; }
   bool walk_busy() const { return iso_.state().walk_active; }
   bool init_done() const { return iso_.state().init_done; }
+  bool flush_busy() const { return iso_.flush_busy(); }
+  bool thread_walk(int tid) const { return iso_.thread_walk(tid); }
   uint8_t epoch(int tid) const { return iso_.epoch(tid); }
   uint32_t counter(int tid, int index) const { return apb_.state().counters[tid][index]; }
   uint8_t error_flags() const { return apb_.state().err; }
@@ -48,7 +50,10 @@ class BpuModel {
   bool train_idle() const;
   int update_queue_size(int tid) const { return train_.queue_size(tid); }
   int credits(int tid) const { return arb_.credits(tid); }
-  const FetchOut& presented() const { return ftq_.presented(); }
+  // Request on the fetch port in the current cycle
+  const FetchOut& presented() const {
+    return ftq_.Port(iso_.state().mode, static_cast<uint8_t>(cycle_ & 1));
+  }
   const Ftq::Entry& ftq_entry(int tid, uint16_t fsn) const {
     return ftq_.entry(Ftq::Index(tid, fsn, mode()));
   }

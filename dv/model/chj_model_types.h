@@ -149,6 +149,36 @@ inline uint16_t L0Tag(uint64_t pc) {
   return static_cast<uint16_t>((pc & 0xFFFFu) ^ ((pc >> 16) & 0xFFFFu) ^ ((pc >> 32) & 0x3Fu));
 }
 
+// Selection of a selective walk
+enum FlushKind : uint8_t {
+  kFlushNone = 0,
+  kFlushAll = 1,
+  kFlushThread = 2,
+  kFlushThreadPriv = 3,
+  kFlushThreadAsid = 4
+};
+
+struct FlushSel {
+  uint8_t kind = kFlushThread;
+  uint8_t tid = 0;
+  uint8_t priv = 0;
+  uint8_t cid = 0;
+};
+
+// Entry of thread sel.tid, and of its privilege or context ID for kinds 3 and 4
+inline bool SelMatch(const FlushSel& sel, bool valid, const Context& ctx) {
+  if (!valid || (ctx.tid & 1) != (sel.tid & 1)) return false;
+  if (sel.kind == kFlushThreadPriv) return (ctx.priv & 3) == (sel.priv & 3);
+  if (sel.kind == kFlushThreadAsid) return (ctx.cid & 7) == (sel.cid & 7);
+  return true;
+}
+
+// Flop clear of one thread's selective walk, in the walk's cycle w
+struct FlopClear {
+  bool valid = false;
+  FlushSel sel;
+};
+
 struct BlockPred {
   uint8_t end_slot = 15;
   bool end_rvc = false;
@@ -456,6 +486,8 @@ struct FtqWrite {
 
 struct L0Write {
   bool valid = false;
+  uint8_t tid = 0;
+  uint8_t mode = kModeSingle;
   bool hit = false;
   uint8_t idx = 0;
   uint64_t pc = 0;
@@ -469,6 +501,9 @@ struct SlotGrant {
   bool write_valid = false;
   uint8_t write_tid = 0;
   bool write_first = false;
+  bool walk_valid = false;
+  uint8_t walk_tid = 0;
+  bool walk_first = false;
 };
 
 // History writers of one cycle, already masked by the pipe
@@ -502,7 +537,10 @@ enum class EventKind : uint8_t {
   kFetchAccepted,
   kFetchWithdrawn,
   kWalkStarted,
-  kWalkDone
+  kWalkDone,
+  kSelectiveWalkRequested,
+  kSelectiveWalkDone,
+  kFlushAccepted
 };
 
 enum class DropReason : uint8_t {
@@ -536,6 +574,7 @@ struct Event {
   bool bim_we = false;
   uint16_t bim_idx = 0;
   uint8_t mode = kModeSingle;
+  FlushSel sel;
 };
 
 struct PceWires;
@@ -546,7 +585,14 @@ struct CycleWires {
   uint8_t mode = kModeSingle;
   bool walk_active = false;
   bool walk_start = false;
+  bool walk_clear = false;  // first cycle of a clean walk
+  uint8_t cycle_tid = 0;    // owner of the cycle in partitioned mode
   std::array<bool, kThreads> pred_enable{};
+  std::array<bool, kThreads> hold{};           // selective walk pending or running
+  std::array<bool, kThreads> queue_clear{};    // cycle a+2 of a selective walk
+  std::array<FlopClear, kThreads> flop_clear{};  // cycle a+3
+  std::array<bool, kThreads> walk_request{};
+  std::array<bool, kRetireLanes> rec_trains{};  // training-stage record trains
   std::array<uint16_t, kThreads> head_after_retire{};
   std::array<Redirect, kThreads> redirect{};
   SlotGrant grant;

@@ -25,6 +25,8 @@ void PrecomputeEngine::Reset() {
   p2_next_ = p2_;
   response_ = Response{};
   response_next_ = Response{};
+  stride_clear_.fill(false);
+  stride_alloc_.fill(false);
 }
 
 bool PrecomputeEngine::Idle() const {
@@ -40,7 +42,8 @@ bool PrecomputeEngine::Idle() const {
   return true;
 }
 
-int PrecomputeEngine::PresentedThread() const {
+int PrecomputeEngine::PresentedThread(uint8_t mode, uint8_t cycle_tid) const {
+  if (mode == kModePart) return queues_[cycle_tid & 1].count > 0 ? cycle_tid & 1 : -1;
   const bool ready0 = queues_[0].count > 0;
   const bool ready1 = queues_[1].count > 0;
   if (ready0 && ready1) {
@@ -51,9 +54,9 @@ int PrecomputeEngine::PresentedThread() const {
   return -1;
 }
 
-PclReqOut PrecomputeEngine::Presented() const {
+PclReqOut PrecomputeEngine::Presented(uint8_t mode, uint8_t cycle_tid) const {
   PclReqOut out;
-  const int tid = PresentedThread();
+  const int tid = PresentedThread(mode, cycle_tid);
   if (tid < 0) return out;
   const Request& request = queues_[tid].entry[0];
   out.valid = true;
@@ -65,9 +68,10 @@ PclReqOut PrecomputeEngine::Presented() const {
   return out;
 }
 
-int PrecomputeEngine::ReadRequest() const {
+int PrecomputeEngine::ReadRequest(uint8_t mode, uint8_t cycle_tid) const {
   for (int i = 0; i < kChains; ++i) {
     const Chain& chain = chains_[i];
+    if (mode == kModePart && chain.tid != (cycle_tid & 1)) continue;
     if (chain.Valid() && !chain.aborted && chain.need_read) return i;
   }
   return -1;
@@ -101,6 +105,10 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
   out.chain_end = 0;
   std::array<bool, kChains> ended{};
   std::array<bool, kChains> freed{};
+  const bool part = wires.mode == kModePart;
+  const uint8_t owner = wires.cycle_tid & 1;
+  stride_alloc_.fill(false);
+  stride_clear_.fill(false);
 
   // Find the chains that a redirect or the wraparound scrub of this cycle aborts
   std::array<bool, kChains> abort{};
@@ -111,13 +119,13 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     const int quarter = ScrubQuarter(wires, chain.tid);
     abort[i] = RedirectDrops(wires.redirect[chain.tid], chain.ofsn, PcSlot(chain.opc), thread.head,
                              thread.tail, true) ||
-               (quarter >= 0 && ((chain.ofsn >> 14) & 3) == quarter);
+               (quarter >= 0 && ((chain.ofsn >> 14) & 3) == quarter) || wires.hold[chain.tid];
   }
 
   // Transfer the presented request
   std::array<bool, kThreads> popped{};
   int transferred = -1;
-  const int presented = PresentedThread();
+  const int presented = PresentedThread(wires.mode, owner);
   if (presented >= 0 && in.pcl_req_ready) {
     popped[presented] = true;
     transferred = queues_[presented].entry[0].tag;
@@ -144,7 +152,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
   bool response_handled = false;
   if (response_.valid && !response_.outstanding) {
     wires.Flag(kErrPclTag);
-    wires.Count(0, kCntPclRspDropped);
+    wires.Count(part ? (response_.tag >> 2) & 1 : 0, kCntPclRspDropped);
   } else if (response_.valid) {
     const int index = response_.tag;
     const Chain& chain = chains_[index];
@@ -162,6 +170,11 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     } else if (!chain.next.valid || (chain.next.kind == kDepL2L && chain.loads >= kChainLoads)) {
       freed[index] = true;
       ended[index] = true;
+    } else if (chain.next.kind == kDepL2J && part && chain.tid != owner) {
+      // Wait for an own cycle of the chain's thread to complete
+      next.phase = Phase::kWaitComplete;
+      next.value = response_.data;
+      next.jalr_hash = chain.next.chash;
     } else if (chain.next.kind == kDepL2J) {
       response_completes = index;
     } else {
@@ -171,7 +184,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
   }
 
   // Give the shared read port to the lowest chain that needs it
-  const int reader = ReadRequest();
+  const int reader = ReadRequest(wires.mode, owner);
   if (reader >= 0) {
     const Chain& chain = chains_[reader];
     const DepRow& row = dep.ReadSet(DepSet(chain.read_hash, chain.tid, wires.mode));
@@ -208,6 +221,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     if (generators >= kAddrGens || queues_[tid].count + push_count[tid] >= kPclQueueDepth) {
       return false;
     }
+    if (part && tid != owner) return false;
     ++generators;
     Request& request = pushes[tid][push_count[tid]++];
     request.tag = static_cast<uint8_t>(index);
@@ -260,6 +274,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
   } else {
     for (int i = 0; i < kChains && completer < 0; ++i) {
       const Chain& chain = chains_[i];
+      if (part && chain.tid != owner) continue;
       if (chain.phase == Phase::kWaitComplete && !chain.aborted) {
         completer = i;
         target = chain.value;
@@ -285,16 +300,19 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     ended[completer] = true;
   }
 
-  // Launch the chains of the P2 snoops into the entries free at the start of the cycle
-  std::array<int, kChains> free_entries{};
-  int free_count = 0;
+  // Launch the chains of the P2 snoops into the entries free at the start of the cycle, in
+  // partitioned mode into the four entries of the snoop's thread
+  std::array<std::array<int, kChains>, kThreads> free_entries{};
+  std::array<int, kThreads> free_count{};
   for (int i = 0; i < kChains; ++i) {
-    if (!chains_[i].Valid()) free_entries[free_count++] = i;
+    if (chains_[i].Valid()) continue;
+    const int pool = part ? i / (kChains / 2) : 0;
+    free_entries[pool][free_count[pool]++] = i;
   }
-  int next_free = 0;
+  std::array<int, kThreads> next_free{};
   for (int lane = 0; lane < kSnoopLanes; ++lane) {
     const SnoopRec& snoop = p2_[lane];
-    if (!snoop.valid || !ctrl.pce_en) continue;
+    if (!snoop.valid || !ctrl.pce_en || wires.hold[snoop.tid]) continue;
     const Ftq::ThreadState& thread = ftq.thread(snoop.tid);
     if (RedirectDrops(wires.redirect[snoop.tid], snoop.fsn, PcSlot(snoop.pc), thread.head,
                       thread.tail, true)) {
@@ -315,9 +333,11 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     if (count == 0) continue;
 
     // Update the stride table
-    StrideEntry& entry = stride_next_[snoop.hash & (kStrideEntries - 1)];
+    const int stride_index = StrideIndex(snoop.hash, snoop.tid, wires.mode);
+    StrideEntry& entry = stride_next_[stride_index];
     const uint8_t tag = static_cast<uint8_t>(snoop.hash >> 5);
     if (!entry.valid || entry.tag != tag || entry.ctx != snoop.ctx) {
+      stride_alloc_[stride_index] = true;
       entry = StrideEntry{};
       entry.valid = true;
       entry.tag = tag;
@@ -348,12 +368,13 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     }
 
     // Take the lowest free entries, two candidates per lane at most
+    const int pool = part ? snoop.tid : 0;
     for (int c = 0; c < count; ++c) {
-      if (c >= kLaunchPerLane || next_free >= free_count) {
+      if (c >= kLaunchPerLane || next_free[pool] >= free_count[pool]) {
         wires.Count(snoop.tid, kCntSnoopsDropped);
         continue;
       }
-      const int index = free_entries[next_free++];
+      const int index = free_entries[pool][next_free[pool]++];
       const Candidate& candidate = candidates[c];
       Chain chain;
       chain.tid = snoop.tid;
@@ -423,14 +444,28 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     if (ended[i]) out.chain_end = static_cast<uint8_t>(out.chain_end | (1u << i));
   }
 
-  // Clear the stride table in the first cycle of a clean walk
-  if (iso.state().walk_active && iso.state().walk_row == 0) stride_next_.fill(StrideEntry{});
+  // Clear the stride table in the first cycle of a clean walk, and find the entries that a
+  // selective walk removes
+  if (wires.walk_clear) stride_next_.fill(StrideEntry{});
+  for (const FlopClear& clear : wires.flop_clear) {
+    if (!clear.valid) continue;
+    for (int i = 0; i < kStrideEntries; ++i) {
+      if (SelMatch(clear.sel, stride_[i].valid, stride_[i].ctx)) stride_clear_[i] = true;
+    }
+  }
 }
 
 void PrecomputeEngine::Commit() {
   chains_ = chains_next_;
   queues_ = queues_next_;
   stride_ = stride_next_;
+
+  // Keep a removed entry out unless this cycle allocated it anew
+  for (int i = 0; i < kStrideEntries; ++i) {
+    if (stride_clear_[i] && !stride_alloc_[i]) stride_[i].valid = false;
+  }
+  stride_clear_.fill(false);
+  stride_alloc_.fill(false);
   p2_ = p2_next_;
   response_ = response_next_;
 }

@@ -43,6 +43,12 @@ inline int DepSet(uint16_t hash, uint8_t tid, uint8_t mode) {
   return hash & 0x3F;
 }
 
+// Stride table entry of a producer hash
+inline int StrideIndex(uint16_t hash, uint8_t tid, uint8_t mode) {
+  if (mode == kModePart) return ((tid & 1) << 4) | (hash & 0xF);
+  return hash & 0x1F;
+}
+
 inline int PbtIndex(uint16_t hash, uint8_t tid, uint8_t mode) {
   if (mode == kModePart) return ((tid & 1) << 4) | (hash & 0xF);
   return hash & 0x1F;
@@ -192,8 +198,7 @@ class DependencePredictor {
   void Reset();
   bool Idle() const;
   const DepRow& ReadSet(int set) const { return table_[set & (kDepSets - 1)]; }
-  void Evaluate(const PortsIn& in, CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso,
-                bool port_taken);
+  void Evaluate(const PortsIn& in, CycleWires& wires, const Ftq& ftq, bool port_taken);
   void Commit();
 
   // P1 records of this cycle with their launch reads, for P2 in the next cycle
@@ -209,6 +214,8 @@ class DependencePredictor {
   void Learn(CycleWires& wires, uint8_t tid, const LearnReq& request);
 
   std::array<Window, kThreads> windows_{};
+  std::array<FlopClear, kThreads> flop_clear_{};
+  int table_write_alloc_ = -1;
   std::array<Window, kThreads> windows_next_{};
   std::array<DepRow, kDepSets> table_{};
   bool table_write_ = false;
@@ -280,13 +287,14 @@ class PrecomputeEngine {
 
   void Reset();
   bool Idle() const;
-  PclReqOut Presented() const;
   void Evaluate(const PortsIn& in, CycleWires& wires, const DependencePredictor& dep,
                 const Ftq& ftq, const IsoCtrl& iso, const PceCtrl& ctrl);
   void Commit();
 
-  // Lowest chain that needs the shared read port at the start of the cycle, or -1
-  int ReadRequest() const;
+  // Lowest chain that needs the shared read port at the start of the cycle, or -1. In
+  // partitioned mode only the chains of the cycle's owner are served.
+  int ReadRequest(uint8_t mode, uint8_t cycle_tid) const;
+  PclReqOut Presented(uint8_t mode, uint8_t cycle_tid) const;
   static DepLink ChooseLink(const DepRow& row, uint16_t hash, const Context& ctx, bool lookahead,
                             uint16_t ohash);
 
@@ -295,9 +303,11 @@ class PrecomputeEngine {
   const StrideEntry& stride(int index) const { return stride_[index]; }
 
  private:
-  int PresentedThread() const;
+  int PresentedThread(uint8_t mode, uint8_t cycle_tid) const;
 
   std::array<Chain, kChains> chains_{};
+  std::array<bool, kStrideEntries> stride_clear_{};
+  std::array<bool, kStrideEntries> stride_alloc_{};
   std::array<Chain, kChains> chains_next_{};
   std::array<Queue, kThreads> queues_{};
   std::array<Queue, kThreads> queues_next_{};
@@ -321,6 +331,7 @@ class Correspondence {
   const PotEntry& pot(int index) const { return pot_[index]; }
   const PbtEntry& pbt(int index) const { return pbt_[index]; }
   uint8_t pot_pointer() const { return pointer_; }
+  uint8_t pot_thread_pointer(int tid) const { return thread_pointer_[tid & 1]; }
   bool waiting(int tid) const { return waiting_[tid & 1]; }
   bool nowait(int tid) const { return nowait_[tid & 1]; }
   uint8_t wait_mask(int tid) const { return wait_mask_[tid & 1]; }
@@ -332,6 +343,12 @@ class Correspondence {
   std::array<PotEntry, kPotEntries> pot_next_{};
   uint8_t pointer_ = 0;
   uint8_t pointer_next_ = 0;
+  std::array<uint8_t, kThreads> thread_pointer_{};
+  std::array<uint8_t, kThreads> thread_pointer_next_{};
+  std::array<bool, kPotEntries> pot_clear_{};
+  std::array<bool, kPotEntries> pot_alloc_{};
+  std::array<bool, kPbtEntries> pbt_clear_{};
+  std::array<bool, kPbtEntries> pbt_reset_{};
   std::array<PbtEntry, kPbtEntries> pbt_{};
   std::array<PbtEntry, kPbtEntries> pbt_next_{};
   std::array<bool, kThreads> waiting_{};

@@ -158,6 +158,8 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
       wires.Count(tid, kCntOverrides);
       L0Write l0_write;
       l0_write.valid = true;
+      l0_write.tid = tid;
+      l0_write.mode = wires.mode;
       l0_write.hit = s2_.l0_hit;
       l0_write.idx = s2_.l0_idx;
       l0_write.pc = s2_.pc;
@@ -181,7 +183,7 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
   if (wires.grant.pred_valid) {
     const uint8_t tid = wires.grant.pred_tid;
     const ThreadState& thread = threads_[tid];
-    const L0Btb::Lookup lookup = l0.Find(thread.pc, thread.ctx);
+    const L0Btb::Lookup lookup = l0.Find(thread.pc, thread.ctx, tid, wires.mode);
     const BlockPred pred = lookup.hit ? lookup.pred : FallThrough(thread.pc);
     if (!wires.Squashes(tid) && !wires.overridden[tid]) {
       Stage& stage = s1_next_;

@@ -61,13 +61,27 @@ void ReturnStack::Restore(Thread& thread, const RasCkpt& ckpt, bool push) {
 void ReturnStack::Evaluate(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe) {
   next_ = threads_;
 
-  // Apply the records accepted in the previous cycle first
-  for (const TrainRecord& record : ftq.train_out()) {
+  // Remove a walked selection first, so that every write of this cycle lands after it
+  for (int t = 0; t < kThreads; ++t) {
+    const FlopClear& clear = wires.flop_clear[t];
+    if (!clear.valid) continue;
+    for (QueueEntry& entry : next_[t].queue) {
+      if (SelMatch(clear.sel, entry.valid, entry.ctx)) entry.valid = false;
+    }
+    for (StackEntry& entry : next_[t].stack) {
+      if (SelMatch(clear.sel, entry.valid, entry.ctx)) entry.valid = false;
+    }
+  }
+
+  // Apply the records accepted in the previous cycle first. A record that trains nothing
+  // writes its entry invalid.
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    const TrainRecord& record = ftq.train_out()[lane];
     if (!record.valid) continue;
     Thread& thread = next_[record.rec.tid & 1];
     if (IsCall(record.rec.type)) {
       StackEntry& entry = thread.stack[thread.cdepth % kRasDepth];
-      entry.valid = true;
+      entry.valid = wires.rec_trains[lane];
       entry.addr = ReturnAddress(PcWindow(record.meta.start_pc), record.rec.slot, record.rec.rvc);
       entry.ctx = record.meta.ctx;
       thread.cdepth = static_cast<uint8_t>((thread.cdepth + 1) & 63);

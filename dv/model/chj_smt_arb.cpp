@@ -12,10 +12,8 @@ void SmtArb::Reset() {
   last_pred_winner_next_ = 1;
   last_cache_winner_ = 1;
   last_cache_winner_next_ = 1;
-  second_pending_ = false;
-  second_pending_next_ = false;
-  second_tid_ = 0;
-  second_tid_next_ = 0;
+  second_.fill(Second{});
+  second_next_.fill(Second{});
   held_.fill(false);
 }
 
@@ -27,12 +25,15 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
                               const Ftq& ftq, const Train& train, const ReturnStack& ras) {
   last_pred_winner_next_ = last_pred_winner_;
   last_cache_winner_next_ = last_cache_winner_;
-  second_pending_next_ = false;
+  second_next_ = second_;
   held_.fill(false);
+  const bool part = wires.mode == kModePart;
   std::array<bool, kThreads> considered{};
   std::array<bool, kThreads> pred_ok{};
   std::array<bool, kThreads> want{};
   std::array<bool, kThreads> write_request{};
+  std::array<bool, kThreads> walk_request{};
+  std::array<bool, kThreads> queued{};
 
   // Find the threads that can predict
   for (int t = 0; t < kThreads; ++t) {
@@ -46,38 +47,58 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     const bool ras_room = ras.thread(t).LiveCount() + pipe.Inflight(t) <= kRasLiveLimit;
     if (gate && ras_room && !room) wires.Count(static_cast<uint8_t>(t), kCntFtqFull);
     pred_ok[t] = gate && room && ras_room;
+    walk_request[t] = wires.walk_request[t];
+    queued[t] = train.queue_size(t) > 0 && !wires.walk_active && !wires.hold[t];
   }
 
   // Find the threads close to their guarantee
   std::array<bool, kThreads> close{};
   for (int t = 0; t < kThreads; ++t) {
-    close[t] = considered[t] && (pred_ok[t] || train.queue_size(t) > 0) &&
+    close[t] = considered[t] && (pred_ok[t] || train.queue_size(t) > 0 || walk_request[t]) &&
                credits(t) <= kTwoCycleHoldBound;
   }
 
-  // Hold a two-cycle head update while the other thread is close, unless both hold each other
+  // Hold a two-cycle request while the other thread is close, unless both hold each other.
+  // Partitioned mode has no hold rule.
   std::array<bool, kThreads> blocked{};
   for (int t = 0; t < kThreads; ++t) {
-    blocked[t] = considered[t] && train.write_two(t) && close[1 - t];
+    const bool two = walk_request[t] || (train.write_two(t) && !wires.hold[t]);
+    blocked[t] = !part && considered[t] && two && close[1 - t];
   }
   for (int t = 0; t < kThreads; ++t) {
     if (!considered[t]) continue;
     held_[t] = blocked[t] && !blocked[1 - t];
-    write_request[t] = train.queue_size(t) > 0 && !wires.walk_active && !held_[t];
-    want[t] = !held_[t] && (pred_ok[t] || write_request[t]);
+    write_request[t] = queued[t] && !held_[t];
+    want[t] = !held_[t] && (pred_ok[t] || write_request[t] || walk_request[t]);
   }
 
-  // Pick the winner: urgency, then stall hint, then alternation
+  // Find a second cycle due in this cycle
+  int second = -1;
+  for (int t = 0; t < kThreads; ++t) {
+    if (second_[t].valid && second_[t].due == wires.cycle) second = t;
+  }
+
   int winner = -1;
   std::array<bool, kThreads> charged{};
-  if (second_pending_) {
-    // Give the second cycle of a two-cycle write slot without arbitration
-    charged[second_tid_] = true;
-    wires.grant.write_valid = true;
-    wires.grant.write_tid = second_tid_;
+  if (second >= 0) {
+    // Give the second cycle of a two-cycle slot without arbitration
+    charged[second] = true;
+    second_next_[second] = Second{};
+    if (second_[second].walk) {
+      wires.grant.walk_valid = true;
+      wires.grant.walk_tid = static_cast<uint8_t>(second);
+    } else {
+      wires.grant.write_valid = true;
+      wires.grant.write_tid = static_cast<uint8_t>(second);
+    }
   } else if (wires.walk_active) {
     charged = {true, true};
+  } else if (part) {
+    // Give the cycle to its owner
+    const int owner = wires.cycle_tid & 1;
+    if (walk_request[owner] || write_request[owner] || pred_ok[owner]) winner = owner;
   } else if (want[0] && want[1]) {
+    // Pick the winner: urgency, then stall hint, then alternation
     const bool urgent0 = credits(0) <= kUrgentBound;
     const bool urgent1 = credits(1) <= kUrgentBound;
     if (urgent0 != urgent1) {
@@ -96,13 +117,18 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
 
   if (winner >= 0) {
     charged[winner] = true;
-    if (write_request[winner]) {
+    const uint64_t due = wires.cycle + (part ? 2 : 1);
+    if (walk_request[winner]) {
+      wires.grant.walk_valid = true;
+      wires.grant.walk_tid = static_cast<uint8_t>(winner);
+      wires.grant.walk_first = true;
+      second_next_[winner] = Second{true, true, due};
+    } else if (write_request[winner]) {
       wires.grant.write_valid = true;
       wires.grant.write_tid = static_cast<uint8_t>(winner);
       if (train.write_two(winner)) {
         wires.grant.write_first = true;
-        second_pending_next_ = true;
-        second_tid_next_ = static_cast<uint8_t>(winner);
+        second_next_[winner] = Second{true, false, due};
       }
     } else {
       wires.grant.pred_valid = true;
@@ -132,8 +158,7 @@ void SmtArb::Commit() {
   history_ = history_next_;
   last_pred_winner_ = last_pred_winner_next_;
   last_cache_winner_ = last_cache_winner_next_;
-  second_pending_ = second_pending_next_;
-  second_tid_ = second_tid_next_;
+  second_ = second_next_;
 }
 
 }  // namespace chj

@@ -9,14 +9,19 @@ void L0Btb::Reset() {
   entries_.fill(Entry{});
   pointer_ = 0;
   pointer_next_ = 0;
+  thread_pointer_.fill(0);
+  thread_pointer_next_.fill(0);
   write_pending_ = false;
   clear_pending_ = false;
+  flop_clear_.fill(false);
 }
 
-L0Btb::Lookup L0Btb::Find(uint64_t pc, const Context& ctx) const {
+L0Btb::Lookup L0Btb::Find(uint64_t pc, const Context& ctx, uint8_t tid, uint8_t mode) const {
   Lookup result;
   const uint16_t tag = L0Tag(pc);
-  for (int i = 0; i < kL0Entries; ++i) {
+  const int first = mode == kModePart ? (tid & 1) * (kL0Entries / 2) : 0;
+  const int last = mode == kModePart ? first + kL0Entries / 2 : kL0Entries;
+  for (int i = first; i < last; ++i) {
     const Entry& entry = entries_[i];
     if (entry.valid && entry.ctx == ctx && entry.tag == tag) {
       result.hit = true;
@@ -30,6 +35,7 @@ L0Btb::Lookup L0Btb::Find(uint64_t pc, const Context& ctx) const {
 
 void L0Btb::Write(const L0Write& write) {
   pointer_next_ = pointer_;
+  thread_pointer_next_ = thread_pointer_;
   write_pending_ = true;
   write_entry_.valid = true;
   write_entry_.ctx = write.ctx;
@@ -37,6 +43,21 @@ void L0Btb::Write(const L0Write& write) {
   write_entry_.pred = write.pred;
   if (write.hit) {
     write_index_ = write.idx;
+    return;
+  }
+
+  // Allocate the lowest free entry of the thread's half in partitioned mode
+  if (write.mode == kModePart) {
+    const int base = (write.tid & 1) * (kL0Entries / 2);
+    for (int i = base; i < base + kL0Entries / 2; ++i) {
+      if (!entries_[i].valid) {
+        write_index_ = static_cast<uint8_t>(i);
+        return;
+      }
+    }
+    uint8_t& pointer = thread_pointer_next_[write.tid & 1];
+    write_index_ = static_cast<uint8_t>(base + thread_pointer_[write.tid & 1]);
+    pointer = static_cast<uint8_t>((thread_pointer_[write.tid & 1] + 1) % (kL0Entries / 2));
     return;
   }
 
@@ -51,13 +72,26 @@ void L0Btb::Write(const L0Write& write) {
   pointer_next_ = static_cast<uint8_t>((pointer_ + 1) % kL0Entries);
 }
 
+void L0Btb::ClearMatching(const FlushSel& sel) {
+  for (int i = 0; i < kL0Entries; ++i) {
+    if (SelMatch(sel, entries_[i].valid, entries_[i].ctx)) flop_clear_[i] = true;
+  }
+}
+
 void L0Btb::Commit() {
+  // Remove the walked entries first, so that a write of the same cycle lands after them
+  for (int i = 0; i < kL0Entries; ++i) {
+    if (flop_clear_[i]) entries_[i].valid = false;
+  }
+  flop_clear_.fill(false);
   if (clear_pending_) {
     entries_.fill(Entry{});
     pointer_ = 0;
+    thread_pointer_.fill(0);
   } else if (write_pending_) {
     entries_[write_index_] = write_entry_;
     pointer_ = pointer_next_;
+    thread_pointer_ = thread_pointer_next_;
   }
   write_pending_ = false;
   clear_pending_ = false;

@@ -6,8 +6,9 @@ namespace chj {
 void Train::Reset() {
   threads_.fill(ThreadState{});
   next_ = threads_;
-  alloc_pointer_ = 0;
-  alloc_pointer_next_ = 0;
+  alloc_pointer_.fill(0);
+  alloc_pointer_next_.fill(0);
+  thread_clear_.fill(false);
   clear_all_pending_ = false;
 }
 
@@ -197,8 +198,9 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
           }
         }
         if (victim < 0) {
-          victim = alloc_pointer_next_;
-          alloc_pointer_next_ = static_cast<uint8_t>((alloc_pointer_next_ + 1) % kBtbWays);
+          uint8_t& pointer = alloc_pointer_next_[wires.mode == kModePart ? tid : kThreads];
+          victim = pointer;
+          pointer = static_cast<uint8_t>((pointer + 1) % kBtbWays);
         }
         acc.way_mask = static_cast<uint8_t>(acc.way_mask | (1u << victim));
         acc.data[victim] = fresh;
@@ -366,7 +368,7 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
     event.fsn = record.rec.fsn;
     event.slot = record.rec.slot;
     event.lane = static_cast<uint8_t>(lane);
-    if (wires.walk_active) {
+    if (wires.walk_active || wires.hold[tid]) {
       event.reason = DropReason::kWalk;
       wires.Log(event);
       continue;
@@ -403,18 +405,23 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
 
   // Write the head update in a write slot
   if (wires.grant.write_valid) WriteHead(wires, wires.grant.write_tid & 1, btb, bim, tage, ittage);
+
+  // Clear a walked thread's queue, accumulator and filter at the end of a+2
+  for (int t = 0; t < kThreads; ++t) thread_clear_[t] = wires.queue_clear[t];
 }
 
 void Train::Commit() {
   threads_ = next_;
   alloc_pointer_ = alloc_pointer_next_;
-  if (clear_all_pending_) {
-    for (ThreadState& thread : threads_) {
-      thread.acc = Accumulator{};
-      thread.queue_count = 0;
-      thread.filter_count = 0;
-    }
+  for (int t = 0; t < kThreads; ++t) {
+    if (!clear_all_pending_ && !thread_clear_[t]) continue;
+    ThreadState& thread = threads_[t];
+    thread.acc = Accumulator{};
+    thread.queue_count = 0;
+    thread.filter_count = 0;
   }
+  if (clear_all_pending_) alloc_pointer_.fill(0);
+  thread_clear_.fill(false);
   clear_all_pending_ = false;
 }
 

@@ -39,22 +39,27 @@ class L0Btb {
   };
 
   void Reset();
-  Lookup Find(uint64_t pc, const Context& ctx) const;
+  Lookup Find(uint64_t pc, const Context& ctx, uint8_t tid, uint8_t mode) const;
   void Write(const L0Write& write);
   void Clear() { clear_pending_ = true; }
+  void ClearMatching(const FlushSel& sel);
   void Commit();
 
   const Entry& entry(int index) const { return entries_[index]; }
   uint8_t pointer() const { return pointer_; }
+  uint8_t thread_pointer(int tid) const { return thread_pointer_[tid & 1]; }
 
  private:
   std::array<Entry, kL0Entries> entries_{};
   uint8_t pointer_ = 0;
+  std::array<uint8_t, kThreads> thread_pointer_{};
   bool write_pending_ = false;
   uint8_t write_index_ = 0;
   Entry write_entry_;
   uint8_t pointer_next_ = 0;
+  std::array<uint8_t, kThreads> thread_pointer_next_{};
   bool clear_pending_ = false;
+  std::array<bool, kL0Entries> flop_clear_{};
 };
 
 // Main BTB, four single-port way arrays
@@ -340,7 +345,14 @@ class Ftq {
     return static_cast<uint16_t>(threads_[tid].tail - threads_[tid].head);
   }
   bool Empty() const;
-  const FetchOut& presented() const { return out_; }
+  bool StagesEmpty() const { return !stages_[0].valid && !stages_[1].valid; }
+  // Output stage of a thread (stage 0 for both threads outside partitioned mode)
+  const FetchOut& stage(int index) const { return stages_[index & 1]; }
+  // Request on the port in a cycle: the owner's stage in partitioned mode
+  const FetchOut& Port(uint8_t mode, uint8_t cycle_tid) const {
+    return stages_[mode == kModePart ? cycle_tid & 1 : 0];
+  }
+  bool stale(int index) const { return stale_[index]; }
   const std::array<TrainRecord, kRetireLanes>& train_out() const { return train_out_; }
   const Repair& repair(int tid) const { return repair_[tid & 1]; }
   const Entry& entry(int index) const { return entries_[index]; }
@@ -357,10 +369,12 @@ class Ftq {
   };
 
   std::array<Entry, kFtqDepth> entries_{};
+  std::array<bool, kFtqDepth> stale_{};
+  std::array<bool, kFtqDepth> stale_set_{};
   std::array<ThreadState, kThreads> threads_{};
   std::array<ThreadState, kThreads> threads_next_{};
-  FetchOut out_;
-  FetchOut out_next_;
+  std::array<FetchOut, kThreads> stages_{};
+  std::array<FetchOut, kThreads> stages_next_{};
   std::array<TrainRecord, kRetireLanes> train_out_{};
   std::array<TrainRecord, kRetireLanes> train_out_next_{};
   std::array<Repair, kThreads> repair_{};
@@ -419,7 +433,8 @@ class Train {
   }
   bool Idle() const;
   const ThreadState& thread(int tid) const { return threads_[tid]; }
-  uint8_t alloc_pointer() const { return alloc_pointer_; }
+  // BTB victim counter: one global counter, and one per thread in partitioned mode
+  uint8_t alloc_pointer(int index = kThreads) const { return alloc_pointer_[index]; }
 
  private:
   void Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record, TageTagged& tage);
@@ -430,8 +445,9 @@ class Train {
 
   std::array<ThreadState, kThreads> threads_{};
   std::array<ThreadState, kThreads> next_{};
-  uint8_t alloc_pointer_ = 0;
-  uint8_t alloc_pointer_next_ = 0;
+  std::array<uint8_t, kThreads + 1> alloc_pointer_{};
+  std::array<uint8_t, kThreads + 1> alloc_pointer_next_{};
+  std::array<bool, kThreads> thread_clear_{};
   bool clear_all_pending_ = false;
 };
 
@@ -447,31 +463,54 @@ class SmtArb {
   uint32_t history(int tid) const { return history_[tid]; }
   int credits(int tid) const;
   uint8_t last_pred_winner() const { return last_pred_winner_; }
-  bool second_pending() const { return second_pending_; }
+  bool second_pending() const { return second_[0].valid || second_[1].valid; }
   // Hold of the cycle evaluated last
   bool held(int tid) const { return held_[tid]; }
 
  private:
+  // Second cycle of a two-cycle slot, due in the next cycle (two later in partitioned mode)
+  struct Second {
+    bool valid = false;
+    bool walk = false;
+    uint64_t due = 0;
+  };
+
   std::array<uint32_t, kThreads> history_{};
   std::array<uint32_t, kThreads> history_next_{};
   uint8_t last_pred_winner_ = 1;
   uint8_t last_pred_winner_next_ = 1;
   uint8_t last_cache_winner_ = 1;
   uint8_t last_cache_winner_next_ = 1;
-  bool second_pending_ = false;
-  bool second_pending_next_ = false;
-  uint8_t second_tid_ = 0;
-  uint8_t second_tid_next_ = 0;
+  std::array<Second, kThreads> second_{};
+  std::array<Second, kThreads> second_next_{};
   std::array<bool, kThreads> held_{};
 };
 
-// Isolation and mode control: modes, quiesce, clean walk, ASID map
+// Isolation and mode control: modes, quiesce, clean and selective walks, ASID map
 class IsoCtrl {
  public:
+  // One step of a selective walk between its read and its write
+  struct Step {
+    bool valid = false;
+    bool counts = true;  // false for a step read before a restart of its walk
+    uint16_t index = 0;
+    uint8_t mode = kModeSingle;
+    FlushSel sel;
+  };
+  struct Walker {
+    bool active = false;  // pending or running, a+1 to z
+    uint8_t age = 0;      // 1 in a+1, 2 in a+2, 3 from a+3 on
+    FlushSel sel;
+    bool command = false;  // started by a FLUSH command
+    uint16_t step = 0;     // next step to read
+    Step in_flight;
+  };
+  enum class FlushOutcome { kRefused, kClean, kNothing, kWalk };
   struct State {
     uint8_t mode = kModeSingle;
     uint8_t target_mode = kModeSingle;
     bool pending = false;
+    bool flush_all = false;
     bool quiesce = false;
     bool walk_active = true;
     bool walk_for_mode = false;
@@ -481,23 +520,34 @@ class IsoCtrl {
     std::array<std::array<bool, kCidsPerThread>, kThreads> cid_valid{};
     std::array<std::array<uint16_t, kCidsPerThread>, kThreads> cid_asid{};
     std::array<uint8_t, kThreads> victim{};
+    std::array<Walker, kThreads> walker{};
   };
 
   void Reset();
   void Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, const Train& train);
   uint8_t LookupCid(int tid, uint16_t asid) const;
-  void AcceptAsid(int tid, uint16_t asid);
+  void AcceptAsid(CycleWires& wires, int tid, uint16_t asid);
   void RequestMode(uint8_t mode);
+  FlushOutcome JudgeFlush(uint32_t value) const;
+  void ApplyFlush(CycleWires& wires, uint32_t value);
   void EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0, Train& train,
                     TageTagged& tage, Ittage& ittage, ReturnStack& ras);
   void Commit() { state_ = next_; }
 
   const State& state() const { return state_; }
   uint8_t epoch(int tid) const { return state_.epoch[tid]; }
+  bool thread_walk(int tid) const { return state_.walker[tid & 1].active; }
+  bool flush_busy() const;
+  static int WalkSteps(uint8_t mode) { return mode == kModeSingle ? kWalkRows : kWalkRows / 2; }
 
  private:
+  void RequestWalk(CycleWires& wires, int tid, const FlushSel& sel, bool command);
+  void WriteStep(const Step& step, Btb& btb, Bimodal& bim, TageTagged& tage, Ittage& ittage);
+
   State state_;
   State next_;
+  std::array<bool, kThreads> requested_{};
+  std::array<std::array<bool, kCidsPerThread>, kThreads> map_written_{};
 };
 
 // APB registers and event counters
@@ -529,7 +579,7 @@ class ApbRegs {
   static uint32_t StatusValue(const IsoCtrl& iso);
 
  private:
-  enum class WriteAction { kError, kCtrl, kErr, kCounterCtrl };
+  enum class WriteAction { kError, kCtrl, kFlush, kErr, kCounterCtrl };
   WriteAction Decode(const PortsIn& in, const IsoCtrl& iso, State* written) const;
   void Respond(const PortsIn& in, const IsoCtrl& iso, uint32_t* data, bool* error) const;
 

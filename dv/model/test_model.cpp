@@ -147,6 +147,7 @@ class Bench {
 constexpr uint64_t kWalkEnd = 2048;
 constexpr uint16_t kAddrCtrl = 0x004;
 constexpr uint16_t kAddrStatus = 0x008;
+constexpr uint16_t kAddrFlush = 0x00C;
 constexpr uint16_t kAddrErr = 0x010;
 constexpr uint16_t kAddrCounterCtrl = 0x014;
 constexpr uint16_t CounterAddr(int tid, int index) {
@@ -692,8 +693,13 @@ void TestErrors() {
   CHECK(bench.Apb(false, 0x020).pslverr, "unmapped read");
   CHECK(bench.Apb(false, 0x006).pslverr, "unaligned read");
   CHECK(bench.Apb(true, kAddrStatus, 0).pslverr, "write to status");
-  CHECK(bench.Apb(true, 0x00C, 1).pslverr, "flush not built");
-  CHECK(bench.Apb(true, kAddrCtrl, 0x2).pslverr, "mode 2");
+  CHECK(bench.Apb(true, kAddrFlush, 0).pslverr, "flush kind 0");
+  CHECK(bench.Apb(true, kAddrFlush, 5).pslverr, "flush kind 5");
+  CHECK(bench.Apb(true, kAddrFlush, 0xFFFFFFFF).pslverr, "flush kind 7");
+  CHECK(bench.Apb(true, kAddrFlush, 2).pslverr, "flush kind 2 in the reset walk");
+  CHECK(bench.Apb(true, kAddrFlush, 0x00070004).pslverr, "flush kind 4 in the reset walk");
+  CHECK(bench.Apb(true, kAddrFlush, 0x1, 0xE).pslverr, "unstrobed kind reads 0");
+  CHECK(bench.Read(kAddrFlush) == 0, "FLUSH reads 0");
   CHECK(bench.Apb(true, kAddrCtrl, 0x3).pslverr, "mode 3");
   CHECK(bench.Read(kAddrCtrl) == 0x42C, "CTRL unchanged");
   CHECK(!bench.Apb(true, kAddrCtrl, 0x00000F00, 0x2).pslverr, "wait_limit write");
