@@ -275,16 +275,25 @@ void IsoCtrl::EvaluateWalk(CycleWires& wires, Btb& btb, Bimodal& bim, L0Btb& l0,
       step.mode = state_.mode;
       step.sel = walker.sel;
       if (!requested_[tid]) next_.walker[tid].step = static_cast<uint16_t>(walker.step + 1);
+      Event event;
+      event.kind = EventKind::kSelectiveWalkRead;
+      event.tid = tid;
+      event.fsn = step.index;
+      event.sel = step.sel;
+      wires.Log(event);
     } else {
       const Step& step = walker.in_flight;
       WriteStep(step, btb, bim, tage, ittage);
+      Event event;
+      event.kind = EventKind::kSelectiveWalkWrite;
+      event.tid = tid;
+      event.fsn = step.index;
+      event.sel = step.sel;
+      wires.Log(event);
       next_.walker[tid].in_flight = Step{};
       if (step.counts && !requested_[tid] && step.index + 1 == WalkSteps(step.mode)) {
         next_.walker[tid] = Walker{};
-        Event event;
         event.kind = EventKind::kSelectiveWalkDone;
-        event.tid = tid;
-        event.sel = step.sel;
         event.mode = state_.mode;
         wires.Log(event);
       }

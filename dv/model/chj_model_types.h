@@ -539,6 +539,8 @@ enum class EventKind : uint8_t {
   kWalkStarted,
   kWalkDone,
   kSelectiveWalkRequested,
+  kSelectiveWalkRead,
+  kSelectiveWalkWrite,
   kSelectiveWalkDone,
   kFlushAccepted
 };

@@ -1562,6 +1562,377 @@ void TestApbWaitState() {
 
 }  // namespace
 
+// Write an APB register and return the first access cycle
+uint64_t WriteAt(Bench& bench, uint16_t addr, uint32_t data, bool* error) {
+  const uint64_t first = bench.model_.cycle() + 1;
+  *error = bench.Apb(true, addr, data).pslverr;
+  return first;
+}
+
+// Cycles of the logged events of one kind and thread in a range
+std::vector<uint64_t> EventCycles(const Bench& bench, EventKind kind, int tid, uint64_t from,
+                                  uint64_t to) {
+  std::vector<uint64_t> cycles;
+  for (const LoggedEvent& logged : bench.Events(kind, from)) {
+    if (logged.cycle <= to && (tid < 0 || logged.event.tid == tid)) cycles.push_back(logged.cycle);
+  }
+  return cycles;
+}
+
+// Learn the jal at slot 4 of 0x2000 in thread 0, let the L0 loop fill the queue
+void SetUpJalLoop(Bench& bench) {
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x2000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 4, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 0, 4, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 4, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 1, 4, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 80);
+  CHECK(bench.model_.head(0) == 2 && bench.model_.tail(0) == 66, "loop fills the queue");
+  CHECK(bench.model_.l0_entry(0).valid && bench.model_.l0_entry(0).ctx.cid == 0, "L0 entry 0");
+  CHECK(bench.model_.btb_entry(0x200, 0).valid, "BTB entry of the jal in set 0x200");
+}
+
+// FLUSH kind 1 in the reset walk: quiesce, drain after the reset walk, clean walk, same mode
+void TestFlushAll() {
+  std::printf("flush kind 1 during the reset walk\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(100);
+  bool error = true;
+  const uint64_t a = WriteAt(bench, kAddrFlush, 0x1, &error);
+  CHECK(!error && a == 101, "kind 1 accepted in the reset walk");
+  CHECK(bench.model_.quiesce() && bench.model_.flush_busy() && !bench.model_.mode_pending(),
+        "quiesce and flush_busy from a+1");
+  CHECK(bench.Read(kAddrStatus) == (0x08 | 0x04 | 0x40), "status walk, quiesce, flush_busy");
+
+  // Refuse flushes and mode changes while quiesced, keep a CTRL write that keeps the mode
+  CHECK(bench.Apb(true, kAddrFlush, 0x1).pslverr, "kind 1 while quiesced");
+  CHECK(bench.Apb(true, kAddrCtrl, 0x42E).pslverr, "mode change while quiesced");
+  CHECK(!bench.Apb(true, kAddrCtrl, 0x52C).pslverr, "CTRL write keeping the mode");
+  CHECK(bench.Read(kAddrCtrl) == 0x52C, "wait_limit written");
+  bench.Step(bench.Start(0, 0x4000));
+
+  // The drain check passes in 2048, the walk runs in 2049 to 4096
+  const uint64_t q = kWalkEnd;
+  bench.RunTo(q + 2048);
+  const auto walks = bench.Events(EventKind::kWalkStarted);
+  CHECK(walks.size() == 1 && walks[0].cycle == q, "clean walk start in %llu",
+        walks.empty() ? 0ull : static_cast<unsigned long long>(walks[0].cycle));
+  CHECK(bench.model_.epoch(0) == 1 && bench.model_.epoch(1) == 1, "epochs of the flush walk");
+  CHECK(bench.model_.walk_busy() && bench.model_.flush_busy(), "last walk cycle");
+  bench.Step();
+  CHECK(!bench.model_.quiesce() && !bench.model_.flush_busy() && bench.model_.mode() == 0,
+        "flush done, mode kept");
+  CHECK((bench.Read(kAddrCtrl) & 3) == 0, "CTRL mode_req kept");
+  bench.RunTo(q + 2060);
+  const auto blocks = bench.Events(EventKind::kBlockPredicted);
+  CHECK(!blocks.empty() && blocks[0].cycle == q + 2049 + 2, "first block after the flush");
+  CHECK(!bench.fetch_.empty() && bench.fetch_[0].cycle == q + 2049 + 4, "first fetch");
+}
+
+// FLUSH kind 2 of thread 0 in single-thread mode, with hand-worked walk cycles
+void TestFlushThread() {
+  std::printf("flush kind 2 in single-thread mode\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+  const uint8_t epoch = bench.model_.epoch(0);
+  bool error = true;
+  const uint64_t a = WriteAt(bench, kAddrFlush, 0x2, &error);
+  CHECK(!error, "kind 2 accepted");
+  const uint64_t w = a + 3;
+  const uint64_t z = w + 2 * 2048 - 1;
+  CHECK(bench.model_.cycle() == a + 2 && bench.model_.thread_walk(0) && bench.model_.flush_busy(),
+        "thread_walk and flush_busy from a+1");
+  CHECK(bench.model_.epoch(0) == epoch, "old epoch in a+2");
+  bench.RunTo(a + 3);
+  CHECK(bench.model_.epoch(0) == epoch + 1, "new epoch from a+3");
+  CHECK(bench.model_.update_queue_size(0) == 0, "update queue cleared");
+  CHECK(bench.model_.l0_entry(0).valid, "L0 entry kept to the end of w");
+  bench.Step();
+  CHECK(!bench.model_.l0_entry(0).valid, "L0 entry cleared at the end of w");
+
+  // Retire during the walk: records train nothing, a retired call writes an invalid entry
+  const uint8_t cdepth = bench.model_.ras(0).cdepth;
+  bench.Step(bench.Retire(0, 2, 4, chj::kBrCall, true, 0x2000, true));
+  for (uint16_t fsn = 3; fsn <= 40; ++fsn) bench.Step(bench.Retire(0, fsn, 4, chj::kBrJal, true, 0x2000, true));
+  bench.Step();
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  CHECK(ras.cdepth == ((cdepth + 1) & 63) && !ras.stack[cdepth % 32].valid,
+        "committed entry of a held call written invalid");
+  CHECK(bench.Events(EventKind::kTrainingWrite, a).empty(), "no training write in the walk");
+  CHECK(EventCycles(bench, EventKind::kTrainingDropped, 0, a, w + 200).size() == 39,
+        "every held record dropped");
+
+  // Step 0x200 reads in w + 1024 and writes in w + 1025
+  bench.RunTo(w + 1025);
+  CHECK(bench.model_.btb_entry(0x200, 0).valid, "BTB entry before its step writes");
+  bench.Step();
+  CHECK(!bench.model_.btb_entry(0x200, 0).valid, "BTB entry removed by step 0x200");
+  const auto reads = EventCycles(bench, EventKind::kSelectiveWalkRead, 0, a, w + 7);
+  const auto writes = EventCycles(bench, EventKind::kSelectiveWalkWrite, 0, a, w + 7);
+  CHECK(reads.size() == 4 && reads[0] == w && reads[3] == w + 6, "reads in w + 2j");
+  CHECK(writes.size() == 4 && writes[0] == w + 1 && writes[3] == w + 7, "writes in w + 2j + 1");
+
+  // The walk ends in z, the thread predicts from z + 1 without the removed entries
+  bench.RunTo(z);
+  CHECK(bench.model_.thread_walk(0) && bench.model_.flush_busy(), "walk running in z");
+  bench.Step();
+  CHECK(!bench.model_.thread_walk(0) && !bench.model_.flush_busy(), "walk done from z + 1");
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "walk done in z");
+  CHECK(EventCycles(bench, EventKind::kBlockPredicted, 0, a + 3, z + 2).empty(),
+        "no block from a+1 to z");
+
+  // FSN 41 was predicted before the walk: its call trains nothing, by its epoch
+  const uint8_t cdepth_after = bench.model_.ras(0).cdepth;
+  bench.Step(bench.Retire(0, 41, 4, chj::kBrCall, true, 0x2000, true));
+  bench.RunTo(z + 4);
+  CHECK(!bench.model_.ras(0).stack[cdepth_after % 32].valid, "old-epoch call written invalid");
+  const auto blocks = bench.Events(EventKind::kBlockPredicted, z);
+  CHECK(!blocks.empty() && blocks[0].cycle == z + 3 && blocks[0].event.fsn == 66 &&
+            blocks[0].event.pc == 0x2000 && !blocks[0].event.pred.taken &&
+            !blocks[0].event.l0_hit,
+        "first block after the walk falls through");
+}
+
+// Refused FLUSH writes, an unmapped kind 4, and a FLUSH kind 1 that waits for a selective walk
+void TestFlushRefused() {
+  std::printf("refused flushes and a kind 1 behind a selective walk\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(kWalkEnd + 4);
+  CHECK(bench.Apb(true, kAddrFlush, 0x0A).pslverr, "kind 2 of thread 1 in single-thread mode");
+  CHECK(bench.Apb(true, kAddrFlush, 0x23).pslverr, "kind 3 with privilege 2");
+  CHECK(bench.Apb(true, kAddrFlush, 0x06).pslverr, "kind 6");
+  bool error = true;
+  WriteAt(bench, kAddrFlush, 0x12340004, &error);
+  CHECK(!error && !bench.model_.thread_walk(0) && !bench.model_.flush_busy(),
+        "unmapped kind 4 accepted, nothing walked");
+  const uint64_t a = WriteAt(bench, kAddrFlush, 0x13, &error);
+  CHECK(!error && bench.model_.thread_walk(0), "kind 3 of privilege 1 accepted");
+  CHECK(bench.Read(kAddrStatus) == (0x10 | 0x40 | 0x100), "status %#x", bench.Read(kAddrStatus));
+  CHECK(bench.Apb(true, kAddrFlush, 0x02).pslverr, "kind 2 while the thread walks");
+  CHECK(bench.Apb(true, kAddrFlush, 0x12340004).pslverr, "kind 4 while the thread walks");
+
+  // Kind 1 is accepted and its drain waits for the selective walk
+  const uint64_t k = WriteAt(bench, kAddrFlush, 0x1, &error);
+  CHECK(!error && bench.model_.quiesce(), "kind 1 accepted during the selective walk");
+  CHECK(bench.Apb(true, kAddrFlush, 0x13).pslverr, "any kind while quiesced");
+  const uint64_t z = a + 3 + 4095;
+  bench.RunTo(z + 2050);
+  const auto walks = bench.Events(EventKind::kWalkStarted, k);
+  CHECK(walks.size() == 1 && walks[0].cycle == z + 1, "clean walk after the selective walk");
+  CHECK(bench.model_.epoch(0) == 2 && bench.model_.epoch(1) == 1, "epochs %u %u",
+        bench.model_.epoch(0), bench.model_.epoch(1));
+  CHECK(!bench.model_.quiesce() && !bench.model_.flush_busy(), "both commands done in z + 2050");
+}
+
+// A thread's ninth ASID reuses context ID 0 and walks it before the thread predicts again
+void TestAsidReuse() {
+  std::printf("ninth ASID reuses a context ID\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+  for (uint16_t asid = 1; asid <= 7; ++asid) {
+    bench.Step(bench.Start(0, 0x8000, asid));
+    bench.RunTo(bench.model_.cycle() + 6);
+  }
+  CHECK(bench.model_.context(0).cid == 7 && !bench.model_.thread_walk(0), "eight ASIDs mapped");
+  const uint64_t a = bench.model_.cycle();
+  bench.Step(bench.Start(0, 0x2000, 8));
+  const uint64_t w = a + 3;
+  const uint64_t z = w + 4095;
+  CHECK(bench.model_.context(0).cid == 0 && bench.model_.iso().state().cid_asid[0][0] == 8 &&
+            bench.model_.iso().state().victim[0] == 1,
+        "ASID 8 takes context ID 0");
+  CHECK(bench.model_.thread_walk(0) && !bench.model_.flush_busy(), "reuse walk without flush_busy");
+  const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, a);
+  CHECK(requests.size() == 1 && requests[0].cycle == a &&
+            requests[0].event.sel.kind == chj::kFlushThreadAsid && requests[0].event.sel.cid == 0,
+        "walk of context ID 0 requested in a");
+  bench.RunTo(w);
+  CHECK(bench.model_.l0_entry(0).valid, "old L0 entry until the end of w");
+  bench.Step();
+  CHECK(!bench.model_.l0_entry(0).valid, "old L0 entry removed");
+  bench.RunTo(w + 1026);
+  CHECK(!bench.model_.btb_entry(0x200, 0).valid, "old BTB entry removed by step 0x200");
+  bench.RunTo(z + 8);
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "walk done in a + 4098");
+  const auto blocks = bench.Events(EventKind::kBlockPredicted, a);
+  CHECK(!blocks.empty() && blocks[0].cycle == z + 3 && blocks[0].event.pc == 0x2000 &&
+            !blocks[0].event.pred.taken,
+        "new ASID predicts from z + 1 without the old entries");
+}
+
+// Partitioned setup: mode 2, both loops learned, both shares full
+void SetUpPartitionedLoops(Bench& bench) {
+  bench.Reset();
+  bench.RunTo(kWalkEnd + 1);
+  bool error = true;
+  const uint64_t a = WriteAt(bench, kAddrCtrl, 0x42E, &error);
+  CHECK(!error, "mode 2 accepted");
+  bench.RunTo(a + 1 + 2048 + 1);
+  CHECK(bench.model_.mode() == chj::kModePart && bench.Read(kAddrStatus) == 0x12, "partitioned");
+  for (uint8_t t = 0; t < 2; ++t) {
+    bench.Step(bench.Start(t, kLoopPc[t]));
+    bench.RunTo(bench.model_.cycle() + 8);
+    bench.Step(bench.Mispredict(t, 0, 6, chj::kBrCond, true, kLoopPc[t]));
+    bench.Step(bench.Retire(t, 0, 6, chj::kBrCond, true, kLoopPc[t], true));
+    bench.RunTo(bench.model_.cycle() + 6);
+    bench.Step(bench.Mispredict(t, 1, 6, chj::kBrCond, true, kLoopPc[t]));
+    bench.Step(bench.Retire(t, 1, 6, chj::kBrCond, true, kLoopPc[t], true));
+    bench.RunTo(bench.model_.cycle() + 80);
+  }
+  bench.RunTo(bench.model_.cycle() + 80);
+  for (int t = 0; t < 2; ++t) {
+    CHECK(bench.model_.head(t) == 2 && bench.model_.tail(t) == 34, "thread %d share full", t);
+  }
+}
+
+// Slot pattern, fetch port, L0 halves and a two-cycle write slot in partitioned mode
+void TestPartitioned() {
+  std::printf("partitioned slots, fetch port and two-cycle write\n");
+  Bench bench;
+  SetUpPartitionedLoops(bench);
+
+  // Every block entered s0 in an own cycle, every request was shown in an own cycle
+  for (const LoggedEvent& logged : bench.Events(EventKind::kBlockPredicted)) {
+    CHECK(((logged.cycle - 2) & 1) == logged.event.tid, "block of thread %u in s2 cycle %llu",
+          logged.event.tid, static_cast<unsigned long long>(logged.cycle));
+  }
+  for (const Bench::Fetched& fetched : bench.fetch_) {
+    CHECK((fetched.cycle & 1) == fetched.fetch.tid, "request of thread %u in cycle %llu",
+          fetched.fetch.tid, static_cast<unsigned long long>(fetched.cycle));
+  }
+  const chj::L0Btb::Entry& l0_first = bench.model_.l0_entry(0);
+  const chj::L0Btb::Entry& l0_second = bench.model_.l0_entry(32);
+  CHECK(l0_first.valid && l0_first.ctx.tid == 0 && l0_second.valid && l0_second.ctx.tid == 1 &&
+            !bench.model_.l0_entry(1).valid,
+        "each loop in its own L0 half");
+
+  // Retire in an even cycle r: thread 0 not taken (allocating), thread 1 taken (one cycle)
+  if ((bench.model_.cycle() & 1) != 0) bench.Step();
+  const uint64_t r = bench.model_.cycle();
+  const uint32_t stolen0 = bench.model_.counter(0, chj::kCntWriteStolen);
+  const uint32_t stolen1 = bench.model_.counter(1, chj::kCntWriteStolen);
+  PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
+  retire.retire[1] = bench.Retire(1, 2, 6, chj::kBrCond, true, kLoopPc[1], true).retire[0];
+  bench.Step(retire);
+  const chj::Context ctx0{0, chj::kPrivUser, 0};
+  const chj::Context ctx1{1, chj::kPrivUser, 0};
+  const uint16_t row0 = chj::BimIndex(kLoopPc[0], ctx0, chj::kModePart);
+  const uint16_t row1 = chj::BimIndex(kLoopPc[1], ctx1, chj::kModePart);
+  CHECK(row0 != row1 && (row1 >> 10) == 1, "bimodal halves");
+
+  // Thread 1: block in r + 1, write in r + 3. Thread 0: read in r + 2, write in r + 4
+  bench.RunTo(r + 3);
+  CHECK(!bench.model_.bim_row(row1).valid, "thread 1 row before its write");
+  bench.Step();
+  CHECK(bench.model_.bim_row(row1).ctr[0] == 3, "thread 1 row written in r + 3");
+  CHECK(!bench.model_.bim_row(row0).valid, "thread 0 row unwritten after its read cycle");
+  bench.Step();
+  CHECK(bench.model_.bim_row(row0).ctr[0] == 1, "thread 0 row written in r + 4");
+  bench.RunTo(r + 12);
+  const auto writes0 = EventCycles(bench, EventKind::kTrainingWrite, 0, r, r + 12);
+  const auto writes1 = EventCycles(bench, EventKind::kTrainingWrite, 1, r, r + 12);
+  CHECK(writes0.size() == 1 && writes0[0] == r + 4, "thread 0 write in r + 4");
+  CHECK(writes1.size() == 1 && writes1[0] == r + 3, "thread 1 write in r + 3");
+  const auto blocks0 = EventCycles(bench, EventKind::kBlockPredicted, 0, r, r + 12);
+  const auto blocks1 = EventCycles(bench, EventKind::kBlockPredicted, 1, r, r + 12);
+  CHECK(blocks0.size() == 1 && blocks0[0] == r + 8, "thread 0 predicts in r + 6");
+  CHECK(blocks1.size() == 1 && blocks1[0] == r + 3, "thread 1 predicts in r + 1");
+  CHECK(bench.model_.counter(0, chj::kCntWriteStolen) == stolen0 + 2 &&
+            bench.model_.counter(1, chj::kCntWriteStolen) == stolen1 + 1,
+        "write_stolen of both cycles");
+
+  // Change to shared mode: drain by retiring every block, then the clean walk
+  bool error = true;
+  const uint64_t a = WriteAt(bench, kAddrCtrl, 0x42D, &error);
+  CHECK(!error && bench.model_.mode_pending(), "mode change out of partitioned mode");
+  for (int i = 0; i < 200 && !bench.model_.ftq_empty(); ++i) {
+    PortsIn in = bench.idle_;
+    for (uint8_t t = 0; t < 2; ++t) {
+      if (bench.model_.head(t) == bench.model_.tail(t)) continue;
+      in.retire[t] = bench.Retire(t, bench.model_.head(t), 6, chj::kBrCond, true, kLoopPc[t], true)
+                         .retire[0];
+    }
+    bench.Step(in);
+  }
+  CHECK(bench.model_.ftq_empty(), "drained");
+  bench.RunTo(bench.model_.cycle() + 40);
+  const auto walks = bench.Events(EventKind::kWalkStarted, a);
+  CHECK(walks.size() == 1, "one clean walk");
+  const uint64_t q = walks.empty() ? 0 : walks[0].cycle;
+  bench.RunTo(q + 2048);
+  CHECK(bench.model_.mode() == chj::kModePart, "partitioned in the last walk cycle");
+  bench.Step();
+  CHECK(bench.model_.mode() == chj::kModeShared && !bench.model_.quiesce(), "shared from q + 2049");
+  bench.RunTo(q + 2049 + 12);
+
+  // The first contest ever goes to thread 0, then the threads alternate
+  const auto shared_blocks = bench.Events(EventKind::kBlockPredicted, q);
+  CHECK(shared_blocks.size() >= 8, "blocks in shared mode");
+  for (size_t i = 0; i < shared_blocks.size() && i < 8; ++i) {
+    CHECK(shared_blocks[i].cycle == q + 2051 + i && shared_blocks[i].event.tid == (i & 1),
+          "shared block %zu of thread %u in %llu", i, shared_blocks[i].event.tid,
+          static_cast<unsigned long long>(shared_blocks[i].cycle));
+  }
+}
+
+// Selective walks in shared mode: thread 0 alone, then both threads at once
+void TestSharedWalks() {
+  std::printf("selective walks in shared mode\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(kWalkEnd + 1);
+  bool error = true;
+  WriteAt(bench, kAddrCtrl, 0x42D, &error);
+  while (bench.model_.mode() != chj::kModeShared) bench.Step();
+  bench.Step(bench.Start(0, 0x3000, 5));
+  bench.RunTo(bench.model_.cycle() + 60);
+
+  // Kind 4 of ASID 5 frees the map entry and walks context ID 0 in w + 2j, w + 2j + 1
+  const uint64_t a = WriteAt(bench, kAddrFlush, 0x00050004, &error);
+  CHECK(!error && !bench.model_.iso().state().cid_valid[0][0], "map entry freed at the end of a");
+  const uint64_t w = a + 3;
+  const uint64_t z = w + 2 * 1024 - 1;
+  bench.RunTo(w + 64);
+  const auto reads = EventCycles(bench, EventKind::kSelectiveWalkRead, 0, a, w + 63);
+  const auto writes = EventCycles(bench, EventKind::kSelectiveWalkWrite, 0, a, w + 63);
+  CHECK(reads.size() == 32 && writes.size() == 32, "steps alone");
+  for (size_t j = 0; j < reads.size() && j < writes.size(); ++j) {
+    CHECK(reads[j] == w + 2 * j && writes[j] == w + 2 * j + 1, "step %zu", j);
+  }
+  CHECK(bench.model_.credits(0) == 32, "walk steps charged");
+
+  // Thread 1 flushes itself while thread 0 walks. Both walks finish, pairs stay whole.
+  bench.Step(bench.Start(1, 0x6000, 9));
+  const uint64_t b = WriteAt(bench, kAddrFlush, 0x0000000A, &error);
+  CHECK(!error && bench.model_.thread_walk(0) && bench.model_.thread_walk(1),
+        "kind 2 of thread 1 during thread 0's walk");
+  bench.RunTo(b + 3 + 4200);
+  for (int t = 0; t < 2; ++t) {
+    const auto t_reads = EventCycles(bench, EventKind::kSelectiveWalkRead, t, 0, ~0ull);
+    const auto t_writes = EventCycles(bench, EventKind::kSelectiveWalkWrite, t, 0, ~0ull);
+    CHECK(t_reads.size() == 1024 && t_writes.size() == 1024, "thread %d steps %zu", t,
+          t_reads.size());
+    for (size_t j = 0; j < t_reads.size() && j < t_writes.size(); ++j) {
+      if (t_writes[j] != t_reads[j] + 1) {
+        CHECK(false, "thread %d step %zu read %llu write %llu", t, j,
+              static_cast<unsigned long long>(t_reads[j]),
+              static_cast<unsigned long long>(t_writes[j]));
+        break;
+      }
+    }
+  }
+  const auto done0 = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(!done0.empty() && done0[0].event.tid == 0 && done0[0].cycle > z, "thread 0 done after z");
+  CHECK(!bench.model_.thread_walk(0) && !bench.model_.thread_walk(1), "both walks done");
+}
+
 int main() {
   TestResetAndStream();
   TestMispredictAndReplay();
@@ -1584,6 +1955,12 @@ int main() {
   TestTwoCycleHold();
   TestMutualTwoCycleHold();
   TestRepairPushContext();
+  TestFlushAll();
+  TestFlushThread();
+  TestFlushRefused();
+  TestAsidReuse();
+  TestPartitioned();
+  TestSharedWalks();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
