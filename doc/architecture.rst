@@ -21,7 +21,7 @@ Build status
 ------------
 
 The units below marked built exist in RTL and follow this document. The others are specified
-here at the same level of detail and will be built to it. Until then their ports are tied off.
+here at the same level of detail and will be built to it.
 
 =================  =========================================================================  ==========
 Unit               Owns                                                                        Status
@@ -34,9 +34,9 @@ Unit               Owns                                                         
 ``chj_hist``       Global and path histories, folded histories, checkpoint and repair         built
 ``chj_ittage``     Indirect target tables on path history                                      built
 ``chj_ras``        Per-thread return stacks with exact repair                                  built
-``chj_dep_pred``   Producer windows and the dependence table                                   specified
-``chj_pce``        Chain table, address generators, stride table, load port                    specified
-``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  specified
+``chj_dep_pred``   Producer windows and the dependence table                                   built    
+``chj_pce``        Chain table, address generators, stride table, load port                    built    
+``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  built    
 ``chj_ftq``        Per-thread queues, issue, squash and replay, retire, storage                built
 ``chj_train``      Retire records to table updates, write scheduling                           built
 ``chj_smt_arb``    Thread choice for prediction, write and cache slots                         built
@@ -104,7 +104,7 @@ Struct                                From and to               Content
 ``walk_t``                            iso ctrl to tables        Walker step
 ``ctrl_t``, ``status_t``, ``err_t``   registers and units       Control, status and error flags
 ``events_t``                          units to registers        Per-thread event increments
-``snoop_t``                           ports to dep pred, pce    Snooped load (specified)
+``snoop_t``                           ports to dep pred, pce    Snooped load
 ``ckpt_t``                            hist, RAS to FTQ          Checkpoint before each block
 ``meta_t``                            pipe to FTQ to train      Training metadata of a block
 ====================================  ========================  ==================================================
@@ -383,12 +383,14 @@ its context equals the block's. The provider is the hitting table with the longe
 alternate is the next longest hit, and its direction is its ``ctr[2]``, or the bimodal direction
 when there is no second hit. Without a provider the direction is the bimodal direction. With a
 provider, the provider is weak when its ctr is 3 or 4 and its u is 0. A weak provider gives the
-alternate direction when the thread's use-alternate counter has bit 3 set, and otherwise every
+alternate direction when the use-alternate counter of the block's context has bit 3 set, and otherwise every
 provider gives its ``ctr[2]``. Direction i of the block is that of slot i, and it is used for the
 i-th conditional hit of the s2 walk.
 
-Each thread has a 4-bit use-alternate counter, 8 after reset and after every clean walk. The
-metadata records per slot the provider valid flag and table, its ctr and u and the alternate
+Each context (thread, privilege and context ID, 64 values) has a 4-bit use-alternate counter, 8
+after reset and after every clean walk, so that one tenant's training never changes another
+tenant's choice between provider and alternate. A selective walk sets the counters of the
+contexts that its selection covers to 8 in its flop-clear cycle. The metadata records per slot the provider valid flag and table, its ctr and u and the alternate
 direction, and per table the index and tag of the block.
 
 Training for a retired conditional that maps to slot i (``cond_valid[i]`` and ``cond_slot[i]``
@@ -398,8 +400,8 @@ equal to its slot) with outcome o:
    direction (``ctr[2]`` as recorded) differed from the alternate direction, u is incremented when
    the provider's direction equals o and decremented otherwise (saturating at 0 and 3). The entry
    {1, tag_j, ctx, ctr, u} is written if ctr or u changed.
-#. With a weak provider whose direction differed from the alternate direction, the thread's
-   use-alternate counter is incremented when the alternate direction equals o and decremented
+#. With a weak provider whose direction differed from the alternate direction, the use-alternate
+   counter of the block's context is incremented when the alternate direction equals o and decremented
    otherwise (saturating at 0 and 15). This is done in the training stage of the record (c+1
    for a record accepted in c), lane 0 before lane 1, whatever the write slots, and a block in
    s1 in c+2 reads the new value. TAGE forms the final directions in s1.
@@ -813,8 +815,8 @@ The TAGE and ITTAGE rules are given in their sections, and the committed return 
 return-stack section. PBT confidence and load-to-jalr learning are specified with the
 correspondence unit and the dependence predictor.
 
-Dependence predictor (specified)
---------------------------------
+Dependence predictor
+--------------------
 
 The dependence predictor learns two kinds of link from the snooped loads and the retired
 indirect jumps. Every table entry carries the full context, and a snoop's context is the context
@@ -919,8 +921,8 @@ same cycle and leaves its queue at the end of it:
 Learning runs whatever ``CTRL.pce_en`` says, so that the table is trained when the engine is
 switched on.
 
-Pre-computation engine (specified)
-----------------------------------
+Pre-computation engine
+----------------------
 
 Nothing the engine does is visible to the program. ``CTRL.pce_en`` gates launches and the use of
 results. A chain already running when ``pce_en`` is cleared runs to its end.
@@ -1093,8 +1095,8 @@ windows, the dependence table, the learning queues, the stride table, the POT an
 flop clear of a selective walk clears the entries of those tables whose context matches the
 selection, and T's learning queue.
 
-Correspondence (specified)
---------------------------
+Correspondence
+--------------
 
 The correspondence unit matches results to predictions by FSN and relies on non-interleaving of O
 and C instances, as in *Improving Virtual Function Call Target Prediction via Dependence-Based
@@ -1286,13 +1288,15 @@ a+2        At the end of the cycle T's update queue, accumulator and allocation 
            cleared, T's epoch increments and the stale bits of T's FTQ entries are set. T's last
            block in s0 (at most in cycle a) has passed s2 with the old epoch
 w = a+3    The walk runs. At the end of w the flop clear removes every matching entry from the
-           state at the start of w. A write of cycle w (a repair push, a committed-stack write)
-           lands after it. The RAM steps can start in w
+           state at the start of w. A write of cycle w (a repair push, a committed-stack write,
+           an L0 allocation) lands after it, and an L0 allocation in w chooses its entry from the
+           state at the start of w. The RAM steps can start in w
 =========  ======================================================================================
 
 The flop clear covers the L0, T's return-stack queue and committed stack (pointers, depths and
 ``cvalid`` are kept), T's producer window, the dependence table, T's learning queue (all of
-it), the stride table, the POT and the PBT. A kind 4 flush also makes the ASID's map entry
+it), the stride table, the POT, the PBT and the use-alternate counters of the covered contexts
+(set to 8). A selective step never meets a clean walk cycle. A kind 4 flush also makes the ASID's map entry
 invalid at the end of a. Nothing else in the map, the FTQ or the histories changes.
 
 The RAM part has N steps, j = 0 to N-1 in order, with N = 2048 in single-thread mode and 1024 in
@@ -1390,7 +1394,7 @@ split is:
    * - FTQ
      - Half T (32 entries), as in shared mode, and T's own fetch output stage, shown on the port
        in T's own cycles
-   * - Return stack, histories, use-alternate counter, ASID map, update queue, accumulator,
+   * - Return stack, histories, use-alternate counters, ASID map, update queue, accumulator,
        allocation filter, producer window, learning queue
      - Per thread in every mode
    * - Dependence table
@@ -1461,15 +1465,15 @@ Retire record accepted in cycle c                                   Committed re
 Clean walk                                                          2048 cycles from its first cycle, row i in cycle i
 Reset walk                                                          Cycles 0 to 2047, first grant in cycle 2048
 Return-stack update by s2 in cycle c                                Read by the s2 block of c+1
-POT update by s2 in cycle c (specified)                             Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
-PBT write by a chain completing in cycle c (specified)              Seen by the s2 check of c+1
-Dependence table write in cycle c (specified)                       Visible in c+1
-Snoop presented in cycle c (specified)                              FTQ check in c, window, learning request and launch read in c+1, stride update and launch at the end of c+2
-Chain launched in cycle L (specified)                               First address generated in L+1 at the earliest, first request presented in L+2
-Pre-computation response in cycle r (specified)                     Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
-Completion in cycle c (specified)                                   PBT and POT written at the end of c
-Wait squash in s2 in cycle c (specified)                            No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
-Retire record accepted in cycle c (specified)                       PBT confidence update and load-to-jalr window lookup in c+1
+POT update by s2 in cycle c                                         Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
+PBT write by a chain completing in cycle c                          Seen by the s2 check of c+1
+Dependence table write in cycle c                                   Visible in c+1
+Snoop presented in cycle c                                          FTQ check in c, window, learning request and launch read in c+1, stride update and launch at the end of c+2
+Chain launched in cycle L                                           First address generated in L+1 at the earliest, first request presented in L+2
+Pre-computation response in cycle r                                 Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
+Completion in cycle c                                               PBT and POT written at the end of c
+Wait squash in s2 in cycle c                                        No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
+Retire record accepted in cycle c                                   PBT confidence update and load-to-jalr window lookup in c+1
 Selective walk requested in cycle a (specified)                     T stops in a+1, queue cleared and epoch visible from a+3, flop clear at the end of a+3, steps from a+3
 Selective walk step from cycle g (specified)                        Read in g, write in g+1 (own next cycle g+2 in partitioned mode), 1024 steps (2048 in single-thread mode)
 Selective walk whose last step writes in cycle z (specified)        T can be granted from z+1
