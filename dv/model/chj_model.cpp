@@ -90,7 +90,9 @@ PortsOut BpuModel::step(const PortsIn& in) {
 
   // Remove a walked selection from the L0 at the end of the walk's cycle w
   for (int t = 0; t < kThreads; ++t) {
-    if (wires.flop_clear[t].valid) l0_.ClearMatching(wires.flop_clear[t].sel);
+    if (!wires.flop_clear[t].valid) continue;
+    l0_.ClearMatching(wires.flop_clear[t].sel);
+    tage_.ResetUseAlt(wires.flop_clear[t].sel);
   }
 
   // Apply retire, then the redirects of the same cycle

@@ -65,7 +65,7 @@ class BpuModel {
   const TageEntry& tage_entry(int table, int slot, int row) const {
     return tage_.entry(table, slot, row);
   }
-  uint8_t use_alt(int tid) const { return tage_.use_alt(tid); }
+  uint8_t use_alt(const Context& ctx) const { return tage_.use_alt(ctx); }
   const IttageCtrl& ittage_ctrl(int table, int row) const { return ittage_.ctrl(table, row); }
   uint64_t ittage_target(int table, int row) const { return ittage_.target(table, row); }
 

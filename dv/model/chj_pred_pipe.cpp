@@ -175,7 +175,7 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
   if (s1_.valid && !wires.Squashes(s1_.tid) && !wires.overridden[s1_.tid]) {
     s2_next_ = s1_;
     s2_next_.btb = Btb::Respond(s1_.btb_row, s1_.pc, s1_.ctx);
-    s2_next_.tage = TageTagged::Respond(s1_.tage_read, s1_.ctx, s1_.bim_row, tage.use_alt(s1_.tid));
+    s2_next_.tage = TageTagged::Respond(s1_.tage_read, s1_.ctx, s1_.bim_row, tage.use_alt(s1_.ctx));
     s2_next_.ittage = Ittage::Respond(s1_.ittage_read, s1_.ctx);
   }
 

@@ -10,6 +10,7 @@ void TageTagged::Reset() {
   use_alt_.fill(kUseAltReset);
   use_alt_next_ = use_alt_;
   use_alt_reset_ = false;
+  use_alt_clear_.fill(false);
   write_pending_ = false;
   walk_row_ = -1;
 }
@@ -76,10 +77,20 @@ TageTagged::Response TageTagged::Respond(const Read& read, const Context& ctx,
   return response;
 }
 
-void TageTagged::StepUseAlt(int tid, bool up) {
-  uint8_t& counter = use_alt_next_[tid & 1];
+void TageTagged::StepUseAlt(const Context& ctx, bool up) {
+  uint8_t& counter = use_alt_next_[ctx.Packed()];
   if (up && counter < 15) ++counter;
   if (!up && counter > 0) --counter;
+}
+
+void TageTagged::ResetUseAlt(const FlushSel& sel) {
+  for (int packed = 0; packed < kContexts; ++packed) {
+    Context ctx;
+    ctx.tid = static_cast<uint8_t>((packed >> 5) & 1);
+    ctx.priv = static_cast<uint8_t>((packed >> 3) & 3);
+    ctx.cid = static_cast<uint8_t>(packed & 7);
+    if (SelMatch(sel, true, ctx)) use_alt_clear_[packed] = true;
+  }
 }
 
 void TageTagged::Write(const TageWrite& write) {
@@ -105,8 +116,12 @@ void TageTagged::Commit() {
     }
   }
   if (use_alt_reset_) use_alt_next_.fill(kUseAltReset);
+  for (int packed = 0; packed < kContexts; ++packed) {
+    if (use_alt_clear_[packed]) use_alt_next_[packed] = kUseAltReset;
+  }
   use_alt_ = use_alt_next_;
   use_alt_reset_ = false;
+  use_alt_clear_.fill(false);
   write_pending_ = false;
   walk_row_ = -1;
 }

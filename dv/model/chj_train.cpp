@@ -39,8 +39,7 @@ void Train::FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx) {
 namespace {
 
 // Provider update, use-alternate step and allocation request of one retired conditional
-void TrainTage(Train::Accumulator& acc, TageTagged& tage, uint8_t tid, const Meta& meta, int slot,
-               bool outcome) {
+void TrainTage(Train::Accumulator& acc, TageTagged& tage, const Meta& meta, int slot, bool outcome) {
   const TageSlotMeta& recorded = meta.tage.slot[slot];
   if (recorded.provider_valid) {
     const int table = recorded.provider % kTageTables;
@@ -64,7 +63,7 @@ void TrainTage(Train::Accumulator& acc, TageTagged& tage, uint8_t tid, const Met
     }
     const bool weak = (recorded.provider_ctr == 3 || recorded.provider_ctr == 4) &&
                       recorded.provider_u == 0;
-    if (weak && provider_dir != recorded.alt_dir) tage.StepUseAlt(tid, recorded.alt_dir == outcome);
+    if (weak && provider_dir != recorded.alt_dir) tage.StepUseAlt(meta.ctx, recorded.alt_dir == outcome);
   }
   if (meta.cond_dir[slot] != outcome &&
       (!recorded.provider_valid || recorded.provider != kTageTables - 1)) {
@@ -152,7 +151,7 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
         acc.bim_trained = true;
         if (rec.taken && counter < 3) ++counter;
         if (!rec.taken && counter > 0) --counter;
-        TrainTage(acc, tage, tid, meta, i, rec.taken);
+        TrainTage(acc, tage, meta, i, rec.taken);
       }
     }
 

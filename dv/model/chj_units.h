@@ -120,9 +120,11 @@ class TageTagged {
   const TageEntry& entry(int table, int slot, int row) const {
     return rows_[Position(table, slot, row)];
   }
-  uint8_t use_alt(int tid) const { return use_alt_[tid & 1]; }
-  void StepUseAlt(int tid, bool up);
+  // Use-alternate counter of a context (thread, privilege and context ID)
+  uint8_t use_alt(const Context& ctx) const { return use_alt_[ctx.Packed()]; }
+  void StepUseAlt(const Context& ctx, bool up);
   void ResetUseAlt() { use_alt_reset_ = true; }
+  void ResetUseAlt(const FlushSel& sel);
   void Write(const TageWrite& write);
   void WalkRow(int row);
   void Commit();
@@ -133,9 +135,11 @@ class TageTagged {
   }
 
   std::vector<TageEntry> rows_ = std::vector<TageEntry>(kTageTables * kBranchSlots * kTageRows);
-  std::array<uint8_t, kThreads> use_alt_{};
-  std::array<uint8_t, kThreads> use_alt_next_{};
+  static constexpr int kContexts = 64;
+  std::array<uint8_t, kContexts> use_alt_{};
+  std::array<uint8_t, kContexts> use_alt_next_{};
   bool use_alt_reset_ = false;
+  std::array<bool, kContexts> use_alt_clear_{};
   bool write_pending_ = false;
   TageWrite write_;
   int walk_row_ = -1;

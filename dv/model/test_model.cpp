@@ -905,14 +905,17 @@ void TestTageAllocation() {
   CHECK(s2.provider == 0 && s2.provider_ctr == 3 && s2.provider_u == 0 && s2.alt_dir,
         "H2 meta provider T%u ctr %u", s2.provider + 1, s2.provider_ctr);
   CHECK(e2.meta.cond_dir[0] && e2.taken && e2.next_pc == loop_pc, "alternate direction taken");
-  CHECK(bench.model_.use_alt(0) == 8, "use-alternate counter 8");
+  CHECK(bench.model_.use_alt(ctx) == 8, "use-alternate counter 8");
 
   // H2 not taken: use-alternate 7 at the end of retire + 1, so the block in s1 at retire + 2
   // takes the weak T1 provider's own direction and falls through
   const uint64_t h2_retire = bench.model_.cycle();
   bench.Step(bench.Retire(0, h2, 6, chj::kBrCond, false, 0, true));
   bench.Step();
-  CHECK(bench.model_.use_alt(0) == 7, "use-alternate counter 7 at retire + 2");
+  CHECK(bench.model_.use_alt(ctx) == 7, "use-alternate counter 7 at retire + 2");
+  chj::Context other = ctx;
+  other.cid = 1;
+  CHECK(bench.model_.use_alt(other) == 8, "another context's counter stays 8");
   bench.RunTo(h2_retire + 4);
   const auto around = bench.Events(EventKind::kBlockPredicted, h2_retire + 2);
   CHECK(around.size() == 2 && around[0].cycle == h2_retire + 2 && around[1].cycle == h2_retire + 3,
