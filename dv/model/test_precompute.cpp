@@ -92,6 +92,7 @@ class Core {
     bool correct = false;
     int iteration = -1;
     Branch truth;
+    unsigned end = 15;  // last slot of a block without a branch
     uint64_t true_next = 0;
     bool redirect = false;
     bool snooped = false;
@@ -283,7 +284,14 @@ class Core {
     if (block.correct) {
       block.iteration = previous + (block.pc == program_.head ? 1 : 0);
       block.truth = program_.branch(block.pc >> 4, block.pc & 0xF, block.iteration);
-      if (block.truth.valid) {
+      const unsigned true_end = block.truth.valid ? block.truth.slot : 15u;
+      if (block.pred.end_slot < true_end) {
+        // A false BTB hit ends the block early at an instruction that is not a branch
+        block.truth = Branch{};
+        block.end = block.pred.end_slot;
+        block.true_next = Pc(block.pc >> 4, (block.end | 1u) + 1);
+        block.redirect = block.pred.taken || block.pred.next_pc != block.true_next;
+      } else if (block.truth.valid) {
         block.true_next = block.truth.target;
         block.redirect = block.pred.end_slot != block.truth.slot || !block.pred.taken ||
                          block.pred.next_pc != block.truth.target;
@@ -306,7 +314,7 @@ class Core {
       in.pd_redirect.valid = true;
       in.pd_redirect.tid = 0;
       in.pd_redirect.fsn = block.fsn;
-      in.pd_redirect.slot = block.truth.valid ? block.truth.slot : 15;
+      in.pd_redirect.slot = static_cast<uint8_t>(block.truth.valid ? block.truth.slot : block.end);
       in.pd_redirect.type = block.truth.valid ? block.truth.type : uint8_t{chj::kBrNone};
       in.pd_redirect.taken = block.truth.valid;
       in.pd_redirect.pc = block.true_next;
@@ -324,7 +332,7 @@ class Core {
       if (!block.correct || block.redirect) break;
       if (block.snooped) continue;
       if (cycle < block.written + snoop_delay_) break;
-      const unsigned end = block.truth.valid ? block.truth.slot : 15;
+      const unsigned end = block.truth.valid ? block.truth.slot : block.end;
       const std::map<unsigned, Load> loads = program_.loads(block.pc >> 4, block.iteration);
       std::vector<std::pair<unsigned, Load>> due;
       for (const auto& [slot, load] : loads) {
@@ -364,10 +372,12 @@ class Core {
           rec.taken = true;
           rec.target = head.truth.target;
         } else {
-          rec.slot = 14;
+          rec.slot = static_cast<uint8_t>(head.end == 15 ? 14 : head.end);
           rec.type = chj::kBrNone;
         }
+        // Continue from the retired block when the queue runs empty
         last_iteration_ = head.iteration;
+        resume_pc_ = head.true_next;
         retired_.push_back(head);
         blocks_.pop_front();
       }
@@ -965,6 +975,43 @@ void TestWraparound() {
 }
 }  // namespace
 
+
+// Partitioned mode: thread 0's chains use entries 0 to 3 and its requests go out in even cycles
+void TestPartitioned() {
+  std::printf("partitioned port and chain entries\n");
+  Core core(DispatchLoop(RandomType));
+  Boot(core, (kCtrlReset & ~0x8u) | 2u);
+  core.RunUntil([&] { return core.model_.mode() == chj::kModePart; }, 6000);
+  CHECK(core.model_.mode() == chj::kModePart, "partitioned mode");
+  Learn(core);
+  const uint64_t o_pc = Pc(kHeadWindow, 0);
+  const Snooped o = NextSnoop(core, o_pc);
+  const uint64_t c = o.cycle;
+  const size_t transfers = core.transfers_.size();
+  core.Run(16);
+
+  // O launches in c + 2, its address is formed in the first even cycle g from c + 3, and the
+  // request is presented in g + 2
+  const uint64_t g = (c + 3) % 2 == 0 ? c + 3 : c + 4;
+  CHECK(core.transfers_.size() > transfers, "requests after the O snoop");
+  if (core.transfers_.size() > transfers) {
+    const Core::Transfer& first = core.transfers_[transfers];
+    CHECK(first.cycle == g + 2 && first.req.tag == 0 && first.req.tid == 0,
+          "O chain first load in c+%lld tag %u", static_cast<long long>(first.cycle - c),
+          first.req.tag);
+  }
+  core.RunUntil([&] { return core.Counter(kUsed) >= 3; }, 6000);
+  CHECK(core.Counter(kUsed) >= 3, "results used in partitioned mode %u", core.Counter(kUsed));
+  for (const Core::Transfer& seen : core.presented_) {
+    if (seen.cycle < c) continue;
+    CHECK(seen.cycle % 2 == 0 && seen.req.tag < 4, "request tag %u presented in cycle %llu",
+          seen.req.tag, static_cast<ull>(seen.cycle));
+  }
+  for (int i = 4; i < chj::kChains; ++i) {
+    CHECK(!core.model_.pce().chain(i).Valid(), "thread 1 entry %d unused", i);
+  }
+}
+
 int main() {
   TestChainAndUse();
   TestRedirectAbort();
@@ -974,6 +1021,7 @@ int main() {
   TestPceDisable();
   TestModeChange();
   TestWraparound();
+  TestPartitioned();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
