@@ -1936,6 +1936,65 @@ void TestSharedWalks() {
   CHECK(!bench.model_.thread_walk(0) && !bench.model_.thread_walk(1), "both walks done");
 }
 
+// Partitioned mode: thread 1 flushes itself, thread 0's stream stays bit-identical
+void TestPartitionedIsolation() {
+  std::printf("partitioned thread 0 stream with a thread 1 flush\n");
+  std::array<Bench, 2> benches;
+  std::array<std::vector<std::string>, 2> streams;
+  uint64_t a = 0;
+  for (int run = 0; run < 2; ++run) {
+    Bench& bench = benches[run];
+    SetUpPartitionedLoops(bench);
+    if ((bench.model_.cycle() & 1) != 0) bench.Step();
+    const uint64_t from = bench.model_.cycle();
+    a = from + 11;
+    while (bench.model_.cycle() < from + 6000) {
+      const uint64_t c = bench.model_.cycle();
+      PortsIn in = bench.idle_;
+      if (bench.model_.head(0) != bench.model_.tail(0)) {
+        in.retire[0] = bench.Retire(0, bench.model_.head(0), 6, chj::kBrCond, true, kLoopPc[0], true)
+                           .retire[0];
+      }
+
+      // Thread 1's FLUSH kind 2 in the second run, first access cycle a
+      if (run == 1 && c + 1 >= a && c <= a + 1) {
+        in.psel = true;
+        in.penable = c >= a;
+        in.pwrite = true;
+        in.paddr = kAddrFlush;
+        in.pwdata = 0x0A;
+        in.pstrb = 0xF;
+      }
+      const PortsOut out = bench.Step(in);
+      if (out.fetch.valid && out.fetch.tid == 0) {
+        char line[128];
+        std::snprintf(line, sizeof line, "%llu %u %llx %u %u %llx", static_cast<unsigned long long>(c),
+                      out.fetch.fsn, static_cast<unsigned long long>(out.fetch.pc), out.fetch.len,
+                      out.fetch.end_slot, static_cast<unsigned long long>(out.fetch.next_pc));
+        streams[run].push_back(line);
+      }
+    }
+  }
+  CHECK(streams[0].size() > 2000 && streams[0] == streams[1], "thread 0 stream identical, %zu and %zu requests",
+        streams[0].size(), streams[1].size());
+
+  // Thread 1's steps read in odd cycles from a + 3 and write two cycles later
+  const Bench& flushed = benches[1];
+  const auto reads = EventCycles(flushed, EventKind::kSelectiveWalkRead, 1, a, ~0ull);
+  const auto writes = EventCycles(flushed, EventKind::kSelectiveWalkWrite, 1, a, ~0ull);
+  const uint64_t e0 = (a + 3) % 2 == 1 ? a + 3 : a + 4;
+  CHECK(reads.size() == 1024 && writes.size() == 1024, "1024 steps");
+  for (size_t j = 0; j < reads.size() && j < writes.size(); ++j) {
+    if (reads[j] != e0 + 4 * j || writes[j] != e0 + 4 * j + 2) {
+      CHECK(false, "step %zu read %llu write %llu", j, static_cast<unsigned long long>(reads[j]),
+            static_cast<unsigned long long>(writes[j]));
+      break;
+    }
+  }
+  const auto done = flushed.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == e0 + 4094, "walk done after 4096 cycles");
+}
+
 int main() {
   TestResetAndStream();
   TestMispredictAndReplay();
@@ -1964,6 +2023,7 @@ int main() {
   TestAsidReuse();
   TestPartitioned();
   TestSharedWalks();
+  TestPartitionedIsolation();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
