@@ -116,6 +116,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
   table_write_alloc_ = -1;
   clear_ = wires.walk_clear;
   flop_clear_ = wires.flop_clear;
+  hold_ = wires.hold;
   const bool part = wires.mode == kModePart;
 
   // P0: check each snoop against the queue and the redirects of this cycle
@@ -214,10 +215,12 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     }
   }
 
-  // Push into the learning queues, a pop of this cycle making no room
+  // Push into the learning queues, a pop of this cycle making no room. A held thread pushes
+  // nothing.
   std::array<int, kThreads> pushed{};
   for (int i = 0; i < push_count; ++i) {
     const uint8_t tid = pushes[i].tid;
+    if (wires.hold[tid]) continue;
     if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
       wires.Count(tid, kCntSnoopsDropped);
       continue;
@@ -229,10 +232,10 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
   int learner = -1;
   if (part) {
     const int owner = wires.cycle_tid & 1;
-    if (!port_taken && queues_[owner].count > 0) learner = owner;
+    if (!port_taken && queues_[owner].count > 0 && !wires.hold[owner]) learner = owner;
   } else if (!port_taken) {
-    const bool ready0 = queues_[0].count > 0;
-    const bool ready1 = queues_[1].count > 0;
+    const bool ready0 = queues_[0].count > 0 && !wires.hold[0];
+    const bool ready1 = queues_[1].count > 0 && !wires.hold[1];
     if (ready0 && ready1) {
       learner = last_learn_ == 0 ? 1 : 0;
     } else if (ready0) {
@@ -251,7 +254,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
   std::array<int, kThreads> accepted{};
   for (int i = 0; i < push_count; ++i) {
     const uint8_t tid = pushes[i].tid;
-    if (accepted[tid] >= pushed[tid]) continue;
+    if (wires.hold[tid] || accepted[tid] >= pushed[tid]) continue;
     ++accepted[tid];
     LearnQueue& queue = queues_next_[tid];
     queue.entry[queue.count++] = pushes[i].request;
@@ -292,6 +295,12 @@ void DependencePredictor::Commit() {
     }
     queues_[t] = LearnQueue{};
   }
+
+  // Empty a held thread's learning queue in every cycle of its walk
+  for (int t = 0; t < kThreads; ++t) {
+    if (hold_[t]) queues_[t] = LearnQueue{};
+  }
+  hold_ = {};
   flop_clear_ = {};
   table_write_ = false;
   if (clear_) {

@@ -215,6 +215,7 @@ class DependencePredictor {
 
   std::array<Window, kThreads> windows_{};
   std::array<FlopClear, kThreads> flop_clear_{};
+  std::array<bool, kThreads> hold_{};
   int table_write_alloc_ = -1;
   std::array<Window, kThreads> windows_next_{};
   std::array<DepRow, kDepSets> table_{};

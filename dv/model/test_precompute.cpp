@@ -219,11 +219,12 @@ class Core {
   }
 
   // Write CTRL through the APB like a bus master: setup, access, wait for PREADY
-  void WriteCtrl(uint32_t value) {
+  void WriteCtrl(uint32_t value) { WriteReg(kAddrCtrl, value); }
+  void WriteReg(uint16_t addr, uint32_t value) {
     PortsIn in = idle_;
     in.psel = true;
     in.pwrite = true;
-    in.paddr = kAddrCtrl;
+    in.paddr = addr;
     in.pwdata = value;
     in.pstrb = 0xF;
     Step(in);
@@ -1012,6 +1013,61 @@ void TestPartitioned() {
   }
 }
 
+// A FLUSH of thread 0 with chains in flight: hold, aborts, no learning, flop clear of the links
+void TestFlushHold() {
+  std::printf("flush with chains in flight\n");
+  Core core(DispatchLoop(RandomType));
+  Boot(core, kCtrlReset & ~0x8u);
+  Learn(core);
+  core.pcl_latency_ = 20;
+  const Snooped o = NextSnoop(core, Pc(kHeadWindow, 0));
+  RunTo(core, o.cycle + 5);
+  int chains = 0;
+  for (int i = 0; i < chj::kChains; ++i) chains += core.model_.pce().chain(i).Valid() ? 1 : 0;
+  CHECK(chains > 0, "chains in flight before the flush");
+
+  // FLUSH kind 2 of thread 0: setup in a - 1, first access in a
+  const uint64_t a = core.model_.cycle() + 1;
+  const uint32_t aborted = core.Counter(kAborted);
+  const uint32_t launched = core.Counter(kLaunched);
+  core.WriteReg(0x00C, 0x2);
+  CHECK(core.model_.thread_walk(0), "walk pending");
+  RunTo(core, a + 2);
+  CHECK(core.Counted(a + 1, kAborted) == static_cast<uint32_t>(chains), "every chain aborted in a + 1");
+  CHECK(core.model_.dependence().learn_queue(0).count == 0, "learning queue emptied from a + 1");
+  RunTo(core, a + 4);
+  bool links = false;
+  for (int set = 0; set < chj::kDepSets; ++set) {
+    for (int way = 0; way < chj::kDepWays; ++way) {
+      links = links || core.model_.dependence().link(set, way).valid;
+    }
+  }
+  CHECK(!links, "flop clear in a + 3 removes every thread 0 link");
+  bool tables = false;
+  for (int i = 0; i < chj::kPbtEntries; ++i) {
+    tables = tables || core.model_.correspondence().pbt(i).valid ||
+             core.model_.correspondence().pot(i).valid;
+  }
+  CHECK(!tables, "flop clear removes the POT and PBT entries");
+
+  // Nothing is learned, launched or presented until the walk ends in a + 4098
+  RunTo(core, a + 4098);
+  CHECK(core.model_.thread_walk(0), "walk running in a + 4098");
+  CHECK(core.Counter(kAborted) == aborted + static_cast<uint32_t>(chains), "each chain counted once");
+  CHECK(core.Counter(kLaunched) == launched, "nothing launched while held");
+  for (const Core::Transfer& seen : core.presented_) {
+    CHECK(seen.cycle <= a + 1 || seen.cycle >= a + 4099, "request presented in a + %lld",
+          static_cast<long long>(seen.cycle - a));
+  }
+  for (int set = 0; set < chj::kDepSets; ++set) {
+    for (int way = 0; way < chj::kDepWays; ++way) {
+      CHECK(!core.model_.dependence().link(set, way).valid, "no link learned while held");
+    }
+  }
+  core.Step();
+  CHECK(!core.model_.thread_walk(0), "walk done from a + 4099");
+}
+
 int main() {
   TestChainAndUse();
   TestRedirectAbort();
@@ -1022,6 +1078,7 @@ int main() {
   TestModeChange();
   TestWraparound();
   TestPartitioned();
+  TestFlushHold();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
