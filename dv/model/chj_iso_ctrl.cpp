@@ -20,7 +20,6 @@ void IsoCtrl::Reset() {
   state_ = State{};
   next_ = state_;
   requested_.fill(false);
-  for (auto& thread : map_written_) thread.fill(false);
 }
 
 bool IsoCtrl::flush_busy() const {
@@ -34,7 +33,6 @@ bool IsoCtrl::flush_busy() const {
 void IsoCtrl::Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, const Train& train) {
   next_ = state_;
   requested_.fill(false);
-  for (auto& thread : map_written_) thread.fill(false);
   wires.mode = state_.mode;
   wires.walk_active = state_.walk_active;
   wires.walk_clear = state_.walk_active && state_.walk_row == 0;
@@ -94,7 +92,6 @@ void IsoCtrl::AcceptAsid(CycleWires& wires, int tid, uint16_t asid) {
     if (!state_.cid_valid[tid][i]) {
       next_.cid_valid[tid][i] = true;
       next_.cid_asid[tid][i] = asid;
-      map_written_[tid][i] = true;
       return;
     }
   }
@@ -103,7 +100,6 @@ void IsoCtrl::AcceptAsid(CycleWires& wires, int tid, uint16_t asid) {
   const uint8_t victim = state_.victim[tid];
   next_.cid_valid[tid][victim] = true;
   next_.cid_asid[tid][victim] = asid;
-  map_written_[tid][victim] = true;
   next_.victim[tid] = static_cast<uint8_t>((victim + 1) % kCidsPerThread);
   if (state_.quiesce || state_.walk_active) return;
   FlushSel sel;
@@ -157,7 +153,7 @@ void IsoCtrl::ApplyFlush(CycleWires& wires, uint32_t value) {
   }
   if (outcome == FlushOutcome::kNothing) return;
 
-  // Request the walk, and free the ASID's map entry unless a redirect wrote it this cycle
+  // Request the walk of the ASID's context ID, leaving the map entry in place
   FlushSel sel;
   sel.kind = value & 7u;
   sel.tid = (value >> 3) & 1u;
@@ -165,9 +161,9 @@ void IsoCtrl::ApplyFlush(CycleWires& wires, uint32_t value) {
   if (sel.kind == kFlushThreadAsid) {
     const uint16_t asid = static_cast<uint16_t>(value >> 16);
     for (int i = 0; i < kCidsPerThread; ++i) {
-      if (!state_.cid_valid[sel.tid][i] || state_.cid_asid[sel.tid][i] != asid) continue;
-      sel.cid = static_cast<uint8_t>(i);
-      if (!map_written_[sel.tid][i]) next_.cid_valid[sel.tid][i] = false;
+      if (state_.cid_valid[sel.tid][i] && state_.cid_asid[sel.tid][i] == asid) {
+        sel.cid = static_cast<uint8_t>(i);
+      }
     }
   }
   RequestWalk(wires, sel.tid, sel, true);

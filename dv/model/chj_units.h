@@ -551,7 +551,6 @@ class IsoCtrl {
   State state_;
   State next_;
   std::array<bool, kThreads> requested_{};
-  std::array<std::array<bool, kCidsPerThread>, kThreads> map_written_{};
 };
 
 // APB registers and event counters

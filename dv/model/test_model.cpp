@@ -1897,9 +1897,15 @@ void TestSharedWalks() {
   bench.Step(bench.Start(0, 0x3000, 5));
   bench.RunTo(bench.model_.cycle() + 60);
 
-  // Kind 4 of ASID 5 frees the map entry and walks context ID 0 in w + 2j, w + 2j + 1
+  // Kind 4 of ASID 5 keeps the map entry and walks context ID 0 in w + 2j, w + 2j + 1
   const uint64_t a = WriteAt(bench, kAddrFlush, 0x00050004, &error);
-  CHECK(!error && !bench.model_.iso().state().cid_valid[0][0], "map entry freed at the end of a");
+  CHECK(!error && bench.model_.iso().state().cid_valid[0][0] &&
+            bench.model_.iso().state().cid_asid[0][0] == 5,
+        "map entry kept");
+  const auto kind4 = bench.Events(EventKind::kSelectiveWalkRequested, a);
+  CHECK(kind4.size() == 1 && kind4[0].cycle == a && kind4[0].event.sel.kind == chj::kFlushThreadAsid &&
+            kind4[0].event.sel.cid == 0,
+        "walk of context ID 0");
   const uint64_t w = a + 3;
   const uint64_t z = w + 2 * 1024 - 1;
   bench.RunTo(w + 64);
@@ -1995,6 +2001,41 @@ void TestPartitionedIsolation() {
   CHECK(done.size() == 1 && done[0].cycle == e0 + 4094, "walk done after 4096 cycles");
 }
 
+// A second reuse in a' = a + 2 restarts the walk as a walk of the whole thread
+void TestReuseRestart() {
+  std::printf("reuse during a reuse walk restarts it\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x2000));
+  bench.RunTo(kWalkEnd + 4);
+  for (uint16_t asid = 1; asid <= 7; ++asid) bench.Step(bench.Start(0, 0x8000, asid));
+  const uint8_t epoch = bench.model_.epoch(0);
+  const uint64_t a = bench.model_.cycle();
+  bench.Step(bench.Start(0, 0x2000, 8));
+  bench.Step();
+  bench.Step(bench.Start(0, 0x3000, 9));
+  CHECK(bench.model_.context(0).cid == 1 && bench.model_.iso().state().cid_asid[0][1] == 9,
+        "ASID 9 takes context ID 1");
+  const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, a);
+  CHECK(requests.size() == 2 && requests[1].cycle == a + 2 &&
+            requests[1].event.sel.kind == chj::kFlushThread,
+        "restart in a + 2 as a walk of the whole thread");
+
+  // The first queue clear in a + 2 stays, the restarted one follows in a + 4
+  CHECK(bench.model_.epoch(0) == epoch + 1, "first epoch step at the end of a + 2");
+  bench.RunTo(a + 5);
+  CHECK(bench.model_.epoch(0) == epoch + 2, "second epoch step at the end of a + 4");
+  const uint64_t z = a + 5 + 4095;
+  bench.RunTo(z + 6);
+  const auto reads = EventCycles(bench, EventKind::kSelectiveWalkRead, 0, a, z);
+  CHECK(!reads.empty() && reads[0] == a + 5 && reads.size() == 2048, "steps from a + 5");
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "restarted walk done in a + 4100");
+  const auto blocks = bench.Events(EventKind::kBlockPredicted, a + 1);
+  CHECK(!blocks.empty() && blocks[0].cycle == z + 3 && blocks[0].event.pc == 0x3000,
+        "first block after the restarted walk");
+}
+
 int main() {
   TestResetAndStream();
   TestMispredictAndReplay();
@@ -2024,6 +2065,7 @@ int main() {
   TestPartitioned();
   TestSharedWalks();
   TestPartitionedIsolation();
+  TestReuseRestart();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
