@@ -8,10 +8,7 @@ module chj_btb
     input  pred_req_t i_req,
     output btb_resp_t o_resp,
     input  btb_wr_t   i_wr,
-    // Only clean walks write this table, so the read phase and the selection go unused.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  walk_t     i_walk
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic                                        read;
@@ -19,6 +16,17 @@ module chj_btb
   logic                                        walk_step;
   logic                                        walk_clear;
   logic       [BTB_SET_W-1:0]                  walk_set;
+  logic                                        walk_thread_top;
+  logic                                        walk_reach;
+  logic                                        sel_read;
+  logic                                        sel_write;
+  logic       [BTB_SET_W-1:0]                  sel_set;
+  logic                                        cmp_valid_r;
+  tid_t                                        cmp_tid_r;
+  flush_sel_t                                  cmp_sel_r;
+  logic       [ BTB_WAYS-1:0]                  cmp_match;
+  logic       [ BTB_WAYS-1:0][NUM_THREADS-1:0] match_held_r;
+  logic       [ BTB_WAYS-1:0]                  sel_clear;
   logic       [ BTB_WAYS-1:0]                  way_write;
   logic       [ BTB_WAYS-1:0]                  way_enable;
   logic       [ BTB_WAYS-1:0][  BTB_SET_W-1:0] way_addr;
@@ -46,18 +54,68 @@ module chj_btb
   assign read_set = btb_set(i_req.pc, i_req.tid, i_req.mode);
 
   // The walker covers every row below BTB_SETS and leaves the rest of its range alone.
-  assign walk_step = i_walk.active && i_walk.clean && i_walk.wr && 32'(i_walk.row) < BTB_SETS;
+  assign walk_step = i_walk.active && i_walk.clean && 32'(i_walk.row) < BTB_SETS;
   assign walk_clear = rst_n && walk_step;
   assign walk_set = i_walk.row[BTB_SET_W-1:0];
 
+  // Map the selective step to this thread's sets
+  assign walk_thread_top = i_walk.mode == MODE_PART;
+  assign walk_reach = walk_reaches(i_walk, BTB_SETS, walk_thread_top);
+  assign sel_read = rst_n && i_walk.active && !i_walk.clean && i_walk.rd && walk_reach;
+  assign sel_write = rst_n && i_walk.active && !i_walk.clean && i_walk.wr && walk_reach;
+  assign sel_set = BTB_SET_W'(walk_row(i_walk, BTB_SETS, walk_thread_top));
+
+  // Compare the walked row in the cycle after its read
+  // The compare sits behind the RAM output and drives the write enable of the same cycle when the
+  // write follows at once, so it stays one flat context compare against registered fields.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid_r <= 1'b0;
+    end else begin
+      cmp_valid_r <= sel_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_read) begin
+      cmp_tid_r <= i_walk.sel.tid;
+      cmp_sel_r <= i_walk.sel;
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < BTB_WAYS; w++) begin
-      way_write[w]  = walk_clear || (rst_n && i_wr.way_we[w]);
-      way_enable[w] = read || way_write[w];
+      cmp_match[w] = cmp_valid_r && sel_match(cmp_sel_r, entry[w].valid, entry[w].ctx);
+    end
+  end
+
+  // Hold each thread's compare for a write two cycles after the read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      match_held_r <= '0;
+    end else if (cmp_valid_r) begin
+      for (int w = 0; w < BTB_WAYS; w++) begin
+        match_held_r[w][cmp_tid_r] <= cmp_match[w];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      sel_clear[w] = sel_write && (i_walk.late ? match_held_r[w][i_walk.sel.tid] : cmp_match[w]);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      way_write[w]  = walk_clear || sel_clear[w] || (rst_n && i_wr.way_we[w]);
+      way_enable[w] = read || sel_read || way_write[w];
       way_addr[w]   = read_set;
       way_wdata[w]  = '0;
       if (walk_step) begin
         way_addr[w] = walk_set;
+      end else if (sel_read || sel_write) begin
+        way_addr[w] = sel_set;
       end else if (i_wr.way_we[w]) begin
         way_addr[w]  = i_wr.set;
         way_wdata[w] = i_wr.data[w];
@@ -184,6 +242,28 @@ module chj_btb
   // Assertions
   a_walk_excludes_training :
   assert property (@(posedge clk) disable iff (!rst_n) !(walk_clear && i_wr.way_we != '0));
+  a_step_excludes_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_walk.active && !i_walk.clean && (i_walk.rd || i_walk.wr) |-> !read && i_wr.way_we == '0);
+  a_step_write_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_write && !i_walk.late |-> $past(
+      sel_read
+  ) && $past(
+      sel_set
+  ) == sel_set && $past(
+      i_walk.sel
+  ) == i_walk.sel);
+  a_step_late_write_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_write && i_walk.late |-> $past(
+      sel_read, 2
+  ) && $past(
+      sel_set, 2
+  ) == sel_set && $past(
+      i_walk.sel, 2
+  ) == i_walk.sel);
+  a_step_write_only_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_clear != '0 |-> way_addr == {BTB_WAYS{sel_set}} && way_wdata == '0);
   a_read_excludes_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(read && way_write != '0));
   a_read_excludes_walk :

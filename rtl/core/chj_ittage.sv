@@ -14,10 +14,7 @@ module chj_ittage
     input  ittage_rd_t                       i_rd,
     output ittage_ctrl_t [ITTAGE_TABLES-1:0] o_rdata,
     input  ittage_wr_t                       i_wr,
-    // Only clean walks write these tables, so the read phase and the selection go unused.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  walk_t                            i_walk
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic                                                read;
@@ -39,6 +36,18 @@ module chj_ittage
   pc_t          [ITTAGE_TABLES-1:0]                    target_wdata;
   logic         [ITTAGE_TABLES-1:0][         PC_W-1:0] target_rdata;
 
+  logic                                                walk_thread_top;
+  logic                                                walk_reach;
+  logic                                                sel_read;
+  logic                                                sel_write;
+  logic         [ ITTAGE_IDX_W-1:0]                    sel_idx;
+  logic                                                cmp_valid_r;
+  tid_t                                                cmp_tid_r;
+  flush_sel_t                                          cmp_sel_r;
+  logic         [ITTAGE_TABLES-1:0]                    cmp_match;
+  logic         [ITTAGE_TABLES-1:0][  NUM_THREADS-1:0] match_held_r;
+  logic         [ITTAGE_TABLES-1:0]                    sel_clear;
+
   logic                                                s1_valid_r;
   ctx_t                                                s1_ctx_r;
   logic         [ITTAGE_TABLES-1:0][ ITTAGE_IDX_W-1:0] s1_idx_r;
@@ -51,8 +60,52 @@ module chj_ittage
   // Decode the s0 request and the clean walk
   // The walker covers every row below ITTAGE_ROWS and leaves the rest of its range alone.
   assign read = rst_n && i_req.valid;
-  assign walk_step = i_walk.active && i_walk.clean && i_walk.wr && 32'(i_walk.row) < ITTAGE_ROWS;
+  assign walk_step = i_walk.active && i_walk.clean && 32'(i_walk.row) < ITTAGE_ROWS;
   assign walk_clear = rst_n && walk_step;
+
+  // Map the selective step to this thread's control rows
+  // A zero control entry never hits, so the target arrays are left out of selective walks.
+  assign walk_thread_top = i_walk.mode == MODE_PART;
+  assign walk_reach = walk_reaches(i_walk, ITTAGE_ROWS, walk_thread_top);
+  assign sel_read = rst_n && i_walk.active && !i_walk.clean && i_walk.rd && walk_reach;
+  assign sel_write = rst_n && i_walk.active && !i_walk.clean && i_walk.wr && walk_reach;
+  assign sel_idx = ITTAGE_IDX_W'(walk_row(i_walk, ITTAGE_ROWS, walk_thread_top));
+
+  // Compare the walked rows in the cycle after their read
+  // The compare sits behind the RAM output and drives the write enable of the same cycle when the
+  // write follows at once, so it stays one flat context compare against registered fields.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid_r <= 1'b0;
+    end else begin
+      cmp_valid_r <= sel_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_read) begin
+      cmp_tid_r <= i_walk.sel.tid;
+      cmp_sel_r <= i_walk.sel;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < ITTAGE_TABLES; j++) begin
+      cmp_match[j] = cmp_valid_r && sel_match(cmp_sel_r, ctrl[j].valid, ctrl[j].ctx);
+      sel_clear[j] = sel_write && (i_walk.late ? match_held_r[j][i_walk.sel.tid] : cmp_match[j]);
+    end
+  end
+
+  // Hold each thread's compare for a write two cycles after the read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      match_held_r <= '0;
+    end else if (cmp_valid_r) begin
+      for (int j = 0; j < ITTAGE_TABLES; j++) begin
+        match_held_r[j][cmp_tid_r] <= cmp_match[j];
+      end
+    end
+  end
 
   // Hash the PC and the path history into index and tag per table
   // The hashes stay a flat XOR, because they follow the PC and history registers in s0.
@@ -87,8 +140,8 @@ module chj_ittage
   // Drive the control and target arrays
   always_comb begin
     for (int j = 0; j < ITTAGE_TABLES; j++) begin
-      ctrl_write[j]    = walk_clear || (rst_n && i_wr.ctrl_we[j]);
-      ctrl_enable[j]   = read || (rst_n && i_rd.re) || ctrl_write[j];
+      ctrl_write[j]    = walk_clear || sel_clear[j] || (rst_n && i_wr.ctrl_we[j]);
+      ctrl_enable[j]   = read || (rst_n && i_rd.re) || sel_read || ctrl_write[j];
       ctrl_addr[j]     = read_idx[j];
       ctrl_wdata[j]    = '0;
       target_write[j]  = walk_clear || (rst_n && i_wr.target_we[j]);
@@ -98,6 +151,8 @@ module chj_ittage
       if (walk_step) begin
         ctrl_addr[j]   = i_walk.row[ITTAGE_IDX_W-1:0];
         target_addr[j] = i_walk.row[ITTAGE_IDX_W-1:0];
+      end else if (sel_read || sel_write) begin
+        ctrl_addr[j] = sel_idx;
       end else begin
         if (i_wr.ctrl_we[j]) begin
           ctrl_addr[j]  = i_wr.idx[j];
@@ -209,6 +264,32 @@ module chj_ittage
   a_walk_excludes_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(walk_step && (i_wr.ctrl_we != '0 || i_wr.target_we != '0)));
+  a_step_excludes_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_walk.active && !i_walk.clean && (i_walk.rd || i_walk.wr) |-> !read && !i_rd.re
+          && i_wr.ctrl_we == '0 && i_wr.target_we == '0);
+  a_step_skips_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_walk.active && !i_walk.clean |-> target_enable == '0);
+  a_step_write_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_write && !i_walk.late |-> $past(
+      sel_read
+  ) && $past(
+      sel_idx
+  ) == sel_idx && $past(
+      i_walk.sel
+  ) == i_walk.sel);
+  a_step_late_write_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_write && i_walk.late |-> $past(
+      sel_read, 2
+  ) && $past(
+      sel_idx, 2
+  ) == sel_idx && $past(
+      i_walk.sel, 2
+  ) == i_walk.sel);
+  a_step_write_only_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_clear != '0 |-> ctrl_addr == {ITTAGE_TABLES{sel_idx}} && ctrl_wdata == '0);
   a_training_read_addressed :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_rd.re |-> ctrl_enable == '1 && ctrl_write == '0 && ctrl_addr == i_rd.idx);
