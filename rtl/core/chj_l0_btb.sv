@@ -3,23 +3,25 @@
 module chj_l0_btb
   import chj_bpu_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // The mode only matters for the partitioned split, which this build does not have.
-    input  mode_e    i_mode,
-    // verilator lint_on UNUSEDSIGNAL
-    input  pc_t      i_lookup_pc,
-    input  ctx_t     i_lookup_ctx,
-    output l0_resp_t o_resp,
-    input  l0_wr_t   i_wr,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  mode_e                         i_mode,
+    input  pc_t                           i_lookup_pc,
+    input  ctx_t                          i_lookup_ctx,
+    output l0_resp_t                      o_resp,
+    input  l0_wr_t                        i_wr,
     // verilator lint_off UNUSEDSIGNAL
     // Only active and clean matter, because every flop is cleared in one cycle.
-    input  walk_t    i_walk
+    input  walk_t                         i_walk,
     // verilator lint_on UNUSEDSIGNAL
+    input  flop_clear_t [NUM_THREADS-1:0] i_flop_clear
 );
 
+  localparam int HALF_ENTRIES = L0_ENTRIES / NUM_THREADS;
+  localparam int HALF_IDX_W = $clog2(HALF_ENTRIES);
+
   typedef logic [L0_IDX_W-1:0] l0_idx_t;
+  typedef logic [HALF_IDX_W-1:0] half_idx_t;
   typedef logic [L0_TAG_W-1:0] l0_tag_t;
   typedef logic [L0_ENTRIES-1:0] l0_vec_t;
 
@@ -37,28 +39,49 @@ module chj_l0_btb
     return l0_vec_t'(1) << index;
   endfunction
 
-  // Entry storage
-  l0_vec_t                      valid_r;
-  ctx_t        [L0_ENTRIES-1:0] ctx_r;
-  l0_tag_t     [L0_ENTRIES-1:0] tag_r;
-  block_pred_t [L0_ENTRIES-1:0] pred_r;
-  l0_idx_t                      pointer_r;
+  // Entries of one thread's half in partitioned mode
+  function automatic l0_vec_t half_mask(tid_t tid);
+    return l0_vec_t'({HALF_ENTRIES{1'b1}}) << (int'(tid) * HALF_ENTRIES);
+  endfunction
 
-  l0_tag_t                      lookup_tag;
-  l0_vec_t                      match;
-  l0_vec_t                      lowest_match;
-  logic                         clear;
-  logic                         table_full;
-  l0_vec_t                      free_select;
-  l0_vec_t                      write_select;
-  logic                         pointer_used;
+  // Entry storage
+  l0_vec_t                                       valid_r;
+  ctx_t        [ L0_ENTRIES-1:0]                 ctx_r;
+  l0_tag_t     [ L0_ENTRIES-1:0]                 tag_r;
+  block_pred_t [ L0_ENTRIES-1:0]                 pred_r;
+  l0_idx_t                                       pointer_r;
+  half_idx_t   [NUM_THREADS-1:0]                 half_pointer_r;
+
+  logic                                          partitioned;
+  l0_vec_t                                       lookup_mask;
+  l0_vec_t                                       write_mask;
+  tid_t                                          write_tid;
+  l0_tag_t                                       lookup_tag;
+  l0_vec_t                                       match;
+  l0_vec_t                                       lowest_match;
+  logic                                          clear;
+  logic                                          table_full;
+  l0_vec_t                                       free_select;
+  l0_vec_t                                       write_select;
+  l0_idx_t                                       victim;
+  logic                                          pointer_used;
+  logic                                          half_pointer_used;
+  l0_vec_t                                       flop_clear;
+  logic        [NUM_THREADS-1:0][L0_ENTRIES-1:0] thread_clear;
+  logic        [NUM_THREADS-1:0]                 clear_foreign;
+
+  // Limit lookup and allocation to the thread's half when partitioned
+  assign partitioned = i_mode == MODE_PART;
+  assign write_tid   = i_wr.ctx.tid;
+  assign lookup_mask = partitioned ? half_mask(i_lookup_ctx.tid) : '1;
+  assign write_mask  = partitioned ? half_mask(write_tid) : '1;
 
   // Compare every entry
-  assign lookup_tag = l0_tag(i_lookup_pc);
+  assign lookup_tag  = l0_tag(i_lookup_pc);
 
   always_comb begin
     for (int i = 0; i < L0_ENTRIES; i++) begin
-      match[i] = valid_r[i] && ctx_r[i] == i_lookup_ctx && tag_r[i] == lookup_tag;
+      match[i] = valid_r[i] && lookup_mask[i] && ctx_r[i] == i_lookup_ctx && tag_r[i] == lookup_tag;
     end
   end
 
@@ -79,9 +102,11 @@ module chj_l0_btb
 
   // Choose the entry to write
   assign clear = i_walk.active && i_walk.clean;
-  assign table_full = &valid_r;
-  assign free_select = lowest_set(~valid_r);
-  assign pointer_used = i_wr.valid && !i_wr.hit && table_full;
+  assign table_full = (valid_r & write_mask) == write_mask;
+  assign free_select = lowest_set(~valid_r & write_mask);
+  assign pointer_used = i_wr.valid && !i_wr.hit && table_full && !partitioned;
+  assign half_pointer_used = i_wr.valid && !i_wr.hit && table_full && partitioned;
+  assign victim = partitioned ? {write_tid, half_pointer_r[write_tid]} : pointer_r;
 
   always_comb begin
     if (!i_wr.valid) begin
@@ -89,22 +114,44 @@ module chj_l0_btb
     end else if (i_wr.hit) begin
       write_select = decode(i_wr.idx);
     end else if (table_full) begin
-      write_select = decode(pointer_r);
+      write_select = decode(victim);
     end else begin
       write_select = free_select;
     end
   end
 
-  // Update valid bits and the replacement pointer
+  // Select the entries of each thread's flop clear
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < L0_ENTRIES; i++) begin
+        thread_clear[t][i] = i_flop_clear[t].valid &&
+            sel_match(i_flop_clear[t].sel, valid_r[i], ctx_r[i]);
+      end
+    end
+  end
+
+  always_comb begin
+    flop_clear = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flop_clear = flop_clear | thread_clear[t];
+    end
+  end
+
+  // Update valid bits and the replacement pointers
   // A clean walk clears in every walk cycle, so a late s2 write during the walk is dropped too.
+  // A write in the cycle of a flop clear lands after the clear.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      valid_r   <= '0;
-      pointer_r <= '0;
+      valid_r        <= '0;
+      pointer_r      <= '0;
+      half_pointer_r <= '0;
     end else begin
-      valid_r <= valid_r | write_select;
+      valid_r <= (valid_r & ~flop_clear) | write_select;
       if (pointer_used) begin
         pointer_r <= pointer_r + l0_idx_t'(1);
+      end
+      if (half_pointer_used) begin
+        half_pointer_r[write_tid] <= half_pointer_r[write_tid] + half_idx_t'(1);
       end
     end
   end
@@ -140,7 +187,7 @@ module chj_l0_btb
   a_clear_empties :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       clear
-  ) || (valid_r == '0 && pointer_r == '0));
+  ) || (valid_r == '0 && pointer_r == '0 && half_pointer_r == '0));
   a_pointer_moves_on_full_allocate :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       rst_n
@@ -151,15 +198,57 @@ module chj_l0_btb
   ) || pointer_r == $past(
       pointer_r
   ));
+  a_half_pointer_moves_on_full_allocate :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || $past(
+      half_pointer_used
+  ) || $past(
+      clear
+  ) || half_pointer_r == $past(
+      half_pointer_r
+  ));
   a_hit_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_resp.hit || (match[o_resp.idx] && (match & (decode(
       o_resp.idx
   ) - l0_vec_t'(1))) == '0));
+  a_flop_clear_removes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || $past(
+      clear
+  ) || (valid_r & $past(
+      flop_clear & ~write_select
+  )) == '0);
+
+  // Flag a flop clear that reaches an entry of another thread
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      clear_foreign[t] = 1'b0;
+      for (int i = 0; i < L0_ENTRIES; i++) begin
+        if (thread_clear[t][i] && ctx_r[i].tid != tid_t'(t)) begin
+          clear_foreign[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_flop_clear_in_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_foreign == '0);
+  a_part_hit_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      partitioned && o_resp.hit |-> o_resp.idx[L0_IDX_W-1] == i_lookup_ctx.tid);
+  a_part_write_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n) partitioned |-> (write_select & ~half_mask(
+      write_tid
+  )) == '0);
 
 `ifndef SYNTHESIS
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(i_wr.valid));
+  a_flop_clear_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(i_flop_clear));
   a_hit_known :
   assert property (@(posedge clk) disable iff (!rst_n) $isunknown(
       {i_lookup_pc, i_lookup_ctx}
