@@ -22,7 +22,6 @@ module chj_btb
   logic                                        sel_write;
   logic       [BTB_SET_W-1:0]                  sel_set;
   logic                                        cmp_valid_r;
-  tid_t                                        cmp_tid_r;
   flush_sel_t                                  cmp_sel_r;
   logic       [ BTB_WAYS-1:0]                  cmp_match;
   logic       [ BTB_WAYS-1:0][NUM_THREADS-1:0] match_held_r;
@@ -78,7 +77,6 @@ module chj_btb
 
   always_ff @(posedge clk) begin
     if (sel_read) begin
-      cmp_tid_r <= i_walk.sel.tid;
       cmp_sel_r <= i_walk.sel;
     end
   end
@@ -95,7 +93,7 @@ module chj_btb
       match_held_r <= '0;
     end else if (cmp_valid_r) begin
       for (int w = 0; w < BTB_WAYS; w++) begin
-        match_held_r[w][cmp_tid_r] <= cmp_match[w];
+        match_held_r[w][cmp_sel_r.tid] <= cmp_match[w];
       end
     end
   end

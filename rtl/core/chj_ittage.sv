@@ -42,7 +42,6 @@ module chj_ittage
   logic                                                sel_write;
   logic         [ ITTAGE_IDX_W-1:0]                    sel_idx;
   logic                                                cmp_valid_r;
-  tid_t                                                cmp_tid_r;
   flush_sel_t                                          cmp_sel_r;
   logic         [ITTAGE_TABLES-1:0]                    cmp_match;
   logic         [ITTAGE_TABLES-1:0][  NUM_THREADS-1:0] match_held_r;
@@ -84,7 +83,6 @@ module chj_ittage
 
   always_ff @(posedge clk) begin
     if (sel_read) begin
-      cmp_tid_r <= i_walk.sel.tid;
       cmp_sel_r <= i_walk.sel;
     end
   end
@@ -102,7 +100,7 @@ module chj_ittage
       match_held_r <= '0;
     end else if (cmp_valid_r) begin
       for (int j = 0; j < ITTAGE_TABLES; j++) begin
-        match_held_r[j][cmp_tid_r] <= cmp_match[j];
+        match_held_r[j][cmp_sel_r.tid] <= cmp_match[j];
       end
     end
   end

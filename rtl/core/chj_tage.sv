@@ -32,7 +32,6 @@ module chj_tage
   logic                                                                  step_read;
   logic                                                                  step_write;
   logic                                                                  cmp_valid_r;
-  tid_t                                                                  cmp_tid_r;
   flush_sel_t                                                            cmp_sel_r;
 
   logic                                                                  bim_thread_top;
@@ -131,7 +130,6 @@ module chj_tage
 
   always_ff @(posedge clk) begin
     if (step_read) begin
-      cmp_tid_r <= i_walk.sel.tid;
       cmp_sel_r <= i_walk.sel;
     end
   end
@@ -206,7 +204,7 @@ module chj_tage
     if (!rst_n) begin
       bim_match_held_r <= '0;
     end else if (cmp_valid_r) begin
-      bim_match_held_r[cmp_tid_r] <= bim_cmp_match;
+      bim_match_held_r[cmp_sel_r.tid] <= bim_cmp_match;
     end
   end
 
@@ -253,7 +251,7 @@ module chj_tage
     end else if (cmp_valid_r) begin
       for (int i = 0; i < BR_SLOTS; i++) begin
         for (int j = 0; j < TAGE_TABLES; j++) begin
-          tage_match_held_r[i][j][cmp_tid_r] <= tage_cmp_match[i][j];
+          tage_match_held_r[i][j][cmp_sel_r.tid] <= tage_cmp_match[i][j];
         end
       end
     end
