@@ -184,7 +184,7 @@ Target                                        Run                               
 ============================================  ====================================  ===================================================================================
 At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``                  ``loop_kernel`` on thread 0 in single-thread mode, cache always ready. Committed-path blocks transferred per cycle over the steady part of the run (the first and last 100 blocks left out)
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
-Mispredictions per program (no target)       ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
+Mispredictions per program (no target)        ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
 Pre-computation cuts indirect mispredictions  not built                             ``vcall`` programs with ``pce_en`` 1 and 0, ``ind_mispredict`` counters compared (planned)
 Partitioned thread 0 stream bit-identical     not built                             Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared (planned)
 ============================================  ====================================  ===================================================================================
@@ -238,8 +238,9 @@ FTQ testbench
 
 ``dv/unit/ftq`` drives ``chj_ftq`` alone from C++ (``tb_ftq.sv``, ``tb_ftq.cpp``) against its own
 scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks as s2 would, and
-drives issue, redirects, retire and modes. Each test also fails when one of its cover points is
-not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
+drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both
+threads and the ``ras_push`` flag of every training record, and compares them in every cycle. Each
+test also fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -293,6 +294,13 @@ not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_te
        reaches it, or sent from j after a later replay at (f, j)). Replays at or after a pending
        replay, which leave it in force
      - 14
+   * - ``repair``
+     - Start redirects beside one and two block-end records of their thread (the repair restores
+       the block that is head after them, or nothing when they free every block, also with the
+       restored block past a multiple of 32), mispredicts that truncate a call block to another
+       end type and another block to a call (repair, then the push flag of its block end), and
+       redirects of both threads in one cycle with and without block ends
+     - 15
    * - ``soak``
      - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
        wrapped their FSN counters, with the corner stimulus of ``corners`` switched in at random
