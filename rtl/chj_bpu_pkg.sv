@@ -594,10 +594,10 @@ package chj_bpu_pkg;
     tage_entry_t [BR_SLOTS-1:0][TAGE_TABLES-1:0]            data;
   } tage_wr_t;
 
-  // Use-alternate counter step of one retired conditional
+  // Use-alternate counter step of one retired conditional, for the counter of its block's context
   typedef struct packed {
     logic valid;
-    tid_t tid;
+    ctx_t ctx;
     logic up;
   } use_alt_upd_t;
 

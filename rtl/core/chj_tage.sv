@@ -17,12 +17,14 @@ module chj_tage
     output tage_entry_t  [    BR_SLOTS-1:0][TAGE_TABLES-1:0] o_tage_rdata,
     input  tage_wr_t                                         i_tage_wr,
     input  use_alt_upd_t [RETIRE_LANES-1:0]                  i_use_alt_upd,
+    input  flop_clear_t  [ NUM_THREADS-1:0]                  i_flop_clear,
     input  walk_t                                            i_walk
 );
 
   localparam int TAG2_SHIFT = TAGE_TAG_W - TAGE_TAG2_W;
   localparam logic [USE_ALT_W-1:0] USE_ALT_RESET = USE_ALT_W'(1 << (USE_ALT_W - 1));
   localparam logic [USE_ALT_W-1:0] USE_ALT_MAX = '1;
+  localparam int CONTEXTS = 1 << CTX_W;
 
   logic                                                                  read;
   logic                                                                  walk_step;
@@ -56,7 +58,6 @@ module chj_tage
 
   logic                                                                  s1_valid_r;
   ctx_t                                                                  s1_ctx_r;
-  tid_t                                                                  s1_tid_r;
 
   logic                                                                  bim_write;
   logic                                                                  bim_enable;
@@ -91,8 +92,8 @@ module chj_tage
   logic                                                                  use_alt;
 
   logic            [RETIRE_LANES-1:0]                                    use_alt_step;
-  logic            [ NUM_THREADS-1:0][  USE_ALT_W-1:0]                   use_alt_r;
-  logic            [ NUM_THREADS-1:0][  USE_ALT_W-1:0]                   use_alt_nxt;
+  logic            [   CONTEXTS-1:0][  USE_ALT_W-1:0]                    use_alt_r;
+  logic            [   CONTEXTS-1:0][  USE_ALT_W-1:0]                    use_alt_nxt;
 
   // Decode the s0 request and the clean walk
   assign read = rst_n && i_req.valid;
@@ -145,7 +146,6 @@ module chj_tage
   always_ff @(posedge clk) begin
     if (read) begin
       s1_ctx_r <= i_req.ctx;
-      s1_tid_r <= i_req.tid;
     end
   end
 
@@ -363,7 +363,7 @@ module chj_tage
   end
 
   // Choose the final direction per slot
-  assign use_alt = use_alt_r[s1_tid_r][USE_ALT_W-1];
+  assign use_alt = use_alt_r[s1_ctx_r][USE_ALT_W-1];
 
   always_comb begin
     for (int i = 0; i < BR_SLOTS; i++) begin
@@ -382,18 +382,25 @@ module chj_tage
     o_tage_resp.meta.slot = slot_meta;
   end
 
-  // Step the use-alternate counters, lane 0 first
+  // Step the use-alternate counters, lane 0 first, then reset the contexts a flush covers
   always_comb begin
     use_alt_nxt = use_alt_r;
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
       use_alt_step[lane] = i_use_alt_upd[lane].valid;
       if (use_alt_step[lane]) begin
         if (i_use_alt_upd[lane].up) begin
-          if (use_alt_nxt[i_use_alt_upd[lane].tid] != USE_ALT_MAX) begin
-            use_alt_nxt[i_use_alt_upd[lane].tid] = use_alt_nxt[i_use_alt_upd[lane].tid] + 1'b1;
+          if (use_alt_nxt[i_use_alt_upd[lane].ctx] != USE_ALT_MAX) begin
+            use_alt_nxt[i_use_alt_upd[lane].ctx] = use_alt_nxt[i_use_alt_upd[lane].ctx] + 1'b1;
           end
-        end else if (use_alt_nxt[i_use_alt_upd[lane].tid] != '0) begin
-          use_alt_nxt[i_use_alt_upd[lane].tid] = use_alt_nxt[i_use_alt_upd[lane].tid] - 1'b1;
+        end else if (use_alt_nxt[i_use_alt_upd[lane].ctx] != '0) begin
+          use_alt_nxt[i_use_alt_upd[lane].ctx] = use_alt_nxt[i_use_alt_upd[lane].ctx] - 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_flop_clear[t].valid && sel_match(i_flop_clear[t].sel, 1'b1, ctx_t'(c))) begin
+          use_alt_nxt[c] = USE_ALT_RESET;
         end
       end
     end
@@ -401,7 +408,7 @@ module chj_tage
 
   always_ff @(posedge clk) begin
     if (!rst_n || walk_first) begin
-      use_alt_r <= {NUM_THREADS{USE_ALT_RESET}};
+      use_alt_r <= {CONTEXTS{USE_ALT_RESET}};
     end else begin
       use_alt_r <= use_alt_nxt;
     end
