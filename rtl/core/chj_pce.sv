@@ -798,7 +798,8 @@ module chj_pce
   end
 
   // Outputs
-  assign o_pcl_req_valid = pres_valid_r;
+  // Hold the port quiet in reset, because the register only clears at the first reset edge
+  assign o_pcl_req_valid = rst_n && pres_valid_r;
   assign o_pcl_req = pres_r;
 
   always_comb begin
