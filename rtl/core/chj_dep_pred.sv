@@ -18,6 +18,9 @@ module chj_dep_pred
     // Only the first cycle of a clean walk matters.
     input  walk_t                               i_walk,
     // verilator lint_on UNUSEDSIGNAL
+    input  tid_t                                i_cycle_tid,
+    input  logic        [ NUM_THREADS-1:0]      i_walk_hold,
+    input  flop_clear_t [ NUM_THREADS-1:0]      i_flop_clear,
     input  snoop_t      [ SNOOP_LANES-1:0]      i_snoop,
     input  snoop_chk_t  [ SNOOP_LANES-1:0]      i_snoop_chk,
     input  l2j_rec_t    [RETIRE_LANES-1:0]      i_l2j_rec,
@@ -158,16 +161,25 @@ module chj_dep_pred
   set_vec_t                                               set_we;
   logic        [  NUM_THREADS-1:0][      SNOOP_LANES-1:0] window_insert;
   window_vec_t [  NUM_THREADS-1:0]                        window_valid_nxt;
+  window_vec_t [  NUM_THREADS-1:0]                        window_kept;
+  way_vec_t    [     DEP_SETS-1:0]                        link_kept;
+  way_vec_t                                               learn_alloc;
+  logic                                                   part;
   producer_t   [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0] window_nxt;
 
   // Detect the first cycle of a clean walk
-  assign clear = i_walk.active && i_walk.clean && i_walk.wr && i_walk.row == '0;
+  assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
+
+  assign part  = i_mode == MODE_PART;
 
   // Form the P0 base and hash
-  // The FTQ check arrives late, so it only gates the valid bit of the P1 register.
+  // The FTQ check arrives late, so it only gates the valid bit of the P1 register. A snoop of a
+  // block predicted before a selective walk, or of a thread whose walk is pending or running,
+  // goes no further.
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
-      p0_valid[l] = i_snoop[l].valid && i_snoop_chk[l].ok && i_snoop[l].size == 2'd3;
+      p0_valid[l] = i_snoop[l].valid && i_snoop_chk[l].ok && !i_snoop_chk[l].stale
+          && !i_walk_hold[i_snoop[l].tid] && i_snoop[l].size == 2'd3;
       p0_snoop[l].tid = i_snoop[l].tid;
       p0_snoop[l].ctx = i_snoop_chk[l].ctx;
       p0_snoop[l].fsn = i_snoop[l].fsn;
@@ -198,7 +210,7 @@ module chj_dep_pred
   // Drop P1 snoops on this cycle's redirects
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
-      p1_live[l] = p1_valid_r[l] && !redirect_drops(
+      p1_live[l] = p1_valid_r[l] && !i_walk_hold[p1_r[l].tid] && !redirect_drops(
         i_redirect_pd,
         p1_r[l].tid,
         p1_r[l].fsn,
@@ -283,7 +295,8 @@ module chj_dep_pred
       request_tid[l] = p1_r[l].tid;
     end
     for (int l = 0; l < RETIRE_LANES; l++) begin
-      request[SNOOP_LANES+l].valid = i_l2j_rec[l].valid && jump_match[l] != '0;
+      request[SNOOP_LANES+l].valid = i_l2j_rec[l].valid && jump_match[l] != '0
+          && !i_walk_hold[i_l2j_rec[l].tid];
       request[SNOOP_LANES+l].kind = DEP_L2J;
       request[SNOOP_LANES+l].ctx = i_l2j_rec[l].ctx;
       request[SNOOP_LANES+l].phash = jump_producer[l];
@@ -327,6 +340,9 @@ module chj_dep_pred
         queue_nxt[t][0] = filled[1];
         queue_nxt[t][1] = '0;
       end
+      if (i_walk_hold[t] || i_flop_clear[t].valid) begin
+        queue_nxt[t] = '0;
+      end
     end
   end
 
@@ -336,7 +352,8 @@ module chj_dep_pred
       o_snoop_drops[t] = '0;
       for (int l = 0; l < SNOOP_LANES; l++) begin
         o_snoop_drops[t] = o_snoop_drops[t]
-            + 3'(i_snoop[l].valid && i_snoop_chk[l].not_inflight && i_snoop[l].tid == tid_t'(t));
+            + 3'(i_snoop[l].valid && i_snoop_chk[l].not_inflight && i_snoop[l].tid == tid_t'(t)
+            && !i_walk_hold[t]);
       end
       for (int k = 0; k < LEARN_SOURCES; k++) begin
         o_snoop_drops[t] = o_snoop_drops[t] + 3'(drop[t][k]);
@@ -347,10 +364,13 @@ module chj_dep_pred
   // Give the shared port to learning when no chain reads
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      queue_busy[t] = queue_r[t][0].valid;
+      queue_busy[t] = queue_r[t][0].valid && !i_walk_hold[t];
     end
     learn = !i_rd_req.valid && queue_busy != '0;
-    if (queue_busy[0] && queue_busy[1]) begin
+    if (part) begin
+      learn = !i_rd_req.valid && queue_busy[i_cycle_tid];
+      learn_tid = i_cycle_tid;
+    end else if (queue_busy[0] && queue_busy[1]) begin
       learn_tid = ~last_learn_r;
     end else begin
       learn_tid = queue_busy[1] ? tid_t'(1) : tid_t'(0);
@@ -360,9 +380,11 @@ module chj_dep_pred
   end
 
   // Read the shared port
-  assign port_set   = i_rd_req.valid ? i_rd_req.chash[DEP_SET_W-1:0] : learn_set;
+  assign port_set = i_rd_req.valid ? dep_set(
+      i_rd_req.chash[DEP_SET_W-1:0], i_cycle_tid, i_mode
+  ) : learn_set;
   assign port_valid = link_valid_r[port_set];
-  assign port_row   = link_r[port_set];
+  assign port_row = link_r[port_set];
 
   always_comb begin
     for (int w = 0; w < DEP_WAYS; w++) begin
@@ -378,6 +400,7 @@ module chj_dep_pred
     way_vec_t  victim;
     dep_link_t fresh;
     victim = '0;
+    learn_alloc = '0;
     fresh.valid = 1'b1;
     fresh.kind = learn_head.kind;
     fresh.ctx = learn_head.ctx;
@@ -403,6 +426,7 @@ module chj_dep_pred
       end
     end else if (free_ways != '0 || weak_ways != '0) begin
       victim = free_ways != '0 ? lowest_way(free_ways) : lowest_way(weak_ways);
+      learn_alloc = victim;
       for (int w = 0; w < DEP_WAYS; w++) begin
         if (victim[w]) begin
           learn_row[w]   = fresh;
@@ -422,6 +446,23 @@ module chj_dep_pred
     end
   end
 
+  // Remove the links of a selective walk's selection
+  // The learning write of the same cycle lands after the clear. Only a way that it allocates
+  // becomes valid again, so a confidence decrement never brings a removed link back.
+  always_comb begin
+    for (int s = 0; s < DEP_SETS; s++) begin
+      for (int w = 0; w < DEP_WAYS; w++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int t = 0; t < NUM_THREADS; t++) begin
+          hit = hit || (i_flop_clear[t].valid &&
+                        sel_match(i_flop_clear[t].sel, link_valid_r[s][w], link_r[s][w].ctx));
+        end
+        link_kept[s][w] = link_valid_r[s][w] && !hit;
+      end
+    end
+  end
+
   // Write the table, the walk clear last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -431,7 +472,9 @@ module chj_dep_pred
         if (clear) begin
           link_valid_r[s] <= '0;
         end else if (set_we[s]) begin
-          link_valid_r[s] <= learn_valid;
+          link_valid_r[s] <= (learn_valid & link_kept[s]) | learn_alloc;
+        end else begin
+          link_valid_r[s] <= link_kept[s];
         end
       end
     end
@@ -480,13 +523,19 @@ module chj_dep_pred
         incoming[l].va_ok = p1_r[l].va_ok;
         incoming[l].value = p1_r[l].value;
       end
-      window_valid_nxt[t] = window_valid_r[t];
+      // Drop the selection of a flop clear, then shift in the inserts of the cycle
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        window_kept[t][i] = window_valid_r[t][i] &&
+            !(i_flop_clear[t].valid &&
+              sel_match(i_flop_clear[t].sel, window_valid_r[t][i], window_r[t][i].ctx));
+      end
+      window_valid_nxt[t] = window_kept[t];
       window_nxt[t] = window_r[t];
       if (window_insert[t] == 2'b11) begin
-        window_valid_nxt[t] = {window_valid_r[t][PRODUCER_WINDOW-3:0], 2'b11};
+        window_valid_nxt[t] = {window_kept[t][PRODUCER_WINDOW-3:0], 2'b11};
         window_nxt[t] = {window_r[t][PRODUCER_WINDOW-3:0], incoming[0], incoming[1]};
       end else if (window_insert[t] != 2'b00) begin
-        window_valid_nxt[t] = {window_valid_r[t][PRODUCER_WINDOW-2:0], 1'b1};
+        window_valid_nxt[t] = {window_kept[t][PRODUCER_WINDOW-2:0], 1'b1};
         window_nxt[t] = {
           window_r[t][PRODUCER_WINDOW-2:0], window_insert[t][0] ? incoming[0] : incoming[1]
         };
@@ -533,6 +582,48 @@ module chj_dep_pred
 
   assign o_idle = p1_valid_r == '0;
 
+  // Assertion helpers
+  logic        [NUM_THREADS-1:0] holes_r;
+  logic        [NUM_THREADS-1:0] clear_check_r;
+  flush_sel_t  [NUM_THREADS-1:0] clear_sel_r;
+  set_vec_t    [NUM_THREADS-1:0] links_left;
+  window_vec_t [NUM_THREADS-1:0] window_left;
+  set_vec_t                      own_half;
+
+  // Track flop clears, which leave holes in a window until the next clean walk
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holes_r <= '0;
+      clear_check_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        holes_r[t] <= !clear && (holes_r[t] || i_flop_clear[t].valid);
+        clear_check_r[t] <= i_flop_clear[t].valid && i_walk_hold[t];
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      clear_sel_r[t] <= i_flop_clear[t].sel;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int s = 0; s < DEP_SETS; s++) begin
+        links_left[t][s] = 1'b0;
+        for (int w = 0; w < DEP_WAYS; w++) begin
+          links_left[t][s] = links_left[t][s] ||
+              sel_match(clear_sel_r[t], link_valid_r[s][w], link_r[s][w].ctx);
+        end
+      end
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        window_left[t][i] = sel_match(clear_sel_r[t], window_valid_r[t][i], window_r[t][i].ctx);
+      end
+    end
+    for (int s = 0; s < DEP_SETS; s++) begin
+      own_half[s] = dep_set_t'(s) >> (DEP_SET_W - 1) == dep_set_t'(i_cycle_tid);
+    end
+  end
+
   // Assertions
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_queue_checks
     a_queue_compact :
@@ -544,7 +635,25 @@ module chj_dep_pred
     ) + 32'(queue_r[t][0].valid) + 32'(queue_r[t][1].valid) <= LEARN_QUEUE_DEPTH);
     a_window_prefix :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (window_valid_r[t] & (window_valid_r[t] + window_vec_t'(1))) == '0);
+        holes_r[t] || (window_valid_r[t] & (window_valid_r[t] + window_vec_t'(1))) == '0);
+    a_held_no_push :
+    assert property (@(posedge clk) disable iff (!rst_n) !i_walk_hold[t] || push[t] == '0);
+    a_held_no_count :
+    assert property (@(posedge clk) disable iff (!rst_n) !i_walk_hold[t] || o_snoop_drops[t] == '0);
+    a_held_no_launch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(o_launch[0].valid && i_walk_hold[o_launch[0].tid])
+        && !(o_launch[1].valid && i_walk_hold[o_launch[1].tid]));
+    a_clear_links :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || links_left[t] == '0);
+    a_clear_window :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || window_left[t] == '0);
+    a_clear_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !clear_check_r[t] || (!queue_r[t][0].valid && !queue_r[t][1].valid));
+    a_clear_own_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_flop_clear[t].valid || i_flop_clear[t].sel.tid == tid_t'(t));
     a_lane_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         window_insert[t] == 2'b11 && !clear |=> window_r[t][1].value == $past(
@@ -555,6 +664,15 @@ module chj_dep_pred
   end
   a_one_table_write :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(set_we));
+  a_held_no_learn :
+  assert property (@(posedge clk) disable iff (!rst_n) !(learn && i_walk_hold[learn_tid]));
+  a_part_learn_own :
+  assert property (@(posedge clk) disable iff (!rst_n) !(part && learn) || learn_tid == i_cycle_tid);
+  a_part_write_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n) !part || (set_we & ~own_half) == '0);
+  a_part_read_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(part && (i_rd_req.valid || learn)) || port_set[DEP_SET_W-1] == i_cycle_tid);
   a_learn_port_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(learn && i_rd_req.valid));
   a_learn_from_queue :
