@@ -5,14 +5,17 @@ module chj_pce
 (
     input  logic                                                 clk,
     input  logic                                                 rst_n,
-    // Partitioned mode is not built, so the mode does not change the engine yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  mode_e                                                i_mode,
+    // Only some control, redirect and walk fields matter to the engine.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ctrl_t                                                i_ctrl,
     input  redirect_t                                            i_redirect_pd,
     input  redirect_t                                            i_redirect_ex,
     input  walk_t                                                i_walk,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  tid_t                                                 i_cycle_tid,
+    input  logic          [NUM_THREADS-1:0]                      i_walk_hold,
+    input  flop_clear_t   [NUM_THREADS-1:0]                      i_flop_clear,
     input  fsn_t          [NUM_THREADS-1:0]                      i_head_fsn,
     input  fsn_t          [NUM_THREADS-1:0]                      i_tail_fsn,
     input  launch_rec_t   [SNOOP_LANES-1:0]                      i_launch,
@@ -37,6 +40,7 @@ module chj_pce
   localparam int CANDIDATES = CHAINS + 1;
   localparam int SLOTS = SNOOP_LANES * LAUNCH_PER_LANE;
   localparam int COUNT_W = 4;
+  localparam int THREAD_CHAINS = CHAINS / NUM_THREADS;
 
   typedef enum logic [2:0] {
     ST_LOAD   = 3'd0,
@@ -181,6 +185,16 @@ module chj_pce
   logic        [    NUM_THREADS-1:0][           COUNT_W-1:0] count_launched;
   logic        [    NUM_THREADS-1:0][           COUNT_W-1:0] count_dropped;
   logic        [    NUM_THREADS-1:0][           COUNT_W-1:0] count_aborted;
+  logic                                                      part;
+  logic        [         CHAINS-1:0]                         chain_owner;
+  logic                                                      rsp_owner;
+  logic                                                      rsp_complete_now;
+  tid_t                                                      pres_tid;
+
+  // Thread of a chain entry in partitioned mode
+  function automatic tid_t entry_tid(int entry);
+    return tid_t'(entry / THREAD_CHAINS);
+  endfunction
 
   // Sign-extend a link offset or a stride to an address
   function automatic xlen_t sext_offset(logic [DEP_OFFSET_W-1:0] offset);
@@ -252,6 +266,18 @@ module chj_pce
     return choice;
   endfunction
 
+  // Find the chains that own this cycle
+  // In partitioned mode the shared read port, the address generators, the completion port and
+  // the request port serve only the thread that owns the cycle. In the other modes every chain
+  // owns every cycle.
+  assign part = i_mode == MODE_PART;
+
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      chain_owner[i] = !part || chain_r[i].tid == i_cycle_tid;
+    end
+  end
+
   // Prepare the accepted redirects of this cycle
   // Only the position, kind and context change of a redirect matter here.
   always_comb begin
@@ -274,20 +300,22 @@ module chj_pce
 
   // Stride table and the launch stage registers
   chj_pce_stride u_stride (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_launch (i_launch),
-      .i_clear  (i_walk.active && i_walk.clean && i_walk.row == '0),
-      .i_update (p2_update),
-      .o_p2     (p2),
-      .o_conf_ok(p2_conf_ok),
-      .o_stride (p2_stride)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_mode      (i_mode),
+      .i_launch    (i_launch),
+      .i_clear     (i_walk.active && i_walk.clean && i_walk.row == '0),
+      .i_flop_clear(i_flop_clear),
+      .i_update    (p2_update),
+      .o_p2        (p2),
+      .o_conf_ok   (p2_conf_ok),
+      .o_stride    (p2_stride)
   );
 
   // Check the snoops of the launch cycle
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_live[lane] = p2[lane].valid && i_ctrl.pce_en &&
+      p2_live[lane] = p2[lane].valid && i_ctrl.pce_en && !i_walk_hold[p2[lane].tid] &&
           !position_dropped(p2[lane].tid, p2[lane].fsn, pc_slot(p2[lane].pc));
       for (int way = 0; way < DEP_WAYS; way++) begin
         p2_conf_mask[lane][way] = p2[lane].links[way].valid
@@ -380,6 +408,7 @@ module chj_pce
   end
 
   // Give the candidates the lowest entries free at the start of the cycle
+  // In partitioned mode a thread takes only its own quarter of the entries.
   always_comb begin
     logic [CHAINS-1:0] taken;
     logic              placed;
@@ -391,7 +420,10 @@ module chj_pce
       placed = 1'b0;
       for (int entry = 0; entry < CHAINS; entry++) begin
         if (p2_cand[slot/LAUNCH_PER_LANE][slot%LAUNCH_PER_LANE].valid && !placed
-            && !chain_r[entry].valid && !taken[entry]) begin
+            && !chain_r[entry].valid && !taken[entry]
+            && (!part || entry_tid(
+                entry
+            ) == p2[slot/LAUNCH_PER_LANE].tid)) begin
           placed = 1'b1;
           taken[entry] = 1'b1;
           launch_we[entry] = 1'b1;
@@ -422,9 +454,10 @@ module chj_pce
   always_comb begin
     for (int i = 0; i < CHAINS; i++) begin
       abort_hit[i] = chain_r[i].valid && !chain_r[i].aborted &&
-          (position_dropped(chain_r[i].tid, chain_r[i].ofsn, pc_slot(chain_r[i].opc)) ||
-           (i_scrub_valid[chain_r[i].tid] &&
-            chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
+          (i_walk_hold[chain_r[i].tid] ||
+           position_dropped(chain_r[i].tid, chain_r[i].ofsn, pc_slot(chain_r[i].opc)) ||
+          (i_scrub_valid[chain_r[i].tid] &&
+           chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
     end
   end
 
@@ -444,6 +477,10 @@ module chj_pce
   assign rsp_complete = rsp_data && rsp_next_known && rsp_next_found && rsp_next_kind == DEP_L2J;
   assign rsp_step = rsp_data && rsp_next_known && rsp_next_found
       && rsp_next_kind == DEP_L2L && rsp_loads < CHAIN_CNT_W'(CHAIN_LOADS);
+
+  // A load-to-jalr response of the other thread's cycle waits to complete
+  assign rsp_owner = chain_owner[rsp_idx];
+  assign rsp_complete_now = rsp_complete && rsp_owner;
 
   // Form every candidate address from flops
   // Each chain adds its own offset so that the 64-bit add runs in parallel with the grant
@@ -467,9 +504,10 @@ module chj_pce
     gen_grant = '0;
     gen_valid = '0;
     gen_cand = '0;
-    gen_want[0] = rsp_step;
+    gen_want[0] = rsp_step && rsp_owner;
     for (int i = 0; i < CHAINS; i++) begin
-      gen_want[i+1] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_LOAD;
+      gen_want[i+1] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_LOAD
+          && chain_owner[i];
     end
     for (int c = 0; c < CANDIDATES; c++) begin
       if (c == 0) begin
@@ -509,13 +547,14 @@ module chj_pce
     comp_sel   = 1'b0;
     comp_idx   = '0;
     comp_value = '0;
-    if (rsp_complete) begin
+    if (rsp_complete_now) begin
       comp_sel   = 1'b1;
       comp_idx   = rsp_idx;
       comp_value = rsp_r.data;
     end else begin
       for (int i = CHAINS - 1; i >= 0; i--) begin
-        if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE) begin
+        if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE
+            && chain_owner[i]) begin
           comp_sel   = 1'b1;
           comp_idx   = chain_idx_t'(i);
           comp_value = chain_r[i].value;
@@ -541,7 +580,7 @@ module chj_pce
     rd_any = 1'b0;
     rd_idx = '0;
     for (int i = CHAINS - 1; i >= 0; i--) begin
-      if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read) begin
+      if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read && chain_owner[i]) begin
         rd_any = 1'b1;
         rd_idx = chain_idx_t'(i);
       end
@@ -623,8 +662,10 @@ module chj_pce
           end else if (!chain_r[i].next_known) begin
             chain.state = ST_LINK;
             holds_value = 1'b1;
-          end else if (rsp_complete) begin
+          end else if (rsp_complete_now) begin
             chain_done[i] = 1'b1;
+          end else if (rsp_complete) begin
+            chain.state = ST_DONE;
           end else if (rsp_step) begin
             if (granted) begin
               chain.state = ST_QUEUED;
@@ -767,12 +808,16 @@ module chj_pce
       end
     end
 
-    pres_valid_nxt = queue_cnt_nxt[0] != '0 || queue_cnt_nxt[1] != '0;
-    if (queue_cnt_nxt[0] != '0 && (queue_cnt_nxt[1] == '0 || older_nxt[0][0])) begin
-      pres_nxt = queue_nxt[0][0];
+    // Present the oldest request, or in partitioned mode that of the next cycle's owner
+    if (part) begin
+      pres_tid = ~i_cycle_tid;
+      pres_valid_nxt = queue_cnt_nxt[pres_tid] != '0;
     end else begin
-      pres_nxt = queue_nxt[1][0];
+      pres_tid = (queue_cnt_nxt[0] != '0 && (queue_cnt_nxt[1] == '0 || older_nxt[0][0]))
+          ? tid_t'(0) : tid_t'(1);
+      pres_valid_nxt = queue_cnt_nxt[0] != '0 || queue_cnt_nxt[1] != '0;
     end
+    pres_nxt = queue_nxt[pres_tid][0];
   end
 
   // Registers
@@ -846,7 +891,8 @@ module chj_pce
     if (rsp_no_trans && !abort_hit[rsp_idx]) begin
       o_events[rsp_tid].chain_no_trans = 2'd1;
     end
-    o_events[0].pcl_rsp_dropped = {1'b0, rsp_drop};
+    // A dropped response counts on thread 0, or on the thread of tag bit 2 in partitioned mode
+    o_events[part?rsp_r.tag[CHAIN_IDX_W-1] : tid_t'(0)].pcl_rsp_dropped = {1'b0, rsp_drop};
   end
 
   // Invariant helpers
@@ -873,6 +919,39 @@ module chj_pce
     end
   end
 
+  // Partitioned, walk hold and request hold checks
+  logic                       chain_quarter_ok;
+  logic     [     CHAINS-1:0] held_launch;
+  logic     [     CHAINS-1:0] held_live;
+  logic     [NUM_THREADS-1:0] hold_past_r;
+  logic                       held_part_r;
+  logic                       held_part2_r;
+  pcl_req_t                   held_req_r;
+  pcl_req_t                   held_req2_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_past_r  <= '0;
+      held_part_r  <= 1'b0;
+      held_part2_r <= 1'b0;
+    end else begin
+      hold_past_r  <= i_walk_hold;
+      held_part_r  <= part && o_pcl_req_valid && !i_pcl_req_ready && !withdraw[transfer_idx];
+      held_part2_r <= held_part_r && part && !withdraw[held_req_r.tag[CHAIN_IDX_W-1:0]];
+    end
+    held_req_r  <= o_pcl_req;
+    held_req2_r <= held_req_r;
+  end
+
+  always_comb begin
+    chain_quarter_ok = 1'b1;
+    for (int i = 0; i < CHAINS; i++) begin
+      chain_quarter_ok = chain_quarter_ok && (!chain_r[i].valid || chain_r[i].tid == entry_tid(i));
+      held_launch[i] = launch_we[i] && i_walk_hold[slot_chain[launch_slot[i]].tid];
+      held_live[i] = chain_r[i].valid && hold_past_r[chain_r[i].tid] && !chain_r[i].aborted;
+    end
+  end
+
   // Assertions
   // verilog_format: off
   a_tag_below_eight :
@@ -886,13 +965,42 @@ module chj_pce
       32'($countones(chain_queued)) == 32'(queue_cnt_r[0]) + 32'(queue_cnt_r[1]));
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_pcl_req_valid && !i_pcl_req_ready && !withdraw[transfer_idx]
-      |=> o_pcl_req_valid && o_pcl_req == $past(o_pcl_req));
+      !part && o_pcl_req_valid && !i_pcl_req_ready && !withdraw[transfer_idx]
+      |=> part || (o_pcl_req_valid && o_pcl_req == $past(o_pcl_req)));
+  a_request_held_own_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !held_part2_r || (o_pcl_req_valid && o_pcl_req == held_req2_r));
   a_presented_is_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pres_valid_r == (queue_cnt_r[0] != '0 || queue_cnt_r[1] != '0)
+      part || (pres_valid_r == (queue_cnt_r[0] != '0 || queue_cnt_r[1] != '0)
       && (!pres_valid_r || pres_r == ((queue_cnt_r[0] != '0
-          && (queue_cnt_r[1] == '0 || older_r[0][0])) ? queue_r[0][0] : queue_r[1][0])));
+          && (queue_cnt_r[1] == '0 || older_r[0][0])) ? queue_r[0][0] : queue_r[1][0]))));
+  a_presented_is_owners :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !part || (pres_valid_r == (queue_cnt_r[i_cycle_tid] != '0)
+      && (!pres_valid_r || pres_r == queue_r[i_cycle_tid][0])));
+  a_part_port_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(part && o_pcl_req_valid) || o_pcl_req.tid == i_cycle_tid);
+  a_part_generators_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !part || ((gen_grant[CHAINS:1] & ~chain_owner) == '0 && !(gen_grant[0] && !rsp_owner)));
+  a_part_completion_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !part || ((chain_done & ~chain_owner) == '0
+      && !(o_complete.valid && chain_r[comp_idx].tid != i_cycle_tid)));
+  a_part_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(part && o_rd_req.valid) || chain_r[rd_idx].tid == i_cycle_tid);
+  a_part_chain_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n) !part || chain_quarter_ok);
+  a_held_no_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) held_launch == '0);
+  a_held_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(gen_push[0] && i_walk_hold[gen_req[0].tid]) && !(gen_push[1] && i_walk_hold[gen_req[1].tid]));
+  a_held_chains_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) held_live == '0);
   a_launch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(launch_we) <= SLOTS);
   a_launch_into_free :

@@ -5,8 +5,10 @@ module chj_pce_stride
 (
     input  logic                                        clk,
     input  logic                                        rst_n,
+    input  mode_e                                       i_mode,
     input  launch_rec_t [SNOOP_LANES-1:0]               i_launch,
     input  logic                                        i_clear,
+    input  flop_clear_t [NUM_THREADS-1:0]               i_flop_clear,
     input  logic        [SNOOP_LANES-1:0]               i_update,
     output launch_rec_t [SNOOP_LANES-1:0]               o_p2,
     output logic        [SNOOP_LANES-1:0]               o_conf_ok,
@@ -48,10 +50,14 @@ module chj_pce_stride
   logic          [   SNOOP_LANES-1:0]                  hit;
   stride_entry_t [   SNOOP_LANES-1:0]                  updated;
   stride_idx_t   [   SNOOP_LANES-1:0]                  p2_idx;
+  logic          [STRIDE_ENTRIES-1:0]                  kept;
 
   // The hash splits into index and tag, so each helper uses half of it.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic stride_idx_t stride_index(dep_hash_t hash);
+  function automatic stride_idx_t stride_index(dep_hash_t hash, tid_t tid, mode_e mode);
+    if (mode == MODE_PART) begin
+      return {tid, hash[STRIDE_IDX_W-2:0]};
+    end
     return hash[STRIDE_IDX_W-1:0];
   endfunction
 
@@ -95,12 +101,15 @@ module chj_pce_stride
   // 64-bit subtraction out of the launch cycle.
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      delta_table[lane] =
-          delta(i_launch[lane].addr, table_r[stride_index(i_launch[lane].hash)].addr);
+      delta_table[lane] = delta(
+        i_launch[lane].addr,
+        table_r[stride_index(
+          i_launch[lane].hash, i_launch[lane].tid, i_mode)].addr
+      );
       for (int older = 0; older < SNOOP_LANES; older++) begin
         delta_p2[lane][older] = delta(i_launch[lane].addr, p2_r[older].addr);
         same_p2[lane][older] = i_update[older] &&
-            stride_index(p2_r[older].hash) == stride_index(i_launch[lane].hash);
+            p2_idx[older] == stride_index(i_launch[lane].hash, i_launch[lane].tid, i_mode);
       end
     end
     delta_lane0 = delta(i_launch[1].addr, i_launch[0].addr);
@@ -132,14 +141,17 @@ module chj_pce_stride
     end
   end
 
+  always_comb begin
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      p2_idx[lane] = stride_index(p2_r[lane].hash, p2_r[lane].tid, i_mode);
+    end
+  end
+
   // Update the entries in P2, lane 0 first
   always_comb begin
     delta_t step;
     logic   lane1_after_lane0;
 
-    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_idx[lane] = stride_index(p2_r[lane].hash);
-    end
     lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
 
     if (same_p2_r[0][1]) begin
@@ -180,11 +192,26 @@ module chj_pce_stride
 
   assign o_p2 = p2;
 
+  // Remove the selection of a flop clear before the updates of the cycle land
+  always_comb begin
+    for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+      kept[e] = valid_r[e];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_flop_clear[t].valid && sel_match(
+                i_flop_clear[t].sel, valid_r[e], table_r[e].ctx
+            )) begin
+          kept[e] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Write the table, lane 1 last
   always_ff @(posedge clk) begin
     if (!rst_n || i_clear) begin
       valid_r <= '0;
     end else begin
+      valid_r <= kept;
       for (int lane = 0; lane < SNOOP_LANES; lane++) begin
         if (i_update[lane]) begin
           valid_r[p2_idx[lane]] <= 1'b1;
@@ -201,6 +228,37 @@ module chj_pce_stride
     end
   end
 
+  // Flop clear check on the cycle after the clear
+  logic       [NUM_THREADS-1:0]                     clear_check_r;
+  flush_sel_t [NUM_THREADS-1:0]                     clear_sel_r;
+  logic       [NUM_THREADS-1:0][STRIDE_ENTRIES-1:0] left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_check_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        // An update of the same cycle lands after the clear, so skip the check then
+        clear_check_r[t] <= i_flop_clear[t].valid && !sel_match(
+            i_flop_clear[t].sel, i_update[0], p2_r[0].ctx
+        ) && !sel_match(
+            i_flop_clear[t].sel, i_update[1], p2_r[1].ctx
+        );
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      clear_sel_r[t] <= i_flop_clear[t].sel;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+        left[t][e] = sel_match(clear_sel_r[t], valid_r[e], table_r[e].ctx);
+      end
+    end
+  end
+
   // Assertions
   // verilog_format: off
   a_update_needs_record :
@@ -208,6 +266,15 @@ module chj_pce_stride
       (i_update & ~p2_valid_r) == '0);
   a_no_update_on_clear :
   assert property (@(posedge clk) disable iff (!rst_n) i_clear -> i_update == '0);
+  a_part_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_mode != MODE_PART || (p2_idx[0][STRIDE_IDX_W-1] == p2_r[0].tid
+      && p2_idx[1][STRIDE_IDX_W-1] == p2_r[1].tid));
   // verilog_format: on
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_check
+    a_flop_clear_removes :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || left[t] == '0);
+  end
 
 endmodule
