@@ -19,6 +19,9 @@ module chj_corr
     // Only the first cycle of a clean walk is used.
     input  walk_t                                 i_walk,
     // verilator lint_on UNUSEDSIGNAL
+    input  tid_t                                  i_cycle_tid,
+    input  logic          [ NUM_THREADS-1:0]      i_walk_hold,
+    input  flop_clear_t   [ NUM_THREADS-1:0]      i_flop_clear,
     input  pce_s1_req_t                           i_s1_req,
     output pce_s2_resp_t                          o_s2_resp,
     input  pce_s2_push_t                          i_s2_push,
@@ -121,6 +124,8 @@ module chj_corr
   tid_t                                             scrub_tid;
   logic        [            1:0]                    scrub_quarter;
   logic                                             walk_clear;
+  logic        [POT_ENTRIES-1:0]                    pot_clear;
+  logic        [PBT_ENTRIES-1:0]                    pbt_clear;
 
   // Completion
   logic                                             comp_valid;
@@ -251,11 +256,30 @@ module chj_corr
 
   assign walk_clear = i_walk.active && i_walk.clean && i_walk.row == '0;
 
+  // Find the POT and PBT entries that a flop clear removes
+  // The writes of the same cycle (completion, push, confidence) land after the clear.
+  always_comb begin
+    pot_clear = '0;
+    pbt_clear = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (i_flop_clear[t].valid) begin
+        for (int p = 0; p < POT_ENTRIES; p++) begin
+          pot_clear[p] = pot_clear[p] ||
+              sel_match(i_flop_clear[t].sel, pot_valid_r[p], pot_ctx_r[p]);
+        end
+        for (int e = 0; e < PBT_ENTRIES; e++) begin
+          pbt_clear[e] = pbt_clear[e] ||
+              sel_match(i_flop_clear[t].sel, pbt_r[e].valid, pbt_r[e].ctx);
+        end
+      end
+    end
+  end
+
   // Completion: PBT entry and POT search
   assign comp_valid = i_complete.valid && !walk_clear;
   assign comp_idx = pbt_index(i_complete.jalr_hash[PBT_IDX_W-1:0], i_complete.ctx.tid, i_mode);
   assign comp_tag = i_complete.jalr_hash[DEP_HASH_W-1:PBT_IDX_W];
-  assign comp_reset = !pbt_r[comp_idx].valid || pbt_r[comp_idx].tag != comp_tag
+  assign comp_reset = !pbt_r[comp_idx].valid || pbt_clear[comp_idx] || pbt_r[comp_idx].tag != comp_tag
       || pbt_r[comp_idx].ctx != i_complete.ctx;
 
   always_comb begin
@@ -397,6 +421,7 @@ module chj_corr
       conf = pbt_r[e].conf;
       for (int l = 0; l < RETIRE_LANES; l++) begin
         if (i_conf_upd[l].valid && i_conf_upd[l].idx == pbt_idx_t'(e) && pbt_r[e].valid
+            && !pbt_clear[e]
             && pbt_r[e].tag == i_conf_upd[l].tag && pbt_r[e].ctx == i_conf_upd[l].ctx) begin
           if (i_conf_upd[l].correct) begin
             conf = (conf == CONF_MAX) ? conf : conf + CONF_W'(1);
@@ -407,6 +432,9 @@ module chj_corr
       end
       pbt_mid_conf[e] = conf;
       entry.conf = conf;
+      if (pbt_clear[e]) begin
+        entry.valid = 1'b0;
+      end
 
       // Completion writes after the invalidations, and its reset wins over the confidence
       if (comp_valid && comp_idx == pbt_idx_t'(e)) begin
@@ -436,6 +464,7 @@ module chj_corr
       pot_rr_part_r <= '0;
       pbt_r <= '0;
     end else begin
+      pot_valid_r <= pot_valid_r & ~pot_clear;
       pot_slot_r <= pot_slot_nxt;
       pot_ptr_r <= pot_ptr_nxt;
       pbt_r <= pbt_nxt;
@@ -469,6 +498,7 @@ module chj_corr
   assign s1_tag = s1_hash[DEP_HASH_W-1:PBT_IDX_W];
   always_comb begin
     s1_entry = pbt_r[s1_idx];
+    s1_entry.valid = pbt_r[s1_idx].valid && !pbt_clear[s1_idx];
     s1_entry.conf = pbt_mid_conf[s1_idx];
     s1_entry.simple.valid = pbt_mid_valid[s1_idx][RES_SIMPLE];
     s1_entry.lookahead.valid = pbt_mid_valid[s1_idx][RES_LOOKAHEAD];
@@ -502,7 +532,8 @@ module chj_corr
       list0 = '0;
       list1 = '0;
       for (int p = 0; p < POT_ENTRIES; p++) begin
-        match[p] = pot_valid_r[p] && pot_opc_r[p] == res.opc && pot_ctx_r[p] == i_s1_req.ctx;
+        match[p] = pot_valid_r[p] && !pot_clear[p] && pot_opc_r[p] == res.opc
+            && pot_ctx_r[p] == i_s1_req.ctx;
         if (match[p]) begin
           list0 = list0 | pot_head0[p];
           list1 = list1 | pot_head1[p];
@@ -828,5 +859,67 @@ module chj_corr
       !(i_redirect_pd.valid && i_redirect_ex.valid && i_redirect_pd.tid == i_redirect_ex.tid));
   a_pot_key_once :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(comp_pot_match));
+
+  // Partitioned mode: completions and lookups stay in the owner's halves
+  a_part_completion_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_mode == MODE_PART && i_complete.valid) || i_complete.ctx.tid == i_cycle_tid);
+  a_part_pot_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_mode == MODE_PART && pot_alloc) || pot_alloc_idx[POT_IDX_W-1] == i_complete.ctx.tid);
+  a_part_pbt_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_mode == MODE_PART && comp_valid) || comp_idx[PBT_IDX_W-1] == i_complete.ctx.tid);
+  a_part_lookup_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_mode == MODE_PART && i_s1_req.valid) || s1_idx[PBT_IDX_W-1] == i_s1_req.tid);
+
+  // A held thread completes nothing and trains no confidence
+  a_held_no_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_complete.valid && i_walk_hold[i_complete.ctx.tid]));
+  for (genvar l = 0; l < RETIRE_LANES; l++) begin : g_held_conf
+    a_held_no_confidence :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_conf_upd[l].valid && i_walk_hold[i_conf_upd[l].ctx.tid]));
+  end
+
+  // A flop clear leaves no matching POT or PBT entry
+  logic       [NUM_THREADS-1:0]                  clear_check_r;
+  flush_sel_t [NUM_THREADS-1:0]                  clear_sel_r;
+  logic       [NUM_THREADS-1:0][POT_ENTRIES-1:0] pot_left;
+  logic       [NUM_THREADS-1:0][PBT_ENTRIES-1:0] pbt_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_check_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        clear_check_r[t] <= i_flop_clear[t].valid &&
+            !sel_match(i_flop_clear[t].sel, comp_valid, i_complete.ctx);
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      clear_sel_r[t] <= i_flop_clear[t].sel;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int p = 0; p < POT_ENTRIES; p++) begin
+        pot_left[t][p] = sel_match(clear_sel_r[t], pot_valid_r[p], pot_ctx_r[p]);
+      end
+      for (int e = 0; e < PBT_ENTRIES; e++) begin
+        pbt_left[t][e] = sel_match(clear_sel_r[t], pbt_r[e].valid, pbt_r[e].ctx);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_check
+    a_clear_pot :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || pot_left[t] == '0);
+    a_clear_pbt :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || pbt_left[t] == '0);
+  end
 
 endmodule
