@@ -24,6 +24,7 @@ module chj_corr
     input  flop_clear_t   [ NUM_THREADS-1:0]      i_flop_clear,
     input  pce_s1_req_t                           i_s1_req,
     output pce_s2_resp_t                          o_s2_resp,
+    output pc_t           [             1:0]      o_s2_targets,
     input  pce_s2_push_t                          i_s2_push,
     input  logic                                  i_s2_wait,
     // verilator lint_off UNUSEDSIGNAL
@@ -669,6 +670,15 @@ module chj_corr
     end
     o_s2_resp.wait_req = s2_valid_r && i_ctrl.wait_limit != '0 && s2_confident && !s2_used
         && |s2_chain_match;
+  end
+
+  // Give the pipe both result targets straight from the flops, index 0 simple and 1 lookahead
+  // The pipe compares each with the s0 target before the usable select settles, so that only a
+  // select lies on the override path.
+  always_comb begin
+    for (int r = 0; r < RESULTS; r++) begin
+      o_s2_targets[r] = s2_res_r[r].res.target;
+    end
   end
 
   // Wait and no-wait state
