@@ -26,6 +26,8 @@ module chj_ras
     // Only the first cycle of a clean walk matters.
     input  walk_t                                          i_walk,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic        [RETIRE_LANES-1:0]                 i_rec_trains,
+    input  flop_clear_t [ NUM_THREADS-1:0]                 i_flop_clear,
     output logic        [ NUM_THREADS-1:0][RAS_QPTR_W-1:0] o_live
 );
 
@@ -101,6 +103,11 @@ module chj_ras
   logic       [ NUM_THREADS-1:0][RETIRE_LANES-1:0] cwrite_en;
   ras_idx_t   [ NUM_THREADS-1:0][RETIRE_LANES-1:0] cwrite_idx;
   ras_vec_t   [ NUM_THREADS-1:0]                   cstack_we;
+  ras_vec_t   [ NUM_THREADS-1:0]                   cstack_wvalid;
+  ras_vec_t   [ NUM_THREADS-1:0]                   cstack_kill;
+  ras_vec_t   [ NUM_THREADS-1:0]                   queue_kill;
+  ras_vec_t   [ NUM_THREADS-1:0]                   cstack_valid_nxt;
+  ras_vec_t   [ NUM_THREADS-1:0]                   queue_valid_nxt;
   ras_data_t  [ NUM_THREADS-1:0][             1:0] cstack_wdata;
   ras_depth_t [ NUM_THREADS-1:0]                   cdepth_nxt;
   ras_depth_t [ NUM_THREADS-1:0]                   cvalid_nxt;
@@ -114,7 +121,19 @@ module chj_ras
   ras_read_t  [ NUM_THREADS-1:0]                   pred_nxt;
 
   // Detect the first cycle of a clean walk
-  assign clear = i_walk.active && i_walk.clean && i_walk.wr && i_walk.row == '0;
+  assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
+
+  // Find the entries that a selective walk's flop clear removes
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < RAS_DEPTH; i++) begin
+        cstack_kill[t][i] = i_flop_clear[t].valid &&
+            sel_match(i_flop_clear[t].sel, cstack_valid_r[t][i], cstack_r[t][i].ctx);
+        queue_kill[t][i] = i_flop_clear[t].valid &&
+            sel_match(i_flop_clear[t].sel, queue_valid_r[t][i], queue_data_r[t][i].ctx);
+      end
+    end
+  end
 
   // Form the return addresses of the s2 block and the retired calls
   assign s2_push_addr = return_addr(i_s2_window, i_s2_pred.end_slot, i_s2_pred.end_rvc);
@@ -166,13 +185,16 @@ module chj_ras
 
   // Steer the retired calls to even and odd entries
   // Two calls of one thread in one cycle land on consecutive entries, so each parity has one
-  // writer and no entry needs a per-lane data mux.
+  // writer and no entry needs a per-lane data mux. A call whose record trains nothing writes
+  // its entry invalid, so a block from before a walk cannot bring back what the walk removed.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       cstack_we[t] = '0;
+      cstack_wvalid[t] = '0;
       for (int l = 0; l < RETIRE_LANES; l++) begin
         if (cwrite_en[t][l]) begin
           cstack_we[t][cwrite_idx[t][l]] = 1'b1;
+          cstack_wvalid[t][cwrite_idx[t][l]] = i_rec_trains[l];
         end
       end
       for (int p = 0; p < 2; p++) begin
@@ -238,6 +260,24 @@ module chj_ras
     end
   end
 
+  // Form the next valid bits
+  // The flop clear acts on the state at the start of the cycle, and the writes of the cycle land
+  // after it. The clean walk clear goes last, so an entry written in its first cycle ends invalid.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      cstack_valid_nxt[t] = (cstack_valid_r[t] & ~cstack_kill[t] & ~cstack_we[t])
+          | (cstack_we[t] & cstack_wvalid[t]);
+      queue_valid_nxt[t] = queue_valid_r[t] & ~queue_kill[t];
+      if (push[t]) begin
+        queue_valid_nxt[t][ras_idx_t'(base[t].alloc)] = 1'b1;
+      end
+      if (clear) begin
+        cstack_valid_nxt[t] = '0;
+        queue_valid_nxt[t]  = '0;
+      end
+    end
+  end
+
   // Form the read that the next cycle would make
   // A push makes its own entry the top, so its data bypasses the queue and the late s2 fields
   // never pass through the 32-way read mux.
@@ -248,11 +288,11 @@ module chj_ras
       ras_data_t centry;
       logic      cin_range;
       cindex = ras_idx_t'(spec_nxt[t].depth - ras_depth_t'(1));
-      centry_valid = cstack_valid_r[t][cindex];
+      centry_valid = cstack_valid_r[t][cindex] && !cstack_kill[t][cindex];
       centry = cstack_r[t][cindex];
       for (int l = 0; l < RETIRE_LANES; l++) begin
         if (cwrite_en[t][l] && cwrite_idx[t][l] == cindex) begin
-          centry_valid = 1'b1;
+          centry_valid = i_rec_trains[l];
           centry.addr  = retire_addr[l];
           centry.ctx   = i_train_rec[l].meta.ctx;
         end
@@ -264,7 +304,8 @@ module chj_ras
           pred_nxt[t].hit  = 1'b1;
           pred_nxt[t].data = push_data[t];
         end else begin
-          pred_nxt[t].hit  = queue_valid_r[t][ras_idx_t'(spec_nxt[t].top)];
+          pred_nxt[t].hit  = queue_valid_r[t][ras_idx_t'(spec_nxt[t].top)]
+              && !queue_kill[t][ras_idx_t'(spec_nxt[t].top)];
           pred_nxt[t].data = queue_data_r[t][ras_idx_t'(spec_nxt[t].top)];
         end
       end else begin
@@ -279,7 +320,6 @@ module chj_ras
   end
 
   // Update pointers, counters and valid bits
-  // The walk clear goes last, so an entry written in its first cycle ends invalid too.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cstack_valid_r <= '0;
@@ -290,25 +330,13 @@ module chj_ras
       bottom_r       <= '0;
       pred_r         <= '0;
     end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int l = 0; l < RETIRE_LANES; l++) begin
-          if (cwrite_en[t][l]) begin
-            cstack_valid_r[t][cwrite_idx[t][l]] <= 1'b1;
-          end
-        end
-        if (push[t]) begin
-          queue_valid_r[t][ras_idx_t'(base[t].alloc)] <= 1'b1;
-        end
-      end
-      if (clear) begin
-        cstack_valid_r <= '0;
-        queue_valid_r  <= '0;
-      end
+      cstack_valid_r <= cstack_valid_nxt;
+      queue_valid_r <= queue_valid_nxt;
       cdepth_r <= cdepth_nxt;
       cvalid_r <= cvalid_nxt;
-      spec_r   <= spec_nxt;
+      spec_r <= spec_nxt;
       bottom_r <= bottom_nxt;
-      pred_r   <= pred_nxt;
+      pred_r <= pred_nxt;
     end
   end
 
@@ -456,9 +484,70 @@ module chj_ras
     ));
   end
 
+  // Flop clear and records that train nothing
+  ras_vec_t [NUM_THREADS-1:0] queue_written;
+  ras_vec_t [NUM_THREADS-1:0] queue_kept;
+  ras_vec_t [NUM_THREADS-1:0] cstack_kept;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      queue_written[t] = '0;
+      if (push[t]) begin
+        queue_written[t][ras_idx_t'(base[t].alloc)] = 1'b1;
+      end
+      queue_kept[t]  = queue_valid_r[t] & ~queue_written[t];
+      cstack_kept[t] = cstack_valid_r[t] & ~cstack_we[t];
+      for (int i = 0; i < RAS_DEPTH; i++) begin
+        if (i_flop_clear[t].valid && i_flop_clear[t].sel.tid == tid_t'(t)) begin
+          queue_kept[t][i] = queue_kept[t][i] &&
+              !sel_match(i_flop_clear[t].sel, 1'b1, queue_data_r[t][i].ctx);
+          cstack_kept[t][i] = cstack_kept[t][i] &&
+              !sel_match(i_flop_clear[t].sel, 1'b1, cstack_r[t][i].ctx);
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_assert
+    a_flop_clear_own_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_flop_clear[t].valid || i_flop_clear[t].sel.tid == tid_t'(t));
+    // An entry that was neither cleared nor written keeps its valid bit.
+    a_flop_clear_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || $past(
+        clear
+    ) || ((queue_valid_r[t] & ~$past(
+        queue_written[t]
+    )) == $past(
+        queue_kept[t]
+    ) && (cstack_valid_r[t] & ~$past(
+        cstack_we[t]
+    )) == $past(
+        cstack_kept[t]
+    )));
+    for (genvar l = 0; l < RETIRE_LANES; l++) begin : g_lane_assert
+      a_committed_write_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          rst_n
+      ) || !$past(
+          cwrite_en[t][l]
+      ) || $past(
+          clear
+      ) || cstack_valid_r[t][$past(
+          cwrite_idx[t][l]
+      )] == $past(
+          i_rec_trains[l]
+      ));
+    end
+  end
+
 `ifndef SYNTHESIS
   a_inputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({i_s2_valid, i_walk.active}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {i_s2_valid, i_walk.active, i_flop_clear[0].valid, i_flop_clear[1].valid}
+  ));
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {o_s2_pred.valid, o_ckpt, o_live}

@@ -110,18 +110,20 @@ module tb_ras
   chj_ras u_ras (
       .clk         (clk),
       .rst_n       (rst_n),
-      .i_s2_valid  (i_s2_valid),
-      .i_s2_tid    (tid_t'(i_s2_tid)),
-      .i_s2_ctx    (ctx_t'(i_s2_ctx)),
-      .i_s2_window (window_t'(i_s2_window)),
-      .i_s2_pred   (s2_pred),
-      .o_s2_pred   (pred),
-      .o_ckpt      (ckpt),
-      .i_repair    (repair),
-      .i_thread_ctx(thread_ctx),
-      .i_train_rec (train_rec),
-      .i_walk      (walk),
-      .o_live      (live)
+      .i_s2_valid   (i_s2_valid),
+      .i_s2_tid     (tid_t'(i_s2_tid)),
+      .i_s2_ctx     (ctx_t'(i_s2_ctx)),
+      .i_s2_window  (window_t'(i_s2_window)),
+      .i_s2_pred    (s2_pred),
+      .o_s2_pred    (pred),
+      .o_ckpt       (ckpt),
+      .i_repair     (repair),
+      .i_thread_ctx (thread_ctx),
+      .i_train_rec  (train_rec),
+      .i_walk       (walk),
+      .i_rec_trains('1),
+      .i_flop_clear('0),
+      .o_live       (live)
   );
 
 endmodule
