@@ -17,8 +17,11 @@ module chj_train
     input  ittage_ctrl_t  [ITTAGE_TABLES-1:0]                  i_ittage_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
     input  epoch_t        [  NUM_THREADS-1:0]                  i_epoch,
+    input  logic          [  NUM_THREADS-1:0]                  i_walk_hold,
+    input  logic          [  NUM_THREADS-1:0]                  i_queue_clear,
     input  tage_entry_t   [     BR_SLOTS-1:0][TAGE_TABLES-1:0] i_tage_rdata,
     output logic          [  NUM_THREADS-1:0]                  o_write_request,
+    output logic          [ RETIRE_LANES-1:0]                  o_rec_trains,
     output logic          [  NUM_THREADS-1:0]                  o_write_two,
     output btb_wr_t                                            o_btb_wr,
     output bim_wr_t                                            o_bim_wr,
@@ -73,6 +76,10 @@ module chj_train
 
   // Entry 0 is the newest allocation
   typedef filter_entry_t [ALLOC_FILTER_DEPTH-1:0] filter_t;
+
+  // Allocation candidates read in the first cycle of a two-cycle slot
+  typedef tage_entry_t [BR_SLOTS-1:0][TAGE_TABLES-1:0] tage_read_t;
+  typedef ittage_ctrl_t [ITTAGE_TABLES-1:0] ittage_read_t;
 
   // TAGE part of an update: provider writes and allocation requests per slot
   typedef struct packed {
@@ -457,13 +464,22 @@ module chj_train
   accum_t       [  NUM_THREADS-1:0]                         accum_r;
   filter_t      [  NUM_THREADS-1:0]                         filter_r;
   logic         [    BTB_WAY_W-1:0]                         victim_r;
+  logic         [  NUM_THREADS-1:0][         BTB_WAY_W-1:0] victim_part_r;
+  logic         [  NUM_THREADS-1:0][         BTB_WAY_W-1:0] victim_part_nxt;
+  tage_read_t   [  NUM_THREADS-1:0]                         tage_held_r;
+  ittage_read_t [  NUM_THREADS-1:0]                         ittage_held_r;
+  tage_read_t                                               tage_rdata;
+  ittage_read_t                                             ittage_rdata;
+  logic         [  NUM_THREADS-1:0]                         second_pending_r;
+  logic                                                     partitioned;
+  logic                                                     walk_clean;
+  logic                                                     walk_clean_first;
   logic         [  NUM_THREADS-1:0]                         start_clear_r;
   update_t      [  NUM_THREADS-1:0][UPDATE_QUEUE_DEPTH-1:0] queue_r;
   logic         [  NUM_THREADS-1:0][       QUEUE_PTR_W-1:0] queue_head_r;
   logic         [  NUM_THREADS-1:0][       QUEUE_PTR_W-1:0] queue_tail_r;
   logic         [  NUM_THREADS-1:0][       QUEUE_CNT_W-1:0] queue_count_r;
 
-  logic         [  NUM_THREADS-1:0]                         walk_cover;
   train_rec_t   [ RETIRE_LANES-1:0]                         lane_rec;
   tid_t         [ RETIRE_LANES-1:0]                         lane_tid;
   lane_state_t  [ RETIRE_LANES-1:0]                         lane_in;
@@ -502,38 +518,53 @@ module chj_train
   logic         [ RETIRE_LANES-1:0]                         pce_correct;
   logic         [ RETIRE_LANES-1:0]                         pce_correct_event;
 
-  // Threads covered by the walk in this cycle
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      walk_cover[t] = i_walk.active
-          && (i_walk.clean || i_walk.sel.kind == FLUSH_ALL || i_walk.sel.tid == tid_t'(t));
-    end
-  end
+  // Clean walk in this cycle, and its first cycle
+  // A selective walk step sets active without clean. Its thread is held through i_walk_hold and
+  // cleared through i_queue_clear instead.
+  assign partitioned = i_mode == MODE_PART;
+  assign walk_clean = i_walk.active && i_walk.clean;
+  assign walk_clean_first = walk_clean && i_walk.row == '0;
 
   // Keep the records that train
+  // A record trains when its epoch is the thread's and no selective walk of the thread is pending
+  // or running. The committed return stack writes the entries of the others invalid.
   always_comb begin
     for (int l = 0; l < RETIRE_LANES; l++) begin
       lane_tid[l] = i_rec[l].rec.tid;
       lane_rec[l] = i_rec[l];
       lane_rec[l].valid = i_rec[l].valid && i_rec[l].meta.epoch == i_epoch[lane_tid[l]]
-          && !walk_cover[lane_tid[l]];
+          && !i_walk_hold[lane_tid[l]] && !walk_clean;
+      o_rec_trains[l] = lane_rec[l].valid;
     end
   end
 
   // Run lane 0, then lane 1 on the state lane 0 left
-  // The victim counter is global, the accumulator and filter are per thread.
+  // The accumulator and filter are per thread. The victim counter is global, or per thread in
+  // partitioned mode, so that one thread's allocations never move the other's victim.
   assign same_thread = lane_tid[1] == lane_tid[0];
 
   always_comb begin
     lane_in[0].accum = accum_r[lane_tid[0]];
     lane_in[0].filter = filter_r[lane_tid[0]];
-    lane_in[0].victim = victim_r;
+    lane_in[0].victim = partitioned ? victim_part_r[lane_tid[0]] : victim_r;
     lane_out[0] = train_lane(lane_in[0], lane_rec[0], i_mode);
 
     lane_in[1].accum = same_thread ? lane_out[0].state.accum : accum_r[lane_tid[1]];
     lane_in[1].filter = same_thread ? lane_out[0].state.filter : filter_r[lane_tid[1]];
     lane_in[1].victim = lane_out[0].state.victim;
+    if (partitioned && !same_thread) begin
+      lane_in[1].victim = victim_part_r[lane_tid[1]];
+    end
     lane_out[1] = train_lane(lane_in[1], lane_rec[1], i_mode);
+  end
+
+  // Next per-thread victim counters
+  always_comb begin
+    victim_part_nxt = victim_part_r;
+    if (partitioned) begin
+      victim_part_nxt[lane_tid[0]] = lane_out[0].state.victim;
+      victim_part_nxt[lane_tid[1]] = lane_out[1].state.victim;
+    end
   end
 
   // Next accumulator and filter per thread
@@ -549,10 +580,10 @@ module chj_train
       end
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (start_clear_r[t] || walk_cover[t]) begin
+      if (start_clear_r[t] || walk_clean || i_queue_clear[t]) begin
         accum_nxt[t] = '0;
       end
-      if (walk_cover[t]) begin
+      if (walk_clean || i_queue_clear[t]) begin
         filter_nxt[t] = '0;
       end
     end
@@ -594,7 +625,7 @@ module chj_train
       pop[t] = write_now && i_grant.write_tid == tid_t'(t);
       queue_busy[t] = queue_count_r[t] != '0;
       accum_busy[t] = accum_r[t].active;
-      o_write_request[t] = queue_busy[t] && !walk_cover[t];
+      o_write_request[t] = queue_busy[t] && !walk_clean && !i_walk_hold[t];
       o_write_two[t] = queue_busy[t] && queue_r[t][queue_head_r[t]].two;
     end
   end
@@ -623,6 +654,20 @@ module chj_train
     o_ittage_rd.re  = write_read && write_entry.ittage.alloc;
   end
 
+  // Hold the candidates read for the partitioned second cycle
+  // In partitioned mode the second cycle is two cycles after the first, and the other thread's
+  // own cycle in between changes the RAM outputs. The data of the first cycle's read arrives in
+  // the cycle after it and is kept per thread.
+  always_ff @(posedge clk) begin
+    if (first_pending_r && partitioned) begin
+      tage_held_r[first_tid_r]   <= i_tage_rdata;
+      ittage_held_r[first_tid_r] <= i_ittage_rdata;
+    end
+  end
+
+  assign tage_rdata   = partitioned ? tage_held_r[i_grant.write_tid] : i_tage_rdata;
+  assign ittage_rdata = partitioned ? ittage_held_r[i_grant.write_tid] : i_ittage_rdata;
+
   // Pick the TAGE allocation from the candidates read
   // This sits after the RAM read, so it stays a flat priority pick over the
   // tables and one data select per table.
@@ -631,7 +676,7 @@ module chj_train
       for (int j = 0; j < TAGE_TABLES; j++) begin
         tage_candidate[i][j] = write_entry.tage.alloc[i].valid
             && TAGE_TABLE_W'(j) >= write_entry.tage.alloc[i].first;
-        tage_free[i][j] = tage_candidate[i][j] && i_tage_rdata[i][j].u == '0;
+        tage_free[i][j] = tage_candidate[i][j] && tage_rdata[i][j].u == '0;
         tage_provider_sel[i][j] = write_entry.tage.provider[i].we
             && write_entry.tage.provider[i].provider == TAGE_TABLE_W'(j);
       end
@@ -653,8 +698,8 @@ module chj_train
               u: '0
           };
         end else begin
-          tage_alloc_data[i][j]   = i_tage_rdata[i][j];
-          tage_alloc_data[i][j].u = i_tage_rdata[i][j].u - 1'b1;
+          tage_alloc_data[i][j]   = tage_rdata[i][j];
+          tage_alloc_data[i][j].u = tage_rdata[i][j].u - 1'b1;
         end
       end
     end
@@ -679,7 +724,7 @@ module chj_train
     for (int j = 0; j < ITTAGE_TABLES; j++) begin
       ittage_candidate[j] = write_entry.ittage.alloc
           && ITTAGE_TABLE_W'(j) >= write_entry.ittage.first;
-      ittage_free[j] = ittage_candidate[j] && !i_ittage_rdata[j].u;
+      ittage_free[j] = ittage_candidate[j] && !ittage_rdata[j].u;
       ittage_provider_sel[j] = write_entry.ittage.provider == ITTAGE_TABLE_W'(j);
     end
     ittage_shorter_free = 1'b0;
@@ -706,7 +751,7 @@ module chj_train
             u: 1'b0
         };
       end else if (ittage_decay[j]) begin
-        o_ittage_wr.ctrl[j]   = i_ittage_rdata[j];
+        o_ittage_wr.ctrl[j]   = ittage_rdata[j];
         o_ittage_wr.ctrl[j].u = 1'b0;
       end else begin
         o_ittage_wr.ctrl[j] = write_entry.ittage.ctrl;
@@ -731,15 +776,32 @@ module chj_train
       accum_r <= '0;
       filter_r <= '0;
       victim_r <= '0;
+      victim_part_r <= '0;
       start_clear_r <= '0;
       first_pending_r <= 1'b0;
       first_tid_r <= '0;
+      second_pending_r <= '0;
     end else begin
       first_pending_r <= write_read;
       first_tid_r <= i_grant.write_tid;
       accum_r <= accum_nxt;
       filter_r <= filter_nxt;
-      victim_r <= lane_out[RETIRE_LANES-1].state.victim;
+      if (walk_clean_first) begin
+        victim_r <= '0;
+        victim_part_r <= '0;
+      end else begin
+        if (!partitioned) begin
+          victim_r <= lane_out[RETIRE_LANES-1].state.victim;
+        end
+        victim_part_r <= victim_part_nxt;
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (write_read && i_grant.write_tid == tid_t'(t)) begin
+          second_pending_r[t] <= 1'b1;
+        end else if (write_now && i_grant.write_tid == tid_t'(t)) begin
+          second_pending_r[t] <= 1'b0;
+        end
+      end
       for (int t = 0; t < NUM_THREADS; t++) begin
         start_clear_r[t] <= i_redirect_ex.valid && i_redirect_ex.kind == REDIR_START
             && i_redirect_ex.tid == tid_t'(t);
@@ -748,7 +810,7 @@ module chj_train
   end
 
   // Queue pointers
-  // A walk that covers the thread empties its queue.
+  // A clean walk, or the queue clear of a selective walk of the thread, empties the queue.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_head_r  <= '0;
@@ -756,7 +818,7 @@ module chj_train
       queue_count_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (walk_cover[t]) begin
+        if (walk_clean || i_queue_clear[t]) begin
           queue_head_r[t]  <= '0;
           queue_tail_r[t]  <= '0;
           queue_count_r[t] <= '0;
@@ -858,8 +920,63 @@ module chj_train
     assert property (@(posedge clk) disable iff (!rst_n)
         queue_tail_r[t] == queue_head_r[t] + QUEUE_PTR_W'(queue_count_r[t]));
     a_no_request_while_walking :
-    assert property (@(posedge clk) disable iff (!rst_n) !walk_cover[t] || !o_write_request[t]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(walk_clean || i_walk_hold[t]) || !o_write_request[t]);
+    a_queue_clear_empties :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
+        i_queue_clear[t]
+    ) || (queue_count_r[t] == '0 && !accum_r[t].active && filter_r[t] == '0));
+
+    // The victim counter of the mode in use is the only one that moves.
+    a_victim_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
+        walk_clean_first
+    ) || (victim_r == '0 && victim_part_r[t] == '0));
+    a_victim_part_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
+        !partitioned && !walk_clean_first
+    ) || victim_part_r[t] == $past(
+        victim_part_r[t]
+    ));
+
+    // Partitioned second cycle in the thread's next own cycle
+    a_part_second_not_next :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
+        partitioned && write_read && i_grant.write_tid == tid_t'(t)
+    ) || !(i_grant.write_valid && i_grant.write_tid == tid_t'(t)));
+    a_part_second_after_two :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n, 2
+    ) || !$past(
+        partitioned && write_read && i_grant.write_tid == tid_t'(t), 2
+    ) || (write_now && i_grant.write_tid == tid_t'(t)));
+    // A second cycle follows its first in the next cycle, or two cycles later when partitioned.
+    a_second_pending_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n, 2
+    ) || !$past(
+        second_pending_r[t], 2
+    ) || !$past(
+        second_pending_r[t]
+    ) || !second_pending_r[t]);
   end
+
+  a_victim_global_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) || !$past(
+      partitioned && !walk_clean_first
+  ) || victim_r == $past(
+      victim_r
+  ));
 
   for (genvar l = 0; l < RETIRE_LANES; l++) begin : g_lane_checks
     a_record_thread_matches_meta :
@@ -868,14 +985,25 @@ module chj_train
     a_push_or_drop :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(push[l] && drop[l]) && (push[l] || drop[l]) == lane_out[l].push);
+    a_hold_trains_nothing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_rec[l].valid && i_walk_hold[i_rec[l].rec.tid])
+        || (!o_rec_trains[l] && !lane_out[l].push && !o_use_alt_upd[l].valid
+        && !o_l2j_rec[l].valid && !o_conf_upd[l].valid));
+    a_rec_trains_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        o_rec_trains[l] == (i_rec[l].valid && i_rec[l].meta.epoch == i_epoch[i_rec[l].rec.tid]
+        && !i_walk_hold[i_rec[l].rec.tid] && !walk_clean));
   end
 
   a_write_grant_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       !i_grant.write_valid || queue_count_r[i_grant.write_tid] != '0);
+  // The second cycle of a started slot goes on under a walk hold.
   a_write_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !i_grant.write_valid || o_write_request[i_grant.write_tid]);
+      !i_grant.write_valid || o_write_request[i_grant.write_tid]
+      || (write_now && second_pending_r[i_grant.write_tid]));
   a_grant_one_use :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(i_grant.write_valid && i_grant.pred_valid) && (pop & (pop - NUM_THREADS'(1))) == '0);
@@ -893,13 +1021,17 @@ module chj_train
       !write_read || o_write_two[i_grant.write_tid]);
   a_first_then_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !first_pending_r || (write_now && i_grant.write_tid == first_tid_r));
+      !first_pending_r || partitioned || (write_now && i_grant.write_tid == first_tid_r));
   a_second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(write_now && write_entry.two) || (first_pending_r && first_tid_r == i_grant.write_tid));
+      !(write_now && write_entry.two) || (second_pending_r[i_grant.write_tid]
+      && (partitioned || (first_pending_r && first_tid_r == i_grant.write_tid))));
+  a_no_first_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_read || !second_pending_r[i_grant.write_tid]);
   a_no_walk_in_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !first_pending_r || !walk_cover[first_tid_r]);
+      !first_pending_r || partitioned || !i_walk.active);
 
   // Writes only in the writing cycle of a write slot, reads only in the first
   a_write_in_slot :
