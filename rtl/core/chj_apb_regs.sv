@@ -47,46 +47,54 @@ module chj_apb_regs
   localparam logic [CONF_W-1:0] CTRL_CONF_THRESHOLD_RESET = 2'd2;
   localparam logic [WAIT_LIMIT_W-1:0] CTRL_WAIT_LIMIT_RESET = 4'd4;
 
-  logic                                                 access;
-  logic                                                 first;
-  logic                                                 write;
-  logic                                                 read;
-  logic                                                 aligned;
-  logic                                                 sel_id;
-  logic                                                 sel_ctrl;
-  logic                                                 sel_status;
-  logic                                                 sel_flush;
-  logic                                                 sel_err;
-  logic                                                 sel_cnt_ctrl;
-  logic                                                 sel_counter;
-  logic                                                 mapped;
-  tid_t                                                 counter_tid;
-  logic  [COUNTER_IDX_W-1:0]                            counter_idx;
+  logic                                                      access;
+  logic                                                      first;
+  logic                                                      write;
+  logic                                                      read;
+  logic                                                      aligned;
+  logic                                                      sel_id;
+  logic                                                      sel_ctrl;
+  logic                                                      sel_status;
+  logic                                                      sel_flush;
+  logic                                                      sel_err;
+  logic                                                      sel_cnt_ctrl;
+  logic                                                      sel_counter;
+  logic                                                      mapped;
+  tid_t                                                      counter_tid;
+  logic       [COUNTER_IDX_W-1:0]                            counter_idx;
 
-  logic  [   APB_DATA_W-1:0]                            ctrl_word;
+  logic       [   APB_DATA_W-1:0]                            ctrl_word;
   // Bits 7:6 and bytes 2 and 3 of a control write hold no field.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [   APB_DATA_W-1:0]                            ctrl_written;
+  logic       [   APB_DATA_W-1:0]                            ctrl_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [              1:0]                            mode_req_written;
-  logic                                                 mode_req_bad;
-  logic                                                 mode_change;
-  logic                                                 ctrl_error;
-  logic                                                 write_error;
-  logic                                                 read_error;
-  logic                                                 ctrl_write;
-  logic                                                 err_write;
-  logic                                                 cnt_ctrl_write;
-  logic                                                 counter_clear;
-  logic  [   APB_DATA_W-1:0]                            read_data;
+  logic       [              1:0]                            mode_req_written;
+  logic                                                      mode_req_bad;
+  logic                                                      mode_change;
+  logic                                                      ctrl_error;
+  // Bits 15:6 of a flush write hold no field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   APB_DATA_W-1:0]                            flush_written;
+  /* verilator lint_on UNUSEDSIGNAL */
+  flush_sel_t                                                flush_sel;
+  asid_t                                                     flush_asid;
+  logic                                                      flush_selective;
+  logic                                                      flush_error;
+  logic                                                      write_error;
+  logic                                                      read_error;
+  logic                                                      ctrl_write;
+  logic                                                      err_write;
+  logic                                                      cnt_ctrl_write;
+  logic                                                      counter_clear;
+  logic       [   APB_DATA_W-1:0]                            read_data;
 
-  logic                                                 second_r;
-  logic  [   APB_DATA_W-1:0]                            prdata_r;
-  logic                                                 pslverr_r;
-  ctrl_t                                                ctrl_r;
-  err_t                                                 err_r;
-  logic                                                 freeze_r;
-  logic  [  NUM_THREADS-1:0][EVENTS-1:0][COUNTER_W-1:0] counter_r;
+  logic                                                      second_r;
+  logic       [   APB_DATA_W-1:0]                            prdata_r;
+  logic                                                      pslverr_r;
+  ctrl_t                                                     ctrl_r;
+  err_t                                                      err_r;
+  logic                                                      freeze_r;
+  logic       [  NUM_THREADS-1:0][EVENTS-1:0][COUNTER_W-1:0] counter_r;
 
   // Decide every access in its first access cycle
   // The cycle after a first cycle is the wait state's completion, whatever the bus shows then,
@@ -129,14 +137,36 @@ module chj_apb_regs
 
   // Check a control write
   // A write that leaves mode_req unchanged is not a mode write, so it is taken
-  // while a change is pending.
+  // while a mode change or a flush-all runs.
   assign mode_req_written = ctrl_written[1:0];
-  assign mode_req_bad = mode_req_written == MODE_PART || mode_req_written == 2'd3;
+  assign mode_req_bad = mode_req_written == 2'd3;
   assign mode_change = mode_req_written != ctrl_r.mode_req;
-  assign ctrl_error = mode_req_bad || (mode_change && i_status.mode_pending);
+  assign ctrl_error = mode_req_bad || (mode_change && i_status.quiesce);
+
+  // Decode a flush write with its unstrobed bytes as zero
+  always_comb begin
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      flush_written[8*b+:8] = i_pstrb[b] ? i_pwdata[8*b+:8] : 8'h00;
+    end
+  end
+
+  assign flush_sel.kind = flush_kind_e'(flush_written[2:0]);
+  assign flush_sel.tid = flush_written[3];
+  assign flush_sel.priv = flush_written[5:4];
+  assign flush_sel.cid = '0;
+  assign flush_asid = flush_written[31:16];
+
+  // Check a flush write on the state of its first access cycle
+  assign flush_selective = flush_sel.kind == FLUSH_THREAD || flush_sel.kind == FLUSH_THREAD_PRIV
+      || flush_sel.kind == FLUSH_THREAD_ASID;
+  assign flush_error = !(flush_sel.kind == FLUSH_ALL || flush_selective) || i_status.quiesce
+      || (flush_selective && (!i_status.init_done
+      || (i_status.mode == MODE_SINGLE && flush_sel.tid != '0)
+      || i_status.thread_walk[flush_sel.tid]))
+      || (flush_sel.kind == FLUSH_THREAD_PRIV && flush_sel.priv == 2'd2);
 
   // Classify errors
-  assign write_error = !mapped || sel_id || sel_status || sel_counter || sel_flush
+  assign write_error = !mapped || sel_id || sel_status || sel_counter || (sel_flush && flush_error)
       || (sel_ctrl && ctrl_error);
   assign read_error = !mapped;
 
@@ -161,6 +191,7 @@ module chj_apb_regs
       read_data[4]   = i_status.init_done;
       read_data[5]   = i_status.mode_pending;
       read_data[6]   = i_status.flush_busy;
+      read_data[9:8] = i_status.thread_walk;
     end
     if (sel_err) begin
       read_data[0] = err_r.redirect_range;
@@ -218,10 +249,10 @@ module chj_apb_regs
   // from o_ctrl, which holds it from the next cycle until the change ends.
   assign o_mode_write = ctrl_write && mode_change;
 
-  // Flush commands are not built, so the command outputs stay idle
-  assign o_flush_valid = 1'b0;
-  assign o_flush_sel = '0;
-  assign o_flush_asid = '0;
+  // Pass an accepted flush command on in its first access cycle
+  assign o_flush_valid = write && sel_flush && !flush_error;
+  assign o_flush_sel = flush_sel;
+  assign o_flush_asid = flush_asid;
 
   // Sticky error flags
   // A flag raised in the cycle of its clear stays set, so no error is lost.
@@ -272,16 +303,28 @@ module chj_apb_regs
   assert property (@(posedge clk) !(first && o_pready));
   a_no_response_in_reset :
   assert property (@(posedge clk) rst_n || (!o_pready && !o_pslverr && o_prdata == '0
-      && !o_mode_write));
+      && !o_mode_write && !o_flush_valid));
   a_response_only_when_ready :
   assert property (@(posedge clk) o_pready || (!o_pslverr && o_prdata == '0));
   a_write_only_in_first :
-  assert property (@(posedge clk) !(ctrl_write || err_write || cnt_ctrl_write) || first);
+  assert property (@(posedge clk) !(ctrl_write || err_write || cnt_ctrl_write || o_flush_valid)
+      || first);
   a_mode_req_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_r.mode_req == MODE_SINGLE || ctrl_r.mode_req == MODE_SHARED);
-  a_flush_idle :
-  assert property (@(posedge clk) !o_flush_valid);
+      ctrl_r.mode_req inside {MODE_SINGLE, MODE_SHARED, MODE_PART});
+  a_flush_not_in_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n) !(o_flush_valid && i_status.quiesce));
+  a_flush_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_flush_valid || o_flush_sel.kind inside {FLUSH_ALL, FLUSH_THREAD, FLUSH_THREAD_PRIV,
+      FLUSH_THREAD_ASID});
+  a_flush_selective_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(o_flush_valid && flush_selective) || (i_status.init_done
+      && !i_status.thread_walk[o_flush_sel.tid]
+      && (i_status.mode != MODE_SINGLE || o_flush_sel.tid == '0)));
+  a_one_command_per_access :
+  assert property (@(posedge clk) !(o_flush_valid && o_mode_write));
 
 `ifndef SYNTHESIS
   a_hold_in_reset :
@@ -290,6 +333,10 @@ module chj_apb_regs
       && ctrl_r.conf_threshold == CTRL_CONF_THRESHOLD_RESET
       && ctrl_r.wait_limit == CTRL_WAIT_LIMIT_RESET && err_r == '0 && !freeze_r
       && counter_r == '0);
+  a_flush_refused_or_done :
+  assert property (@(posedge clk) disable iff (!rst_n) write && sel_flush |=> o_pslverr == !$past(
+      o_flush_valid
+  ));
   a_mode_req_held_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) i_status.mode_pending && !$past(
       o_mode_write
