@@ -115,7 +115,7 @@ module chj_iso_ctrl
   logic          [CIDS_PER_THREAD-1:0]                      flush_hit;
   logic                                                     flush_any_hit;
   cid_t                                                     flush_hit_cid;
-  logic                                                     flush_unmap;
+  logic                                                     flush_mapped;
 
   logic                                                     step_read;
   logic                                                     step_write;
@@ -265,18 +265,15 @@ module chj_iso_ctrl
   end
 
   assign flush_any_hit = flush_hit != '0;
-  assign flush_unmap   = i_flush_valid && i_flush_sel.kind == FLUSH_THREAD_ASID && flush_any_hit;
+  assign flush_mapped  = i_flush_valid && i_flush_sel.kind == FLUSH_THREAD_ASID && flush_any_hit;
 
-  // Update the map on an accepted execute redirect or a kind 4 flush
-  // A redirect that maps the context ID that a flush frees in the same cycle wins.
+  // Update the map on an accepted execute redirect
+  // A kind 4 flush keeps its map entry, because the thread may still run that ASID.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       map_valid_r <= '0;
       victim_r <= '0;
     end else begin
-      if (flush_unmap) begin
-        map_valid_r[flush_tid][flush_hit_cid] <= 1'b0;
-      end
       if (map_update) begin
         map_valid_r[lookup_tid][lookup_cid] <= 1'b1;
         if (lookup_reuse) begin
@@ -316,7 +313,7 @@ module chj_iso_ctrl
       reuse_request[t] = reuse && lookup_tid == tid_t'(t) && !quiesce && !walk_active_r;
       flush_request[t] = i_flush_valid && flush_tid == tid_t'(t)
           && (i_flush_sel.kind == FLUSH_THREAD || i_flush_sel.kind == FLUSH_THREAD_PRIV
-          || flush_unmap);
+          || flush_mapped);
       selective_request[t] = rst_n && (reuse_request[t] || flush_request[t]);
     end
   end
