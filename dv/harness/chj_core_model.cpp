@@ -15,6 +15,7 @@ namespace {
 constexpr uint64_t kPcMask = (uint64_t{1} << 38) - 1;
 constexpr uint16_t kAddrCtrl = 0x004;
 constexpr uint16_t kAddrStatus = 0x008;
+constexpr uint16_t kAddrFlush = 0x00C;
 constexpr uint16_t kAddrErr = 0x010;
 constexpr uint16_t kAddrCountersT0 = 0x100;
 constexpr uint16_t kAddrCountersT1 = 0x180;
@@ -233,6 +234,22 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       config.share_target = need(0, 0.5);
     } else if (key == "final_check") {
       config.final_check = need(0, 1) != 0;
+    } else if (key == "mode") {
+      if (value == "single") {
+        config.mode = kModeSingle;
+      } else if (value == "shared") {
+        config.mode = kModeShared;
+      } else if (value == "part") {
+        config.mode = kModePart;
+      } else {
+        throw std::invalid_argument("mode wants single, shared or part");
+      }
+    } else if (key == "t1_flush") {
+      config.t1_flush = need(0, 1);
+    } else if (key == "t1_switch") {
+      config.t1_switch = need(0, 1);
+    } else if (key == "t1_asids") {
+      config.t1_asids = static_cast<unsigned>(need(1, 64));
     } else {
       throw std::invalid_argument("unknown core option: " + key);
     }
@@ -295,6 +312,11 @@ void CoreModel::Restart() {
     thread.memory = programs_[t].image.memory;
     thread.asid = config_.asid[t];
   }
+  for (int t = 0; t < kThreads; ++t) threads_[t].rng.seed(config_.seed * 0x9E3779B97F4A7C15ULL + 977 * (t + 1));
+  for (auto& pending : pcl_thread_pending_) pending.clear();
+  pcl_rsp_thread_ = -1;
+  stream_origin_ = -1;
+  stream_end_ = -1;
   plan_ = Plan{};
   mode_written_ = false;
   mode_ready_ = false;
@@ -325,10 +347,14 @@ bool CoreModel::AllFinished() const {
   return true;
 }
 
-// CTRL with the requested pre-computation fields
-uint32_t CoreModel::CtrlValue(bool shared) const {
-  uint32_t value = kCtrlShared & ~0x3u;
-  if (shared) value |= kModeShared;
+uint8_t CoreModel::TargetMode() const {
+  if (config_.mode >= 0) return static_cast<uint8_t>(config_.mode);
+  return thread_count_ == kThreads ? kModeShared : kModeSingle;
+}
+
+// CTRL with the requested mode and pre-computation fields
+uint32_t CoreModel::CtrlValue(uint8_t mode) const {
+  uint32_t value = (kCtrlShared & ~0x3u) | (mode & 0x3u);
   if (config_.pce_en >= 0) value = (value & ~(1u << 2)) | (uint32_t(config_.pce_en) << 2);
   if (config_.lookahead_en >= 0) value = (value & ~(1u << 3)) | (uint32_t(config_.lookahead_en) << 3);
   if (config_.conf_threshold >= 0) value = (value & ~(3u << 4)) | (uint32_t(config_.conf_threshold) << 4);
@@ -346,32 +372,38 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   if (!in.rst_n) return;
 
   // Drive the instruction cache handshake and stall hints
-  in.fetch_ready = Random() < config_.ready_probability;
-  for (int t = 0; t < kThreads; ++t) in.icache_stall[t] = Random() < config_.stall_probability;
+  if (Partitioned()) {
+    DrivePartitionedCache(in);
+  } else {
+    in.fetch_ready = Random() < config_.ready_probability;
+    for (int t = 0; t < kThreads; ++t) in.icache_stall[t] = Random() < config_.stall_probability;
+  }
   in.pd_redirect = RedirectIn{};
   in.ex_redirect = RedirectIn{};
   in.retire = {};
   in.snoop = {};
 
-  // Switch to shared mode before a two-thread start
-  if (thread_count_ == 1 && !ctrl_written_ && now >= config_.mode_cycle &&
+  // Switch to the test's mode before the start
+  const bool mode_change = TargetMode() != kModeSingle;
+  if (!mode_change && !ctrl_written_ && now >= config_.mode_cycle &&
       (config_.pce_en >= 0 || config_.lookahead_en >= 0 || config_.conf_threshold >= 0 ||
        config_.wait_limit >= 0)) {
-    QueueWrite(kAddrCtrl, CtrlValue(false));
+    QueueWrite(kAddrCtrl, CtrlValue(kModeSingle));
     ctrl_written_ = true;
   }
-  if (thread_count_ == kThreads && !mode_written_ && now >= config_.mode_cycle) {
-    QueueWrite(kAddrCtrl, CtrlValue(true));
+  if (mode_change && !mode_written_ && now >= config_.mode_cycle) {
+    QueueWrite(kAddrCtrl, CtrlValue(TargetMode()));
     mode_written_ = true;
     next_poll_ = now;
   }
-  if (thread_count_ == kThreads && mode_written_ && !mode_ready_ && !status_poll_queued_ &&
-      now >= next_poll_) {
+  if (mode_change && mode_written_ && !mode_ready_ && !status_poll_queued_ && now >= next_poll_) {
     status_poll_queued_ = true;
     QueueRead(kAddrStatus, [this](uint32_t status) {
       status_poll_queued_ = false;
-      if ((status & 3u) == kModeShared && (status & 4u) == 0) {
+      if ((status & 3u) == TargetMode() && (status & 4u) == 0) {
         mode_ready_ = true;
+        // The read showed the state of its first access cycle, the cycle before this one
+        if (TargetMode() == kModePart) stream_origin_ = static_cast<int64_t>(harness_cycle_) - 1;
       } else {
         next_poll_ = Now() + 16;
       }
@@ -379,7 +411,7 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   }
 
   // Queue the start redirects
-  const bool may_start = now >= config_.start_cycle && (thread_count_ == 1 || mode_ready_);
+  const bool may_start = now >= config_.start_cycle && (!mode_change || mode_ready_);
   for (int t = 0; t < thread_count_ && may_start; ++t) {
     Thread& thread = threads_[t];
     if (thread.start_queued) continue;
@@ -400,6 +432,8 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
     thread.pending.push_back(start);
   }
 
+  if (Partitioned() || config_.t1_flush > 0 || config_.t1_switch > 0) DriveThreadOne();
+
   // Present the oldest due redirect on each port
   size_t index = 0;
   int tid = PickPending(false, index);
@@ -415,7 +449,7 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
     plan_.ex_thread = tid;
     plan_.ex_index = index;
     in.ex_redirect = threads_[tid].pending[index].redirect;
-  } else if (!plan_.pd_valid) {
+  } else {
     ChooseReplay(in);
   }
 
@@ -470,6 +504,7 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   }
 
   // Answer pre-computation loads
+  if (Partitioned()) return;
   in.pcl_req_ready = Random() < config_.pcl_ready_probability;
   if (pcl_stall_left_ > 0) {
     --pcl_stall_left_;
@@ -504,11 +539,99 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   }
 }
 
+// Cache and load-pipeline answers in partitioned mode. Each thread draws the same numbers in
+// every cycle from its own stream, and the owner of the cycle uses its own draws, so nothing
+// thread 0 sees depends on thread 1.
+void CoreModel::DrivePartitionedCache(PortsIn& in) {
+  const int owner = static_cast<int>(Now() & 1);
+  bool fetch_ready[kThreads];
+  bool pcl_ready[kThreads];
+  for (int t = 0; t < kThreads; ++t) {
+    Thread& thread = threads_[t];
+    fetch_ready[t] = Random(t) < config_.ready_probability;
+    in.icache_stall[t] = Random(t) < config_.stall_probability;
+    pcl_ready[t] = Random(t) < config_.pcl_ready_probability;
+    if (thread.pcl_stall_left > 0) {
+      --thread.pcl_stall_left;
+      pcl_ready[t] = false;
+    } else if (config_.pcl_stall_probability > 0 && Random(t) < config_.pcl_stall_probability) {
+      thread.pcl_stall_left = config_.pcl_stall_cycles;
+      pcl_ready[t] = false;
+    }
+  }
+  in.fetch_ready = fetch_ready[owner];
+  in.pcl_req_ready = pcl_ready[owner];
+  if (!in.pcl_req_ready) ++pcl_ready_low_;
+
+  // One response port: the owner's oldest due response, or a junk response in thread 1's cycles
+  pcl_rsp_thread_ = -1;
+  const std::vector<PclResponse>& pending = pcl_thread_pending_[owner];
+  if (!pending.empty() && pending.front().due <= Now()) {
+    plan_.pcl_rsp = true;
+    pcl_rsp_thread_ = owner;
+    in.pcl_rsp_valid = true;
+    in.pcl_rsp_tag = pending.front().tag;
+    in.pcl_rsp_status = pending.front().status;
+    in.pcl_rsp_data = pending.front().data;
+  } else if (owner == 1 && config_.pcl_junk_probability > 0 && Random(1) < config_.pcl_junk_probability) {
+    // Thread 1's tag range only (tag bit 2 set), 12 to 15 included
+    const uint8_t tag = static_cast<uint8_t>(4 | (Rng(1)() & 11));
+    bool outstanding = false;
+    for (const PclResponse& response : pcl_thread_pending_[1]) outstanding = outstanding || response.tag == tag;
+    if (!outstanding) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = tag;
+      in.pcl_rsp_status = static_cast<uint8_t>(Rng(1)() & 1);
+      in.pcl_rsp_data = Rng(1)();
+      ++pcl_junk_;
+    }
+  }
+}
+
+// Thread 1 flushes its own entries and switches its ASID
+void CoreModel::DriveThreadOne() {
+  if (thread_count_ < kThreads) return;
+  Thread& thread = threads_[1];
+  if (!thread.started || thread.finished) return;
+
+  // FLUSH kinds 2 to 4 on thread 1, now and then with privilege 2 or an unmapped ASID
+  if (config_.t1_flush > 0 && apb_.empty() && Random(1) < config_.t1_flush) {
+    const uint32_t kind = 2 + static_cast<uint32_t>(Rng(1)() % 3);
+    static const uint32_t kPrivs[] = {0, 1, 3, 2};
+    const uint32_t priv = kPrivs[Rng(1)() % (Random(1) < 0.1 ? 4 : 3)];
+    uint32_t asid = config_.asid[1] + static_cast<uint32_t>(Rng(1)() % config_.t1_asids);
+    if (Random(1) < 0.1) asid = 0xFFF0;
+    QueueWrite(kAddrFlush, kind | (1u << 3) | (priv << 4) | (asid << 16));
+    apb_.back().may_fail = true;
+  }
+
+  // Context switch at the retire point, never inside a block
+  if (config_.t1_switch > 0 && !thread.wrong_path && thread.pending.empty() && !thread.mid_block &&
+      thread.retired_index < thread.program->retired.size() && Random(1) < config_.t1_switch) {
+    thread.asid_index = (thread.asid_index + 1) % config_.t1_asids;
+    const trace::Retired& next = thread.program->retired[thread.retired_index];
+    PendingRedirect start;
+    start.due = Now();
+    start.execute = true;
+    start.correct_path = true;
+    start.redirect.valid = true;
+    start.redirect.kind = kRedirStart;
+    start.redirect.tid = 1;
+    start.redirect.pc = Halfword(next.pc);
+    start.redirect.priv = static_cast<uint8_t>(next.privilege);
+    start.redirect.asid = static_cast<uint16_t>(config_.asid[1] + thread.asid_index);
+    thread.pending.push_back(start);
+    ++thread.switches;
+  }
+}
+
 int CoreModel::PickPending(bool execute, size_t& index) const {
   int best = -1;
   uint64_t best_due = 0;
   for (int t = 0; t < thread_count_; ++t) {
     const Thread& thread = threads_[t];
+    // Thread 0 goes first in partitioned mode, so its redirects never wait for thread 1
+    if (Partitioned() && best >= 0) break;
     for (size_t i = 0; i < thread.pending.size(); ++i) {
       const PendingRedirect& pending = thread.pending[i];
       if (pending.execute != execute || pending.due > Now()) continue;
@@ -523,18 +646,31 @@ int CoreModel::PickPending(bool execute, size_t& index) const {
 }
 
 void CoreModel::ChooseReplay(PortsIn& in) {
-  if (config_.replay_probability <= 0 || Random() >= config_.replay_probability) return;
-
-  // Pick a thread on its correct path with nothing pending
-  std::vector<int> candidates;
-  for (int t = 0; t < thread_count_; ++t) {
-    const Thread& thread = threads_[t];
-    if (thread.started && !thread.wrong_path && thread.pending.empty() && !thread.queue.empty()) {
-      candidates.push_back(t);
+  if (config_.replay_probability <= 0) return;
+  int tid = -1;
+  if (Partitioned()) {
+    // Each thread draws from its own stream, thread 0 first
+    for (int t = 0; t < thread_count_ && tid < 0; ++t) {
+      const Thread& thread = threads_[t];
+      if (plan_.pd_valid && plan_.pd_thread == t) continue;
+      if (!thread.started || thread.wrong_path || !thread.pending.empty() || thread.queue.empty()) continue;
+      if (Random(t) < config_.replay_probability) tid = t;
     }
+    if (tid < 0) return;
+  } else {
+    if (plan_.pd_valid || Random() >= config_.replay_probability) return;
+
+    // Pick a thread on its correct path with nothing pending
+    std::vector<int> candidates;
+    for (int t = 0; t < thread_count_; ++t) {
+      const Thread& thread = threads_[t];
+      if (thread.started && !thread.wrong_path && thread.pending.empty() && !thread.queue.empty()) {
+        candidates.push_back(t);
+      }
+    }
+    if (candidates.empty()) return;
+    tid = candidates[rng_() % candidates.size()];
   }
-  if (candidates.empty()) return;
-  const int tid = candidates[rng_() % candidates.size()];
   Thread& thread = threads_[tid];
 
   // Replay from an unretired instruction fetched by its block's latest request
@@ -547,7 +683,7 @@ void CoreModel::ChooseReplay(PortsIn& in) {
     positions.push_back(i);
   }
   if (positions.empty()) return;
-  const size_t position = positions[rng_() % positions.size()];
+  const size_t position = positions[Rng(tid)() % positions.size()];
   const Item& item = thread.queue[position];
   const trace::Retired& record = thread.program->retired[static_cast<size_t>(item.index)];
 
@@ -604,6 +740,7 @@ void CoreModel::PlanRetire(PortsIn& in) {
       for (int t = 0; t < thread_count_; ++t) {
         const Thread& thread = threads_[t];
         if (!thread.active || thread.snoops.empty() || thread.snoops.front().due > now) continue;
+        if (Partitioned() && best >= 0) break;
         if (best < 0 || thread.snoops.front().due < threads_[best].snoops.front().due) best = t;
       }
       if (best < 0) break;
@@ -615,11 +752,15 @@ void CoreModel::PlanRetire(PortsIn& in) {
       ++plan_.snoops[best];
     }
   }
-  retire_priority_ ^= 1;
+  retire_priority_ = Partitioned() ? 1 : retire_priority_ ^ 1;
   for (int n = 0; n < kThreads; ++n) {
-    const int tid = (retire_priority_ + n) % kThreads;
+    const int tid = Partitioned() ? n : (retire_priority_ + n) % kThreads;
     Thread& thread = threads_[tid];
     if (!thread.active || !thread.started) continue;
+    // A context switch waits for no retire, so it never splits a block
+    bool start_pending = false;
+    for (const PendingRedirect& pending : thread.pending) start_pending |= pending.redirect.kind == kRedirStart;
+    if (start_pending) continue;
     const size_t limit = plan_.replay_position[tid] >= 0 ? static_cast<size_t>(plan_.replay_position[tid])
                                                          : thread.queue.size();
     size_t count = 0;
@@ -662,7 +803,8 @@ void CoreModel::PlanRetire(PortsIn& in) {
 
 // Observe
 
-void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
+void CoreModel::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) {
+  harness_cycle_ = cycle;
   // Start over after a reset in mid-run
   if (!in.rst_n) {
     bool active = mode_written_;
@@ -747,7 +889,14 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
       // Wait state of the slave
       if (++op.waits > 2) Fail("no PREADY in the access phase of an APB transfer to " + Hex(op.addr));
     } else {
-      if (out.pslverr) Fail("PSLVERR on an access to " + Hex(op.addr));
+      if (out.pslverr && !op.may_fail) Fail("PSLVERR on an access to " + Hex(op.addr));
+      if (op.may_fail && op.addr == kAddrFlush) {
+        if (out.pslverr) {
+          ++threads_[1].flushes_refused;
+        } else {
+          ++threads_[1].flushes;
+        }
+      }
       const std::function<void(uint32_t)> done = op.done;
       const uint32_t data = out.prdata;
       apb_.pop_front();
@@ -755,18 +904,31 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
     }
   }
 
-  // Answer pre-computation requests
-  if (plan_.pcl_rsp) pcl_pending_.erase(pcl_pending_.begin());
+  // Answer pre-computation requests, per thread in partitioned mode
+  if (plan_.pcl_rsp) {
+    if (pcl_rsp_thread_ >= 0) {
+      auto& pending = pcl_thread_pending_[pcl_rsp_thread_];
+      pending.erase(pending.begin());
+    } else {
+      pcl_pending_.erase(pcl_pending_.begin());
+    }
+  }
   if (out.pcl_req.valid && in.pcl_req_ready) {
+    const int tid = out.pcl_req.tid & 1;
+    std::vector<PclResponse>& queue = Partitioned() ? pcl_thread_pending_[tid] : pcl_pending_;
     PclResponse response;
     response.due = Now() + config_.pcl_latency;
-    if (config_.pcl_jitter > 0) response.due += rng_() % (config_.pcl_jitter + 1);
+    if (config_.pcl_jitter > 0) response.due += Rng(tid)() % (config_.pcl_jitter + 1);
     response.tag = out.pcl_req.tag;
     const uint64_t address = out.pcl_req.addr << 3;
-    const int tid = out.pcl_req.tid & 1;
     ++pcl_requests_;
-    for (const PclResponse& pending : pcl_pending_) {
-      if (pending.tag == response.tag) Fail("pre-computation tag " + std::to_string(response.tag) + " sent while outstanding");
+    for (const auto& pending_list : {std::cref(pcl_pending_), std::cref(pcl_thread_pending_[0]),
+                                     std::cref(pcl_thread_pending_[1])}) {
+      for (const PclResponse& pending : pending_list.get()) {
+        if (pending.tag == response.tag) {
+          Fail("pre-computation tag " + std::to_string(response.tag) + " sent while outstanding");
+        }
+      }
     }
     if (response.tag >= 8) Fail("pre-computation request with tag " + std::to_string(response.tag));
     // Device addresses are refused without any access; every other address outside the image too
@@ -774,7 +936,7 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
                         address < config_.device_base + config_.device_size;
     if (device) ++pcl_device_;
     bool translated = !device && tid < thread_count_ && threads_[tid].memory.mapped(address) &&
-                      Random() >= config_.pcl_no_translation_probability;
+                      Random(tid) >= config_.pcl_no_translation_probability;
     if (translated) {
       try {
         response.data = threads_[tid].memory.read(address, 8);
@@ -787,14 +949,14 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
       response.data = 0;
       ++pcl_no_translation_;
     }
-    for (const PclResponse& pending : pcl_pending_) {
+    for (const PclResponse& pending : queue) {
       if (pending.due > response.due) {
         ++pcl_out_of_order_;
         break;
       }
     }
-    pcl_pending_.push_back(response);
-    std::stable_sort(pcl_pending_.begin(), pcl_pending_.end(),
+    queue.push_back(response);
+    std::stable_sort(queue.begin(), queue.end(),
                      [](const PclResponse& a, const PclResponse& b) { return a.due < b.due; });
   }
 
@@ -955,7 +1117,7 @@ void CoreModel::AcceptCorrectPath(Thread& thread, int tid, const FetchOut& reque
   if (!divergence.execute) divergence.redirect.priv = 0;
   unsigned latency = divergence.execute ? config_.execute_latency : config_.predecode_latency;
   if (divergence.execute && config_.execute_jitter > 0) {
-    latency += static_cast<unsigned>(rng_() % (config_.execute_jitter + 1));
+    latency += static_cast<unsigned>(Rng(tid)() % (config_.execute_jitter + 1));
   }
   divergence.due = Now() + latency;
   thread.pending.push_back(divergence);
@@ -1066,11 +1228,17 @@ void CoreModel::ApplyRedirect(int tid, const RedirectIn& redirect, bool execute,
   CancelSnoops(thread, redirect);
 
   if (redirect.kind == kRedirStart) {
+    // Fetch again from the next instruction to retire, in the start's context
     thread.started = true;
     thread.wrong_path = false;
     thread.skip_valid = false;
     thread.expected_fsn = thread.head_fsn;
     thread.redirected.clear();
+    thread.latest_start.clear();
+    thread.pending.clear();
+    thread.queue.clear();
+    thread.fetch_index = thread.retired_index;
+    thread.asid = redirect.asid;
     ++thread.stats.redirect_start;
     return;
   }
@@ -1174,8 +1342,12 @@ void CoreModel::CommitRetire(int tid, size_t count) {
       thread.latest_start.erase(item.fsn);
       thread.redirected.erase(item.fsn);
     }
+    thread.mid_block = !item.block_end;
   }
-  if (thread.retired_index == retired.size()) thread.finished = true;
+  if (thread.retired_index == retired.size()) {
+    if (tid == 0 && !thread.finished) stream_end_ = static_cast<int64_t>(harness_cycle_);
+    thread.finished = true;
+  }
 }
 
 // APB sequencer and counter checks
@@ -1227,12 +1399,16 @@ void CoreModel::QueueFinalCheck() {
     expects.push_back({t, 4, s.redirect_execute, "redir_execute"});
     expects.push_back({t, 5, s.redirect_replay, "redir_replay"});
     expects.push_back({t, 6, s.redirect_start, "redir_start"});
-    expects.push_back({t, 7, s.retired_cond, "retired_cond"});
-    expects.push_back({t, 8, s.retired_indirect, "retired_ind"});
-    expects.push_back({t, 9, s.retired_return, "retired_ret"});
-    expects.push_back({t, 10, s.cond_mispredict, "cond_mispredict"});
-    expects.push_back({t, 11, s.indirect_mispredict, "ind_mispredict"});
-    expects.push_back({t, 12, s.return_mispredict, "ret_mispredict"});
+    // Records of a thread whose walk is pending or running train nothing and count nothing
+    const bool walks = t == 1 && (config_.t1_flush > 0 || (config_.t1_switch > 0 && config_.t1_asids > 8));
+    if (!walks) {
+      expects.push_back({t, 7, s.retired_cond, "retired_cond"});
+      expects.push_back({t, 8, s.retired_indirect, "retired_ind"});
+      expects.push_back({t, 9, s.retired_return, "retired_ret"});
+      expects.push_back({t, 10, s.cond_mispredict, "cond_mispredict"});
+      expects.push_back({t, 11, s.indirect_mispredict, "ind_mispredict"});
+      expects.push_back({t, 12, s.return_mispredict, "ret_mispredict"});
+    }
     expects.push_back({t, kCntErrors, 0, "errors"});
   }
   expects.push_back({1, kCntInputsDropped, 0, "inputs_dropped"});
@@ -1335,6 +1511,11 @@ std::vector<std::string> CoreModel::report() const {
          << ") wrong-path snoops " << s.wrong_path_snoops << " cancelled " << s.snoops_cancelled << " stores "
          << s.stores;
     lines.push_back(line.str());
+    if (thread.switches > 0 || thread.flushes > 0 || thread.flushes_refused > 0) {
+      lines.push_back("core: t" + std::to_string(t) + " context switches " + std::to_string(thread.switches) +
+                      " flushes accepted " + std::to_string(thread.flushes) + " refused " +
+                      std::to_string(thread.flushes_refused));
+    }
   }
   if (pcl_requests_ > 0 || pcl_junk_ > 0) {
     lines.push_back("core: pcl requests " + std::to_string(pcl_requests_) + " no_translation " +
@@ -1486,7 +1667,7 @@ void CoreModel::ScheduleSnoop(Thread& thread, int tid, uint16_t fsn, uint64_t pc
                               unsigned bytes, uint64_t value, uint64_t id) {
   ScheduledSnoop scheduled;
   const unsigned spread = config_.snoop_delay_max - config_.snoop_delay_min;
-  scheduled.due = Now() + config_.snoop_delay_min + (spread ? rng_() % (spread + 1) : 0);
+  scheduled.due = Now() + config_.snoop_delay_min + (spread ? Rng(tid)() % (spread + 1) : 0);
   if (!thread.snoops.empty()) scheduled.due = std::max(scheduled.due, thread.snoops.back().due);
   scheduled.id = id;
   scheduled.snoop.valid = true;

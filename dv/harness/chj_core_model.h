@@ -91,6 +91,18 @@ struct CoreConfig {
   // Require ret_mispredict to stay where it was once every thread has retired this many
   // instructions (0 for no such check)
   uint64_t ret_clean_after = 0;
+
+  // Mode entered before the start: -1 gives single thread for one program and shared for two.
+  // In partitioned mode every thread has its own random stream, owns the fetch and
+  // pre-computation answers of its own cycles and goes first on no shared input port but
+  // thread 0, which always goes first, so thread 0's inputs never depend on thread 1.
+  int mode = -1;
+
+  // Thread 1 disturbances: FLUSH kinds 2 to 4 per cycle, and context switches (a start at its
+  // retire point with the next of t1_asids ASIDs) per cycle
+  double t1_flush = 0.0;
+  double t1_switch = 0.0;
+  unsigned t1_asids = 1;
 };
 
 // Parses "key=value,key=value" into the knobs. Throws std::invalid_argument.
@@ -111,6 +123,11 @@ class CoreModel : public Stimulus {
   // Measurement lines; every line of a missed target contains "FAIL"
   std::vector<std::string> report() const;
   bool targets_met() const;
+
+  // Harness cycle of the first STATUS read that showed partitioned mode, and of the retire that
+  // finished thread 0's program, -1 until seen
+  int64_t stream_origin() const override { return stream_origin_; }
+  int64_t stream_end() const override { return stream_end_; }
 
  private:
   // One retiring instruction, or the end of an empty block (index < 0)
@@ -195,6 +212,15 @@ class CoreModel : public Stimulus {
     std::deque<ScheduledSnoop> snoops;
     std::array<uint64_t, 32> regs{};
     Stats stats;
+
+    // Own random stream in partitioned mode, and the thread's pre-computation answers
+    std::mt19937_64 rng;
+    uint64_t pcl_stall_left = 0;
+    bool mid_block = false;
+    unsigned asid_index = 0;
+    uint64_t switches = 0;
+    uint64_t flushes = 0;
+    uint64_t flushes_refused = 0;
   };
 
   struct ApbOp {
@@ -204,6 +230,7 @@ class CoreModel : public Stimulus {
     std::function<void(uint32_t)> done;
     bool access = false;
     unsigned waits = 0;
+    bool may_fail = false;  // a FLUSH command, which a walk of its thread refuses
   };
 
   struct Snapshot {
@@ -235,9 +262,16 @@ class CoreModel : public Stimulus {
   };
 
   void Restart();
-  uint32_t CtrlValue(bool shared) const;
+  uint32_t CtrlValue(uint8_t mode) const;
   uint64_t Now() const { return ticks_; }
   double Random() { return uniform_(rng_); }
+  bool Partitioned() const { return config_.mode == kModePart; }
+  uint8_t TargetMode() const;
+  // Thread's own stream in partitioned mode, the shared one otherwise
+  std::mt19937_64& Rng(int tid) { return Partitioned() ? threads_[tid & 1].rng : rng_; }
+  double Random(int tid) { return uniform_(Rng(tid)); }
+  void DrivePartitionedCache(PortsIn& in);
+  void DriveThreadOne();
   [[noreturn]] void Fail(const std::string& message) const;
 
   // Fetch side
@@ -285,6 +319,11 @@ class CoreModel : public Stimulus {
   std::deque<ApbOp> apb_;
 
   std::vector<PclResponse> pcl_pending_;
+  std::array<std::vector<PclResponse>, kThreads> pcl_thread_pending_;
+  int pcl_rsp_thread_ = -1;
+  int64_t stream_origin_ = -1;
+  int64_t stream_end_ = -1;
+  uint64_t harness_cycle_ = 0;
   uint64_t pcl_requests_ = 0;
   uint64_t pcl_no_translation_ = 0;
   uint64_t pcl_device_ = 0;

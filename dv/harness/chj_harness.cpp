@@ -87,21 +87,36 @@ std::string FormatInputs(uint64_t cycle, const PortsIn& in) {
 // Invariants seen from the ports alone: FSN order, replay contents, request stability
 class PortChecker {
  public:
-  // Returns an empty string, or a description of the broken rule
-  std::string Check(const PortsIn& in, const PortsOut& out) {
+  // Returns an empty string, or a description of the broken rule. The mode of the cycle is not
+  // a port, so it is taken from the reference model; it decides which cycles belong to a thread.
+  std::string Check(const PortsIn& in, const PortsOut& out, uint8_t mode) {
     if (!in.rst_n) {
       *this = PortChecker();
       return {};
     }
-    std::string error = CheckStable(out);
+    const bool part = mode == chj::kModePart;
+    if (part != part_) {
+      // A mode change drains the output stages, so nothing is held across it
+      presented_ = false;
+      for (Held& held : held_) held = Held();
+      part_ = part;
+    }
+    const int owner = static_cast<int>(since_reset_ & 1);
+    std::string error = part ? CheckPartitioned(out, owner) : CheckStable(out);
+    if (part && error.empty()) {
+      Held& held = held_[owner];
+      held = Held();
+      held.valid = out.fetch.valid && !in.fetch_ready;
+      held.req = out.fetch;
+    }
     if (error.empty()) ObserveApb(in, out);
     if (error.empty()) error = CheckTransfer(in, out);
     if (error.empty()) error = ApplyRetire(in);
     bool squashed = false;
     for (int tid = 0; tid < chj::kThreads && error.empty(); ++tid) {
-      error = ApplyRedirects(tid, in, out, squashed);
+      error = ApplyRedirects(tid, in, out, squashed, owner);
     }
-    presented_ = out.fetch.valid && !in.fetch_ready;
+    presented_ = !part && out.fetch.valid && !in.fetch_ready;
     presented_fetch_ = out.fetch;
     presented_squashed_ = squashed;
     ++since_reset_;
@@ -140,6 +155,39 @@ class PortChecker {
   };
 
   enum class Flight { kYes, kNo, kUnknown };
+
+  // Partitioned mode: a thread's request held in its own output stage between its own cycles
+  struct Held {
+    bool valid = false;
+    bool squashed = false;       // by a redirect in the thread's own cycle
+    bool squashed_late = false;  // by a redirect in the other thread's cycle
+    FetchOut req;
+  };
+
+  std::string CheckPartitioned(const PortsOut& out, int owner) {
+    const FetchOut& o = out.fetch;
+    if (o.valid && (o.tid & 1) != owner) {
+      return "fetch request {" + FormatFetch(o) + "} shown in a cycle of thread " + std::to_string(owner) +
+             " in partitioned mode";
+    }
+    const Held& held = held_[owner];
+    if (!held.valid) return {};
+    const FetchOut& p = held.req;
+    if (held.squashed_late) {
+      if (o.valid) {
+        return "fetch request {" + FormatFetch(p) + "} was squashed in the other thread's cycle, but {" +
+               FormatFetch(o) + "} follows it in the thread's next own cycle";
+      }
+      return {};
+    }
+    if (held.squashed) return {};
+    if (!o.valid || o.fsn != p.fsn || o.pc != p.pc || o.len != p.len || o.taken != p.taken ||
+        o.end_slot != p.end_slot || o.end_type != p.end_type || o.next_pc != p.next_pc) {
+      return "fetch request {" + FormatFetch(p) + "} changed before its transfer to {" +
+             (o.valid ? FormatFetch(o) : std::string("not valid")) + "} in the thread's next own cycle";
+    }
+    return {};
+  }
 
   Flight InFlight(int tid, uint16_t fsn) const {
     const ThreadCheck& t = threads_[tid];
@@ -281,7 +329,7 @@ class PortChecker {
     return {};
   }
 
-  std::string ApplyRedirects(int tid, const PortsIn& in, const PortsOut& out, bool& squashed) {
+  std::string ApplyRedirects(int tid, const PortsIn& in, const PortsOut& out, bool& squashed, int owner) {
     ThreadCheck& t = threads_[tid];
     struct Candidate {
       bool valid = false;
@@ -332,8 +380,23 @@ class PortChecker {
     }
     if (win == nullptr) return {};
     const RedirectIn& r = win->r;
-    const bool presented_here = out.fetch.valid && !in.fetch_ready && (out.fetch.tid & 1) == tid;
-    const uint16_t presented_d = Dist(t.head, out.fetch.fsn);
+    bool presented_here = out.fetch.valid && !in.fetch_ready && (out.fetch.tid & 1) == tid;
+    uint16_t presented_d = Dist(t.head, out.fetch.fsn);
+    Held& held = held_[tid];
+    if (part_) {
+      presented_here = held.valid && !held.squashed && !held.squashed_late;
+      presented_d = Dist(t.head, held.req.fsn);
+    }
+    // Mark the held request of the thread squashed, and by which cycle
+    auto squash = [&]() {
+      squashed = true;
+      if (!part_) return;
+      if (tid == owner) {
+        held.squashed = true;
+      } else {
+        held.squashed_late = true;
+      }
+    };
 
     if (r.kind == chj::kRedirStart) {
       t.blocks.clear();
@@ -342,16 +405,18 @@ class PortChecker {
       t.replay_pending = false;
       t.expect_pc_valid = mode_certain_ || tid == 0;
       t.expect_pc = r.pc;
-      if (presented_here) squashed = true;
+      if (presented_here) squash();
       return {};
     }
     const uint16_t d = Dist(t.head, r.fsn);
     if (r.kind == chj::kRedirMispredict) {
       Seen& b = t.blocks[d];
-      const bool presented_f = out.fetch.valid && (out.fetch.tid & 1) == tid && out.fetch.fsn == r.fsn;
+      bool presented_f = out.fetch.valid && (out.fetch.tid & 1) == tid && out.fetch.fsn == r.fsn;
+      if (part_ && !presented_f && held.valid && held.req.fsn == r.fsn) presented_f = true;
+      const FetchOut& shown = (part_ && !(out.fetch.valid && (out.fetch.tid & 1) == tid)) ? held.req : out.fetch;
       if (Dist(t.head, t.next) <= d || presented_f) {
         b.stale_ok = true;
-        b.stale = presented_f ? out.fetch : b.req;
+        b.stale = presented_f ? shown : b.req;
         if (!presented_f && t.replay_pending && t.replay_fsn == r.fsn) {
           b.stale.pc = (b.stale.pc & ~15ULL) | t.replay_slot;
           b.stale.len = static_cast<uint8_t>(b.stale.end_slot - t.replay_slot + b.end_len);
@@ -368,7 +433,7 @@ class PortChecker {
       if (t.replay_pending && Dist(t.head, t.replay_fsn) > d) t.replay_pending = false;
       t.expect_pc_valid = true;
       t.expect_pc = r.pc;
-      if (presented_here && presented_d > d) squashed = true;
+      if (presented_here && presented_d > d) squash();
       return {};
     }
     for (size_t i = d; i < t.blocks.size(); ++i) t.blocks[i].stale_ok = false;
@@ -380,11 +445,13 @@ class PortChecker {
     t.replay_pending = true;
     t.replay_fsn = r.fsn;
     t.replay_slot = r.slot;
-    if (presented_here && presented_d >= d) squashed = true;
+    if (presented_here && presented_d >= d) squash();
     return {};
   }
 
   ThreadCheck threads_[chj::kThreads];
+  Held held_[chj::kThreads];
+  bool part_ = false;
   uint64_t since_reset_ = 0;
   bool presented_ = false;
   bool presented_squashed_ = false;
@@ -395,6 +462,51 @@ class PortChecker {
   uint64_t resends_ = 0;
   uint64_t new_blocks_ = 0;
   uint64_t retired_ = 0;
+};
+
+// Thread 0's fetch and pre-computation transfers with their cycles
+class StreamRecorder {
+ public:
+  void Observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) {
+    if (out.fetch.valid && in.fetch_ready && out.fetch.tid == 0) {
+      const FetchOut& f = out.fetch;
+      std::ostringstream s;
+      s << "F " << Hex(f.fsn) << " " << Hex(f.pc) << " " << int(f.len) << " " << int(f.taken) << " "
+        << int(f.end_slot) << " " << int(f.end_type) << " " << Hex(f.next_pc);
+      lines_.push_back({cycle, s.str()});
+    }
+    if (out.pcl_req.valid && in.pcl_req_ready && out.pcl_req.tid == 0) {
+      const chj::PclReqOut& p = out.pcl_req;
+      std::ostringstream s;
+      s << "P " << int(p.tag) << " " << int(p.priv) << " " << Hex(p.asid) << " " << Hex(p.addr);
+      lines_.push_back({cycle, s.str()});
+    }
+  }
+
+  // Lines from origin to end, cycles counted from origin. Returns an error text or nothing.
+  std::string Write(const std::string& path, int64_t origin, int64_t end) const {
+    if (origin < 0) return "stream: the run never showed partitioned mode, so the stream has no start";
+    if (end < origin) return "stream: thread 0 never finished its work, so the stream has no end";
+    FILE* file = std::fopen(path.c_str(), "w");
+    if (file == nullptr) return "stream: cannot write " + path;
+    uint64_t fetches = 0;
+    uint64_t loads = 0;
+    std::fprintf(file, "# thread 0 stream, cycles from the first cycle seen in partitioned mode\n");
+    for (const auto& [cycle, text] : lines_) {
+      if (static_cast<int64_t>(cycle) < origin || static_cast<int64_t>(cycle) > end) continue;
+      std::fprintf(file, "%" PRIu64 " %s\n", cycle - static_cast<uint64_t>(origin), text.c_str());
+      ++(text[0] == 'F' ? fetches : loads);
+    }
+    std::fprintf(file, "%" PRId64 " E\n", end - origin);
+    std::fclose(file);
+    std::printf("harness: stream of thread 0, %" PRIu64 " fetch and %" PRIu64
+                " pre-computation requests from cycle %" PRId64 " to %" PRId64 ", in %s\n",
+                fetches, loads, origin, end, path.c_str());
+    return {};
+  }
+
+ private:
+  std::vector<std::pair<uint64_t, std::string>> lines_;
 };
 
 // Compare every output with the model, fetch payload only while valid
@@ -440,13 +552,14 @@ struct Options {
   uint64_t cycles = 0;
   std::string trace;
   bool model_only = false;
+  std::string stream;
   std::vector<std::string> plusargs;
 };
 
 void Usage() {
   std::fprintf(stderr,
-               "usage: chj_harness --test NAME --seed N --cycles N [--trace FILE] [--model-only] "
-               "[+verilator+...]\ntests:");
+               "usage: chj_harness --test NAME --seed N --cycles N [--trace FILE] [--stream FILE] "
+               "[--model-only] [+verilator+...]\ntests:");
   for (const std::string& name : chj::TestNames()) std::fprintf(stderr, " %s", name.c_str());
   for (const std::string& name : chj::DirectedTestNames()) std::fprintf(stderr, " %s", name.c_str());
   std::fprintf(stderr, "\n");
@@ -471,6 +584,8 @@ bool ParseOptions(int argc, char** argv, Options& options) {
       options.cycles = std::strtoull(text.c_str(), nullptr, 0);
     } else if (arg == "--trace") {
       if (!value(options.trace)) return false;
+    } else if (arg == "--stream") {
+      if (!value(options.stream)) return false;
     } else if (chj::is_core_option(arg)) {
       if (!value(text)) return false;
     } else if (arg == "--model-only") {
@@ -546,6 +661,7 @@ int RunHarness(int argc, char** argv) {
               options.model_only ? "model only" : "design against model", options.cycles);
 
   PortChecker checker;
+  StreamRecorder stream;
   struct Past {
     uint64_t cycle;
     PortsIn in;
@@ -571,6 +687,7 @@ int RunHarness(int argc, char** argv) {
     history.push_back({cycle, in, PortsOut(), false});
     if (history.size() > kHistory) history.pop_front();
     const uint64_t model_cycle = model.cycle();
+    const uint8_t mode = model.mode();
     const PortsOut expected = model.step(in);
     PortsOut seen = expected;
 #ifndef CHJ_MODEL_ONLY
@@ -587,7 +704,7 @@ int RunHarness(int argc, char** argv) {
       if (!error.empty()) error = "mismatch: " + error;
     }
     if (error.empty()) {
-      error = checker.Check(in, seen);
+      error = checker.Check(in, seen, mode);
       if (!error.empty()) error = "invariant: " + error;
     }
     if (!error.empty()) {
@@ -599,6 +716,7 @@ int RunHarness(int argc, char** argv) {
     history.back().seen = seen;
     history.back().seen_valid = true;
     if (seen.fetch.valid && in.fetch_ready) ++transfers;
+    if (!options.stream.empty() && in.rst_n) stream.Observe(cycle, in, seen);
     stimulus.observe(cycle, in, seen);
 #ifndef CHJ_MODEL_ONLY
     if (dut) dut->Tick();
@@ -613,6 +731,11 @@ int RunHarness(int argc, char** argv) {
 #ifndef CHJ_MODEL_ONLY
   if (dut) dut->Finish();
 #endif
+
+  // Write thread 0's stream; a run that cannot say where it starts or ends fails
+  if (failure.empty() && !options.stream.empty()) {
+    failure = stream.Write(options.stream, stimulus.stream_origin(), stimulus.stream_end());
+  }
 
   if (!failure.empty()) {
     std::printf("harness: %s\n", failure.c_str());

@@ -23,6 +23,11 @@ class Stimulus {
 
   // One-line summary printed at the end of a run.
   virtual std::string summary() const { return {}; }
+
+  // Cycles between which the harness records thread 0's stream (--stream), -1 where the source
+  // gives none: from the first cycle known to be in partitioned mode to the end of thread 0's work
+  virtual int64_t stream_origin() const { return -1; }
+  virtual int64_t stream_end() const { return -1; }
 };
 
 }  // namespace chj
