@@ -13,7 +13,7 @@ MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
 SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
 
 .PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
-  test-hist test-ras test-corr test-top test-programs perf synth clean
+  test-hist test-ras test-corr test-top test-programs perf isolation isolation-model synth clean
 
 all: lint test elab
 
@@ -77,6 +77,13 @@ perf: $(HARNESS_BIN)
 	@status=0; PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
 	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; \
 	  $(ROOT)/dv/scripts/run_pce_perf.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; exit $$status
+
+# Partitioned-mode isolation: thread 0's stream with thread 1 idle against runs with thread 1 active
+isolation: $(HARNESS_BIN)
+	@$(ROOT)/dv/scripts/run_isolation.sh $(BUILD) $(HARNESS_BIN)
+
+isolation-model: $(HARNESS_MODEL_BIN)
+	@HARNESS_ARGS=--model-only $(ROOT)/dv/scripts/run_isolation.sh $(BUILD)/model-only $(HARNESS_MODEL_BIN)
 
 # Synthesis and setup timing of the whole design in the OpenROAD flow (outside CI)
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs

@@ -443,14 +443,18 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
     plan_.pd_index = index;
     in.pd_redirect = threads_[tid].pending[index].redirect;
   }
-  tid = PickPending(true, index);
-  if (tid >= 0) {
-    plan_.ex_valid = true;
-    plan_.ex_thread = tid;
-    plan_.ex_index = index;
-    in.ex_redirect = threads_[tid].pending[index].redirect;
-  } else {
-    ChooseReplay(in);
+  // In partitioned mode thread 0 takes the execute port first, for a redirect or a replay, so
+  // its own draws never depend on thread 1
+  for (int t = Partitioned() ? 0 : -1; t < (Partitioned() ? thread_count_ : 0) && !plan_.ex_valid; ++t) {
+    tid = PickPending(true, index, t);
+    if (tid >= 0) {
+      plan_.ex_valid = true;
+      plan_.ex_thread = tid;
+      plan_.ex_index = index;
+      in.ex_redirect = threads_[tid].pending[index].redirect;
+    } else {
+      ChooseReplay(in, t);
+    }
   }
 
   PlanRetire(in);
@@ -625,10 +629,11 @@ void CoreModel::DriveThreadOne() {
   }
 }
 
-int CoreModel::PickPending(bool execute, size_t& index) const {
+int CoreModel::PickPending(bool execute, size_t& index, int only) const {
   int best = -1;
   uint64_t best_due = 0;
   for (int t = 0; t < thread_count_; ++t) {
+    if (only >= 0 && t != only) continue;
     const Thread& thread = threads_[t];
     // Thread 0 goes first in partitioned mode, so its redirects never wait for thread 1
     if (Partitioned() && best >= 0) break;
@@ -645,12 +650,12 @@ int CoreModel::PickPending(bool execute, size_t& index) const {
   return best;
 }
 
-void CoreModel::ChooseReplay(PortsIn& in) {
+void CoreModel::ChooseReplay(PortsIn& in, int only) {
   if (config_.replay_probability <= 0) return;
   int tid = -1;
-  if (Partitioned()) {
-    // Each thread draws from its own stream, thread 0 first
-    for (int t = 0; t < thread_count_ && tid < 0; ++t) {
+  if (only >= 0) {
+    // The thread draws from its own stream
+    for (int t = only; t == only && tid < 0; ++t) {
       const Thread& thread = threads_[t];
       if (plan_.pd_valid && plan_.pd_thread == t) continue;
       if (!thread.started || thread.wrong_path || !thread.pending.empty() || thread.queue.empty()) continue;

@@ -281,8 +281,8 @@ class CoreModel : public Stimulus {
 
   // Redirects
   void ApplyRedirect(int tid, const RedirectIn& redirect, bool execute, bool correct_path);
-  int PickPending(bool execute, size_t& index) const;
-  void ChooseReplay(PortsIn& in);
+  int PickPending(bool execute, size_t& index, int only = -1) const;
+  void ChooseReplay(PortsIn& in, int only = -1);
   RetireIn MakeRecord(const Thread& thread, int tid, const Item& item) const;
 
   // Retire and snoop
