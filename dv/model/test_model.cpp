@@ -2036,6 +2036,34 @@ void TestReuseRestart() {
         "first block after the restarted walk");
 }
 
+// FLUSH kind 3 removes only the entries of its privilege level
+void TestFlushPrivilege() {
+  std::printf("flush kind 3 by privilege\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+
+  // Supervisor entries only: the user-mode loop entries stay
+  bool error = true;
+  const uint64_t a = WriteAt(bench, kAddrFlush, 0x13, &error);
+  CHECK(!error, "kind 3 of privilege 1 accepted");
+  bench.RunTo(a + 4099);
+  CHECK(!bench.model_.thread_walk(0), "first walk done in a + 4098");
+  CHECK(bench.model_.l0_entry(0).valid && bench.model_.btb_entry(0x200, 0).valid,
+        "user entries kept by a supervisor flush");
+
+  // User entries: both go, the L0 one at the end of w and the BTB one in step 0x200
+  const uint64_t b = WriteAt(bench, kAddrFlush, 0x03, &error);
+  CHECK(!error, "kind 3 of privilege 0 accepted");
+  bench.RunTo(b + 3);
+  CHECK(bench.model_.l0_entry(0).valid, "L0 entry until the end of w");
+  bench.RunTo(b + 4);
+  CHECK(!bench.model_.l0_entry(0).valid, "L0 entry removed");
+  bench.RunTo(b + 3 + 1025);
+  CHECK(bench.model_.btb_entry(0x200, 0).valid, "BTB entry until step 0x200 writes");
+  bench.Step();
+  CHECK(!bench.model_.btb_entry(0x200, 0).valid, "BTB entry removed");
+}
+
 int main() {
   TestResetAndStream();
   TestMispredictAndReplay();
@@ -2066,6 +2094,7 @@ int main() {
   TestSharedWalks();
   TestPartitionedIsolation();
   TestReuseRestart();
+  TestFlushPrivilege();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
