@@ -22,6 +22,12 @@ constexpr uint16_t kAddrCountersT1 = 0x180;
 // CTRL with mode_req = shared and every other field at its reset value
 constexpr uint32_t kCtrlShared = 0x1u | (1u << 2) | (1u << 3) | (2u << 4) | (4u << 8);
 
+// Names of the pre-computation counters read at the end
+constexpr std::pair<int, const char*> kPceCounters[] = {
+    {13, "chain_launched"}, {14, "chain_completed"}, {15, "chain_aborted"}, {16, "chain_no_trans"},
+    {17, "pce_usable"},     {18, "pce_used"},        {19, "pce_correct"},   {20, "snoops_dropped"},
+    {26, "pcl_rsp_dropped"}, {28, "pce_wait"}};
+
 // Counter indices
 constexpr int kCntBlocks = 0;
 constexpr int kCntRedirPredecode = 3;
@@ -171,6 +177,52 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       config.pcl_ready_probability = need(0.01, 1);
     } else if (key == "pcl_no_trans") {
       config.pcl_no_translation_probability = need(0, 1);
+    } else if (key == "pcl_jitter") {
+      config.pcl_jitter = static_cast<unsigned>(need(0, 1000));
+    } else if (key == "pcl_stall") {
+      config.pcl_stall_probability = need(0, 1);
+    } else if (key == "pcl_stall_cycles") {
+      config.pcl_stall_cycles = static_cast<unsigned>(need(1, 100000));
+    } else if (key == "pcl_junk") {
+      config.pcl_junk_probability = need(0, 1);
+    } else if (key == "device") {
+      // BASE:SIZE in hexadecimal or decimal
+      const size_t colon = value.find(':');
+      if (colon == std::string::npos) throw std::invalid_argument("device wants BASE:SIZE");
+      config.device_base = std::stoull(value.substr(0, colon), nullptr, 0);
+      config.device_size = std::stoull(value.substr(colon + 1), nullptr, 0);
+    } else if (key == "fifo") {
+      config.fifo_address = std::stoull(value, nullptr, 0);
+    } else if (key == "pce_en") {
+      config.pce_en = static_cast<int>(need(0, 1));
+    } else if (key == "lookahead_en") {
+      config.lookahead_en = static_cast<int>(need(0, 1));
+    } else if (key == "conf_threshold") {
+      config.conf_threshold = static_cast<int>(need(0, 3));
+    } else if (key == "wait_limit") {
+      config.wait_limit = static_cast<int>(need(0, 15));
+    } else if (key == "snoop_every_load") {
+      config.snoop_every_load = need(0, 1) != 0;
+    } else if (key == "snoop_at") {
+      if (value != "execute" && value != "retire") throw std::invalid_argument("snoop_at wants execute or retire");
+      config.snoop_at_execute = value == "execute";
+    } else if (key == "snoop_delay") {
+      config.snoop_delay_max = static_cast<unsigned>(need(config.snoop_delay_min, 1000));
+    } else if (key == "min_correct_share") {
+      config.correct_share_minimum = need(0, 1);
+    } else if (key == "min_device") {
+      config.device_minimum = static_cast<uint64_t>(need(0, 1e12));
+    } else if (key.rfind("min_", 0) == 0) {
+      static const std::pair<const char*, int> kNames[] = {
+          {"chain_launched", 13}, {"chain_completed", 14}, {"chain_aborted", 15}, {"chain_no_trans", 16},
+          {"pce_usable", 17},     {"pce_used", 18},        {"pce_correct", 19},   {"snoops_dropped", 20},
+          {"pcl_rsp_dropped", 26}, {"pce_wait", 28}};
+      int index = -1;
+      for (const auto& [name, i] : kNames) {
+        if (key.substr(4) == name) index = i;
+      }
+      if (index < 0) throw std::invalid_argument("unknown core option: " + key);
+      config.counter_minimum.emplace_back(index, static_cast<uint64_t>(need(0, 1e12)));
     } else if (key == "snapshot") {
       config.snapshot_interval = static_cast<unsigned>(need(32, 1e6));
     } else if (key == "margin") {
@@ -250,6 +302,10 @@ void CoreModel::Restart() {
   next_poll_ = 0;
   apb_.clear();
   pcl_pending_.clear();
+  unsent_loads_.clear();
+  pcl_stall_left_ = 0;
+  ctrl_written_ = false;
+  fifo_.clear();
   snapshots_.clear();
   next_snapshot_ = 0;
   final_queued_ = false;
@@ -267,6 +323,17 @@ bool CoreModel::AllFinished() const {
     if (!threads_[t].finished) return false;
   }
   return true;
+}
+
+// CTRL with the requested pre-computation fields
+uint32_t CoreModel::CtrlValue(bool shared) const {
+  uint32_t value = kCtrlShared & ~0x3u;
+  if (shared) value |= kModeShared;
+  if (config_.pce_en >= 0) value = (value & ~(1u << 2)) | (uint32_t(config_.pce_en) << 2);
+  if (config_.lookahead_en >= 0) value = (value & ~(1u << 3)) | (uint32_t(config_.lookahead_en) << 3);
+  if (config_.conf_threshold >= 0) value = (value & ~(3u << 4)) | (uint32_t(config_.conf_threshold) << 4);
+  if (config_.wait_limit >= 0) value = (value & ~(0xFu << 8)) | (uint32_t(config_.wait_limit) << 8);
+  return value;
 }
 
 // Drive
@@ -287,8 +354,14 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   in.snoop = {};
 
   // Switch to shared mode before a two-thread start
+  if (thread_count_ == 1 && !ctrl_written_ && now >= config_.mode_cycle &&
+      (config_.pce_en >= 0 || config_.lookahead_en >= 0 || config_.conf_threshold >= 0 ||
+       config_.wait_limit >= 0)) {
+    QueueWrite(kAddrCtrl, CtrlValue(false));
+    ctrl_written_ = true;
+  }
   if (thread_count_ == kThreads && !mode_written_ && now >= config_.mode_cycle) {
-    QueueWrite(kAddrCtrl, kCtrlShared);
+    QueueWrite(kAddrCtrl, CtrlValue(true));
     mode_written_ = true;
     next_poll_ = now;
   }
@@ -398,6 +471,14 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
 
   // Answer pre-computation loads
   in.pcl_req_ready = Random() < config_.pcl_ready_probability;
+  if (pcl_stall_left_ > 0) {
+    --pcl_stall_left_;
+    in.pcl_req_ready = false;
+  } else if (config_.pcl_stall_probability > 0 && Random() < config_.pcl_stall_probability) {
+    pcl_stall_left_ = config_.pcl_stall_cycles;
+    in.pcl_req_ready = false;
+  }
+  if (!in.pcl_req_ready) ++pcl_ready_low_;
   in.pcl_rsp_valid = false;
   in.pcl_rsp_tag = 0;
   in.pcl_rsp_status = 0;
@@ -408,6 +489,18 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
     in.pcl_rsp_tag = pcl_pending_.front().tag;
     in.pcl_rsp_status = pcl_pending_.front().status;
     in.pcl_rsp_data = pcl_pending_.front().data;
+  } else if (config_.pcl_junk_probability > 0 && Random() < config_.pcl_junk_probability) {
+    // A response whose tag is not outstanding, tags 8 to 15 included
+    uint8_t tag = static_cast<uint8_t>(rng_() & 15);
+    bool outstanding = false;
+    for (const PclResponse& response : pcl_pending_) outstanding = outstanding || response.tag == tag;
+    if (!outstanding) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = tag;
+      in.pcl_rsp_status = static_cast<uint8_t>(rng_() & 1);
+      in.pcl_rsp_data = rng_();
+      ++pcl_junk_;
+    }
   }
 }
 
@@ -503,6 +596,25 @@ void CoreModel::PlanRetire(PortsIn& in) {
   const uint64_t now = Now();
   int lanes = 0;
   int snoop_lanes = 0;
+
+  // Loads that execute in this cycle, the earliest due first
+  if (config_.snoop_at_execute) {
+    for (int round = 0; round < kSnoopLanes; ++round) {
+      int best = -1;
+      for (int t = 0; t < thread_count_; ++t) {
+        const Thread& thread = threads_[t];
+        if (!thread.active || thread.snoops.empty() || thread.snoops.front().due > now) continue;
+        if (best < 0 || thread.snoops.front().due < threads_[best].snoops.front().due) best = t;
+      }
+      if (best < 0) break;
+      Thread& thread = threads_[best];
+      in.snoop[snoop_lanes++] = thread.snoops.front().snoop;
+      unsent_loads_.erase(thread.snoops.front().id);
+      if (thread.snoops.front().id == 0) ++thread.stats.wrong_path_snoops;
+      thread.snoops.pop_front();
+      ++plan_.snoops[best];
+    }
+  }
   retire_priority_ ^= 1;
   for (int n = 0; n < kThreads; ++n) {
     const int tid = (retire_priority_ + n) % kThreads;
@@ -514,13 +626,18 @@ void CoreModel::PlanRetire(PortsIn& in) {
     for (size_t i = 0; i < limit; ++i) {
       const Item& item = thread.queue[i];
       if (item.ready > now || item.wait_redirect) break;
+      // A load retires only after it was snooped
+      if (item.load_id != 0 && unsent_loads_.count(item.load_id) != 0) break;
+      const bool load = !config_.snoop_at_execute && item.index >= 0 &&
+                        IsLoad(thread.program->retired[static_cast<size_t>(item.index)]);
+      if (load && snoop_lanes >= kSnoopLanes && config_.snoop_every_load) break;
       if (item.record) {
         if (lanes >= kRetireLanes) break;
         in.retire[lanes++] = MakeRecord(thread, tid, item);
       }
       if (item.index >= 0) {
         const trace::Retired& instruction = thread.program->retired[static_cast<size_t>(item.index)];
-        if (IsLoad(instruction)) {
+        if (!config_.snoop_at_execute && IsLoad(instruction)) {
           if (snoop_lanes < kSnoopLanes) {
             SnoopIn& snoop = in.snoop[snoop_lanes++];
             snoop.valid = true;
@@ -643,11 +760,20 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
   if (out.pcl_req.valid && in.pcl_req_ready) {
     PclResponse response;
     response.due = Now() + config_.pcl_latency;
+    if (config_.pcl_jitter > 0) response.due += rng_() % (config_.pcl_jitter + 1);
     response.tag = out.pcl_req.tag;
     const uint64_t address = out.pcl_req.addr << 3;
     const int tid = out.pcl_req.tid & 1;
     ++pcl_requests_;
-    bool translated = tid < thread_count_ && threads_[tid].memory.mapped(address) &&
+    for (const PclResponse& pending : pcl_pending_) {
+      if (pending.tag == response.tag) Fail("pre-computation tag " + std::to_string(response.tag) + " sent while outstanding");
+    }
+    if (response.tag >= 8) Fail("pre-computation request with tag " + std::to_string(response.tag));
+    // Device addresses are refused without any access; every other address outside the image too
+    const bool device = config_.device_size > 0 && address + 8 > config_.device_base &&
+                        address < config_.device_base + config_.device_size;
+    if (device) ++pcl_device_;
+    bool translated = !device && tid < thread_count_ && threads_[tid].memory.mapped(address) &&
                       Random() >= config_.pcl_no_translation_probability;
     if (translated) {
       try {
@@ -660,6 +786,12 @@ void CoreModel::observe(uint64_t, const PortsIn& in, const PortsOut& out) {
       response.status = 1;
       response.data = 0;
       ++pcl_no_translation_;
+    }
+    for (const PclResponse& pending : pcl_pending_) {
+      if (pending.due > response.due) {
+        ++pcl_out_of_order_;
+        break;
+      }
     }
     pcl_pending_.push_back(response);
     std::stable_sort(pcl_pending_.begin(), pcl_pending_.end(),
@@ -794,7 +926,13 @@ void CoreModel::AcceptCorrectPath(Thread& thread, int tid, const FetchOut& reque
         divergence.redirect.priv = static_cast<uint8_t>(retired[index + 1].privilege);
       }
       const bool block_end = last || breaks || !has_next;
-      add_item(static_cast<int64_t>(index), Slot(pc), type != kBrNone || block_end, block_end);
+      Item* added = add_item(static_cast<int64_t>(index), Slot(pc), type != kBrNone || block_end, block_end);
+      if (config_.snoop_at_execute && IsLoad(instruction)) {
+        added->load_id = next_load_id_++;
+        ScheduleSnoop(thread, tid, request.fsn, pc, instruction.memory.address,
+                      static_cast<uint16_t>(instruction.decoded.immediate & 0xFFF), instruction.memory.size,
+                      instruction.memory.value, added->load_id);
+      }
       ++index;
       if (block_end) break;
     }
@@ -827,6 +965,34 @@ void CoreModel::AcceptWrongPath(Thread& thread, int tid, const FetchOut& request
   ++thread.stats.wrong_blocks;
   const uint64_t start = request.pc;
   const uint64_t end = WindowBase(start) + request.end_slot;
+
+  // Wrong-path loads execute with the registers of the last retired instruction
+  for (uint64_t pc = start; config_.snoop_at_execute && pc <= end;) {
+    const uint64_t address = pc << 1;
+    if (!thread.memory.mapped(address)) break;
+    uint32_t bits = thread.memory.fetch_halfword(address);
+    const unsigned length = trace::instruction_length(bits);
+    if (length == 4) {
+      if (!thread.memory.mapped(address + 2)) break;
+      bits = thread.memory.fetch_instruction(address);
+    }
+    const trace::Decoded decoded = trace::decode(bits, address);
+    if (decoded.is_load && !decoded.is_float && decoded.memory_bytes > 0) {
+      const uint64_t target = thread.regs[decoded.rs1] + static_cast<uint64_t>(static_cast<int64_t>(decoded.immediate));
+      const bool device = config_.device_size > 0 && target + 8 > config_.device_base &&
+                          target < config_.device_base + config_.device_size;
+      if (!device && (target % decoded.memory_bytes) == 0 && thread.memory.mapped(target)) {
+        uint64_t value = thread.memory.read(target, decoded.memory_bytes);
+        const unsigned bits_read = 8 * decoded.memory_bytes;
+        if (bits_read < 64 && !decoded.is_unsigned && ((value >> (bits_read - 1)) & 1) != 0) {
+          value |= ~((uint64_t{1} << bits_read) - 1);
+        }
+        ScheduleSnoop(thread, tid, request.fsn, pc, target, static_cast<uint16_t>(decoded.immediate & 0xFFF),
+                      decoded.memory_bytes, value, 0);
+      }
+    }
+    pc += length / 2;
+  }
 
   // Fetch the requested halfwords from the image
   for (uint64_t halfword = start; halfword < start + request.len; ++halfword) {
@@ -897,6 +1063,7 @@ void CoreModel::AcceptWrongPath(Thread& thread, int tid, const FetchOut& request
 
 void CoreModel::ApplyRedirect(int tid, const RedirectIn& redirect, bool execute, bool correct_path) {
   Thread& thread = threads_[tid];
+  CancelSnoops(thread, redirect);
 
   if (redirect.kind == kRedirStart) {
     thread.started = true;
@@ -971,9 +1138,25 @@ void CoreModel::CommitRetire(int tid, size_t count) {
       ++thread.retired_index;
       ++thread.stats.retired;
       const trace::Retired& instruction = retired[index];
+      if (instruction.rd.valid && !instruction.rd.is_float && instruction.rd.index != 0) {
+        thread.regs[instruction.rd.index & 31] = instruction.rd.value;
+      }
       if (instruction.memory.valid && instruction.memory.is_store) {
         thread.memory.write(instruction.memory.address, instruction.memory.size, instruction.memory.value);
         ++thread.stats.stores;
+        if (config_.fifo_address != 0 && instruction.memory.address == config_.fifo_address) {
+          fifo_.push_back(instruction.memory.value);
+          ++fifo_pushes_;
+        }
+      }
+      if (config_.fifo_address != 0 && IsLoad(instruction) && instruction.memory.address == config_.fifo_address) {
+        // The program must read back every entry in order
+        if (fifo_.empty()) Fail("device FIFO read while empty at " + Hex(instruction.pc));
+        if (fifo_.front() != instruction.memory.value) {
+          Fail("device FIFO entry lost: read " + Hex(instruction.memory.value) + ", oldest entry " + Hex(fifo_.front()));
+        }
+        fifo_.pop_front();
+        ++fifo_pops_;
       }
       const uint8_t type = BranchType(instruction.decoded.control);
       const bool indirect = type == kBrJalr || type == kBrIcall;
@@ -1075,8 +1258,43 @@ void CoreModel::QueueFinalCheck() {
       }
     });
   }
+  for (int t = 0; t < thread_count_; ++t) {
+    for (const auto& [index, name] : kPceCounters) {
+      QueueRead(CounterAddress(t, index), [this, t, index = index](uint32_t value) { pce_counters_[t][index] = value; });
+    }
+  }
   QueueRead(kAddrErr, [this](uint32_t value) {
     if ((value & 0x7u) != 0) check_failures_.push_back("ERR reads " + Hex(value) + " after the run");
+    for (const auto& [index, minimum] : config_.counter_minimum) {
+      uint64_t sum = 0;
+      for (int t = 0; t < thread_count_; ++t) sum += pce_counters_[t][index];
+      const char* name = "?";
+      for (const auto& [i, n] : kPceCounters) {
+        if (i == index) name = n;
+      }
+      if (sum < minimum) {
+        check_failures_.push_back("counter " + std::string(name) + " reads " + std::to_string(sum) + ", below " +
+                                  std::to_string(minimum));
+      }
+    }
+    uint64_t used = 0;
+    uint64_t correct = 0;
+    for (int t = 0; t < thread_count_; ++t) {
+      used += pce_counters_[t][18];
+      correct += pce_counters_[t][19];
+    }
+    if (config_.correct_share_minimum > 0 &&
+        (used == 0 || static_cast<double>(correct) < config_.correct_share_minimum * static_cast<double>(used))) {
+      check_failures_.push_back("pce_correct " + std::to_string(correct) + " of pce_used " + std::to_string(used) +
+                                ", below the share " + Fixed(config_.correct_share_minimum, 2));
+    }
+    if (pcl_device_ < config_.device_minimum) {
+      check_failures_.push_back("pre-computation requests to the device region " + std::to_string(pcl_device_) +
+                                ", below " + std::to_string(config_.device_minimum));
+    }
+    if (config_.fifo_address != 0 && !fifo_.empty()) {
+      check_failures_.push_back("device FIFO holds " + std::to_string(fifo_.size()) + " entries at the end");
+    }
     Finish();
   });
 }
@@ -1114,12 +1332,26 @@ std::vector<std::string> CoreModel::report() const {
     line << "core: t" << t << " retired cond " << s.retired_cond << " ind " << s.retired_indirect << " ret "
          << s.retired_return << " mispredicted cond " << s.cond_mispredict << " ind " << s.indirect_mispredict
          << " ret " << s.return_mispredict << " snoops " << s.snoops << " (skipped " << s.snoops_skipped
-         << ") stores " << s.stores;
+         << ") wrong-path snoops " << s.wrong_path_snoops << " cancelled " << s.snoops_cancelled << " stores "
+         << s.stores;
     lines.push_back(line.str());
   }
-  if (pcl_requests_ > 0) {
+  if (pcl_requests_ > 0 || pcl_junk_ > 0) {
     lines.push_back("core: pcl requests " + std::to_string(pcl_requests_) + " no_translation " +
-                    std::to_string(pcl_no_translation_));
+                    std::to_string(pcl_no_translation_) + " device " + std::to_string(pcl_device_) +
+                    " out_of_order " + std::to_string(pcl_out_of_order_) + " junk_responses " +
+                    std::to_string(pcl_junk_) + " ready_low_cycles " + std::to_string(pcl_ready_low_));
+  }
+  if (config_.fifo_address != 0) {
+    lines.push_back("core: device FIFO pushes " + std::to_string(fifo_pushes_) + " pops " + std::to_string(fifo_pops_));
+  }
+  if (final_queued_) {
+    for (int t = 0; t < thread_count_; ++t) {
+      std::ostringstream line;
+      line << "core: t" << t << " pce";
+      for (const auto& [index, name] : kPceCounters) line << " " << name << " " << pce_counters_[t][index];
+      lines.push_back(line.str());
+    }
   }
   if (config_.perf.empty()) return lines;
 
@@ -1247,6 +1479,46 @@ std::string CoreModel::summary() const {
   }
   line << (finished_ ? ", done" : ", not done");
   return line.str();
+}
+
+// Snoop of a load, sent in a cycle between the minimum and maximum delay from now
+void CoreModel::ScheduleSnoop(Thread& thread, int tid, uint16_t fsn, uint64_t pc, uint64_t address, uint16_t imm,
+                              unsigned bytes, uint64_t value, uint64_t id) {
+  ScheduledSnoop scheduled;
+  const unsigned spread = config_.snoop_delay_max - config_.snoop_delay_min;
+  scheduled.due = Now() + config_.snoop_delay_min + (spread ? rng_() % (spread + 1) : 0);
+  if (!thread.snoops.empty()) scheduled.due = std::max(scheduled.due, thread.snoops.back().due);
+  scheduled.id = id;
+  scheduled.snoop.valid = true;
+  scheduled.snoop.tid = static_cast<uint8_t>(tid);
+  scheduled.snoop.fsn = fsn;
+  scheduled.snoop.pc = pc & kPcMask;
+  scheduled.snoop.addr = address;
+  scheduled.snoop.imm = imm;
+  scheduled.snoop.size = Log2Bytes(bytes);
+  scheduled.snoop.value = value;
+  thread.snoops.push_back(scheduled);
+  if (id != 0) unsent_loads_[id] = true;
+}
+
+// Drop the loads that a redirect squashes; they are never snooped after its cycle
+void CoreModel::CancelSnoops(Thread& thread, const RedirectIn& redirect) {
+  auto& snoops = thread.snoops;
+  const auto squashed = [&](const ScheduledSnoop& scheduled) {
+    if (redirect.kind == kRedirStart) return true;
+    const uint8_t slot = scheduled.snoop.pc & 15;
+    if (redirect.kind == kRedirReplay) {
+      return !Older(scheduled.snoop.fsn, slot, redirect.fsn, redirect.slot);
+    }
+    return Older(redirect.fsn, redirect.slot, scheduled.snoop.fsn, slot);
+  };
+  for (const ScheduledSnoop& scheduled : snoops) {
+    if (squashed(scheduled)) {
+      unsent_loads_.erase(scheduled.id);
+      ++thread.stats.snoops_cancelled;
+    }
+  }
+  snoops.erase(std::remove_if(snoops.begin(), snoops.end(), squashed), snoops.end());
 }
 
 }  // namespace chj
