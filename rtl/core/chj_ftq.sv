@@ -6,6 +6,7 @@ module chj_ftq
     input logic  clk,
     input logic  rst_n,
     input mode_e i_mode,
+    input tid_t  i_cycle_tid,
 
     // s2 write and pointers seen by prediction
     input  ftq_wr_t                    i_wr,
@@ -13,6 +14,7 @@ module chj_ftq
     output fsn_t     [NUM_THREADS-1:0] o_head_fsn,
     output ftq_cnt_t [NUM_THREADS-1:0] o_occupancy,
     output logic                       o_empty,
+    input  logic     [NUM_THREADS-1:0] i_queue_clear,
 
     // Redirects
     input  redirect_in_t                   i_pd_redirect,
@@ -36,6 +38,8 @@ module chj_ftq
     input  tid_t                         i_cache_grant_tid,
     output logic       [NUM_THREADS-1:0] o_cache_ready,
     output logic                         o_fetch_slot_free,
+    output logic       [NUM_THREADS-1:0] o_stage_free,
+    output logic                         o_fetch_stage_empty,
     output logic                         o_fetch_valid,
     input  logic                         i_fetch_ready,
     output fetch_req_t                   o_fetch_req,
@@ -52,8 +56,10 @@ module chj_ftq
   localparam int META_ROWS = FTQ_DEPTH / META_BANKS;
   localparam int META_ROW_W = FTQ_IDX_W - 2;
   localparam int REQ_W = $bits(ftq_req_t);
+  localparam int STAGES = NUM_THREADS;
 
   typedef logic [1:0] meta_bank_t;
+  typedef logic [TID_W-1:0] stage_t;
 
   // Truncated block end from a mispredict
   typedef struct packed {
@@ -127,6 +133,7 @@ module chj_ftq
   logic         [ NUM_THREADS-1:0]                   replay_pending;
   slot_t        [ NUM_THREADS-1:0]                   replay_slot;
   logic         [ NUM_THREADS-1:0]                   pres_of_thread;
+  fsn_t         [ NUM_THREADS-1:0]                   pres_fsn_of_thread;
   logic         [ NUM_THREADS-1:0]                   withdraw;
   logic         [ NUM_THREADS-1:0]                   issue_skip;
   logic         [ NUM_THREADS-1:0]                   thread_wr;
@@ -139,6 +146,8 @@ module chj_ftq
   trunc_end_t   [   FTQ_DEPTH-1:0]                   entry_trunc_r;
   logic         [   FTQ_DEPTH-1:0]                   entry_push_r;
   ctx_t         [   FTQ_DEPTH-1:0]                   entry_ctx_r;
+  logic         [   FTQ_DEPTH-1:0]                   entry_stale_r;
+  logic         [   FTQ_DEPTH-1:0]                   stale_set;
 
   // Truncations waiting one cycle for the entry flops, and the views that bypass them
   logic         [ NUM_THREADS-1:0]                   trunc_pend_r;
@@ -162,24 +171,28 @@ module chj_ftq
   ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_entry;
   redirect_in_t [ NUM_THREADS-1:0]                   trunc_src;
 
-  // Issue and output stage
+  // Issue and output stages
+  // Partitioned mode keeps one stage per thread, the other modes use stage 0 for both threads.
+  logic                                              partitioned;
+  stage_t                                            show_stage;
+  stage_t                                            choice_stage;
   logic                                              choose;
   logic                                              choose_valid;
   ftq_idx_t                                          issue_entry;
   ftq_req_t                                          req_rdata;
-  logic                                              pres_valid_r;
+  logic         [      STAGES-1:0]                   pres_valid_r;
   logic                                              pres_fresh_r;
-  tid_t                                              pres_tid_r;
-  fsn_t                                              pres_fsn_r;
-  ftq_idx_t                                          pres_entry_r;
-  logic                                              pres_replay_r;
-  slot_t                                             pres_replay_slot_r;
-  fetch_req_t                                        pres_hold_r;
+  tid_t         [      STAGES-1:0]                   pres_tid_r;
+  fsn_t         [      STAGES-1:0]                   pres_fsn_r;
+  ftq_idx_t     [      STAGES-1:0]                   pres_entry_r;
+  logic         [      STAGES-1:0]                   pres_replay_r;
+  slot_t        [      STAGES-1:0]                   pres_replay_slot_r;
+  fetch_req_t   [      STAGES-1:0]                   pres_hold_r;
   fetch_req_t                                        pres_built;
   block_pred_t                                       pres_pred;
   slot_t                                             pres_start_slot;
   logic                                              fetch_accept;
-  logic                                              withdraw_now;
+  logic         [      STAGES-1:0]                   withdraw_now;
 
   // Retire metadata read
   logic         [RETIRE_LANES-1:0]                   lane_accept;
@@ -252,7 +265,9 @@ module chj_ftq
   // Per-thread pointers
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     assign issue_choose[t] = choose && i_cache_grant_tid == tid_t'(t);
-    assign pres_of_thread[t] = pres_valid_r && pres_tid_r == tid_t'(t);
+    assign pres_of_thread[t] = partitioned ? pres_valid_r[t]
+        : pres_valid_r[0] && pres_tid_r[0] == tid_t'(t);
+    assign pres_fsn_of_thread[t] = partitioned ? pres_fsn_r[t] : pres_fsn_r[0];
     assign thread_retiring[t] = (i_retire[0].valid && i_retire[0].tid == tid_t'(t))
         || (i_retire[1].valid && i_retire[1].tid == tid_t'(t));
     assign thread_wr[t]      = rst_n && i_wr.valid && i_wr.tid == tid_t'(t)
@@ -289,7 +304,7 @@ module chj_ftq
         .o_replay_pending  (replay_pending[t]),
         .o_replay_slot     (replay_slot[t]),
         .i_pres_valid      (pres_of_thread[t]),
-        .i_pres_fsn        (pres_fsn_r),
+        .i_pres_fsn        (pres_fsn_of_thread[t]),
         .o_withdraw        (withdraw[t]),
         .o_issue_skip      (issue_skip[t]),
         .i_wr              (thread_wr[t]),
@@ -403,6 +418,34 @@ module chj_ftq
     end
   end
 
+  // Mark the blocks of a thread predicted before its selective walk
+  // A block written in the clear cycle was predicted before the walk too, so the set wins over
+  // the clear of its s2 write.
+  always_comb begin
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (i_mode == MODE_SINGLE) begin
+        stale_set[entry] = i_queue_clear[0];
+      end else begin
+        stale_set[entry] = i_queue_clear[entry/HALF_ROWS];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_stale_r <= '0;
+    end else begin
+      if (wr_valid) begin
+        entry_stale_r[wr_entry] <= 1'b0;
+      end
+      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (stale_set[entry]) begin
+          entry_stale_r[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Check each snoop against the pointers and this cycle's accepted redirects
   // The positions are compared with both redirect inputs from the head registers, so only the
   // final select waits for the range checks. A start or a context change drops every snoop of
@@ -436,6 +479,7 @@ module chj_ftq
       o_snoop_chk[l].ok = snoop_enable[l] && snoop_inflight[l] && !snoop_dropped[l];
       o_snoop_chk[l].not_inflight = snoop_enable[l] && !snoop_inflight[l];
       o_snoop_chk[l].ctx = entry_ctx_r[entry_index(i_mode, tid, ftq_idx_t'(i_snoop[l].fsn))];
+      o_snoop_chk[l].stale = entry_stale_r[entry_index(i_mode, tid, ftq_idx_t'(i_snoop[l].fsn))];
     end
   end
 
@@ -644,35 +688,49 @@ module chj_ftq
     end
   end
 
-  // Fetch output stage
+  // Fetch output stages
   // The request array data is only valid in the cycle after the read, so the first cycle
-  // presents it directly and later cycles present the held copy.
-  assign fetch_accept      = o_fetch_valid && i_fetch_ready;
-  assign withdraw_now      = pres_valid_r && withdraw[pres_tid_r];
-  assign choose_valid      = choose && !issue_cancel[i_cache_grant_tid];
-  assign o_fetch_valid     = rst_n && pres_valid_r;
-  assign o_fetch_slot_free = rst_n && (!pres_valid_r || i_fetch_ready);
+  // presents it directly and later cycles present the held copy. A partitioned choice is made
+  // in the cycle before the chosen thread's own cycle, so the fresh request always belongs to
+  // the stage shown in the next cycle.
+  assign partitioned = i_mode == MODE_PART;
+  assign show_stage = partitioned ? stage_t'(i_cycle_tid) : '0;
+  assign choice_stage = partitioned ? stage_t'(i_cache_grant_tid) : '0;
+  assign fetch_accept = o_fetch_valid && i_fetch_ready;
+  assign choose_valid = choose && !issue_cancel[i_cache_grant_tid];
+  assign o_fetch_valid = rst_n && pres_valid_r[show_stage];
+  assign o_fetch_slot_free = rst_n && (!pres_valid_r[0] || i_fetch_ready);
+  assign o_fetch_stage_empty = pres_valid_r == '0;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGES; stage++) begin
+      withdraw_now[stage] = pres_valid_r[stage] && withdraw[pres_tid_r[stage]];
+      o_stage_free[stage] = rst_n && !pres_valid_r[stage];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pres_valid_r       <= 1'b0;
+      pres_valid_r       <= '0;
       pres_fresh_r       <= 1'b0;
       pres_tid_r         <= '0;
       pres_fsn_r         <= '0;
       pres_entry_r       <= '0;
-      pres_replay_r      <= 1'b0;
+      pres_replay_r      <= '0;
       pres_replay_slot_r <= '0;
     end else begin
       pres_fresh_r <= choose_valid;
-      if (choose_valid) begin
-        pres_valid_r       <= 1'b1;
-        pres_tid_r         <= i_cache_grant_tid;
-        pres_fsn_r         <= issue[i_cache_grant_tid];
-        pres_entry_r       <= issue_entry;
-        pres_replay_r      <= replay_pending[i_cache_grant_tid];
-        pres_replay_slot_r <= replay_slot[i_cache_grant_tid];
-      end else if (fetch_accept || withdraw_now) begin
-        pres_valid_r <= 1'b0;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (choose_valid && choice_stage == stage_t'(stage)) begin
+          pres_valid_r[stage]       <= 1'b1;
+          pres_tid_r[stage]         <= i_cache_grant_tid;
+          pres_fsn_r[stage]         <= issue[i_cache_grant_tid];
+          pres_entry_r[stage]       <= issue_entry;
+          pres_replay_r[stage]      <= replay_pending[i_cache_grant_tid];
+          pres_replay_slot_r[stage] <= replay_slot[i_cache_grant_tid];
+        end else if ((fetch_accept && show_stage == stage_t'(stage)) || withdraw_now[stage]) begin
+          pres_valid_r[stage] <= 1'b0;
+        end
       end
     end
   end
@@ -681,9 +739,9 @@ module chj_ftq
   // The built request is used only in the cycle after the choice. The entry flops then hold
   // every truncation accepted before the choice, and a truncation of the choice cycle itself
   // must not apply, so the held truncation is not bypassed here.
-  assign pres_redirected = entry_redirected_r[pres_entry_r];
-  assign pres_end_slot   = entry_end_slot_r[pres_entry_r];
-  assign pres_trunc      = entry_trunc_r[pres_entry_r];
+  assign pres_redirected = entry_redirected_r[pres_entry_r[show_stage]];
+  assign pres_end_slot   = entry_end_slot_r[pres_entry_r[show_stage]];
+  assign pres_trunc      = entry_trunc_r[pres_entry_r[show_stage]];
 
   // Build the request from the array and the truncated end
   always_comb begin
@@ -695,23 +753,29 @@ module chj_ftq
       pres_pred.taken    = pres_trunc.taken;
       pres_pred.next_pc  = pres_trunc.next_pc;
     end
-    pres_start_slot     = pres_replay_r ? pres_replay_slot_r : pc_slot(req_rdata.start_pc);
+    pres_start_slot = pres_replay_r[show_stage] ? pres_replay_slot_r[show_stage] :
+        pc_slot(req_rdata.start_pc);
 
-    pres_built          = '0;
-    pres_built.tid      = pres_tid_r;
-    pres_built.fsn      = pres_fsn_r;
+    pres_built = '0;
+    pres_built.tid = pres_tid_r[show_stage];
+    pres_built.fsn = pres_fsn_r[show_stage];
     pres_built.start_pc = {pc_window(req_rdata.start_pc), pres_start_slot};
-    pres_built.len      = req_length(pres_start_slot, pres_pred);
-    pres_built.taken    = pres_pred.taken;
+    pres_built.len = req_length(pres_start_slot, pres_pred);
+    pres_built.taken = pres_pred.taken;
     pres_built.end_slot = pres_pred.end_slot;
     pres_built.end_type = pres_pred.end_type;
-    pres_built.next_pc  = pres_pred.next_pc;
+    pres_built.next_pc = pres_pred.next_pc;
   end
 
-  assign o_fetch_req = pres_fresh_r ? pres_built : pres_hold_r;
+  assign o_fetch_req = pres_fresh_r ? pres_built : pres_hold_r[show_stage];
 
+  // Hold the shown request in its own stage
   always_ff @(posedge clk) begin
-    pres_hold_r <= o_fetch_req;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (show_stage == stage_t'(stage)) begin
+        pres_hold_r[stage] <= o_fetch_req;
+      end
+    end
   end
 
   // Broadcast accepted redirects
@@ -791,8 +855,13 @@ module chj_ftq
   logic       [ NUM_THREADS-1:0] seq_valid_r;
   logic       [RETIRE_LANES-1:0] past_lane_accept_r;
   retire_t    [RETIRE_LANES-1:0] past_retire_r;
-  logic                          past_fetch_hold_r;
-  fetch_req_t                    past_fetch_req_r;
+  logic       [      STAGES-1:0] past_fetch_hold_r;
+  fetch_req_t [      STAGES-1:0] past_fetch_req_r;
+  logic                          past_choose_r;
+  stage_t                        past_choice_stage_r;
+  logic                          stale_check_r;
+  ftq_idx_t                      stale_check_entry_r;
+  logic       [   FTQ_DEPTH-1:0] stale_set_r;
   logic                          meta_read_missing;
   logic                          ckpt_read_missing;
   ftq_idx_t   [ NUM_THREADS-1:0] repair_entry_r;
@@ -802,7 +871,10 @@ module chj_ftq
       seq_valid_r        <= '0;
       seq_fsn_r          <= '0;
       past_lane_accept_r <= '0;
-      past_fetch_hold_r  <= 1'b0;
+      past_fetch_hold_r  <= '0;
+      past_choose_r      <= 1'b0;
+      stale_check_r      <= 1'b0;
+      stale_set_r        <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if ((choose_valid && i_cache_grant_tid == tid_t'(t)) || issue_skip[t]) begin
@@ -822,14 +894,31 @@ module chj_ftq
         end
       end
       past_lane_accept_r <= lane_accept;
-      past_fetch_hold_r  <= o_fetch_valid && !i_fetch_ready && !withdraw_now;
+      past_choose_r      <= choose_valid;
+      stale_check_r      <= wr_valid && !stale_set[wr_entry];
+      stale_set_r        <= stale_set;
+
+      // Follow each stage's presented request until its next shown cycle
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (show_stage == stage_t'(stage)) begin
+          past_fetch_hold_r[stage] <= o_fetch_valid && !i_fetch_ready && !withdraw_now[stage];
+        end else if (withdraw_now[stage]) begin
+          past_fetch_hold_r[stage] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    past_retire_r    <= i_retire;
-    past_fetch_req_r <= o_fetch_req;
-    repair_entry_r   <= repair_entry;
+    past_retire_r <= i_retire;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (show_stage == stage_t'(stage)) begin
+        past_fetch_req_r[stage] <= o_fetch_req;
+      end
+    end
+    past_choice_stage_r <= choice_stage;
+    stale_check_entry_r <= wr_entry;
+    repair_entry_r <= repair_entry;
   end
 
   assign meta_read_missing = (lane_accept[0] && !(meta_re[lane_bank[0]]
@@ -888,13 +977,42 @@ module chj_ftq
         && (!past_lane_accept_r[lane] || o_train_rec[lane].rec == past_retire_r[lane]));
   end
 
-  a_fetch_stable :
+  // A presented request stays until transferred or withdrawn, in every shown cycle of its stage
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_assert
+    a_fetch_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(show_stage == stage_t'(stage) && past_fetch_hold_r[stage])
+        || (o_fetch_valid && o_fetch_req == past_fetch_req_r[stage]));
+
+    a_stage_of_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(partitioned && pres_valid_r[stage]) || pres_tid_r[stage] == tid_t'(stage));
+  end
+
+  a_second_stage_partitioned :
+  assert property (@(posedge clk) disable iff (!rst_n) partitioned || !pres_valid_r[1]);
+
+  a_port_shows_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !past_fetch_hold_r || (o_fetch_valid && o_fetch_req == past_fetch_req_r));
+      !(partitioned && o_fetch_valid) || o_fetch_req.tid == i_cycle_tid);
+
+  a_fresh_is_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !past_choose_r || (past_choice_stage_r == show_stage && pres_valid_r[show_stage]));
 
   a_grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !i_cache_grant_valid || (o_fetch_slot_free && o_cache_ready[i_cache_grant_tid]));
+      !i_cache_grant_valid || (o_cache_ready[i_cache_grant_tid] && (partitioned
+      ? o_stage_free[i_cache_grant_tid] && i_cache_grant_tid != i_cycle_tid
+      : o_fetch_slot_free)));
+
+  a_stale_cleared_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stale_check_r || !entry_stale_r[stale_check_entry_r]);
+
+  a_stale_set_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_stale_r & stale_set_r) == stale_set_r);
 
   a_meta_read_for_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !meta_read_missing);

@@ -19,6 +19,9 @@ module chj_smt_arb
     input  logic        [NUM_THREADS-1:0]                 i_icache_stall,
     input  logic        [NUM_THREADS-1:0]                 i_cache_ready,
     input  logic                                          i_fetch_slot_free,
+    input  tid_t                                          i_cycle_tid,
+    input  logic        [NUM_THREADS-1:0]                 i_walk_request,
+    input  logic        [NUM_THREADS-1:0]                 i_stage_free,
     output slot_grant_t                                   o_grant,
     output logic                                          o_cache_grant_valid,
     output tid_t                                          o_cache_grant_tid,
@@ -28,8 +31,8 @@ module chj_smt_arb
   localparam int CREDIT_COUNT_W = $clog2(CREDIT_WINDOW + 1);
   localparam int RESERVE_W = FTQ_CNT_W + 1;
   localparam int RAS_SUM_W = RAS_QPTR_W + 1;
-  // A two-cycle write slot may take two slots in a row from the other thread, so it starts only
-  // while the other thread is above this count
+  // A two-cycle slot may take two slots in a row from the other thread, so it starts only while
+  // the other thread is above this count
   localparam int TWO_CYCLE_BOUND = CREDIT_MIN + 1;
   localparam tid_t T0 = tid_t'(0);
   localparam tid_t T1 = tid_t'(1);
@@ -38,6 +41,7 @@ module chj_smt_arb
   typedef logic [RESERVE_W-1:0] reserve_t;
   typedef logic [RAS_SUM_W-1:0] ras_sum_t;
 
+  logic                                               partitioned;
   logic          [NUM_THREADS-1:0]                    considered;
   logic                                               walking;
   reserve_t      [NUM_THREADS-1:0]                    reserved;
@@ -47,6 +51,7 @@ module chj_smt_arb
   logic          [NUM_THREADS-1:0]                    ready_but_share;
   logic          [NUM_THREADS-1:0]                    pred_ok;
   logic          [NUM_THREADS-1:0]                    write_ok;
+  logic          [NUM_THREADS-1:0]                    walk_ok;
   logic          [NUM_THREADS-1:0]                    want;
   logic          [NUM_THREADS-1:0]                    urgent;
   logic                                               contested;
@@ -57,20 +62,37 @@ module chj_smt_arb
   credit_count_t [NUM_THREADS-1:0]                    credit_count_r;
   tid_t                                               last_winner_r;
   logic                                               second_r;
+  logic                                               second_walk_r;
   tid_t                                               second_tid_r;
   logic                                               first_grant;
+  logic          [NUM_THREADS-1:0]                    two;
   logic          [NUM_THREADS-1:0]                    close;
   logic          [NUM_THREADS-1:0]                    pred_free;
   logic          [NUM_THREADS-1:0]                    holds;
   logic          [NUM_THREADS-1:0]                    held;
 
+  // Partitioned slots of the cycle's owner
+  tid_t                                               owner;
+  logic          [NUM_THREADS-1:0]                    own_second_r;
+  logic          [NUM_THREADS-1:0]                    own_second_walk_r;
+  logic                                               own_walk_second;
+  logic                                               own_walk_first;
+  logic                                               own_write_second;
+  logic                                               own_write;
+  logic                                               own_pred;
+  logic                                               own_first;
+  slot_grant_t                                        shared_grant;
+  slot_grant_t                                        own_grant;
+
   logic          [NUM_THREADS-1:0]                    cache_ok;
   logic                                               cache_contested;
   tid_t                                               cache_winner;
   tid_t                                               cache_last_winner_r;
+  tid_t                                               cache_other;
 
   // Qualify the threads
   assign walking = i_walk_charge != '0;
+  assign partitioned = i_mode == MODE_PART;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -83,27 +105,30 @@ module chj_smt_arb
       ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t]
           && !i_waiting[t] && ras_room[t];
       pred_free[t] = ready_but_share[t] && below_share[t] && !walking;
-      close[t] = considered[t] && (pred_free[t] || i_write_request[t])
+      two[t] = i_walk_request[t] || (i_write_request[t] && i_write_two[t]);
+      close[t] = considered[t] && (pred_free[t] || i_write_request[t] || i_walk_request[t])
           && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
     end
 
-    // Hold an allocating update, and the thread's predictions, while the other thread is close
-    // to its guarantee. Two threads that would hold each other are both let go.
+    // Hold a two-cycle request, and the thread's predictions, while the other thread is close
+    // to its guarantee. Two threads that would hold each other are both let go. Partitioned
+    // mode has no hold.
     for (int t = 0; t < NUM_THREADS; t++) begin
-      holds[t] = considered[t] && i_write_request[t] && i_write_two[t] && close[1-t];
+      holds[t] = considered[t] && two[t] && close[1-t] && !partitioned;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       held[t] = holds[t] && !holds[1-t];
       pred_ok[t] = pred_free[t] && !held[t];
       write_ok[t] = considered[t] && i_write_request[t] && !walking && !held[t];
-      want[t] = pred_ok[t] || write_ok[t];
+      walk_ok[t] = considered[t] && i_walk_request[t] && !walking && !held[t];
+      want[t] = pred_ok[t] || write_ok[t] || walk_ok[t];
       urgent[t] = want[t] && 32'(credit_count_r[t]) <= CREDIT_MIN;
     end
   end
 
-  // Pick the prediction or write slot owner
-  // The second cycle of a two-cycle write slot is not arbitrated.
-  assign contested = want[0] && want[1] && !second_r;
+  // Pick the slot owner in the single and shared modes
+  // The second cycle of a two-cycle slot is not arbitrated.
+  assign contested = want[0] && want[1] && !second_r && !partitioned;
 
   always_comb begin
     if (!contested) begin
@@ -117,34 +142,45 @@ module chj_smt_arb
     end
   end
 
-  assign slot_used   = want != '0 && !second_r;
-  assign first_grant = slot_used && write_ok[winner] && i_write_two[winner];
+  assign slot_used   = want != '0 && !second_r && !partitioned;
+  assign first_grant = slot_used && (walk_ok[winner] || (write_ok[winner] && i_write_two[winner]));
 
   always_comb begin
-    o_grant = '0;
+    shared_grant = '0;
     if (second_r && rst_n) begin
-      o_grant.write_valid = 1'b1;
-      o_grant.write_tid   = second_tid_r;
-    end else if (slot_used) begin
-      if (write_ok[winner]) begin
-        o_grant.write_valid = 1'b1;
-        o_grant.write_tid   = winner;
-        o_grant.write_first = i_write_two[winner];
+      if (second_walk_r) begin
+        shared_grant.walk_valid = 1'b1;
+        shared_grant.walk_tid   = second_tid_r;
       end else begin
-        o_grant.pred_valid = 1'b1;
-        o_grant.pred_tid   = winner;
+        shared_grant.write_valid = 1'b1;
+        shared_grant.write_tid   = second_tid_r;
+      end
+    end else if (slot_used) begin
+      if (walk_ok[winner]) begin
+        shared_grant.walk_valid = 1'b1;
+        shared_grant.walk_tid   = winner;
+        shared_grant.walk_first = 1'b1;
+      end else if (write_ok[winner]) begin
+        shared_grant.write_valid = 1'b1;
+        shared_grant.write_tid   = winner;
+        shared_grant.write_first = i_write_two[winner];
+      end else begin
+        shared_grant.pred_valid = 1'b1;
+        shared_grant.pred_tid   = winner;
       end
     end
   end
 
-  // Hold the second cycle of a two-cycle write slot
+  // Hold the second cycle of a two-cycle slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      second_r <= 1'b0;
-      second_tid_r <= T0;
+      second_r      <= 1'b0;
+      second_walk_r <= 1'b0;
+      second_tid_r  <= T0;
     end else begin
-      second_r <= first_grant;
-      second_tid_r <= winner;
+      second_r      <= first_grant;
+      second_walk_r <= first_grant && walk_ok[winner];
+      second_tid_r  <= winner;
     end
   end
 
@@ -157,11 +193,64 @@ module chj_smt_arb
     end
   end
 
+  // Serve the owner of a partitioned cycle in fixed order
+  assign owner = i_cycle_tid;
+  assign own_walk_second = own_second_r[owner] && own_second_walk_r[owner];
+  assign own_walk_first = !own_walk_second && walk_ok[owner];
+  assign own_write_second = !own_walk_second && !own_walk_first && own_second_r[owner];
+  assign own_write = !own_second_r[owner] && !own_walk_first && write_ok[owner];
+  assign own_pred = !own_second_r[owner] && !own_walk_first && !own_write && pred_ok[owner];
+  assign own_first = partitioned && (own_walk_first || (own_write && i_write_two[owner]));
+
+  always_comb begin
+    own_grant = '0;
+    if (partitioned && rst_n) begin
+      own_grant.walk_valid  = own_walk_second || own_walk_first;
+      own_grant.walk_tid    = owner;
+      own_grant.walk_first  = own_walk_first;
+      own_grant.write_valid = own_write_second || own_write;
+      own_grant.write_tid   = owner;
+      own_grant.write_first = own_write && i_write_two[owner];
+      own_grant.pred_valid  = own_pred;
+      own_grant.pred_tid    = owner;
+    end
+  end
+
+  // Keep the second cycle of each thread for its next own cycle, two cycles on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_second_r      <= '0;
+      own_second_walk_r <= '0;
+    end else if (partitioned) begin
+      if (own_walk_second || own_write_second) begin
+        own_second_r[owner] <= 1'b0;
+      end
+      if (own_first) begin
+        own_second_r[owner]      <= 1'b1;
+        own_second_walk_r[owner] <= own_walk_first;
+      end
+    end
+  end
+
+  always_comb begin
+    o_grant = partitioned ? own_grant : shared_grant;
+    if (!o_grant.pred_valid) begin
+      o_grant.pred_tid = T0;
+    end
+    if (!o_grant.write_valid) begin
+      o_grant.write_tid = T0;
+    end
+    if (!o_grant.walk_valid) begin
+      o_grant.walk_tid = T0;
+    end
+  end
+
   // Charge the cycle and keep the windowed counts
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      charged[t] = i_walk_charge[t] || (slot_used && winner == tid_t'(t))
-          || (second_r && second_tid_r == tid_t'(t));
+      charged[t] = i_walk_charge[t] || (o_grant.pred_valid && o_grant.pred_tid == tid_t'(t))
+          || (o_grant.write_valid && o_grant.write_tid == tid_t'(t))
+          || (o_grant.walk_valid && o_grant.walk_tid == tid_t'(t));
     end
   end
 
@@ -179,16 +268,27 @@ module chj_smt_arb
   end
 
   // Pick the cache slot owner
+  // In partitioned mode the thread that does not own this cycle may fill its own stage, which
+  // the port shows from the next cycle.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       cache_ok[t] = considered[t] && i_cache_ready[t] && !i_icache_stall[t];
     end
   end
 
-  assign cache_contested = i_fetch_slot_free && cache_ok[0] && cache_ok[1];
+  assign cache_other = ~i_cycle_tid;
+  assign cache_contested = !partitioned && i_fetch_slot_free && cache_ok[0] && cache_ok[1];
   assign cache_winner = cache_contested ? ~cache_last_winner_r : (cache_ok[1] ? T1 : T0);
-  assign o_cache_grant_valid = i_fetch_slot_free && cache_ok != '0;
-  assign o_cache_grant_tid = o_cache_grant_valid ? cache_winner : T0;
+
+  always_comb begin
+    if (partitioned) begin
+      o_cache_grant_valid = i_stage_free[cache_other] && cache_ok[cache_other];
+      o_cache_grant_tid   = o_cache_grant_valid ? cache_other : T0;
+    end else begin
+      o_cache_grant_valid = i_fetch_slot_free && cache_ok != '0;
+      o_cache_grant_tid   = o_cache_grant_valid ? cache_winner : T0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,9 +308,35 @@ module chj_smt_arb
   end
 
   // Assertions
+  // Registered first cycles of the last two cycles for the pairing checks
+  logic [1:0] past_write_first_r;
+  logic [1:0] past_walk_first_r;
+  tid_t [1:0] past_first_tid_r;
+  logic [1:0] past_part_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      past_write_first_r <= '0;
+      past_walk_first_r  <= '0;
+      past_first_tid_r   <= '0;
+      past_part_r        <= '0;
+    end else begin
+      past_write_first_r <= {past_write_first_r[0], o_grant.write_valid && o_grant.write_first};
+      past_walk_first_r <= {past_walk_first_r[0], o_grant.walk_valid && o_grant.walk_first};
+      past_first_tid_r <= {
+        past_first_tid_r[0], o_grant.walk_valid ? o_grant.walk_tid : o_grant.write_tid
+      };
+      past_part_r <= {past_part_r[0], partitioned};
+    end
+  end
+
   a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {o_grant.pred_valid, o_grant.write_valid, o_grant.walk_valid}
+  ));
+  a_walk_write_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(o_grant.pred_valid && o_grant.write_valid));
+      !(o_grant.walk_valid && o_grant.write_valid));
   a_pred_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_grant.pred_valid || pred_ok[o_grant.pred_tid]);
@@ -218,27 +344,26 @@ module chj_smt_arb
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_grant.pred_valid || !i_waiting[o_grant.pred_tid]);
   // The second cycle of a two-cycle slot is given without arbitration, so only the first is
-  // checked against the write rule
+  // checked against the request rule
   a_write_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !o_grant.write_valid || second_r || write_ok[o_grant.write_tid]);
+      !o_grant.write_valid || second_r || own_write_second || write_ok[o_grant.write_tid]);
+  a_walk_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(o_grant.walk_valid && o_grant.walk_first) || walk_ok[o_grant.walk_tid]);
   a_no_grant_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !walking || (!o_grant.pred_valid && !o_grant.write_valid));
+      !walking || (!o_grant.pred_valid && !o_grant.write_valid && !o_grant.walk_valid));
   a_no_walk_in_second :
   assert property (@(posedge clk) disable iff (!rst_n) !second_r || !walking);
+  a_no_clean_walk_in_own_second :
+  assert property (@(posedge clk) disable iff (!rst_n) own_second_r == '0 || !walking);
   a_first_needs_two :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(o_grant.write_valid && o_grant.write_first) || i_write_two[o_grant.write_tid]);
-  a_two_cycle_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      o_grant.write_valid && o_grant.write_first |=> o_grant.write_valid && !o_grant.write_first
-      && o_grant.write_tid == $past(
-      o_grant.write_tid
-  ));
   a_second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) !second_r || $past(
-      o_grant.write_valid && o_grant.write_first
+      (o_grant.write_valid && o_grant.write_first) || (o_grant.walk_valid && o_grant.walk_first)
   ));
   a_second_not_contested :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,18 +372,57 @@ module chj_smt_arb
   assert property (@(posedge clk) disable iff (!rst_n)
       i_mode != MODE_SINGLE || ((!o_grant.pred_valid || o_grant.pred_tid == T0) &&
       (!o_grant.write_valid || o_grant.write_tid == T0) &&
+      (!o_grant.walk_valid || o_grant.walk_tid == T0) &&
       (!o_cache_grant_valid || o_cache_grant_tid == T0)));
   a_cache_grant_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !o_cache_grant_valid || i_fetch_slot_free);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_cache_grant_valid || (partitioned ? i_stage_free[o_cache_grant_tid] : i_fetch_slot_free));
   a_cache_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_cache_grant_valid || cache_ok[o_cache_grant_tid]);
+
+  // Pair each first cycle with its second, one cycle on or one own cycle on
+  a_two_cycle_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(past_write_first_r[0] && !past_part_r[0]) || (o_grant.write_valid && !o_grant.write_first
+      && o_grant.write_tid == past_first_tid_r[0]));
+  a_walk_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(past_walk_first_r[0] && !past_part_r[0]) || (o_grant.walk_valid && !o_grant.walk_first
+      && o_grant.walk_tid == past_first_tid_r[0]));
+  a_part_two_cycle_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(past_write_first_r[1] && past_part_r[1] && partitioned) || (o_grant.write_valid
+      && !o_grant.write_first && o_grant.write_tid == past_first_tid_r[1]));
+  a_part_walk_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(past_walk_first_r[1] && past_part_r[1] && partitioned) || (o_grant.walk_valid
+      && !o_grant.walk_first && o_grant.walk_tid == past_first_tid_r[1]));
+
+  // Partitioned grants go to the owner of the cycle, and cache choices to the other thread
+  a_part_owner_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !partitioned || ((!o_grant.pred_valid || o_grant.pred_tid == i_cycle_tid) &&
+      (!o_grant.write_valid || o_grant.write_tid == i_cycle_tid) &&
+      (!o_grant.walk_valid || o_grant.walk_tid == i_cycle_tid)));
+  a_part_cache_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(partitioned && o_cache_grant_valid) || o_cache_grant_tid != i_cycle_tid);
+  // A walk read never delays the second cycle of a write slot, which training forms two cycles
+  // after its read
+  a_part_second_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(partitioned && own_second_r[owner]) || own_walk_second || own_write_second);
+  a_no_second_outside_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(second_r && partitioned) && (own_second_r == '0 || partitioned));
 
 `ifndef SYNTHESIS
   // Run length of consecutive wanting cycles, for the share property only
   localparam int STREAK_W = $clog2(CREDIT_WINDOW + 1);
 
   logic [NUM_THREADS-1:0][STREAK_W-1:0] want_streak_r;
+  logic [NUM_THREADS-1:0][STREAK_W-1:0] tie_loss_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,6 +438,22 @@ module chj_smt_arb
     end
   end
 
+  // Mark a window after a contested two-cycle start against a thread that also had a held-back
+  // two-cycle request at the bound, the one case in which the loser may drop one below
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tie_loss_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (contested && first_grant && winner != tid_t'(t) && holds[t]) begin
+          tie_loss_r[t] <= STREAK_W'(CREDIT_WINDOW);
+        end else if (tie_loss_r[t] != '0) begin
+          tie_loss_r[t] <= tie_loss_r[t] - STREAK_W'(1);
+        end
+      end
+    end
+  end
+
   // A thread that wanted every cycle of a window has had at least CREDIT_MIN of its slots
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_share
     a_count_matches_history :
@@ -282,7 +462,8 @@ module chj_smt_arb
     ));
     a_minimum_share :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN);
+        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN
+        || (tie_loss_r[t] != '0 && 32'(credit_count_r[t]) >= CREDIT_MIN - 1));
   end
 `endif
 
