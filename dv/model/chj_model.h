@@ -39,6 +39,8 @@ class BpuModel {
   bool mode_pending() const { return iso_.state().pending; }
   bool walk_busy() const { return iso_.state().walk_active; }
   bool init_done() const { return iso_.state().init_done; }
+  bool flush_busy() const { return iso_.flush_busy(); }
+  bool thread_walk(int tid) const { return iso_.thread_walk(tid); }
   uint8_t epoch(int tid) const { return iso_.epoch(tid); }
   uint32_t counter(int tid, int index) const { return apb_.state().counters[tid][index]; }
   uint8_t error_flags() const { return apb_.state().err; }
@@ -48,7 +50,10 @@ class BpuModel {
   bool train_idle() const;
   int update_queue_size(int tid) const { return train_.queue_size(tid); }
   int credits(int tid) const { return arb_.credits(tid); }
-  const FetchOut& presented() const { return ftq_.presented(); }
+  // Request on the fetch port in the current cycle
+  const FetchOut& presented() const {
+    return ftq_.Port(iso_.state().mode, static_cast<uint8_t>(cycle_ & 1));
+  }
   const Ftq::Entry& ftq_entry(int tid, uint16_t fsn) const {
     return ftq_.entry(Ftq::Index(tid, fsn, mode()));
   }
@@ -60,7 +65,7 @@ class BpuModel {
   const TageEntry& tage_entry(int table, int slot, int row) const {
     return tage_.entry(table, slot, row);
   }
-  uint8_t use_alt(int tid) const { return tage_.use_alt(tid); }
+  uint8_t use_alt(const Context& ctx) const { return tage_.use_alt(ctx); }
   const IttageCtrl& ittage_ctrl(int table, int row) const { return ittage_.ctrl(table, row); }
   uint64_t ittage_target(int table, int row) const { return ittage_.target(table, row); }
 

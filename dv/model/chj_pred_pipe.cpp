@@ -158,6 +158,8 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
       wires.Count(tid, kCntOverrides);
       L0Write l0_write;
       l0_write.valid = true;
+      l0_write.tid = tid;
+      l0_write.mode = wires.mode;
       l0_write.hit = s2_.l0_hit;
       l0_write.idx = s2_.l0_idx;
       l0_write.pc = s2_.pc;
@@ -173,7 +175,7 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
   if (s1_.valid && !wires.Squashes(s1_.tid) && !wires.overridden[s1_.tid]) {
     s2_next_ = s1_;
     s2_next_.btb = Btb::Respond(s1_.btb_row, s1_.pc, s1_.ctx);
-    s2_next_.tage = TageTagged::Respond(s1_.tage_read, s1_.ctx, s1_.bim_row, tage.use_alt(s1_.tid));
+    s2_next_.tage = TageTagged::Respond(s1_.tage_read, s1_.ctx, s1_.bim_row, tage.use_alt(s1_.ctx));
     s2_next_.ittage = Ittage::Respond(s1_.ittage_read, s1_.ctx);
   }
 
@@ -181,7 +183,7 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
   if (wires.grant.pred_valid) {
     const uint8_t tid = wires.grant.pred_tid;
     const ThreadState& thread = threads_[tid];
-    const L0Btb::Lookup lookup = l0.Find(thread.pc, thread.ctx);
+    const L0Btb::Lookup lookup = l0.Find(thread.pc, thread.ctx, tid, wires.mode);
     const BlockPred pred = lookup.hit ? lookup.pred : FallThrough(thread.pc);
     if (!wires.Squashes(tid) && !wires.overridden[tid]) {
       Stage& stage = s1_next_;

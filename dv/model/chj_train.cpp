@@ -6,8 +6,9 @@ namespace chj {
 void Train::Reset() {
   threads_.fill(ThreadState{});
   next_ = threads_;
-  alloc_pointer_ = 0;
-  alloc_pointer_next_ = 0;
+  alloc_pointer_.fill(0);
+  alloc_pointer_next_.fill(0);
+  thread_clear_.fill(false);
   clear_all_pending_ = false;
 }
 
@@ -38,8 +39,7 @@ void Train::FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx) {
 namespace {
 
 // Provider update, use-alternate step and allocation request of one retired conditional
-void TrainTage(Train::Accumulator& acc, TageTagged& tage, uint8_t tid, const Meta& meta, int slot,
-               bool outcome) {
+void TrainTage(Train::Accumulator& acc, TageTagged& tage, const Meta& meta, int slot, bool outcome) {
   const TageSlotMeta& recorded = meta.tage.slot[slot];
   if (recorded.provider_valid) {
     const int table = recorded.provider % kTageTables;
@@ -63,7 +63,7 @@ void TrainTage(Train::Accumulator& acc, TageTagged& tage, uint8_t tid, const Met
     }
     const bool weak = (recorded.provider_ctr == 3 || recorded.provider_ctr == 4) &&
                       recorded.provider_u == 0;
-    if (weak && provider_dir != recorded.alt_dir) tage.StepUseAlt(tid, recorded.alt_dir == outcome);
+    if (weak && provider_dir != recorded.alt_dir) tage.StepUseAlt(meta.ctx, recorded.alt_dir == outcome);
   }
   if (meta.cond_dir[slot] != outcome &&
       (!recorded.provider_valid || recorded.provider != kTageTables - 1)) {
@@ -151,7 +151,7 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
         acc.bim_trained = true;
         if (rec.taken && counter < 3) ++counter;
         if (!rec.taken && counter > 0) --counter;
-        TrainTage(acc, tage, tid, meta, i, rec.taken);
+        TrainTage(acc, tage, meta, i, rec.taken);
       }
     }
 
@@ -197,8 +197,9 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
           }
         }
         if (victim < 0) {
-          victim = alloc_pointer_next_;
-          alloc_pointer_next_ = static_cast<uint8_t>((alloc_pointer_next_ + 1) % kBtbWays);
+          uint8_t& pointer = alloc_pointer_next_[wires.mode == kModePart ? tid : kThreads];
+          victim = pointer;
+          pointer = static_cast<uint8_t>((pointer + 1) % kBtbWays);
         }
         acc.way_mask = static_cast<uint8_t>(acc.way_mask | (1u << victim));
         acc.data[victim] = fresh;
@@ -366,7 +367,7 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
     event.fsn = record.rec.fsn;
     event.slot = record.rec.slot;
     event.lane = static_cast<uint8_t>(lane);
-    if (wires.walk_active) {
+    if (wires.walk_active || wires.hold[tid]) {
       event.reason = DropReason::kWalk;
       wires.Log(event);
       continue;
@@ -403,18 +404,23 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
 
   // Write the head update in a write slot
   if (wires.grant.write_valid) WriteHead(wires, wires.grant.write_tid & 1, btb, bim, tage, ittage);
+
+  // Clear a walked thread's queue, accumulator and filter at the end of a+2
+  for (int t = 0; t < kThreads; ++t) thread_clear_[t] = wires.queue_clear[t];
 }
 
 void Train::Commit() {
   threads_ = next_;
   alloc_pointer_ = alloc_pointer_next_;
-  if (clear_all_pending_) {
-    for (ThreadState& thread : threads_) {
-      thread.acc = Accumulator{};
-      thread.queue_count = 0;
-      thread.filter_count = 0;
-    }
+  for (int t = 0; t < kThreads; ++t) {
+    if (!clear_all_pending_ && !thread_clear_[t]) continue;
+    ThreadState& thread = threads_[t];
+    thread.acc = Accumulator{};
+    thread.queue_count = 0;
+    thread.filter_count = 0;
   }
+  if (clear_all_pending_) alloc_pointer_.fill(0);
+  thread_clear_.fill(false);
   clear_all_pending_ = false;
 }
 
