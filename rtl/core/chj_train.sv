@@ -520,9 +520,10 @@ module chj_train
 
   // Clean walk in this cycle, and its first cycle
   // A selective walk step sets active without clean. Its thread is held through i_walk_hold and
-  // cleared through i_queue_clear instead.
+  // cleared through i_queue_clear instead. The clean flag is read alone, because active also
+  // follows this cycle's walk grant, and the write request must not depend on the grant.
   assign partitioned = i_mode == MODE_PART;
-  assign walk_clean = i_walk.active && i_walk.clean;
+  assign walk_clean = i_walk.clean;
   assign walk_clean_first = walk_clean && i_walk.row == '0;
 
   // Keep the records that train
@@ -764,7 +765,7 @@ module chj_train
     for (int l = 0; l < RETIRE_LANES; l++) begin
       o_use_alt_upd[l] = '{
           valid: lane_rec[l].valid && lane_out[l].use_alt_valid,
-          tid: lane_tid[l],
+          ctx: lane_rec[l].meta.ctx,
           up: lane_out[l].use_alt_up
       };
     end
