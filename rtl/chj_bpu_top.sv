@@ -105,6 +105,11 @@ module chj_bpu_top
   walk_t                                                  walk;
   logic          [  NUM_THREADS-1:0]                      pred_enable;
   logic          [  NUM_THREADS-1:0]                      walk_charge;
+  logic          [  NUM_THREADS-1:0]                      walk_request;
+  logic          [  NUM_THREADS-1:0]                      walk_hold;
+  logic          [  NUM_THREADS-1:0]                      queue_clear;
+  flop_clear_t   [  NUM_THREADS-1:0]                      flop_clear;
+  tid_t                                                   cycle_tid;
   ctx_t          [  NUM_THREADS-1:0]                      thread_ctx;
   epoch_t        [  NUM_THREADS-1:0]                      epoch;
   cid_t                                                   ex_redirect_cid;
@@ -115,6 +120,8 @@ module chj_bpu_top
   logic                                                   cache_grant_valid;
   tid_t                                                   cache_grant_tid;
   logic                                                   fetch_slot_free;
+  logic          [  NUM_THREADS-1:0]                      stage_free;
+  logic                                                   fetch_stage_empty;
   logic          [  NUM_THREADS-1:0]                      cache_ready;
   logic          [  NUM_THREADS-1:0]                      started;
   logic          [  NUM_THREADS-1:0]                      recovering;
@@ -125,6 +132,7 @@ module chj_bpu_top
   logic                                                   ftq_empty;
   logic          [  NUM_THREADS-1:0]                      write_request;
   logic                                                   train_idle;
+  logic          [ RETIRE_LANES-1:0]                      rec_trains;
   pred_req_t                                              pred_req;
   pc_t                                                    l0_lookup_pc;
   ctx_t                                                   l0_lookup_ctx;
@@ -194,6 +202,7 @@ module chj_bpu_top
   logic          [  NUM_THREADS-1:0][                1:0] scrub_quarter;
   pce_s1_req_t                                            pce_s1_req;
   pce_s2_resp_t                                           pce_s2_resp;
+  pc_t           [              1:0]                      pce_s2_targets;
   pce_s2_push_t                                           pce_s2_push;
   logic                                                   pce_s2_wait;
   logic          [  NUM_THREADS-1:0]                      nowait;
@@ -258,29 +267,36 @@ module chj_bpu_top
 
   // Isolation, modes and walker
   chj_iso_ctrl u_iso_ctrl (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_ctrl           (ctrl),
-      .i_mode_write     (mode_write),
-      .i_flush_valid    (flush_valid),
-      .i_flush_sel      (flush_sel),
-      .i_flush_asid     (flush_asid),
-      .i_ex_redirect    (ex_redirect_in),
-      .i_redirect_ex    (redirect_ex),
-      .i_ftq_empty      (ftq_empty),
-      .i_pipe_inflight  (pipe_inflight),
-      .i_train_idle     (train_idle),
-      .i_pcl_idle       (pcl_idle),
-      .o_mode           (mode),
-      .o_walk           (walk),
-      .o_pred_enable    (pred_enable),
-      .o_walk_charge    (walk_charge),
-      .o_thread_ctx     (thread_ctx),
-      .o_asid_map       (asid_map),
-      .o_epoch          (epoch),
-      .o_ex_redirect_cid(ex_redirect_cid),
-      .o_ex_ctx_change  (ex_redirect_ctx_change),
-      .o_status         (status)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_ctrl             (ctrl),
+      .i_mode_write       (mode_write),
+      .i_flush_valid      (flush_valid),
+      .i_flush_sel        (flush_sel),
+      .i_flush_asid       (flush_asid),
+      .i_ex_redirect      (ex_redirect_in),
+      .i_redirect_ex      (redirect_ex),
+      .i_ftq_empty        (ftq_empty),
+      .i_pipe_inflight    (pipe_inflight),
+      .i_train_idle       (train_idle),
+      .i_pcl_idle         (pcl_idle),
+      .i_fetch_stage_empty(fetch_stage_empty),
+      .i_grant            (grant),
+      .o_mode             (mode),
+      .o_walk             (walk),
+      .o_pred_enable      (pred_enable),
+      .o_walk_charge      (walk_charge),
+      .o_walk_request     (walk_request),
+      .o_walk_hold        (walk_hold),
+      .o_queue_clear      (queue_clear),
+      .o_flop_clear       (flop_clear),
+      .o_cycle_tid        (cycle_tid),
+      .o_thread_ctx       (thread_ctx),
+      .o_asid_map         (asid_map),
+      .o_epoch            (epoch),
+      .o_ex_redirect_cid  (ex_redirect_cid),
+      .o_ex_ctx_change    (ex_redirect_ctx_change),
+      .o_status           (status)
   );
 
   // Thread choice for prediction, write and cache slots
@@ -301,6 +317,9 @@ module chj_bpu_top
       .i_icache_stall     (i_icache_stall),
       .i_cache_ready      (cache_ready),
       .i_fetch_slot_free  (fetch_slot_free),
+      .i_cycle_tid        (cycle_tid),
+      .i_walk_request     (walk_request),
+      .i_stage_free       (stage_free),
       .o_grant            (grant),
       .o_cache_grant_valid(cache_grant_valid),
       .o_cache_grant_tid  (cache_grant_tid),
@@ -345,6 +364,7 @@ module chj_bpu_top
       .i_ras_ckpt           (ras_ckpt),
       .o_pce_s1_req         (pce_s1_req),
       .i_pce_s2_resp        (pce_s2_resp),
+      .i_pce_s2_targets     (pce_s2_targets),
       .o_pce_s2_push        (pce_s2_push),
       .o_s2_wait            (pce_s2_wait),
       .i_nowait             (nowait),
@@ -364,7 +384,8 @@ module chj_bpu_top
       .i_lookup_ctx(l0_lookup_ctx),
       .o_resp      (l0_resp),
       .i_wr        (l0_wr),
-      .i_walk      (walk)
+      .i_walk      (walk),
+      .i_flop_clear(flop_clear)
   );
 
   // Main BTB
@@ -404,6 +425,7 @@ module chj_bpu_top
       .o_tage_rdata (tage_rdata),
       .i_tage_wr    (tage_wr),
       .i_use_alt_upd(use_alt_upd),
+      .i_flop_clear (flop_clear),
       .i_walk       (walk)
   );
 
@@ -434,6 +456,8 @@ module chj_bpu_top
       .i_repair    (repair),
       .i_train_rec (train_rec),
       .i_walk      (walk),
+      .i_rec_trains(rec_trains),
+      .i_flop_clear(flop_clear),
       .o_live      (ras_live)
   );
 
@@ -442,11 +466,13 @@ module chj_bpu_top
       .clk                (clk),
       .rst_n              (rst_n),
       .i_mode             (mode),
+      .i_cycle_tid        (cycle_tid),
       .i_wr               (ftq_wr),
       .o_tail_fsn         (ftq_tail_fsn),
       .o_head_fsn         (ftq_head_fsn),
       .o_occupancy        (ftq_occupancy),
       .o_empty            (ftq_empty),
+      .i_queue_clear      (queue_clear),
       .i_pd_redirect      (pd_redirect_in),
       .i_ex_redirect      (ex_redirect_in),
       .i_ex_redirect_cid  (ex_redirect_cid),
@@ -462,6 +488,8 @@ module chj_bpu_top
       .i_cache_grant_tid  (cache_grant_tid),
       .o_cache_ready      (cache_ready),
       .o_fetch_slot_free  (fetch_slot_free),
+      .o_stage_free       (stage_free),
+      .o_fetch_stage_empty(fetch_stage_empty),
       .o_fetch_valid      (o_fetch_valid),
       .i_fetch_ready      (i_fetch_ready),
       .o_fetch_req        (fetch_req),
@@ -478,8 +506,11 @@ module chj_bpu_top
       .i_redirect_ex  (redirect_ex),
       .i_epoch        (epoch),
       .i_walk         (walk),
+      .i_walk_hold    (walk_hold),
+      .i_queue_clear  (queue_clear),
       .i_grant        (grant),
       .o_write_request(write_request),
+      .o_rec_trains   (rec_trains),
       .o_btb_wr       (btb_wr),
       .o_bim_wr       (bim_wr),
       .o_idle         (train_idle),
@@ -508,6 +539,9 @@ module chj_bpu_top
       .i_head_fsn   (ftq_head_fsn),
       .i_tail_fsn   (ftq_tail_fsn),
       .i_walk       (walk),
+      .i_cycle_tid  (cycle_tid),
+      .i_walk_hold  (walk_hold),
+      .i_flop_clear (flop_clear),
       .i_snoop      (snoop_in),
       .i_snoop_chk  (snoop_chk),
       .i_l2j_rec    (l2j_rec),
@@ -529,6 +563,9 @@ module chj_bpu_top
       .i_head_fsn     (ftq_head_fsn),
       .i_tail_fsn     (ftq_tail_fsn),
       .i_walk         (walk),
+      .i_cycle_tid    (cycle_tid),
+      .i_walk_hold    (walk_hold),
+      .i_flop_clear   (flop_clear),
       .i_launch       (launch),
       .o_rd_req       (dep_rd_req),
       .i_rd_set       (dep_rd_set),
@@ -562,8 +599,12 @@ module chj_bpu_top
       .i_head_fsn     (ftq_head_fsn),
       .i_tail_fsn     (ftq_tail_fsn),
       .i_walk         (walk),
+      .i_cycle_tid    (cycle_tid),
+      .i_walk_hold    (walk_hold),
+      .i_flop_clear   (flop_clear),
       .i_s1_req       (pce_s1_req),
       .o_s2_resp      (pce_s2_resp),
+      .o_s2_targets   (pce_s2_targets),
       .i_s2_push      (pce_s2_push),
       .i_s2_wait      (pce_s2_wait),
       .i_grant        (grant),

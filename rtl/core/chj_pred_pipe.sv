@@ -49,6 +49,7 @@ module chj_pred_pipe
     // Correspondence unit
     output pce_s1_req_t                         o_pce_s1_req,
     input  pce_s2_resp_t                        i_pce_s2_resp,
+    input  pc_t          [            1:0]      i_pce_s2_targets,
     output pce_s2_push_t                        o_pce_s2_push,
     output logic                                o_s2_wait,
     input  logic         [NUM_THREADS-1:0]      i_nowait,
@@ -240,9 +241,17 @@ module chj_pred_pipe
     logic ras_match;
     logic ittage_match;
     logic pce_match;
+    logic [1:0] pce_result_match;
     ras_match = i_ras_pred.pc == s2_pred_r.next_pc;
     ittage_match = s2_ittage_r.target == s2_pred_r.next_pc;
-    pce_match = i_pce_s2_resp.target == s2_pred_r.next_pc;
+
+    // Compare both result targets from their flops, then pick one
+    // The usable select of the correspondence unit settles late, so only its lookahead flag
+    // reaches this path, through a select after the two compares.
+    for (int r = 0; r < 2; r++) begin
+      pce_result_match[r] = i_pce_s2_targets[r] == s2_pred_r.next_pc;
+    end
+    pce_match = pce_result_match[i_pce_s2_resp.lookahead];
     for (int i = 0; i < BTB_WAYS; i++) begin
       s2_sequential_match[i] = s2_sequential_pc[i] == s2_pred_r.next_pc;
       s2_target_match[i] = s2_hits_r[i].target == s2_pred_r.next_pc;
@@ -567,6 +576,10 @@ module chj_pred_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       !(o_ftq_wr.valid && o_ftq_wr.meta.pce.used)
       || o_ftq_wr.req.pred.next_pc == i_pce_s2_resp.target);
+  a_used_target_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s2_valid_r && i_pce_s2_resp.used)
+      || i_pce_s2_targets[i_pce_s2_resp.lookahead] == i_pce_s2_resp.target);
   a_push_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) o_pce_s2_push.valid == o_ftq_wr.valid);
   a_hist_one_writer :
