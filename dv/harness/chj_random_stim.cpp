@@ -278,6 +278,51 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.snoop_sites = 0.3;
     k.target_blocks = 70000;
     k.target_pcl_requests = 1000;
+  } else if (test == "mode_transitions") {
+    // All six changes between single, shared and partitioned mode under traffic of both threads
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.context_change = 0.02;
+    k.snoop_sites = 0.1;
+    k.mode_change_rate = 0.001;
+    k.all_transitions = true;
+    k.apb_rate = 0.01;
+    k.target_blocks = 8000;
+    k.target_mode_changes = 6;
+  } else if (test == "flush_traffic") {
+    // FLUSH kinds 1 to 4 accepted in every mode under traffic, with refused commands between
+    k.fetch_ready = 0.85;
+    k.stall_on = 0.01;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.replay_rate = 0.005;
+    k.context_change = 0.05;
+    k.snoop_sites = 0.1;
+    k.mode_change_rate = 0.002;
+    k.all_transitions = true;
+    k.flush_rate = 0.002;
+    k.flush_each_mode = true;
+    k.apb_rate = 0.01;
+    k.target_blocks = 6000;
+    k.target_mode_changes = 2;
+  } else if (test == "chains_flush") {
+    // ASID flushes of both threads while chains are in flight, shared mode
+    k.shared_mode = true;
+    k.fetch_ready = 0.85;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.01;
+    k.context_change = 0.1;
+    k.snoop_sites = 0.4;
+    k.pcl_latency = 12;
+    k.pcl_jitter = 12;
+    k.flush_rate = 0.001;
+    k.flush_kind4 = 0.8;
+    k.target_blocks = 15000;
+    k.target_pcl_requests = 200;
+    k.target_asid_flushes = 6;
   } else if (test == "program") {
     // Program runs take their stimulus from the core model and keep the default knobs
   } else if (test == "soak") {
@@ -316,7 +361,8 @@ std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
           "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
-          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap"};
+          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions",
+          "flush_traffic", "chains_flush"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
@@ -400,7 +446,53 @@ void RandomStimulus::ResetViews() {
 
 bool RandomStimulus::ThreadActive(int tid) const {
   if (tid == 0) return true;
-  return mode_ == 1 && !mode_pending_;
+  return mode_ != 0 && !mode_pending_;
+}
+
+// Next mode to request: the six transitions in turn, or a toggle of single and shared
+uint8_t RandomStimulus::NextMode() {
+  if (!knobs_.all_transitions) return mode_ == 0 ? 1U : 0U;
+  static const uint8_t kSequence[] = {1, 2, 0, 2, 1, 0};
+  for (int i = 0; i < 6; ++i) {
+    const uint8_t target = kSequence[sequence_pos_++ % 6];
+    if (target != mode_) return target;
+  }
+  return mode_ == 0 ? 1U : 0U;
+}
+
+bool RandomStimulus::FlushKindsDone(int mode) const {
+  for (int k = 0; k < 4; ++k) {
+    if (flushes_done_[mode][k] == 0) return false;
+  }
+  return true;
+}
+
+uint64_t RandomStimulus::FlushesOfKind(int kind) const {
+  uint64_t total = 0;
+  for (int m = 0; m < 3; ++m) total += flushes_done_[m][kind - 1];
+  return total;
+}
+
+// FLUSH command: kinds still missing in this mode first, now and then a refused one
+uint32_t RandomStimulus::FlushCommand() {
+  uint32_t kind = 0;
+  if (Chance(knobs_.flush_kind4)) {
+    kind = 4;
+  } else if (mode_ < 3 && !FlushKindsDone(mode_) && Chance(0.7)) {
+    for (uint32_t k = 1; k <= 4 && kind == 0; ++k) {
+      if (flushes_done_[mode_][k - 1] == 0) kind = k;
+    }
+  } else {
+    kind = Chance(0.1) ? 1U : static_cast<uint32_t>(Range(2, 4));
+  }
+  if (Chance(0.03)) kind = Chance(0.5) ? 0U : static_cast<uint32_t>(Range(5, 7));
+  int tid = mode_ == 0 ? 0 : static_cast<int>(Range(0, 1));
+  if (Chance(0.03)) tid = 1 - tid;
+  static const uint32_t kPrivs[] = {0, 1, 3};
+  uint32_t priv = Chance(0.5) ? threads_[tid].priv : kPrivs[Range(0, 2)];
+  if (Chance(0.03)) priv = 2;
+  const uint32_t asid = Chance(0.7) ? threads_[tid].asid : RandomAsid(tid);
+  return kind | (static_cast<uint32_t>(tid) << 3) | (priv << 4) | (asid << 16);
 }
 
 int RandomStimulus::KnownIndex(const ThreadView& view, uint16_t fsn) const {
@@ -983,9 +1075,17 @@ void RandomStimulus::DriveApb(PortsIn& in) {
     apb_write_ = true;
     apb_addr_ = kRegCtrl;
     apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U;
-    apb_wdata_ |= mode_ == 0 ? 1U : 0U;
+    apb_wdata_ |= NextMode();
     apb_strb_ = static_cast<uint8_t>(1U | Range(0, 15));
     mode_write_due_ = false;
+  } else if (knobs_.flush_rate > 0 && !mode_pending_ && Chance(knobs_.flush_rate)) {
+    start = true;
+    apb_write_ = true;
+    apb_addr_ = kRegFlush;
+    apb_wdata_ = FlushCommand();
+    apb_strb_ = 0xF;
+    flush_sent_ = true;
+    flush_mode_ = mode_;
   } else if (Chance(knobs_.apb_rate)) {
     start = true;
     const int choice = static_cast<int>(Range(0, knobs_.apb_errors ? 13 : 8));
@@ -1195,7 +1295,8 @@ void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
   } else if (burst_hold_ == 1) {
     burst_active_ = true;
   }
-  if (mode_write_due_ == false && !mode_pending_ && Chance(knobs_.mode_change_rate) && !replay_busy) {
+  if (mode_write_due_ == false && !mode_pending_ && Chance(knobs_.mode_change_rate) && !replay_busy &&
+      (!knobs_.flush_each_mode || FlushKindsDone(mode_))) {
     mode_write_due_ = true;
     hold_ready_low_ = static_cast<int>(Range(5, 30));
   }
@@ -1219,6 +1320,15 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
     script_active_ = false;
     CheckScriptOp(script_op_, out);
   }
+  if (in.pwrite && in.paddr == kRegFlush && flush_sent_) {
+    flush_sent_ = false;
+    const uint32_t kind = in.pwdata & 7U;
+    if (out.pslverr) {
+      ++flushes_refused_;
+    } else if (kind >= 1 && kind <= 4 && flush_mode_ < 3) {
+      ++flushes_done_[flush_mode_][kind - 1];
+    }
+  }
   if (in.pwrite && in.paddr == kRegCtrl && !out.pslverr) {
     const uint8_t new_req = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_mode_req_;
     if (!mode_pending_ && new_req != mode_) {
@@ -1234,7 +1344,8 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
     const bool pending = (out.prdata >> 5) & 1U;
     if (mode_pending_ && !pending) {
       if (mode == ctrl_mode_req_) ++mode_changes_done_;
-      if (mode == 1) {
+      if (mode < 3 && mode_ < 3 && mode != mode_) transitions_ |= 1U << (3 * mode_ + mode);
+      if (mode != 0) {
         threads_[1].start_pending = true;
       } else {
         threads_[1].started = false;
@@ -1344,7 +1455,10 @@ bool RandomStimulus::done() const {
          start_block_end_done_ >= knobs_.target_start_block_end &&
          quiesce_starts_done_ >= knobs_.target_quiesce_starts &&
          both_threads_done_ >= knobs_.target_both_threads && pcl_requests_ >= knobs_.target_pcl_requests &&
-         pcl_stretches_ >= knobs_.target_ready_low_stretches;
+         pcl_stretches_ >= knobs_.target_ready_low_stretches &&
+         (!knobs_.all_transitions || transitions_ == kAllTransitions) &&
+         (!knobs_.flush_each_mode || (FlushKindsDone(0) && FlushKindsDone(1) && FlushKindsDone(2))) &&
+         FlushesOfKind(4) >= knobs_.target_asid_flushes;
 }
 
 std::string RandomStimulus::summary() const {
@@ -1358,6 +1472,15 @@ std::string RandomStimulus::summary() const {
     << knobs_.target_quiesce_starts << ", two-thread redirects " << both_threads_done_ << "/"
     << knobs_.target_both_threads;
   if (knobs_.dense_burst > 0) s << ", dense bursts " << dense_bursts_;
+  if (knobs_.all_transitions) s << ", transitions " << std::hex << transitions_ << std::dec;
+  if (knobs_.flush_rate > 0) {
+    s << ", flushes accepted by mode and kind";
+    for (int m = 0; m < 3; ++m) {
+      s << " m" << m << ":";
+      for (int k = 0; k < 4; ++k) s << (k ? "/" : "") << flushes_done_[m][k];
+    }
+    s << " refused " << flushes_refused_;
+  }
   s << ", site snoops " << site_snoops_ << ", pcl requests " << pcl_requests_ << "/" << knobs_.target_pcl_requests
     << " answered " << pcl_answered_ << " no_trans " << pcl_no_trans_sent_ << " out_of_order " << pcl_out_of_order_
     << " junk " << pcl_junk_sent_ << " ready_low_stretches " << pcl_stretches_ << "/"
@@ -1417,10 +1540,12 @@ void RandomStimulus::QueueRegisterSweep() {
     write(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0x1234, 0xF, 1);
     write(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0x1234, 0x1, 1);
   }
-  write(kRegFlush, 0x1, 0xF, 1);
+  // FLUSH kind 1 is accepted during the reset walk and quiesces the block, so the kind 4 write and
+  // the mode request below are refused by the quiesce
+  write(kRegFlush, 0x1, 0xF, 0);
   write(kRegFlush, 0x00070004, 0xF, 1);
   read(kRegId, 0, true, 0x43484A01);
-  read(kRegStatus, 0, true, 0x08, 0x7F);
+  read(kRegStatus, 0, true, 0x4C, 0x7F);
 
   // CTRL fields with every strobe, the mode kept at 0, and refused mode requests
   for (uint8_t strb = 0; strb < 16; ++strb) {

@@ -47,6 +47,11 @@ struct StimKnobs {
   bool apb_errors = false;         // unmapped, read-only, FLUSH and refused CTRL writes
   bool register_sweep = false;     // scripted reads and writes of every register and error case
   int counter_sweeps = 0;          // reads of every counter of both threads under traffic
+  bool all_transitions = false;    // mode changes go through all six transitions in turn
+  double flush_rate = 0.0;         // chance per idle APB cycle of a FLUSH command, some refused
+  double flush_kind4 = 0.0;        // share of those that are kind 4 (thread and ASID)
+  bool flush_each_mode = false;    // finish only after kinds 1 to 4 were accepted in every mode
+  uint64_t target_asid_flushes = 0;
 
   // Directed scenarios
   int replay_full_rounds = 0;
@@ -147,6 +152,10 @@ class RandomStimulus : public Stimulus {
   void MakeRecords(int tid);
   bool NextRecord(int tid, RetireIn& rec);
   bool InRange(int tid, const RedirectIn& r) const;
+  uint8_t NextMode();
+  bool FlushKindsDone(int mode) const;
+  uint64_t FlushesOfKind(int kind) const;
+  uint32_t FlushCommand();
 
   // Drive parts
   void DriveReset(PortsIn& in);
@@ -192,6 +201,13 @@ class RandomStimulus : public Stimulus {
   uint64_t pending_since_ = 0;
   uint64_t last_status_poll_ = 0;
   int mode_changes_done_ = 0;
+  static constexpr uint32_t kAllTransitions = 0xEE;  // bit 3 * from + to for every from != to
+  uint32_t transitions_ = 0;
+  unsigned sequence_pos_ = 0;
+  bool flush_sent_ = false;
+  uint8_t flush_mode_ = 0;
+  uint64_t flushes_done_[3][4] = {};
+  uint64_t flushes_refused_ = 0;
   int quiesce_start_due_ = -1;
   bool mode_write_due_ = false;
   bool shared_requested_ = false;
