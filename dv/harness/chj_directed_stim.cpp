@@ -30,6 +30,7 @@ constexpr uint64_t kDrainBound = 600;
 // Register offsets and values
 constexpr uint16_t kRegCtrl = 0x004;
 constexpr uint16_t kRegStatus = 0x008;
+constexpr uint16_t kRegFlush = 0x00C;
 constexpr uint16_t kRegErr = 0x010;
 constexpr uint16_t kRegCntCtrl = 0x014;
 constexpr uint16_t kRegCntT0 = 0x100;
@@ -1766,6 +1767,564 @@ class PathRepairScenario : public Scenario {
   std::array<uint64_t, 8> checked_{};
 };
 
+// Scenario as a list of steps, each run every cycle until it reports done
+class SequenceScenario : public Scenario {
+ public:
+  SequenceScenario(std::string name, uint64_t seed, const BpuModel& model) : Scenario(std::move(name), seed, model) {}
+
+ protected:
+  using Action = std::function<bool()>;
+
+  struct Item {
+    std::string what;
+    Action run;
+    uint64_t limit;
+  };
+
+  void Then(const std::string& what, Action run, uint64_t limit = 40000) { items_.push_back({what, std::move(run), limit}); }
+
+  void Step() override {
+    PollStatus();
+    if (index_ >= items_.size()) {
+      finished_ = true;
+      return;
+    }
+    if (!begun_) {
+      begun_ = true;
+      begin_ = now_;
+    }
+    Item& item = items_[index_];
+    if (item.run()) {
+      ++index_;
+      begun_ = false;
+      Next(static_cast<int>(index_));
+      return;
+    }
+    if (now_ > begin_ + item.limit) {
+      Fail("step " + std::to_string(index_) + " '" + item.what + "' not done after " + std::to_string(item.limit) +
+           " cycles");
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    if (watch_ && watch_(f)) watch_ = nullptr;
+  }
+
+  std::string Details() const override {
+    return "step " + std::to_string(index_) + "/" + std::to_string(items_.size()) +
+           (index_ < items_.size() ? " '" + items_[index_].what + "'" : std::string()) + ", checks " +
+           std::to_string(checks_);
+  }
+
+  // APB write whose PSLVERR the specification fixes (-1 leaves it to the model comparison)
+  Action Write(uint16_t addr, uint32_t data, int expect_err, const std::string& what) {
+    auto state = std::make_shared<int>(0);
+    return [this, state, addr, data, expect_err, what]() {
+      if (*state == 0) {
+        *state = 1;
+        apb_.Write(addr, data, [this, state, expect_err, what](uint32_t, bool error, uint64_t) {
+          Check(expect_err < 0 || static_cast<int>(error) == expect_err,
+                what + ": PSLVERR " + std::to_string(error) + ", the specification gives " + std::to_string(expect_err));
+          ++checks_;
+          *state = 2;
+        });
+      }
+      return *state == 2;
+    };
+  }
+
+  static uint32_t FlushWord(uint32_t kind, int tid, uint32_t priv, uint32_t asid) {
+    return kind | (static_cast<uint32_t>(tid) << 3) | (priv << 4) | (asid << 16);
+  }
+
+  void Flush(uint32_t kind, int tid, uint32_t priv, uint32_t asid, int expect_err, const std::string& why) {
+    const std::string what = "FLUSH kind " + std::to_string(kind) + " thread " + std::to_string(tid) + " priv " +
+                             std::to_string(priv) + " asid " + Hex(asid) + " (" + why + ")";
+    Then(what, Write(kRegFlush, FlushWord(kind, tid, priv, asid), expect_err, what));
+  }
+
+  // STATUS read once with the masked value the specification gives
+  void ExpectStatus(uint32_t mask, uint32_t value, const std::string& why) {
+    auto state = std::make_shared<int>(0);
+    Then("STATUS " + why, [this, state, mask, value, why]() {
+      if (*state == 0) {
+        *state = 1;
+        apb_.Read(kRegStatus, [this, state, mask, value, why](uint32_t data, bool error, uint64_t) {
+          Check(!error && (data & mask) == value, "STATUS " + Hex(data) + " (mask " + Hex(mask) + ") " + why +
+                                                      ": expected " + Hex(value));
+          ++checks_;
+          *state = 2;
+        });
+      }
+      return *state == 2;
+    });
+  }
+
+  // STATUS read until the masked value is reached
+  void WaitStatus(uint32_t mask, uint32_t value, const std::string& why, uint64_t limit = 40000) {
+    auto state = std::make_shared<int>(0);
+    Then("wait for STATUS " + why, [this, state, mask, value]() {
+      if (*state == 0) {
+        *state = 1;
+        apb_.Read(kRegStatus, [state, mask, value](uint32_t data, bool error, uint64_t) {
+          *state = (!error && (data & mask) == value) ? 2 : 0;
+        });
+      }
+      return *state == 2;
+    }, limit);
+  }
+
+  void Wait(uint64_t cycles) {
+    Then("wait " + std::to_string(cycles) + " cycles", [this, cycles]() { return now_ >= begin_ + cycles; });
+  }
+
+  void Mode(uint8_t mode) {
+    auto state = std::make_shared<int>(0);
+    Then("mode change to " + std::to_string(mode), [this, state, mode]() {
+      if (*state == 0) {
+        *state = 1;
+        RequestMode(mode);
+      }
+      return mode_.completed;
+    }, 20000);
+  }
+
+  void Start(int tid, uint64_t pc, uint16_t asid) {
+    Then("start thread " + std::to_string(tid) + " at " + Hex(pc), [this, tid, pc, asid]() {
+      core_.Start(tid, pc, kUser, asid);
+      return true;
+    });
+  }
+
+  // The next transfer of the thread from pc, checked against the expected request. With
+  // later set, the check is armed here and waited for by ExpectDone.
+  void Expect(int tid, uint64_t pc, uint8_t end_slot, uint8_t type, bool taken, uint64_t next, const std::string& why,
+              uint16_t* fsn = nullptr, bool later = false) {
+    auto state = std::make_shared<int>(0);
+    if (later) armed_ = state;
+    Then("block at " + Hex(pc) + " " + why, [this, state, tid, pc, end_slot, type, taken, next, why, fsn, later]() {
+      if (later && *state == 1) return true;
+      if (*state == 0) {
+        *state = 1;
+        watch_ = [this, state, tid, pc, end_slot, type, taken, next, why, fsn](const FetchOut& f) {
+          if ((f.tid & 1) != tid || f.pc != pc) return false;
+          const FetchOut expected = Request(tid, f.fsn, pc, end_slot, type, taken, next);
+          Check(SamePayload(f, expected), why + ": expected " + Describe(expected) + ", seen " + Describe(f));
+          ++checks_;
+          if (fsn != nullptr) *fsn = f.fsn;
+          *state = 2;
+          return true;
+        };
+      }
+      return *state == 2;
+    }, 20000);
+  }
+
+  void ExpectDone() {
+    auto state = armed_;
+    Then("armed block check", [state]() { return *state == 2; }, 20000);
+  }
+
+  void Do(const std::string& what, std::function<void()> action) {
+    Then(what, [action]() {
+      action();
+      return true;
+    });
+  }
+
+  // Valid entries of the model whose context matches, over every table and both return stacks
+  struct Census {
+    int l0 = 0, btb = 0, bim = 0, tage = 0, ittage = 0, ras = 0;
+    int total() const { return l0 + btb + bim + tage + ittage + ras; }
+    std::string text() const {
+      return "L0 " + std::to_string(l0) + ", BTB " + std::to_string(btb) + ", bimodal " + std::to_string(bim) +
+             ", TAGE " + std::to_string(tage) + ", ITTAGE " + std::to_string(ittage) + ", return stacks " +
+             std::to_string(ras);
+    }
+  };
+
+  Census Count(const std::function<bool(const Context&)>& match) const {
+    Census c;
+    for (int i = 0; i < kL0Entries; ++i) c.l0 += model_.l0_entry(i).valid && match(model_.l0_entry(i).ctx);
+    for (int s = 0; s < kBtbSets; ++s) {
+      for (int w = 0; w < kBtbWays; ++w) c.btb += model_.btb_entry(s, w).valid && match(model_.btb_entry(s, w).ctx);
+    }
+    for (int r = 0; r < kBimRows; ++r) c.bim += model_.bim_row(r).valid && match(model_.bim_row(r).ctx);
+    for (int t = 0; t < kTageTables; ++t) {
+      for (int s = 0; s < kBranchSlots; ++s) {
+        for (int r = 0; r < kTageRows; ++r) {
+          const TageEntry& e = model_.tage_entry(t, s, r);
+          c.tage += e.valid && match(e.ctx);
+        }
+      }
+    }
+    for (int t = 0; t < kIttageTables; ++t) {
+      for (int r = 0; r < kIttageRows; ++r) c.ittage += model_.ittage_ctrl(t, r).valid && match(model_.ittage_ctrl(t, r).ctx);
+    }
+    for (int tid = 0; tid < kThreads; ++tid) {
+      const ReturnStack::Thread& ras = model_.ras(tid);
+      for (const auto& e : ras.queue) c.ras += e.valid && match(e.ctx);
+      for (const auto& e : ras.stack) c.ras += e.valid && match(e.ctx);
+    }
+    return c;
+  }
+
+  std::function<bool(const FetchOut&)> watch_;
+  std::shared_ptr<int> armed_;
+  std::vector<Item> items_;
+  size_t index_ = 0;
+  bool begun_ = false;
+  uint64_t begin_ = 0;
+  uint64_t checks_ = 0;
+};
+
+// Two-block loop of a thread: jal at slot 6 of window w to w + 3, jal at slot 8 back to w
+void AddLoop(Program& p, uint64_t w) {
+  p.Add(Pc(w, 6), kBrJal, Pc(w + 3, 0));
+  p.Add(Pc(w + 3, 8), kBrJal, Pc(w, 0));
+}
+
+constexpr uint32_t kStatusQuiesce = 1u << 2;
+constexpr uint32_t kStatusInit = 1u << 4;
+constexpr uint32_t kStatusPending = 1u << 5;
+constexpr uint32_t kStatusFlushBusy = 1u << 6;
+constexpr uint32_t kStatusWalk0 = 1u << 8;
+constexpr uint32_t kStatusWalk1 = 1u << 9;
+constexpr uint32_t kStatusWalks = kStatusWalk0 | kStatusWalk1;
+
+// Every FLUSH refusal of the interface document, and the accepted cases beside them, under traffic
+class FlushErrorsScenario : public SequenceScenario {
+ public:
+  FlushErrorsScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("flush_errors", seed, model) {
+    const uint64_t w0 = 0x61000 + (rng_() % 0x40) * 8;
+    const uint64_t w1 = 0x62000 + (rng_() % 0x40) * 8;
+    AddLoop(core_.thread(0).program, w0);
+    AddLoop(core_.thread(1).program, w1);
+    core_.retire_latency = 10;
+
+    Start(0, Pc(w0, 0), kAsidA);
+    // Reset walk: kinds 2 to 4 and the reserved kinds are refused, kind 1 is taken
+    Flush(2, 0, 0, kAsidA, 1, "kind 2 during the reset walk");
+    Flush(3, 0, 1, kAsidA, 1, "kind 3 during the reset walk");
+    Flush(4, 0, 0, kAsidA, 1, "kind 4 during the reset walk");
+    for (uint32_t kind : {0u, 5u, 6u, 7u}) Flush(kind, 0, 0, kAsidA, 1, "reserved kind");
+    ExpectStatus(kStatusInit | kStatusQuiesce | kStatusFlushBusy | kStatusWalks, 0, "in the reset walk before any flush");
+    Flush(1, 0, 0, 0, 0, "kind 1 during the reset walk");
+    ExpectStatus(kStatusInit | kStatusQuiesce | kStatusFlushBusy, kStatusQuiesce | kStatusFlushBusy,
+                 "after the kind 1 flush in the reset walk");
+    Flush(1, 0, 0, 0, 1, "kind 1 while quiesce is set");
+    Flush(2, 0, 0, 0, 1, "kind 2 while quiesce is set");
+    Then("CTRL mode request while quiesce is set", Write(kRegCtrl, kCtrlReset | 1u, 1, "CTRL mode 1 during the flush quiesce"));
+    WaitStatus(kStatusInit | kStatusQuiesce | kStatusFlushBusy, kStatusInit, "flush kind 1 done");
+
+    // Single-thread mode
+    Wait(200);
+    Flush(2, 1, 0, kAsidB, 1, "thread 1 in single-thread mode");
+    Flush(4, 1, 0, kAsidB, 1, "thread 1 in single-thread mode");
+    Flush(3, 0, 2, 0, 1, "privilege 2");
+    Flush(4, 0, 0, 0x7777, 0, "an ASID the thread has not mapped");
+    ExpectStatus(kStatusFlushBusy | kStatusWalks, 0, "after a kind 4 flush of an unmapped ASID");
+    Flush(4, 0, 0, kAsidA, 0, "the running ASID");
+    ExpectStatus(kStatusFlushBusy | kStatusWalks, kStatusFlushBusy | kStatusWalk0, "during thread 0's walk");
+    Flush(2, 0, 0, 0, 1, "thread 0 while its walk runs");
+    Flush(3, 0, 0, 0, 1, "thread 0 while its walk runs");
+    WaitStatus(kStatusFlushBusy | kStatusWalks, 0, "thread 0's walk done");
+
+    // Shared mode: the walks of the two threads overlap, a walk refuses only its own thread
+    Mode(kModeShared);
+    Start(1, Pc(w1, 0), kAsidB);
+    Wait(400);
+    Flush(2, 1, 0, 0, 0, "thread 1 in shared mode");
+    Flush(3, 0, 0, 0, 0, "thread 0 while thread 1 walks");
+    ExpectStatus(kStatusFlushBusy | kStatusWalks, kStatusFlushBusy | kStatusWalks, "with both walks running");
+    Flush(4, 1, 0, kAsidB, 1, "thread 1 while its walk runs");
+    Flush(2, 0, 0, 0, 1, "thread 0 while its walk runs");
+    Flush(3, 1, 2, 0, 1, "privilege 2");
+
+    // A mode change during selective walks is accepted, and its quiesce refuses every kind
+    Then("CTRL mode 2 during selective walks", Write(kRegCtrl, kCtrlReset | kModePart, 0, "CTRL mode 2 during walks"));
+    ExpectStatus(kStatusQuiesce | kStatusPending, kStatusQuiesce | kStatusPending, "after the mode request");
+    Flush(1, 0, 0, 0, 1, "kind 1 during a mode change");
+    Flush(2, 1, 0, 0, 1, "kind 2 during a mode change");
+    WaitStatus(0x3 | kStatusQuiesce | kStatusPending | kStatusFlushBusy | kStatusWalks, kModePart,
+               "partitioned mode after the walks", 60000);
+
+    // Partitioned mode
+    Wait(400);
+    Flush(3, 1, 2, 0, 1, "privilege 2 in partitioned mode");
+    Flush(6, 1, 0, 0, 1, "reserved kind in partitioned mode");
+    Flush(2, 1, 0, 0, 0, "thread 1 in partitioned mode");
+    Flush(4, 0, 0, kAsidA, 0, "thread 0 while thread 1 walks");
+    Flush(2, 0, 0, 0, 1, "thread 0 while its walk runs");
+    WaitStatus(kStatusFlushBusy | kStatusWalks, 0, "both walks done", 60000);
+    Flush(1, 0, 0, 0, 0, "kind 1 in partitioned mode");
+    Flush(4, 1, 0, kAsidB, 1, "kind 4 during the kind 1 quiesce");
+    WaitStatus(0x3 | kStatusQuiesce | kStatusFlushBusy, kModePart, "flush kind 1 done in partitioned mode");
+    Wait(400);
+  }
+};
+
+// Design review row 9: an update read before a selective walk retires after it and is dropped
+class FlushEpochScenario : public SequenceScenario {
+ public:
+  FlushEpochScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("flush_epoch", seed, model) {
+    probe_ = 0x74000 + (rng_() % 0x40) * 4;
+    window_ = probe_ + 0x101;
+    loop_ = probe_ + 0x2C3;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(probe_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8;
+    Core::Thread& t = core_.thread(0);
+
+    // Positive control: the same jump retired without a walk is allocated and predicted
+    Start(0, Pc(probe_, 0), kAsidA);
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    Wait(300);
+    Start(0, Pc(probe_, 0), kAsidA);
+    Expect(0, Pc(probe_, 0), 4, kBrJal, true, Pc(loop_, 0), "positive control, the retired jump is predicted");
+
+    // The block is predicted before the flush and retires after the walk
+    Do("hold retire", [&t]() { t.hold_retire = true; });
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0), "first visit, not yet in the BTB", &fsn_);
+    Wait(40);
+    Do("note the epoch", [this]() { epoch_before_ = model_.epoch(0); });
+    Flush(2, 0, 0, 0, 0, "thread 0 with the block in flight");
+    ExpectStatus(kStatusWalk0, kStatusWalk0, "during the walk");
+    WaitStatus(kStatusWalks | kStatusFlushBusy, 0, "walk done");
+    Do("release retire", [this, &t]() {
+      Check(model_.epoch(0) == static_cast<uint8_t>(epoch_before_ + 1),
+            "model epoch of thread 0 went from " + std::to_string(epoch_before_) + " to " +
+                std::to_string(model_.epoch(0)) + " over one selective walk");
+      released_ = true;
+      t.hold_retire = false;
+    });
+    Then("the held block retires", [this, &t]() { return After(fsn_, t.head); });
+    Wait(60);
+    Do("check the model", [this]() {
+      Check(epoch_drop_, "the model did not drop the held block's record for its epoch");
+      const uint16_t set = BtbSet(Pc(window_, 0), 0, kModeSingle);
+      for (int way = 0; way < kBtbWays; ++way) {
+        const BtbEntry& e = model_.btb_entry(set, way);
+        Check(!(e.valid && e.tag == BtbTag(Pc(window_, 0)) && e.slot == 4),
+              "model BTB set " + Hex(set) + " way " + std::to_string(way) + " holds the jump of the dropped record");
+      }
+    });
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0), "after the walk, the dropped record trained nothing");
+  }
+
+ protected:
+  void OnCycle(const PortsIn&, const PortsOut&) override {
+    for (const Event& e : model_.events()) {
+      if (e.kind == EventKind::kTrainingDropped && e.tid == 0 && e.fsn == fsn_ && e.reason == DropReason::kEpoch &&
+          released_) {
+        epoch_drop_ = true;
+      }
+    }
+  }
+
+ private:
+  uint64_t probe_ = 0;
+  uint64_t window_ = 0;
+  uint64_t loop_ = 0;
+  uint16_t fsn_ = 0;
+  uint8_t epoch_before_ = 0;
+  bool released_ = false;
+  bool epoch_drop_ = false;
+};
+
+// Design review row 16: after a kind 4 flush the same ASID finds nothing of the old tenant
+class AsidFlushTenantScenario : public SequenceScenario {
+ public:
+  AsidFlushTenantScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("asid_flush_tenant", seed, model) {
+    window_ = 0x53000 + (rng_() % 0x40) * 4;
+    call_ = window_ + 0x111;
+    callee_ = window_ + 0x1E5;
+    loop_ = window_ + 0x2C3;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(window_, 4), kBrCond, Pc(loop_, 0), true);
+    p.Add(Pc(call_, 2), kBrCall, Pc(callee_, 0));
+    p.Add(Pc(callee_, 0), kBrRet, Pc(call_, 4));
+    p.Add(Pc(call_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8;
+    const Context a{0, kUser, 0};
+
+    // Tenant A trains the branch, the call and the return
+    Start(0, Pc(window_, 0), kAsidA);
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    for (int i = 0; i < 3; ++i) {
+      Wait(200);
+      Start(0, Pc(window_, 0), kAsidA);
+    }
+    Wait(200);
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 4, kBrCond, true, Pc(loop_, 0), "tenant A predicts its trained branch taken");
+    Wait(100);
+    Start(0, Pc(call_, 0), kAsidA);
+    Wait(200);
+    Start(0, Pc(call_, 0), kAsidA);
+    Expect(0, Pc(call_, 0), 2, kBrCall, true, Pc(callee_, 0), "tenant A predicts its call");
+    Expect(0, Pc(callee_, 0), 0, kBrRet, true, Pc(call_, 4), "tenant A's return from its return stack");
+    Wait(200);
+    Do("tenant A's entries are in the model", [this, a]() {
+      const Census c = Count([a](const Context& ctx) { return ctx == a; });
+      Check(c.btb > 0 && c.bim > 0 && c.ras > 0, "tenant A's entries before the flush: " + c.text());
+    });
+
+    // The ASID is flushed and then runs a new tenant, which keeps context ID 0
+    Flush(4, 0, 0, kAsidA, 0, "tenant A's ASID");
+    WaitStatus(kStatusWalks | kStatusFlushBusy, 0, "walk done");
+    Do("no entry of context ID 0 is left", [this, a]() {
+      const Census c = Count([a](const Context& ctx) { return ctx.tid == a.tid && ctx.cid == a.cid; });
+      Check(c.total() == 0, "entries of thread 0 context ID 0 after its flush: " + c.text());
+    });
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0), "the new tenant is not steered by A's branch");
+    Do("the map entry stays", [this]() {
+      Check(model_.context(0).cid == 0, "model context ID " + std::to_string(model_.context(0).cid) + " for ASID A after the flush");
+    });
+    Wait(200);
+    Start(0, Pc(call_, 0), kAsidA);
+    Expect(0, Pc(call_, 0), 15, kBrNone, false, Pc(call_ + 1, 0), "the new tenant does not see A's call");
+    Expect(0, Pc(callee_, 0), 15, kBrNone, false, Pc(callee_ + 1, 0), "the new tenant does not return to A's address");
+  }
+
+ private:
+  uint64_t window_ = 0;
+  uint64_t call_ = 0;
+  uint64_t callee_ = 0;
+  uint64_t loop_ = 0;
+};
+
+// Context-ID reuse: nine ASIDs in turn on thread 0, the ninth reuses the first one's context ID
+class CidReuseScenario : public SequenceScenario {
+ public:
+  CidReuseScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("cid_reuse_nine", seed, model) {
+    window_ = 0x57000 + (rng_() % 0x40) * 4;
+    loop_ = window_ + 0x2C3;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8;
+
+    // The first ASID trains the jump
+    Start(0, Pc(window_, 0), Asid(0));
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    Wait(300);
+    Start(0, Pc(window_, 0), Asid(0));
+    Expect(0, Pc(window_, 0), 4, kBrJal, true, Pc(loop_, 0), "the first ASID predicts its jump");
+    Wait(100);
+
+    // ASIDs 2 to 8 fill the other map entries, none of them walks
+    for (int k = 1; k < 8; ++k) {
+      Start(0, Pc(loop_, 0), Asid(k));
+      Wait(150);
+      Do("ASID " + std::to_string(k + 1) + " maps to its own context ID", [this, k]() {
+        Check(model_.context(0).cid == k, "model context ID " + std::to_string(model_.context(0).cid) + " for the ASID number " +
+                                              std::to_string(k + 1));
+        Check(!model_.thread_walk(0), "a walk started for a free map entry");
+      });
+    }
+    ExpectStatus(kStatusWalks, 0, "before the ninth ASID");
+
+    // The ninth ASID reuses context ID 0 and the block walks it before the thread predicts. Retire
+    // is held so that the census sees the tables as the walk left them.
+    Core::Thread& t = core_.thread(0);
+    Do("hold retire", [&t]() { t.hold_retire = true; });
+    Expect(0, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0), "the ninth ASID does not hit the first one's jump",
+           nullptr, true);
+    Start(0, Pc(window_, 0), Asid(8));
+    ExpectStatus(kStatusWalks | kStatusFlushBusy, kStatusWalk0, "after the reusing start");
+    WaitStatus(kStatusWalks, 0, "reuse walk done");
+    Do("no entry of the first ASID is left", [this, &t]() {
+      Check(model_.context(0).cid == 0, "the ninth ASID got context ID " + std::to_string(model_.context(0).cid));
+      const Census c = Count([](const Context& ctx) { return ctx.tid == 0 && ctx.cid == 0; });
+      Check(c.total() == 0, "entries of context ID 0 after the reuse walk: " + c.text());
+      t.hold_retire = false;
+    });
+    ExpectDone();
+  }
+
+ private:
+  static uint16_t Asid(int k) { return static_cast<uint16_t>(0x300 + 7 * k); }
+  uint64_t window_ = 0;
+  uint64_t loop_ = 0;
+};
+
+// Design review row 17: thread 1's flushes leave thread 0's training alone in partitioned mode
+class PartFlushTrainingScenario : public SequenceScenario {
+ public:
+  PartFlushTrainingScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("part_flush_training", seed, model) {
+    probe_ = 0x75000 + (rng_() % 0x40) * 4;
+    window_ = probe_ + 0x101;
+    loop_ = probe_ + 0x2C3;
+    const uint64_t w1 = 0x76000 + (rng_() % 0x40) * 8;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(probe_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    AddLoop(core_.thread(1).program, w1);
+    core_.retire_latency = 8;
+    Core::Thread& t = core_.thread(0);
+
+    Mode(kModePart);
+    Start(0, Pc(probe_, 0), kAsidA);
+    Start(1, Pc(w1, 0), kAsidB);
+    Wait(300);
+    Start(0, Pc(probe_, 0), kAsidA);
+    Expect(0, Pc(probe_, 0), 4, kBrJal, true, Pc(loop_, 0), "thread 0 predicts its trained jump");
+
+    // Thread 0's block is predicted before thread 1's flush and retires during thread 1's walk
+    Do("hold retire", [&t]() { t.hold_retire = true; });
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0), "first visit, not yet in the BTB", &fsn_);
+    Wait(40);
+    Do("note the epoch", [this]() { epoch_before_ = model_.epoch(0); });
+    Flush(2, 1, 0, 0, 0, "thread 1");
+    ExpectStatus(kStatusWalks, kStatusWalk1, "during thread 1's walk");
+    Do("release retire", [&t]() { t.hold_retire = false; });
+    Then("the held block retires", [this, &t]() { return After(fsn_, t.head); });
+    ExpectStatus(kStatusWalks, kStatusWalk1, "thread 1's walk still runs after the retire");
+    Do("check the model", [this]() {
+      Check(model_.epoch(0) == epoch_before_, "thread 1's walk moved thread 0's epoch");
+      Check(!epoch_drop_, "thread 0's record was dropped during thread 1's walk");
+    });
+    WaitStatus(kStatusWalks | kStatusFlushBusy, 0, "thread 1's walk done");
+    Flush(3, 1, kUser, 0, 0, "thread 1, user");
+    WaitStatus(kStatusWalks | kStatusFlushBusy, 0, "thread 1's walk done");
+    Flush(4, 1, 0, kAsidB, 0, "thread 1, its ASID");
+    WaitStatus(kStatusWalks | kStatusFlushBusy, 0, "thread 1's walk done");
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 4, kBrJal, true, Pc(loop_, 0), "thread 0 trained during thread 1's walk");
+    Wait(60);
+    Start(0, Pc(probe_, 0), kAsidA);
+    Expect(0, Pc(probe_, 0), 4, kBrJal, true, Pc(loop_, 0), "thread 0's older entry survived thread 1's flushes");
+    Do("thread 0's entries are in the model", [this]() {
+      const Census c = Count([](const Context& ctx) { return ctx.tid == 0; });
+      Check(c.btb >= 2, "thread 0's entries after thread 1's flushes: " + c.text());
+    });
+  }
+
+ protected:
+  void OnCycle(const PortsIn&, const PortsOut&) override {
+    for (const Event& e : model_.events()) {
+      if (e.kind == EventKind::kTrainingDropped && e.tid == 0 && e.reason != DropReason::kNone) epoch_drop_ = true;
+    }
+  }
+
+ private:
+  uint64_t probe_ = 0;
+  uint64_t window_ = 0;
+  uint64_t loop_ = 0;
+  uint16_t fsn_ = 0;
+  uint8_t epoch_before_ = 0;
+  bool epoch_drop_ = false;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "straddle_mode_change") return std::unique_ptr<Scenario>(new StraddleScenario(seed, model));
   if (test == "bimodal_tenant") return std::unique_ptr<Scenario>(new BimodalScenario(seed, model));
@@ -1774,6 +2333,11 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "start_same_cycle_block_end") return std::unique_ptr<Scenario>(new StartBlockEndScenario(seed, model));
   if (test == "two_thread_redirect_retire") return std::unique_ptr<Scenario>(new TwoThreadScenario(seed, model));
   if (test == "path_repair") return std::unique_ptr<Scenario>(new PathRepairScenario(seed, model));
+  if (test == "flush_errors") return std::unique_ptr<Scenario>(new FlushErrorsScenario(seed, model));
+  if (test == "flush_epoch") return std::unique_ptr<Scenario>(new FlushEpochScenario(seed, model));
+  if (test == "asid_flush_tenant") return std::unique_ptr<Scenario>(new AsidFlushTenantScenario(seed, model));
+  if (test == "cid_reuse_nine") return std::unique_ptr<Scenario>(new CidReuseScenario(seed, model));
+  if (test == "part_flush_training") return std::unique_ptr<Scenario>(new PartFlushTrainingScenario(seed, model));
   return nullptr;
 }
 
@@ -1781,7 +2345,8 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
 
 std::vector<std::string> DirectedTestNames() {
   return {"straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
-          "two_thread_redirect_retire", "path_repair"};
+          "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
+          "cid_reuse_nine", "part_flush_training"};
 }
 
 bool IsDirectedTest(const std::string& test) {
