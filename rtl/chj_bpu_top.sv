@@ -131,6 +131,7 @@ module chj_bpu_top
   fsn_t          [  NUM_THREADS-1:0]                      ftq_head_fsn;
   logic                                                   ftq_empty;
   logic          [  NUM_THREADS-1:0]                      write_request;
+  logic          [  NUM_THREADS-1:0]                      queue_busy;
   logic                                                   train_idle;
   logic          [ RETIRE_LANES-1:0]                      rec_trains;
   pred_req_t                                              pred_req;
@@ -312,6 +313,7 @@ module chj_bpu_top
       .i_pred_enable      (pred_enable),
       .i_walk_charge      (walk_charge),
       .i_write_request    (write_request),
+      .i_queue_busy       (queue_busy),
       .i_write_two        (write_two),
       .i_ras_live         (ras_live),
       .i_icache_stall     (i_icache_stall),
@@ -510,6 +512,7 @@ module chj_bpu_top
       .i_queue_clear  (queue_clear),
       .i_grant        (grant),
       .o_write_request(write_request),
+      .o_queue_busy   (queue_busy),
       .o_rec_trains   (rec_trains),
       .o_btb_wr       (btb_wr),
       .o_bim_wr       (bim_wr),

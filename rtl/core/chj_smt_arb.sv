@@ -14,6 +14,7 @@ module chj_smt_arb
     input  logic        [NUM_THREADS-1:0]                 i_pred_enable,
     input  logic        [NUM_THREADS-1:0]                 i_walk_charge,
     input  logic        [NUM_THREADS-1:0]                 i_write_request,
+    input  logic        [NUM_THREADS-1:0]                 i_queue_busy,
     input  logic        [NUM_THREADS-1:0]                 i_write_two,
     input  logic        [NUM_THREADS-1:0][RAS_QPTR_W-1:0] i_ras_live,
     input  logic        [NUM_THREADS-1:0]                 i_icache_stall,
@@ -106,7 +107,8 @@ module chj_smt_arb
           && !i_waiting[t] && ras_room[t];
       pred_free[t] = ready_but_share[t] && below_share[t] && !walking;
       two[t] = i_walk_request[t] || (i_write_request[t] && i_write_two[t]);
-      close[t] = considered[t] && (pred_free[t] || i_write_request[t] || i_walk_request[t])
+      // A thread held by its own walk keeps its update queue and still counts as close
+      close[t] = considered[t] && (pred_free[t] || i_queue_busy[t] || i_walk_request[t])
           && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
     end
 

@@ -21,6 +21,7 @@ module chj_train
     input  logic          [  NUM_THREADS-1:0]                  i_queue_clear,
     input  tage_entry_t   [     BR_SLOTS-1:0][TAGE_TABLES-1:0] i_tage_rdata,
     output logic          [  NUM_THREADS-1:0]                  o_write_request,
+    output logic          [  NUM_THREADS-1:0]                  o_queue_busy,
     output logic          [ RETIRE_LANES-1:0]                  o_rec_trains,
     output logic          [  NUM_THREADS-1:0]                  o_write_two,
     output btb_wr_t                                            o_btb_wr,
@@ -630,6 +631,8 @@ module chj_train
       o_write_two[t] = queue_busy[t] && queue_r[t][queue_head_r[t]].two;
     end
   end
+
+  assign o_queue_busy = queue_busy;
 
   always_comb begin
     write_entry = '0;
