@@ -250,6 +250,10 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       config.t1_switch = need(0, 1);
     } else if (key == "t1_asids") {
       config.t1_asids = static_cast<unsigned>(need(1, 64));
+    } else if (key == "walk_share") {
+      config.walk_share = need(0, 1) != 0;
+    } else if (key == "walk_share_cycles") {
+      config.walk_share_cycles = static_cast<unsigned>(need(100, 100000));
     } else {
       throw std::invalid_argument("unknown core option: " + key);
     }
@@ -433,6 +437,7 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   }
 
   if (Partitioned() || config_.t1_flush > 0 || config_.t1_switch > 0) DriveThreadOne();
+  if (walk_window_.open && !walk_window_.closing && now >= walk_window_.due) CloseWalkWindow();
 
   // Present the oldest due redirect on each port
   size_t index = 0;
@@ -592,14 +597,54 @@ void CoreModel::DrivePartitionedCache(PortsIn& in) {
   }
 }
 
+// Read thread 0's charged slots at the start of a window inside thread 1's walk. A counter read
+// in first access cycle a counts the events up to a - 1, and both counters are read in the same
+// order at both ends, so each sum covers exactly the cycles between its two reads.
+void CoreModel::OpenWalkWindow() {
+  walk_window_ = WalkWindow();
+  walk_window_.open = true;
+  walk_window_.due = Now() + config_.walk_share_cycles;
+  auto sum = std::make_shared<uint32_t>(0);
+  QueueRead(CounterAddress(0, kCntPredSlots), [this, sum](uint32_t value) {
+    *sum += value;
+    walk_window_.first_cycle = Now() - 1;
+  });
+  QueueRead(CounterAddress(0, kCntWriteStolen), [this, sum](uint32_t value) { walk_window_.first_slots = *sum + value; });
+}
+
+// Read them again, then STATUS: the window counts only when thread 1's walk still runs
+void CoreModel::CloseWalkWindow() {
+  walk_window_.closing = true;
+  auto sum = std::make_shared<uint32_t>(0);
+  QueueRead(CounterAddress(0, kCntPredSlots), [this, sum](uint32_t value) {
+    *sum += value;
+    walk_window_.last_cycle = Now() - 1;
+  });
+  QueueRead(CounterAddress(0, kCntWriteStolen), [this, sum](uint32_t value) { walk_window_.last_slots = *sum + value; });
+  QueueRead(kAddrStatus, [this](uint32_t status) {
+    const uint64_t cycles = walk_window_.last_cycle - walk_window_.first_cycle;
+    if (((status >> 9) & 1u) != 0 && cycles > 0 && !threads_[0].finished) {
+      walk_shares_.push_back(static_cast<double>(walk_window_.last_slots - walk_window_.first_slots) /
+                             static_cast<double>(cycles));
+    } else {
+      ++walk_windows_lost_;
+    }
+    walk_window_ = WalkWindow();
+    // Measure again while the walk goes on
+    if (((status >> 9) & 1u) != 0 && !threads_[0].finished) OpenWalkWindow();
+  });
+}
+
 // Thread 1 flushes its own entries and switches its ASID
 void CoreModel::DriveThreadOne() {
   if (thread_count_ < kThreads) return;
   Thread& thread = threads_[1];
   if (!thread.started || thread.finished) return;
 
-  // FLUSH kinds 2 to 4 on thread 1, now and then with privilege 2 or an unmapped ASID
-  if (config_.t1_flush > 0 && apb_.empty() && Random(1) < config_.t1_flush) {
+  // FLUSH kinds 2 to 4 on thread 1, now and then with privilege 2 or an unmapped ASID. A share
+  // measurement stops them once thread 0 has nothing left to predict.
+  const bool measuring = !config_.walk_share || !threads_[0].finished;
+  if (config_.t1_flush > 0 && measuring && apb_.empty() && Random(1) < config_.t1_flush) {
     const uint32_t kind = 2 + static_cast<uint32_t>(Rng(1)() % 3);
     static const uint32_t kPrivs[] = {0, 1, 3, 2};
     const uint32_t priv = kPrivs[Rng(1)() % (Random(1) < 0.1 ? 4 : 3)];
@@ -900,6 +945,8 @@ void CoreModel::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) 
           ++threads_[1].flushes_refused;
         } else {
           ++threads_[1].flushes;
+          // Only a thread 0 that still runs its program wants every slot
+          if (config_.walk_share && !walk_window_.open && threads_[0].started && !threads_[0].finished) OpenWalkWindow();
         }
       }
       const std::function<void(uint32_t)> done = op.done;
@@ -1538,6 +1585,14 @@ std::vector<std::string> CoreModel::report() const {
       for (const auto& [index, name] : kPceCounters) line << " " << name << " " << pce_counters_[t][index];
       lines.push_back(line.str());
     }
+  }
+  if (config_.walk_share) {
+    const double lowest = walk_shares_.empty() ? 0.0 : *std::min_element(walk_shares_.begin(), walk_shares_.end());
+    const bool pass = !walk_shares_.empty() && lowest >= config_.share_target;
+    lines.push_back("perf: t0_slot_share_in_t1_walks lowest " + Fixed(lowest) + " over " +
+                    std::to_string(walk_shares_.size()) + " windows of " + std::to_string(config_.walk_share_cycles) +
+                    " cycles (" + std::to_string(walk_windows_lost_) + " windows left out, the walk or thread 0 ended) (target " +
+                    Fixed(config_.share_target, 2) + ") " + (pass ? "PASS" : "FAIL"));
   }
   if (config_.perf.empty()) return lines;
 

@@ -103,6 +103,11 @@ struct CoreConfig {
   double t1_flush = 0.0;
   double t1_switch = 0.0;
   unsigned t1_asids = 1;
+
+  // Thread 0's share of slots (pred_slots + write_stolen) over windows inside thread 1's
+  // selective walks, read over APB, with its lowest allowed value
+  bool walk_share = false;
+  unsigned walk_share_cycles = 2000;
 };
 
 // Parses "key=value,key=value" into the knobs. Throws std::invalid_argument.
@@ -320,6 +325,22 @@ class CoreModel : public Stimulus {
 
   std::vector<PclResponse> pcl_pending_;
   std::array<std::vector<PclResponse>, kThreads> pcl_thread_pending_;
+
+  // Thread 0's slot share in thread 1's walks
+  struct WalkWindow {
+    bool open = false;
+    bool closing = false;
+    uint64_t due = 0;
+    uint64_t first_cycle = 0;
+    uint32_t first_slots = 0;
+    uint64_t last_cycle = 0;
+    uint32_t last_slots = 0;
+  };
+  void OpenWalkWindow();
+  void CloseWalkWindow();
+  WalkWindow walk_window_;
+  std::vector<double> walk_shares_;
+  uint64_t walk_windows_lost_ = 0;
   int pcl_rsp_thread_ = -1;
   int64_t stream_origin_ = -1;
   int64_t stream_end_ = -1;
