@@ -72,11 +72,13 @@ test-top: harness-test
 test-programs: $(HARNESS_BIN)
 	@$(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/programs $(HARNESS_BIN)
 
-# Measured targets: blocks per cycle, prediction-slot share and the pre-computation cut
+# Measured targets: blocks per cycle, prediction-slot share, the pre-computation cut and the
+# partitioned isolation of thread 0
 perf: $(HARNESS_BIN)
 	@status=0; PROGRAM_TESTS=$(ROOT)/dv/tests/perf_tests.txt \
 	  $(ROOT)/dv/scripts/run_program_tests.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; \
-	  $(ROOT)/dv/scripts/run_pce_perf.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; exit $$status
+	  $(ROOT)/dv/scripts/run_pce_perf.sh $(BUILD)/perf $(HARNESS_BIN) || status=1; \
+	  $(ROOT)/dv/scripts/run_isolation.sh $(BUILD) $(HARNESS_BIN) || status=1; exit $$status
 
 # Partitioned-mode isolation: thread 0's stream with thread 1 idle against runs with thread 1 active
 isolation: $(HARNESS_BIN)

@@ -34,10 +34,13 @@ ref_seed=
 ref_options=
 compared=0
 runs=0
+sets=0
 failed=()
 while read -r name programs options seed cycles; do
   case "$name" in '' | \#*) continue ;; esac
   first=${programs%%+*}
+  # A line named reference starts a new set with thread 1 idle
+  case "$name" in reference*) reference= ;; esac
   if [ -z "$reference" ]; then
     ref_program=$first
     ref_seed=$seed
@@ -63,11 +66,17 @@ while read -r name programs options seed cycles; do
   if [ $rc -ne 0 ] || [ ! -s "$stream" ]; then
     echo "isolation: $name: FAIL, the run failed: $(tail -n 1 "$log")"
     failed+=("$name")
-    [ -z "$reference" ] && break
+    [ -z "$reference" ] && reference=none
+    continue
+  fi
+  if [ "$reference" = none ]; then
+    echo "isolation: $name: FAIL, the reference run of its set failed, so nothing is compared"
+    failed+=("$name")
     continue
   fi
   if [ -z "$reference" ]; then
     reference=$stream
+    sets=$((sets + 1))
     echo "isolation: $name: reference of $(requests "$stream") requests of thread 0"
     continue
   fi
@@ -83,7 +92,7 @@ while read -r name programs options seed cycles; do
   fi
 done <"$test_list"
 
-if [ -z "$reference" ]; then
+if [ $sets -eq 0 ]; then
   echo "isolation: FAIL, no reference stream"
   exit 1
 fi
@@ -95,4 +104,4 @@ if [ $runs -eq 0 ]; then
   echo "isolation: FAIL, nothing compared with the reference"
   exit 1
 fi
-echo "isolation: PASS, $runs runs with thread 1 active, $compared requests of thread 0 compared, all bit-identical with thread 1 idle"
+echo "isolation: PASS, $runs runs with thread 1 active against $sets references with thread 1 idle, $compared requests of thread 0 compared, all bit-identical"
