@@ -76,12 +76,19 @@ previous block or the last redirect leads, when a block sent again after a repla
 the stored block (with the replay start slot applied to the first one), when a presented request
 changes before its transfer, when a squashed request is followed by another of its thread, or
 when a request length fits no end. This is the outside check that the FTQ loses, duplicates and
-reorders no block.
+reorders no block. In partitioned mode the checker holds one presented request per thread and
+compares it in the thread's next own cycle. It fails a request shown in a cycle of the other
+thread, and a request that follows a squash of its thread in the other thread's cycle. The mode
+of a cycle is not visible at the ports, so the checker takes it from the reference model.
 
 Each test has a cycle watchdog. A test that has not finished its work by then fails, and so does
 a stimulus that finds a state it cannot explain. On a failure the harness prints the cycle, the
 port, the expected and the seen value, and the inputs of the last eight cycles, and the run ends
 with a line that begins with ``FAIL``. ``--trace FILE`` records a waveform next to the harness.
+``--stream FILE`` writes thread 0's stream: every fetch transfer and every pre-computation
+transfer of thread 0 with its payload, from the first cycle that a STATUS read of the core model
+shows in partitioned mode to the retire that finishes thread 0's program, with cycles counted from
+that first cycle. A run that never reaches partitioned mode or never finishes thread 0 fails.
 ``make harness-model-test`` runs the same test list against the model alone, without the design,
 which checks the stimulus and the port checker.
 
@@ -97,7 +104,11 @@ Random stimulus (``chj_random_stim``)
   out-of-order and out-of-range retire records, thread 1 inputs in single-thread mode, retire
   bursts of two block ends per cycle, APB traffic with every error case, mode changes, a replay
   at a full share with the cache stalled, starts during the walk, during a quiesce and with a
-  block-end record, resets in mid-traffic and random initial state. Load sites teach the
+  block-end record, resets in mid-traffic and random initial state. Mode changes can go through
+all six transitions between the three modes in turn, thread 1 runs in shared and partitioned mode,
+and FLUSH commands of kinds 1 to 4 go to both threads in every mode, with reserved kinds,
+privilege 2 and unmapped ASIDs among them. The model decides whether each is accepted, and the
+harness compares PSLVERR. Load sites teach the
   dependence predictor load-to-load links: a producer snoop whose value is an object address and,
   a few cycles later, a consumer snoop that loads from that address, both at an in-flight block
   that was transferred and whose slot range holds the load (now and then at an FSN out of flight,
@@ -118,7 +129,11 @@ Directed scenarios (``chj_directed_stim``)
   the specification gives for that program, reads counters, ERR and STATUS through the APB, and
   where a case is not visible at the ports, checks the reference model's own state (its epochs,
   bimodal rows and BTB entries) as a second check. The harness compares the design with the model
-  throughout.
+  throughout. The flush and context-ID scenarios are written as a list of steps: APB writes whose
+  PSLVERR the interface document fixes, STATUS reads with the expected ``quiesce``,
+  ``mode_pending``, ``flush_busy`` and ``thread_walk`` bits, starts, and expected fetch payloads.
+  They also count the model's valid entries of a context over the L0, BTB, bimodal, TAGE and
+  ITTAGE tables and both return stacks.
 
 Core model (``chj_core_model``)
   Replays RISC-V programs. It is described under program tests.
@@ -195,6 +210,24 @@ The core model stands for the instruction cache, the core and the load pipeline:
   ``fifo=ADDR`` it models a device FIFO data register there: each retired store pushes an entry,
   each retired load pops the oldest and must read it, and entries left at the end fail the run.
   It fails the run when a tag is sent while outstanding or a tag of 8 or more is sent.
+* With ``mode=part`` (or ``shared``, ``single``) it changes the mode during the reset walk,
+  before any start, and starts the threads once STATUS shows the mode. In partitioned mode every
+  thread draws its random numbers from a stream of its own, the same count in every cycle, and the
+  owner of a cycle takes the cache handshake (``i_fetch_ready``), the pre-computation ready and
+  the response port from its own draws. Responses to a thread's tags come only in its own cycles,
+  responses with tags that are not outstanding only in thread 1's cycles with tag bit 2 set, and
+  thread 0 goes first on the redirect, retire and snoop lanes. Thread 0's inputs therefore never
+  depend on thread 1, which the isolation target needs.
+* ``t1_flush=P`` sends a FLUSH of kind 2, 3 or 4 for thread 1 with chance P per cycle (now and then
+  with privilege 2 or an unmapped ASID, and refused while thread 1 walks), and ``t1_switch=P``
+  with ``t1_asids=N`` switches thread 1 to the next of N ASIDs with a start redirect at a block
+  boundary of its retire stream, so that more than eight ASIDs reuse context IDs. The training
+  counters of thread 1 are then left out of the final check, because its records train nothing
+  during walks.
+* ``walk_share=1`` reads thread 0's ``pred_slots`` and ``write_stolen`` over APB at both ends of
+  windows of ``walk_share_cycles`` cycles inside each walk of thread 1 (a STATUS read of
+  ``thread_walk`` at the end confirms the walk still runs), while thread 0 still runs its program.
+  It fails the run when the lowest share is below 45% or no window was measured.
 * It can write the pre-computation fields of CTRL (``pce_en``, ``lookahead_en``,
   ``conf_threshold``, ``wait_limit``) before the start.
 * At the end it reads the redirect, retire and mispredict counters of each thread and compares
@@ -222,8 +255,22 @@ At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``              
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
 Mispredictions per program (no target)        ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
 Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
-Partitioned thread 0 stream bit-identical     not built                             Thread 0 alone, then with ``hostile_alias`` on thread 1, fetch and pre-computation requests with their cycles compared (planned)
+Partitioned thread 0 stream bit-identical     ``make isolation``                    Each set of ``dv/tests/isolation_tests.txt`` runs one thread 0 program in partitioned mode with thread 1 idle, then with thread 1 running ``hostile_alias``, dispatch programs with chains, ``jump_table`` or ``loop_kernel``, with FLUSH kinds 2 to 4 and switches through more than eight ASIDs on thread 1. Each run writes thread 0's stream (``--stream``), which must equal the set's reference byte for byte
 ============================================  ====================================  ===================================================================================
+
+``make isolation`` (``dv/scripts/run_isolation.sh``) checks the partitioned-mode target. A line
+named ``reference`` starts a set and runs its thread 0 program with thread 1 idle. Every other
+line of the set runs the same thread 0 program with the same seed and the same thread 0 options
+(the script refuses a line whose thread 0 part differs) and adds a thread 1 program and its
+disturbances. The comparison starts in partitioned mode, as the architecture document requires,
+and the mode change to partitioned mode is made during the reset walk before either thread
+starts, so that the state at the start of partitioned mode is the same in every run. The core
+model answers thread 0 independently of thread 1 as described under program tests, and every APB
+write other than thread 1's FLUSH commands is the same in every run. The script prints one line
+per run and ends with ``isolation: PASS`` or ``isolation: FAIL`` and the number of thread 0
+requests compared. Each run also compares the design with the model in every cycle, so a run that
+fails that comparison fails the target too. ``make isolation-model`` runs the same sets against the
+model alone. ``make perf`` runs ``make isolation`` after the other measured targets.
 
 Tests
 -----
@@ -655,6 +702,56 @@ every line.
    * - ``fsn_wrap``
      - Thread 0 past 70,000 blocks with load sites and chains throughout
      - 261
+   * - ``mode_transitions``
+     - All six changes between single-thread, shared and partitioned mode in turn, under traffic
+       of both threads with replays, context changes and load sites. Thread 1 is started again
+       after each change out of single-thread mode
+     - 271, 272
+   * - ``flush_traffic``
+     - FLUSH kinds 1 to 4 accepted at least once in each of the three modes under traffic, with
+       refused commands (reserved kinds, privilege 2, thread 1 in single-thread mode, a walking
+       thread, a quiesce) between them, and the six mode transitions
+     - 281
+   * - ``chains_flush``
+     - Shared mode with load sites and chains in flight, FLUSH kind 4 of the running ASIDs of both
+       threads (at least six accepted) beside context changes (design-review row 8)
+     - 291
+   * - ``flush_errors``
+     - Every FLUSH refusal of the interface document, each with its PSLVERR checked against the
+       table: kinds 2 to 4 and the reserved kinds in the reset walk, any kind and a CTRL mode
+       request in the quiesce of a kind 1 flush taken in the reset walk, thread 1 in single-thread
+       mode, privilege 2, a thread whose walk runs, and kinds 1 and 2 during a mode change started
+       while selective walks run. Beside them the accepted cases: kind 4 of an unmapped ASID
+       (``flush_busy`` and ``thread_walk`` stay 0), walks of both threads at once in shared and
+       partitioned mode, kind 1 in partitioned mode. STATUS is read after each change of state
+     - 301
+   * - ``flush_epoch``
+     - Design-review row 9 through a selective walk: a block of a jump not yet in the BTB is
+       predicted, FLUSH kind 2 of its thread is taken with the block in flight, and the block
+       retires after the walk. Its record must be dropped for its epoch (model event), the BTB
+       must not hold the jump (model table), and the next visit must be predicted as a
+       fall-through block. A positive control first shows the same jump allocated without a walk
+     - 311
+   * - ``asid_flush_tenant``
+     - Design-review row 16: tenant A trains a conditional branch, a call and its return (return
+       predicted from the return stack), then FLUSH kind 4 of A's ASID. No entry of context ID 0
+       is left in any table or return stack of the model, the map keeps the ASID on context ID 0,
+       and a new tenant on the same ASID predicts A's branch, call and return windows as
+       fall-through blocks
+     - 321
+   * - ``cid_reuse_nine``
+     - Nine ASIDs in turn on thread 0. The first trains a jump (positive control), the next seven
+       take the free map entries without a walk, and the ninth reuses context ID 0.
+       ``thread_walk`` reads 1 after the reusing start, no entry of context ID 0 is left in the
+       model when the walk ends, and the ninth ASID's first block at the jump's window is a
+       fall-through block
+     - 331
+   * - ``part_flush_training``
+     - Design-review row 17 in partitioned mode: a block of thread 0 is predicted before FLUSH
+       kind 2 of thread 1 and retires during thread 1's walk. Thread 0's epoch does not move, its
+       record trains, and after FLUSH kinds 3 and 4 of thread 1 both of thread 0's jumps are
+       still predicted
+     - 341
 
 Program tests
 ~~~~~~~~~~~~~
@@ -738,6 +835,12 @@ line.
    * - ``mix_shuffled_pair``
      - The two reshuffled programs as a two-thread mix with pre-computation on
      - 66
+   * - ``walk_share_loop_hostile``
+     - Design-review row 12: ``loop_kernel`` with ``hostile_alias`` in shared mode, thread 1
+       flushing itself again and again. Thread 0's ``pred_slots`` plus ``write_stolen`` over
+       1,000-cycle windows inside thread 1's walks must be at least 45% of the cycles
+       (``walk_share=1``)
+     - 34
    * - ``perf_loop_kernel``
      - Throughput target, run by ``make perf`` from ``dv/tests/perf_tests.txt``
      - 31
@@ -776,7 +879,8 @@ Target                  What it runs
 ``make lint``           Verilator ``-Wall`` and slang on the simulation build and on the synthesis build (ASAP7 macro stubs), every waiver with a reason in ``rtl/lint_waivers.vlt``
 ``make elab``           Yosys ``read_slang`` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net
 ``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs``
-``make perf``           The measured targets above
+``make perf``           The measured targets above, ``make isolation`` included
+``make isolation``      The partitioned isolation sets of ``dv/tests/isolation_tests.txt`` against the design (``isolation-model`` against the model alone)
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
 ======================  ===========================================================================
@@ -818,8 +922,9 @@ These parts are planned and do not exist yet:
 * A directed list test in which a self-link result never predicts the current instance
   (design-review row 11), checked result by result. ``pce_list_selflink`` checks it only as a
   share of correct targets over the whole run.
-* Tests of the units not built: a flush with chains in flight, selective walks and flush
-  commands, and partitioned mode with a hostile thread 1.
+* A directed check that a selective walk reaches exactly the rows of the specification's row
+  table in each mode. The tests above see the walk only through the entries it leaves and the
+  model comparison.
 * A top-level test of the synthesized netlist, started from unknown values in Icarus.
 
 This document describes the tests and records no results. The README gives the measured figures
