@@ -841,6 +841,10 @@ line.
        1,000-cycle windows inside thread 1's walks must be at least 45% of the cycles
        (``walk_share=1``)
      - 34
+   * - ``part_list_random_hostile``
+     - ``vcall_list_random`` with ``hostile_alias`` in partitioned mode, thread 1 switching through
+       ten ASIDs, so its context-ID reuse walks run beside thread 0's chains
+     - 35
    * - ``perf_loop_kernel``
      - Throughput target, run by ``make perf`` from ``dv/tests/perf_tests.txt``
      - 31
