@@ -1807,7 +1807,12 @@ class SequenceScenario : public Scenario {
   }
 
   void OnTransfer(const FetchOut& f) override {
-    if (watch_ && watch_(f)) watch_ = nullptr;
+    for (auto it = watches_.begin(); it != watches_.end(); ++it) {
+      if ((*it)(f)) {
+        watches_.erase(it);
+        break;
+      }
+    }
   }
 
   std::string Details() const override {
@@ -1901,12 +1906,12 @@ class SequenceScenario : public Scenario {
   void Expect(int tid, uint64_t pc, uint8_t end_slot, uint8_t type, bool taken, uint64_t next, const std::string& why,
               uint16_t* fsn = nullptr, bool later = false) {
     auto state = std::make_shared<int>(0);
-    if (later) armed_ = state;
+    if (later) armed_.push_back(state);
     Then("block at " + Hex(pc) + " " + why, [this, state, tid, pc, end_slot, type, taken, next, why, fsn, later]() {
-      if (later && *state == 1) return true;
+      if (later && *state != 0) return true;
       if (*state == 0) {
         *state = 1;
-        watch_ = [this, state, tid, pc, end_slot, type, taken, next, why, fsn](const FetchOut& f) {
+        watches_.push_back([this, state, tid, pc, end_slot, type, taken, next, why, fsn](const FetchOut& f) {
           if ((f.tid & 1) != tid || f.pc != pc) return false;
           const FetchOut expected = Request(tid, f.fsn, pc, end_slot, type, taken, next);
           Check(SamePayload(f, expected), why + ": expected " + Describe(expected) + ", seen " + Describe(f));
@@ -1914,15 +1919,22 @@ class SequenceScenario : public Scenario {
           if (fsn != nullptr) *fsn = f.fsn;
           *state = 2;
           return true;
-        };
+        });
       }
       return *state == 2;
     }, 20000);
   }
 
+  // Wait for every check armed with later set
   void ExpectDone() {
-    auto state = armed_;
-    Then("armed block check", [state]() { return *state == 2; }, 20000);
+    auto states = armed_;
+    armed_.clear();
+    Then("armed block checks", [states]() {
+      for (const auto& state : states) {
+        if (*state != 2) return false;
+      }
+      return true;
+    }, 20000);
   }
 
   void Do(const std::string& what, std::function<void()> action) {
@@ -1969,8 +1981,8 @@ class SequenceScenario : public Scenario {
     return c;
   }
 
-  std::function<bool(const FetchOut&)> watch_;
-  std::shared_ptr<int> armed_;
+  std::vector<std::function<bool(const FetchOut&)>> watches_;
+  std::vector<std::shared_ptr<int>> armed_;
   std::vector<Item> items_;
   size_t index_ = 0;
   bool begun_ = false;
@@ -2000,7 +2012,7 @@ class FlushErrorsScenario : public SequenceScenario {
     const uint64_t w1 = 0x62000 + (rng_() % 0x40) * 8;
     AddLoop(core_.thread(0).program, w0);
     AddLoop(core_.thread(1).program, w1);
-    core_.retire_latency = 10;
+    core_.retire_latency = 8 + rng_() % 8;
 
     Start(0, Pc(w0, 0), kAsidA);
     // Reset walk: kinds 2 to 4 and the reserved kinds are refused, kind 1 is taken
@@ -2075,7 +2087,7 @@ class FlushEpochScenario : public SequenceScenario {
     p.Add(Pc(probe_, 4), kBrJal, Pc(loop_, 0));
     p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
     p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
-    core_.retire_latency = 8;
+    core_.retire_latency = 8 + rng_() % 8;
     Core::Thread& t = core_.thread(0);
 
     // Positive control: the same jump retired without a walk is allocated and predicted
@@ -2148,9 +2160,9 @@ class AsidFlushTenantScenario : public SequenceScenario {
     p.Add(Pc(window_, 4), kBrCond, Pc(loop_, 0), true);
     p.Add(Pc(call_, 2), kBrCall, Pc(callee_, 0));
     p.Add(Pc(callee_, 0), kBrRet, Pc(call_, 4));
-    p.Add(Pc(call_, 4), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(call_ + 1, 0), kBrJal, Pc(loop_, 0));
     p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
-    core_.retire_latency = 8;
+    core_.retire_latency = 8 + rng_() % 8;
     const Context a{0, kUser, 0};
 
     // Tenant A trains the branch, the call and the return
@@ -2163,12 +2175,15 @@ class AsidFlushTenantScenario : public SequenceScenario {
     Wait(200);
     Start(0, Pc(window_, 0), kAsidA);
     Expect(0, Pc(window_, 0), 4, kBrCond, true, Pc(loop_, 0), "tenant A predicts its trained branch taken");
-    Wait(100);
-    Start(0, Pc(call_, 0), kAsidA);
+    for (int i = 0; i < 2; ++i) {
+      Wait(200);
+      Start(0, Pc(call_, 0), kAsidA);
+    }
     Wait(200);
+    Expect(0, Pc(call_, 0), 2, kBrCall, true, Pc(callee_, 0), "tenant A predicts its call", nullptr, true);
+    Expect(0, Pc(callee_, 0), 0, kBrRet, true, Pc(call_, 4), "tenant A's return from its return stack", nullptr, true);
     Start(0, Pc(call_, 0), kAsidA);
-    Expect(0, Pc(call_, 0), 2, kBrCall, true, Pc(callee_, 0), "tenant A predicts its call");
-    Expect(0, Pc(callee_, 0), 0, kBrRet, true, Pc(call_, 4), "tenant A's return from its return stack");
+    ExpectDone();
     Wait(200);
     Do("tenant A's entries are in the model", [this, a]() {
       const Census c = Count([a](const Context& ctx) { return ctx == a; });
@@ -2188,9 +2203,11 @@ class AsidFlushTenantScenario : public SequenceScenario {
       Check(model_.context(0).cid == 0, "model context ID " + std::to_string(model_.context(0).cid) + " for ASID A after the flush");
     });
     Wait(200);
+    Expect(0, Pc(call_, 0), 15, kBrNone, false, Pc(call_ + 1, 0), "the new tenant does not see A's call", nullptr, true);
+    Expect(0, Pc(callee_, 0), 15, kBrNone, false, Pc(callee_ + 1, 0), "the new tenant does not return to A's address",
+           nullptr, true);
     Start(0, Pc(call_, 0), kAsidA);
-    Expect(0, Pc(call_, 0), 15, kBrNone, false, Pc(call_ + 1, 0), "the new tenant does not see A's call");
-    Expect(0, Pc(callee_, 0), 15, kBrNone, false, Pc(callee_ + 1, 0), "the new tenant does not return to A's address");
+    ExpectDone();
   }
 
  private:
@@ -2209,7 +2226,7 @@ class CidReuseScenario : public SequenceScenario {
     Program& p = core_.thread(0).program;
     p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
     p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
-    core_.retire_latency = 8;
+    core_.retire_latency = 8 + rng_() % 8;
 
     // The first ASID trains the jump
     Start(0, Pc(window_, 0), Asid(0));
@@ -2268,7 +2285,7 @@ class PartFlushTrainingScenario : public SequenceScenario {
     p.Add(Pc(window_, 4), kBrJal, Pc(loop_, 0));
     p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
     AddLoop(core_.thread(1).program, w1);
-    core_.retire_latency = 8;
+    core_.retire_latency = 8 + rng_() % 8;
     Core::Thread& t = core_.thread(0);
 
     Mode(kModePart);
