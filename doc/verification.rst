@@ -105,10 +105,10 @@ Random stimulus (``chj_random_stim``)
   bursts of two block ends per cycle, APB traffic with every error case, mode changes, a replay
   at a full share with the cache stalled, starts during the walk, during a quiesce and with a
   block-end record, resets in mid-traffic and random initial state. Mode changes can go through
-all six transitions between the three modes in turn, thread 1 runs in shared and partitioned mode,
-and FLUSH commands of kinds 1 to 4 go to both threads in every mode, with reserved kinds,
-privilege 2 and unmapped ASIDs among them. The model decides whether each is accepted, and the
-harness compares PSLVERR. Load sites teach the
+  all six transitions between the three modes in turn, thread 1 runs in shared and partitioned
+  mode, and FLUSH commands of kinds 1 to 4 go to both threads in every mode, with reserved kinds,
+  privilege 2 and unmapped ASIDs among them. The model decides whether each is accepted, and the
+  harness compares PSLVERR. Load sites teach the
   dependence predictor load-to-load links: a producer snoop whose value is an object address and,
   a few cycles later, a consumer snoop that loads from that address, both at an in-flight block
   that was transferred and whose slot range holds the load (now and then at an FSN out of flight,
