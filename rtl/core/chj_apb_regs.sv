@@ -47,46 +47,48 @@ module chj_apb_regs
   localparam logic [CONF_W-1:0] CTRL_CONF_THRESHOLD_RESET = 2'd2;
   localparam logic [WAIT_LIMIT_W-1:0] CTRL_WAIT_LIMIT_RESET = 4'd4;
 
-  logic                                                 access;
-  logic                                                 first;
-  logic                                                 write;
-  logic                                                 read;
-  logic                                                 aligned;
-  logic                                                 sel_id;
-  logic                                                 sel_ctrl;
-  logic                                                 sel_status;
-  logic                                                 sel_flush;
-  logic                                                 sel_err;
-  logic                                                 sel_cnt_ctrl;
-  logic                                                 sel_counter;
-  logic                                                 mapped;
-  tid_t                                                 counter_tid;
-  logic  [COUNTER_IDX_W-1:0]                            counter_idx;
+  logic                                                   access;
+  logic                                                   first;
+  logic                                                   write;
+  logic                                                   read;
+  logic                                                   aligned;
+  logic                                                   sel_id;
+  logic                                                   sel_ctrl;
+  logic                                                   sel_status;
+  logic                                                   sel_flush;
+  logic                                                   sel_err;
+  logic                                                   sel_cnt_ctrl;
+  logic                                                   sel_counter;
+  logic                                                   mapped;
+  tid_t                                                   counter_tid;
+  logic  [COUNTER_IDX_W-1:0]                              counter_idx;
 
-  logic  [   APB_DATA_W-1:0]                            ctrl_word;
+  logic  [   APB_DATA_W-1:0]                              ctrl_word;
   // Bits 7:6 and bytes 2 and 3 of a control write hold no field.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [   APB_DATA_W-1:0]                            ctrl_written;
+  logic  [   APB_DATA_W-1:0]                              ctrl_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [              1:0]                            mode_req_written;
-  logic                                                 mode_req_bad;
-  logic                                                 mode_change;
-  logic                                                 ctrl_error;
-  logic                                                 write_error;
-  logic                                                 read_error;
-  logic                                                 ctrl_write;
-  logic                                                 err_write;
-  logic                                                 cnt_ctrl_write;
-  logic                                                 counter_clear;
-  logic  [   APB_DATA_W-1:0]                            read_data;
+  logic  [              1:0]                              mode_req_written;
+  logic                                                   mode_req_bad;
+  logic                                                   mode_change;
+  logic                                                   ctrl_error;
+  logic                                                   write_error;
+  logic                                                   read_error;
+  logic                                                   ctrl_write;
+  logic                                                   err_write;
+  logic                                                   cnt_ctrl_write;
+  logic                                                   counter_clear;
+  logic  [   APB_DATA_W-1:0]                              read_data;
 
-  logic                                                 second_r;
-  logic  [   APB_DATA_W-1:0]                            prdata_r;
-  logic                                                 pslverr_r;
-  ctrl_t                                                ctrl_r;
-  err_t                                                 err_r;
-  logic                                                 freeze_r;
-  logic  [  NUM_THREADS-1:0][EVENTS-1:0][COUNTER_W-1:0] counter_r;
+  logic                                                   second_r;
+  logic  [   APB_DATA_W-1:0]                              prdata_r;
+  logic                                                   pslverr_r;
+  ctrl_t                                                  ctrl_r;
+  err_t                                                   err_r;
+  logic                                                   freeze_r;
+  logic  [  NUM_THREADS-1:0][EVENTS-1:0][  COUNTER_W-1:0] counter_r;
+  logic  [  NUM_THREADS-1:0][EVENTS-1:0][EVENT_INC_W-1:0] pending_r;
+  logic  [  NUM_THREADS-1:0][EVENTS-1:0][  COUNTER_W-1:0] counter_sum;
 
   // Decide every access in its first access cycle
   // The cycle after a first cycle is the wait state's completion, whatever the bus shows then,
@@ -173,7 +175,7 @@ module chj_apb_regs
       read_data[0] = freeze_r;
     end
     if (sel_counter && 32'(counter_idx) < EVENTS) begin
-      read_data = counter_r[counter_tid][counter_idx];
+      read_data = counter_sum[counter_tid][counter_idx];
     end
   end
 
@@ -249,17 +251,38 @@ module chj_apb_regs
     end
   end
 
+  // Register the event increments
+  // The events come late in their cycle, so they wait one cycle before the adders. A frozen
+  // cycle and a clear both leave no pending increment.
+  always_ff @(posedge clk) begin
+    if (!rst_n || counter_clear) begin
+      pending_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int i = 0; i < EVENTS; i++) begin
+          pending_r[t][i] <= freeze_r ? '0 : i_events[t][EVENT_INC_W*i+:EVENT_INC_W];
+        end
+      end
+    end
+  end
+
+  // Add the pending increments
+  // A read returns the sum, so an event is visible to a read in the next cycle.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < EVENTS; i++) begin
+        counter_sum[t][i] = counter_r[t][i] + COUNTER_W'(pending_r[t][i]);
+      end
+    end
+  end
+
   // Event counters
-  // A clear wins over the increments of its own cycle.
+  // A clear wins over the increments of its own cycle and of the cycle before.
   always_ff @(posedge clk) begin
     if (!rst_n || counter_clear) begin
       counter_r <= '0;
-    end else if (!freeze_r) begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        for (int i = 0; i < EVENTS; i++) begin
-          counter_r[t][i] <= counter_r[t][i] + COUNTER_W'(i_events[t][EVENT_INC_W*i+:EVENT_INC_W]);
-        end
-      end
+    end else begin
+      counter_r <= counter_sum;
     end
   end
 
@@ -289,7 +312,7 @@ module chj_apb_regs
       && ctrl_r.pce_en == CTRL_PCE_EN_RESET && ctrl_r.lookahead_en == CTRL_LOOKAHEAD_EN_RESET
       && ctrl_r.conf_threshold == CTRL_CONF_THRESHOLD_RESET
       && ctrl_r.wait_limit == CTRL_WAIT_LIMIT_RESET && err_r == '0 && !freeze_r
-      && counter_r == '0);
+      && counter_r == '0 && pending_r == '0);
   a_mode_req_held_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) i_status.mode_pending && !$past(
       o_mode_write
