@@ -106,8 +106,11 @@ module chj_ras
   ras_depth_t [ NUM_THREADS-1:0]                   cvalid_nxt;
   ras_qptr_t  [ NUM_THREADS-1:0]                   bottom_nxt;
   ras_ckpt_t  [ NUM_THREADS-1:0]                   base;
+  logic       [ NUM_THREADS-1:0][             1:0] push_choice;
+  logic       [ NUM_THREADS-1:0][             1:0] pop_choice;
+  ras_ckpt_t  [ NUM_THREADS-1:0][             1:0] spec_choice;
+  ras_read_t  [ NUM_THREADS-1:0][             1:0] pred_choice;
   logic       [ NUM_THREADS-1:0]                   push;
-  logic       [ NUM_THREADS-1:0]                   pop;
   ras_data_t  [ NUM_THREADS-1:0]                   push_data;
   ras_link_t  [ NUM_THREADS-1:0]                   base_link;
   ras_ckpt_t  [ NUM_THREADS-1:0]                   spec_nxt;
@@ -186,13 +189,17 @@ module chj_ras
     end
   end
 
-  // Choose the speculative operation of each thread
+  // Choose the speculative operation of each thread for both s2 outcomes
+  // Index 1 assumes that the s2 block is written and index 0 that it is not. The write decision
+  // comes late with the redirect range checks, so it only selects between the two at the end.
   // A repair and an s2 update of one thread never meet, and the repair wins if they do.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      br_type_e op_type;
+      br_type_e repair_type;
+      br_type_e s2_type;
       base[t] = spec_r[t];
-      op_type = BR_NONE;
+      repair_type = BR_NONE;
+      s2_type = BR_NONE;
       push_data[t].addr = s2_push_addr;
       push_data[t].ctx = i_s2_ctx;
       if (i_repair[t].valid) begin
@@ -202,15 +209,18 @@ module chj_ras
               is_live(i_repair[t].ckpt.ras.top, bottom_nxt[t], i_repair[t].ckpt.ras.alloc);
         end
         if (i_repair[t].apply) begin
-          op_type = i_repair[t].br_type;
+          repair_type = i_repair[t].br_type;
         end
+        s2_type = repair_type;
         push_data[t].addr = return_addr(i_repair[t].ckpt.window, i_repair[t].slot, i_repair[t].rvc);
         push_data[t].ctx = i_thread_ctx[t];
-      end else if (i_s2_valid && i_s2_tid == tid_t'(t)) begin
-        op_type = i_s2_pred.end_type;
+      end else if (i_s2_tid == tid_t'(t)) begin
+        s2_type = i_s2_pred.end_type;
       end
-      push[t] = is_push(op_type);
-      pop[t] = op_type == BR_RET;
+      push_choice[t][0] = is_push(repair_type);
+      pop_choice[t][0] = repair_type == BR_RET;
+      push_choice[t][1] = is_push(s2_type);
+      pop_choice[t][1] = s2_type == BR_RET;
       base_link[t] = queue_link_r[t][ras_idx_t'(base[t].top)];
     end
   end
@@ -218,23 +228,25 @@ module chj_ras
   // Move the pointers
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      spec_nxt[t] = base[t];
-      if (push[t]) begin
-        spec_nxt[t].top_valid = 1'b1;
-        spec_nxt[t].top = base[t].alloc;
-        spec_nxt[t].alloc = base[t].alloc + ras_qptr_t'(1);
-        spec_nxt[t].depth = base[t].depth + ras_depth_t'(1);
-      end else if (pop[t]) begin
-        if (base[t].top_valid) begin
-          spec_nxt[t].top = base_link[t].top;
-          spec_nxt[t].top_valid = base_link[t].valid;
+      for (int w = 0; w < 2; w++) begin
+        spec_choice[t][w] = base[t];
+        if (push_choice[t][w]) begin
+          spec_choice[t][w].top_valid = 1'b1;
+          spec_choice[t][w].top = base[t].alloc;
+          spec_choice[t][w].alloc = base[t].alloc + ras_qptr_t'(1);
+          spec_choice[t][w].depth = base[t].depth + ras_depth_t'(1);
+        end else if (pop_choice[t][w]) begin
+          if (base[t].top_valid) begin
+            spec_choice[t][w].top = base_link[t].top;
+            spec_choice[t][w].top_valid = base_link[t].valid;
+          end
+          spec_choice[t][w].depth = base[t].depth - ras_depth_t'(1);
         end
-        spec_nxt[t].depth = base[t].depth - ras_depth_t'(1);
-      end
 
-      // Drop a top that is no longer live
-      spec_nxt[t].top_valid = spec_nxt[t].top_valid &&
-          is_live(spec_nxt[t].top, bottom_nxt[t], spec_nxt[t].alloc);
+        // Drop a top that is no longer live
+        spec_choice[t][w].top_valid = spec_choice[t][w].top_valid &&
+            is_live(spec_choice[t][w].top, bottom_nxt[t], spec_choice[t][w].alloc);
+      end
     end
   end
 
@@ -243,38 +255,49 @@ module chj_ras
   // never pass through the 32-way read mux.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      ras_idx_t  cindex;
-      logic      centry_valid;
-      ras_data_t centry;
-      logic      cin_range;
-      cindex = ras_idx_t'(spec_nxt[t].depth - ras_depth_t'(1));
-      centry_valid = cstack_valid_r[t][cindex];
-      centry = cstack_r[t][cindex];
-      for (int l = 0; l < RETIRE_LANES; l++) begin
-        if (cwrite_en[t][l] && cwrite_idx[t][l] == cindex) begin
-          centry_valid = 1'b1;
-          centry.addr  = retire_addr[l];
-          centry.ctx   = i_train_rec[l].meta.ctx;
+      for (int w = 0; w < 2; w++) begin
+        ras_idx_t  cindex;
+        logic      centry_valid;
+        ras_data_t centry;
+        logic      cin_range;
+        cindex = ras_idx_t'(spec_choice[t][w].depth - ras_depth_t'(1));
+        centry_valid = cstack_valid_r[t][cindex];
+        centry = cstack_r[t][cindex];
+        for (int l = 0; l < RETIRE_LANES; l++) begin
+          if (cwrite_en[t][l] && cwrite_idx[t][l] == cindex) begin
+            centry_valid = 1'b1;
+            centry.addr  = retire_addr[l];
+            centry.ctx   = i_train_rec[l].meta.ctx;
+          end
         end
-      end
-      cin_range = ras_depth_t'(cdepth_nxt[t] - spec_nxt[t].depth) < cvalid_nxt[t];
+        cin_range = ras_depth_t'(cdepth_nxt[t] - spec_choice[t][w].depth) < cvalid_nxt[t];
 
-      if (spec_nxt[t].top_valid) begin
-        if (push[t]) begin
-          pred_nxt[t].hit  = 1'b1;
-          pred_nxt[t].data = push_data[t];
+        if (spec_choice[t][w].top_valid) begin
+          if (push_choice[t][w]) begin
+            pred_choice[t][w].hit  = 1'b1;
+            pred_choice[t][w].data = push_data[t];
+          end else begin
+            pred_choice[t][w].hit  = queue_valid_r[t][ras_idx_t'(spec_choice[t][w].top)];
+            pred_choice[t][w].data = queue_data_r[t][ras_idx_t'(spec_choice[t][w].top)];
+          end
         end else begin
-          pred_nxt[t].hit  = queue_valid_r[t][ras_idx_t'(spec_nxt[t].top)];
-          pred_nxt[t].data = queue_data_r[t][ras_idx_t'(spec_nxt[t].top)];
+          pred_choice[t][w].hit  = cin_range && centry_valid;
+          pred_choice[t][w].data = centry;
         end
-      end else begin
-        pred_nxt[t].hit  = cin_range && centry_valid;
-        pred_nxt[t].data = centry;
+        pred_choice[t][w].hit = pred_choice[t][w].hit && !clear;
+        if (!pred_choice[t][w].hit) begin
+          pred_choice[t][w].data = '0;
+        end
       end
-      pred_nxt[t].hit = pred_nxt[t].hit && !clear;
-      if (!pred_nxt[t].hit) begin
-        pred_nxt[t].data = '0;
-      end
+    end
+  end
+
+  // Select the outcome of the s2 write
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      push[t] = push_choice[t][i_s2_valid];
+      spec_nxt[t] = spec_choice[t][i_s2_valid];
+      pred_nxt[t] = pred_choice[t][i_s2_valid];
     end
   end
 
