@@ -20,8 +20,7 @@ from it.
 Build status
 ------------
 
-The units below marked built exist in RTL and follow this document. The others are specified
-here at the same level of detail and will be built to it.
+Every unit below exists in RTL and follows this document.
 
 =================  =========================================================================  ==========
 Unit               Owns                                                                        Status
@@ -41,7 +40,7 @@ Unit               Owns                                                         
 ``chj_train``      Retire records to table updates, write scheduling                           built
 ``chj_smt_arb``    Thread choice for prediction, write and cache slots                         built
 ``chj_iso_ctrl``   Modes single and shared, quiesce, clean walk, ASID map                      built
-``chj_iso_ctrl``   Partitioned mode, selective walks, flush commands                           specified
+``chj_iso_ctrl``   Partitioned mode, selective walks, flush commands                           built    
 ``chj_apb_regs``   Registers and event counters                                                built
 =================  =========================================================================  ==========
 
@@ -352,7 +351,7 @@ the metadata row. A block without a trained conditional therefore never writes t
 so first-touch straight-line code costs no write slots.
 
 Because the rows carry the full context tag, a tenant never reads a counter that another tenant
-trained. A mismatch reads the reset value, and selective flushes clear matching rows (specified).
+trained. A mismatch reads the reset value, and selective flushes clear matching rows.
 
 TAGE tagged tables
 ------------------
@@ -682,7 +681,7 @@ of issue and f in FSN order from head, so a replay of a block that has not been 
 issue alone. Tail, the younger blocks, ``pc_r``, the histories, the return stack, the pipeline
 and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and later are sent
 again, f from slot k. The correspondence unit discards the thread's chains and PBT results whose
-O is at or after (f, k) (specified).
+O is at or after (f, k).
 
 Pending replay
   Each thread holds at most one pending replay position (f, k'). An accepted replay at (f, k)
@@ -1484,11 +1483,11 @@ Pre-computation response in cycle r                                 Handled in r
 Completion in cycle c                                               PBT and POT written at the end of c
 Wait squash in s2 in cycle c                                        No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
 Retire record accepted in cycle c                                   PBT confidence update and load-to-jalr window lookup in c+1
-Selective walk requested in cycle a (specified)                     T stops in a+1, queue cleared and epoch visible from a+3, flop clear at the end of a+3, steps from a+3
-Selective walk step from cycle g (specified)                        Read in g, write in g+1 (own next cycle g+2 in partitioned mode), 1024 steps (2048 in single-thread mode)
-Selective walk whose last step writes in cycle z (specified)        T can be granted from z+1
-FLUSH kind 1 accepted in cycle a (specified)                        As a mode change started in a, without a change of mode
-Partitioned mode (specified)                                        Even cycles thread 0, odd cycles thread 1, for every slot, port and shared read
-Cache-slot choice for T in cycle c, partitioned (specified)         Only when c is not T's own cycle, presented in c+1 and T's later own cycles
+Selective walk requested in cycle a                                 T stops in a+1, queue cleared and epoch visible from a+3, flop clear at the end of a+3, steps from a+3
+Selective walk step from cycle g                                    Read in g, write in g+1 (own next cycle g+2 in partitioned mode), 1024 steps (2048 in single-thread mode)
+Selective walk whose last step writes in cycle z                    T can be granted from z+1
+FLUSH kind 1 accepted in cycle a                                    As a mode change started in a, without a change of mode
+Partitioned mode                                                    Even cycles thread 0, odd cycles thread 1, for every slot, port and shared read
+Cache-slot choice for T in cycle c, partitioned                     Only when c is not T's own cycle, presented in c+1 and T's later own cycles
 Event in cycle c                                                    Counter visible to an APB read whose first access cycle is c+1 or later
 ==================================================================  ===========================================================================

@@ -3,8 +3,8 @@ Chojnice-BPU design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults that they could show. A second review of the plan
-added cases 14 to 18. Cases 19 to 22 were found while the history, return-stack, TAGE and
-register designs were worked through against the specification, and were reviewed the same way. Each fix below is part of the specification. The state column says whether
+added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
+isolation designs were worked through against the specification, and were reviewed the same way. Each fix below is part of the specification. The state column says whether
 the fix is in the RTL that exists today. The last column names the test or run that covers it,
 from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
 list (``make test-programs``) or ``make perf``, all described in the verification document.
@@ -67,10 +67,11 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - high
      - Every squash compares (FSN, slot) with (f, k), for chains, PBT, POT and snoops. The path
        history takes k's taken effect whatever its type.
-     - path history built, pre-computation part specified
+     - built
      - ``path_repair`` (the model's history after each taken redirect of types jal, jalr, call,
-       indirect call and return, checked against the test's own calculation) and ``make
-       test-hist`` test ``path_repair``.
+       indirect call and return, checked against the test's own calculation), ``make test-hist``
+       test ``path_repair``, and program test ``pce_redirects`` (redirects with chains in flight
+       whose O lies after the redirecting slot).
    * - 6
      - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
        blocked cache slots and training writes, so the FTQ never drained.
@@ -97,8 +98,10 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - high
      - Chains abort on any context change and on any flush covering the thread. Requests carry
        privilege and ASID, and the load pipeline translates in them.
-     - specified
-     - No test yet. Planned: context change and flush with chains in flight.
+     - built
+     - ``chains_context`` (context changes with chains in flight) and ``chains_flush`` (ASID
+       flushes with chains in flight), both compared with the model, whose check fails on any
+       use of an aborted chain's result.
    * - 9
      - A block predicted before a context-ID reuse walk retires after it, and its whole-entry
        write restores the flushed entry under a context ID that now means another ASID.
@@ -106,17 +109,17 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - Walk epoch. Each block records its thread's epoch, and an update with another epoch is
        dropped.
      - built
-     - ``epoch_drop``, as far as this build can reach. A mode change drains the FTQ and
-       training before its walk, so an old-epoch record can only arrive out of range. The epoch
-       compare matters once selective walks exist.
+     - ``epoch_drop`` for the mode-change walk, and ``flush_epoch``, in which blocks predicted
+       before a selective walk retire after it and their updates are dropped.
    * - 10
      - An indirect call mispredicts and several wrong-path copies of O push the correct-path O
        out of a two-deep POT entry, so no lookahead result is ever usable.
      - high
      - Each POT entry keeps the last eight instances, newest first, and a squash drops the
        younger ones from the front.
-     - specified
-     - No test yet. Planned: dispatch programs with indirect mispredicts and wrong-path fetch.
+     - built
+     - The ``vcall`` program tests and ``pce_redirects``, with wrong-path fetch and indirect
+       mispredicts, and the pre-computation runs of ``make perf``.
    * - 11
      - A three-load lookahead chain completes after the next instance's jalr reaches s2, and a
        list's self-link chain tagged simple matches the current instance with the next object's
@@ -124,8 +127,10 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - high
      - Chains read their next link while a load is outstanding, a confident jalr may wait in s2
        up to ``wait_limit``, and a self-link step makes the chain lookahead (at most one).
-     - specified
-     - No test yet. Planned: ``vcall`` target runs and a directed list test.
+     - built
+     - ``pce_late_completion`` (waits that end on the chain), ``pce_list_selflink`` (a list's
+       self-link results are used only for the next instance) and the pre-computation runs of
+       ``make perf``.
    * - 12
      - A thread 1 flush walk takes every slot for over 2,048 cycles, and heavy training writes
        fall outside the credits, leaving thread 0 about a third of the slots.
@@ -133,27 +138,28 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - Training writes and walk cycles are charged to the owning thread's credits. A clean walk
        takes 2,048 cycles. A selective walk takes 2,048 two-cycle steps, because the bimodal
        table is now tagged and walked too.
-     - training charge built, walks specified
-     - ``perf_share_loop_hostile`` in ``make perf`` for the heavy-training half. The flush half
-       needs selective walks, not built yet.
+     - built
+     - ``perf_share_loop_hostile`` in ``make perf`` for the heavy-training half, and
+       ``walk_share_loop_hostile``, which reads thread 0's share over APB inside thread 1's flush
+       walks and fails below 45%.
    * - 13
      - The 256-link dependence table needs up to seven reads and four writes per cycle, which no
        single-port macro gives, and as flops it was missing from the budget.
      - high
      - Flops with 36-bit links (hashed consumer PCs), three read ports, one write port and
        learning queues. It may be laid out as its own unit.
-     - specified
-     - No test yet. Planned: synthesis of the unit, dropped-snoop counters after the dispatch
-       programs.
+     - built
+     - The program tests print the dropped-snoop and dropped-learning counters after each
+       dispatch program. Synthesis of the unit alone is in the known issues (its size).
    * - 14
      - A driver's device-register load is learned as a producer. Its chain reads a FIFO register
        through the pre-computation port and pops an entry that the driver never sees.
      - high
      - The load pipeline answers "no translation" without any access for every address outside
        ordinary idempotent main memory, also with translation off.
-     - specified (port contract)
-     - No test yet. Planned: core model answers device addresses with no translation and fails
-       the test on any access there.
+     - built (port contract and core model)
+     - ``device_fifo``, whose core model answers every device address with no translation and
+       fails the run on an access there or a lost FIFO entry.
    * - 15
      - A fall-through block ends in the first half of a 4-byte instruction and a mode change
        stops prediction before the next block. The instruction never completes, the FTQ never
@@ -171,16 +177,17 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - Bimodal rows and return-stack entries carry the full context. A mismatched row reads
        ``2'b10``, a mismatched return makes no return-stack prediction, and selective flushes
        cover both.
-     - bimodal and return-stack tags built, selective flushes specified
+     - built
      - ``bimodal_tenant`` for the bimodal part, ``make test-ras`` test ``context`` for the return
-       stack.
+       stack, and ``asid_flush_tenant`` for both after an ASID flush.
    * - 17
      - In partitioned mode a thread 1 ASID reuse walk advances a global epoch, so thread 0's
        in-flight updates are dropped and its later predictions change.
      - high
      - The epoch is kept per thread and advances only when a walk covers that thread.
      - built
-     - No test yet. Needs selective walks and partitioned mode.
+     - ``part_flush_training`` (thread 1 flushes beside thread 0's training in partitioned mode)
+       and ``make isolation``.
    * - 18
      - A replay at block 12 drops O's instance in block 14 from the POT while block 14 is sent
        again without being predicted. The jalr in block 16 then uses block 10's result.
@@ -188,9 +195,9 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - A replay keeps the tail, the younger blocks, the histories, the return stack and the POT,
        rewinds only the issue pointer, and discards the thread's chains and PBT results whose O
        is at or after (f, k).
-     - FTQ part built, correspondence specified
-     - ``replay_keeps_tail`` and FTQ testbench ``replay`` for the FTQ part. Planned: replay with
-       chains in flight once the correspondence unit is built.
+     - built
+     - ``replay_keeps_tail`` and FTQ testbench ``replay`` for the FTQ part, ``pce_replay_live``
+       for the correspondence part.
    * - 19
      - The return-stack bottom advanced on every retired call, but a block can push for a call
        that turns out to be a jump to the same target and draws no redirect. The push never
@@ -227,3 +234,20 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - A failed allocation clears the useful bit of every candidate.
      - built
      - The top-level and program tests compare every indirect prediction with the model.
+   * - 23
+     - One use-alternate counter per thread is trained by every context of the thread, so a
+       tenant pushes it to 15 and another tenant's weak providers then give the alternate
+       direction. A reused context ID keeps the counter of the ASID it replaced.
+     - medium
+     - One counter per context, set to 8 by the flushes that cover the context.
+     - built
+     - Every top-level test compares the directions with the model, ``cid_reuse_nine`` and
+       ``asid_flush_tenant``.
+   * - 24
+     - A FLUSH by ASID freed the map entry while the thread still ran that ASID. A later ASID
+       took the free context ID without a walk and hit entries trained after the flush.
+     - high
+     - A flush by ASID leaves the map entry in place, so a context ID is only handed to another
+       ASID by a reuse, which walks it.
+     - built
+     - ``asid_flush_tenant`` and ``cid_reuse_nine``.
