@@ -655,6 +655,15 @@ every line.
    * - ``fsn_wrap``
      - Thread 0 past 70,000 blocks with load sites and chains throughout
      - 261
+   * - ``window_alias``
+     - Each consumer loads the next site's object, so a producer and the previous consumer hold
+       one value in the window when a consumer looks up its base, and only the newest is linked
+     - 271
+   * - ``readahead_contention``
+     - Shared mode with chains of up to four loads on both threads and every response one cycle
+       after its transfer, so responses come back before read-aheads held up on the shared
+       dependence-table read port
+     - 281
 
 Program tests
 ~~~~~~~~~~~~~

@@ -278,6 +278,30 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.snoop_sites = 0.3;
     k.target_blocks = 70000;
     k.target_pcl_requests = 1000;
+  } else if (test == "window_alias") {
+    // Consumers that load the next site's object, so two window entries hold the base of a consumer
+    k.fetch_ready = 0.95;
+    k.branch_density = 0.05;
+    k.snoop_sites = 0.4;
+    k.site_ring = 2;
+    k.pcl_latency = 6;
+    k.pcl_jitter = 6;
+    k.target_blocks = 4000;
+    k.target_pcl_requests = 100;
+  } else if (test == "readahead_contention") {
+    // Chains of four loads on both threads, answered one cycle after each transfer
+    k.shared_mode = true;
+    k.fetch_ready = 1.0;
+    k.retire_lane = 0.9;
+    k.branch_density = 0.05;
+    k.snoop_sites = 0.8;
+    k.site_ring = 4;
+    k.pcl_ready = 1.0;
+    k.pcl_latency = 1;
+    k.pcl_jitter = 0;
+    k.pcl_junk = 0.0;
+    k.target_blocks = 4000;
+    k.target_pcl_requests = 300;
   } else if (test == "program") {
     // Program runs take their stimulus from the core model and keep the default knobs
   } else if (test == "soak") {
@@ -316,7 +340,8 @@ std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
           "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
-          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap"};
+          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap",
+          "window_alias", "readahead_contention"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
@@ -1511,18 +1536,29 @@ void RandomStimulus::DriveSnoops(PortsIn& in) {
 
   // Consumers of earlier producers first
   while (!consumer_due_.empty() && lane < kSnoopLanes) {
-    const auto [tid, index] = consumer_due_.front();
+    const ConsumerDue due = consumer_due_.front();
     consumer_due_.pop_front();
-    const LoadSite& site = sites_[tid][index];
+    const LoadSite& site = sites_[due.tid][due.site];
     const uint64_t target = site.object + site.imm;
-    emit(tid, site.consumer_pc, target, site.imm, 0x80100000ULL + ((target * 0x9E3779B97F4A7C15ULL) >> 52) * 8);
+    uint64_t value = 0x80100000ULL + ((target * 0x9E3779B97F4A7C15ULL) >> 52) * 8;
+
+    // Follow the ring: the consumer loads the next site's object, which its own consumer reads
+    if (knobs_.site_ring > 0) {
+      const size_t next = (due.site + 1) % sites_[due.tid].size();
+      value = sites_[due.tid][next].object;
+      if (emit(due.tid, site.consumer_pc, target, site.imm, value) && due.ring_left > 0 && consumer_due_.size() < 8) {
+        consumer_due_.push_back({due.tid, next, due.ring_left - 1});
+      }
+      continue;
+    }
+    emit(due.tid, site.consumer_pc, target, site.imm, value);
   }
   for (int tid = 0; tid < kThreads && lane < kSnoopLanes; ++tid) {
     if (!ThreadActive(tid) || !threads_[tid].started || !Chance(knobs_.snoop_sites)) continue;
     const size_t index = Range(0, sites_[tid].size() - 1);
     const LoadSite& site = sites_[tid][index];
     if (emit(tid, site.producer_pc, 0x80200000ULL + 8 * index, 0, site.object)) {
-      if (consumer_due_.size() < 8) consumer_due_.emplace_back(tid, index);
+      if (consumer_due_.size() < 8) consumer_due_.push_back({tid, index, knobs_.site_ring});
     }
   }
 }

@@ -61,6 +61,7 @@ struct StimKnobs {
   double snoop_junk = 0.05;        // per lane, a snoop near the head with random fields
   double snoop_sites = 0.0;        // per cycle, a producer and consumer pair that teaches a load-to-load link
   double snoop_stale = 0.0;        // share of site snoops sent with an FSN that is not in flight
+  int site_ring = 0;               // a consumer's value is the next site's object, followed this many sites on
   double pcl_ready = 0.7;          // chance that i_pcl_req_ready is high
   double pcl_stall = 0.0;          // per-cycle chance to start a stretch with i_pcl_req_ready low
   int pcl_stall_cycles = 300;      // length of such a stretch
@@ -250,7 +251,12 @@ class RandomStimulus : public Stimulus {
     uint64_t data = 0;
   };
   std::vector<LoadSite> sites_[kThreads];
-  std::deque<std::pair<int, size_t>> consumer_due_;  // (thread, site) of a consumer snoop to send
+  struct ConsumerDue {
+    int tid = 0;
+    size_t site = 0;
+    int ring_left = 0;  // sites still to follow along the ring
+  };
+  std::deque<ConsumerDue> consumer_due_;
   std::vector<PclPending> pcl_pending_;
   bool pcl_rsp_planned_ = false;
   int pcl_stall_left_ = 0;
