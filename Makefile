@@ -96,7 +96,7 @@ clean:
 # reusing the harness objects of $(BUILD)/harness where make test-top has left them.
 MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w chj_ftq \
   chj_iso_ctrl chj_btb chj_l0_btb chj_train chj_pred_pipe chj_smt_arb chj_tage chj_hist chj_ras \
-  chj_ittage
+  chj_ittage chj_dep_pred chj_pce chj_corr
 MUTANT_FLAGS ?=
 
 # Build a mutant harness on a share of the cores and without C++ optimization, because its one
