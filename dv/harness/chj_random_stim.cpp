@@ -386,9 +386,7 @@ std::vector<std::string> TestNames() {
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
           "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
           "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions",
-          "flush_traffic", "chains_flush"};
-          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap",
-          "window_alias", "readahead_contention"};
+          "flush_traffic", "chains_flush", "window_alias", "readahead_contention"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
