@@ -23,6 +23,8 @@ inline uint32_t dep_hash(uint64_t pc) {
 inline uint64_t window_of(uint64_t pc) { return (pc & kPcMask) >> 4; }
 inline int slot_of(uint64_t pc) { return int(pc & 15); }
 inline int ctx_tid(int ctx) { return (ctx >> 5) & 1; }
+inline int ctx_priv(int ctx) { return (ctx >> 3) & 3; }
+inline int ctx_cid(int ctx) { return ctx & 7; }
 inline int pbt_index(uint32_t hash, int tid, int mode) {
   return mode == 2 ? ((tid & 1) << 4) | int(hash & 15) : int(hash & 31);
 }
@@ -76,6 +78,23 @@ struct Redirect {
   bool ctx_change = false;
   int ctx = 0;
 };
+
+// Selection of a selective walk's flop clear (kind 2 thread, 3 thread and privilege, 4 thread and
+// context ID)
+struct FlopClear {
+  bool valid = false;
+  int kind = 2;
+  int tid = 0;
+  int priv = 0;
+  int cid = 0;
+};
+
+inline bool sel_match(const FlopClear& sel, bool valid, int ctx) {
+  if (!valid || ctx_tid(ctx) != sel.tid) return false;
+  if (sel.kind == 3) return ctx_priv(ctx) == sel.priv;
+  if (sel.kind == 4) return ctx_cid(ctx) == sel.cid;
+  return true;
+}
 
 struct Ctrl {
   int mode_req = 0;
@@ -154,6 +173,8 @@ struct Stats {
   uint64_t start_instances = 0, scrub_results = 0, scrub_instances = 0, pot_evictions = 0;
   uint64_t pbt_resets = 0, conf_saturate = 0, reset_beats_conf = 0, alloc_beats_push = 0;
   uint64_t conf_updates = 0, completions = 0, pushes = 0, walk_clears = 0;
+  uint64_t flop_clears = 0, cleared_pbt = 0, cleared_pot = 0, kept_pbt = 0, kept_pot = 0;
+  uint64_t clear_beaten_by_write = 0;
 };
 
 class CorrModel {
@@ -161,6 +182,7 @@ class CorrModel {
   PbtEntry pbt[kPbtEntries];
   PotEntry pot[kPotEntries];
   int pointer = 0;
+  int thread_pointer[kThreads] = {0, 0};
   bool waiting[kThreads] = {false, false};
   uint8_t mask[kThreads] = {0, 0};
   uint64_t wait_end[kThreads] = {0, 0};
@@ -172,6 +194,7 @@ class CorrModel {
     for (auto& e : pot) e = PotEntry();
     pointer = 0;
     for (int t = 0; t < kThreads; t++) {
+      thread_pointer[t] = 0;
       waiting[t] = false;
       mask[t] = 0;
       wait_end[t] = 0;
@@ -267,6 +290,7 @@ class CorrModel {
     uint16_t head[kThreads] = {0, 0};
     uint16_t tail[kThreads] = {0, 0};
     bool walk_first = false;
+    FlopClear flop_clear[kThreads];
     Push push;
     bool s2_wait = false;
     int s2_tid = 0;
@@ -286,6 +310,26 @@ class CorrModel {
     for (int i = 0; i < kPbtEntries; i++) pbt_next[i] = pbt[i];
     for (int i = 0; i < kPotEntries; i++) pot_next[i] = pot[i];
     int pointer_next = pointer;
+    int thread_pointer_next[kThreads] = {thread_pointer[0], thread_pointer[1]};
+    bool pbt_clear[kPbtEntries] = {}, pot_clear[kPotEntries] = {};
+    bool pbt_reset[kPbtEntries] = {}, pot_alloc[kPotEntries] = {};
+
+    // Entries that a selective walk's flop clear removes, on the state at the start of the cycle
+    for (const FlopClear& f : in.flop_clear) {
+      if (!f.valid) continue;
+      stats.flop_clears++;
+      for (int i = 0; i < kPbtEntries; i++) {
+        bool m = sel_match(f, pbt[i].valid, pbt[i].ctx);
+        pbt_clear[i] |= m;
+        // Entries of the thread outside the selection stay
+        if (!m && pbt[i].valid && ctx_tid(pbt[i].ctx) == f.tid) stats.kept_pbt++;
+      }
+      for (int i = 0; i < kPotEntries; i++) {
+        bool m = sel_match(f, pot[i].valid, pot[i].ctx);
+        pot_clear[i] |= m;
+        if (!m && pot[i].valid && ctx_tid(pot[i].ctx) == f.tid) stats.kept_pot++;
+      }
+    }
 
     // Confidence, lane 0 first, tag and context as at the start of the cycle
     for (int l = 0; l < kLanes; l++) {
@@ -394,6 +438,7 @@ class CorrModel {
         for (const ConfUpd& u : in.conf) conf_too |= u.valid && u.idx == idx && st.valid && st.tag == u.tag && st.ctx == u.ctx;
         if (conf_too) stats.reset_beats_conf++;
         if (st.valid) stats.pbt_resets++;
+        pbt_reset[idx] = true;
         e = PbtEntry();
         e.valid = true;
         e.tag = tag;
@@ -401,15 +446,24 @@ class CorrModel {
       }
       (c.lookahead ? e.lookahead : e.simple) = c.result;
       if (find_pot(c.result.opc, c.ctx) < 0) {
+        // Partitioned mode allocates in the thread's half with the thread's pointer
+        bool part = in.mode == 2;
+        int base = part ? tid * (kPotEntries / 2) : 0;
+        int size = part ? kPotEntries / 2 : kPotEntries;
         int victim = -1;
-        for (int i = 0; i < kPotEntries && victim < 0; i++) {
+        for (int i = base; i < base + size && victim < 0; i++) {
           if (!pot[i].valid) victim = i;
         }
-        if (victim < 0) {
+        if (victim < 0 && part) {
+          victim = base + thread_pointer[tid];
+          thread_pointer_next[tid] = (thread_pointer[tid] + 1) % size;
+          stats.pot_evictions++;
+        } else if (victim < 0) {
           victim = pointer;
           pointer_next = (pointer + 1) % kPotEntries;
           stats.pot_evictions++;
         }
+        pot_alloc[victim] = true;
         if (in.push.valid && pot[victim].valid && pot[victim].ctx == in.push.ctx) stats.alloc_beats_push++;
         PotEntry& a = pot_next[victim];
         a = PotEntry();
@@ -446,11 +500,32 @@ class CorrModel {
       for (auto& e : pbt_next) e = PbtEntry();
       for (auto& e : pot_next) e = PotEntry();
       pointer_next = 0;
+      for (int& p : thread_pointer_next) p = 0;
     }
 
-    for (int i = 0; i < kPbtEntries; i++) pbt[i] = pbt_next[i];
-    for (int i = 0; i < kPotEntries; i++) pot[i] = pot_next[i];
+    // The flop clear applies first, so an allocation or a PBT reset of this cycle stays
+    for (int i = 0; i < kPbtEntries; i++) {
+      pbt[i] = pbt_next[i];
+      if (!pbt_clear[i]) continue;
+      if (pbt_reset[i]) {
+        stats.clear_beaten_by_write++;
+        continue;
+      }
+      pbt[i].valid = false;
+      stats.cleared_pbt++;
+    }
+    for (int i = 0; i < kPotEntries; i++) {
+      pot[i] = pot_next[i];
+      if (!pot_clear[i]) continue;
+      if (pot_alloc[i]) {
+        stats.clear_beaten_by_write++;
+        continue;
+      }
+      pot[i].valid = false;
+      stats.cleared_pot++;
+    }
     pointer = pointer_next;
+    for (int t = 0; t < kThreads; t++) thread_pointer[t] = thread_pointer_next[t];
     for (int t = 0; t < kThreads; t++) {
       waiting[t] = waiting_next_[t];
       nowait[t] = nowait_next_[t];

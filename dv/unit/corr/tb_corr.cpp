@@ -30,7 +30,10 @@ namespace {
 constexpr int kCtxW = 6;
 constexpr int kRedirectW = 1 + 1 + 2 + 1 + 16 + 4 + 3 + 1 + 1 + kPcW + 1 + kCtxW;
 constexpr int kCtrlW = 2 + 1 + 1 + 2 + 4;
-constexpr int kWalkW = 1 + 1 + 1 + 1 + 11 + 3 + 1 + 2 + 3;
+constexpr int kSelW = 3 + 1 + 2 + 3;
+constexpr int kWalkW = 1 + 1 + 1 + 1 + 1 + 2 + 11 + kSelW;
+constexpr int kFlopW = 1 + kSelW;
+constexpr int kGrantW = 8;
 constexpr int kS1W = 1 + 1 + kCtxW + kPcW + 4;
 constexpr int kRespW = 1 + 1 + 1 + 5 + kPcW + 1;
 constexpr int kPushW = 1 + 1 + kCtxW + 16 + kPcW + 4;
@@ -64,6 +67,8 @@ struct Config {
   double p_mispredict = 0.0, p_replay = 0.0, p_start = 0.0, p_ctx_change = 0.2;
   double p_both_redirect = 0.2;
   double p_ctrl_change = 0.0;
+  double p_flush = 0.0;  // selective walk request per thread and cycle
+  int flush_steps_max = 64;
   Ctrl ctrl;
   int contexts = 2;  // context IDs in use per thread
   bool plant = false;  // wraparound plant of one rarely visited site
@@ -131,6 +136,19 @@ struct Covers {
   uint64_t wait_same_cycle_grant = 0, used_across_quarter = 0, lookahead_across_wrap = 0, plants = 0;
   uint64_t plant_blocked = 0, scrubs = 0, wraps = 0, aborts = 0, write_slots = 0, resets = 0;
   uint64_t max_live_results = 0;
+  uint64_t flushes = 0, hold_aborts = 0, walk_steps = 0, held_s2_checks = 0, overlapping_walks = 0;
+};
+
+// Selective walk of one thread as the isolation control runs it
+struct SelWalk {
+  bool on = false;
+  uint64_t a = 0;  // request cycle
+  FlopClear sel;
+  int steps = 0;
+  int next_step = 0;
+  bool wr_pending = false;
+  uint64_t wr_cycle = 0;
+  int wr_row = 0;
 };
 
 struct TestEntry;
@@ -188,7 +206,8 @@ class Bench {
              {top_->o_width_s1, kS1W, "pce_s1_req_t"},         {top_->o_width_resp, kRespW, "pce_s2_resp_t"},
              {top_->o_width_push, kPushW, "pce_s2_push_t"},    {top_->o_width_complete, kCompleteW, "pce_complete_t"},
              {top_->o_width_chain, kChainW, "chain_info_t"},   {top_->o_width_conf, kConfW, "pbt_conf_upd_t"},
-             {top_->o_width_events, kEventsW, "events_t"}};
+             {top_->o_width_events, kEventsW, "events_t"},     {top_->o_width_flop_clear, kFlopW, "flop_clear_t"},
+             {top_->o_width_grant, kGrantW, "slot_grant_t"}};
     for (const auto& x : w) {
       if (x.seen != x.want) return fail(std::string("width of ") + x.name + " is " + std::to_string(x.seen));
     }
@@ -248,6 +267,8 @@ class Bench {
     prev_complete_ = Complete();
     prev_push_ = Push();
     walk_row_ = -1;
+    for (auto& w : sel_walk_) w = SelWalk();
+    parity_ = 0;
   }
 
   void reset(int n) {
@@ -278,6 +299,9 @@ class Bench {
     for (const auto& c : chains_) {
       if (c.state != 0) return false;
     }
+    for (const auto& w : sel_walk_) {
+      if (w.on) return false;
+    }
     return launches_.empty() && !ref.waiting[0] && !ref.waiting[1];
   }
 
@@ -302,6 +326,12 @@ class Bench {
     w.randomize(rng_);
     w.set(kWalkW - 1, 1, 0);
     drive(top_->i_walk, w);
+    Bits fc(kThreads * kFlopW);
+    fc.randomize(rng_);
+    for (int t = 0; t < kThreads; t++) fc.set(t * kFlopW + kFlopW - 1, 1, 0);
+    drive(top_->i_flop_clear, fc);
+    top_->i_walk_hold = 0;
+    top_->i_cycle_tid = uint8_t(rng_() & 1);
     Bits s1(kS1W);
     s1.randomize(rng_);
     s1.set(kS1W - 1, 1, 0);
@@ -311,7 +341,8 @@ class Bench {
     p.set(kPushW - 1, 1, 0);
     drive(top_->i_s2_push, p);
     top_->i_s2_wait = 0;
-    top_->i_grant = 0;
+    Bits g(kGrantW);
+    drive(top_->i_grant, g);
     Bits c(kCompleteW);
     c.randomize(rng_);
     c.set(kCompleteW - 1, 1, 0);
@@ -479,6 +510,55 @@ class Bench {
     in.cycle = cycle;
     std::string line = "c" + std::to_string(cycle);
 
+    // Cycle owner of partitioned mode, counted from the first cycle after reset
+    const int owner = parity_;
+    const bool part = cfg.mode == 2;
+    top_->i_cycle_tid = uint8_t(owner);
+
+    // Request selective walks
+    for (int t = 0; t < kThreads; t++) {
+      SelWalk& sw = sel_walk_[t];
+      if (sw.on || walk_running() || hold_grants || (t == 1 && !cfg.thread1) || !bern(cfg.p_flush)) continue;
+      sw = SelWalk();
+      sw.on = true;
+      sw.a = cycle;
+      sw.sel.tid = t;
+      sw.sel.kind = int(uniform(2, 4));
+      sw.sel.priv = bern(0.5) ? ctx_priv(ctx_[t]) : int(uniform(0, 1));
+      sw.sel.cid = bern(0.5) ? ctx_cid(ctx_[t]) : int(uniform(0, uint32_t(cfg.contexts - 1)));
+      sw.steps = int(uniform(1, uint32_t(cfg.flush_steps_max)));
+      cov.flushes++;
+      if (sel_walk_[1 - t].on) cov.overlapping_walks++;
+      line += " flush" + std::to_string(t) + "k" + std::to_string(sw.sel.kind);
+    }
+
+    // Hold from a+1 to the end of the walk, flop clear in a+3
+    bool held[kThreads] = {false, false};
+    {
+      Bits fc = sample(top_->i_flop_clear, kThreads * kFlopW);
+      uint8_t hold_bits = 0;
+      for (int t = 0; t < kThreads; t++) {
+        const SelWalk& sw = sel_walk_[t];
+        held[t] = sw.on && cycle > sw.a;
+        if (held[t]) hold_bits |= uint8_t(1u << t);
+        if (!sw.on || cycle != sw.a + 3) continue;
+        FlopClear f = sw.sel;
+        f.valid = true;
+        Bits one(kFlopW);
+        Writer w(one, kFlopW);
+        w.put(1, 1);
+        w.put(3, uint64_t(f.kind));
+        w.put(1, uint64_t(f.tid));
+        w.put(2, uint64_t(f.priv));
+        w.put(3, uint64_t(f.cid));
+        fc.set(t * kFlopW, kFlopW, one.get(0, kFlopW));
+        in.flop_clear[t] = f;
+        line += " clear" + std::to_string(t);
+      }
+      drive(top_->i_flop_clear, fc);
+      top_->i_walk_hold = hold_bits;
+    }
+
     // Pointers at the start of the cycle
     uint16_t head0[kThreads] = {head_[0], head_[1]};
     uint16_t tail0[kThreads] = {tail_[0], tail_[1]};
@@ -619,6 +699,13 @@ class Bench {
         if (drop) abort_mask |= uint8_t(1u << i);
       }
     }
+    // A held thread's chains are aborted in every cycle of the hold
+    for (int i = 0; i < kChains; i++) {
+      const Chain& c = chains_[i];
+      if (c.state != 1 || !held[c.tid]) continue;
+      if (!(abort_mask >> i & 1)) cov.hold_aborts++;
+      abort_mask |= uint8_t(1u << i);
+    }
 
     // s2: the block is written, waits, or is squashed
     const Block s2 = stage_[2];
@@ -643,6 +730,7 @@ class Bench {
     // Compare the s2 check with the scoreboard
     top_->eval();
     if (s2_checked) {
+      if (held[prev_req_.tid]) cov.held_s2_checks++;
       Bits rb = sample(top_->o_s2_resp, kRespW);
       Reader r(rb, kRespW);
       bool usable = r.take(1), used = r.take(1), look = r.take(1);
@@ -686,6 +774,16 @@ class Bench {
       if (usable != resp.usable || used != resp.used || look != resp.lookahead || idx != resp.pbt_idx ||
           target != resp.target || (!wait_free && wait_req != resp.wait_req)) {
         return fail(detail());
+      }
+      // The used target comes straight from the result flop of its kind
+      if (used) {
+        Bits tb = sample(top_->o_s2_targets, 2 * kPcW);
+        uint64_t flop = tb.get(look ? kPcW : 0, kPcW);
+        if (flop != target) {
+          snprintf(buf, sizeof buf, "o_s2_targets[%d] is %09" PRIx64 ", o_s2_resp.target %09" PRIx64, int(look), flop,
+                   target);
+          return fail(buf);
+        }
       }
       cov.checks++;
       if (resp.hit) cov.hits++;
@@ -774,31 +872,69 @@ class Bench {
       drive(top_->i_s1_req, sb);
     }
 
+    // Selective walk step of the cycle, the write two cycles after the read in partitioned mode
+    int step_tid = -1;
+    bool step_rd = false;
+    int step_row = 0;
+    bool walk_done[kThreads] = {false, false};
+    if (!walk_running()) {
+      for (int t = 0; t < kThreads && step_tid < 0; t++) {
+        SelWalk& sw = sel_walk_[t];
+        if (sw.on && sw.wr_pending && sw.wr_cycle == cycle) {
+          step_tid = t;
+          step_row = sw.wr_row;
+          sw.wr_pending = false;
+          walk_done[t] = ++sw.next_step == sw.steps;
+        }
+      }
+      int first = int(uniform(0, 1));
+      for (int i = 0; i < kThreads && step_tid < 0; i++) {
+        int t = part ? owner : (first + i) % kThreads;
+        SelWalk& sw = sel_walk_[t];
+        if (!sw.on || sw.wr_pending || cycle < sw.a + 3 || sw.next_step >= sw.steps) continue;
+        if (!part && !bern(0.7)) continue;
+        step_tid = t;
+        step_rd = true;
+        step_row = sw.next_step;
+        sw.wr_pending = true;
+        sw.wr_cycle = cycle + (part ? 2 : 1);
+        sw.wr_row = step_row;
+      }
+      if (step_tid >= 0) cov.walk_steps++;
+    }
+
     // Grant of the cycle
     int grant = -1;
-    if (!hold_grants && !walk_running() && bern(cfg.p_grant)) {
+    if (!hold_grants && !walk_running() && step_tid < 0 && bern(cfg.p_grant)) {
       int first = int(uniform(0, cfg.thread1 ? 1 : 0));
       for (int i = 0; i < kThreads && grant < 0; i++) {
         int t = (first + i) % kThreads;
         if (t == 1 && !cfg.thread1) continue;
+        if (held[t] || (part && t != owner)) continue;
         if (!started_[t] || recovering_[t] || ref.waiting[t]) continue;
         int in_pipe = int(stage_[1].valid && stage_[1].tid == t) + int(stage_[2].valid && stage_[2].tid == t);
         if (int(ftq_[t].size()) + in_pipe >= cfg.share) continue;
         grant = t;
       }
     }
-    Bits gb(5);
-    if (grant >= 0) {
-      gb.set(4, 1, 1);
-      gb.set(3, 1, uint64_t(grant));
-      gb.set(0, 3, 0);
+    Bits gb(kGrantW);
+    int write_tid = part ? owner : int(rng_() & 1);
+    if (step_tid >= 0) {
+      gb.set(2, 1, 1);
+      gb.set(1, 1, uint64_t(step_tid));
+      gb.set(0, 1, step_rd);
+    } else if (grant >= 0) {
+      gb.set(7, 1, 1);
+      gb.set(6, 1, uint64_t(grant));
       in.grant = true;
       in.grant_tid = grant;
       if (ref.nowait[grant]) cov.grant_clears_mark++;
       if (wait_now && s2.tid == grant) cov.wait_same_cycle_grant++;
-    } else if (bern(cfg.p_write_slot)) {
-      gb.set(0, 3, 4 | (rng_() & 3));
-      gb.set(3, 2, rng_() & 1);
+    } else if (!walk_running() && !held[write_tid] && bern(cfg.p_write_slot)) {
+      gb.set(6, 1, rng_() & 1);
+      gb.set(5, 1, 1);
+      gb.set(4, 1, uint64_t(write_tid));
+      gb.set(3, 1, rng_() & 1);
       cov.write_slots++;
     }
     drive(top_->i_grant, gb);
@@ -809,7 +945,7 @@ class Bench {
     for (int i = 0; i < kChains; i++) {
       Chain& c = chains_[i];
       if (c.state != 1 || (abort_mask >> i & 1)) continue;
-      if (c.timer > 0) continue;
+      if (c.timer > 0 || (part && c.tid != owner)) continue;
       if (c.result && !comp.valid) {
         comp.valid = true;
         comp.jalr_hash = c.jalr_hash;
@@ -857,7 +993,7 @@ class Bench {
       Bits u = sample(top_->i_conf_upd, kLanes * kConfW);
       for (int l = 0; l < kLanes; l++) {
         int t = int(uniform(0, cfg.thread1 ? 1 : 0));
-        if (!bern(cfg.p_conf) || sites_[t].empty()) continue;
+        if (!bern(cfg.p_conf) || sites_[t].empty() || held[t]) continue;
         const Site& s = sites_[t][uniform(0, uint32_t(sites_[t].size() - 1))];
         uint32_t h = dep_hash(s.jpc);
         ConfUpd c;
@@ -886,12 +1022,31 @@ class Bench {
       wr.put(1, 1);
       wr.put(1, 1);
       wr.put(1, 0);
-      wr.put(1, 1);
+      wr.put(1, 0);
+      wr.put(1, 0);
+      wr.put(2, uint64_t(cfg.mode));
       wr.put(11, uint64_t(walk_row_));
-      wr.put(9, 0);
+      wr.put(kSelW, 0);
       drive(top_->i_walk, w);
       in.walk_first = walk_row_ == 0;
       walk_row_ = walk_row_ == 2047 ? -1 : walk_row_ + 1;
+    } else if (step_tid >= 0) {
+      // A selective step reaches only the RAM arrays, so the unit must ignore it
+      const FlopClear& f = sel_walk_[step_tid].sel;
+      Bits w(kWalkW);
+      Writer wr(w, kWalkW);
+      wr.put(1, 1);
+      wr.put(1, 0);
+      wr.put(1, step_rd);
+      wr.put(1, !step_rd);
+      wr.put(1, part && !step_rd);
+      wr.put(2, uint64_t(cfg.mode));
+      wr.put(11, uint64_t(step_row));
+      wr.put(3, uint64_t(f.kind));
+      wr.put(1, uint64_t(f.tid));
+      wr.put(2, uint64_t(f.priv));
+      wr.put(3, uint64_t(f.cid));
+      drive(top_->i_walk, w);
     }
 
     // Outputs of the cycle
@@ -942,6 +1097,10 @@ class Bench {
       if (sets_pc[t] && ref.nowait[t]) cov.redirect_clears_mark++;
     }
     ref.step(in);
+    parity_ ^= 1;
+    for (int t = 0; t < kThreads; t++) {
+      if (walk_done[t]) sel_walk_[t].on = false;
+    }
     cov.max_live_results = std::max(cov.max_live_results, uint64_t(ref.live_results()));
 
     // Testbench state after the edge: pipeline
@@ -1010,7 +1169,7 @@ class Bench {
       std::vector<int> os;
       o_sites_in(push.tid, push.start_pc, push.end_slot, &os);
       for (int si : os) {
-        if (hold_launches || (!sites_[push.tid][si].rare && !bern(cfg.p_launch))) continue;
+        if (hold_launches || held[push.tid] || (!sites_[push.tid][si].rare && !bern(cfg.p_launch))) continue;
         // The rare site launches once per lap only in its first lap
         if (sites_[push.tid][si].rare && pushes[0] > 60000) continue;
         Launch l;
@@ -1086,8 +1245,10 @@ class Bench {
       if (c.state == 1 && c.timer > 0) c.timer--;
       if (c.state == 2 && --c.timer <= 0) c.state = 0;
     }
+    // A held thread launches nothing
     std::vector<Launch> waiting;
     for (const Launch& l : launches_) {
+      if (held[l.tid]) continue;
       if (l.due > cycle) {
         waiting.push_back(l);
         continue;
@@ -1180,6 +1341,8 @@ class Bench {
   Push prev_push_;
   uint64_t next_serial_ = 1;
   int walk_row_ = -1;
+  SelWalk sel_walk_[kThreads];
+  int parity_ = 0;
 };
 
 // Tests
@@ -1199,6 +1362,7 @@ uint64_t cover_value(const Covers& c, const std::string& name) {
   COVER(wait_end_redirect) COVER(marked_no_wait) COVER(grant_clears_mark) COVER(redirect_clears_mark)
   COVER(wait_same_cycle_grant) COVER(used_across_quarter) COVER(lookahead_across_wrap) COVER(plants)
   COVER(plant_blocked) COVER(scrubs) COVER(wraps) COVER(aborts) COVER(write_slots) COVER(resets)
+  COVER(flushes) COVER(hold_aborts) COVER(walk_steps) COVER(held_s2_checks) COVER(overlapping_walks)
 #undef COVER
   return ~uint64_t(0);
 }
@@ -1209,6 +1373,7 @@ uint64_t stat_value(const Stats& s, const std::string& name) {
   STAT(mispredict_results) STAT(mispredict_instances) STAT(replay_results) STAT(start_results)
   STAT(start_instances) STAT(scrub_results) STAT(scrub_instances) STAT(pot_evictions) STAT(pbt_resets)
   STAT(conf_saturate) STAT(reset_beats_conf) STAT(alloc_beats_push) STAT(walk_clears)
+  STAT(flop_clears) STAT(cleared_pbt) STAT(cleared_pot) STAT(kept_pbt) STAT(kept_pot)
 #undef STAT
   return ~uint64_t(0);
 }
@@ -1329,6 +1494,7 @@ const TestEntry kTests[] = {
     {"walk", 80000,
      [](Bench& b) {
        b.cfg.p_mispredict = 0.01;
+       b.cfg.p_flush = 0.001;
        b.cfg.ctrl = ctrl_of(true, true, 0, 4);
        b.build_program();
        for (int i = 0; i < 3; i++) {
@@ -1338,7 +1504,7 @@ const TestEntry kTests[] = {
        }
        return b.run(8000);
      },
-     {"used"}},
+     {"used", "flop_clears", "cleared_pbt", "cleared_pot"}},
     {"reset_mid", 80000,
      [](Bench& b) {
        b.cfg.p_mispredict = 0.02;
@@ -1375,6 +1541,7 @@ const TestEntry kTests[] = {
          b.cfg.chain_max = 5 + 10 * (phase % 4);
          b.cfg.p_ctrl_change = 0.0005;
          b.cfg.sites = 4 + 6 * (phase % 4);
+         b.cfg.p_flush = phase % 3 == 1 ? 0.0005 : 0.0;
          b.build_program();
          b.progress("phase " + std::to_string(phase));
          if (!b.quiesce_and_walk()) return false;
@@ -1382,7 +1549,30 @@ const TestEntry kTests[] = {
        }
        return true;
      },
-     {"used", "waits", "aborts", "lookahead_usable"}},
+     {"used", "waits", "aborts", "lookahead_usable", "flop_clears"}},
+    {"flush", 400000,
+     [](Bench& b) {
+       b.cfg.p_mispredict = 0.005;
+       b.cfg.p_replay = 0.003;
+       b.cfg.chain_max = 30;
+       b.cfg.contexts = 3;
+       b.cfg.p_ctx_change = 0.3;
+       b.cfg.ctrl = ctrl_of(true, true, 0, 5);
+       for (int phase = 0; phase < 6; phase++) {
+         b.cfg.mode = phase % 2 == 0 ? 2 : 1;
+         b.cfg.p_flush = 0.002 * (1 + phase % 3);
+         b.cfg.flush_steps_max = phase < 3 ? 16 : 400;
+         b.cfg.sites = phase % 2 == 0 ? 10 : 20;
+         b.build_program();
+         b.progress(std::string(b.cfg.mode == 2 ? "partitioned" : "shared") + " phase " + std::to_string(phase) +
+                    " with selective walks of both threads");
+         if (!b.quiesce_and_walk()) return false;
+         if (!b.run(40000)) return false;
+       }
+       return true;
+     },
+     {"used", "waits", "flushes", "overlapping_walks", "hold_aborts", "held_s2_checks", "walk_steps",
+      "flop_clears", "cleared_pbt", "cleared_pot", "kept_pbt", "kept_pot", "pot_evictions"}},
 };
 
 std::string plusarg(int argc, char** argv, const std::string& name) {
@@ -1448,6 +1638,11 @@ int main(int argc, char** argv) {
          entry->name, s.mispredict_results, s.replay_results, s.start_results, s.mispredict_instances,
          s.start_instances, s.scrub_results, s.scrub_instances, c.scrubs, c.wraps, c.plants, c.plant_blocked,
          s.pot_evictions, s.pbt_resets, s.reset_beats_conf, s.alloc_beats_push, c.aborts, c.max_live_results);
+  printf("corr: %s selective walks %" PRIu64 " (overlapping %" PRIu64 ", steps %" PRIu64 ") flop clears %" PRIu64
+         " cleared PBT/POT %" PRIu64 "/%" PRIu64 " kept outside the selection %" PRIu64 "/%" PRIu64
+         " chains aborted by a hold %" PRIu64 " held checks %" PRIu64 "\n",
+         entry->name, c.flushes, c.overlapping_walks, c.walk_steps, s.flop_clears, s.cleared_pbt, s.cleared_pot,
+         s.kept_pbt, s.kept_pot, c.hold_aborts, c.held_s2_checks);
   if (ok && !missing.empty()) ok = bench.fail("cover points not reached:" + missing);
   if (!ok) {
     printf("corr: FAIL %s\n", bench.failure.c_str());

@@ -7,35 +7,41 @@ module tb_corr
     input logic rst_n,
 
     // Common inputs
-    input logic [                           1:0] i_mode,
-    input logic [             $bits(ctrl_t)-1:0] i_ctrl,
-    input logic [         $bits(redirect_t)-1:0] i_redirect_pd,
-    input logic [         $bits(redirect_t)-1:0] i_redirect_ex,
-    input logic [         NUM_THREADS*FSN_W-1:0] i_head_fsn,
-    input logic [         NUM_THREADS*FSN_W-1:0] i_tail_fsn,
-    input logic [             $bits(walk_t)-1:0] i_walk,
+    input logic [                                1:0] i_mode,
+    input logic [                  $bits(ctrl_t)-1:0] i_ctrl,
+    input logic [              $bits(redirect_t)-1:0] i_redirect_pd,
+    input logic [              $bits(redirect_t)-1:0] i_redirect_ex,
+    input logic [              NUM_THREADS*FSN_W-1:0] i_head_fsn,
+    input logic [              NUM_THREADS*FSN_W-1:0] i_tail_fsn,
+    input logic [                  $bits(walk_t)-1:0] i_walk,
+    input logic                                       i_cycle_tid,
+    input logic [                    NUM_THREADS-1:0] i_walk_hold,
+    input logic [NUM_THREADS*$bits(flop_clear_t)-1:0] i_flop_clear,
 
     // Prediction stages
-    input  logic [      $bits(pce_s1_req_t)-1:0] i_s1_req,
-    output logic [     $bits(pce_s2_resp_t)-1:0] o_s2_resp,
-    input  logic [     $bits(pce_s2_push_t)-1:0] i_s2_push,
-    input  logic                                 i_s2_wait,
-    input  logic [       $bits(slot_grant_t)-1:0] i_grant,
-    output logic [               NUM_THREADS-1:0] o_nowait,
-    output logic [               NUM_THREADS-1:0] o_waiting,
+    input  logic [ $bits(pce_s1_req_t)-1:0] i_s1_req,
+    output logic [$bits(pce_s2_resp_t)-1:0] o_s2_resp,
+    output logic [       2*$bits(pc_t)-1:0] o_s2_targets,
+    input  logic [$bits(pce_s2_push_t)-1:0] i_s2_push,
+    input  logic                            i_s2_wait,
+    input  logic [ $bits(slot_grant_t)-1:0] i_grant,
+    output logic [         NUM_THREADS-1:0] o_nowait,
+    output logic [         NUM_THREADS-1:0] o_waiting,
 
     // Engine and training
-    input  logic [    $bits(pce_complete_t)-1:0] i_complete,
-    input  logic [CHAINS*$bits(chain_info_t)-1:0] i_chain_info,
-    input  logic [                    CHAINS-1:0] i_chain_end,
+    input  logic [             $bits(pce_complete_t)-1:0] i_complete,
+    input  logic [        CHAINS*$bits(chain_info_t)-1:0] i_chain_info,
+    input  logic [                            CHAINS-1:0] i_chain_end,
     input  logic [RETIRE_LANES*$bits(pbt_conf_upd_t)-1:0] i_conf_upd,
-    output logic [                NUM_THREADS-1:0] o_scrub_valid,
-    output logic [              2*NUM_THREADS-1:0] o_scrub_quarter,
-    output logic [NUM_THREADS*$bits(events_t)-1:0] o_events,
+    output logic [                       NUM_THREADS-1:0] o_scrub_valid,
+    output logic [                     2*NUM_THREADS-1:0] o_scrub_quarter,
+    output logic [       NUM_THREADS*$bits(events_t)-1:0] o_events,
 
     // Struct widths for the C++ side
     output logic [15:0] o_width_redirect,
     output logic [15:0] o_width_walk,
+    output logic [15:0] o_width_flop_clear,
+    output logic [15:0] o_width_grant,
     output logic [15:0] o_width_s1,
     output logic [15:0] o_width_resp,
     output logic [15:0] o_width_push,
@@ -52,6 +58,8 @@ module tb_corr
   pce_s2_resp_t s2_resp;
   logic [NUM_THREADS-1:0][1:0] scrub_quarter;
   events_t [NUM_THREADS-1:0] events;
+  flop_clear_t [NUM_THREADS-1:0] flop_clear;
+  pc_t [1:0] s2_targets;
 
   assign head_fsn = i_head_fsn;
   assign tail_fsn = i_tail_fsn;
@@ -60,9 +68,13 @@ module tb_corr
   assign o_s2_resp = s2_resp;
   assign o_scrub_quarter = scrub_quarter;
   assign o_events = events;
+  assign flop_clear = i_flop_clear;
+  assign o_s2_targets = s2_targets;
 
   assign o_width_redirect = 16'($bits(redirect_t));
   assign o_width_walk = 16'($bits(walk_t));
+  assign o_width_flop_clear = 16'($bits(flop_clear_t));
+  assign o_width_grant = 16'($bits(slot_grant_t));
   assign o_width_s1 = 16'($bits(pce_s1_req_t));
   assign o_width_resp = 16'($bits(pce_s2_resp_t));
   assign o_width_push = 16'($bits(pce_s2_push_t));
@@ -81,8 +93,12 @@ module tb_corr
       .i_head_fsn     (head_fsn),
       .i_tail_fsn     (tail_fsn),
       .i_walk         (walk_t'(i_walk)),
+      .i_cycle_tid    (tid_t'(i_cycle_tid)),
+      .i_walk_hold    (i_walk_hold),
+      .i_flop_clear   (flop_clear),
       .i_s1_req       (pce_s1_req_t'(i_s1_req)),
       .o_s2_resp      (s2_resp),
+      .o_s2_targets   (s2_targets),
       .i_s2_push      (pce_s2_push_t'(i_s2_push)),
       .i_s2_wait      (i_s2_wait),
       .i_grant        (slot_grant_t'(i_grant)),
