@@ -24,15 +24,33 @@ void RepairCheck::ApplyHistory(History::Thread& thread, const Block& block) {
 }
 
 void RepairCheck::ApplyRas(ReturnStack::Thread& thread, const Block& block) {
+  const uint8_t at = thread.ptr.alloc;
   if (block.ras_op == RasOp::kPush) ReturnStack::Push(thread, block.push_addr, block.push_ctx);
+  if (block.ras_op == RasOp::kPush && block.push_cleared) thread.queue[at % kRasDepth].valid = false;
   if (block.ras_op == RasOp::kPop) ReturnStack::Pop(thread);
   if (thread.ptr.top_valid && !thread.Live(thread.ptr.top)) thread.ptr.top_valid = false;
+}
+
+// A flop clear in cycle w removes the queue entries pushed before w whose context it selects. A
+// push written in w itself lands after the clear.
+void RepairCheck::ApplyClear(std::deque<Block>& blocks, const FlopClear& clear, uint64_t cycle) {
+  if (!clear.valid) return;
+  for (Block& block : blocks) {
+    if (block.ras_op == RasOp::kPush && block.push_cycle < cycle &&
+        SelMatch(clear.sel, true, block.push_ctx)) {
+      block.push_cleared = true;
+    }
+  }
 }
 
 void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History& history) {
   pending_next_.fill(Pending{});
   for (int t = 0; t < kThreads; ++t) {
     std::deque<Block>& blocks = blocks_[t];
+
+    // Replay this cycle's flop clear on the recorded blocks and on the replay due this cycle
+    ApplyClear(blocks, wires.flop_clear[t], wires.cycle);
+    ApplyClear(pending_[t].blocks, wires.flop_clear[t], wires.cycle);
 
     // Drop the blocks that retired in this cycle
     const uint16_t head = wires.head_after_retire[t];
@@ -76,6 +94,9 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
                                          : (redirect.type == kBrRet ? RasOp::kPop : RasOp::kNone);
     block.push_addr = ReturnAddress(block.window, redirect.slot, redirect.rvc);
     block.push_ctx = redirect.ctx;
+    // The repair writes the push again in the next cycle
+    block.push_cycle = wires.cycle + 1;
+    block.push_cleared = false;
     pending.blocks = blocks;
   }
 
@@ -106,6 +127,7 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
                      : (write.pred.end_type == kBrRet ? RasOp::kPop : RasOp::kNone);
   block.push_addr = ReturnAddress(block.window, write.pred.end_slot, write.pred.end_rvc);
   block.push_ctx = write.meta.ctx;
+  block.push_cycle = wires.cycle;
 
   std::deque<Block>& blocks = blocks_[t];
   if (!blocks.empty() && blocks.back().fsn == static_cast<uint16_t>(write.fsn - 1)) {

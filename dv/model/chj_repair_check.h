@@ -31,6 +31,9 @@ class RepairCheck {
     RasOp ras_op = RasOp::kNone;
     uint64_t push_addr = 0;
     Context push_ctx;
+    // Cycle whose write placed the push, and whether a later flop clear removed it
+    uint64_t push_cycle = 0;
+    bool push_cleared = false;
   };
 
   void Reset();
@@ -54,6 +57,7 @@ class RepairCheck {
   static void Fail(uint64_t cycle, int tid, const std::string& what);
   static void ApplyHistory(History::Thread& thread, const Block& block);
   static void ApplyRas(ReturnStack::Thread& thread, const Block& block);
+  static void ApplyClear(std::deque<Block>& blocks, const FlopClear& clear, uint64_t cycle);
 
   std::array<std::deque<Block>, kThreads> blocks_{};
   std::array<Pending, kThreads> pending_{};
