@@ -521,12 +521,17 @@ positions of mispredicts, replays and starts, with context changes. Chains are l
 cycles after their O block is written, run for a random time, complete (one per cycle) or end
 without a result, are aborted by the redirect rules and the scrub, and keep their entry for a
 while after an abort. Confidence updates, write slots, CTRL changes and clean walks after a drain
-come at random. Every input that is not valid carries random bits.
+come at random. Selective walks of either thread hold the thread from the cycle after the request
+(no grant, no confidence update, every chain aborted, nothing launched), clear the selected POT
+and PBT entries in the third cycle after it, and drive their walk steps, which the unit must
+ignore. ``i_cycle_tid`` toggles every cycle from 0 after reset, and in partitioned mode grants and
+completions go to its thread only. Every input that is not valid carries random bits.
 
 In every cycle the testbench compares ``o_s2_resp`` (usable, used, lookahead, PBT index, target
 and the wait request) for a block that was in s1 in the previous cycle, and ``o_nowait``,
 ``o_waiting``, ``o_scrub_valid``, ``o_scrub_quarter`` and every field of ``o_events`` (the three
-counted here exactly, all others 0). The wait request is not compared in a cycle with a redirect
+counted here exactly, all others 0), and, when used is set, ``o_s2_targets`` at the winning kind
+against the used target. The wait request is not compared in a cycle with a redirect
 of the block's thread, because the pipe decides the wait of a squashed block. The scoreboard
 also gives every O instance an identity that the design never sees, and fails when a usable
 result names another instance than the list entry it matched, so a false match after the FSN
@@ -579,6 +584,10 @@ is not reached. ``make test-corr`` runs every line of ``dv/unit/corr/tests.txt``
      - Resets in mid-traffic with an access in the first cycle, random initial state, and twelve
        phases of changing traffic, modes and walks over 540,000 cycles
      - 10, 11, 12
+   * - ``flush``
+     - Three shared and three partitioned phases with overlapping selective walks of both
+       threads, with entries cleared and entries of the same thread kept outside the selection
+     - 13
 
 Top-level tests
 ~~~~~~~~~~~~~~~
