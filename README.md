@@ -83,8 +83,35 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 
 ## Measured results
 
-RESULTS_TABLE
+| target | figure | measured by |
+|---|---|---|
+| at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
+| at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's; lowest 51.1% for thread 0 in 1,000-cycle windows inside thread 1's flush walks | `make perf` (`perf_share_loop_hostile`), `make test-programs` (`walk_share_loop_hostile`) |
+| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.2% over the four dispatch programs with randomly ordered types together: `vcall_array_random` 201 to 189 (6.0%), `vcall_list_random` 220 to 194 (11.8%), `vcall_array_shuffled` 1,961 to 1,084 (44.7%), `vcall_list_shuffled` 1,955 to 1,085 (44.5%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | ISOLATION_FIGURE | `make isolation` |
+| TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on the build before the tagged tables |
+| about 400 MHz on ASAP7 | SYNTH_FIGURE | `make synth` |
+
+`make perf` also prints the conditional, indirect and return mispredictions of every program from
+the APB counters (`perf_mispredicts_*`).
 
 ## Known issues
 
-KNOWN_ISSUES
+| issue | reason |
+|---|---|
+| The pre-computation target is met over the four random-order programs together and on the two reshuffled ones, but missed on `vcall_array_random` (6.0%) and `vcall_list_random` (11.8%) | their random type order repeats every round, so ITTAGE already predicts 95% of their calls without pre-computation and little is left to cut |
+| TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
+| SYNTH_ISSUE | SYNTH_REASON |
+| Input paths below the 250 ps aim at synthesis (design without the pre-computation and isolation units): `i_icache_stall` to the history registers 92.8 ps, to `pc_r` 112.7 ps, to a BTB macro address 115.2 ps, to a TAGE macro 127.8 ps; redirect FSN to the FTQ tail 139.5 ps, to an ITTAGE macro 206.3 ps and to the L0 247.8 ps | the stall hint and the redirect range check come late and steer the slot choice and the pipeline in their own cycle. Wire delay will reduce these further |
+| The pre-computation units are the largest logic of the design | three 64-way reads of the flop dependence table, the POT squash compares on 256 instances, and 64-bit stride addresses. Their area has not been reduced and their layout has not been tried |
+| No layout run (`make pnr`), no gate-level test, no coverage and no formal target | not yet attempted |
+| The 15-of-32 slot guarantee falls to 14 of 32 for one window when both threads hold two-cycle write slots (allocating updates or walk steps) at a count of 16 | the arbiter lets both go rather than deadlock; the measured shares stay above 49% |
+| In partitioned mode the BTB set drops window bit 9 and the tag does not hold it, so two windows 16 KiB apart share entries within a thread's half; the dependence, stride and PBT indices drop one hash bit the same way | only prediction quality is affected, and only in partitioned mode |
+| The learning queues overflow under the dispatch programs (`snoops_dropped` 18,535 against 14,254 snoops in `vcall_array_random`) | two entries per thread and one learning write a cycle; the counter also counts dropped launch candidates |
+| The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
+| A wait in s2 ends only from the cycle after the squash, so a chain that ends in the squash cycle itself leaves the thread waiting for the whole limit | the rule is as specified; the model and design agree |
+| `chj_train.sv`, `chj_pce.sv`, `chj_ftq.sv` and `chj_corr.sv` are past the 600-line split guide (1,057, 1,028, 1,027 and 935 lines with assertions) | not split yet |
+| Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
+| Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
+| A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
+| CI_ISSUE | CI_REASON |
