@@ -30,3 +30,30 @@ foreach unit $units {
 }
 report_checks -path_delay max -corner WC -group_path_count 1 -format summary
 report_checks -path_delay max -corner WC -from $registers -group_path_count 1 -format summary
+
+# Count the registers and macros of each unit
+# Synthesis flattens the design and renames the combinational cells, so only registers and macros
+# keep the name of their unit; every other cell is counted under top.
+puts "timing: registers and macros per unit, other cells under top"
+set block [ord::get_db_block]
+set dbu [[$block getTech] getDbUnitsPerMicron]
+array set unit_cells {}
+array set unit_area {}
+foreach inst [$block getInsts] {
+  set name [$inst getName]
+  set unit [lindex [split $name .] 0]
+  if {![string match u_* $unit]} {
+    set unit top
+  }
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+    set unit_area($unit) 0.0
+  }
+  incr unit_cells($unit)
+  set unit_area($unit) [expr {$unit_area($unit) + $area}]
+}
+foreach unit [lsort [array names unit_cells]] {
+  puts [format "%-16s %8d cells %12.1f um2" $unit $unit_cells($unit) $unit_area($unit)]
+}
