@@ -1442,11 +1442,13 @@ only T's cycles. FLUSH kind 1 and mode changes cover both threads.
 
 With these rules thread 0's fetch requests and pre-computation requests, each with its payload
 and transfer cycle, are bit-identical whatever thread 1 does, whether idle, aliasing, flushing its
-own contexts or changing ASIDs, under three conditions: the instruction cache and the load
+own contexts or changing ASIDs, under four conditions: the instruction cache and the load
 pipeline answer thread 0 (``i_fetch_ready`` in even cycles, the thread 0 stall hint, and the
-responses to thread 0's tags with their cycles) independently of thread 1, the state at the
-start of partitioned mode is the same, and no APB write other than thread 1's FLUSH commands
-differs. The cycle at which a mode change ends depends on when both threads have drained, so a
+responses to thread 0's tags with their cycles) independently of thread 1, the core presents
+thread 0's redirects, retire records and snoops in the same cycles whatever thread 1 does (the
+redirect ports, the retire lanes, the snoop lanes and the response port are shared, so thread 1
+must never delay thread 0 on them), the state at the start of partitioned mode is the same, and
+no APB write other than thread 1's FLUSH commands differs. The cycle at which a mode change ends depends on when both threads have drained, so a
 comparison starts in partitioned mode.
 
 Cycle rules for the reference model

@@ -712,4 +712,5 @@ the new one. ``STATUS.thread_walk`` shows the walk.
 Partitioned mode splits every table by thread and gives each thread every other cycle on every
 shared slot and port, so that thread 0's fetch and pre-computation requests, with their transfer
 cycles, are bit-identical whatever thread 1 does, as long as the instruction cache and the load
-pipeline answer thread 0 independently of thread 1. The architecture document gives the split.
+pipeline answer thread 0 independently of thread 1, and you present thread 0's redirects, retire
+records and snoops on the shared input ports in the same cycles whatever thread 1 does. The architecture document gives the split.

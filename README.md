@@ -88,9 +88,9 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
 | at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's; lowest 51.1% for thread 0 in 1,000-cycle windows inside thread 1's flush walks | `make perf` (`perf_share_loop_hostile`), `make test-programs` (`walk_share_loop_hostile`) |
 | pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.2% over the four dispatch programs with randomly ordered types together: `vcall_array_random` 201 to 189 (6.0%), `vcall_list_random` 220 to 194 (11.8%), `vcall_array_shuffled` 1,961 to 1,084 (44.7%), `vcall_list_shuffled` 1,955 to 1,085 (44.5%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
-| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | ISOLATION_FIGURE | `make isolation` |
+| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 188,254 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on the build before the tagged tables |
-| about 400 MHz on ASAP7 | SYNTH_FIGURE | `make synth` |
+| about 400 MHz on ASAP7 | on the design with the main path, before the pre-computation and isolation units were added: setup met between registers at 2.5 ns at the WC corner, worst slack +264.7 ps, and two input paths failed by 84.3 ps and 48.0 ps (redirect range check into the event counters and into the return-stack prediction register), which the RTL now registers and precomputes; 197,109 cells, 125 RAM macros and 76,076 um2, before placement | `make synth` |
 
 `make perf` also prints the conditional, indirect and return mispredictions of every program from
 the APB counters (`perf_mispredicts_*`).
@@ -101,7 +101,7 @@ the APB counters (`perf_mispredicts_*`).
 |---|---|
 | The pre-computation target is met over the four random-order programs together and on the two reshuffled ones, but missed on `vcall_array_random` (6.0%) and `vcall_list_random` (11.8%) | their random type order repeats every round, so ITTAGE already predicts 95% of their calls without pre-computation and little is left to cut |
 | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
-| SYNTH_ISSUE | SYNTH_REASON |
+| The whole design with the pre-computation and isolation units has not been synthesized to the end, and the two input-path fixes have not been timed at the top | `make synth` of the design with the pre-computation units was still in ABC mapping after more than an hour when this build was closed |
 | Input paths below the 250 ps aim at synthesis (design without the pre-computation and isolation units): `i_icache_stall` to the history registers 92.8 ps, to `pc_r` 112.7 ps, to a BTB macro address 115.2 ps, to a TAGE macro 127.8 ps; redirect FSN to the FTQ tail 139.5 ps, to an ITTAGE macro 206.3 ps and to the L0 247.8 ps | the stall hint and the redirect range check come late and steer the slot choice and the pipeline in their own cycle. Wire delay will reduce these further |
 | The pre-computation units are the largest logic of the design | three 64-way reads of the flop dependence table, the POT squash compares on 256 instances, and 64-bit stride addresses. Their area has not been reduced and their layout has not been tried |
 | No layout run (`make pnr`), no gate-level test, no coverage and no formal target | not yet attempted |
