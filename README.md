@@ -111,6 +111,7 @@ the APB counters (`perf_mispredicts_*`).
 | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
 | A wait in s2 ends only from the cycle after the squash, so a chain that ends in the squash cycle itself leaves the thread waiting for the whole limit | the rule is as specified; the model and design agree |
 | `chj_train.sv`, `chj_pce.sv`, `chj_ftq.sv` and `chj_corr.sv` are past the 600-line split guide (1,057, 1,028, 1,027 and 935 lines with assertions) | not split yet |
+| The selective-walk step logic is repeated in `chj_btb`, `chj_tage` and `chj_ittage`, and the unit testbenches repeat their option parsing and run loop | one shared walk-step module and one testbench helper would serve; not factored yet |
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
