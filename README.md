@@ -115,4 +115,4 @@ the APB counters (`perf_mispredicts_*`).
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| CI_ISSUE | CI_REASON |
+| `.ci/run` takes about 22 minutes, more than the ten minutes it aims at | measured once on this 8-core machine while other simulations and a synthesis ran beside it; the top-level and program tests take most of it, and the 30 mutant rows about 7 minutes |
