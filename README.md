@@ -107,7 +107,7 @@ the APB counters (`perf_mispredicts_*`).
 | No layout run (`make pnr`), no gate-level test, no coverage and no formal target | not yet attempted |
 | The 15-of-32 slot guarantee falls to 14 of 32 for one window when both threads hold two-cycle write slots (allocating updates or walk steps) at a count of 16 | the arbiter lets both go rather than deadlock; the measured shares stay above 49% |
 | In partitioned mode the BTB set drops window bit 9 and the tag does not hold it, so two windows 16 KiB apart share entries within a thread's half; the dependence, stride and PBT indices drop one hash bit the same way | only prediction quality is affected, and only in partitioned mode |
-| The learning queues overflow under the dispatch programs (`snoops_dropped` 18,535 against 14,254 snoops in `vcall_array_random`) | two entries per thread and one learning write a cycle; the counter also counts dropped launch candidates |
+| The learning queues overflow under the dispatch programs (`snoops_dropped` 18,535 against 14,254 snoops in `vcall_array_random`, printed by `make test-programs`) | two entries per thread and one learning write a cycle; the counter also counts dropped launch candidates |
 | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
 | A wait in s2 ends only from the cycle after the squash, so a chain that ends in the squash cycle itself leaves the thread waiting for the whole limit | the rule is as specified; the model and design agree |
 | `chj_train.sv`, `chj_pce.sv`, `chj_ftq.sv` and `chj_corr.sv` are past the 600-line split guide (1,057, 1,028, 1,027 and 935 lines with assertions) | not split yet |
@@ -115,4 +115,4 @@ the APB counters (`perf_mispredicts_*`).
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| `.ci/run` takes about 22 minutes, more than the ten minutes it aims at | measured once on this 8-core machine while other simulations and a synthesis ran beside it; the top-level and program tests take most of it, and the 30 mutant rows about 7 minutes |
+| `.ci/run` takes about 22 minutes (22 min 28 s in the last run), more than the ten minutes it aims at | measured on this 8-core machine on a clean clone with an empty HOME, with other simulations running beside it; the top-level and program tests take most of it, and the 30 mutant rows 6.5 minutes |
