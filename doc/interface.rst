@@ -489,8 +489,8 @@ Offset          Name          Access  Content
 0x00C           FLUSH         WO      Flush command, reads 0
 0x010           ERR           W1C     Sticky error flags
 0x014           CNT_CTRL      RW      Counter freeze and clear
-0x100 + 4*i     CNT_T0[i]     RO      Counter i of thread 0, i = 0 to 31
-0x180 + 4*i     CNT_T1[i]     RO      Counter i of thread 1, i = 0 to 31
+0x200 + 4*i     CNT_T0[i]     RO      Counter i of thread 0, i = 0 to 63
+0x300 + 4*i     CNT_T1[i]     RO      Counter i of thread 1, i = 0 to 63
 ==============  ============  ======  ==============================================================================
 
 CTRL
@@ -604,50 +604,63 @@ Counters
 
 Each counter is 32 bits and wraps. In every cycle it adds the number of times its event occurred
 in that cycle, unless frozen. An event that occurs more than three times in one cycle adds 3. An
-event in cycle c is visible to a read whose first access cycle is c+1 or later. Counters 29 to 31
+event in cycle c is visible to a read whose first access cycle is c+1 or later. Counters 40 to 63
 read 0.
 
-Counters 13 to 20, 26 and 28 belong to the pre-computation units. Each is counted on the thread
+Counters 13 to 20, 26 and 28 to 31 belong to the pre-computation units. Each is counted on the thread
 of the snoop, chain or block named in the table, in the cycle named there.
 
-Events 7 to 12 are counted by training, in the cycle after their retire record. A record that
+Events 7 to 12 and 32 to 39 are counted by training, in the cycle after their retire record. A
+record that counts ``ind_mispredict`` counts exactly one of the events 32 to 39, which split the
+indirect mispredictions by cause. The architecture document defines each cause. A record that
 trains nothing, because a walk of its thread is pending or running or because it carries the
 epoch of an earlier walk, counts none of them. Retired jal and calls are counted in no counter, also when
 they were mispredicted.
 
-===  ======================  ====================================================================
-i    Event                   Counted per thread
-===  ======================  ====================================================================
-0    ``blocks``              Blocks written into the fetch target queue
-1    ``l0_hits``             Blocks written whose s0 lookup hit in the L0 BTB
-2    ``overrides``           Overrides of the L0 prediction in s2
-3    ``redir_predecode``     Accepted predecode redirects
-4    ``redir_execute``       Accepted execute redirects of kind mispredict
-5    ``redir_replay``        Accepted replay redirects
-6    ``redir_start``         Accepted start redirects
-7    ``retired_cond``        Retired conditional branches
-8    ``retired_ind``         Retired jalr and indirect calls
-9    ``retired_ret``         Retired returns
-10   ``cond_mispredict``     Retired conditional branches at the redirect slot of their block
-11   ``ind_mispredict``      Retired jalr and indirect calls at the redirect slot of their block
-12   ``ret_mispredict``      Retired returns at the redirect slot of their block
-13   ``chain_launched``      Chain entries written in a launch cycle, zero-load chains included
-14   ``chain_completed``     Chains that wrote a PBT result, in the completion cycle
-15   ``chain_aborted``       Chains aborted by a redirect, a context change, a flush or the FSN scrub, once each, in the abort cycle
-16   ``chain_no_trans``      Chains that were not aborted and got "no translation", in the cycle after the response
-17   ``pce_usable``          Blocks written into the fetch target queue whose jalr had a usable result
-18   ``pce_used``            Blocks written whose target came from a pre-computation
-19   ``pce_correct``         Retired jalr and indirect calls that trained, with a used result equal to the retired target
-20   ``snoops_dropped``      Snoops not in flight, learning requests at a full queue, and launch candidates without a chain entry
-21   ``updates_dropped``     Training updates dropped at a full queue
-22   ``ftq_full``            Cycles in which the thread could not predict only because its queue share was reserved
-23   ``write_stolen``        Prediction slots spent on the thread's training writes
-24   ``inputs_dropped``      Inputs of thread 1 dropped in single-thread mode
-25   ``errors``              Inputs dropped with an error flag
-26   ``pcl_rsp_dropped``     Pre-computation responses with a tag not outstanding, counted on thread 0 in the cycle after the response
-27   ``pred_slots``          Prediction slots granted to the thread by the arbiter
-28   ``pce_wait``            Blocks squashed in s2 to wait for a chain
-===  ======================  ====================================================================
+===  ==========================  ====================================================================
+i    Event                       Counted per thread
+===  ==========================  ====================================================================
+0    ``blocks``                  Blocks written into the fetch target queue
+1    ``l0_hits``                 Blocks written whose s0 lookup hit in the L0 BTB
+2    ``overrides``               Overrides of the L0 prediction in s2
+3    ``redir_predecode``         Accepted predecode redirects
+4    ``redir_execute``           Accepted execute redirects of kind mispredict
+5    ``redir_replay``            Accepted replay redirects
+6    ``redir_start``             Accepted start redirects
+7    ``retired_cond``            Retired conditional branches
+8    ``retired_ind``             Retired jalr and indirect calls
+9    ``retired_ret``             Retired returns
+10   ``cond_mispredict``         Retired conditional branches at the redirect slot of their block
+11   ``ind_mispredict``          Retired jalr and indirect calls at the redirect slot of their block
+12   ``ret_mispredict``          Retired returns at the redirect slot of their block
+13   ``chain_launched``          Chain entries written in a launch cycle, zero-load chains included
+14   ``chain_completed``         Chains that wrote a PBT result, in the completion cycle
+15   ``chain_aborted``           Chains aborted by a redirect, a context change, a flush or the FSN scrub, once each, in the abort cycle
+16   ``chain_no_trans``          Chains that were not aborted and got "no translation", in the cycle after the response
+17   ``pce_usable``              Blocks written into the fetch target queue whose jalr had a usable result
+18   ``pce_used``                Blocks written whose target came from a pre-computation
+19   ``pce_correct``             Retired jalr and indirect calls that trained, with a used result equal to the retired target
+20   ``snoops_dropped``          Snoops not in flight, learning requests at a full queue, and launch candidates without a chain entry
+21   ``updates_dropped``         Training updates dropped at a full queue
+22   ``ftq_full``                Cycles in which the thread could not predict only because its queue share was reserved
+23   ``write_stolen``            Prediction slots spent on the thread's training writes
+24   ``inputs_dropped``          Inputs of thread 1 dropped in single-thread mode
+25   ``errors``                  Inputs dropped with an error flag
+26   ``pcl_rsp_dropped``         Pre-computation responses with a tag not outstanding, counted on thread 0 in the cycle after the response
+27   ``pred_slots``              Prediction slots granted to the thread by the arbiter
+28   ``pce_wait``                Blocks squashed in s2 to wait for a chain
+29   ``learn_dropped``           Learning requests dropped because the thread's learning queue was full
+30   ``launch_dropped``          Launch candidates dropped, past the second of their lane or without a free chain entry
+31   ``learn_filtered``          Learning requests filtered because they would change nothing
+32   ``ind_miss_jump``           Mispredicted jalr that is not an indirect call (a non-dispatch jump)
+33   ``ind_miss_unpredicted``    Mispredicted indirect call whose block did not predict a jalr or indirect call at its slot
+34   ``ind_miss_no_entry``       Mispredicted indirect call whose PBT entry missed in s2
+35   ``ind_miss_no_result``      Mispredicted indirect call whose PBT entry held no valid result
+36   ``ind_miss_fsn``            Mispredicted indirect call with a valid result but none usable
+37   ``ind_miss_wait_limit``     Mispredicted indirect call predicted again after a wait that ended at its limit
+38   ``ind_miss_low_conf``       Mispredicted indirect call whose usable result was not used
+39   ``ind_miss_wrong``          Mispredicted indirect call whose used result had the wrong target
+===  ==========================  ====================================================================
 
 Modes and isolation
 -------------------

@@ -121,7 +121,7 @@ package chj_bpu_pkg;
   localparam int APB_DATA_W = 32;
   localparam int WAIT_LIMIT_W = 4;
   localparam logic [31:0] BPU_ID = 32'h4348_4A01;
-  localparam int COUNTERS_PER_THREAD = 32;
+  localparam int COUNTERS_PER_THREAD = 64;
 
   // Basic types
   typedef logic [TID_W-1:0] tid_t;
@@ -833,6 +833,17 @@ package chj_bpu_pkg;
 
   // Per-thread event increments for the counters
   typedef struct packed {
+    logic [1:0] ind_miss_wrong;
+    logic [1:0] ind_miss_low_conf;
+    logic [1:0] ind_miss_wait_limit;
+    logic [1:0] ind_miss_fsn;
+    logic [1:0] ind_miss_no_result;
+    logic [1:0] ind_miss_no_entry;
+    logic [1:0] ind_miss_unpredicted;
+    logic [1:0] ind_miss_jump;
+    logic [1:0] learn_filtered;
+    logic [1:0] launch_dropped;
+    logic [1:0] learn_dropped;
     logic [1:0] pce_wait;
     logic [1:0] pred_slots;
     logic [1:0] pcl_rsp_dropped;

@@ -10,8 +10,8 @@
 #define CHJ_BPU_FLUSH_OFFSET     0x00Cu
 #define CHJ_BPU_ERR_OFFSET       0x010u
 #define CHJ_BPU_CNT_CTRL_OFFSET  0x014u
-#define CHJ_BPU_CNT_T0_OFFSET    0x100u
-#define CHJ_BPU_CNT_T1_OFFSET    0x180u
+#define CHJ_BPU_CNT_T0_OFFSET    0x200u
+#define CHJ_BPU_CNT_T1_OFFSET    0x300u
 
 /* Counter i of thread t */
 #define CHJ_BPU_CNT_OFFSET(t, i) \
@@ -88,42 +88,53 @@
 #define CHJ_BPU_ERR_ALL_MASK             0x0000001Fu
 
 /* CNT_CTRL */
-#define CHJ_BPU_CNT_CTRL_FREEZE_SHIFT 0u
+#define CHJ_BPU_CNT_CTRL_FREEZE_SHIFT    0u
 #define CHJ_BPU_CNT_CTRL_FREEZE_MASK  0x00000001u
-#define CHJ_BPU_CNT_CTRL_CLEAR_SHIFT  1u
+#define CHJ_BPU_CNT_CTRL_CLEAR_SHIFT     1u
 #define CHJ_BPU_CNT_CTRL_CLEAR_MASK   0x00000002u
 
 /* Counter indices, the same for both threads */
-#define CHJ_BPU_CNT_BLOCKS          0u
-#define CHJ_BPU_CNT_L0_HITS         1u
-#define CHJ_BPU_CNT_OVERRIDES       2u
-#define CHJ_BPU_CNT_REDIR_PREDECODE 3u
-#define CHJ_BPU_CNT_REDIR_EXECUTE   4u
-#define CHJ_BPU_CNT_REDIR_REPLAY    5u
-#define CHJ_BPU_CNT_REDIR_START     6u
-#define CHJ_BPU_CNT_RETIRED_COND    7u
-#define CHJ_BPU_CNT_RETIRED_IND     8u
-#define CHJ_BPU_CNT_RETIRED_RET     9u
-#define CHJ_BPU_CNT_COND_MISPREDICT 10u
-#define CHJ_BPU_CNT_IND_MISPREDICT  11u
-#define CHJ_BPU_CNT_RET_MISPREDICT  12u
-#define CHJ_BPU_CNT_CHAIN_LAUNCHED  13u
-#define CHJ_BPU_CNT_CHAIN_COMPLETED 14u
-#define CHJ_BPU_CNT_CHAIN_ABORTED   15u
-#define CHJ_BPU_CNT_CHAIN_NO_TRANS  16u
-#define CHJ_BPU_CNT_PCE_USABLE      17u
-#define CHJ_BPU_CNT_PCE_USED        18u
-#define CHJ_BPU_CNT_PCE_CORRECT     19u
-#define CHJ_BPU_CNT_SNOOPS_DROPPED  20u
-#define CHJ_BPU_CNT_UPDATES_DROPPED 21u
-#define CHJ_BPU_CNT_FTQ_FULL        22u
-#define CHJ_BPU_CNT_WRITE_STOLEN    23u
-#define CHJ_BPU_CNT_INPUTS_DROPPED  24u
-#define CHJ_BPU_CNT_ERRORS          25u
-#define CHJ_BPU_CNT_PCL_RSP_DROPPED 26u
-#define CHJ_BPU_CNT_PRED_SLOTS      27u
-#define CHJ_BPU_CNT_PCE_WAIT        28u
-#define CHJ_BPU_CNT_COUNT           29u
-#define CHJ_BPU_CNT_WINDOW          32u
+#define CHJ_BPU_CNT_BLOCKS               0u
+#define CHJ_BPU_CNT_L0_HITS              1u
+#define CHJ_BPU_CNT_OVERRIDES            2u
+#define CHJ_BPU_CNT_REDIR_PREDECODE      3u
+#define CHJ_BPU_CNT_REDIR_EXECUTE        4u
+#define CHJ_BPU_CNT_REDIR_REPLAY         5u
+#define CHJ_BPU_CNT_REDIR_START          6u
+#define CHJ_BPU_CNT_RETIRED_COND         7u
+#define CHJ_BPU_CNT_RETIRED_IND          8u
+#define CHJ_BPU_CNT_RETIRED_RET          9u
+#define CHJ_BPU_CNT_COND_MISPREDICT      10u
+#define CHJ_BPU_CNT_IND_MISPREDICT       11u
+#define CHJ_BPU_CNT_RET_MISPREDICT       12u
+#define CHJ_BPU_CNT_CHAIN_LAUNCHED       13u
+#define CHJ_BPU_CNT_CHAIN_COMPLETED      14u
+#define CHJ_BPU_CNT_CHAIN_ABORTED        15u
+#define CHJ_BPU_CNT_CHAIN_NO_TRANS       16u
+#define CHJ_BPU_CNT_PCE_USABLE           17u
+#define CHJ_BPU_CNT_PCE_USED             18u
+#define CHJ_BPU_CNT_PCE_CORRECT          19u
+#define CHJ_BPU_CNT_SNOOPS_DROPPED       20u
+#define CHJ_BPU_CNT_UPDATES_DROPPED      21u
+#define CHJ_BPU_CNT_FTQ_FULL             22u
+#define CHJ_BPU_CNT_WRITE_STOLEN         23u
+#define CHJ_BPU_CNT_INPUTS_DROPPED       24u
+#define CHJ_BPU_CNT_ERRORS               25u
+#define CHJ_BPU_CNT_PCL_RSP_DROPPED      26u
+#define CHJ_BPU_CNT_PRED_SLOTS           27u
+#define CHJ_BPU_CNT_PCE_WAIT             28u
+#define CHJ_BPU_CNT_LEARN_DROPPED        29u
+#define CHJ_BPU_CNT_LAUNCH_DROPPED       30u
+#define CHJ_BPU_CNT_LEARN_FILTERED       31u
+#define CHJ_BPU_CNT_IND_MISS_JUMP        32u
+#define CHJ_BPU_CNT_IND_MISS_UNPREDICTED 33u
+#define CHJ_BPU_CNT_IND_MISS_NO_ENTRY    34u
+#define CHJ_BPU_CNT_IND_MISS_NO_RESULT   35u
+#define CHJ_BPU_CNT_IND_MISS_FSN         36u
+#define CHJ_BPU_CNT_IND_MISS_WAIT_LIMIT  37u
+#define CHJ_BPU_CNT_IND_MISS_LOW_CONF    38u
+#define CHJ_BPU_CNT_IND_MISS_WRONG       39u
+#define CHJ_BPU_CNT_COUNT                40u
+#define CHJ_BPU_CNT_WINDOW               64u
 
 #endif

@@ -17,8 +17,8 @@ constexpr uint16_t kAddrCtrl = 0x004;
 constexpr uint16_t kAddrStatus = 0x008;
 constexpr uint16_t kAddrFlush = 0x00C;
 constexpr uint16_t kAddrErr = 0x010;
-constexpr uint16_t kAddrCountersT0 = 0x100;
-constexpr uint16_t kAddrCountersT1 = 0x180;
+constexpr uint16_t kAddrCountersT0 = 0x200;
+constexpr uint16_t kAddrCountersT1 = 0x300;
 
 // CTRL with mode_req = shared and every other field at its reset value
 constexpr uint32_t kCtrlShared = 0x1u | (1u << 2) | (1u << 3) | (2u << 4) | (4u << 8);

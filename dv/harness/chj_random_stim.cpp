@@ -19,8 +19,8 @@ constexpr uint16_t kRegStatus = 0x008;
 constexpr uint16_t kRegFlush = 0x00C;
 constexpr uint16_t kRegErr = 0x010;
 constexpr uint16_t kRegCntCtrl = 0x014;
-constexpr uint16_t kRegCntT0 = 0x100;
-constexpr uint16_t kRegCntT1 = 0x180;
+constexpr uint16_t kRegCntT0 = 0x200;
+constexpr uint16_t kRegCntT1 = 0x300;
 
 uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
 
@@ -1125,7 +1125,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
         break;
       case 3:
       case 4:
-        apb_addr_ = static_cast<uint16_t>((Chance(0.5) ? kRegCntT0 : kRegCntT1) + 4 * Range(0, 31));
+        apb_addr_ = static_cast<uint16_t>((Chance(0.5) ? kRegCntT0 : kRegCntT1) + 4 * Range(0, 63));
         break;
       case 5:
         // CTRL fields other than the mode, with random strobes
@@ -1545,13 +1545,14 @@ void RandomStimulus::QueueRegisterSweep() {
   read(kRegErr, 0, true, 0);
   read(kRegCntCtrl, 0, true, 0);
   // Thread 0 starts in the walk, and snoops and responses with nothing in flight count drops
-  // (counters 20, 24 and 26), so those are left to the comparison with the model
-  auto fixed_zero = [](int i) { return i != 6 && i != 20 && i != 24 && i != 26; };
-  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, fixed_zero(i), 0);
-  for (int i = 0; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, fixed_zero(i), 0);
+  // (counters 20, 24, 26 and the learning and launch drops 29 to 31), so those are left to the
+  // comparison with the model
+  auto fixed_zero = [](int i) { return i != 6 && i != 20 && i != 24 && i != 26 && (i < 29 || i > 31); };
+  for (int i = 0; i < 64; ++i) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, fixed_zero(i), 0);
+  for (int i = 0; i < 64; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, fixed_zero(i), 0);
 
   // Unmapped and unaligned offsets
-  static const uint16_t kUnmapped[] = {0x018, 0x01C, 0x0FC, 0x200, 0x204, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x102, 0x181};
+  static const uint16_t kUnmapped[] = {0x018, 0x01C, 0x0FC, 0x100, 0x1FC, 0x400, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x202, 0x301};
   for (uint16_t addr : kUnmapped) {
     read(addr, 1, true, 0);
     write(addr, 0xFFFFFFFF, 0xF, 1);
@@ -1560,7 +1561,7 @@ void RandomStimulus::QueueRegisterSweep() {
   // Writes to read-only registers and counters, and to FLUSH
   write(kRegId, 0, 0xF, 1);
   write(kRegStatus, 0xFFFFFFFF, 0xF, 1);
-  for (int i = 0; i < 32; i += 5) {
+  for (int i = 0; i < 64; i += 5) {
     write(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0x1234, 0xF, 1);
     write(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0x1234, 0x1, 1);
   }
@@ -1593,19 +1594,19 @@ void RandomStimulus::QueueRegisterSweep() {
   write(kRegCntCtrl, 0x2, 0x1, 0);
   read(kRegCntCtrl, 0, true, 0x0);
   for (int i = 0; i < 28; i += 3) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, false, 0);
-  for (int i = 29; i < 32; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
+  for (int i = 40; i < 64; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
   sweep_queued_ = true;
 }
 
 // Every counter of both threads, read while traffic runs
 void RandomStimulus::QueueCounterSweep() {
   for (int t = 0; t < kThreads; ++t) {
-    for (int i = 0; i < 32; ++i) {
+    for (int i = 0; i < 64; ++i) {
       ScriptOp op;
       op.addr = static_cast<uint16_t>((t == 0 ? kRegCntT0 : kRegCntT1) + 4 * i);
       op.expect_err = 0;
-      op.expect_data = i >= 29;
-      op.counter_sweep_end = t == kThreads - 1 && i == 31;
+      op.expect_data = i >= 40;
+      op.counter_sweep_end = t == kThreads - 1 && i == 63;
       script_.push_back(op);
     }
   }

@@ -38,7 +38,7 @@ constexpr int kCreditMin = 15;
 constexpr int kUrgentBound = 15;
 constexpr int kTwoCycleHoldBound = 16;
 constexpr int kCidsPerThread = 8;
-constexpr int kCounters = 32;
+constexpr int kCounters = 64;
 constexpr uint32_t kBpuId = 0x43484A01u;
 constexpr uint8_t kBimCounterReset = 2;
 constexpr uint8_t kPrivUser = 0;
@@ -76,7 +76,18 @@ enum Counter : uint8_t {
   kCntPclRspDropped = 26,
   kCntPredSlots = 27,
   kCntPceWait = 28,
-  kCntEvents = 29
+  kCntLearnDropped = 29,
+  kCntLaunchDropped = 30,
+  kCntLearnFiltered = 31,
+  kCntIndMissJump = 32,
+  kCntIndMissUnpredicted = 33,
+  kCntIndMissNoEntry = 34,
+  kCntIndMissNoResult = 35,
+  kCntIndMissFsn = 36,
+  kCntIndMissWaitLimit = 37,
+  kCntIndMissLowConf = 38,
+  kCntIndMissWrong = 39,
+  kCntEvents = 40
 };
 
 enum ErrorBit : uint8_t {

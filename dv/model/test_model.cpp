@@ -151,7 +151,7 @@ constexpr uint16_t kAddrFlush = 0x00C;
 constexpr uint16_t kAddrErr = 0x010;
 constexpr uint16_t kAddrCounterCtrl = 0x014;
 constexpr uint16_t CounterAddr(int tid, int index) {
-  return static_cast<uint16_t>((tid ? 0x180 : 0x100) + 4 * index);
+  return static_cast<uint16_t>((tid ? 0x300 : 0x200) + 4 * index);
 }
 
 // Start thread 0 in cycle 0 and stream fall-through blocks

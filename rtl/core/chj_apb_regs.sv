@@ -31,10 +31,10 @@ module chj_apb_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_FLUSH = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CTRL = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h200;
 
-  // Counter window: 32 words per thread, the first EVENTS of them implemented
-  // The events end with pce_wait at index 28, so counters 29 to 31 read 0.
+  // Counter window: 64 words per thread, the first EVENTS of them implemented
+  // The events end with ind_miss_wrong at index 39, so counters 40 to 63 read 0.
   localparam int COUNTER_W = 32;
   localparam int COUNTER_IDX_W = $clog2(COUNTERS_PER_THREAD);
   localparam int COUNTER_WINDOW_W = $clog2(NUM_THREADS * COUNTERS_PER_THREAD * 4);

@@ -41,7 +41,7 @@ constexpr int kResultW = 1 + kPcW + kPcW + 16;
 constexpr int kCompleteW = 1 + 10 + kCtxW + 1 + kResultW;
 constexpr int kChainW = 1 + 1 + kCtxW + kPcW + 16 + 1;
 constexpr int kConfW = 1 + 5 + 5 + kCtxW + 1;
-constexpr int kEvents = 29;
+constexpr int kEvents = 40;
 constexpr int kEventsW = 2 * kEvents;
 // Event field positions from the LSB, in units of two bits
 constexpr int kEvUsable = 17, kEvUsed = 18, kEvWait = 28;

@@ -930,7 +930,8 @@ class Bench {
       return check("o_fetch_valid (in reset)", 0, d.o_fetch_valid) &&
              check("o_redirect_pd.valid (in reset)", 0, d.o_rpd_valid) &&
              check("o_redirect_ex.valid (in reset)", 0, d.o_rex_valid) && check("o_err (in reset)", 0, d.o_err) &&
-             check("o_events[0] (in reset)", 0, d.o_events_0) && check("o_events[1] (in reset)", 0, d.o_events_1);
+             check("o_events[0] (in reset)", 0, d.o_events_0) && check("o_events[1] (in reset)", 0, d.o_events_1) &&
+             check("o_events high bits (in reset)", 0, d.o_events_high);
     }
     bool ok = check("o_tail_fsn[0]", e.tail[0], d.o_tail_fsn_0) && check("o_tail_fsn[1]", e.tail[1], d.o_tail_fsn_1) &&
               check("o_occupancy[0]", e.occupancy[0], d.o_occupancy_0) &&
@@ -988,6 +989,7 @@ class Bench {
       }
       if ((ev >> (2 * kEvents)) != 0) return mismatch("o_events[" + std::to_string(t) + "] upper bits", "0", hex(ev));
     }
+    if (d.o_events_high != 0) return mismatch("o_events high bits", "0", hex(d.o_events_high));
     return true;
   }
 

@@ -169,8 +169,9 @@ module tb_ftq
 
     // Errors and events
     output logic [   ERR_W-1:0] o_err,
-    output logic [2*EVENTS-1:0] o_events_0,
-    output logic [2*EVENTS-1:0] o_events_1
+    output logic [                 63:0] o_events_0,
+    output logic [                 63:0] o_events_1,
+    output logic [2*(2*EVENTS-64)-1:0] o_events_high
 );
 
   ftq_wr_t wr;
@@ -291,8 +292,9 @@ module tb_ftq
   assign o_occupancy_0 = occupancy[0];
   assign o_occupancy_1 = occupancy[1];
   assign o_err = err;
-  assign o_events_0 = events[0];
-  assign o_events_1 = events[1];
+  assign o_events_0 = events[0][63:0];
+  assign o_events_1 = events[1][63:0];
+  assign o_events_high = {events[1][2*EVENTS-1:64], events[0][2*EVENTS-1:64]};
 
   // Unpack the accepted redirects
   assign o_rpd_valid = redirect_pd.valid;

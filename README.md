@@ -41,7 +41,7 @@ in indirect calls ahead of the calls and supplies their targets.
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
 | SMT arbiter with stall-aware round-robin and the 15-of-32 credit guarantee | built, tested at the top level |
 | Single-thread, shared and partitioned modes, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
-| APB registers behind one wait state, 29 event counters per thread, C header `sw/chj_bpu_regs.h` | built, tested at the top level |
+| APB registers behind one wait state, 40 event counters per thread, C header `sw/chj_bpu_regs.h` | built, tested at the top level |
 
 The specification is in `doc/`: `interface.rst` (ports, contracts, registers), `architecture.rst`
 (units, tables, cycle rules), `verification.rst` (test plan) and `design_review.rst`.
