@@ -5,6 +5,7 @@ Lines are drawn with shuf from a fixed random source, half from control logic an
 logic, and each drawn line gets the first operator of the fixed list that applies to it. Rows are
 only ever appended: an existing table keeps its rows and comment lines, and the new draw skips the
 lines whose text it holds, also those of removed rows ("# removed: FILE<tab>OLD TEXT<tab>REASON").
+With --relocate alone, it moves every row to the line that now holds its statement instead.
 """
 
 import argparse
@@ -97,7 +98,59 @@ def shuffled(items, seed):
     return result.stdout.splitlines()
 
 
+def read_table():
+    rows = []
+    comments = HEADER
+    if TABLE.exists():
+        lines = TABLE.read_text().splitlines(keepends=True)
+        comments = "".join(line for line in lines if line.startswith("#"))
+        rows = list(csv.DictReader((line for line in lines if not line.startswith("#")),
+                                   delimiter="\t"))
+    return rows, comments
+
+
+def write_table(rows, comments):
+    with TABLE.open("w", newline="") as handle:
+        handle.write(comments)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def relocate():
+    """Point every row at the line that holds its statement now.
+
+    A statement that left its file is looked for in every RTL file. Where it stands more than
+    once, the row keeps its file if it can and takes the nearest line. A row whose statement is
+    gone leaves the table with a "# removed:" line, so that a later draw replaces it.
+    """
+    rows, comments = read_table()
+    sources = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").rglob("*.sv"))
+    texts = {file: [line.strip() for line in (ROOT / file).read_text().splitlines()]
+             for file in sources}
+    kept = []
+    for row in rows:
+        line = int(row["line"])
+        places = [(file, number + 1) for file in sources
+                  for number, text in enumerate(texts[file]) if text == row["old"]]
+        if not places:
+            comments += f"# removed: {row['file']}\t{row['old']}\trow {row['id']}, line gone\n"
+            print(f"draw_mutants: row {row['id']}: line gone from {row['file']}")
+            continue
+        same = [place for place in places if place[0] == row["file"]]
+        file, number = min(same or places, key=lambda place: abs(place[1] - line))
+        if (file, number) != (row["file"], line):
+            print(f"draw_mutants: row {row['id']}: {row['file']}:{line} -> {file}:{number}")
+        row["file"], row["line"] = file, str(number)
+        kept.append(row)
+    write_table(kept, comments)
+
+
 def main():
+    if sys.argv[1:] == ["--relocate"]:
+        relocate()
+        return
+
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", action="append", nargs=3, metavar=("NAME", "TEST", "FILES"),
                         required=True, help="unit name, make target that must catch it, "
@@ -107,13 +160,7 @@ def main():
     parser.add_argument("--seed", default="chojnice-bpu mutants", help="random source text")
     args = parser.parse_args()
 
-    rows = []
-    comments = HEADER
-    if TABLE.exists():
-        lines = TABLE.read_text().splitlines(keepends=True)
-        comments = "".join(line for line in lines if line.startswith("#"))
-        rows = list(csv.DictReader((line for line in lines if not line.startswith("#")),
-                                   delimiter="\t"))
+    rows, comments = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     taken |= set(re.findall(r"^# removed: (\S+)\t([^\t]*)\t", comments, re.MULTILINE))
 
@@ -142,11 +189,7 @@ def main():
         next_id += 1
         print(f"draw_mutants: row {next_id - 1}: {file}:{line} {operator}")
 
-    with TABLE.open("w", newline="") as handle:
-        handle.write(comments)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(rows, comments)
 
 
 if __name__ == "__main__":
