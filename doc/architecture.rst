@@ -61,14 +61,14 @@ Parameter                Value    Meaning
 ``SNOOP_LANES``          2        Snooped loads per cycle
 ``EPOCH_W``              8        Walk epoch per thread
 ``L0_ENTRIES``           64       L0 BTB entries, ``L0_TAG_W`` = 16
-``BTB_SETS, BTB_WAYS``   1024, 4  Main BTB, ``BTB_TAG_W`` = 16
+``BTB_SETS, BTB_WAYS``   1024, 4  Main BTB, ``BTB_TAG_W`` = 17
 ``ALLOC_FILTER_DEPTH``   4        BTB allocation filter per thread
 ``BR_SLOTS``             2        Conditional branches a block can predict
 ``BIM_ROWS``             2048     Bimodal rows
-``TAGE_TABLES``          6        Tagged tables of ``TAGE_ROWS`` = 1024 per slot, ``TAGE_TAG_W`` = 11
+``TAGE_TABLES``          6        Tagged tables of ``TAGE_ROWS`` = 1024 per slot, 12-bit tags
 ``GHR_LEN``              512      Global history buffer bits
 ``PHR_W``                64       Path history bits
-``ITTAGE_TABLES``        4        Tables of ``ITTAGE_ROWS`` = 256, ``ITTAGE_TAG_W`` = 9
+``ITTAGE_TABLES``        4        Tables of ``ITTAGE_ROWS`` = 256, ``ITTAGE_TAG_W`` = 10
 ``RAS_DEPTH``            32       Committed stack and speculative queue per thread
 ``CID_W``                3        Context ID, eight per thread
 ``PRODUCER_WINDOW``      16       Producer window per thread
@@ -307,13 +307,13 @@ call, jal, conditional        BTB target
 Main BTB
 --------
 
-The BTB has 1024 sets of 4 ways, one ``chj_ram_1p`` of 1024 x 69 bits per way. An entry
-(``btb_entry_t``) holds valid, a 16-bit tag, the context, the slot, rvc, the branch type and the
+The BTB has 1024 sets of 4 ways, one ``chj_ram_1p`` of 1024 x 70 bits per way. An entry
+(``btb_entry_t``) holds valid, a 17-bit tag, the context, the slot, rvc, the branch type and the
 38-bit target. With w = pc[37:4] the window::
 
   btb_set(pc, tid, mode) = w[9:0]                      single and shared
                          = {tid, w[8:0]}               partitioned
-  btb_tag(pc)            = w[25:10] ^ {8'b0, w[33:26]}
+  btb_tag(pc)            = {w[9], w[25:10] ^ {8'b0, w[33:26]}}   17 bits, every mode
 
 An entry hits when it is valid, its tag matches and its context equals the block's. The s1
 response gives every way's summary {valid, hit (tag and context, any slot), slot, rvc, type}, and
@@ -324,8 +324,10 @@ Each way's array is written alone by its write-enable bit. A write in cycle c is
 read in c+1. Reads happen only in s0 of a prediction slot and writes only in write slots and walk
 cycles, so they never meet. Training rules are under training.
 
-The 16-bit tag folds the 24 window bits above the set index, so two branches of one context alias
-only when those bits fold to the same value.
+The low 16 tag bits fold the 24 window bits above w[9], so two branches of one context alias
+only when those bits fold to the same value. Tag bit 16 holds w[9], the bit that the partitioned
+set gives up for the thread, so two branches 16 KiB apart keep separate entries in a thread's
+half. In the other modes it repeats a set bit, which does no harm.
 
 Bimodal base
 ------------
@@ -357,8 +359,8 @@ TAGE tagged tables
 ------------------
 
 Six tagged tables T1 to T6 use global histories of L = 8, 16, 32, 64, 128 and 256 bits. Each table
-has 1024 rows per branch slot, kept as one ``chj_ram_1p`` of 1024 x 23 bits per table and slot, so
-a slot's entry is written without the other slot's. An entry ``tage_entry_t`` is {valid, tag (11
+has 1024 rows per branch slot, kept as one ``chj_ram_1p`` of 1024 x 24 bits per table and slot, so
+a slot's entry is written without the other slot's. An entry ``tage_entry_t`` is {valid, tag (12
 bits), ctx, ctr (3 bits), u (2 bits)}.
 
 Let h[0] be the newest global history bit and define the fold of width W over the last L bits::
@@ -368,14 +370,17 @@ Let h[0] be the newest global history bit and define the fold of width W over th
 Each table keeps three folds in registers (``tage_fold_t``): ``idx`` = F(10, L), ``tag`` = F(11,
 L) and ``tag2`` = F(9, L). For table j and the block's start PC p::
 
-  idx_j = p[9:0] ^ p[19:10] ^ idx                   top bit replaced by tid in partitioned mode
-  tag_j = p[10:0] ^ tag ^ (tag2 << 2)               11 bits
+  hash_j = p[9:0] ^ p[19:10] ^ idx
+  idx_j  = hash_j                                   top bit replaced by tid in partitioned mode
+  tag_j  = {hash_j[9], p[10:0] ^ tag ^ (tag2 << 2)} 12 bits, every mode
 
 When a bit b enters the history, every fold of width W over L bits becomes ``rotl1(fold ^
 (h[L-1] << ((L-1) mod W))) ^ b`` within W bits, where h[L-1] is the oldest bit of the old window.
 The indices are formed in s0 from the s0 history of the block (``pred_req_t.hist``), so the
-tables are read in s0 and the data returns in s1. With 11 tag bits a foreign row of the same
-context matches in about one compare in 2,048, which the counter and useful bits absorb.
+tables are read in s0 and the data returns in s1. Tag bit 11 keeps the index hash bit that
+partitioned mode replaces by the thread, and repeats an index bit in the other modes. With 11
+hashed tag bits a foreign row of the same context matches in about one compare in 2,048, which
+the counter and useful bits absorb.
 
 For branch slot i, table j hits when the entry at (j, i, idx_j) is valid, its tag equals tag_j and
 its context equals the block's. The provider is the hitting table with the longest history. The
@@ -469,15 +474,17 @@ ITTAGE
 
 Four tables use path histories of 4, 8, 16 and 32 taken branches, that is the low n = 8, 16, 32
 and 64 bits of the path history. Each table has 256 rows in two ``chj_ram_1p`` arrays, a target
-array (38 bits) and a control array ``ittage_ctrl_t`` {valid, tag (9 bits), ctx, conf (2 bits),
+array (38 bits) and a control array ``ittage_ctrl_t`` {valid, tag (10 bits), ctx, conf (2 bits),
 u (1 bit)}, so that a confidence update does not rewrite the target. With p the block's start PC
 and ``G(W, n)`` the XOR of the W-bit chunks of the low n path bits, the last chunk zero-extended::
 
-  idx_j = p[7:0] ^ p[15:8] ^ G(8, n_j)             top bit replaced by tid in partitioned mode
-  tag_j = p[16:8] ^ G(9, n_j)
+  hash_j = p[7:0] ^ p[15:8] ^ G(8, n_j)
+  idx_j  = hash_j                                  top bit replaced by tid in partitioned mode
+  tag_j  = {hash_j[7], p[16:8] ^ G(9, n_j)}        10 bits, every mode
 
 The indices come straight from the path history of the s0 request, so ITTAGE needs no folds.
-The tag has 9 bits, because a false hit only costs a target misprediction that training repairs.
+The hashed part of the tag has 9 bits, because a false hit only costs a target misprediction that
+training repairs. Tag bit 9 keeps the index hash bit that partitioned mode replaces by the thread.
 
 The provider is the hitting table (valid, tag and context match) with the longest history, and
 its target is the ITTAGE prediction. ITTAGE predicts blocks that end in a jalr or an indirect
@@ -611,7 +618,7 @@ Storage
      - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (318 bits), one per FTQ half
      - Redirect of each thread
    * - Metadata
-     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (392 bits), by FTQ half and FSN bit 0
+     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (402 bits), by FTQ half and FSN bit 0
      - Two retire lanes
    * - Per-entry flops
      - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
@@ -623,10 +630,10 @@ s2 writes every array once per cycle. The checkpoints are banked by FTQ half so 
 threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
 retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
 
-The metadata is 392 bits per block. It holds only what training decides on or writes, and the
+The metadata is 402 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
 to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
-directly and needs no folds. Together with the request array the FTQ holds about 51 Kbit.
+directly and needs no folds. Together with the request array the FTQ holds about 52 Kbit.
 
 
 Issue to the instruction cache
