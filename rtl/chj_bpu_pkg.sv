@@ -42,7 +42,7 @@ package chj_bpu_pkg;
   localparam int BTB_WAYS = 4;
   localparam int BTB_SET_W = $clog2(BTB_SETS);
   localparam int BTB_WAY_W = $clog2(BTB_WAYS);
-  localparam int BTB_TAG_W = 16;
+  localparam int BTB_TAG_W = 17;
   localparam int ALLOC_FILTER_DEPTH = 4;
 
   // Direction predictor
@@ -53,6 +53,8 @@ package chj_bpu_pkg;
   localparam int TAGE_ROWS = 1024;
   localparam int TAGE_IDX_W = $clog2(TAGE_ROWS);
   localparam int TAGE_TAG_W = 11;
+  // Entry tags add the index hash bit that partitioned mode gives to the thread
+  localparam int TAGE_ENTRY_TAG_W = TAGE_TAG_W + 1;
   localparam int GHR_LEN = 512;
   localparam int GHR_PTR_W = $clog2(GHR_LEN);
   localparam int TAGE_TAG2_W = TAGE_TAG_W - 2;
@@ -66,7 +68,7 @@ package chj_bpu_pkg;
   localparam int ITTAGE_TABLES = 4;
   localparam int ITTAGE_ROWS = 256;
   localparam int ITTAGE_IDX_W = $clog2(ITTAGE_ROWS);
-  localparam int ITTAGE_TAG_W = 9;
+  localparam int ITTAGE_TAG_W = 10;
   localparam int ITTAGE_TABLE_W = $clog2(ITTAGE_TABLES);
 
   // Return stack
@@ -552,11 +554,11 @@ package chj_bpu_pkg;
 
   // TAGE tagged entry
   typedef struct packed {
-    logic                  valid;
-    logic [TAGE_TAG_W-1:0] tag;
-    ctx_t                  ctx;
-    logic [TAGE_CTR_W-1:0] ctr;
-    logic [TAGE_U_W-1:0]   u;
+    logic                        valid;
+    logic [TAGE_ENTRY_TAG_W-1:0] tag;
+    ctx_t                        ctx;
+    logic [TAGE_CTR_W-1:0]       ctr;
+    logic [TAGE_U_W-1:0]         u;
   } tage_entry_t;
 
   localparam int TAGE_ENTRY_W = $bits(tage_entry_t);
@@ -571,9 +573,9 @@ package chj_bpu_pkg;
   } tage_slot_meta_t;
 
   typedef struct packed {
-    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] idx;
-    logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tag;
-    tage_slot_meta_t [BR_SLOTS-1:0]         slot;
+    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0]       idx;
+    logic [TAGE_TABLES-1:0][TAGE_ENTRY_TAG_W-1:0] tag;
+    tage_slot_meta_t [BR_SLOTS-1:0]               slot;
   } tage_meta_t;
 
   // s1 response of the direction predictor, one final direction per branch slot
@@ -910,11 +912,16 @@ package chj_bpu_pkg;
     return w[BTB_SET_W-1:0];
   endfunction
 
+  // Keep the set bit that the partitioned set gives up above the folded window bits
   function automatic logic [BTB_TAG_W-1:0] btb_tag(pc_t pc);
+    localparam int FOLD_W = BTB_TAG_W - 1;
     window_t w;
     w = pc_window(pc);
-    return w[BTB_SET_W+BTB_TAG_W-1:BTB_SET_W]
-         ^ {{(2*BTB_TAG_W+BTB_SET_W-WINDOW_W){1'b0}}, w[WINDOW_W-1:BTB_SET_W+BTB_TAG_W]};
+    return {
+      w[BTB_SET_W-1],
+      w[BTB_SET_W+FOLD_W-1:BTB_SET_W]
+          ^ {{(2*FOLD_W+BTB_SET_W-WINDOW_W){1'b0}}, w[WINDOW_W-1:BTB_SET_W+FOLD_W]}
+    };
   endfunction
 
   function automatic logic [BIM_IDX_W-1:0] bim_index(pc_t pc, ctx_t ctx, mode_e mode);

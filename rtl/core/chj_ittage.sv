@@ -21,7 +21,8 @@ module chj_ittage
   logic                                                walk_step;
   logic                                                walk_clear;
   logic         [ ITTAGE_IDX_W-1:0]                    pc_idx_hash;
-  logic         [ ITTAGE_TAG_W-1:0]                    pc_tag_hash;
+  logic         [ ITTAGE_TAG_W-2:0]                    pc_tag_hash;
+  logic         [ITTAGE_TABLES-1:0][ ITTAGE_IDX_W-1:0] read_hash;
   logic         [ITTAGE_TABLES-1:0][ ITTAGE_IDX_W-1:0] read_idx;
   logic         [ITTAGE_TABLES-1:0][ ITTAGE_TAG_W-1:0] read_tag;
 
@@ -108,13 +109,13 @@ module chj_ittage
   // Hash the PC and the path history into index and tag per table
   // The hashes stay a flat XOR, because they follow the PC and history registers in s0.
   assign pc_idx_hash = i_req.pc[ITTAGE_IDX_W-1:0] ^ i_req.pc[2*ITTAGE_IDX_W-1:ITTAGE_IDX_W];
-  assign pc_tag_hash = i_req.pc[ITTAGE_IDX_W+ITTAGE_TAG_W-1:ITTAGE_IDX_W];
+  assign pc_tag_hash = i_req.pc[ITTAGE_IDX_W+ITTAGE_TAG_W-2:ITTAGE_IDX_W];
 
   for (genvar j = 0; j < ITTAGE_TABLES; j++) begin : g_hash
     localparam int HIST_BITS = ittage_hist_len(j);
 
     logic [ITTAGE_IDX_W-1:0] idx_fold;
-    logic [ITTAGE_TAG_W-1:0] tag_fold;
+    logic [ITTAGE_TAG_W-2:0] tag_fold;
 
     // Fold the path bits into chunks, the last chunk zero-extended
     always_comb begin
@@ -122,16 +123,17 @@ module chj_ittage
       tag_fold = '0;
       for (int b = 0; b < HIST_BITS; b++) begin
         idx_fold[b%ITTAGE_IDX_W] = idx_fold[b%ITTAGE_IDX_W] ^ i_req.hist.phr[b];
-        tag_fold[b%ITTAGE_TAG_W] = tag_fold[b%ITTAGE_TAG_W] ^ i_req.hist.phr[b];
+        tag_fold[b%(ITTAGE_TAG_W-1)] = tag_fold[b%(ITTAGE_TAG_W-1)] ^ i_req.hist.phr[b];
       end
     end
 
     always_comb begin
-      read_idx[j] = pc_idx_hash ^ idx_fold;
+      read_hash[j] = pc_idx_hash ^ idx_fold;
+      read_idx[j]  = read_hash[j];
       if (i_req.mode == MODE_PART) begin
         read_idx[j][ITTAGE_IDX_W-1] = i_req.tid;
       end
-      read_tag[j] = pc_tag_hash ^ tag_fold;
+      read_tag[j] = {read_hash[j][ITTAGE_IDX_W-1], pc_tag_hash ^ tag_fold};
     end
   end
 

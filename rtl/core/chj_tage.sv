@@ -26,74 +26,75 @@ module chj_tage
   localparam logic [USE_ALT_W-1:0] USE_ALT_MAX = '1;
   localparam int CONTEXTS = 1 << CTX_W;
 
-  logic                                                                  read;
-  logic                                                                  walk_step;
-  logic                                                                  walk_clear;
-  logic                                                                  walk_first;
+  logic                                                                       read;
+  logic                                                                       walk_step;
+  logic                                                                       walk_clear;
+  logic                                                                       walk_first;
 
-  logic                                                                  step_read;
-  logic                                                                  step_write;
-  logic                                                                  cmp_valid_r;
-  flush_sel_t                                                            cmp_sel_r;
+  logic                                                                       step_read;
+  logic                                                                       step_write;
+  logic                                                                       cmp_valid_r;
+  flush_sel_t                                                                 cmp_sel_r;
 
-  logic                                                                  bim_thread_top;
-  logic                                                                  bim_reach;
-  logic                                                                  bim_sel_read;
-  logic                                                                  bim_sel_write;
-  logic            [   BIM_IDX_W-1:0]                                    bim_sel_idx;
-  logic                                                                  bim_cmp_valid_r;
-  logic                                                                  bim_cmp_match;
-  logic            [ NUM_THREADS-1:0]                                    bim_match_held_r;
-  logic                                                                  bim_sel_clear;
+  logic                                                                       bim_thread_top;
+  logic                                                                       bim_reach;
+  logic                                                                       bim_sel_read;
+  logic                                                                       bim_sel_write;
+  logic            [   BIM_IDX_W-1:0]                                         bim_sel_idx;
+  logic                                                                       bim_cmp_valid_r;
+  logic                                                                       bim_cmp_match;
+  logic            [ NUM_THREADS-1:0]                                         bim_match_held_r;
+  logic                                                                       bim_sel_clear;
 
-  logic                                                                  tage_thread_top;
-  logic                                                                  tage_reach;
-  logic                                                                  tage_sel_read;
-  logic                                                                  tage_sel_write;
-  logic            [  TAGE_IDX_W-1:0]                                    tage_sel_idx;
-  logic                                                                  tage_cmp_valid_r;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_cmp_match;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0][ NUM_THREADS-1:0] tage_match_held_r;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_sel_clear;
+  logic                                                                       tage_thread_top;
+  logic                                                                       tage_reach;
+  logic                                                                       tage_sel_read;
+  logic                                                                       tage_sel_write;
+  logic            [  TAGE_IDX_W-1:0]                                         tage_sel_idx;
+  logic                                                                       tage_cmp_valid_r;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_cmp_match;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0][ NUM_THREADS-1:0] tage_match_held_r;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_sel_clear;
 
-  logic                                                                  s1_valid_r;
-  ctx_t                                                                  s1_ctx_r;
+  logic                                                                       s1_valid_r;
+  ctx_t                                                                       s1_ctx_r;
 
-  logic                                                                  bim_write;
-  logic                                                                  bim_enable;
-  logic            [   BIM_IDX_W-1:0]                                    bim_read_idx;
-  logic            [   BIM_IDX_W-1:0]                                    bim_addr;
-  bim_row_t                                                              bim_wdata;
-  logic            [   BIM_ROW_W-1:0]                                    bim_rdata;
-  logic            [   BIM_IDX_W-1:0]                                    s1_bim_idx_r;
-  bim_row_t                                                              bim_row;
-  logic                                                                  bim_ctx_match;
-  logic            [    BR_SLOTS-1:0]                                    bim_dir;
+  logic                                                                       bim_write;
+  logic                                                                       bim_enable;
+  logic            [   BIM_IDX_W-1:0]                                         bim_read_idx;
+  logic            [   BIM_IDX_W-1:0]                                         bim_addr;
+  bim_row_t                                                                   bim_wdata;
+  logic            [   BIM_ROW_W-1:0]                                         bim_rdata;
+  logic            [   BIM_IDX_W-1:0]                                         s1_bim_idx_r;
+  bim_row_t                                                                   bim_row;
+  logic                                                                       bim_ctx_match;
+  logic            [    BR_SLOTS-1:0]                                         bim_dir;
 
-  logic                                                                  tage_walk_step;
-  logic                                                                  tage_walk_clear;
-  logic            [  TAGE_IDX_W-1:0]                                    pc_idx_hash;
-  logic            [ TAGE_TABLES-1:0][ TAGE_IDX_W-1:0]                   read_idx;
-  logic            [ TAGE_TABLES-1:0][ TAGE_TAG_W-1:0]                   read_tag;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_write;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_enable;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0][  TAGE_IDX_W-1:0] tage_addr;
-  tage_entry_t     [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   tage_wdata;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0][TAGE_ENTRY_W-1:0] tage_rdata;
-  logic            [ TAGE_TABLES-1:0][ TAGE_IDX_W-1:0]                   s1_idx_r;
-  logic            [ TAGE_TABLES-1:0][ TAGE_TAG_W-1:0]                   s1_tag_r;
+  logic                                                                       tage_walk_step;
+  logic                                                                       tage_walk_clear;
+  logic            [  TAGE_IDX_W-1:0]                                         pc_idx_hash;
+  logic            [ TAGE_TABLES-1:0][      TAGE_IDX_W-1:0]                   read_idx;
+  logic            [ TAGE_TABLES-1:0][      TAGE_IDX_W-1:0]                   read_hash;
+  logic            [ TAGE_TABLES-1:0][TAGE_ENTRY_TAG_W-1:0]                   read_tag;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_write;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_enable;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0][  TAGE_IDX_W-1:0] tage_addr;
+  tage_entry_t     [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_wdata;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0][TAGE_ENTRY_W-1:0] tage_rdata;
+  logic            [ TAGE_TABLES-1:0][      TAGE_IDX_W-1:0]                   s1_idx_r;
+  logic            [ TAGE_TABLES-1:0][TAGE_ENTRY_TAG_W-1:0]                   s1_tag_r;
 
-  tage_entry_t     [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   entry;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   hit;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   provider_sel;
-  logic            [    BR_SLOTS-1:0][TAGE_TABLES-1:0]                   alt_sel;
-  tage_slot_meta_t [    BR_SLOTS-1:0]                                    slot_meta;
-  logic            [    BR_SLOTS-1:0]                                    provider_weak;
-  logic                                                                  use_alt;
+  tage_entry_t     [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   entry;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   hit;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   provider_sel;
+  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   alt_sel;
+  tage_slot_meta_t [    BR_SLOTS-1:0]                                         slot_meta;
+  logic            [    BR_SLOTS-1:0]                                         provider_weak;
+  logic                                                                       use_alt;
 
-  logic            [RETIRE_LANES-1:0]                                    use_alt_step;
-  logic            [   CONTEXTS-1:0][  USE_ALT_W-1:0]                    use_alt_r;
-  logic            [   CONTEXTS-1:0][  USE_ALT_W-1:0]                    use_alt_nxt;
+  logic            [RETIRE_LANES-1:0]                                         use_alt_step;
+  logic            [    CONTEXTS-1:0][       USE_ALT_W-1:0]                   use_alt_r;
+  logic            [    CONTEXTS-1:0][       USE_ALT_W-1:0]                   use_alt_nxt;
 
   // Decode the s0 request and the clean walk
   assign read = rst_n && i_req.valid;
@@ -224,12 +225,16 @@ module chj_tage
 
   always_comb begin
     for (int j = 0; j < TAGE_TABLES; j++) begin
-      read_idx[j] = pc_idx_hash ^ i_req.hist.fold[j].idx;
+      read_hash[j] = pc_idx_hash ^ i_req.hist.fold[j].idx;
+      read_idx[j]  = read_hash[j];
       if (i_req.mode == MODE_PART) begin
         read_idx[j][TAGE_IDX_W-1] = i_req.tid;
       end
-      read_tag[j] = i_req.pc[TAGE_TAG_W-1:0] ^ i_req.hist.fold[j].tag
-          ^ (TAGE_TAG_W'(i_req.hist.fold[j].tag2) << TAG2_SHIFT);
+      read_tag[j] = {
+        read_hash[j][TAGE_IDX_W-1],
+        i_req.pc[TAGE_TAG_W-1:0] ^ i_req.hist.fold[j].tag
+            ^ (TAGE_TAG_W'(i_req.hist.fold[j].tag2) << TAG2_SHIFT)
+      };
     end
   end
 

@@ -96,10 +96,10 @@ module chj_train
   } tage_alloc_t;
 
   typedef struct packed {
-    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0] idx;
-    logic [TAGE_TABLES-1:0][TAGE_TAG_W-1:0] tag;
-    tage_provider_wr_t [BR_SLOTS-1:0]       provider;
-    tage_alloc_t [BR_SLOTS-1:0]             alloc;
+    logic [TAGE_TABLES-1:0][TAGE_IDX_W-1:0]       idx;
+    logic [TAGE_TABLES-1:0][TAGE_ENTRY_TAG_W-1:0] tag;
+    tage_provider_wr_t [BR_SLOTS-1:0]             provider;
+    tage_alloc_t [BR_SLOTS-1:0]                   alloc;
   } tage_update_t;
 
   // ITTAGE part of an update: provider control and target writes, allocation request

@@ -12,7 +12,7 @@ namespace ftq {
 
 constexpr int kThreads = 2;
 constexpr int kLanes = 2;
-constexpr int kMetaBits = 392;
+constexpr int kMetaBits = 402;
 constexpr int kCkptBits = 318;
 constexpr int kMetaWords = (kMetaBits + 31) / 32;
 constexpr int kCkptWords = (kCkptBits + 31) / 32;
