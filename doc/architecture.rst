@@ -635,6 +635,12 @@ allocation reads of TAGE and ITTAGE are done at training time so that no useful-
 to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
 directly and needs no folds. Together with the request array the FTQ holds about 52 Kbit.
 
+``chj_ftq`` holds the redirect and checkpoint logic and the snoop checks, and places four
+modules: ``chj_ftq_ptrs`` (one per thread: head, issue, tail, range checks and the pending
+replay), ``chj_ftq_entries`` (the per-entry flops and the truncation that waits one cycle for
+them), ``chj_ftq_issue`` (the request array and the fetch output stages) and
+``chj_ftq_retire`` (the metadata arrays and the training records).
+
 
 Issue to the instruction cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

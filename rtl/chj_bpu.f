@@ -13,6 +13,9 @@ rtl/core/chj_ittage.sv
 rtl/core/chj_ras.sv
 rtl/core/chj_pred_pipe.sv
 rtl/core/chj_ftq_ptrs.sv
+rtl/core/chj_ftq_entries.sv
+rtl/core/chj_ftq_issue.sv
+rtl/core/chj_ftq_retire.sv
 rtl/core/chj_ftq.sv
 rtl/core/chj_dep_pred.sv
 rtl/core/chj_pce_stride.sv

@@ -709,6 +709,14 @@ package chj_bpu_pkg;
     meta_t    meta;
   } ftq_wr_t;
 
+  // Block end of an FTQ entry after a mispredict truncated it
+  typedef struct packed {
+    logic     end_rvc;
+    br_type_e end_type;
+    logic     taken;
+    pc_t      next_pc;
+  } ftq_trunc_t;
+
   // Retire record with the block's stored metadata, one cycle after the port. ras_push marks a
   // block-end record whose block ends in a call or indirect call after any truncation.
   typedef struct packed {

@@ -52,22 +52,6 @@ module chj_ftq
   localparam int HALVES = 2;
   localparam int HALF_ROWS = FTQ_DEPTH / HALVES;
   localparam int HALF_ROW_W = FTQ_IDX_W - 1;
-  localparam int META_BANKS = 4;
-  localparam int META_ROWS = FTQ_DEPTH / META_BANKS;
-  localparam int META_ROW_W = FTQ_IDX_W - 2;
-  localparam int REQ_W = $bits(ftq_req_t);
-  localparam int STAGES = NUM_THREADS;
-
-  typedef logic [1:0] meta_bank_t;
-  typedef logic [TID_W-1:0] stage_t;
-
-  // Truncated block end from a mispredict
-  typedef struct packed {
-    logic     end_rvc;
-    br_type_e end_type;
-    logic     taken;
-    pc_t      next_pc;
-  } trunc_end_t;
 
   // Entry of block fsn in its thread's partition
   function automatic ftq_idx_t entry_index(mode_e mode, tid_t tid, ftq_idx_t fsn_low);
@@ -75,21 +59,6 @@ module chj_ftq
       return fsn_low;
     end
     return {tid, fsn_low[FTQ_IDX_W-TID_W-1:0]};
-  endfunction
-
-  // Metadata bank: FTQ half and FSN bit 0
-  function automatic meta_bank_t meta_bank(ftq_idx_t entry);
-    return {entry[FTQ_IDX_W-1], entry[0]};
-  endfunction
-
-  // Pending truncations that target entry, one bit per thread
-  function automatic logic [NUM_THREADS-1:0] pending_hit(
-      ftq_idx_t entry, logic [NUM_THREADS-1:0] valid, ftq_idx_t [NUM_THREADS-1:0] entries);
-    logic [NUM_THREADS-1:0] hit;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      hit[t] = valid[t] && entries[t] == entry;
-    end
-    return hit;
   endfunction
 
   // Block fsn of thread tid sits in entry
@@ -102,11 +71,6 @@ module chj_ftq
     end
     offset = {1'b0, entry[FTQ_IDX_W-2:0] - head_low[FTQ_IDX_W-2:0]};
     return entry[FTQ_IDX_W-1] == tid && ftq_cnt_t'(offset) < count;
-  endfunction
-
-  // Block end that pushes a return address
-  function automatic logic ends_in_push(br_type_e end_type);
-    return end_type inside {BR_CALL, BR_ICALL};
   endfunction
 
   // Thread pointer outputs
@@ -137,31 +101,25 @@ module chj_ftq
   logic         [ NUM_THREADS-1:0]                   withdraw;
   logic         [ NUM_THREADS-1:0]                   issue_skip;
   logic         [ NUM_THREADS-1:0]                   thread_wr;
-  logic         [ NUM_THREADS-1:0]                   thread_retiring;
 
-  // Entry flops
-  slot_t        [   FTQ_DEPTH-1:0]                   entry_start_slot_r;
-  slot_t        [   FTQ_DEPTH-1:0]                   entry_end_slot_r;
-  logic         [   FTQ_DEPTH-1:0]                   entry_redirected_r;
-  trunc_end_t   [   FTQ_DEPTH-1:0]                   entry_trunc_r;
-  logic         [   FTQ_DEPTH-1:0]                   entry_push_r;
-  ctx_t         [   FTQ_DEPTH-1:0]                   entry_ctx_r;
-  logic         [   FTQ_DEPTH-1:0]                   entry_stale_r;
-  logic         [   FTQ_DEPTH-1:0]                   stale_set;
-
-  // Truncations waiting one cycle for the entry flops, and the views that bypass them
-  logic         [ NUM_THREADS-1:0]                   trunc_pend_r;
-  ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_pend_entry_r;
-  slot_t        [ NUM_THREADS-1:0]                   trunc_pend_slot_r;
-  trunc_end_t   [ NUM_THREADS-1:0]                   trunc_pend_end_r;
+  // Entry state read by the redirects, the issue stage and the retire lanes
+  slot_t                                             pd_start_slot;
   slot_t                                             pd_end_slot;
+  slot_t                                             ex_start_slot;
   slot_t                                             ex_end_slot;
+  ftq_idx_t                                          pres_entry;
   logic                                              pres_redirected;
   slot_t                                             pres_end_slot;
-  trunc_end_t                                        pres_trunc;
+  ftq_trunc_t                                        pres_trunc;
+  ftq_idx_t     [RETIRE_LANES-1:0]                   lane_entry;
+  logic         [RETIRE_LANES-1:0]                   lane_accept;
+  slot_t        [RETIRE_LANES-1:0]                   lane_start_slot;
   logic         [RETIRE_LANES-1:0]                   lane_redirected;
   slot_t        [RETIRE_LANES-1:0]                   lane_end_slot;
   logic         [RETIRE_LANES-1:0]                   lane_push;
+  ftq_idx_t     [ SNOOP_LANES-1:0]                   snoop_entry;
+  ctx_t         [ SNOOP_LANES-1:0]                   snoop_ctx;
+  logic         [ SNOOP_LANES-1:0]                   snoop_stale;
 
   // s2 write and redirect targets
   logic                                              wr_valid;
@@ -171,46 +129,12 @@ module chj_ftq
   ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_entry;
   redirect_in_t [ NUM_THREADS-1:0]                   trunc_src;
 
-  // Issue and output stages
-  // Partitioned mode keeps one stage per thread, the other modes use stage 0 for both threads.
-  logic                                              partitioned;
-  stage_t                                            show_stage;
-  stage_t                                            choice_stage;
+  // Issue choice
   logic                                              choose;
   logic                                              choose_valid;
   ftq_idx_t                                          issue_entry;
-  ftq_req_t                                          req_rdata;
-  logic         [      STAGES-1:0]                   pres_valid_r;
-  logic                                              pres_fresh_r;
-  tid_t         [      STAGES-1:0]                   pres_tid_r;
-  fsn_t         [      STAGES-1:0]                   pres_fsn_r;
-  ftq_idx_t     [      STAGES-1:0]                   pres_entry_r;
-  logic         [      STAGES-1:0]                   pres_replay_r;
-  slot_t        [      STAGES-1:0]                   pres_replay_slot_r;
-  fetch_req_t   [      STAGES-1:0]                   pres_hold_r;
-  fetch_req_t                                        pres_built;
-  block_pred_t                                       pres_pred;
-  slot_t                                             pres_start_slot;
-  logic                                              fetch_accept;
-  logic         [      STAGES-1:0]                   withdraw_now;
-
-  // Retire metadata read
-  logic         [RETIRE_LANES-1:0]                   lane_accept;
-  ftq_idx_t     [RETIRE_LANES-1:0]                   lane_entry;
-  meta_bank_t   [RETIRE_LANES-1:0]                   lane_bank;
   ftq_idx_t     [ NUM_THREADS-1:0]                   head_entry;
   ftq_idx_t     [ NUM_THREADS-1:0]                   next_entry;
-  logic         [  META_BANKS-1:0]                   meta_re;
-  logic         [  META_BANKS-1:0][  META_ROW_W-1:0] meta_raddr;
-  logic         [  META_BANKS-1:0]                   meta_we;
-  meta_t        [  META_BANKS-1:0]                   meta_rdata;
-  logic         [RETIRE_LANES-1:0]                   rec_valid_r;
-  retire_t      [RETIRE_LANES-1:0]                   rec_r;
-  meta_bank_t   [RETIRE_LANES-1:0]                   rec_bank_r;
-  slot_t        [RETIRE_LANES-1:0]                   rec_start_slot_r;
-  logic         [RETIRE_LANES-1:0]                   rec_redirected_r;
-  slot_t        [RETIRE_LANES-1:0]                   rec_redirect_slot_r;
-  logic         [RETIRE_LANES-1:0]                   rec_ras_push_r;
 
   // Checkpoint read
   logic         [      HALVES-1:0]                   ckpt_re;
@@ -265,11 +189,6 @@ module chj_ftq
   // Per-thread pointers
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     assign issue_choose[t] = choose && i_cache_grant_tid == tid_t'(t);
-    assign pres_of_thread[t] = partitioned ? pres_valid_r[t]
-        : pres_valid_r[0] && pres_tid_r[0] == tid_t'(t);
-    assign pres_fsn_of_thread[t] = partitioned ? pres_fsn_r[t] : pres_fsn_r[0];
-    assign thread_retiring[t] = (i_retire[0].valid && i_retire[0].tid == tid_t'(t))
-        || (i_retire[1].valid && i_retire[1].tid == tid_t'(t));
     assign thread_wr[t]      = rst_n && i_wr.valid && i_wr.tid == tid_t'(t)
         && !mispredict[t] && !start[t];
 
@@ -286,10 +205,10 @@ module chj_ftq
         .o_retire_range_err(retire_range_err[t]),
         .o_retire_order_err(retire_order_err[t]),
         .i_pd_redirect     (i_pd_redirect),
-        .i_pd_start_slot   (entry_start_slot_r[pd_entry]),
+        .i_pd_start_slot   (pd_start_slot),
         .i_pd_end_slot     (pd_end_slot),
         .i_ex_redirect     (i_ex_redirect),
-        .i_ex_start_slot   (entry_start_slot_r[ex_entry]),
+        .i_ex_start_slot   (ex_start_slot),
         .i_ex_end_slot     (ex_end_slot),
         .o_pd_wins         (pd_wins[t]),
         .o_pd_accept       (pd_accept[t]),
@@ -356,93 +275,45 @@ module chj_ftq
   assign wr_valid    = rst_n && i_wr.valid;
   assign wr_entry    = entry_index(i_mode, i_wr.tid, ftq_idx_t'(tail[i_wr.tid]));
 
-  // Hold each accepted mispredict for one cycle before it truncates the entry flops
-  // This keeps the redirect acceptance off the 64-entry write enables. Every reader of the
-  // entry flops bypasses the held truncation, so it is visible from the next cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      trunc_pend_r <= '0;
-    end else begin
-      trunc_pend_r <= mispredict;
-    end
-  end
+  // Per-entry flops
+  chj_ftq_entries u_entries (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_mode           (i_mode),
+      .i_wr_valid       (wr_valid),
+      .i_wr_entry       (wr_entry),
+      .i_wr_start_slot  (pc_slot(i_wr.req.start_pc)),
+      .i_wr_end_slot    (i_wr.req.pred.end_slot),
+      .i_wr_end_type    (i_wr.req.pred.end_type),
+      .i_wr_ctx         (i_wr.meta.ctx),
+      .i_trunc          (mispredict),
+      .i_trunc_entry    (trunc_entry),
+      .i_trunc_src      (trunc_src),
+      .i_queue_clear    (i_queue_clear),
+      .i_pd_entry       (pd_entry),
+      .o_pd_start_slot  (pd_start_slot),
+      .o_pd_end_slot    (pd_end_slot),
+      .i_ex_entry       (ex_entry),
+      .o_ex_start_slot  (ex_start_slot),
+      .o_ex_end_slot    (ex_end_slot),
+      .i_lane_entry     (lane_entry),
+      .o_lane_start_slot(lane_start_slot),
+      .o_lane_redirected(lane_redirected),
+      .o_lane_end_slot  (lane_end_slot),
+      .o_lane_push      (lane_push),
+      .i_pres_entry     (pres_entry),
+      .o_pres_redirected(pres_redirected),
+      .o_pres_end_slot  (pres_end_slot),
+      .o_pres_trunc     (pres_trunc),
+      .i_snoop_entry    (snoop_entry),
+      .o_snoop_ctx      (snoop_ctx),
+      .o_snoop_stale    (snoop_stale)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      trunc_pend_entry_r[t]        <= trunc_entry[t];
-      trunc_pend_slot_r[t]         <= trunc_src[t].slot;
-      trunc_pend_end_r[t].end_rvc  <= trunc_src[t].rvc;
-      trunc_pend_end_r[t].end_type <= trunc_src[t].br_type;
-      trunc_pend_end_r[t].taken    <= trunc_src[t].taken;
-      trunc_pend_end_r[t].next_pc  <= trunc_src[t].new_pc;
-    end
-  end
-
-  // Update entry flops on truncation, then on s2 write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_start_slot_r <= '0;
-      entry_end_slot_r   <= '0;
-      entry_redirected_r <= '0;
-      entry_push_r       <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (trunc_pend_r[t]) begin
-          entry_end_slot_r[trunc_pend_entry_r[t]]   <= trunc_pend_slot_r[t];
-          entry_redirected_r[trunc_pend_entry_r[t]] <= 1'b1;
-          entry_push_r[trunc_pend_entry_r[t]]       <= ends_in_push(trunc_pend_end_r[t].end_type);
-        end
-      end
-      if (wr_valid) begin
-        entry_start_slot_r[wr_entry] <= pc_slot(i_wr.req.start_pc);
-        entry_end_slot_r[wr_entry]   <= i_wr.req.pred.end_slot;
-        entry_redirected_r[wr_entry] <= 1'b0;
-        entry_push_r[wr_entry]       <= ends_in_push(i_wr.req.pred.end_type);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (trunc_pend_r[t]) begin
-        entry_trunc_r[trunc_pend_entry_r[t]] <= trunc_pend_end_r[t];
-      end
-    end
-  end
-
-  // Keep the context of every written block for the snoops of its loads
-  // An entry is read only while its block is in flight, so the flops need no reset.
-  always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      entry_ctx_r[wr_entry] <= i_wr.meta.ctx;
-    end
-  end
-
-  // Mark the blocks of a thread predicted before its selective walk
-  // A block written in the clear cycle was predicted before the walk too, so the set wins over
-  // the clear of its s2 write.
+  // Locate each snoop's block
   always_comb begin
-    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
-      if (i_mode == MODE_SINGLE) begin
-        stale_set[entry] = i_queue_clear[0];
-      end else begin
-        stale_set[entry] = i_queue_clear[entry/HALF_ROWS];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_stale_r <= '0;
-    end else begin
-      if (wr_valid) begin
-        entry_stale_r[wr_entry] <= 1'b0;
-      end
-      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
-        if (stale_set[entry]) begin
-          entry_stale_r[entry] <= 1'b1;
-        end
-      end
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      snoop_entry[l] = entry_index(i_mode, i_snoop[l].tid, ftq_idx_t'(i_snoop[l].fsn));
     end
   end
 
@@ -478,41 +349,42 @@ module chj_ftq
 
       o_snoop_chk[l].ok = snoop_enable[l] && snoop_inflight[l] && !snoop_dropped[l];
       o_snoop_chk[l].not_inflight = snoop_enable[l] && !snoop_inflight[l];
-      o_snoop_chk[l].ctx = entry_ctx_r[entry_index(i_mode, tid, ftq_idx_t'(i_snoop[l].fsn))];
-      o_snoop_chk[l].stale = entry_stale_r[entry_index(i_mode, tid, ftq_idx_t'(i_snoop[l].fsn))];
+      o_snoop_chk[l].ctx = snoop_ctx[l];
+      o_snoop_chk[l].stale = snoop_stale[l];
     end
   end
 
-  // Read the block ends for the redirect range checks
-  always_comb begin
-    logic [NUM_THREADS-1:0] pd_hit;
-    logic [NUM_THREADS-1:0] ex_hit;
-    pd_hit      = pending_hit(pd_entry, trunc_pend_r, trunc_pend_entry_r);
-    ex_hit      = pending_hit(ex_entry, trunc_pend_r, trunc_pend_entry_r);
-    pd_end_slot = entry_end_slot_r[pd_entry];
-    ex_end_slot = entry_end_slot_r[ex_entry];
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (pd_hit[t]) begin
-        pd_end_slot = trunc_pend_slot_r[t];
-      end
-      if (ex_hit[t]) begin
-        ex_end_slot = trunc_pend_slot_r[t];
-      end
-    end
-  end
-
-  // Request array, read by the issue choice
-  chj_ram_1r1w #(
-      .DEPTH(FTQ_DEPTH),
-      .WIDTH(REQ_W)
-  ) u_req_ram (
-      .clk    (clk),
-      .i_re   (choose),
-      .i_raddr(issue_entry),
-      .o_rdata(req_rdata),
-      .i_we   (wr_valid),
-      .i_waddr(wr_entry),
-      .i_wdata(i_wr.req)
+  // Request array and fetch output stages
+  chj_ftq_issue u_issue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_mode             (i_mode),
+      .i_cycle_tid        (i_cycle_tid),
+      .i_wr_valid         (wr_valid),
+      .i_wr_entry         (wr_entry),
+      .i_wr_req           (i_wr.req),
+      .i_cache_grant_valid(i_cache_grant_valid),
+      .i_cache_grant_tid  (i_cache_grant_tid),
+      .i_issue_entry      (issue_entry),
+      .i_issue            (issue),
+      .i_issue_cancel     (issue_cancel),
+      .i_replay_pending   (replay_pending),
+      .i_replay_slot      (replay_slot),
+      .i_withdraw         (withdraw),
+      .i_cache_ready      (o_cache_ready),
+      .o_choose_valid     (choose_valid),
+      .o_pres_valid       (pres_of_thread),
+      .o_pres_fsn         (pres_fsn_of_thread),
+      .o_pres_entry       (pres_entry),
+      .i_pres_redirected  (pres_redirected),
+      .i_pres_end_slot    (pres_end_slot),
+      .i_pres_trunc       (pres_trunc),
+      .o_fetch_slot_free  (o_fetch_slot_free),
+      .o_stage_free       (o_stage_free),
+      .o_fetch_stage_empty(o_fetch_stage_empty),
+      .o_fetch_valid      (o_fetch_valid),
+      .i_fetch_ready      (i_fetch_ready),
+      .o_fetch_req        (o_fetch_req)
   );
 
   // Checkpoint arrays, one per FTQ half
@@ -591,192 +463,27 @@ module chj_ftq
     end
   end
 
-  // Locate each retire lane's block
-  always_comb begin
-    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      lane_accept[lane] = retire_accept[i_retire[lane].tid][lane];
-      lane_entry[lane] = retire_second[i_retire[lane].tid][lane]
-          ? next_entry[i_retire[lane].tid] : head_entry[i_retire[lane].tid];
-      lane_bank[lane] = meta_bank(lane_entry[lane]);
-    end
-  end
-
-  // Metadata arrays, one per FTQ half and FSN bit 0
-  // Every thread with a retire record reads both its head block and the next one. The two
-  // differ in FSN bit 0 and the threads use different halves, so each bank has one reader and
-  // the addresses come from the head registers only.
-  for (genvar bank = 0; bank < META_BANKS; bank++) begin : g_meta
-    always_comb begin
-      meta_re[bank]    = 1'b0;
-      meta_raddr[bank] = '0;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (thread_enable[t] && meta_bank(head_entry[t]) == meta_bank_t'(bank)) begin
-          meta_re[bank]    = thread_retiring[t];
-          meta_raddr[bank] = head_entry[t][FTQ_IDX_W-2:1];
-        end
-        if (thread_enable[t] && meta_bank(next_entry[t]) == meta_bank_t'(bank)) begin
-          meta_re[bank]    = thread_retiring[t];
-          meta_raddr[bank] = next_entry[t][FTQ_IDX_W-2:1];
-        end
-      end
-    end
-
-    assign meta_we[bank] = wr_valid && meta_bank(wr_entry) == meta_bank_t'(bank);
-
-    chj_ram_1r1w #(
-        .DEPTH(META_ROWS),
-        .WIDTH(META_W)
-    ) u_meta_ram (
-        .clk    (clk),
-        .i_re   (meta_re[bank]),
-        .i_raddr(meta_raddr[bank]),
-        .o_rdata(meta_rdata[bank]),
-        .i_we   (meta_we[bank]),
-        .i_waddr(wr_entry[FTQ_IDX_W-2:1]),
-        .i_wdata(i_wr.meta)
-    );
-  end
-
-  // Read the redirect state of each lane's block
-  always_comb begin
-    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      logic [NUM_THREADS-1:0] hit;
-      hit = pending_hit(lane_entry[lane], trunc_pend_r, trunc_pend_entry_r);
-      lane_redirected[lane] = entry_redirected_r[lane_entry[lane]];
-      lane_end_slot[lane] = entry_end_slot_r[lane_entry[lane]];
-      lane_push[lane] = entry_push_r[lane_entry[lane]];
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (hit[t]) begin
-          lane_redirected[lane] = 1'b1;
-          lane_end_slot[lane]   = trunc_pend_slot_r[t];
-          lane_push[lane]       = ends_in_push(trunc_pend_end_r[t].end_type);
-        end
-      end
-    end
-  end
-
-  // Register accepted retire records for the training unit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec_valid_r <= '0;
-    end else begin
-      rec_valid_r <= lane_accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      rec_r[lane] <= i_retire[lane];
-      rec_bank_r[lane] <= lane_bank[lane];
-      rec_start_slot_r[lane] <= entry_start_slot_r[lane_entry[lane]];
-      rec_redirected_r[lane] <= lane_redirected[lane];
-      rec_redirect_slot_r[lane] <= lane_redirected[lane] ? lane_end_slot[lane] : '0;
-      rec_ras_push_r[lane] <= i_retire[lane].block_end && lane_push[lane];
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      o_train_rec[lane].valid         = rec_valid_r[lane];
-      o_train_rec[lane].rec           = rec_r[lane];
-      o_train_rec[lane].rec.valid     = rec_valid_r[lane];
-      o_train_rec[lane].meta          = meta_rdata[rec_bank_r[lane]];
-      o_train_rec[lane].start_slot    = rec_start_slot_r[lane];
-      o_train_rec[lane].redirected    = rec_redirected_r[lane];
-      o_train_rec[lane].redirect_slot = rec_redirect_slot_r[lane];
-      o_train_rec[lane].ras_push      = rec_ras_push_r[lane];
-    end
-  end
-
-  // Fetch output stages
-  // The request array data is only valid in the cycle after the read, so the first cycle
-  // presents it directly and later cycles present the held copy. A partitioned choice is made
-  // in the cycle before the chosen thread's own cycle, so the fresh request always belongs to
-  // the stage shown in the next cycle.
-  assign partitioned = i_mode == MODE_PART;
-  assign show_stage = partitioned ? stage_t'(i_cycle_tid) : '0;
-  assign choice_stage = partitioned ? stage_t'(i_cache_grant_tid) : '0;
-  assign fetch_accept = o_fetch_valid && i_fetch_ready;
-  assign choose_valid = choose && !issue_cancel[i_cache_grant_tid];
-  assign o_fetch_valid = rst_n && pres_valid_r[show_stage];
-  assign o_fetch_slot_free = rst_n && (!pres_valid_r[0] || i_fetch_ready);
-  assign o_fetch_stage_empty = pres_valid_r == '0;
-
-  always_comb begin
-    for (int stage = 0; stage < STAGES; stage++) begin
-      withdraw_now[stage] = pres_valid_r[stage] && withdraw[pres_tid_r[stage]];
-      o_stage_free[stage] = rst_n && !pres_valid_r[stage];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pres_valid_r       <= '0;
-      pres_fresh_r       <= 1'b0;
-      pres_tid_r         <= '0;
-      pres_fsn_r         <= '0;
-      pres_entry_r       <= '0;
-      pres_replay_r      <= '0;
-      pres_replay_slot_r <= '0;
-    end else begin
-      pres_fresh_r <= choose_valid;
-      for (int stage = 0; stage < STAGES; stage++) begin
-        if (choose_valid && choice_stage == stage_t'(stage)) begin
-          pres_valid_r[stage]       <= 1'b1;
-          pres_tid_r[stage]         <= i_cache_grant_tid;
-          pres_fsn_r[stage]         <= issue[i_cache_grant_tid];
-          pres_entry_r[stage]       <= issue_entry;
-          pres_replay_r[stage]      <= replay_pending[i_cache_grant_tid];
-          pres_replay_slot_r[stage] <= replay_slot[i_cache_grant_tid];
-        end else if ((fetch_accept && show_stage == stage_t'(stage)) || withdraw_now[stage]) begin
-          pres_valid_r[stage] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Read the truncated end of the presented block
-  // The built request is used only in the cycle after the choice. The entry flops then hold
-  // every truncation accepted before the choice, and a truncation of the choice cycle itself
-  // must not apply, so the held truncation is not bypassed here.
-  assign pres_redirected = entry_redirected_r[pres_entry_r[show_stage]];
-  assign pres_end_slot   = entry_end_slot_r[pres_entry_r[show_stage]];
-  assign pres_trunc      = entry_trunc_r[pres_entry_r[show_stage]];
-
-  // Build the request from the array and the truncated end
-  always_comb begin
-    pres_pred          = req_rdata.pred;
-    pres_pred.end_slot = pres_end_slot;
-    if (pres_redirected) begin
-      pres_pred.end_rvc  = pres_trunc.end_rvc;
-      pres_pred.end_type = pres_trunc.end_type;
-      pres_pred.taken    = pres_trunc.taken;
-      pres_pred.next_pc  = pres_trunc.next_pc;
-    end
-    pres_start_slot = pres_replay_r[show_stage] ? pres_replay_slot_r[show_stage] :
-        pc_slot(req_rdata.start_pc);
-
-    pres_built = '0;
-    pres_built.tid = pres_tid_r[show_stage];
-    pres_built.fsn = pres_fsn_r[show_stage];
-    pres_built.start_pc = {pc_window(req_rdata.start_pc), pres_start_slot};
-    pres_built.len = req_length(pres_start_slot, pres_pred);
-    pres_built.taken = pres_pred.taken;
-    pres_built.end_slot = pres_pred.end_slot;
-    pres_built.end_type = pres_pred.end_type;
-    pres_built.next_pc = pres_pred.next_pc;
-  end
-
-  assign o_fetch_req = pres_fresh_r ? pres_built : pres_hold_r[show_stage];
-
-  // Hold the shown request in its own stage
-  always_ff @(posedge clk) begin
-    for (int stage = 0; stage < STAGES; stage++) begin
-      if (show_stage == stage_t'(stage)) begin
-        pres_hold_r[stage] <= o_fetch_req;
-      end
-    end
-  end
+  // Metadata arrays and training records
+  chj_ftq_retire u_retire (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_wr_valid       (wr_valid),
+      .i_wr_entry       (wr_entry),
+      .i_wr_meta        (i_wr.meta),
+      .i_thread_enable  (thread_enable),
+      .i_retire         (i_retire),
+      .i_retire_accept  (retire_accept),
+      .i_retire_second  (retire_second),
+      .i_head_entry     (head_entry),
+      .i_next_entry     (next_entry),
+      .o_lane_entry     (lane_entry),
+      .o_lane_accept    (lane_accept),
+      .i_lane_start_slot(lane_start_slot),
+      .i_lane_redirected(lane_redirected),
+      .i_lane_end_slot  (lane_end_slot),
+      .i_lane_push      (lane_push),
+      .o_train_rec      (o_train_rec)
+  );
 
   // Broadcast accepted redirects
   always_comb begin
@@ -851,30 +558,15 @@ module chj_ftq
 
   // Assertions
   // Registered copies of the previous cycle for the one-cycle checks
-  fsn_t       [ NUM_THREADS-1:0] seq_fsn_r;
-  logic       [ NUM_THREADS-1:0] seq_valid_r;
-  logic       [RETIRE_LANES-1:0] past_lane_accept_r;
-  retire_t    [RETIRE_LANES-1:0] past_retire_r;
-  logic       [      STAGES-1:0] past_fetch_hold_r;
-  fetch_req_t [      STAGES-1:0] past_fetch_req_r;
-  logic                          past_choose_r;
-  stage_t                        past_choice_stage_r;
-  logic                          stale_check_r;
-  ftq_idx_t                      stale_check_entry_r;
-  logic       [   FTQ_DEPTH-1:0] stale_set_r;
-  logic                          meta_read_missing;
-  logic                          ckpt_read_missing;
-  ftq_idx_t   [ NUM_THREADS-1:0] repair_entry_r;
+  fsn_t     [NUM_THREADS-1:0] seq_fsn_r;
+  logic     [NUM_THREADS-1:0] seq_valid_r;
+  logic                       ckpt_read_missing;
+  ftq_idx_t [NUM_THREADS-1:0] repair_entry_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_valid_r        <= '0;
-      seq_fsn_r          <= '0;
-      past_lane_accept_r <= '0;
-      past_fetch_hold_r  <= '0;
-      past_choose_r      <= 1'b0;
-      stale_check_r      <= 1'b0;
-      stale_set_r        <= '0;
+      seq_valid_r <= '0;
+      seq_fsn_r   <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if ((choose_valid && i_cache_grant_tid == tid_t'(t)) || issue_skip[t]) begin
@@ -893,38 +585,13 @@ module chj_ftq
           end
         end
       end
-      past_lane_accept_r <= lane_accept;
-      past_choose_r      <= choose_valid;
-      stale_check_r      <= wr_valid && !stale_set[wr_entry];
-      stale_set_r        <= stale_set;
-
-      // Follow each stage's presented request until its next shown cycle
-      for (int stage = 0; stage < STAGES; stage++) begin
-        if (show_stage == stage_t'(stage)) begin
-          past_fetch_hold_r[stage] <= o_fetch_valid && !i_fetch_ready && !withdraw_now[stage];
-        end else if (withdraw_now[stage]) begin
-          past_fetch_hold_r[stage] <= 1'b0;
-        end
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    past_retire_r <= i_retire;
-    for (int stage = 0; stage < STAGES; stage++) begin
-      if (show_stage == stage_t'(stage)) begin
-        past_fetch_req_r[stage] <= o_fetch_req;
-      end
-    end
-    past_choice_stage_r <= choice_stage;
-    stale_check_entry_r <= wr_entry;
     repair_entry_r <= repair_entry;
   end
 
-  assign meta_read_missing = (lane_accept[0] && !(meta_re[lane_bank[0]]
-      && meta_raddr[lane_bank[0]] == lane_entry[0][FTQ_IDX_W-2:1]))
-      || (lane_accept[1] && !(meta_re[lane_bank[1]]
-      && meta_raddr[lane_bank[1]] == lane_entry[1][FTQ_IDX_W-2:1]));
   always_comb begin
     ckpt_read_missing = 1'b0;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -970,58 +637,7 @@ module chj_ftq
         !repair_apply_r[t] || (repair_valid_r[t] && repair_restore_r[t]));
   end
 
-  for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane_assert
-    a_train_response :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        o_train_rec[lane].valid == past_lane_accept_r[lane]
-        && (!past_lane_accept_r[lane] || o_train_rec[lane].rec == past_retire_r[lane]));
-  end
-
-  // A presented request stays until transferred or withdrawn, in every shown cycle of its stage
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_assert
-    a_fetch_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(show_stage == stage_t'(stage) && past_fetch_hold_r[stage])
-        || (o_fetch_valid && o_fetch_req == past_fetch_req_r[stage]));
-
-    a_stage_of_thread :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(partitioned && pres_valid_r[stage]) || pres_tid_r[stage] == tid_t'(stage));
-  end
-
-  a_second_stage_partitioned :
-  assert property (@(posedge clk) disable iff (!rst_n) partitioned || !pres_valid_r[1]);
-
-  a_port_shows_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(partitioned && o_fetch_valid) || o_fetch_req.tid == i_cycle_tid);
-
-  a_fresh_is_shown :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !past_choose_r || (past_choice_stage_r == show_stage && pres_valid_r[show_stage]));
-
-  a_grant_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !i_cache_grant_valid || (o_cache_ready[i_cache_grant_tid] && (partitioned
-      ? o_stage_free[i_cache_grant_tid] && i_cache_grant_tid != i_cycle_tid
-      : o_fetch_slot_free)));
-
-  a_stale_cleared_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !stale_check_r || !entry_stale_r[stale_check_entry_r]);
-
-  a_stale_set_by_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (entry_stale_r & stale_set_r) == stale_set_r);
-
-  a_meta_read_for_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) !meta_read_missing);
-
   a_ckpt_read_for_repair :
   assert property (@(posedge clk) disable iff (!rst_n) !ckpt_read_missing);
-
-  a_fetch_len_positive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !o_fetch_valid || (o_fetch_req.len != '0 && o_fetch_req.len <= len_t'(WINDOW_HW + 1)));
 
 endmodule

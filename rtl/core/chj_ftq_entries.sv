@@ -1,0 +1,259 @@
+// FTQ per-entry state
+
+module chj_ftq_entries
+  import chj_bpu_pkg::*;
+(
+    input logic  clk,
+    input logic  rst_n,
+    input mode_e i_mode,
+
+    // s2 write
+    input logic     i_wr_valid,
+    input ftq_idx_t i_wr_entry,
+    input slot_t    i_wr_start_slot,
+    input slot_t    i_wr_end_slot,
+    input br_type_e i_wr_end_type,
+    input ctx_t     i_wr_ctx,
+
+    // Truncation by each thread's accepted mispredict, and selective walk clears
+    input logic         [NUM_THREADS-1:0] i_trunc,
+    input ftq_idx_t     [NUM_THREADS-1:0] i_trunc_entry,
+    input redirect_in_t [NUM_THREADS-1:0] i_trunc_src,
+    input logic         [NUM_THREADS-1:0] i_queue_clear,
+
+    // Redirect range checks
+    input  ftq_idx_t i_pd_entry,
+    output slot_t    o_pd_start_slot,
+    output slot_t    o_pd_end_slot,
+    input  ftq_idx_t i_ex_entry,
+    output slot_t    o_ex_start_slot,
+    output slot_t    o_ex_end_slot,
+
+    // Retire lanes
+    input  ftq_idx_t [RETIRE_LANES-1:0] i_lane_entry,
+    output slot_t    [RETIRE_LANES-1:0] o_lane_start_slot,
+    output logic     [RETIRE_LANES-1:0] o_lane_redirected,
+    output slot_t    [RETIRE_LANES-1:0] o_lane_end_slot,
+    output logic     [RETIRE_LANES-1:0] o_lane_push,
+
+    // Presented block
+    input  ftq_idx_t   i_pres_entry,
+    output logic       o_pres_redirected,
+    output slot_t      o_pres_end_slot,
+    output ftq_trunc_t o_pres_trunc,
+
+    // Snoops
+    input  ftq_idx_t [SNOOP_LANES-1:0] i_snoop_entry,
+    output ctx_t     [SNOOP_LANES-1:0] o_snoop_ctx,
+    output logic     [SNOOP_LANES-1:0] o_snoop_stale
+);
+
+  localparam int HALF_ROWS = FTQ_DEPTH / 2;
+
+  // Pending truncations that target entry, one bit per thread
+  function automatic logic [NUM_THREADS-1:0] pending_hit(
+      ftq_idx_t entry, logic [NUM_THREADS-1:0] valid, ftq_idx_t [NUM_THREADS-1:0] entries);
+    logic [NUM_THREADS-1:0] hit;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      hit[t] = valid[t] && entries[t] == entry;
+    end
+    return hit;
+  endfunction
+
+  // Block end that pushes a return address
+  function automatic logic ends_in_push(br_type_e end_type);
+    return end_type inside {BR_CALL, BR_ICALL};
+  endfunction
+
+  slot_t      [  FTQ_DEPTH-1:0] entry_start_slot_r;
+  slot_t      [  FTQ_DEPTH-1:0] entry_end_slot_r;
+  logic       [  FTQ_DEPTH-1:0] entry_redirected_r;
+  ftq_trunc_t [  FTQ_DEPTH-1:0] entry_trunc_r;
+  logic       [  FTQ_DEPTH-1:0] entry_push_r;
+  ctx_t       [  FTQ_DEPTH-1:0] entry_ctx_r;
+  logic       [  FTQ_DEPTH-1:0] entry_stale_r;
+  logic       [  FTQ_DEPTH-1:0] stale_set;
+
+  logic       [NUM_THREADS-1:0] trunc_pend_r;
+  ftq_idx_t   [NUM_THREADS-1:0] trunc_pend_entry_r;
+  slot_t      [NUM_THREADS-1:0] trunc_pend_slot_r;
+  ftq_trunc_t [NUM_THREADS-1:0] trunc_pend_end_r;
+
+  // Hold each accepted mispredict for one cycle before it truncates the entry flops
+  // This keeps the redirect acceptance off the 64-entry write enables. Every reader of the
+  // entry flops bypasses the held truncation, so it is visible from the next cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trunc_pend_r <= '0;
+    end else begin
+      trunc_pend_r <= i_trunc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      trunc_pend_entry_r[t]        <= i_trunc_entry[t];
+      trunc_pend_slot_r[t]         <= i_trunc_src[t].slot;
+      trunc_pend_end_r[t].end_rvc  <= i_trunc_src[t].rvc;
+      trunc_pend_end_r[t].end_type <= i_trunc_src[t].br_type;
+      trunc_pend_end_r[t].taken    <= i_trunc_src[t].taken;
+      trunc_pend_end_r[t].next_pc  <= i_trunc_src[t].new_pc;
+    end
+  end
+
+  // Update entry flops on truncation, then on s2 write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_start_slot_r <= '0;
+      entry_end_slot_r   <= '0;
+      entry_redirected_r <= '0;
+      entry_push_r       <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (trunc_pend_r[t]) begin
+          entry_end_slot_r[trunc_pend_entry_r[t]]   <= trunc_pend_slot_r[t];
+          entry_redirected_r[trunc_pend_entry_r[t]] <= 1'b1;
+          entry_push_r[trunc_pend_entry_r[t]]       <= ends_in_push(trunc_pend_end_r[t].end_type);
+        end
+      end
+      if (i_wr_valid) begin
+        entry_start_slot_r[i_wr_entry] <= i_wr_start_slot;
+        entry_end_slot_r[i_wr_entry]   <= i_wr_end_slot;
+        entry_redirected_r[i_wr_entry] <= 1'b0;
+        entry_push_r[i_wr_entry]       <= ends_in_push(i_wr_end_type);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (trunc_pend_r[t]) begin
+        entry_trunc_r[trunc_pend_entry_r[t]] <= trunc_pend_end_r[t];
+      end
+    end
+  end
+
+  // Keep the context of every written block for the snoops of its loads
+  // An entry is read only while its block is in flight, so the flops need no reset.
+  always_ff @(posedge clk) begin
+    if (i_wr_valid) begin
+      entry_ctx_r[i_wr_entry] <= i_wr_ctx;
+    end
+  end
+
+  // Mark the blocks of a thread predicted before its selective walk
+  // A block written in the clear cycle was predicted before the walk too, so the set wins over
+  // the clear of its s2 write.
+  always_comb begin
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (i_mode == MODE_SINGLE) begin
+        stale_set[entry] = i_queue_clear[0];
+      end else begin
+        stale_set[entry] = i_queue_clear[entry/HALF_ROWS];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_stale_r <= '0;
+    end else begin
+      if (i_wr_valid) begin
+        entry_stale_r[i_wr_entry] <= 1'b0;
+      end
+      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (stale_set[entry]) begin
+          entry_stale_r[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read the block ends for the redirect range checks
+  always_comb begin
+    logic [NUM_THREADS-1:0] pd_hit;
+    logic [NUM_THREADS-1:0] ex_hit;
+    pd_hit          = pending_hit(i_pd_entry, trunc_pend_r, trunc_pend_entry_r);
+    ex_hit          = pending_hit(i_ex_entry, trunc_pend_r, trunc_pend_entry_r);
+    o_pd_start_slot = entry_start_slot_r[i_pd_entry];
+    o_ex_start_slot = entry_start_slot_r[i_ex_entry];
+    o_pd_end_slot   = entry_end_slot_r[i_pd_entry];
+    o_ex_end_slot   = entry_end_slot_r[i_ex_entry];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (pd_hit[t]) begin
+        o_pd_end_slot = trunc_pend_slot_r[t];
+      end
+      if (ex_hit[t]) begin
+        o_ex_end_slot = trunc_pend_slot_r[t];
+      end
+    end
+  end
+
+  // Read the redirect state of each lane's block
+  always_comb begin
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      logic [NUM_THREADS-1:0] hit;
+      hit                     = pending_hit(i_lane_entry[lane], trunc_pend_r, trunc_pend_entry_r);
+      o_lane_start_slot[lane] = entry_start_slot_r[i_lane_entry[lane]];
+      o_lane_redirected[lane] = entry_redirected_r[i_lane_entry[lane]];
+      o_lane_end_slot[lane]   = entry_end_slot_r[i_lane_entry[lane]];
+      o_lane_push[lane]       = entry_push_r[i_lane_entry[lane]];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (hit[t]) begin
+          o_lane_redirected[lane] = 1'b1;
+          o_lane_end_slot[lane]   = trunc_pend_slot_r[t];
+          o_lane_push[lane]       = ends_in_push(trunc_pend_end_r[t].end_type);
+        end
+      end
+    end
+  end
+
+  // Read the truncated end of the presented block
+  // The presented request is built only in the cycle after the choice. The entry flops then hold
+  // every truncation accepted before the choice, and a truncation of the choice cycle itself
+  // must not apply, so the held truncation is not bypassed here.
+  assign o_pres_redirected = entry_redirected_r[i_pres_entry];
+  assign o_pres_end_slot   = entry_end_slot_r[i_pres_entry];
+  assign o_pres_trunc      = entry_trunc_r[i_pres_entry];
+
+  // Read the context and stale bit of each snoop's block
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      o_snoop_ctx[l]   = entry_ctx_r[i_snoop_entry[l]];
+      o_snoop_stale[l] = entry_stale_r[i_snoop_entry[l]];
+    end
+  end
+
+  // Assertions
+  logic                     stale_check_r;
+  ftq_idx_t                 stale_check_entry_r;
+  logic     [FTQ_DEPTH-1:0] stale_set_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_check_r <= 1'b0;
+      stale_set_r   <= '0;
+    end else begin
+      stale_check_r <= i_wr_valid && !stale_set[i_wr_entry];
+      stale_set_r   <= stale_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stale_check_entry_r <= i_wr_entry;
+  end
+
+  a_stale_cleared_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stale_check_r || !entry_stale_r[stale_check_entry_r]);
+
+  a_stale_set_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_stale_r & stale_set_r) == stale_set_r);
+
+  // Two threads never hold a truncation for one entry
+  a_pending_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trunc_pend_r == '1 && trunc_pend_entry_r[0] == trunc_pend_entry_r[1]));
+
+endmodule
