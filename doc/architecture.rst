@@ -1324,7 +1324,10 @@ the other modes. In the first cycle of step j, row r(j) of every array that has 
 array compares the row in the next cycle, and in the second cycle of the step it writes the row
 zero when it held a matching entry. An array whose row held no matching entry is not written.
 Each row of these arrays holds exactly one entry, so no merge is needed. The ITTAGE target arrays
-are neither read nor written, because a zero control entry never hits.
+are neither read nor written, because a zero control entry never hits. Every array group (BTB
+ways, bimodal, TAGE tagged, ITTAGE control) has one ``chj_walk_step``, which decodes the clean
+and selective rows from ``walk_t``, registers the selection for the compare and keeps the
+per-thread compare for the partitioned write, while the compare itself stays with the array.
 
 ====================  ===================  ===================  ========================
 Array (rows)          Single thread        Shared               Partitioned

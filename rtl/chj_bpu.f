@@ -5,6 +5,7 @@ rtl/common/chj_prio_enc.sv
 rtl/common/chj_popcount.sv
 rtl/mem/chj_ram_1p.sv
 rtl/mem/chj_ram_1r1w.sv
+rtl/core/chj_walk_step.sv
 rtl/core/chj_l0_btb.sv
 rtl/core/chj_btb.sv
 rtl/core/chj_hist.sv

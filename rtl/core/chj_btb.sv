@@ -13,18 +13,12 @@ module chj_btb
 
   logic                                        read;
   logic       [BTB_SET_W-1:0]                  read_set;
-  logic                                        walk_step;
   logic                                        walk_clear;
-  logic       [BTB_SET_W-1:0]                  walk_set;
-  logic                                        walk_thread_top;
-  logic                                        walk_reach;
   logic                                        sel_read;
   logic                                        sel_write;
-  logic       [BTB_SET_W-1:0]                  sel_set;
-  logic                                        cmp_valid_r;
-  flush_sel_t                                  cmp_sel_r;
+  logic       [BTB_SET_W-1:0]                  walk_set;
+  flush_sel_t                                  cmp_sel;
   logic       [ BTB_WAYS-1:0]                  cmp_match;
-  logic       [ BTB_WAYS-1:0][NUM_THREADS-1:0] match_held_r;
   logic       [ BTB_WAYS-1:0]                  sel_clear;
   logic       [ BTB_WAYS-1:0]                  way_write;
   logic       [ BTB_WAYS-1:0]                  way_enable;
@@ -52,55 +46,29 @@ module chj_btb
   assign read = rst_n && i_req.valid;
   assign read_set = btb_set(i_req.pc, i_req.tid, i_req.mode);
 
-  // The walker covers every row below BTB_SETS and leaves the rest of its range alone.
-  assign walk_step = i_walk.active && i_walk.clean && 32'(i_walk.row) < BTB_SETS;
-  assign walk_clear = rst_n && walk_step;
-  assign walk_set = i_walk.row[BTB_SET_W-1:0];
+  // Step the clean and selective walks over the sets
+  chj_walk_step #(
+      .ROWS   (BTB_SETS),
+      .ENTRIES(BTB_WAYS)
+  ) u_walk_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_walk      (i_walk),
+      .o_clean     (walk_clear),
+      .o_step_read (sel_read),
+      .o_step_write(sel_write),
+      .o_row       (walk_set),
+      .o_cmp_sel   (cmp_sel),
+      .i_match     (cmp_match),
+      .o_clear     (sel_clear)
+  );
 
-  // Map the selective step to this thread's sets
-  assign walk_thread_top = i_walk.mode == MODE_PART;
-  assign walk_reach = walk_reaches(i_walk, BTB_SETS, walk_thread_top);
-  assign sel_read = rst_n && i_walk.active && !i_walk.clean && i_walk.rd && walk_reach;
-  assign sel_write = rst_n && i_walk.active && !i_walk.clean && i_walk.wr && walk_reach;
-  assign sel_set = BTB_SET_W'(walk_row(i_walk, BTB_SETS, walk_thread_top));
-
-  // Compare the walked row in the cycle after its read
+  // Compare the walked row with the selection in the cycle after its read
   // The compare sits behind the RAM output and drives the write enable of the same cycle when the
   // write follows at once, so it stays one flat context compare against registered fields.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmp_valid_r <= 1'b0;
-    end else begin
-      cmp_valid_r <= sel_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sel_read) begin
-      cmp_sel_r <= i_walk.sel;
-    end
-  end
-
   always_comb begin
     for (int w = 0; w < BTB_WAYS; w++) begin
-      cmp_match[w] = cmp_valid_r && sel_match(cmp_sel_r, entry[w].valid, entry[w].ctx);
-    end
-  end
-
-  // Hold each thread's compare for a write two cycles after the read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      match_held_r <= '0;
-    end else if (cmp_valid_r) begin
-      for (int w = 0; w < BTB_WAYS; w++) begin
-        match_held_r[w][cmp_sel_r.tid] <= cmp_match[w];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < BTB_WAYS; w++) begin
-      sel_clear[w] = sel_write && (i_walk.late ? match_held_r[w][i_walk.sel.tid] : cmp_match[w]);
+      cmp_match[w] = sel_match(cmp_sel, entry[w].valid, entry[w].ctx);
     end
   end
 
@@ -110,10 +78,8 @@ module chj_btb
       way_enable[w] = read || sel_read || way_write[w];
       way_addr[w]   = read_set;
       way_wdata[w]  = '0;
-      if (walk_step) begin
+      if (walk_clear || sel_read || sel_write) begin
         way_addr[w] = walk_set;
-      end else if (sel_read || sel_write) begin
-        way_addr[w] = sel_set;
       end else if (i_wr.way_we[w]) begin
         way_addr[w]  = i_wr.set;
         way_wdata[w] = i_wr.data[w];
@@ -243,25 +209,9 @@ module chj_btb
   a_step_excludes_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && !i_walk.clean && (i_walk.rd || i_walk.wr) |-> !read && i_wr.way_we == '0);
-  a_step_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_write && !i_walk.late |-> $past(
-      sel_read
-  ) && $past(
-      sel_set
-  ) == sel_set && $past(
-      i_walk.sel
-  ) == i_walk.sel);
-  a_step_late_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_write && i_walk.late |-> $past(
-      sel_read, 2
-  ) && $past(
-      sel_set, 2
-  ) == sel_set && $past(
-      i_walk.sel, 2
-  ) == i_walk.sel);
   a_step_write_only_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sel_clear != '0 |-> way_addr == {BTB_WAYS{sel_set}} && way_wdata == '0);
+      sel_clear != '0 |-> way_addr == {BTB_WAYS{walk_set}} && way_wdata == '0);
   a_read_excludes_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(read && way_write != '0));
   a_read_excludes_walk :

@@ -18,7 +18,6 @@ module chj_ittage
 );
 
   logic                                                read;
-  logic                                                walk_step;
   logic                                                walk_clear;
   logic         [ ITTAGE_IDX_W-1:0]                    pc_idx_hash;
   logic         [ ITTAGE_TAG_W-2:0]                    pc_tag_hash;
@@ -37,16 +36,12 @@ module chj_ittage
   pc_t          [ITTAGE_TABLES-1:0]                    target_wdata;
   logic         [ITTAGE_TABLES-1:0][         PC_W-1:0] target_rdata;
 
-  logic                                                walk_thread_top;
-  logic                                                walk_reach;
   logic                                                sel_read;
   logic                                                sel_write;
-  logic         [ ITTAGE_IDX_W-1:0]                    sel_idx;
-  logic                                                cmp_valid_r;
-  flush_sel_t                                          cmp_sel_r;
   logic         [ITTAGE_TABLES-1:0]                    cmp_match;
-  logic         [ITTAGE_TABLES-1:0][  NUM_THREADS-1:0] match_held_r;
   logic         [ITTAGE_TABLES-1:0]                    sel_clear;
+  logic         [ ITTAGE_IDX_W-1:0]                    walk_idx;
+  flush_sel_t                                          cmp_sel;
 
   logic                                                s1_valid_r;
   ctx_t                                                s1_ctx_r;
@@ -57,52 +52,33 @@ module chj_ittage
   logic         [ITTAGE_TABLES-1:0]                    hit;
   logic         [ITTAGE_TABLES-1:0]                    provider_sel;
 
-  // Decode the s0 request and the clean walk
-  // The walker covers every row below ITTAGE_ROWS and leaves the rest of its range alone.
+  // Decode the s0 request
   assign read = rst_n && i_req.valid;
-  assign walk_step = i_walk.active && i_walk.clean && 32'(i_walk.row) < ITTAGE_ROWS;
-  assign walk_clear = rst_n && walk_step;
 
-  // Map the selective step to this thread's control rows
+  // Step the clean and selective walks over the control rows
   // A zero control entry never hits, so the target arrays are left out of selective walks.
-  assign walk_thread_top = i_walk.mode == MODE_PART;
-  assign walk_reach = walk_reaches(i_walk, ITTAGE_ROWS, walk_thread_top);
-  assign sel_read = rst_n && i_walk.active && !i_walk.clean && i_walk.rd && walk_reach;
-  assign sel_write = rst_n && i_walk.active && !i_walk.clean && i_walk.wr && walk_reach;
-  assign sel_idx = ITTAGE_IDX_W'(walk_row(i_walk, ITTAGE_ROWS, walk_thread_top));
+  chj_walk_step #(
+      .ROWS   (ITTAGE_ROWS),
+      .ENTRIES(ITTAGE_TABLES)
+  ) u_walk_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_walk      (i_walk),
+      .o_clean     (walk_clear),
+      .o_step_read (sel_read),
+      .o_step_write(sel_write),
+      .o_row       (walk_idx),
+      .o_cmp_sel   (cmp_sel),
+      .i_match     (cmp_match),
+      .o_clear     (sel_clear)
+  );
 
-  // Compare the walked rows in the cycle after their read
+  // Compare the walked rows with the selection in the cycle after their read
   // The compare sits behind the RAM output and drives the write enable of the same cycle when the
   // write follows at once, so it stays one flat context compare against registered fields.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmp_valid_r <= 1'b0;
-    end else begin
-      cmp_valid_r <= sel_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sel_read) begin
-      cmp_sel_r <= i_walk.sel;
-    end
-  end
-
   always_comb begin
     for (int j = 0; j < ITTAGE_TABLES; j++) begin
-      cmp_match[j] = cmp_valid_r && sel_match(cmp_sel_r, ctrl[j].valid, ctrl[j].ctx);
-      sel_clear[j] = sel_write && (i_walk.late ? match_held_r[j][i_walk.sel.tid] : cmp_match[j]);
-    end
-  end
-
-  // Hold each thread's compare for a write two cycles after the read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      match_held_r <= '0;
-    end else if (cmp_valid_r) begin
-      for (int j = 0; j < ITTAGE_TABLES; j++) begin
-        match_held_r[j][cmp_sel_r.tid] <= cmp_match[j];
-      end
+      cmp_match[j] = sel_match(cmp_sel, ctrl[j].valid, ctrl[j].ctx);
     end
   end
 
@@ -148,11 +124,11 @@ module chj_ittage
       target_enable[j] = read || target_write[j];
       target_addr[j]   = read_idx[j];
       target_wdata[j]  = '0;
-      if (walk_step) begin
-        ctrl_addr[j]   = i_walk.row[ITTAGE_IDX_W-1:0];
-        target_addr[j] = i_walk.row[ITTAGE_IDX_W-1:0];
+      if (walk_clear) begin
+        ctrl_addr[j]   = walk_idx;
+        target_addr[j] = walk_idx;
       end else if (sel_read || sel_write) begin
-        ctrl_addr[j] = sel_idx;
+        ctrl_addr[j] = walk_idx;
       end else begin
         if (i_wr.ctrl_we[j]) begin
           ctrl_addr[j]  = i_wr.idx[j];
@@ -260,10 +236,10 @@ module chj_ittage
   assert property (@(posedge clk) disable iff (!rst_n) !(read && i_walk.active));
   a_training_read_excludes_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(i_rd.re && (i_wr.ctrl_we != '0 || i_wr.target_we != '0 || walk_step)));
+      !(i_rd.re && (i_wr.ctrl_we != '0 || i_wr.target_we != '0 || walk_clear)));
   a_walk_excludes_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(walk_step && (i_wr.ctrl_we != '0 || i_wr.target_we != '0)));
+      !(walk_clear && (i_wr.ctrl_we != '0 || i_wr.target_we != '0)));
   a_step_excludes_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && !i_walk.clean && (i_walk.rd || i_walk.wr) |-> !read && !i_rd.re
@@ -271,25 +247,9 @@ module chj_ittage
   a_step_skips_targets :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && !i_walk.clean |-> target_enable == '0);
-  a_step_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_write && !i_walk.late |-> $past(
-      sel_read
-  ) && $past(
-      sel_idx
-  ) == sel_idx && $past(
-      i_walk.sel
-  ) == i_walk.sel);
-  a_step_late_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_write && i_walk.late |-> $past(
-      sel_read, 2
-  ) && $past(
-      sel_idx, 2
-  ) == sel_idx && $past(
-      i_walk.sel, 2
-  ) == i_walk.sel);
   a_step_write_only_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sel_clear != '0 |-> ctrl_addr == {ITTAGE_TABLES{sel_idx}} && ctrl_wdata == '0);
+      sel_clear != '0 |-> ctrl_addr == {ITTAGE_TABLES{walk_idx}} && ctrl_wdata == '0);
   a_training_read_addressed :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_rd.re |-> ctrl_enable == '1 && ctrl_write == '0 && ctrl_addr == i_rd.idx);

@@ -27,34 +27,22 @@ module chj_tage
   localparam int CONTEXTS = 1 << CTX_W;
 
   logic                                                                       read;
-  logic                                                                       walk_step;
   logic                                                                       walk_clear;
   logic                                                                       walk_first;
 
-  logic                                                                       step_read;
-  logic                                                                       step_write;
-  logic                                                                       cmp_valid_r;
-  flush_sel_t                                                                 cmp_sel_r;
-
-  logic                                                                       bim_thread_top;
-  logic                                                                       bim_reach;
   logic                                                                       bim_sel_read;
   logic                                                                       bim_sel_write;
-  logic            [   BIM_IDX_W-1:0]                                         bim_sel_idx;
-  logic                                                                       bim_cmp_valid_r;
   logic                                                                       bim_cmp_match;
-  logic            [ NUM_THREADS-1:0]                                         bim_match_held_r;
   logic                                                                       bim_sel_clear;
+  logic            [   BIM_IDX_W-1:0]                                         bim_walk_idx;
+  flush_sel_t                                                                 bim_cmp_sel;
 
-  logic                                                                       tage_thread_top;
-  logic                                                                       tage_reach;
   logic                                                                       tage_sel_read;
   logic                                                                       tage_sel_write;
-  logic            [  TAGE_IDX_W-1:0]                                         tage_sel_idx;
-  logic                                                                       tage_cmp_valid_r;
   logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_cmp_match;
-  logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0][ NUM_THREADS-1:0] tage_match_held_r;
   logic            [    BR_SLOTS-1:0][     TAGE_TABLES-1:0]                   tage_sel_clear;
+  logic            [  TAGE_IDX_W-1:0]                                         tage_walk_idx;
+  flush_sel_t                                                                 tage_cmp_sel;
 
   logic                                                                       s1_valid_r;
   ctx_t                                                                       s1_ctx_r;
@@ -70,7 +58,6 @@ module chj_tage
   logic                                                                       bim_ctx_match;
   logic            [    BR_SLOTS-1:0]                                         bim_dir;
 
-  logic                                                                       tage_walk_step;
   logic                                                                       tage_walk_clear;
   logic            [  TAGE_IDX_W-1:0]                                         pc_idx_hash;
   logic            [ TAGE_TABLES-1:0][      TAGE_IDX_W-1:0]                   read_idx;
@@ -96,45 +83,45 @@ module chj_tage
   logic            [    CONTEXTS-1:0][       USE_ALT_W-1:0]                   use_alt_r;
   logic            [    CONTEXTS-1:0][       USE_ALT_W-1:0]                   use_alt_nxt;
 
-  // Decode the s0 request and the clean walk
+  // Decode the s0 request
   assign read = rst_n && i_req.valid;
-  assign walk_step = i_walk.active && i_walk.clean;
-  assign walk_clear = rst_n && walk_step;
-  assign walk_first = walk_clear && i_walk.row == '0;
 
-  // Decode the selective walk step
+  // Step the clean and selective walks over the bimodal rows and the tagged rows
   // The bimodal rows of a thread lie in its half in shared mode too, so only that half is walked.
-  assign step_read = rst_n && i_walk.active && !i_walk.clean && i_walk.rd;
-  assign step_write = rst_n && i_walk.active && !i_walk.clean && i_walk.wr;
-  assign bim_thread_top = i_walk.mode == MODE_PART || i_walk.mode == MODE_SHARED;
-  assign bim_reach = walk_reaches(i_walk, BIM_ROWS, bim_thread_top);
-  assign bim_sel_read = step_read && bim_reach;
-  assign bim_sel_write = step_write && bim_reach;
-  assign bim_sel_idx = BIM_IDX_W'(walk_row(i_walk, BIM_ROWS, bim_thread_top));
-  assign tage_thread_top = i_walk.mode == MODE_PART;
-  assign tage_reach = walk_reaches(i_walk, TAGE_ROWS, tage_thread_top);
-  assign tage_sel_read = step_read && tage_reach;
-  assign tage_sel_write = step_write && tage_reach;
-  assign tage_sel_idx = TAGE_IDX_W'(walk_row(i_walk, TAGE_ROWS, tage_thread_top));
+  chj_walk_step #(
+      .ROWS         (BIM_ROWS),
+      .ENTRIES      (1),
+      .SHARED_HALVES(1'b1)
+  ) u_bim_walk_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_walk      (i_walk),
+      .o_clean     (walk_clear),
+      .o_step_read (bim_sel_read),
+      .o_step_write(bim_sel_write),
+      .o_row       (bim_walk_idx),
+      .o_cmp_sel   (bim_cmp_sel),
+      .i_match     (bim_cmp_match),
+      .o_clear     (bim_sel_clear)
+  );
 
-  // Register the selection for the compare in the cycle after the read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmp_valid_r      <= 1'b0;
-      bim_cmp_valid_r  <= 1'b0;
-      tage_cmp_valid_r <= 1'b0;
-    end else begin
-      cmp_valid_r      <= step_read;
-      bim_cmp_valid_r  <= bim_sel_read;
-      tage_cmp_valid_r <= tage_sel_read;
-    end
-  end
+  chj_walk_step #(
+      .ROWS   (TAGE_ROWS),
+      .ENTRIES(BR_SLOTS * TAGE_TABLES)
+  ) u_tage_walk_step (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_walk      (i_walk),
+      .o_clean     (tage_walk_clear),
+      .o_step_read (tage_sel_read),
+      .o_step_write(tage_sel_write),
+      .o_row       (tage_walk_idx),
+      .o_cmp_sel   (tage_cmp_sel),
+      .i_match     (tage_cmp_match),
+      .o_clear     (tage_sel_clear)
+  );
 
-  always_ff @(posedge clk) begin
-    if (step_read) begin
-      cmp_sel_r <= i_walk.sel;
-    end
-  end
+  assign walk_first = walk_clear && i_walk.row == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,10 +145,8 @@ module chj_tage
   always_comb begin
     bim_addr  = bim_read_idx;
     bim_wdata = '0;
-    if (walk_step) begin
-      bim_addr = BIM_IDX_W'(i_walk.row);
-    end else if (bim_sel_read || bim_sel_write) begin
-      bim_addr = bim_sel_idx;
+    if (walk_clear || bim_sel_read || bim_sel_write) begin
+      bim_addr = bim_walk_idx;
     end else if (i_bim_wr.we) begin
       bim_addr  = i_bim_wr.idx;
       bim_wdata = i_bim_wr.row;
@@ -196,21 +181,10 @@ module chj_tage
     o_bim_resp.ctr_hit = {BR_SLOTS{bim_ctx_match}};
   end
 
-  // Compare the walked bimodal row, and hold it for a write two cycles after the read
+  // Compare the walked bimodal row with the selection in the cycle after its read
   // The compare sits behind the RAM output and drives the write enable of the same cycle when the
   // write follows at once, so it stays one flat context compare against registered fields.
-  assign bim_cmp_match = bim_cmp_valid_r && sel_match(cmp_sel_r, bim_row.valid, bim_row.ctx);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bim_match_held_r <= '0;
-    end else if (cmp_valid_r) begin
-      bim_match_held_r[cmp_sel_r.tid] <= bim_cmp_match;
-    end
-  end
-
-  assign bim_sel_clear = bim_sel_write
-      && (i_walk.late ? bim_match_held_r[i_walk.sel.tid] : bim_cmp_match);
+  assign bim_cmp_match = sel_match(bim_cmp_sel, bim_row.valid, bim_row.ctx);
 
   // Take the bimodal direction, the reset counter on a miss
   always_comb begin
@@ -238,35 +212,16 @@ module chj_tage
     end
   end
 
-  // Compare the walked tagged rows, and hold them for a write two cycles after the read
+  // Compare the walked tagged rows with the selection in the cycle after their read
   always_comb begin
     for (int i = 0; i < BR_SLOTS; i++) begin
       for (int j = 0; j < TAGE_TABLES; j++) begin
-        tage_cmp_match[i][j] = tage_cmp_valid_r &&
-            sel_match(cmp_sel_r, entry[i][j].valid, entry[i][j].ctx);
-        tage_sel_clear[i][j] = tage_sel_write
-            && (i_walk.late ? tage_match_held_r[i][j][i_walk.sel.tid] : tage_cmp_match[i][j]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tage_match_held_r <= '0;
-    end else if (cmp_valid_r) begin
-      for (int i = 0; i < BR_SLOTS; i++) begin
-        for (int j = 0; j < TAGE_TABLES; j++) begin
-          tage_match_held_r[i][j][cmp_sel_r.tid] <= tage_cmp_match[i][j];
-        end
+        tage_cmp_match[i][j] = sel_match(tage_cmp_sel, entry[i][j].valid, entry[i][j].ctx);
       end
     end
   end
 
   // Drive the tagged arrays
-  // The walker covers every row below TAGE_ROWS and leaves the rest of its range alone.
-  assign tage_walk_step  = walk_step && 32'(i_walk.row) < TAGE_ROWS;
-  assign tage_walk_clear = rst_n && tage_walk_step;
-
   always_comb begin
     for (int i = 0; i < BR_SLOTS; i++) begin
       for (int j = 0; j < TAGE_TABLES; j++) begin
@@ -274,10 +229,8 @@ module chj_tage
         tage_enable[i][j] = read || (rst_n && i_tage_rd.re[i]) || tage_sel_read || tage_write[i][j];
         tage_addr[i][j] = read_idx[j];
         tage_wdata[i][j] = '0;
-        if (tage_walk_step) begin
-          tage_addr[i][j] = i_walk.row[TAGE_IDX_W-1:0];
-        end else if (tage_sel_read || tage_sel_write) begin
-          tage_addr[i][j] = tage_sel_idx;
+        if (tage_walk_clear || tage_sel_read || tage_sel_write) begin
+          tage_addr[i][j] = tage_walk_idx;
         end else if (i_tage_wr.we[i][j]) begin
           tage_addr[i][j]  = i_tage_wr.idx[j];
           tage_wdata[i][j] = i_tage_wr.data[i][j];
@@ -431,53 +384,21 @@ module chj_tage
       !(read && (i_tage_rd.re != '0 || i_tage_wr.we != '0)));
   a_tage_read_excludes_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(i_tage_rd.re != '0 && (i_tage_wr.we != '0 || walk_step)));
+      !(i_tage_rd.re != '0 && (i_tage_wr.we != '0 || walk_clear)));
   a_walk_excludes_tage_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_step && i_tage_wr.we != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_clear && i_tage_wr.we != '0));
   a_use_alt_idle_in_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_step && use_alt_step != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_clear && use_alt_step != '0));
   a_step_excludes_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && !i_walk.clean && (i_walk.rd || i_walk.wr) |-> !read && !i_bim_wr.we
           && i_tage_rd.re == '0 && i_tage_wr.we == '0);
-  a_bim_step_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) bim_sel_write && !i_walk.late |-> $past(
-      bim_sel_read
-  ) && $past(
-      bim_sel_idx
-  ) == bim_sel_idx && $past(
-      i_walk.sel
-  ) == i_walk.sel);
-  a_bim_step_late_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) bim_sel_write && i_walk.late |-> $past(
-      bim_sel_read, 2
-  ) && $past(
-      bim_sel_idx, 2
-  ) == bim_sel_idx && $past(
-      i_walk.sel, 2
-  ) == i_walk.sel);
-  a_tage_step_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) tage_sel_write && !i_walk.late |-> $past(
-      tage_sel_read
-  ) && $past(
-      tage_sel_idx
-  ) == tage_sel_idx && $past(
-      i_walk.sel
-  ) == i_walk.sel);
-  a_tage_step_late_write_row_read :
-  assert property (@(posedge clk) disable iff (!rst_n) tage_sel_write && i_walk.late |-> $past(
-      tage_sel_read, 2
-  ) && $past(
-      tage_sel_idx, 2
-  ) == tage_sel_idx && $past(
-      i_walk.sel, 2
-  ) == i_walk.sel);
   a_bim_step_write_only_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bim_sel_clear |-> bim_addr == bim_sel_idx && bim_wdata == '0);
+      bim_sel_clear |-> bim_addr == bim_walk_idx && bim_wdata == '0);
   a_tage_step_write_only_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tage_sel_clear != '0 |-> tage_addr == {(BR_SLOTS * TAGE_TABLES) {tage_sel_idx}}
+      tage_sel_clear != '0 |-> tage_addr == {(BR_SLOTS * TAGE_TABLES) {tage_walk_idx}}
           && tage_wdata == '0);
 
   for (genvar i = 0; i < BR_SLOTS; i++) begin : g_slot_check
