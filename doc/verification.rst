@@ -15,6 +15,13 @@ drives the unit alone from C++ on Verilator and checks it against a scoreboard o
 from the specification independently of the reference model. The RAM wrappers, the primitives and
 the trace library have small unit tests.
 
+The four unit testbenches share one runner (``dv/unit/common/tb_main.h``). You run a testbench
+binary with ``+test=NAME``, ``+seed=N`` (1 by default) and ``+cycles=N``, which replaces the
+test's own cycle watchdog, and Verilator's ``+verilator+`` arguments pass through. An unknown test
+or an option that is not a number prints the usage and the test names and exits with status 2.
+The runner fails the test on any assertion of the design, prints the testbench's figures and
+ends with a ``PASS`` or ``FAIL`` line.
+
 Reference model
 ---------------
 

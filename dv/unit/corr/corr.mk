@@ -10,6 +10,8 @@ CORR_TB := $(CORR_TB_DIR)/tb_corr.sv $(CORR_TB_DIR)/tb_corr.cpp $(CORR_TB_DIR)/c
 CORR_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module tb_corr -CFLAGS "-std=c++17 -O2 -Wall" -CFLAGS -I$(CORR_TB_DIR) \
   -CFLAGS -I$(ROOT)/dv/unit/hist
+CORR_TB += $(ROOT)/dv/unit/common/tb_main.h
+CORR_VFLAGS += -CFLAGS -I$(ROOT)/dv/unit/common
 
 .PHONY: test-corr build-corr
 

@@ -15,6 +15,7 @@
 
 #include "Vtb_corr.h"
 #include "corr_model.h"
+#include "tb_main.h"
 #include "tb_bits.h"
 
 using namespace corrref;
@@ -1283,12 +1284,7 @@ class Bench {
     return true;
   }
 
-  bool run(uint64_t n) {
-    for (uint64_t i = 0; i < n; i++) {
-      if (!step()) return false;
-    }
-    return true;
-  }
+  bool run(uint64_t n) { return chj_tb::run_cycles(*this, n); }
 
   // Stop new work, let the FTQ and the chains drain, then run a clean walk
   bool quiesce_and_walk() {
@@ -1575,80 +1571,48 @@ const TestEntry kTests[] = {
       "flop_clears", "cleared_pbt", "cleared_pot", "kept_pbt", "kept_pot", "pot_evictions"}},
 };
 
-std::string plusarg(int argc, char** argv, const std::string& name) {
-  std::string key = "+" + name + "=";
-  for (int i = 1; i < argc; i++) {
-    std::string a = argv[i];
-    if (a.rfind(key, 0) == 0) return a.substr(key.size());
-  }
-  return "";
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string name = plusarg(argc, argv, "test");
-  std::string seed_text = plusarg(argc, argv, "seed");
-  const TestEntry* entry = nullptr;
-  for (const auto& t : kTests) {
-    if (name == t.name) entry = &t;
-  }
-  if (!entry) {
-    fprintf(stderr, "usage: %s +test=NAME [+seed=N]\ntests:", argv[0]);
-    for (const auto& t : kTests) fprintf(stderr, " %s", t.name);
-    fprintf(stderr, "\n");
-    return 2;
-  }
-  uint64_t seed = seed_text.empty() ? 1 : std::strtoull(seed_text.c_str(), nullptr, 0);
-
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-  Bench bench(context.get(), entry->name, seed);
-  bench.max_cycles = entry->max_cycles;
-  bool ok = bench.check_widths();
-  if (ok) {
+  // An access on every input in the first cycle after reset
+  auto run = [](Bench& bench, const TestEntry& entry) {
+    if (!bench.check_widths()) return false;
     bench.reset(3);
-    // An access on every input in the first cycle after reset
-    ok = entry->run(bench) && !bench.failed;
-  }
-  if (context->gotError()) ok = bench.fail("assertion or simulation error");
-
-  // Check the cover points
-  std::string missing;
-  for (const auto& c : entry->covers) {
-    uint64_t v = cover_value(bench.cov, c);
-    if (v == ~uint64_t(0)) v = stat_value(bench.ref.stats, c);
-    if (v == 0) missing += " " + c;
-  }
-  const Covers& c = bench.cov;
-  const Stats& s = bench.ref.stats;
-  printf("corr: %s seed %" PRIu64 " cycles %" PRIu64 " checks %" PRIu64 " hits %" PRIu64
-         " usable simple/lookahead/both %" PRIu64 "/%" PRIu64 "/%" PRIu64 " used %" PRIu64
-         " own push %" PRIu64 " forwarded completion/push %" PRIu64 "/%" PRIu64 " waits %" PRIu64
-         " (end by chain %" PRIu64 ", limit %" PRIu64 ", redirect %" PRIu64 ") marked %" PRIu64 "\n",
-         entry->name, seed, bench.cycle, c.checks, c.hits, c.simple_usable, c.lookahead_usable, c.both_usable, c.used,
-         c.own_push, c.fwd_complete, c.fwd_push, c.waits, c.wait_end_chain, c.wait_end_limit, c.wait_end_redirect,
-         c.marked_no_wait);
-  printf("corr: %s squashed results mispredict/replay/start %" PRIu64 "/%" PRIu64 "/%" PRIu64
-         " instances mispredict/start %" PRIu64 "/%" PRIu64 " scrubbed results/instances %" PRIu64 "/%" PRIu64
-         " scrubs %" PRIu64 " wraps %" PRIu64 " plants %" PRIu64 "/%" PRIu64 " POT evictions %" PRIu64
-         " PBT resets %" PRIu64 " reset over confidence %" PRIu64 " allocation over push %" PRIu64
-         " aborts %" PRIu64 " max live results %" PRIu64 "\n",
-         entry->name, s.mispredict_results, s.replay_results, s.start_results, s.mispredict_instances,
-         s.start_instances, s.scrub_results, s.scrub_instances, c.scrubs, c.wraps, c.plants, c.plant_blocked,
-         s.pot_evictions, s.pbt_resets, s.reset_beats_conf, s.alloc_beats_push, c.aborts, c.max_live_results);
-  printf("corr: %s selective walks %" PRIu64 " (overlapping %" PRIu64 ", steps %" PRIu64 ") flop clears %" PRIu64
-         " cleared PBT/POT %" PRIu64 "/%" PRIu64 " kept outside the selection %" PRIu64 "/%" PRIu64
-         " chains aborted by a hold %" PRIu64 " held checks %" PRIu64 "\n",
-         entry->name, c.flushes, c.overlapping_walks, c.walk_steps, s.flop_clears, s.cleared_pbt, s.cleared_pot,
-         s.kept_pbt, s.kept_pot, c.hold_aborts, c.held_s2_checks);
-  if (ok && !missing.empty()) ok = bench.fail("cover points not reached:" + missing);
-  if (!ok) {
-    printf("corr: FAIL %s\n", bench.failure.c_str());
-    printf("corr: last cycles\n%s", bench.recent_text().c_str());
-    return 1;
-  }
-  printf("corr: PASS %s\n", entry->name);
-  return 0;
+    return entry.run(bench) && !bench.failed;
+  };
+  auto report = [](Bench& bench, const TestEntry& entry, uint64_t seed, bool ok) {
+    // Check the cover points
+    std::string missing;
+    for (const auto& c : entry.covers) {
+      uint64_t v = cover_value(bench.cov, c);
+      if (v == ~uint64_t(0)) v = stat_value(bench.ref.stats, c);
+      if (v == 0) missing += " " + c;
+    }
+    const Covers& c = bench.cov;
+    const Stats& s = bench.ref.stats;
+    printf("corr: %s seed %" PRIu64 " cycles %" PRIu64 " checks %" PRIu64 " hits %" PRIu64
+           " usable simple/lookahead/both %" PRIu64 "/%" PRIu64 "/%" PRIu64 " used %" PRIu64
+           " own push %" PRIu64 " forwarded completion/push %" PRIu64 "/%" PRIu64 " waits %" PRIu64
+           " (end by chain %" PRIu64 ", limit %" PRIu64 ", redirect %" PRIu64 ") marked %" PRIu64 "\n",
+           entry.name, seed, bench.cycle, c.checks, c.hits, c.simple_usable, c.lookahead_usable, c.both_usable, c.used,
+           c.own_push, c.fwd_complete, c.fwd_push, c.waits, c.wait_end_chain, c.wait_end_limit, c.wait_end_redirect,
+           c.marked_no_wait);
+    printf("corr: %s squashed results mispredict/replay/start %" PRIu64 "/%" PRIu64 "/%" PRIu64
+           " instances mispredict/start %" PRIu64 "/%" PRIu64 " scrubbed results/instances %" PRIu64 "/%" PRIu64
+           " scrubs %" PRIu64 " wraps %" PRIu64 " plants %" PRIu64 "/%" PRIu64 " POT evictions %" PRIu64
+           " PBT resets %" PRIu64 " reset over confidence %" PRIu64 " allocation over push %" PRIu64
+           " aborts %" PRIu64 " max live results %" PRIu64 "\n",
+           entry.name, s.mispredict_results, s.replay_results, s.start_results, s.mispredict_instances,
+           s.start_instances, s.scrub_results, s.scrub_instances, c.scrubs, c.wraps, c.plants, c.plant_blocked,
+           s.pot_evictions, s.pbt_resets, s.reset_beats_conf, s.alloc_beats_push, c.aborts, c.max_live_results);
+    printf("corr: %s selective walks %" PRIu64 " (overlapping %" PRIu64 ", steps %" PRIu64 ") flop clears %" PRIu64
+           " cleared PBT/POT %" PRIu64 "/%" PRIu64 " kept outside the selection %" PRIu64 "/%" PRIu64
+           " chains aborted by a hold %" PRIu64 " held checks %" PRIu64 "\n",
+           entry.name, c.flushes, c.overlapping_walks, c.walk_steps, s.flop_clears, s.cleared_pbt, s.cleared_pot,
+           s.kept_pbt, s.kept_pot, c.hold_aborts, c.held_s2_checks);
+    if (ok && !missing.empty()) ok = bench.fail("cover points not reached:" + missing);
+    return ok;
+  };
+  auto dump = [](Bench& bench) { printf("corr: last cycles\n%s", bench.recent_text().c_str()); };
+  return chj_tb::run_test<Bench>("corr", kTests, argc, argv, run, report, dump);
 }

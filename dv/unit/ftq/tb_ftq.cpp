@@ -16,6 +16,7 @@
 
 #include "Vtb_ftq.h"
 #include "ftq_model.h"
+#include "tb_main.h"
 
 using namespace ftq;
 
@@ -237,12 +238,7 @@ class Bench {
   int forbid_tid = 0;
   uint16_t forbid_fsn = 0;
 
-  bool run(uint64_t n) {
-    for (uint64_t i = 0; i < n; i++) {
-      if (!step()) return false;
-    }
-    return true;
-  }
+  bool run(uint64_t n) { return chj_tb::run_cycles(*this, n); }
 
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
     for (uint64_t i = 0; i < limit; i++) {
@@ -2256,58 +2252,32 @@ const TestEntry kTests[] = {
     {"soak", test_soak, 2000000},
 };
 
-std::string plusarg(int argc, char** argv, const char* name) {
-  std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < argc; i++) {
-    if (strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
-  }
-  return "";
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string name = plusarg(argc, argv, "test");
-  std::string seed_text = plusarg(argc, argv, "seed");
-  const TestEntry* entry = nullptr;
-  for (const auto& t : kTests) {
-    if (name == t.name) entry = &t;
-  }
-  if (!entry) {
-    fprintf(stderr, "usage: %s +test=NAME [+seed=N]\ntests:", argv[0]);
-    for (const auto& t : kTests) fprintf(stderr, " %s", t.name);
-    fprintf(stderr, "\n");
-    return 2;
-  }
-  uint64_t seed = seed_text.empty() ? 1 : std::strtoull(seed_text.c_str(), nullptr, 0);
-
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-  Bench bench(context.get(), entry->name, seed);
-  bench.max_cycles = entry->max_cycles;
-  bool ok = entry->run(bench) && !bench.failed;
-  if (ok) ok = bench.check_ledger();
-  const Covers& c = bench.model.cov;
-  printf("ftq: %s seed %" PRIu64 " cycles %" PRIu64 " writes %" PRIu64 " transfers %" PRIu64 " retired %" PRIu64
-         " squashed %" PRIu64 " redirects %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
-         " (pd, ex, replay, start) errors %" PRIu64 "/%" PRIu64 "/%" PRIu64
-         " withdrawn %" PRIu64 " cancelled %" PRIu64 " FSN wraps %" PRIu64 "/%" PRIu64
-         " corners %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
-         " (replay ahead, replay cancelled, truncated choice, start over bad predecode, retire unsent, four drops)"
-         " either-valued train records %" PRIu64 "\n",
-         entry->name, seed, bench.cycle, c.writes, c.transfers, c.retired_blocks, c.squashed_blocks,
-         c.redirects[KIND_MISPREDICT][SRC_PREDECODE], c.redirects[KIND_MISPREDICT][SRC_EXECUTE],
-         c.redirects[KIND_REPLAY][SRC_EXECUTE], c.redirects[KIND_START][SRC_EXECUTE], c.redirect_range,
-         c.retire_range, c.retire_order, c.withdrawn, c.cancelled, c.wraps[0], c.wraps[1], c.replay_ahead,
-         c.replay_cancel_same + c.replay_cancel_younger, c.choice_truncated, c.start_bad_pd, c.retire_unsent,
-         c.errors_saturated + c.dropped_saturated, c.ambiguous_train);
-  if (!ok) {
-    printf("ftq: FAIL %s\n", bench.failure.c_str());
+  auto run = [](Bench& bench, const TestEntry& entry) {
+    return entry.run(bench) && !bench.failed && bench.check_ledger();
+  };
+  auto report = [](Bench& bench, const TestEntry& entry, uint64_t seed, bool ok) {
+    const Covers& c = bench.model.cov;
+    printf("ftq: %s seed %" PRIu64 " cycles %" PRIu64 " writes %" PRIu64 " transfers %" PRIu64 " retired %" PRIu64
+           " squashed %" PRIu64 " redirects %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
+           " (pd, ex, replay, start) errors %" PRIu64 "/%" PRIu64 "/%" PRIu64
+           " withdrawn %" PRIu64 " cancelled %" PRIu64 " FSN wraps %" PRIu64 "/%" PRIu64
+           " corners %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
+           " (replay ahead, replay cancelled, truncated choice, start over bad predecode, retire unsent, four drops)"
+           " either-valued train records %" PRIu64 "\n",
+           entry.name, seed, bench.cycle, c.writes, c.transfers, c.retired_blocks, c.squashed_blocks,
+           c.redirects[KIND_MISPREDICT][SRC_PREDECODE], c.redirects[KIND_MISPREDICT][SRC_EXECUTE],
+           c.redirects[KIND_REPLAY][SRC_EXECUTE], c.redirects[KIND_START][SRC_EXECUTE], c.redirect_range,
+           c.retire_range, c.retire_order, c.withdrawn, c.cancelled, c.wraps[0], c.wraps[1], c.replay_ahead,
+           c.replay_cancel_same + c.replay_cancel_younger, c.choice_truncated, c.start_bad_pd, c.retire_unsent,
+           c.errors_saturated + c.dropped_saturated, c.ambiguous_train);
+    return ok;
+  };
+  auto dump = [](Bench& bench) {
     printf("ftq: last inputs\n%s", bench.recent_inputs().c_str());
     printf("%s", bench.state_dump().c_str());
-    return 1;
-  }
-  printf("ftq: PASS %s\n", entry->name);
-  return 0;
+  };
+  return chj_tb::run_test<Bench>("ftq", kTests, argc, argv, run, report, dump);
 }

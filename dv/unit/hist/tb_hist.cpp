@@ -13,6 +13,7 @@
 
 #include "Vtb_hist.h"
 #include "hist_model.h"
+#include "tb_main.h"
 
 using namespace histref;
 using tbbits::drive;
@@ -437,12 +438,7 @@ class Bench {
     return true;
   }
 
-  bool run(uint64_t n) {
-    for (uint64_t i = 0; i < n; i++) {
-      if (!step()) return false;
-    }
-    return true;
-  }
+  bool run(uint64_t n) { return chj_tb::run_cycles(*this, n); }
 
   // Choose a mispredict of thread t at a random in-flight block and slot
   void random_redirect(int t) {
@@ -681,49 +677,21 @@ const TestEntry kTests[] = {
     {"soak", test_soak, 400000},
 };
 
-std::string plusarg(int argc, char** argv, const std::string& name) {
-  std::string key = "+" + name + "=";
-  for (int i = 1; i < argc; i++) {
-    std::string a = argv[i];
-    if (a.compare(0, key.size(), key) == 0) return a.substr(key.size());
-  }
-  return "";
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string name = plusarg(argc, argv, "test");
-  std::string seed_text = plusarg(argc, argv, "seed");
-  const TestEntry* entry = nullptr;
-  for (const auto& t : kTests) {
-    if (name == t.name) entry = &t;
-  }
-  if (!entry) {
-    fprintf(stderr, "usage: %s +test=NAME [+seed=N]\ntests:", argv[0]);
-    for (const auto& t : kTests) fprintf(stderr, " %s", t.name);
-    fprintf(stderr, "\n");
-    return 2;
-  }
-  uint64_t seed = seed_text.empty() ? 1 : std::strtoull(seed_text.c_str(), nullptr, 0);
-
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-  Bench bench(context.get(), entry->name, seed);
-  bench.max_cycles = entry->max_cycles;
-  bool ok = bench.check_widths() && bench.reset(3) && entry->run(bench) && !bench.failed;
-  const Covers& c = bench.cov;
-  printf("hist: %s seed %" PRIu64 " cycles %" PRIu64 " s0 %" PRIu64 " overrides %" PRIu64 " mispredict repairs %" PRIu64
-         " (taken %" PRIu64 ") starts %" PRIu64 "/%" PRIu64 " (restore, keep) conditionals below/at k %" PRIu64
-         "/%" PRIu64 " both repairs %" PRIu64 " pointer wraps %" PRIu64 " resets %" PRIu64 "\n",
-         entry->name, seed, bench.cycle, c.s0, c.overrides, c.repairs, c.taken_repairs, c.starts_restore,
-         c.starts_keep, c.cond_below, c.cond_at_or_above, c.both_repair, c.ptr_wraps, c.resets);
-  if (!ok) {
-    printf("hist: FAIL %s\n", bench.failure.c_str());
-    printf("hist: last cycles\n%s", bench.recent_text().c_str());
-    return 1;
-  }
-  printf("hist: PASS %s\n", entry->name);
-  return 0;
+  auto run = [](Bench& bench, const TestEntry& entry) {
+    return bench.check_widths() && bench.reset(3) && entry.run(bench) && !bench.failed;
+  };
+  auto report = [](Bench& bench, const TestEntry& entry, uint64_t seed, bool ok) {
+    const Covers& c = bench.cov;
+    printf("hist: %s seed %" PRIu64 " cycles %" PRIu64 " s0 %" PRIu64 " overrides %" PRIu64 " mispredict repairs %" PRIu64
+           " (taken %" PRIu64 ") starts %" PRIu64 "/%" PRIu64 " (restore, keep) conditionals below/at k %" PRIu64
+           "/%" PRIu64 " both repairs %" PRIu64 " pointer wraps %" PRIu64 " resets %" PRIu64 "\n",
+           entry.name, seed, bench.cycle, c.s0, c.overrides, c.repairs, c.taken_repairs, c.starts_restore,
+           c.starts_keep, c.cond_below, c.cond_at_or_above, c.both_repair, c.ptr_wraps, c.resets);
+    return ok;
+  };
+  auto dump = [](Bench& bench) { printf("hist: last cycles\n%s", bench.recent_text().c_str()); };
+  return chj_tb::run_test<Bench>("hist", kTests, argc, argv, run, report, dump);
 }

@@ -10,6 +10,8 @@ RAS_TB := $(RAS_TB_DIR)/tb_ras.sv $(RAS_TB_DIR)/tb_ras.cpp $(RAS_TB_DIR)/ras_mod
 RAS_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module tb_ras -CFLAGS "-std=c++17 -O2 -Wall" -CFLAGS -I$(RAS_TB_DIR) \
   -CFLAGS -I$(ROOT)/dv/unit/hist
+RAS_TB += $(ROOT)/dv/unit/common/tb_main.h
+RAS_VFLAGS += -CFLAGS -I$(ROOT)/dv/unit/common
 
 .PHONY: test-ras build-ras
 

@@ -15,6 +15,7 @@
 
 #include "Vtb_ras.h"
 #include "ras_model.h"
+#include "tb_main.h"
 
 using namespace rasref;
 using tbbits::drive;
@@ -547,12 +548,7 @@ class Bench {
     rasref::step(ref[t], t, in);
   }
 
-  bool run(uint64_t n) {
-    for (uint64_t i = 0; i < n; i++) {
-      if (!step()) return false;
-    }
-    return true;
-  }
+  bool run(uint64_t n) { return chj_tb::run_cycles(*this, n); }
 
   // Run until the scripts are used up and the pipelines are empty
   bool run_script(uint64_t limit = 5000) {
@@ -1062,52 +1058,24 @@ const TestEntry kTests[] = {
     {"random_init", test_random_init, 40000},   {"soak", test_soak, 400000},
 };
 
-std::string plusarg(int argc, char** argv, const std::string& name) {
-  std::string key = "+" + name + "=";
-  for (int i = 1; i < argc; i++) {
-    std::string a = argv[i];
-    if (a.compare(0, key.size(), key) == 0) return a.substr(key.size());
-  }
-  return "";
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string name = plusarg(argc, argv, "test");
-  std::string seed_text = plusarg(argc, argv, "seed");
-  const TestEntry* entry = nullptr;
-  for (const auto& t : kTests) {
-    if (name == t.name) entry = &t;
-  }
-  if (!entry) {
-    fprintf(stderr, "usage: %s +test=NAME [+seed=N]\ntests:", argv[0]);
-    for (const auto& t : kTests) fprintf(stderr, " %s", t.name);
-    fprintf(stderr, "\n");
-    return 2;
-  }
-  uint64_t seed = seed_text.empty() ? 1 : std::strtoull(seed_text.c_str(), nullptr, 0);
-
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-  Bench bench(context.get(), entry->name, seed);
-  bench.max_cycles = entry->max_cycles;
-  bool ok = bench.check_widths() && bench.reset(3) && entry->run(bench) && !bench.failed;
-  const Covers& c = bench.cov;
-  printf("ras: %s seed %" PRIu64 " cycles %" PRIu64 " pushes %" PRIu64 " pops %" PRIu64
-         " predictions queue/committed/none %" PRIu64 "/%" PRIu64 "/%" PRIu64 " context misses %" PRIu64
-         " repairs %" PRIu64 " (push %" PRIu64 ", pop %" PRIu64 ") starts %" PRIu64 "/%" PRIu64
-         " stale tops %" PRIu64 " retired calls/returns %" PRIu64 "/%" PRIu64 " max live %" PRIu64
-         " underflows %" PRIu64 " walks %" PRIu64 " program checks %" PRIu64 "\n",
-         entry->name, seed, bench.cycle, c.pushes, c.pops, c.preds_queue, c.preds_committed, c.preds_invalid,
-         c.ctx_mismatch, c.repairs, c.repair_push, c.repair_pop, c.starts_restore, c.starts_keep, c.stale_restore,
-         c.retired_calls, c.retired_rets, c.max_live, c.underflow, c.walks, c.expects);
-  if (!ok) {
-    printf("ras: FAIL %s\n", bench.failure.c_str());
-    printf("ras: last cycles\n%s", bench.recent_text().c_str());
-    return 1;
-  }
-  printf("ras: PASS %s\n", entry->name);
-  return 0;
+  auto run = [](Bench& bench, const TestEntry& entry) {
+    return bench.check_widths() && bench.reset(3) && entry.run(bench) && !bench.failed;
+  };
+  auto report = [](Bench& bench, const TestEntry& entry, uint64_t seed, bool ok) {
+    const Covers& c = bench.cov;
+    printf("ras: %s seed %" PRIu64 " cycles %" PRIu64 " pushes %" PRIu64 " pops %" PRIu64
+           " predictions queue/committed/none %" PRIu64 "/%" PRIu64 "/%" PRIu64 " context misses %" PRIu64
+           " repairs %" PRIu64 " (push %" PRIu64 ", pop %" PRIu64 ") starts %" PRIu64 "/%" PRIu64
+           " stale tops %" PRIu64 " retired calls/returns %" PRIu64 "/%" PRIu64 " max live %" PRIu64
+           " underflows %" PRIu64 " walks %" PRIu64 " program checks %" PRIu64 "\n",
+           entry.name, seed, bench.cycle, c.pushes, c.pops, c.preds_queue, c.preds_committed, c.preds_invalid,
+           c.ctx_mismatch, c.repairs, c.repair_push, c.repair_pop, c.starts_restore, c.starts_keep, c.stale_restore,
+           c.retired_calls, c.retired_rets, c.max_live, c.underflow, c.walks, c.expects);
+    return ok;
+  };
+  auto dump = [](Bench& bench) { printf("ras: last cycles\n%s", bench.recent_text().c_str()); };
+  return chj_tb::run_test<Bench>("ras", kTests, argc, argv, run, report, dump);
 }
