@@ -177,22 +177,35 @@ is set while a selective walk of T is running and its next step has not been gra
 ``two[T]`` is set when T has a walk request, or a write request whose head update needs a
 two-cycle slot. Such a request is held while the other thread is close to its guarantee, that is
 while the other thread is considered, has ``pred_ok``, a non-empty update queue or a walk request,
-and has ``count`` at or below 16, unless the other thread also has ``two`` set and is held by T in
-the same way. ``want[T]`` is ``pred_ok[T]``, ``write_request[T]`` or ``walk_request[T]``, except
-that a thread whose request is held wants nothing and predicts nothing, so that the other
-thread's count rises above 16 and the two-cycle slot can start.
+and has ``count`` at or below 16. When both threads have ``two`` set and each is close, so that
+each would hold the other, only the thread that ``last_winner`` does not name is released, which
+is the thread that would win a contested cycle by alternation. The other thread stays held.
+``want[T]`` is ``pred_ok[T]``, ``write_request[T]`` or ``walk_request[T]``, except that a held
+thread wants nothing and predicts nothing, so that the other thread's count rises above 16 and
+the two-cycle slot can start. The released thread's first cycle is therefore not contested and
+leaves ``last_winner`` as it is.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
 cycle was charged to the thread, that is when the thread predicted, when one of its writes was
-done, when one of its walk steps read or wrote, or when a clean walk ran. ``count[T]`` is the number of ones, and ``urgent[T]`` is
-``want[T]`` with ``count[T]`` at or below 15. Charges from before a window leave the count one at
-a time, so a thread that wants every cycle is held at the bound but never below it, and the
-guarantee of 15 of any 32 slots needs the bound itself to count as urgent. A thread that wants in
-every cycle of a window is charged in every cycle that the other thread is not, so the two counts
-add up to at least 32 and the two threads are never urgent together. The second cycle of a
-two-cycle write slot is not arbitrated, so such a slot starts only while the other thread is at
-17 or more and can lose two slots without falling below 15. The one exception is two threads at
-16 whose head updates both need two-cycle slots, where the loser can fall to 14 for one window.
+done, when one of its walk steps read or wrote, or when a clean walk ran. ``count[T]`` is the
+number of ones, and ``urgent[T]`` is ``want[T]`` with ``count[T]`` at or below 15.
+
+In the single-thread and shared modes, a thread that wants in every cycle of a window of 32
+cycles is charged at least 15 of them. A held thread wants nothing, so a window that contains a
+held cycle of T guarantees T nothing. Charges from before a window leave the count one at a
+time, so a thread that wants every cycle is held at the bound but never below it, and the
+guarantee needs the bound itself to count as urgent. A thread that wants in every cycle of a
+window is charged in every cycle that the other thread is not, so the two counts add up to at
+least 32 and the two threads are never urgent together. The second cycle of a two-cycle slot is
+not arbitrated, so such a slot starts only while the other thread is at 17 or more, or wants
+nothing because it is held or has no request. Either way it never brings a thread that wants
+below 15.
+
+The hold cannot deadlock. At most one thread is held in a cycle, and the released thread of the
+mutual case has a request that it can start at once. A thread stays held only while the other
+thread is close, and a close thread wants in every cycle except during a clean walk (which
+charges both threads) and the two pending cycles of its own selective walk, so its count passes
+16 within a bounded number of cycles and the held thread is released.
 
 When only one thread wants, it wins. When both want, the cycle is contested:
 

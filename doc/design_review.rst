@@ -214,8 +214,9 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        other thread, so a thread at 16 of 32 falls to 14.
      - medium
      - An allocating update is held, with its thread's predictions, while the other thread is at
-       16 or below and wants slots. Two threads that would hold each other are both let go, and
-       only then can the loser reach 14 for one window.
+       16 or below and wants slots. Of two threads that would hold each other, only the one that
+       would win a contested cycle by alternation is released, and the other wants nothing until
+       the hold lets it go, so a thread that wants in every cycle of a window gets 15 of them.
      - built
      - The arbiter's ``a_minimum_share`` assertion in every test, the model's directed cases
        ``TestTwoCycleHold`` and ``TestMutualTwoCycleHold``, and ``perf_share_loop_hostile``.
