@@ -154,8 +154,10 @@ Slot arbitration
 ----------------
 
 ``chj_smt_arb`` gives each cycle's prediction slot to one thread, either for a prediction or for
-one of its training writes. It decides from the register state at the start of cycle c and the
-stall hints of cycle c. It never looks at the redirects or retire records of cycle c.
+one of its training writes. It decides from the register state at the start of cycle c. It never
+looks at the redirects, retire records or stall hints of cycle c. The stall hint of each thread
+is registered (``stall_r[T]``, 0 after reset), so the choices of cycle c see the hints presented
+in c-1.
 
 A thread T can predict (``pred_ok[T]``) when all of these hold:
 
@@ -210,7 +212,7 @@ charges both threads) and the two pending cycles of its own selective walk, so i
 When only one thread wants, it wins. When both want, the cycle is contested:
 
 #. If exactly one is urgent, it wins.
-#. Otherwise, if exactly one has its stall hint set, the other wins.
+#. Otherwise, if exactly one has ``stall_r`` set, the other wins.
 #. Otherwise the thread that did not win the previous contested cycle wins. The register
    ``last_winner`` resets to thread 1, so thread 0 wins the first contest. Only contested cycles
    update it.
@@ -646,7 +648,8 @@ Issue to the instruction cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The fetch port has one output stage. A thread T is cache-ready in cycle c when ``issue != tail``
-at the start of c and its stall hint is low in c. In cycle c, when the stage is empty or being
+at the start of c and ``stall_r[T]`` is 0 at the start of c, that is its stall hint was low in
+c-1. In cycle c, when the stage is empty or being
 transferred, the cache-slot arbiter may choose a cache-ready thread. In single-thread mode only
 thread 0 can be chosen. In shared mode a cycle in which the stage is free and both threads are
 cache-ready is contested. It goes to the thread that did not win the previous contest, and the
@@ -1505,4 +1508,5 @@ FLUSH kind 1 accepted in cycle a                                    As a mode ch
 Partitioned mode                                                    Even cycles thread 0, odd cycles thread 1, for every slot, port and shared read
 Cache-slot choice for T in cycle c, partitioned                     Only when c is not T's own cycle, presented in c+1 and T's later own cycles
 Event in cycle c                                                    Counter visible to an APB read whose first access cycle is c+1 or later
+Stall hint presented in cycle c                                     Used by the slot choice and the cache-slot choice of c+1 only
 ==================================================================  ===========================================================================

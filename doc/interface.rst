@@ -216,7 +216,10 @@ pending cancels the replay, and block f is not sent again, because you already h
 The thread's next request is then block f+1. The architecture document gives the cycle rules
 under FTQ redirects.
 
-``i_icache_stall`` is a hint used only to choose between threads. It never stops a transfer.
+``i_icache_stall`` is a hint used only to choose between threads. It never stops a transfer. The
+block registers it, so a hint that you present in cycle c steers the prediction-slot and
+cache-slot choices of cycle c+1 and no other cycle. The register is 0 in the first cycle after
+reset, so a hint presented while ``rst_n`` is low has no effect.
 
 In partitioned mode each thread has its own request, and the port shows thread 0's request in
 even cycles and thread 1's in odd cycles (cycle 0 is the first cycle after reset). A request of a
