@@ -70,7 +70,10 @@ module chj_smt_arb
   logic          [NUM_THREADS-1:0]                    close;
   logic          [NUM_THREADS-1:0]                    pred_free;
   logic          [NUM_THREADS-1:0]                    holds;
+  logic                                               mutual;
+  tid_t                                               released;
   logic          [NUM_THREADS-1:0]                    held;
+  logic          [NUM_THREADS-1:0]                    stall_r;
 
   // Partitioned slots of the cycle's owner
   tid_t                                               owner;
@@ -113,13 +116,16 @@ module chj_smt_arb
     end
 
     // Hold a two-cycle request, and the thread's predictions, while the other thread is close
-    // to its guarantee. Two threads that would hold each other are both let go. Partitioned
-    // mode has no hold.
+    // to its guarantee. Of two threads that would hold each other, only the one that would win
+    // the next tie is let go, and the other wants nothing until its partner's count passes the
+    // bound. Partitioned mode has no hold.
     for (int t = 0; t < NUM_THREADS; t++) begin
       holds[t] = considered[t] && two[t] && close[1-t] && !partitioned;
     end
+    mutual   = holds[0] && holds[1];
+    released = ~last_winner_r;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      held[t] = holds[t] && !holds[1-t];
+      held[t] = holds[t] && !(mutual && released == tid_t'(t));
       pred_ok[t] = pred_free[t] && !held[t];
       write_ok[t] = considered[t] && i_write_request[t] && !walking && !held[t];
       walk_ok[t] = considered[t] && i_walk_request[t] && !walking && !held[t];
@@ -137,8 +143,8 @@ module chj_smt_arb
       winner = want[1] ? T1 : T0;
     end else if (urgent[0] != urgent[1]) begin
       winner = urgent[1] ? T1 : T0;
-    end else if (i_icache_stall[0] != i_icache_stall[1]) begin
-      winner = i_icache_stall[0] ? T1 : T0;
+    end else if (stall_r[0] != stall_r[1]) begin
+      winner = stall_r[0] ? T1 : T0;
     end else begin
       winner = ~last_winner_r;
     end
@@ -269,12 +275,23 @@ module chj_smt_arb
     end
   end
 
+  // Register the stall hints
+  // Every choice uses the hints of the cycle before, so no input steers the slot owner, the
+  // prediction pipeline or the table addresses in its own cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_r <= '0;
+    end else begin
+      stall_r <= i_icache_stall;
+    end
+  end
+
   // Pick the cache slot owner
   // In partitioned mode the thread that does not own this cycle may fill its own stage, which
   // the port shows from the next cycle.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      cache_ok[t] = considered[t] && i_cache_ready[t] && !i_icache_stall[t];
+      cache_ok[t] = considered[t] && i_cache_ready[t] && !stall_r[t];
     end
   end
 
@@ -419,19 +436,47 @@ module chj_smt_arb
   assert property (@(posedge clk) disable iff (!rst_n)
       !(second_r && partitioned) && (own_second_r == '0 || partitioned));
 
+  // The hold lets at least one thread go, and the released one can start its slot
+  a_one_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(held[0] && held[1]));
+  a_mutual_release_wants :
+  assert property (@(posedge clk) disable iff (!rst_n) !mutual || walking || want[released]);
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_hold
+    // A thread is held only behind a partner that wants, or that waits for a walk of its own
+    a_held_partner_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !held[t] || want[1-t] || walking || (i_queue_busy[1-t] && !i_write_request[1-t]));
+  end
+
 `ifndef SYNTHESIS
-  // Run length of consecutive wanting cycles, for the share property only
+  // Window charge counters for the share property, kept apart from the arbiter's own credits
   localparam int STREAK_W = $clog2(CREDIT_WINDOW + 1);
 
-  logic [NUM_THREADS-1:0][STREAK_W-1:0] want_streak_r;
-  logic [NUM_THREADS-1:0][STREAK_W-1:0] tie_loss_r;
+  logic [NUM_THREADS-1:0]                    check_charge;
+  logic [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] check_history_r;
+  logic [NUM_THREADS-1:0][     STREAK_W-1:0] check_count_r;
+  logic [NUM_THREADS-1:0][     STREAK_W-1:0] want_streak_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      check_charge[t] = i_walk_charge[t]
+          || (o_grant.pred_valid && o_grant.pred_tid == tid_t'(t))
+          || (o_grant.write_valid && o_grant.write_tid == tid_t'(t))
+          || (o_grant.walk_valid && o_grant.walk_tid == tid_t'(t));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      want_streak_r <= '0;
+      check_history_r <= '0;
+      check_count_r   <= '0;
+      want_streak_r   <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (!want[t]) begin
+        check_history_r[t] <= {check_history_r[t][CREDIT_WINDOW-2:0], check_charge[t]};
+        check_count_r[t] <= check_count_r[t] + STREAK_W'(check_charge[t])
+            - STREAK_W'(check_history_r[t][CREDIT_WINDOW-1]);
+        if (!want[t] || partitioned) begin
           want_streak_r[t] <= '0;
         end else if (32'(want_streak_r[t]) < CREDIT_WINDOW) begin
           want_streak_r[t] <= want_streak_r[t] + STREAK_W'(1);
@@ -440,32 +485,13 @@ module chj_smt_arb
     end
   end
 
-  // Mark a window after a contested two-cycle start against a thread that also had a held-back
-  // two-cycle request at the bound, the one case in which the loser may drop one below
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tie_loss_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        if (contested && first_grant && winner != tid_t'(t) && holds[t]) begin
-          tie_loss_r[t] <= STREAK_W'(CREDIT_WINDOW);
-        end else if (tie_loss_r[t] != '0) begin
-          tie_loss_r[t] <= tie_loss_r[t] - STREAK_W'(1);
-        end
-      end
-    end
-  end
-
-  // A thread that wanted every cycle of a window has had at least CREDIT_MIN of its slots
+  // A thread that wanted every cycle of the last window was charged at least CREDIT_MIN of them
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_share
     a_count_matches_history :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(credit_count_r[t]) == $countones(
-        owner_history_r[t]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) credit_count_r[t] == check_count_r[t]);
     a_minimum_share :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(credit_count_r[t]) >= CREDIT_MIN
-        || (tie_loss_r[t] != '0 && 32'(credit_count_r[t]) >= CREDIT_MIN - 1));
+        32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(check_count_r[t]) >= CREDIT_MIN);
   end
 `endif
 
