@@ -56,6 +56,24 @@ module chj_ftq_ptrs
 );
 
   localparam tid_t THREAD = tid_t'(TID);
+  localparam int HIGH_W = FSN_W - FTQ_IDX_W;
+
+  typedef logic [HIGH_W-1:0] fsn_high_t;
+
+  // Split a check against the head at the FTQ index width
+  // An FSN lies less than FTQ_DEPTH past the head exactly when its high bits equal the head's,
+  // plus one when its low bits are below the head's. Its offset is then the low difference. The
+  // port value passes one index-wide subtract and one equality against registered values, so no
+  // full-width subtract sits between a redirect or retire port and the pointers.
+  function automatic logic near_head(fsn_t fsn, fsn_t head, fsn_high_t head_high_plus1);
+    logic borrow;
+    borrow = fsn[FTQ_IDX_W-1:0] < head[FTQ_IDX_W-1:0];
+    return fsn[FSN_W-1:FTQ_IDX_W] == (borrow ? head_high_plus1 : head[FSN_W-1:FTQ_IDX_W]);
+  endfunction
+
+  function automatic ftq_cnt_t low_offset(ftq_idx_t fsn_low, ftq_idx_t head_low);
+    return ftq_cnt_t'(ftq_idx_t'(fsn_low - head_low));
+  endfunction
 
   fsn_t                        head_r;
   fsn_t                        issue_r;
@@ -81,11 +99,15 @@ module chj_ftq_ptrs
   fsn_t                        head_plus1;
   fsn_t                        head_plus2;
   fsn_t                        head_new;
+  fsn_high_t                   head_high_plus1;
+  logic                        occupied;
+  logic                        occupied_two;
 
   logic     [RETIRE_LANES-1:0] lane_valid;
   fsn_t     [RETIRE_LANES-1:0] lane_diff;
   logic     [RETIRE_LANES-1:0] lane_in_flight;
   logic     [RETIRE_LANES-1:0] lane_at_head;
+  logic                        lane1_at_next;
   logic     [RETIRE_LANES-1:0] lane_in_order;
   logic     [RETIRE_LANES-1:0] lane_accept;
   logic     [RETIRE_LANES-1:0] lane_free;
@@ -95,8 +117,14 @@ module chj_ftq_ptrs
 
   logic                        pd_valid;
   logic                        ex_valid;
-  fsn_t                        pd_diff;
-  fsn_t                        ex_diff;
+  logic                        pd_near;
+  logic                        ex_near;
+  logic                        pd_in_flight;
+  logic                        ex_in_flight;
+  logic                        pd_at_head;
+  logic                        ex_at_head;
+  logic                        pd_at_next;
+  logic                        ex_at_next;
   logic                        pd_in_range;
   logic                        ex_in_range;
   logic                        ex_is_start;
@@ -106,6 +134,9 @@ module chj_ftq_ptrs
   logic                        pd_ok;
   logic                        ex_ok;
   logic                        pd_older;
+  logic                        pd_low_first;
+  logic                        pd_wraps;
+  logic                        ex_wraps;
   logic                        pd_wins;
   logic                        ex_wins;
   fsn_t                        target_fsn;
@@ -144,6 +175,9 @@ module chj_ftq_ptrs
   assign issue_offset = ftq_cnt_t'(issue_r - head_r);
   assign head_plus1   = head_r + fsn_t'(1);
   assign head_plus2   = head_r + fsn_t'(2);
+  assign head_high_plus1 = head_r[FSN_W-1:FTQ_IDX_W] + fsn_high_t'(1);
+  assign occupied     = occupancy != '0;
+  assign occupied_two = occupancy > ftq_cnt_t'(1);
 
   // Filter this thread's retire records
   always_comb begin
@@ -154,20 +188,23 @@ module chj_ftq_ptrs
   end
 
   // Check lane 0 against the head block
+  // A record at the head is in flight whenever the queue holds a block, so acceptance needs only
+  // equalities. The full in-flight compare decides between the two errors.
   assign lane_in_flight[0] = lane_diff[0] < fsn_t'(occupancy);
-  assign lane_at_head[0] = i_retire[0].fsn == head_r;
+  assign lane_at_head[0] = i_retire[0].fsn == head_r && occupied;
   assign lane_in_order[0] = !retired_valid_r || i_retire[0].slot > retired_slot_r;
-  assign lane_accept[0] = lane_valid[0] && lane_in_flight[0] && lane_at_head[0] && lane_in_order[0];
+  assign lane_accept[0] = lane_valid[0] && lane_at_head[0] && lane_in_order[0];
   assign lane_free[0] = lane_accept[0] && i_retire[0].block_end;
 
   // Check lane 1 after lane 0 has been applied
   assign lane_in_flight[1] = lane_diff[1] < fsn_t'(occupancy)
       && !(lane_free[0] && lane_diff[1] == '0);
-  assign lane_at_head[1] = lane_free[0] ? i_retire[1].fsn == head_plus1 : i_retire[1].fsn == head_r;
+  assign lane1_at_next = i_retire[1].fsn == head_plus1 && occupied_two;
+  assign lane_at_head[1] = lane_free[0] ? lane1_at_next : i_retire[1].fsn == head_r && occupied;
   assign lane1_prev_valid = lane_accept[0] ? !i_retire[0].block_end : retired_valid_r;
   assign lane1_prev_slot = lane_accept[0] ? i_retire[0].slot : retired_slot_r;
   assign lane_in_order[1] = !lane1_prev_valid || i_retire[1].slot > lane1_prev_slot;
-  assign lane_accept[1] = lane_valid[1] && lane_in_flight[1] && lane_at_head[1] && lane_in_order[1];
+  assign lane_accept[1] = lane_valid[1] && lane_at_head[1] && lane_in_order[1];
   assign lane_free[1] = lane_accept[1] && i_retire[1].block_end;
 
   assign freed = {1'b0, lane_free[0]} + {1'b0, lane_free[1]};
@@ -197,15 +234,23 @@ module chj_ftq_ptrs
   assign ex_is_replay = i_ex_redirect.kind == REDIR_REPLAY;
 
   // Check the range after this cycle's retirement
-  // Each check is one subtract from the port and compares against register values only, so
-  // the freed count selects among results instead of feeding a second subtract.
-  assign pd_diff = i_pd_redirect.fsn - head_r;
-  assign ex_diff = i_ex_redirect.fsn - head_r;
-  assign pd_below = pd_diff < fsn_t'(freed);
-  assign ex_below = ex_diff < fsn_t'(freed);
-  assign pd_in_range  = pd_diff < fsn_t'(occupancy) && !pd_below
+  // The blocks freed in this cycle are the head and the one after it, so the freed count gates
+  // two equalities instead of feeding a compare.
+  assign pd_near = near_head(i_pd_redirect.fsn, head_r, head_high_plus1);
+  assign ex_near = near_head(i_ex_redirect.fsn, head_r, head_high_plus1);
+  assign pd_offset = low_offset(ftq_idx_t'(i_pd_redirect.fsn), ftq_idx_t'(head_r));
+  assign ex_offset = low_offset(ftq_idx_t'(i_ex_redirect.fsn), ftq_idx_t'(head_r));
+  assign pd_in_flight = pd_near && pd_offset < occupancy;
+  assign ex_in_flight = ex_near && ex_offset < occupancy;
+  assign pd_at_head = i_pd_redirect.fsn == head_r;
+  assign ex_at_head = i_ex_redirect.fsn == head_r;
+  assign pd_at_next = i_pd_redirect.fsn == head_plus1;
+  assign ex_at_next = i_ex_redirect.fsn == head_plus1;
+  assign pd_below = (pd_at_head && freed != '0) || (pd_at_next && freed == 2'd2);
+  assign ex_below = (ex_at_head && freed != '0) || (ex_at_next && freed == 2'd2);
+  assign pd_in_range  = pd_in_flight && !pd_below
       && i_pd_start_slot <= i_pd_redirect.slot && i_pd_redirect.slot <= i_pd_end_slot;
-  assign ex_in_range  = ex_diff < fsn_t'(occupancy) && !ex_below
+  assign ex_in_range  = ex_in_flight && !ex_below
       && i_ex_start_slot <= i_ex_redirect.slot && i_ex_redirect.slot <= i_ex_end_slot;
 
   // Accept or drop each source on its own range check
@@ -216,11 +261,14 @@ module chj_ftq_ptrs
 
   // Compare the ages in parallel with the range checks
   // The result is only used when both are in range, so both offsets lie past the freed blocks
-  // and the old head orders them as the new head would.
-  assign pd_offset = ftq_cnt_t'(pd_diff);
-  assign ex_offset = ftq_cnt_t'(ex_diff);
-  assign pd_older  = pd_offset < ex_offset
-      || (pd_offset == ex_offset && i_pd_redirect.slot < i_ex_redirect.slot);
+  // and the old head orders them as the new head would. Two in-flight blocks order as their low
+  // bits do, flipped once for each that lies past the wrap of the low bits.
+  assign pd_low_first = i_pd_redirect.fsn[FTQ_IDX_W-1:0] < i_ex_redirect.fsn[FTQ_IDX_W-1:0];
+  assign pd_wraps = i_pd_redirect.fsn[FTQ_IDX_W-1:0] < head_r[FTQ_IDX_W-1:0];
+  assign ex_wraps = i_ex_redirect.fsn[FTQ_IDX_W-1:0] < head_r[FTQ_IDX_W-1:0];
+  assign pd_older = (pd_low_first ^ pd_wraps ^ ex_wraps)
+      || (i_pd_redirect.fsn[FTQ_IDX_W-1:0] == i_ex_redirect.fsn[FTQ_IDX_W-1:0]
+      && i_pd_redirect.slot < i_ex_redirect.slot);
 
   // Pick one of two accepted same-thread redirects
   assign pd_wins = pd_ok && !(ex_ok && (ex_is_start || !pd_older));
@@ -421,6 +469,28 @@ module chj_ftq_ptrs
   assert property (@(posedge clk) disable iff (!rst_n) drop_at_issue |=> issue_r == $past(
       target_fsn_plus1
   ));
+
+  // The split checks agree with full-width offsets from the head
+  a_pd_range_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_in_flight == (fsn_t'(i_pd_redirect.fsn - head_r) < fsn_t'(occupancy)));
+  a_ex_range_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ex_in_flight == (fsn_t'(i_ex_redirect.fsn - head_r) < fsn_t'(occupancy)));
+  a_below_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pd_below == (fsn_t'(i_pd_redirect.fsn - head_r) < fsn_t'(freed))
+      && ex_below == (fsn_t'(i_ex_redirect.fsn - head_r) < fsn_t'(freed)));
+  a_age_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pd_in_flight && ex_in_flight) || pd_older == (ftq_cnt_t'(i_pd_redirect.fsn - head_r)
+      < ftq_cnt_t'(i_ex_redirect.fsn - head_r) || (i_pd_redirect.fsn == i_ex_redirect.fsn
+      && i_pd_redirect.slot < i_ex_redirect.slot)));
+  a_retire_accept_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!lane_accept[0] || lane_in_flight[0]) && (!lane_accept[1] || lane_in_flight[1])
+      && (!(lane_valid[0] && lane_in_flight[0] && i_retire[0].fsn == head_r
+      && lane_in_order[0]) || lane_accept[0]));
 
   a_pending_from_issue_to_tail :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -62,6 +62,7 @@ module chj_l0_btb
   logic                                          clear;
   logic                                          table_full;
   l0_vec_t                                       free_select;
+  l0_vec_t                                       write_target;
   l0_vec_t                                       write_select;
   l0_idx_t                                       victim;
   logic                                          pointer_used;
@@ -108,17 +109,19 @@ module chj_l0_btb
   assign half_pointer_used = i_wr.valid && !i_wr.hit && table_full && partitioned;
   assign victim = partitioned ? {write_tid, half_pointer_r[write_tid]} : pointer_r;
 
+  // Choose the entry from registered s2 state and gate it last with the write, which a redirect
+  // of the same cycle can still cancel
   always_comb begin
-    if (!i_wr.valid) begin
-      write_select = '0;
-    end else if (i_wr.hit) begin
-      write_select = decode(i_wr.idx);
+    if (i_wr.hit) begin
+      write_target = decode(i_wr.idx);
     end else if (table_full) begin
-      write_select = decode(victim);
+      write_target = decode(victim);
     end else begin
-      write_select = free_select;
+      write_target = free_select;
     end
   end
+
+  assign write_select = i_wr.valid ? write_target : '0;
 
   // Select the entries of each thread's flop clear
   always_comb begin

@@ -133,6 +133,9 @@ module chj_pred_pipe
   logic          [   BR_SLOTS-1:0] s2_cond_dir;
   ckpt_t                           s2_ckpt;
   logic                            s2_live;
+  logic                            s2_redirected;
+  logic                            s2_wait_req;
+  logic                            s2_mismatch;
   logic                            s2_ends_at_cand;
   logic                            s2_wait;
   logic                            s2_write;
@@ -356,14 +359,18 @@ module chj_pred_pipe
   end
 
   // Squash a block that waits for a chain, and write or override with every other live block
-  assign s2_live = s2_valid_r && !redirect_hit[s2_tid_r];
+  // The redirect of the cycle arrives last from the ports, so it gates each result at the end.
+  assign s2_redirected = redirect_hit[s2_tid_r];
+  assign s2_live = s2_valid_r && !s2_redirected;
 
   // Only the candidate can end the block as a jalr, so its end type alone says that the block
   // ends there, and the slot compare stays in the assertions.
   assign s2_ends_at_cand = s2_cand_valid_r && s2_final.end_type inside {BR_JALR, BR_ICALL};
-  assign s2_wait = s2_live && i_pce_s2_resp.wait_req && !s2_nowait_r && s2_ends_at_cand;
-  assign s2_write = s2_live && !s2_wait;
-  assign override = s2_write && (s2_final_fields != s2_pred_fields || !s2_next_match);
+  assign s2_wait_req = s2_valid_r && i_pce_s2_resp.wait_req && !s2_nowait_r && s2_ends_at_cand;
+  assign s2_mismatch = s2_final_fields != s2_pred_fields || !s2_next_match;
+  assign s2_wait = s2_wait_req && !s2_redirected;
+  assign s2_write = s2_valid_r && !s2_wait_req && !s2_redirected;
+  assign override = s2_valid_r && !s2_wait_req && s2_mismatch && !s2_redirected;
   assign o_s2_wait = s2_wait;
 
   always_comb begin
