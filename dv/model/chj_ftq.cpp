@@ -267,7 +267,7 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     const bool considered = wires.mode != kModeSingle || t == 0;
     skipping[t] = thread.replay_valid && thread.replay_skip && thread.replay_fsn == thread.issue &&
                   thread.issue != thread.tail;
-    ready[t] = considered && thread.issue != thread.tail && !in.icache_stall[t] && !skipping[t];
+    ready[t] = considered && thread.issue != thread.tail && !arb.stall_hint(t) && !skipping[t];
   }
   // Choose for the free stage, in partitioned mode only the thread that does not own the cycle
   int chosen = -1;

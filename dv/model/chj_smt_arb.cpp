@@ -15,6 +15,11 @@ void SmtArb::Reset() {
   second_.fill(Second{});
   second_next_.fill(Second{});
   held_.fill(false);
+  want_.fill(false);
+  requested_.fill(false);
+  charged_.fill(false);
+  stall_.fill(false);
+  stall_next_.fill(false);
 }
 
 int SmtArb::credits(int tid) const {
@@ -27,6 +32,7 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   last_cache_winner_next_ = last_cache_winner_;
   second_next_ = second_;
   held_.fill(false);
+  requested_.fill(false);
   const bool part = wires.mode == kModePart;
   std::array<bool, kThreads> considered{};
   std::array<bool, kThreads> pred_ok{};
@@ -65,12 +71,15 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     const bool two = walk_request[t] || (train.write_two(t) && !wires.hold[t]);
     blocked[t] = !part && considered[t] && two && close[1 - t];
   }
+  const int turn = last_pred_winner_ == 0 ? 1 : 0;
   for (int t = 0; t < kThreads; ++t) {
     if (!considered[t]) continue;
     held_[t] = blocked[t] && !blocked[1 - t];
     write_request[t] = queued[t] && !held_[t];
     want[t] = !held_[t] && (pred_ok[t] || write_request[t] || walk_request[t]);
+    requested_[t] = pred_ok[t] || queued[t] || walk_request[t];
   }
+  want_ = want;
 
   // Find a second cycle due in this cycle
   int second = -1;
@@ -103,10 +112,10 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
     const bool urgent1 = credits(1) <= kUrgentBound;
     if (urgent0 != urgent1) {
       winner = urgent0 ? 0 : 1;
-    } else if (in.icache_stall[0] != in.icache_stall[1]) {
-      winner = in.icache_stall[0] ? 1 : 0;
+    } else if (stall_[0] != stall_[1]) {
+      winner = stall_[0] ? 1 : 0;
     } else {
-      winner = last_pred_winner_ == 0 ? 1 : 0;
+      winner = turn;
     }
     last_pred_winner_next_ = static_cast<uint8_t>(winner);
   } else if (want[0]) {
@@ -141,6 +150,10 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   for (int t = 0; t < kThreads; ++t) {
     history_next_[t] = (history_[t] << 1) | (charged[t] ? 1u : 0u);
   }
+  charged_ = charged;
+
+  // Register the stall hints for the choices of the next cycle
+  stall_next_ = in.icache_stall;
 }
 
 int SmtArb::ChooseCache(const std::array<bool, kThreads>& ready) {
@@ -159,6 +172,7 @@ void SmtArb::Commit() {
   last_pred_winner_ = last_pred_winner_next_;
   last_cache_winner_ = last_cache_winner_next_;
   second_ = second_next_;
+  stall_ = stall_next_;
 }
 
 }  // namespace chj

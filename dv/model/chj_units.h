@@ -468,8 +468,13 @@ class SmtArb {
   int credits(int tid) const;
   uint8_t last_pred_winner() const { return last_pred_winner_; }
   bool second_pending() const { return second_[0].valid || second_[1].valid; }
-  // Hold of the cycle evaluated last
+  // Hold, want, request before the hold and charge of the cycle evaluated last
   bool held(int tid) const { return held_[tid]; }
+  bool wanted(int tid) const { return want_[tid]; }
+  bool requested(int tid) const { return requested_[tid]; }
+  bool charged(int tid) const { return charged_[tid]; }
+  // Stall hint of the previous cycle, used by both slot choices
+  bool stall_hint(int tid) const { return stall_[tid]; }
 
  private:
   // Second cycle of a two-cycle slot, due in the next cycle (two later in partitioned mode)
@@ -488,6 +493,11 @@ class SmtArb {
   std::array<Second, kThreads> second_{};
   std::array<Second, kThreads> second_next_{};
   std::array<bool, kThreads> held_{};
+  std::array<bool, kThreads> want_{};
+  std::array<bool, kThreads> requested_{};
+  std::array<bool, kThreads> charged_{};
+  std::array<bool, kThreads> stall_{};
+  std::array<bool, kThreads> stall_next_{};
 };
 
 // Isolation and mode control: modes, quiesce, clean and selective walks, ASID map

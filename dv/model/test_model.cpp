@@ -1348,6 +1348,8 @@ CreditStats RunCreditTraffic(Bench& bench, bool loop1, int cycles, uint32_t seed
       if (waived[t] > 0 && credits[t] < stats.lowest_waived) stats.lowest_waived = credits[t];
     }
     const bool at16 = want[1] && pred_ok[0] && !held[0] && credits[1] == 16;
+    const bool stall0 = bench.model_.arbiter().stall_hint(0);
+    const bool stall1 = bench.model_.arbiter().stall_hint(1);
     bench.Step(in);
     for (int t = 0; t < 2; ++t) {
       if (waived[t] > 0) --waived[t];
@@ -1361,8 +1363,8 @@ CreditStats RunCreditTraffic(Bench& bench, bool loop1, int cycles, uint32_t seed
       if ((bench.model_.arbiter().history(t) & 1) != 0) ++stats.held_charged;
     }
 
-    // Thread 1 at 16 is not urgent, so the stall hint gives the slot to thread 0
-    if (at16 && in.icache_stall[1] && !in.icache_stall[0]) {
+    // Thread 1 at 16 is not urgent, so the registered stall hint gives the slot to thread 0
+    if (at16 && stall1 && !stall0) {
       ++stats.contests16;
       if ((bench.model_.arbiter().history(0) & 1) == 0) ++stats.lost16;
     }
