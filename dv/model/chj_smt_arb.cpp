@@ -64,8 +64,8 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
                credits(t) <= kTwoCycleHoldBound;
   }
 
-  // Hold a two-cycle request while the other thread is close, unless both hold each other.
-  // Partitioned mode has no hold rule.
+  // Hold a two-cycle request while the other thread is close. When both hold each other, only
+  // the thread that would win a contest by the turn is released. Partitioned mode has no hold rule.
   std::array<bool, kThreads> blocked{};
   for (int t = 0; t < kThreads; ++t) {
     const bool two = walk_request[t] || (train.write_two(t) && !wires.hold[t]);
@@ -74,7 +74,7 @@ void SmtArb::EvaluatePredSlot(const PortsIn& in, CycleWires& wires, const PredPi
   const int turn = last_pred_winner_ == 0 ? 1 : 0;
   for (int t = 0; t < kThreads; ++t) {
     if (!considered[t]) continue;
-    held_[t] = blocked[t] && !blocked[1 - t];
+    held_[t] = blocked[t] && (!blocked[1 - t] || t != turn);
     write_request[t] = queued[t] && !held_[t];
     want[t] = !held_[t] && (pred_ok[t] || write_request[t] || walk_request[t]);
     requested_[t] = pred_ok[t] || queued[t] || walk_request[t];

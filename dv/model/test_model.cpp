@@ -1267,8 +1267,8 @@ bool PredOk(const Bench& bench, int t) {
 }
 
 // Random retire traffic with the guarantee checked every cycle. A thread that wanted a slot for
-// a whole window must hold 15 credits, or 14 within a window after a cycle in which both head
-// updates needed two-cycle slots and each thread was close to its guarantee.
+// a whole window must hold 15 credits, also after a cycle in which both head updates needed
+// two-cycle slots and each thread was close to its guarantee.
 struct CreditStats {
   int below_floor = 0;
   std::array<int, 2> lowest{32, 32};
@@ -1325,8 +1325,9 @@ CreditStats RunCreditTraffic(Bench& bench, bool loop1, int cycles, uint32_t seed
       close[t] = (pred_ok[t] || queued[t]) && credits[t] <= 16;
     }
     for (int t = 0; t < 2; ++t) blocked[t] = bench.model_.train().write_two(t) && close[1 - t];
+    const int turn = bench.model_.arbiter().last_pred_winner() == 0 ? 1 : 0;
     for (int t = 0; t < 2; ++t) {
-      held[t] = blocked[t] && !blocked[1 - t];
+      held[t] = blocked[t] && (!blocked[1 - t] || t != turn);
       want[t] = !held[t] && (pred_ok[t] || queued[t]);
     }
     const bool second = bench.model_.arbiter().second_pending();
@@ -1339,7 +1340,7 @@ CreditStats RunCreditTraffic(Bench& bench, bool loop1, int cycles, uint32_t seed
     for (int t = 0; t < 2; ++t) {
       wanted[t] = want[t] ? wanted[t] + 1 : 0;
       if (wanted[t] <= 32) continue;
-      const int floor = waived[t] > 0 ? 14 : chj::kCreditMin;
+      const int floor = chj::kCreditMin;
       if (credits[t] < floor) {
         ++stats.below_floor;
         std::printf("    thread %d at %d credits, floor %d\n", t, credits[t], floor);
@@ -1451,14 +1452,15 @@ void TestTwoCycleHold() {
   CHECK(stolen > 20, "thread 0 write cycles %u", stolen);
 }
 
-// Both head updates need two-cycle slots and each thread holds the other: neither is held
+// Both head updates need two-cycle slots and each thread holds the other: only the thread whose
+// turn it is goes
 void TestMutualTwoCycleHold() {
   std::printf("two-cycle write slots of both threads close to their guarantees\n");
   Bench bench;
   SetUpIdleLoops(bench, 2);
 
   // Retire FSN 2 of both threads not taken in q, so that both queue an allocating update from
-  // q + 2, and stall thread 1 from q + 1
+  // q + 2, and stall thread 1 from q + 1 (seen by the arbiter from q + 2)
   const uint64_t q = bench.model_.cycle();
   PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
   retire.retire[1] = bench.Retire(1, 2, 6, chj::kBrCond, false, 0, true).retire[0];
@@ -1472,32 +1474,40 @@ void TestMutualTwoCycleHold() {
                     bench.model_.credits(0) == 1 && bench.model_.credits(1) == 0;
     }
     owners.push_back(StepOwner(bench, bench.idle_));
-    held_flags = held_flags && !bench.model_.arbiter().held(0) && !bench.model_.arbiter().held(1);
+    const bool held0 = c >= q + 2 && c <= q + 4;
+    if (bench.model_.arbiter().held(0) != held0 || bench.model_.arbiter().held(1)) {
+      std::printf("    cycle q + %d: held %d and %d\n", static_cast<int>(c - q), bench.model_.arbiter().held(0),
+                  bench.model_.arbiter().held(1));
+      held_flags = false;
+    }
   }
 
   // Expected owners of q to q + 7, worked by hand:
   //   q            nobody, both full
-  //   q + 1        both urgent at 0, thread 1 stalled: thread 0 predicts and fills its share
-  //   q + 2        both head updates allocate and both threads are at 16 or less, so neither is
-  //                held; both urgent, thread 1 stalled: thread 0 starts its two-cycle slot
-  //   q + 3        second cycle of thread 0's slot
-  //   q + 4        thread 0 full with an empty queue is not close, thread 1's slot starts alone
-  //   q + 5        second cycle of thread 1's slot
-  //   q + 6        thread 1 predicts into its free entry
+  //   q + 1        both urgent at 0, no stall seen yet: thread 0 wins the first contest and
+  //                fills its share
+  //   q + 2        both head updates allocate and both threads are at 16 or less, so each holds
+  //                the other. Thread 1 did not win the last contest and is released alone; it
+  //                starts its two-cycle slot uncontested
+  //   q + 3        second cycle of thread 1's slot, whose entry still holds thread 0
+  //   q + 4        thread 1 has a free entry and 2 credits, so thread 0 stays held, and thread 1
+  //                predicts alone
+  //   q + 5        thread 1 full with an empty queue is not close, thread 0's slot starts alone
+  //   q + 6        second cycle of thread 0's slot
   //   q + 7        nobody, both full
-  CheckOwners(owners, {-1, 0, 0, 0, 1, 1, 1, -1}, "q");
+  CheckOwners(owners, {-1, 0, 1, 1, 1, 0, 0, -1}, "q");
   CHECK(mutual_seen, "both heads allocate in q + 2 at credits 1 and 0");
-  CHECK(held_flags, "no thread held in q + 1 to q + 7");
+  CHECK(held_flags, "thread 0 held in q + 2 to q + 4 only, thread 1 never");
   const auto writes = bench.Events(EventKind::kTrainingWrite, q);
-  CHECK(writes.size() == 2 && writes[0].cycle == q + 3 && writes[0].event.tid == 0 &&
-            writes[1].cycle == q + 5 && writes[1].event.tid == 1,
-        "writes of thread 0 in q + 3 and thread 1 in q + 5, %zu writes", writes.size());
+  CHECK(writes.size() == 2 && writes[0].cycle == q + 3 && writes[0].event.tid == 1 &&
+            writes[1].cycle == q + 6 && writes[1].event.tid == 0,
+        "writes of thread 1 in q + 3 and thread 0 in q + 6, %zu writes", writes.size());
 
   // Retire both loops every cycle with random outcomes, so that both keep allocating and want
-  // every cycle: the loser of a slot started by the exception may fall to 14, no one lower
+  // every cycle: no thread that wants for a whole window falls below 15
   bench.idle_.icache_stall[1] = false;
   const CreditStats stats = RunCreditTraffic(bench, true, 600, 777);
-  std::printf("  mutual cycles %d, lowest credits %d and %d, lowest after the exception %d\n",
+  std::printf("  mutual cycles %d, lowest credits %d and %d, lowest within a window after a mutual hold %d\n",
               stats.mutual, stats.lowest[0], stats.lowest[1], stats.lowest_waived);
   CHECK(stats.mutual > 0, "both threads held each other in %d cycles", stats.mutual);
   CHECK(stats.below_floor == 0, "below the floor in %d cycles", stats.below_floor);
