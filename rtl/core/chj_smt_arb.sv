@@ -489,6 +489,10 @@ module chj_smt_arb
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_share
     a_count_matches_history :
     assert property (@(posedge clk) disable iff (!rst_n) credit_count_r[t] == check_count_r[t]);
+    a_check_count_popcount :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(check_count_r[t]) == $countones(
+        check_history_r[t]
+    ));
     a_minimum_share :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(want_streak_r[t]) < CREDIT_WINDOW || 32'(check_count_r[t]) >= CREDIT_MIN);
