@@ -649,9 +649,8 @@ Issue to the instruction cache
 
 The fetch port has one output stage. A thread T is cache-ready in cycle c when ``issue != tail``
 at the start of c and ``stall_r[T]`` is 0 at the start of c, that is its stall hint was low in
-c-1. In cycle c, when the stage is empty or being
-transferred, the cache-slot arbiter may choose a cache-ready thread. In single-thread mode only
-thread 0 can be chosen. In shared mode a cycle in which the stage is free and both threads are
+c-1. In cycle c, when the stage is empty or being transferred, the cache-slot arbiter may choose
+a cache-ready thread. In single-thread mode only thread 0 can be chosen. In shared mode a cycle in which the stage is free and both threads are
 cache-ready is contested. It goes to the thread that did not win the previous contest, and the
 first contest goes to thread 0. Only contested cycles change the turn. The chosen block is
 presented from c+1 until transferred, and ``issue[T]`` advances at the end of c.
