@@ -133,9 +133,11 @@ inline uint16_t BtbSet(uint64_t pc, uint8_t tid, uint8_t mode) {
   return static_cast<uint16_t>(window & 0x3FFu);
 }
 
-inline uint16_t BtbTag(uint64_t pc) {
+// Window bit 9 heads the tag, because the partitioned set gives it up
+inline uint32_t BtbTag(uint64_t pc) {
   const uint64_t window = PcWindow(pc);
-  return static_cast<uint16_t>(((window >> 10) & 0xFFFFu) ^ ((window >> 26) & 0xFFu));
+  const uint32_t fold = static_cast<uint32_t>(((window >> 10) & 0xFFFFu) ^ ((window >> 26) & 0xFFu));
+  return static_cast<uint32_t>(((window >> 9) & 1u) << 16) | fold;
 }
 
 inline uint16_t BimIndex(uint64_t pc, const Context& ctx, uint8_t mode) {
@@ -293,7 +295,7 @@ struct TageMeta {
 
 struct IttageCtrl {
   bool valid = false;
-  uint16_t tag = 0;  // 9 bits
+  uint16_t tag = 0;  // 10 bits
   Context ctx;
   uint8_t conf = 0;  // 2 bits
   bool u = false;
@@ -344,7 +346,7 @@ struct IttageWrite {
 
 struct BtbEntry {
   bool valid = false;
-  uint16_t tag = 0;
+  uint32_t tag = 0;  // 17 bits
   Context ctx;
   uint8_t slot = 0;
   bool rvc = false;

@@ -104,7 +104,7 @@ void Btb::Reset() {
 
 BtbResponse Btb::Respond(const Row& row, uint64_t pc, const Context& ctx) {
   BtbResponse response;
-  const uint16_t tag = BtbTag(pc);
+  const uint32_t tag = BtbTag(pc);
   const uint8_t start_slot = PcSlot(pc);
 
   // Summarize every way

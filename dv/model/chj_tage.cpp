@@ -21,9 +21,12 @@ uint16_t TageTagged::Index(uint64_t pc, const TageFold& fold, uint8_t tid, uint8
   return index;
 }
 
+// Bit 11 is bit 9 of the index hash, which the partitioned index replaces by the thread
 uint16_t TageTagged::Tag(uint64_t pc, const TageFold& fold) {
-  return static_cast<uint16_t>(((pc & 0x7FFu) ^ fold.tag ^ (static_cast<uint32_t>(fold.tag2) << 2)) &
-                               0x7FFu);
+  const uint32_t hash = static_cast<uint32_t>(((pc & 0x3FFu) ^ ((pc >> 10) & 0x3FFu) ^ fold.idx) & 0x3FFu);
+  const uint32_t low = static_cast<uint32_t>(((pc & 0x7FFu) ^ fold.tag ^ (static_cast<uint32_t>(fold.tag2) << 2)) &
+                                             0x7FFu);
+  return static_cast<uint16_t>((((hash >> 9) & 1u) << 11) | low);
 }
 
 TageTagged::Read TageTagged::Lookup(uint64_t pc, uint8_t tid, uint8_t mode,
@@ -150,9 +153,12 @@ uint16_t Ittage::Index(uint64_t pc, uint64_t phr, int table, uint8_t tid, uint8_
   return index;
 }
 
+// Bit 9 is bit 7 of the index hash, which the partitioned index replaces by the thread
 uint16_t Ittage::Tag(uint64_t pc, uint64_t phr, int table) {
   const int bits = 8 << table;
-  return static_cast<uint16_t>((((pc >> 8) & 0x1FFu) ^ PathFold(phr, 9, bits)) & 0x1FFu);
+  const uint32_t hash = static_cast<uint32_t>(((pc & 0xFFu) ^ ((pc >> 8) & 0xFFu) ^ PathFold(phr, 8, bits)) & 0xFFu);
+  const uint32_t low = static_cast<uint32_t>((((pc >> 8) & 0x1FFu) ^ PathFold(phr, 9, bits)) & 0x1FFu);
+  return static_cast<uint16_t>((((hash >> 7) & 1u) << 9) | low);
 }
 
 Ittage::Read Ittage::Lookup(uint64_t pc, uint8_t tid, uint8_t mode, uint64_t phr) const {

@@ -891,7 +891,7 @@ void TestTageAllocation() {
 
   const chj::Context ctx = bench.model_.context(0);
   const uint16_t idx1 = 0x1C ^ 0xFF;                    // p[9:0] ^ p[19:10] ^ F(10, 8)
-  const uint16_t tag1 = (0xFF ^ (0xFF << 2)) & 0x7FF;  // p[10:0] ^ F(11, 8) ^ F(9, 8) << 2
+  const uint16_t tag1 = (0xFF ^ (0xFF << 2)) & 0x7FF;  // p[10:0] ^ F(11, 8) ^ F(9, 8) << 2, idx1[9] 0
   const chj::TageEntry& t1 = bench.model_.tage_entry(0, 0, idx1);
   CHECK(t1.valid && t1.tag == tag1 && t1.ctx == ctx && t1.ctr == 3 && t1.u == 0,
         "T1 entry tag %#x ctr %u u %u", t1.tag, t1.ctr, t1.u);
@@ -938,7 +938,7 @@ void TestTageAllocation() {
   const chj::TageEntry& t1_after = bench.model_.tage_entry(0, 0, idx1);
   CHECK(t1_after.ctr == 2 && t1_after.u == 1, "T1 ctr %u u %u", t1_after.ctr, t1_after.u);
   const uint16_t idx2 = 0x1C ^ 0x3C0;                   // F(10, 16) of 16 ones
-  const uint16_t tag2 = (0x7E0 ^ (0x180 << 2)) & 0x7FF;  // F(11, 16) ^ F(9, 16) << 2
+  const uint16_t tag2 = 0x800 | ((0x7E0 ^ (0x180 << 2)) & 0x7FF);  // idx2[9] over F(11, 16) ^ F(9, 16) << 2
   const chj::TageEntry& t2 = bench.model_.tage_entry(1, 0, idx2);
   CHECK(t2.valid && t2.tag == tag2 && t2.ctx == ctx && t2.ctr == 3 && t2.u == 0,
         "T2 entry valid %d tag %#x ctr %u", t2.valid, t2.tag, t2.ctr);
@@ -1041,6 +1041,23 @@ void TestTargetPriority() {
   fold.idx = 0x155;
   CHECK(chj::TageTagged::Index(0x403, fold, 1, chj::kModePart) == (((0x3 ^ 0x1 ^ 0x155) & 0x1FF) | 0x200),
         "partitioned TAGE index takes the thread as top bit");
+
+  // The bit that a partitioned index gives up heads each tag, in every mode
+  chj::TageFold high = fold;
+  high.idx = 0x355;
+  CHECK(chj::TageTagged::Tag(0x403, fold) == 0x403 && chj::TageTagged::Tag(0x403, high) == 0xC03,
+        "TAGE tag bit 11 is index hash bit 9");
+  CHECK(chj::TageTagged::Index(0x403, high, 1, chj::kModePart) == chj::TageTagged::Index(0x403, fold, 1, chj::kModePart),
+        "partitioned TAGE indices that differ only in hash bit 9 meet");
+  CHECK(chj::Ittage::Tag(0xAB12CD, 0, 3) == (0x200 | 0x112) && chj::Ittage::Tag(0xAB124D, 0, 3) == 0x112,
+        "ITTAGE tag bit 9 is index hash bit 7");
+  const uint64_t near = 0x12345670;
+  const uint64_t far = near + (uint64_t{1} << 13);  // 16 KiB on, window bit 9 flipped
+  CHECK(chj::BtbSet(near, 0, chj::kModePart) == chj::BtbSet(far, 0, chj::kModePart) &&
+            chj::BtbTag(near) != chj::BtbTag(far) && (chj::BtbTag(near) ^ chj::BtbTag(far)) == 0x10000,
+        "BTB tag bit 16 is window bit 9");
+  CHECK(chj::BtbSet(near, 0, chj::kModeShared) != chj::BtbSet(far, 0, chj::kModeShared),
+        "windows 16 KiB apart take different sets in shared mode");
 }
 
 // Call and return on back-to-back blocks, a repair with a call at k, and a start restore
