@@ -123,3 +123,28 @@ mutants:
 
 mutants-all:
 	@$(ROOT)/dv/mutants/run_mutants.sh -o $(BUILD)/mutants-all -s $(BUILD)/harness $(MUTANT_FLAGS)
+
+# Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, with
+# every coverage build in $(BUILD)/coverage (outside CI). dv/scripts/coverage_report.py gives the
+# figures per RTL file and leaves out the points of assertion code.
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_BUILD)/data
+COVERAGE_TESTS ?= test-prims test-ftq test-hist test-ras test-corr test-top test-programs
+
+.PHONY: coverage
+
+coverage:
+	@rm -rf $(COVERAGE_DATA) && mkdir -p $(COVERAGE_DATA)
+	@echo "coverage: $(COVERAGE_TESTS) with coverage builds in $(COVERAGE_BUILD)"
+	@status=0; \
+	  CHJ_COVERAGE_DIR=$(COVERAGE_DATA) $(MAKE) --no-print-directory -k BUILD=$(COVERAGE_BUILD) \
+	    VERILATOR="$(VERILATOR) --coverage-line --coverage-toggle" COVERAGE_DIR=$(COVERAGE_DATA) \
+	    $(COVERAGE_TESTS) || { status=1; echo "coverage: FAIL, a test failed"; }; \
+	  ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1 || { echo "coverage: FAIL, no coverage data"; exit 1; }; \
+	  echo "coverage: merging $$(ls $(COVERAGE_DATA)/*.dat | wc -l) runs"; \
+	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat || exit 1; \
+	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) $(COVERAGE_BUILD)/merged.dat \
+	    > $(COVERAGE_BUILD)/report.txt || status=1; \
+	  sed -n '1,/^all /p' $(COVERAGE_BUILD)/report.txt; tail -n 1 $(COVERAGE_BUILD)/report.txt; \
+	  echo "coverage: report in $(COVERAGE_BUILD)/report.txt"; exit $$status

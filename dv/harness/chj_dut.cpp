@@ -6,6 +6,14 @@
 #include "Vchj_bpu_top.h"
 #include "verilated.h"
 #include "verilated_fst_c.h"
+#if VM_COVERAGE
+#include <unistd.h>
+
+#include <cstdlib>
+#include <string>
+
+#include "verilated_cov.h"
+#endif
 
 namespace chj {
 namespace {
@@ -82,6 +90,12 @@ void Dut::Finish() {
     trace_.reset();
   }
   if (top_) top_->final();
+#if VM_COVERAGE
+  // Write the run's coverage where make coverage collects it
+  if (const char* dir = std::getenv("CHJ_COVERAGE_DIR")) {
+    context_->coveragep()->write(std::string(dir) + "/harness_" + std::to_string(getpid()) + ".dat");
+  }
+#endif
 }
 
 void Dut::Dump() {

@@ -12,6 +12,9 @@
 #include <vector>
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include "Vtb_corr.h"
 #include "corr_model.h"
@@ -1613,6 +1616,12 @@ int main(int argc, char** argv) {
     ok = entry->run(bench) && !bench.failed;
   }
   if (context->gotError()) ok = bench.fail("assertion or simulation error");
+#if VM_COVERAGE
+  // Write the run's coverage where make coverage collects it
+  if (const char* dir = std::getenv("CHJ_COVERAGE_DIR")) {
+    context->coveragep()->write(std::string(dir) + "/corr_" + entry->name + "_" + std::to_string(seed) + ".dat");
+  }
+#endif
 
   // Check the cover points
   std::string missing;

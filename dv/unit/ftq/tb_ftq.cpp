@@ -13,6 +13,9 @@
 #include <string>
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include "Vtb_ftq.h"
 #include "ftq_model.h"
@@ -2288,6 +2291,12 @@ int main(int argc, char** argv) {
   bench.max_cycles = entry->max_cycles;
   bool ok = entry->run(bench) && !bench.failed;
   if (ok) ok = bench.check_ledger();
+#if VM_COVERAGE
+  // Write the run's coverage where make coverage collects it
+  if (const char* dir = std::getenv("CHJ_COVERAGE_DIR")) {
+    context->coveragep()->write(std::string(dir) + "/ftq_" + entry->name + "_" + std::to_string(seed) + ".dat");
+  }
+#endif
   const Covers& c = bench.model.cov;
   printf("ftq: %s seed %" PRIu64 " cycles %" PRIu64 " writes %" PRIu64 " transfers %" PRIu64 " retired %" PRIu64
          " squashed %" PRIu64 " redirects %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64

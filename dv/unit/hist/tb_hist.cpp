@@ -10,6 +10,9 @@
 #include <string>
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include "Vtb_hist.h"
 #include "hist_model.h"
@@ -713,6 +716,12 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), entry->name, seed);
   bench.max_cycles = entry->max_cycles;
   bool ok = bench.check_widths() && bench.reset(3) && entry->run(bench) && !bench.failed;
+#if VM_COVERAGE
+  // Write the run's coverage where make coverage collects it
+  if (const char* dir = std::getenv("CHJ_COVERAGE_DIR")) {
+    context->coveragep()->write(std::string(dir) + "/hist_" + entry->name + "_" + std::to_string(seed) + ".dat");
+  }
+#endif
   const Covers& c = bench.cov;
   printf("hist: %s seed %" PRIu64 " cycles %" PRIu64 " s0 %" PRIu64 " overrides %" PRIu64 " mispredict repairs %" PRIu64
          " (taken %" PRIu64 ") starts %" PRIu64 "/%" PRIu64 " (restore, keep) conditionals below/at k %" PRIu64

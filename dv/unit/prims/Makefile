@@ -45,4 +45,5 @@ $(CASES):
 	  $(CURDIR)/$(firstword $($@)).sv > $(BUILD_DIR)/$@.build.log 2>&1 \
 	  || { cat $(BUILD_DIR)/$@.build.log; exit 1; }
 	@echo "prims: running $@"
-	@$(BUILD_DIR)/$@/$@ +verilator+seed+$(SEED) +verilator+rand+reset+2
+	@$(BUILD_DIR)/$@/$@ +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/prims_$@.dat)

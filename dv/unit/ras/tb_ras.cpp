@@ -12,6 +12,9 @@
 #include <vector>
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include "Vtb_ras.h"
 #include "ras_model.h"
@@ -1094,6 +1097,12 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), entry->name, seed);
   bench.max_cycles = entry->max_cycles;
   bool ok = bench.check_widths() && bench.reset(3) && entry->run(bench) && !bench.failed;
+#if VM_COVERAGE
+  // Write the run's coverage where make coverage collects it
+  if (const char* dir = std::getenv("CHJ_COVERAGE_DIR")) {
+    context->coveragep()->write(std::string(dir) + "/ras_" + entry->name + "_" + std::to_string(seed) + ".dat");
+  }
+#endif
   const Covers& c = bench.cov;
   printf("ras: %s seed %" PRIu64 " cycles %" PRIu64 " pushes %" PRIu64 " pops %" PRIu64
          " predictions queue/committed/none %" PRIu64 "/%" PRIu64 "/%" PRIu64 " context misses %" PRIu64
