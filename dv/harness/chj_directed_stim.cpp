@@ -245,6 +245,7 @@ class Core {
   };
 
   bool fetch_ready = true;
+  std::array<bool, kThreads> stall{};
   uint64_t retire_latency = 10;
   uint64_t redirect_latency = 4;
 
@@ -282,6 +283,7 @@ class Core {
     now_ = now;
     squash_.fill(Squash());
     in.fetch_ready = fetch_ready;
+    in.icache_stall = stall;
 
     // Scenario injection owns both lanes and both redirect ports
     if (injection_.valid) {
@@ -2272,6 +2274,190 @@ class CidReuseScenario : public SequenceScenario {
   uint64_t loop_ = 0;
 };
 
+// Stall hints: both threads loop in shared mode with the cache often not ready and hints that
+// change every few cycles. A request first presented in cycle d was chosen in d - 1 from the
+// hints of d - 2 (the harness fails a choice against them). This scenario also requires choices
+// that a same-cycle hint would have forbidden, and contested prediction slots under unequal
+// hints, so that a design that reads the hints of the current cycle fails the comparison.
+class StallHintScenario : public SequenceScenario {
+ public:
+  StallHintScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("stall_hint_register", seed, model) {
+    const uint64_t w0 = 0x51000 + (rng_() % 0x40) * 8;
+    const uint64_t w1 = 0x53000 + (rng_() % 0x40) * 8;
+    AddLoop(core_.thread(0).program, w0);
+    AddLoop(core_.thread(1).program, w1);
+    core_.retire_latency = 6 + rng_() % 6;
+
+    Mode(kModeShared);
+    Start(0, Pc(w0, 0), kAsidA);
+    Start(1, Pc(w1, 0), kAsidB);
+    Then("choices and slots against the hints of the cycle before",
+         [this]() { return late_choices_ >= 200 && stalled_contests_ >= 100; }, 40000);
+  }
+
+ protected:
+  void Step() override {
+    // Change the hints every one to three cycles and the cache readiness every cycle
+    if (hold_ == 0) {
+      for (int t = 0; t < kThreads; ++t) core_.stall[t] = (rng_() % 2) == 0;
+      hold_ = 1 + rng_() % 3;
+    }
+    --hold_;
+    core_.fetch_ready = (rng_() % 4) != 0;
+    SequenceScenario::Step();
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    // A new request whose thread had its hint high in the cycle before it was chosen
+    const FetchOut& f = out.fetch;
+    const bool fresh = f.valid && (!last_.valid || last_transfer_ || !SamePayload(last_, f));
+    if (fresh && stall_[0][f.tid & 1] && !stall_[1][f.tid & 1]) ++late_choices_;
+
+    // Prediction slots that both threads wanted while the hints of the cycle before differed
+    const SmtArb& arb = model_.arbiter();
+    if (arb.wanted(0) && arb.wanted(1) && stall_[0][0] != stall_[0][1]) ++stalled_contests_;
+    last_ = f;
+    last_transfer_ = f.valid && in.fetch_ready;
+    stall_[1] = stall_[0];
+    stall_[0] = in.icache_stall;
+  }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", choices with the hint high only in their own cycle " +
+           std::to_string(late_choices_) + ", contests under unequal hints " + std::to_string(stalled_contests_);
+  }
+
+ private:
+  int hold_ = 0;
+  FetchOut last_;
+  bool last_transfer_ = false;
+  std::array<std::array<bool, kThreads>, 2> stall_{};
+  uint64_t late_choices_ = 0;
+  uint64_t stalled_contests_ = 0;
+};
+
+// Slot arbitration: both threads walk at once, so that both reach 16 credits with two-cycle
+// requests again and again, with random stall hints. The harness checks the 15-of-32 floor in
+// every window, and this scenario fails when the case it aims at never came up.
+class HoldMutualScenario : public SequenceScenario {
+ public:
+  HoldMutualScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("hold_mutual", seed, model) {
+    const uint64_t w0 = 0x61000 + (rng_() % 0x40) * 8;
+    const uint64_t w1 = 0x63000 + (rng_() % 0x40) * 8;
+    AddLoop(core_.thread(0).program, w0);
+    AddLoop(core_.thread(1).program, w1);
+    core_.retire_latency = 6 + rng_() % 6;
+
+    Mode(kModeShared);
+    Start(0, Pc(w0, 0), kAsidA);
+    Start(1, Pc(w1, 0), kAsidB);
+    Wait(400);
+    for (int round = 0; round < kRounds; ++round) {
+      // Walks of both threads, the second requested while the first runs
+      Flush(2, round & 1, 0, 0, 0, "first walk of round " + std::to_string(round));
+      Flush(2, (round & 1) ^ 1, 0, 0, 0, "second walk of round " + std::to_string(round));
+      ExpectStatus(kStatusWalks, kStatusWalks, "both walks run");
+      WaitStatus(kStatusWalks | kStatusFlushBusy, 0, "both walks done", 30000);
+      Wait(200);
+    }
+    Do("check the cases reached", [this]() {
+      Check(both16_ >= 20, "both threads were at 16 credits while walking in only " + std::to_string(both16_) +
+                               " arbitrated cycles");
+      Check(held_[0] > 0 && held_[1] > 0, "a thread was never held: " + std::to_string(held_[0]) + " and " +
+                                              std::to_string(held_[1]) + " cycles");
+      Check(steps_ >= 2 * kRounds * 1024, "only " + std::to_string(steps_) + " walk steps read");
+    });
+  }
+
+ protected:
+  void Step() override {
+    // Draw the stall hints, each thread's often high
+    for (int t = 0; t < kThreads; ++t) core_.stall[t] = (rng_() % 3) == 0;
+    SequenceScenario::Step();
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    SequenceScenario::OnCycle(in, out);
+    const SmtArb& arb = model_.arbiter();
+    for (int t = 0; t < kThreads; ++t) held_[t] += arb.held(t);
+    if (walks_ && credits_[0] == 16 && credits_[1] == 16 && !second_) ++both16_;
+    for (const Event& e : model_.events()) steps_ += e.kind == EventKind::kSelectiveWalkRead;
+
+    // Keep the state at the start of the next cycle
+    for (int t = 0; t < kThreads; ++t) credits_[t] = model_.credits(t);
+    walks_ = model_.iso().state().walker[0].age >= 3 && model_.iso().state().walker[1].age >= 3;
+    second_ = arb.second_pending();
+  }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", both at 16 while walking in " + std::to_string(both16_) +
+           " cycles, held " + std::to_string(held_[0]) + "/" + std::to_string(held_[1]) + ", walk steps " +
+           std::to_string(steps_);
+  }
+
+ private:
+  static constexpr int kRounds = 3;
+  std::array<int, kThreads> credits_{};
+  bool walks_ = false;
+  bool second_ = false;
+  std::array<uint64_t, kThreads> held_{};
+  uint64_t both16_ = 0;
+  uint64_t steps_ = 0;
+};
+
+// Partitioned mode: two pairs of jumps 16 KiB apart share a BTB set of thread 0's half, at the
+// same slot, and each jump must be predicted with its own target once trained
+class PartAlias16kScenario : public SequenceScenario {
+ public:
+  PartAlias16kScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("part_alias_16k", seed, model) {
+    wx_ = 0x48000 + (rng_() % 0x20) * 8;
+    wa_ = wx_ + 0x40;
+    wy_ = wx_ + kApart;
+    wb_ = wa_ + kApart;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(wx_, 4), kBrJal, Pc(wa_, 0));
+    p.Add(Pc(wa_, 2), kBrJal, Pc(wy_, 0));
+    p.Add(Pc(wy_, 4), kBrJal, Pc(wb_, 0));
+    p.Add(Pc(wb_, 2), kBrJal, Pc(wx_, 0));
+    const uint64_t w1 = 0x76000 + (rng_() % 0x40) * 8;
+    AddLoop(core_.thread(1).program, w1);
+    core_.retire_latency = 8 + rng_() % 8;
+
+    Mode(kModePart);
+    Start(0, Pc(wx_, 0), kAsidA);
+    Start(1, Pc(w1, 0), kAsidB);
+    Wait(1500);
+    Do("note the mispredicts", [this]() { mispredicts_ = core_.thread(0).mispredicts; });
+    for (int lap = 0; lap < 3; ++lap) {
+      Expect(0, Pc(wx_, 0), 4, kBrJal, true, Pc(wa_, 0), "jump at window x");
+      Expect(0, Pc(wa_, 0), 2, kBrJal, true, Pc(wy_, 0), "jump at window a");
+      Expect(0, Pc(wy_, 0), 4, kBrJal, true, Pc(wb_, 0), "jump at window x + 16 KiB");
+      Expect(0, Pc(wb_, 0), 2, kBrJal, true, Pc(wx_, 0), "jump at window a + 16 KiB");
+    }
+    Wait(500);
+    Do("check the trained entries", [this]() {
+      Check(core_.thread(0).mispredicts == mispredicts_,
+            "thread 0 mispredicted " + std::to_string(core_.thread(0).mispredicts - mispredicts_) +
+                " times after training");
+      for (uint64_t w : {wx_, wa_}) {
+        const uint16_t set = BtbSet(Pc(w, 0), 0, kModePart);
+        Check(set == BtbSet(Pc(w + kApart, 0), 0, kModePart), "the pair does not share a set");
+        int entries = 0;
+        for (int way = 0; way < kBtbWays; ++way) {
+          const BtbEntry& e = model_.btb_entry(set, way);
+          entries += e.valid && e.ctx.tid == 0 && (e.tag == BtbTag(Pc(w, 0)) || e.tag == BtbTag(Pc(w + kApart, 0)));
+        }
+        Check(entries == 2, "set " + Hex(set) + " holds " + std::to_string(entries) + " entries of the pair, expected 2");
+      }
+    });
+  }
+
+ private:
+  static constexpr uint64_t kApart = 0x200;  // windows in 16 KiB
+  uint64_t wx_ = 0, wa_ = 0, wy_ = 0, wb_ = 0;
+  uint64_t mispredicts_ = 0;
+};
+
 // Design review row 17: thread 1's flushes leave thread 0's training alone in partitioned mode
 class PartFlushTrainingScenario : public SequenceScenario {
  public:
@@ -2343,6 +2529,9 @@ class PartFlushTrainingScenario : public SequenceScenario {
 };
 
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
+  if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
+  if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
+  if (test == "part_alias_16k") return std::unique_ptr<Scenario>(new PartAlias16kScenario(seed, model));
   if (test == "straddle_mode_change") return std::unique_ptr<Scenario>(new StraddleScenario(seed, model));
   if (test == "bimodal_tenant") return std::unique_ptr<Scenario>(new BimodalScenario(seed, model));
   if (test == "replay_keeps_tail") return std::unique_ptr<Scenario>(new ReplayScenario(seed, model));
@@ -2361,7 +2550,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
 }  // namespace
 
 std::vector<std::string> DirectedTestNames() {
-  return {"straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
+  return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training"};
 }

@@ -3,6 +3,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <array>
 #include <cstdlib>
 #include <deque>
 #include <exception>
@@ -464,6 +465,122 @@ class PortChecker {
   uint64_t retired_ = 0;
 };
 
+// Every window of 32 cycles in which a thread wants a slot in every cycle charges it at least
+// 15 cycles. A cycle charged to the thread counts as wanted, because the second cycle of its own
+// two-cycle slot serves it without a request. The wants and charges are the reference model's,
+// so this checks the arbitration rule of the specification, and the design follows it through
+// the port comparison.
+class CreditFloorChecker {
+ public:
+  std::string Check(const PortsIn& in, const chj::BpuModel& model, uint64_t cycle) {
+    if (!in.rst_n) {
+      *this = CreditFloorChecker();
+      return {};
+    }
+    const chj::SmtArb& arb = model.arbiter();
+    for (int t = 0; t < chj::kThreads; ++t) {
+      charges_[t] = (charges_[t] << 1) | (arb.charged(t) ? 1u : 0u);
+      run_[t] = arb.wanted(t) || arb.charged(t) ? run_[t] + 1 : 0;
+      if (run_[t] < kWindow) continue;
+      const int charged = __builtin_popcount(charges_[t]);
+      ++windows_[t];
+      if (charged == chj::kCreditMin) ++at_floor_[t];
+      if (charged < lowest_[t]) lowest_[t] = charged;
+      if (charged < chj::kCreditMin) {
+        return "thread " + std::to_string(t) + " wanted a slot in every cycle of the window ending in cycle " +
+               std::to_string(cycle) + " and was charged in " + std::to_string(charged) + " of 32";
+      }
+    }
+    return {};
+  }
+
+  std::string Summary() const {
+    std::ostringstream s;
+    for (int t = 0; t < chj::kThreads; ++t) {
+      s << (t == 0 ? "" : ", ") << "thread " << t << " " << windows_[t] << " full windows, " << at_floor_[t]
+        << " at 15";
+      if (windows_[t] > 0) s << ", lowest " << lowest_[t];
+    }
+    return s.str();
+  }
+  uint64_t at_floor(int tid) const { return at_floor_[tid]; }
+
+ private:
+  static constexpr uint64_t kWindow = 32;
+  std::array<uint32_t, chj::kThreads> charges_{};
+  std::array<uint64_t, chj::kThreads> run_{};
+  std::array<uint64_t, chj::kThreads> windows_{};
+  std::array<uint64_t, chj::kThreads> at_floor_{};
+  std::array<int, chj::kThreads> lowest_{{32, 32}};
+};
+
+// Both slot choices read the stall hints of the previous cycle, so a request that is first
+// presented in cycle d was chosen in d - 1 for a thread whose hint was low in d - 2. In
+// partitioned mode a thread's request is compared with its own previous cycle, d - 2.
+class StallHintChecker {
+ public:
+  std::string Check(const PortsIn& in, const PortsOut& out, uint8_t mode, uint64_t cycle) {
+    if (!in.rst_n) {
+      *this = StallHintChecker();
+      return {};
+    }
+    const bool part = mode == chj::kModePart;
+    std::string error;
+    const FetchOut& f = out.fetch;
+    if (f.valid) {
+      const int tid = f.tid & 1;
+      const Shown& before = part ? own_[tid] : any_;
+      const bool fresh = !before.valid || before.transferred || !Same(before.req, f);
+      if (fresh) {
+        ++choices_;
+        if (stall_[1][tid]) {
+          ++blocked_;
+          error = "request {" + FormatFetch(f) + "} first presented in cycle " + std::to_string(cycle) +
+                  " was chosen while thread " + std::to_string(tid) + "'s stall hint of the cycle before was high";
+        }
+      }
+    }
+
+    // Remember what was shown and the hints of the last two cycles
+    Shown now;
+    now.valid = f.valid;
+    now.transferred = f.valid && in.fetch_ready;
+    now.req = f;
+    if (part) {
+      if (part_ != part) any_ = Shown();
+      own_[cycle & 1] = now;
+    } else {
+      own_ = {};
+      any_ = now;
+    }
+    part_ = part;
+    stall_[1] = stall_[0];
+    stall_[0] = in.icache_stall;
+    return error;
+  }
+
+  uint64_t choices() const { return choices_; }
+
+ private:
+  struct Shown {
+    bool valid = false;
+    bool transferred = false;
+    FetchOut req;
+  };
+
+  static bool Same(const FetchOut& a, const FetchOut& b) {
+    return a.tid == b.tid && a.fsn == b.fsn && a.pc == b.pc && a.len == b.len && a.taken == b.taken &&
+           a.end_slot == b.end_slot && a.end_type == b.end_type && a.next_pc == b.next_pc;
+  }
+
+  Shown any_;
+  std::array<Shown, chj::kThreads> own_{};
+  bool part_ = false;
+  std::array<std::array<bool, chj::kThreads>, 2> stall_{};
+  uint64_t choices_ = 0;
+  uint64_t blocked_ = 0;
+};
+
 // Thread 0's fetch and pre-computation transfers with their cycles
 class StreamRecorder {
  public:
@@ -661,6 +778,8 @@ int RunHarness(int argc, char** argv) {
               options.model_only ? "model only" : "design against model", options.cycles);
 
   PortChecker checker;
+  StallHintChecker stall_checker;
+  CreditFloorChecker floor_checker;
   StreamRecorder stream;
   struct Past {
     uint64_t cycle;
@@ -707,6 +826,14 @@ int RunHarness(int argc, char** argv) {
       error = checker.Check(in, seen, mode);
       if (!error.empty()) error = "invariant: " + error;
     }
+    if (error.empty()) {
+      error = stall_checker.Check(in, seen, mode, model_cycle);
+      if (!error.empty()) error = "stall hint: " + error;
+    }
+    if (error.empty()) {
+      error = floor_checker.Check(in, model, model_cycle);
+      if (!error.empty()) error = "credit floor: " + error;
+    }
     if (!error.empty()) {
       std::ostringstream s;
       s << "cycle " << cycle << " (cycle " << model_cycle << " after reset): " << error;
@@ -748,6 +875,7 @@ int RunHarness(int argc, char** argv) {
     std::printf("FAIL %s after %" PRIu64 " cycles: %s\n", tag.c_str(), cycle, failure.c_str());
     return 1;
   }
+  std::printf("harness: credit windows: %s\n", floor_checker.Summary().c_str());
   std::printf("PASS %s, %" PRIu64 " cycles, %" PRIu64 " transfers, %" PRIu64 " blocks sent again, %s\n",
               tag.c_str(), cycle, transfers, checker.resends(), stimulus.summary().c_str());
   return 0;
