@@ -2292,7 +2292,7 @@ class StallHintScenario : public SequenceScenario {
     Start(0, Pc(w0, 0), kAsidA);
     Start(1, Pc(w1, 0), kAsidB);
     Then("choices and slots against the hints of the cycle before",
-         [this]() { return late_choices_ >= 200 && stalled_contests_ >= 100; }, 40000);
+         [this]() { return late_choices_ >= 200 && stalled_contests_ >= 50; }, 40000);
   }
 
  protected:

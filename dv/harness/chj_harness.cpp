@@ -14,6 +14,7 @@
 
 #include "chj_core_model.h"
 #include "chj_directed_stim.h"
+#include "chj_func_cov.h"
 #include "chj_model.h"
 #include "chj_ports.h"
 #include "chj_random_stim.h"
@@ -780,6 +781,7 @@ int RunHarness(int argc, char** argv) {
   PortChecker checker;
   StallHintChecker stall_checker;
   CreditFloorChecker floor_checker;
+  chj::FuncCoverage coverage;
   StreamRecorder stream;
   struct Past {
     uint64_t cycle;
@@ -840,6 +842,7 @@ int RunHarness(int argc, char** argv) {
       failure = s.str();
       break;
     }
+    coverage.Observe(in, seen, model, mode);
     history.back().seen = seen;
     history.back().seen_valid = true;
     if (seen.fetch.valid && in.fetch_ready) ++transfers;
@@ -863,6 +866,10 @@ int RunHarness(int argc, char** argv) {
   if (failure.empty() && !options.stream.empty()) {
     failure = stream.Write(options.stream, stimulus.stream_origin(), stimulus.stream_end());
   }
+
+  // Print the functional coverage bins of the run
+  for (int t = 0; t < chj::kThreads; ++t) coverage.CountFloor(t, floor_checker.at_floor(t));
+  coverage.Print();
 
   if (!failure.empty()) {
     std::printf("harness: %s\n", failure.c_str());

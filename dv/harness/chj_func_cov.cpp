@@ -1,0 +1,247 @@
+// Functional coverage of the top-level harness
+#include "chj_func_cov.h"
+
+#include <cinttypes>
+#include <cstdio>
+
+#include "chj_model.h"
+#include "chj_model_types.h"
+
+namespace chj {
+namespace {
+
+const char* ModeName(uint8_t mode) {
+  return mode == kModeSingle ? "single" : (mode == kModeShared ? "shared" : "part");
+}
+
+const char* KindName(uint8_t source, uint8_t kind) {
+  if (source == kSourcePredecode) return "pd_mispredict";
+  return kind == kRedirReplay ? "ex_replay" : (kind == kRedirStart ? "ex_start" : "ex_mispredict");
+}
+
+constexpr int kCntLaunched = 13;
+constexpr int kCntCompleted = 14;
+constexpr int kCntAborted = 15;
+constexpr int kCntNoTrans = 16;
+constexpr int kCntRspDropped = 26;
+
+}  // namespace
+
+FuncCoverage::FuncCoverage() {
+  // Name every bin, so that an unhit bin prints as 0
+  for (uint8_t mode : {kModeSingle, kModeShared, kModePart}) {
+    for (int tid = 0; tid < kThreads; ++tid) {
+      for (const char* kind : {"pd_mispredict", "ex_mispredict", "ex_replay", "ex_start"}) {
+        bins_[std::string("redirect.") + kind + ".t" + std::to_string(tid) + "." + ModeName(mode)] = 0;
+      }
+    }
+    for (int kind = 1; kind <= 4; ++kind) bins_["flush.kind" + std::to_string(kind) + "." + ModeName(mode)] = 0;
+  }
+  for (int slot = 0; slot < 16; ++slot) bins_["mispredict.slot" + std::to_string(slot)] = 0;
+  for (int type = 0; type <= 6; ++type) bins_["mispredict.type" + std::to_string(type)] = 0;
+  for (const char* field : {"taken", "end_slot", "end_rvc", "end_type", "next_pc", "hist_cnt", "hist_dir"}) {
+    bins_[std::string("override.field.") + field] = 0;
+  }
+  bins_["override.l0_hit"] = bins_["override.l0_miss"] = 0;
+  for (uint8_t from : {kModeSingle, kModeShared, kModePart}) {
+    for (uint8_t to : {kModeSingle, kModeShared, kModePart}) {
+      if (from != to) bins_[std::string("mode_change.") + ModeName(from) + "_to_" + ModeName(to) + ".traffic"] = 0;
+    }
+  }
+  for (int kind = 1; kind <= 4; ++kind) {
+    bins_["flush.during_walk.kind" + std::to_string(kind)] = 0;
+    bins_["flush.during_mode_change.kind" + std::to_string(kind)] = 0;
+  }
+  for (const char* chain : {"launch", "completion", "no_translation", "unknown_tag", "reset_with_loads_outstanding",
+                            "abort.mispredict", "abort.replay", "abort.start", "abort.walk", "abort.other"}) {
+    bins_[std::string("chain.") + chain] = 0;
+  }
+  for (const char* wait : {"result_in_time", "limit_reached", "squashed"}) bins_[std::string("wait.") + wait] = 0;
+  bins_["fsn_wrap.live_pbt_result"] = bins_["fsn_wrap.live_pot_instance"] = 0;
+  for (const char* ras : {"committed_overflow", "committed_underflow", "live_limit", "repair_top_below_bottom"}) {
+    bins_[std::string("ras.") + ras] = 0;
+  }
+  for (int table = 1; table <= kTageTables; ++table) bins_["tage.provider.T" + std::to_string(table)] = 0;
+  bins_["tage.no_provider"] = bins_["tage.alternate_used"] = 0;
+  for (int table = 1; table <= kIttageTables; ++table) bins_["ittage.provider.T" + std::to_string(table)] = 0;
+  bins_["ittage.no_provider"] = 0;
+  for (int tid = 0; tid < kThreads; ++tid) bins_["credit.floor15.t" + std::to_string(tid)] = 0;
+}
+
+void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode) {
+  // Count a reset with pre-computation loads outstanding, then start over
+  if (!in.rst_n) {
+    if (!was_reset_ && outstanding_ != 0) Bin("chain.reset_with_loads_outstanding");
+    const auto bins = bins_;
+    *this = FuncCoverage();
+    bins_ = bins;
+    return;
+  }
+  was_reset_ = false;
+  if (in.pcl_rsp_valid && ((outstanding_ >> (in.pcl_rsp_tag & 15)) & 1)) {
+    outstanding_ = static_cast<uint16_t>(outstanding_ & ~(1u << (in.pcl_rsp_tag & 15)));
+  }
+  if (out.pcl_req.valid && in.pcl_req_ready) outstanding_ = static_cast<uint16_t>(outstanding_ | (1u << (out.pcl_req.tag & 15)));
+
+  redirect_kind_before_ = redirect_kind_;
+  redirect_kind_ = {-1, -1};
+  for (const Event& e : model.events()) {
+    const int tid = e.tid & 1;
+    switch (e.kind) {
+      case EventKind::kRedirectAccepted: {
+        Bin(std::string("redirect.") + KindName(e.source, e.redirect_kind) + ".t" + std::to_string(tid) + "." +
+            ModeName(mode));
+        redirect_kind_[tid] = e.source == kSourcePredecode ? kRedirMispredict : e.redirect_kind;
+        if (e.source == kSourcePredecode || e.redirect_kind == kRedirMispredict) {
+          const RedirectIn& r = e.source == kSourcePredecode ? in.pd_redirect : in.ex_redirect;
+          Bin("mispredict.slot" + std::to_string(e.slot & 15));
+          Bin("mispredict.type" + std::to_string(r.type & 7));
+        }
+        break;
+      }
+      case EventKind::kOverride: {
+        Bin(e.l0_hit ? "override.l0_hit" : "override.l0_miss");
+        const BlockPred& a = e.pred;
+        const BlockPred& b = e.s0_pred;
+        if (a.taken != b.taken) Bin("override.field.taken");
+        if (a.end_slot != b.end_slot) Bin("override.field.end_slot");
+        if (a.end_rvc != b.end_rvc) Bin("override.field.end_rvc");
+        if (a.end_type != b.end_type) Bin("override.field.end_type");
+        if (a.next_pc != b.next_pc) Bin("override.field.next_pc");
+        if (a.hist_cnt != b.hist_cnt) Bin("override.field.hist_cnt");
+        if (a.hist_dir != b.hist_dir) Bin("override.field.hist_dir");
+        break;
+      }
+      case EventKind::kBlockPredicted: {
+        // Provider and alternate use of each predicted conditional, ITTAGE provider of a jalr
+        const Ftq::Entry& entry = model.ftq_entry(tid, e.fsn);
+        for (int i = 0; i < kBranchSlots && i < e.pred.hist_cnt; ++i) {
+          const TageSlotMeta& slot = entry.meta.tage.slot[i];
+          if (!slot.provider_valid) {
+            Bin("tage.no_provider");
+            continue;
+          }
+          Bin("tage.provider.T" + std::to_string(slot.provider + 1));
+          const bool provider_dir = ((slot.provider_ctr >> 2) & 1) != 0;
+          if (entry.meta.cond_dir[i] != provider_dir) Bin("tage.alternate_used");
+        }
+        if (e.pred.end_type == kBrJalr || e.pred.end_type == kBrIcall) {
+          const IttageMeta& it = entry.meta.ittage;
+          Bin(it.provider_valid ? "ittage.provider.T" + std::to_string(it.provider + 1) : "ittage.no_provider");
+        }
+        break;
+      }
+      case EventKind::kFlushAccepted: {
+        const int kind = e.sel.kind & 7;
+        Bin("flush.kind" + std::to_string(kind) + "." + ModeName(mode));
+        if (walk_[0] || walk_[1] || walk_busy_) Bin("flush.during_walk.kind" + std::to_string(kind));
+        break;
+      }
+      default:
+        break;
+    }
+  }
+
+  // A FLUSH refused in the quiesce of a mode change, decided in the first access cycle
+  if (in.psel && in.penable && in.pwrite && in.paddr == 0x00C && out.pready && out.pslverr && quiesce_before_ &&
+      model.mode_pending()) {
+    const uint32_t kind = in.pwdata & 7;
+    if (kind >= 1 && kind <= 4) Bin("flush.during_mode_change.kind" + std::to_string(kind));
+  }
+
+  // Mode changes, with traffic in flight when the quiesce began
+  if (model.quiesce() && !quiesce_) traffic_at_quiesce_ = !model.ftq_empty();
+  if (model.mode() != mode) {
+    Bin(std::string("mode_change.") + ModeName(mode) + "_to_" + ModeName(model.mode()) +
+        (traffic_at_quiesce_ ? ".traffic" : ".idle"));
+  }
+
+  for (int t = 0; t < kThreads; ++t) {
+    // Chain events from the counters, the abort cause from the redirects and walks around it
+    std::array<uint32_t, 32> now{};
+    for (int i : {kCntLaunched, kCntCompleted, kCntAborted, kCntNoTrans, kCntRspDropped}) {
+      now[i] = model.counter(t, i);
+    }
+    auto rose = [&](int i) { return now[i] > counters_[t][i] ? now[i] - counters_[t][i] : 0u; };
+    Bin("chain.launch", rose(kCntLaunched));
+    Bin("chain.completion", rose(kCntCompleted));
+    Bin("chain.no_translation", rose(kCntNoTrans));
+    Bin("chain.unknown_tag", rose(kCntRspDropped));
+    if (const uint32_t aborted = rose(kCntAborted)) {
+      const int kind = redirect_kind_[t] >= 0 ? redirect_kind_[t] : redirect_kind_before_[t];
+      if (kind == kRedirMispredict) {
+        Bin("chain.abort.mispredict", aborted);
+      } else if (kind == kRedirReplay) {
+        Bin("chain.abort.replay", aborted);
+      } else if (kind == kRedirStart) {
+        Bin("chain.abort.start", aborted);
+      } else if (walk_[t] || model.thread_walk(t)) {
+        Bin("chain.abort.walk", aborted);
+      } else {
+        Bin("chain.abort.other", aborted);
+      }
+    }
+    counters_[t] = now;
+
+    // Waits in s2: ended by a redirect of the thread, by the limit, or by a result
+    const bool waiting = model.correspondence().waiting(t);
+    if (waiting) ++wait_cycles_[t];
+    if (waiting_[t] && !waiting) {
+      if (redirect_kind_[t] >= 0 || redirect_kind_before_[t] >= 0) {
+        Bin("wait.squashed");
+      } else if (wait_cycles_[t] >= model.registers().state().wait_limit) {
+        Bin("wait.limit_reached");
+      } else {
+        Bin("wait.result_in_time");
+      }
+    }
+    if (!waiting) wait_cycles_[t] = 0;
+    waiting_[t] = waiting;
+
+    // FSN wraparound of the tail with live PBT results and POT instances of the thread
+    const uint16_t tail = model.tail(t);
+    if (tail < tail_[t] && tail_[t] - tail > 0x8000) {
+      bool result = false;
+      bool instance = false;
+      for (int i = 0; i < kPbtEntries; ++i) {
+        const PbtEntry& p = model.correspondence().pbt(i);
+        result = result || (p.valid && (p.ctx.tid & 1) == t && (p.simple.valid || p.lookahead.valid));
+      }
+      for (int i = 0; i < kPotEntries; ++i) {
+        const PotEntry& p = model.correspondence().pot(i);
+        if (!p.valid || (p.ctx.tid & 1) != t) continue;
+        for (const PotInstance& inst : p.inst) instance = instance || inst.valid;
+      }
+      if (result) Bin("fsn_wrap.live_pbt_result");
+      if (instance) Bin("fsn_wrap.live_pot_instance");
+    }
+    tail_[t] = tail;
+
+    // Return stacks: committed overflow and underflow, the live limit, a repair whose top is no
+    // longer live
+    const ReturnStack::Thread& ras = model.ras(t);
+    if (ras.cdepth == static_cast<uint8_t>((cdepth_[t] + 1) & 63) && cvalid_[t] == kRasDepth) {
+      Bin("ras.committed_overflow");
+    }
+    if (ras.cdepth == static_cast<uint8_t>((cdepth_[t] - 1) & 63) && cvalid_[t] == 0) Bin("ras.committed_underflow");
+    if (ras.LiveCount() >= kRasLiveLimit) Bin("ras.live_limit");
+    const int before = redirect_kind_before_[t];
+    if ((before == kRedirMispredict || before == kRedirStart) && !ras.ptr.top_valid && ras.ptr.depth != 0) {
+      Bin("ras.repair_top_below_bottom");
+    }
+    cdepth_[t] = ras.cdepth;
+    cvalid_[t] = ras.cvalid;
+    walk_[t] = model.thread_walk(t);
+  }
+  quiesce_before_ = quiesce_;
+  quiesce_ = model.quiesce();
+  walk_busy_ = model.walk_busy();
+}
+
+void FuncCoverage::CountFloor(int tid, uint64_t windows_at_15) { Bin("credit.floor15.t" + std::to_string(tid), windows_at_15); }
+
+void FuncCoverage::Print() const {
+  for (const auto& [name, count] : bins_) std::printf("fcov: %s %" PRIu64 "\n", name.c_str(), count);
+}
+
+}  // namespace chj
