@@ -126,7 +126,8 @@ mutants-all:
 
 # Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, with
 # every coverage build in $(BUILD)/coverage (outside CI). dv/scripts/coverage_report.py gives the
-# figures per RTL file and leaves out the points of assertion code.
+# figures per RTL file and leaves out the points of assertion code, and dv/scripts/func_coverage.py
+# merges the functional bins that the harness prints.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_BUILD)/data
@@ -147,4 +148,7 @@ coverage:
 	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) $(COVERAGE_BUILD)/merged.dat \
 	    > $(COVERAGE_BUILD)/report.txt || status=1; \
 	  sed -n '1,/^all /p' $(COVERAGE_BUILD)/report.txt; tail -n 1 $(COVERAGE_BUILD)/report.txt; \
-	  echo "coverage: report in $(COVERAGE_BUILD)/report.txt"; exit $$status
+	  python3 $(ROOT)/dv/scripts/func_coverage.py $(COVERAGE_BUILD)/harness/*.log \
+	    $(COVERAGE_BUILD)/programs/program_tests/*.log > $(COVERAGE_BUILD)/functional.txt || status=1; \
+	  tail -n 2 $(COVERAGE_BUILD)/functional.txt | cut -c1-300; \
+	  echo "coverage: reports in $(COVERAGE_BUILD)/report.txt and functional.txt"; exit $$status
