@@ -482,8 +482,12 @@ class CreditFloorChecker {
     for (int t = 0; t < chj::kThreads; ++t) {
       charges_[t] = (charges_[t] << 1) | (arb.charged(t) ? 1u : 0u);
       run_[t] = arb.wanted(t) || arb.charged(t) ? run_[t] + 1 : 0;
-      if (run_[t] < kWindow) continue;
+      request_run_[t] = arb.requested(t) || arb.charged(t) ? request_run_[t] + 1 : 0;
       const int charged = __builtin_popcount(charges_[t]);
+
+      // Note the lowest charge of windows with a request in every cycle, held cycles included
+      if (request_run_[t] >= kWindow && charged < lowest_requested_[t]) lowest_requested_[t] = charged;
+      if (run_[t] < kWindow) continue;
       ++windows_[t];
       if (charged == chj::kCreditMin) ++at_floor_[t];
       if (charged < lowest_[t]) lowest_[t] = charged;
@@ -501,6 +505,7 @@ class CreditFloorChecker {
       s << (t == 0 ? "" : ", ") << "thread " << t << " " << windows_[t] << " full windows, " << at_floor_[t]
         << " at 15";
       if (windows_[t] > 0) s << ", lowest " << lowest_[t];
+      if (lowest_requested_[t] <= 32) s << ", lowest with a request in every cycle " << lowest_requested_[t];
     }
     return s.str();
   }
@@ -513,6 +518,8 @@ class CreditFloorChecker {
   std::array<uint64_t, chj::kThreads> windows_{};
   std::array<uint64_t, chj::kThreads> at_floor_{};
   std::array<int, chj::kThreads> lowest_{{32, 32}};
+  std::array<uint64_t, chj::kThreads> request_run_{};
+  std::array<int, chj::kThreads> lowest_requested_{{33, 33}};
 };
 
 // Both slot choices read the stall hints of the previous cycle, so a request that is first
