@@ -2,6 +2,9 @@
 #pragma once
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cerrno>
 #include <cinttypes>
@@ -92,6 +95,13 @@ int run_test(const char* unit, const Entry (&tests)[N], int argc, char** argv, R
 
   bool ok = run(bench, *entry) && !bench.failed;
   if (context->gotError()) ok = bench.fail("assertion or simulation error");
+#if VM_COVERAGE
+  // Write the run's coverage where make coverage collects it
+  if (const char* dir = std::getenv("CHJ_COVERAGE_DIR")) {
+    context->coveragep()->write(std::string(dir) + "/" + unit + "_" + entry->name + "_" +
+                                std::to_string(options.seed) + ".dat");
+  }
+#endif
   ok = report(bench, *entry, options.seed, ok);
   if (!ok) {
     printf("%s: FAIL %s\n", unit, bench.failure.c_str());
