@@ -13,7 +13,8 @@ MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
 SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
 
 .PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
-  test-hist test-ras test-corr test-top test-programs perf isolation isolation-model synth clean
+  test-hist test-ras test-corr test-top test-programs perf isolation isolation-model synth clean \
+  formal formal-long
 
 all: lint test elab
 
@@ -48,6 +49,18 @@ elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
 	  || { echo "elab: FAIL, see $(BUILD)/elab/yosys.log"; exit 1; }
 	@echo "elab: PASS"
+
+# SymbiYosys proofs of dv/formal, the short ones in CI and the long ones outside it
+FORMAL_PROOFS := fifo.sby:depth4 fifo.sby:depth1 prims.sby:rr_arb_2 prims.sby:rr_arb_5 \
+  prims.sby:prio_enc_8 prims.sby:prio_enc_5 prims.sby:popcount_8 prims.sby:popcount_5 \
+  hist.sby:prove ras.sby:prove
+FORMAL_LONG_PROOFS := smt_arb.sby ftq_ptrs.sby:bmc
+
+formal:
+	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
+
+formal-long:
+	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal-long $(FORMAL_LONG_PROOFS)
 
 # Self-checking tests
 test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-top test-programs

@@ -899,6 +899,88 @@ on. Among them:
 * ``o_pready`` equals ``rst_n``, nothing responds in reset, and PSLVERR comes only in an access
   phase.
 
+Formal proofs
+-------------
+
+The proofs in ``dv/formal`` run in SymbiYosys on the RTL of one unit at a time. Each unit has a
+checker module (``chj_<unit>_check.sv``) that sees only the unit's ports. The checker computes
+what the specification expects from those ports with registers of its own (a shadow count, a
+charge window, a tracked entry, the expected repaired state), and states every property twice:
+under ``FORMAL`` as immediate assertions or a clocked ``assert property`` of one expression, and
+otherwise as concurrent SVA. ``dv/formal/binds.f`` binds the checkers into the design, so the
+SVA forms run in every top-level harness test and the primitive checkers in the primitive unit
+tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
+made from the unit's header. A core unit is read with its own assertions ignored, because some
+of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
+their own assertions are proved as well. ``make formal`` took 93 s for its ten proofs.
+
+The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
+at depth N, or a failure or an undecided result, either of which fails the target.
+``FORMAL_TIMEOUT`` (1800 s by default) bounds each proof. The run times below were measured with
+the machine's eight cores shared by several other jobs.
+
+Every assumption is a port contract of the interface document or an input contract of the
+architecture document, and the checker names it in a comment. Reset is asserted in the first
+cycle, and the initial state is otherwise free, so no proof relies on initial values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - Proof
+     - What it states
+     - Assumptions
+     - Size and result
+   * - ``fifo.sby``
+     - ``chj_fifo``: the count follows the handshakes, ready and valid follow the count and are low
+       in reset, and a freely chosen pushed entry is popped with its data after exactly the
+       entries that were ahead of it, so nothing is lost, duplicated or reordered
+     - None beyond reset
+     - Depth 4 and depth 1, width 4. Proved (abc pdr), 5 s and 3 s
+   * - ``prims.sby``
+     - ``chj_rr_arb``: the grant is the first request at or after the pointer, which moves past
+       each used grant, and no requester is passed over N times. ``chj_prio_enc``: the lowest
+       request wins. ``chj_popcount``: the count of ones
+     - The arbiter's grant is used only while it is shown
+     - N of 2 and 5, widths 8 and 5. Proved (abc pdr), 1 s to 38 s each
+   * - ``hist.sby``
+     - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
+       checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
+       bit and its path bits applied (mispredict, folds compared where no bit is added), and a
+       start with nothing in flight leaves them as they were
+     - The repaired thread has no s0 or s2 block in the repair cycle, only a mispredict applies
+       its slot, a checkpoint holds at most two conditionals in slot order and a repair is never
+       past the second
+     - Full size. Proved by induction at depth 3, 28 s
+   * - ``ras.sby``
+     - ``chj_ras``: after a repair, the allocation pointer, depth and top are the checkpoint's
+       with the push or pop of a call or return at k applied, and the top flag is never set
+       unless the checkpoint's was or a push set it (a pop's top comes from the link and is not
+       compared)
+     - As for the history
+     - Full size. Proved by induction at depth 3, 11 s
+   * - ``smt_arb.sby``
+     - ``chj_smt_arb``: in single-thread and shared mode, a thread that wants in every cycle of a
+       32-cycle window is charged at least 15 of them, and no thread wants for 32 cycles without
+       a charge. ``want`` is formed from the arbiter's inputs by the rules of "Slot arbitration",
+       hold rule included
+     - The cycle owner toggles from 0 after reset, the mode changes only at the end of a clean
+       walk, which charges both threads and has no request, a thread has at most two blocks in
+       s1 and s2, a write request has a non-empty queue and no walk request, a selective walk
+       disables prediction, and the head's slot length holds while the head stays
+     - Full size. Undecided: abc pdr reaches frame 35 with neither a counterexample nor a
+       proof, in 30 minutes under ``make formal-long`` and in 40 minutes without the limit, so
+       ``make formal-long`` fails on it
+   * - ``ftq_ptrs.sby``
+     - ``chj_ftq_ptrs``: head, tail and occupancy equal a shadow model of retire and redirects,
+       each retire record and redirect is accepted exactly when the specification accepts it
+       (in flight, at the head, slot order, range check, winner of two redirects), and issue
+       stays between head and tail
+     - The share is 32 or 64 and changes only with the queue empty, a block is written only below
+       the share, thread 0 is enabled, the kind is one of three, and a thread is chosen for the
+       cache only when cache-ready
+     - Full size, thread 0. Bounded at depth 24 with no counterexample (abc bmc3), 180 s
+
 Make targets
 ------------
 
@@ -911,11 +993,13 @@ Target                  What it runs
 ``make perf``           The measured targets above, ``make isolation`` included
 ``make isolation``      The partitioned isolation sets of ``dv/tests/isolation_tests.txt`` against the design (``isolation-model`` against the model alone)
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
+``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
+``make formal-long``    The long proofs above: ``smt_arb.sby`` and ``ftq_ptrs.sby``
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
 ======================  ===========================================================================
 
-CI runs ``make lint test elab`` after ``dv/scripts/setup_tools.sh`` has installed the RISC-V
-compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
+CI runs ``make lint test elab formal`` after ``dv/scripts/setup_tools.sh`` has installed the
+RISC-V compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
 missing.
 
 Mutants
@@ -942,8 +1026,10 @@ These parts are planned and do not exist yet:
   presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
   contest is decided, each training write kind and a full update queue, starts during a walk and
   a quiesce, and PSLVERR for each cause.
-* ``make formal``, with SymbiYosys proofs at small sizes of FTQ ordering (nothing lost or
-  duplicated) and progress within a bound, each property also written as concurrent SVA.
+* A formal proof of the FTQ data path (``chj_ftq``) that follows a tracked block's payload from
+  its write to its fetch request and its retire record, and a proof that the correspondence unit
+  uses a result only at the matching FSN. The pointer proof above covers the order of the blocks
+  but not their payload.
 * The remaining mutant rows, each run against its test in CI once its unit's tests pass.
 * A check at the top level, outside the model, that a pre-computation is used only with a
   matching FSN. The correspondence testbench checks it against its own scoreboard, and the

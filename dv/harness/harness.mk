@@ -20,6 +20,7 @@ HARNESS_BIN := $(HARNESS_BUILD)/chj_harness
 HARNESS_MODEL_BIN := $(HARNESS_BUILD)/chj_harness_model
 HARNESS_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
   --trace-fst -Wno-fatal --top-module chj_bpu_top
+HARNESS_VFLAGS += -f dv/formal/binds.f
 HARNESS_VCFLAGS := -std=c++17 -O2 -I$(HARNESS_DIR) -I$(HARNESS_DIR)/trace -I$(HARNESS_MODEL_DIR)
 
 .PHONY: harness harness-model harness-test harness-model-test

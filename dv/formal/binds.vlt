@@ -1,0 +1,3 @@
+`verilator_config
+// The checkers import the package before the design's file list reads it again
+lint_off -rule MODDUP -file "*chj_bpu_pkg.sv"

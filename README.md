@@ -50,7 +50,8 @@ The specification is in `doc/`: `interface.rst` (ports, contracts, registers), `
 
 ```
 dv/scripts/setup_tools.sh        # RISC-V compiler, device-tree compiler and Spike, once
-make lint test elab mutants MUTANT_FLAGS=--no-baseline   # the test command that CI runs
+make lint test elab formal mutants MUTANT_FLAGS=--no-baseline   # the test command that CI runs
+make formal-long                 # the proofs that take longer than CI allows
 make perf                        # measured targets
 make isolation                   # partitioned-mode bit-identity of thread 0's stream
 make mutants-all                 # every mutant row
@@ -104,7 +105,7 @@ the APB counters (`perf_mispredicts_*`).
 | The whole design with the pre-computation and isolation units has not been synthesized to the end, and the two input-path fixes have not been timed at the top | `make synth` of the design with the pre-computation units was still in ABC mapping after more than an hour when this build was closed |
 | Input paths below the 250 ps aim at synthesis (design without the pre-computation and isolation units): `i_icache_stall` to the history registers 92.8 ps, to `pc_r` 112.7 ps, to a BTB macro address 115.2 ps, to a TAGE macro 127.8 ps; redirect FSN to the FTQ tail 139.5 ps, to an ITTAGE macro 206.3 ps and to the L0 247.8 ps | the stall hint and the redirect range check come late and steer the slot choice and the pipeline in their own cycle. Wire delay will reduce these further |
 | The pre-computation units are the largest logic of the design | three 64-way reads of the flop dependence table, the POT squash compares on 256 instances, and 64-bit stride addresses. Their area has not been reduced and their layout has not been tried |
-| No layout run (`make pnr`), no gate-level test, no coverage and no formal target | not yet attempted |
+| No layout run (`make pnr`), no gate-level test and no coverage | not yet attempted |
 | The 15-of-32 slot guarantee falls to 14 of 32 for one window when both threads hold two-cycle write slots (allocating updates or walk steps) at a count of 16 | the arbiter lets both go rather than deadlock; the measured shares stay above 49% |
 | In partitioned mode the BTB set drops window bit 9 and the tag does not hold it, so two windows 16 KiB apart share entries within a thread's half; the dependence, stride and PBT indices drop one hash bit the same way | only prediction quality is affected, and only in partitioned mode |
 | The learning queues overflow under the dispatch programs (`snoops_dropped` 18,535 against 14,254 snoops in `vcall_array_random`, printed by `make test-programs`) | two entries per thread and one learning write a cycle; the counter also counts dropped launch candidates |
