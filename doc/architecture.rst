@@ -762,8 +762,8 @@ summaries from s1, the bimodal index and row as read, and the first two conditio
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
 final TAGE direction of its slot even past the end. It also records the TAGE indices, tags and
-provider fields, the ITTAGE indices, tags and provider fields, and the pre-computation use
-(``meta_t``).
+provider fields, the ITTAGE indices, tags and provider fields, the pre-computation use, and the
+indirect-miss cause with its end slot (``meta_t``).
 
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -806,7 +806,9 @@ T in their training stage from a+1 until the walk ends train nothing.
 
 Events per record that trains: ``retired_cond`` for a conditional, ``retired_ind`` for a jalr or
 indirect call, ``retired_ret`` for a return. A retired branch at slot s of a block redirected at s also
-counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same grouping.
+counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same grouping, and a
+record that counts ``ind_mispredict`` also counts one indirect-miss cause (see the correspondence
+unit).
 ``write_stolen`` counts each write slot. Training is idle when no queue entry, no accumulator in
 progress and no record in its stage remain.
 
@@ -1058,7 +1060,7 @@ of y aborts, does this at the end of y:
 * A target V is valid only when ``V[63:38]`` are all equal. Otherwise the chain ends without a
   result.
 * The PBT entry ``H(jalr)[4:0]`` of the chain's load-to-jalr link, when it is invalid or holds
-  another tag ``H[9:5]`` or context, is reset to {valid, tag, ctx, conf 0, both results
+  another tag ``H[9:4]`` or context, is reset to {valid, tag, ctx, conf 0, both results
   invalid}. The result, lookahead for a lookahead chain and simple otherwise, takes {valid,
   ``V[38:1]``, O PC, O FSN}.
 * When the POT has no entry for (O PC, ctx), the lowest invalid entry, or else the entry at a
@@ -1109,8 +1111,9 @@ POT
 
 PBT
   32 entries in flops, indexed by ``H(jalr pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode), tag
-  ``H[9:5]`` and context. An entry holds a 2-bit confidence and two results, simple and
-  lookahead, each {valid, target, O PC, O FSN}.
+  ``H[9:4]`` (6 bits, in every mode) and context. An entry holds a 2-bit confidence and two
+  results, simple and lookahead, each {valid, target, O PC, O FSN}. The tag holds bit 4 so that
+  the bit that the partitioned index gives up still tells two jalrs apart.
 
 Check in s2
 ~~~~~~~~~~~
@@ -1120,7 +1123,7 @@ s, and a final end type of jalr or indirect call at end slot e, so its jalr is J
 e``. The check sees the PBT and POT as they are at the start of c, that is after every write of
 c-1, and applies B's own POT pushes for O loads before the jalr:
 
-#. The PBT entry ``H(J)[4:0]`` hits when it is valid with tag ``H(J)[9:5]`` and context X.
+#. The PBT entry ``H(J)[4:0]`` hits when it is valid with tag ``H(J)[9:4]`` and context X.
 #. For each valid result R of the entry, let L be the instance list of the POT entry for (R's O
    PC, X). When there is no such entry, R is not usable. When R's O PC lies in B's window at a
    slot from s to e, L is B's FSN followed by the first seven instances of the list.
@@ -1154,7 +1157,7 @@ Retire training
 In the training stage of a record that trains (c+1 for a record accepted in c), a record of type
 jalr or indirect call whose metadata has usable set, and whose PC ``window*16 + slot`` has PBT
 index equal to the recorded one, updates the PBT. The entry, when at the start of the cycle it
-holds tag ``H(pc)[9:5]`` and the block's context, gets conf + 1 when the retired target equals the
+holds tag ``H(pc)[9:4]`` and the block's context, gets conf + 1 when the retired target equals the
 recorded target and conf - 1 otherwise, saturating at 0 and 3. Lane 0 is applied before lane 1.
 A record with used set and an equal target counts ``pce_correct``. When a completion resets the
 same entry in that cycle, the reset wins.
@@ -1171,8 +1174,10 @@ T and context X that is not aborted and matches one of these:
 * lookahead, with ``lookahead_en`` set and the lookahead result's O PC and FSN ``L[1]`` (for the
   lookahead result's list L).
 
-A result that is not valid offers no match. Every matching chain is recorded in the thread's wait
-mask. B is then squashed in c like an override, with these differences:
+A result that is not valid offers no match. B waits when at least one chain matches, even when
+every matching chain completes, ends or is aborted in c. The thread's wait mask records every
+matching chain except those that complete, end or are aborted in c, because those can no longer
+end the wait. B is then squashed in c like an override, with these differences:
 
 * T's blocks in s0 and s1 are squashed, and ``pc_r[T]`` takes B's start PC.
 * T's history takes B's checkpoint with nothing applied, and the return stack is unchanged.
@@ -1180,14 +1185,55 @@ mask. B is then squashed in c like an override, with these differences:
   ``pce_wait`` only.
 
 T waits from c+1. While it waits, ``pred_ok[T]`` is false. The wait ends at the end of the first
-cycle y in which a chain of the mask completes, ends or is aborted, in which y = c +
-``wait_limit`` (the limit of cycle c), or in which a redirect sets ``pc_r[T]``. T can be granted
-from y+1, so a chain that completes in y is seen by the block that reaches s2 in y+3.
+cycle y from c+1 on in which one of these holds:
+
+* the mask is empty, which happens only in y = c+1,
+* a chain of the mask completes, ends or is aborted in y,
+* y = c + ``wait_limit`` (the limit of cycle c),
+* a redirect sets ``pc_r[T]`` in y.
+
+T can be granted from y+1, so a chain that completes in y is seen by the block that reaches s2 in
+y+3, and a chain that completes in c itself by the block predicted again from c+2.
 
 The no-wait mark is set at the end of c. The next block of T granted a prediction slot carries
 it, and the grant clears it, as does a redirect that sets ``pc_r[T]``. A block with the mark never
 waits, so the block predicted again does not wait a second time. The other thread keeps its
 slots throughout.
+
+A wait ends at its limit when in y only the third condition holds: the mask is not empty, no
+chain of the mask completes, ends or is aborted in y, and no redirect sets ``pc_r[T]`` in y. The
+wait-limit mark of T is then set at the end of y. Like the no-wait mark, it is carried by the
+next block of T granted a prediction slot, and that grant clears it, as does a redirect that
+sets ``pc_r[T]``. The mark only selects the indirect-miss cause below.
+
+Indirect-miss causes
+~~~~~~~~~~~~~~~~~~~~
+
+When B is written into the FTQ in c with a final end type of jalr or indirect call at end slot e,
+its metadata records e and the first cause of this table that applies, decided on the check of c.
+The metadata of any other block records no cause.
+
+==============  ========================  =====================================================================
+Cause           Event                     Condition in c
+==============  ========================  =====================================================================
+Wrong           ``ind_miss_wrong``        A result is used
+Low confidence  ``ind_miss_low_conf``     A result is usable but not used (conf below the threshold, or
+                                          ``pce_en`` clear)
+Wait limit      ``ind_miss_wait_limit``   B carries the wait-limit mark
+No entry        ``ind_miss_no_entry``     The PBT entry misses
+No result       ``ind_miss_no_result``    The entry hits, its simple result is not valid, and its lookahead
+                                          result is not valid or ``lookahead_en`` is clear
+FSN             ``ind_miss_fsn``          Any other case: a result that the check considers is valid, but the
+                                          POT has no entry for its O or the instance at its place differs
+==============  ========================  =====================================================================
+
+A retire record that counts ``ind_mispredict`` counts exactly one of the events 32 to 39 in the
+same training cycle, on the record's thread:
+
+#. ``ind_miss_jump`` when the record's type is jalr,
+#. otherwise (an indirect call) ``ind_miss_unpredicted`` when the block's metadata records no
+   cause, or an end slot other than the record's slot,
+#. otherwise the event of the recorded cause.
 
 Squashes and wraparound
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1411,7 +1457,7 @@ split is:
        that needs a link read, or else T's head learning request, which also writes in that
        cycle. Launch reads keep their own port per lane
    * - Stride table, PBT
-     - Entries ``{T, H[3:0]}``, tag ``H[9:5]`` and context as in the other modes
+     - Entries ``{T, H[3:0]}``, with the tag and context of the other modes
    * - POT
      - Entries 16T to 16T+15 and pointer ``pot_ptr[T]``
    * - Chain table
