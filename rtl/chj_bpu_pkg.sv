@@ -102,7 +102,8 @@ package chj_bpu_pkg;
   localparam int STRIDE_IDX_W = $clog2(STRIDE_ENTRIES);
   localparam int STRIDE_W = 16;
   localparam int POT_IDX_W = $clog2(POT_ENTRIES);
-  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W;
+  // The PBT tag keeps the top index bit, which the partitioned index replaces by the thread.
+  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W + 1;
   localparam int LAUNCH_PER_LANE = 2;
   localparam int ADDR_GENS = 2;
   localparam logic [FSN_W-3:0] FSN_QUARTER_LAST = '1;
@@ -432,6 +433,10 @@ package chj_bpu_pkg;
 
   function automatic dep_hash_t dep_hash(pc_t pc);
     return pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]};
+  endfunction
+
+  function automatic logic [PBT_TAG_W-1:0] pbt_tag(dep_hash_t hash);
+    return hash[DEP_HASH_W-1:DEP_HASH_W-PBT_TAG_W];
   endfunction
 
   // Sv39 byte address of a halfword PC, as a 64-bit value

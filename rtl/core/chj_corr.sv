@@ -279,7 +279,7 @@ module chj_corr
   // Completion: PBT entry and POT search
   assign comp_valid = i_complete.valid && !walk_clear;
   assign comp_idx = pbt_index(i_complete.jalr_hash[PBT_IDX_W-1:0], i_complete.ctx.tid, i_mode);
-  assign comp_tag = i_complete.jalr_hash[DEP_HASH_W-1:PBT_IDX_W];
+  assign comp_tag = pbt_tag(i_complete.jalr_hash);
   assign comp_reset = !pbt_r[comp_idx].valid || pbt_clear[comp_idx] || pbt_r[comp_idx].tag != comp_tag
       || pbt_r[comp_idx].ctx != i_complete.ctx;
 
@@ -496,7 +496,7 @@ module chj_corr
   assign s1_jalr_pc = {pc_window(i_s1_req.start_pc), i_s1_req.jalr_slot};
   assign s1_hash = dep_hash(s1_jalr_pc);
   assign s1_idx = pbt_index(s1_hash[PBT_IDX_W-1:0], i_s1_req.tid, i_mode);
-  assign s1_tag = s1_hash[DEP_HASH_W-1:PBT_IDX_W];
+  assign s1_tag = pbt_tag(s1_hash);
   always_comb begin
     s1_entry = pbt_r[s1_idx];
     s1_entry.valid = pbt_r[s1_idx].valid && !pbt_clear[s1_idx];
@@ -757,7 +757,7 @@ module chj_corr
     dep_hash_t  hash;
     hash  = dep_hash({s2_window, s2_jalr_slot_r});
     entry = pbt_r[pbt_index(hash[PBT_IDX_W-1:0], s2_tid_r, i_mode)];
-    hit   = entry.valid && entry.tag == hash[DEP_HASH_W-1:PBT_IDX_W] && entry.ctx == s2_ctx_r;
+    hit   = entry.valid && entry.tag == pbt_tag(hash) && entry.ctx == s2_ctx_r;
     for (int r = 0; r < RESULTS; r++) begin
       pbt_result_t res;
       pot_list_t   list;

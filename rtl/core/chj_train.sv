@@ -869,7 +869,7 @@ module chj_train
       o_conf_upd[l].valid = indirect && lane_rec[l].meta.pce.usable
           && jump_idx == lane_rec[l].meta.pce.pbt_idx;
       o_conf_upd[l].idx = lane_rec[l].meta.pce.pbt_idx;
-      o_conf_upd[l].tag = jump_hash[DEP_HASH_W-1:PBT_IDX_W];
+      o_conf_upd[l].tag = pbt_tag(jump_hash);
       o_conf_upd[l].ctx = lane_rec[l].meta.ctx;
       o_conf_upd[l].correct = pce_correct[l];
 
