@@ -183,6 +183,7 @@ module chj_corr
   logic                                             s2_written;
   logic        [NUM_THREADS-1:0]                    wait_start;
   logic        [NUM_THREADS-1:0]                    wait_end;
+  logic        [NUM_THREADS-1:0]                    wait_mask_end;
 
   // Position of a sequence number against a squash point. The value counts when it lies past
   // the base and before the tail, or sits on the base itself and at_base holds. The span is at
@@ -685,11 +686,14 @@ module chj_corr
   assign s2_written = s2_valid_r && i_s2_push.valid && i_s2_push.tid == s2_tid_r
       && i_s2_push.end_slot == s2_jalr_slot_r;
 
+  // End a wait whose mask is empty, whose chain ends, at its limit, or on a redirect
+  // Chains that end in the squash cycle are left out of the mask, so an empty mask ends the wait
+  // in the first waiting cycle.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       wait_start[t] = s2_valid_r && i_s2_wait && s2_tid_r == tid_t'(t);
-      wait_end[t] = waiting_r[t] && (|(wait_mask_r[t] & i_chain_end)
-          || wait_count_r[t] == '0 || red_sets_pc[t]);
+      wait_mask_end[t] = wait_mask_r[t] == '0 || |(wait_mask_r[t] & i_chain_end);
+      wait_end[t] = waiting_r[t] && (wait_mask_end[t] || wait_count_r[t] == '0 || red_sets_pc[t]);
     end
   end
 
@@ -703,7 +707,7 @@ module chj_corr
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (wait_start[t]) begin
           waiting_r[t] <= 1'b1;
-          wait_mask_r[t] <= s2_chain_match;
+          wait_mask_r[t] <= s2_chain_match & ~i_chain_end;
           wait_count_r[t] <= i_ctrl.wait_limit - WAIT_LIMIT_W'(1);
         end else if (wait_end[t]) begin
           waiting_r[t]   <= 1'b0;
@@ -833,6 +837,13 @@ module chj_corr
     a_wait_blocks_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(waiting_r[t] && i_grant.pred_valid && i_grant.pred_tid == tid_t'(t)));
+
+    // Every chain of a running wait is still in the chain table and not aborted
+    for (genvar k = 0; k < CHAINS; k++) begin : g_mask_live
+      a_mask_chain_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(waiting_r[t] && wait_mask_r[t][k]) || i_chain_info[k].valid);
+    end
   end
 
   // POT lists are newest first without duplicates, and a squash drops only the newest
