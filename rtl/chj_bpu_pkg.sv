@@ -411,6 +411,22 @@ package chj_bpu_pkg;
     slot_t jalr_slot;
   } pce_s1_req_t;
 
+  // Indirect-miss cause of a block that ends in a jalr or indirect call, decided in s2
+  typedef enum logic [2:0] {
+    IND_CAUSE_NONE       = 3'd0,
+    IND_CAUSE_WRONG      = 3'd1,
+    IND_CAUSE_LOW_CONF   = 3'd2,
+    IND_CAUSE_WAIT_LIMIT = 3'd3,
+    IND_CAUSE_NO_ENTRY   = 3'd4,
+    IND_CAUSE_NO_RESULT  = 3'd5,
+    IND_CAUSE_FSN        = 3'd6
+  } ind_cause_e;
+
+  typedef struct packed {
+    ind_cause_e cause;
+    slot_t      end_slot;
+  } ind_miss_t;
+
   // s2 check result, corr to pipe; the pipe uses target only when the final end type is jalr or indirect call
   typedef struct packed {
     logic      usable;
@@ -418,6 +434,7 @@ package chj_bpu_pkg;
     logic      lookahead;
     pbt_idx_t  pbt_idx;
     pc_t       target;
+    ind_miss_t miss;
     logic      wait_req;  // the block waits if it is live, unmarked, and ends in its candidate jalr
   } pce_s2_resp_t;
 
@@ -651,6 +668,7 @@ package chj_bpu_pkg;
     logic                 lookahead;
     logic [PBT_IDX_W-1:0] pbt_idx;
     pc_t                  target;
+    ind_miss_t            miss;
   } pce_meta_t;
 
   // Training metadata stored per block in the FTQ

@@ -86,6 +86,9 @@ module chj_corr
   logic        [NUM_THREADS-1:0][       CHAINS-1:0] wait_mask_r;
   logic        [NUM_THREADS-1:0][ WAIT_LIMIT_W-1:0] wait_count_r;
   logic        [NUM_THREADS-1:0]                    nowait_r;
+  logic        [NUM_THREADS-1:0]                    limit_mark_r;
+  logic                                             limit_s1_r;
+  logic                                             limit_s2_r;
 
   // Stage s2
   logic                                             s2_valid_r;
@@ -184,6 +187,9 @@ module chj_corr
   logic        [NUM_THREADS-1:0]                    wait_start;
   logic        [NUM_THREADS-1:0]                    wait_end;
   logic        [NUM_THREADS-1:0]                    wait_mask_end;
+  logic        [NUM_THREADS-1:0]                    wait_at_limit;
+  logic                                             s2_any_result;
+  ind_cause_e                                       s2_cause;
 
   // Position of a sequence number against a squash point. The value counts when it lies past
   // the base and before the tail, or sits on the base itself and at_base holds. The span is at
@@ -658,9 +664,31 @@ module chj_corr
     end
   end
 
+  // Decide the indirect-miss cause, first match in the specified order
+  assign s2_any_result = s2_res_r[RES_SIMPLE].res.valid
+      || (i_ctrl.lookahead_en && s2_res_r[RES_LOOKAHEAD].res.valid);
+
+  always_comb begin
+    if (s2_used) begin
+      s2_cause = IND_CAUSE_WRONG;
+    end else if (s2_usable) begin
+      s2_cause = IND_CAUSE_LOW_CONF;
+    end else if (limit_s2_r) begin
+      s2_cause = IND_CAUSE_WAIT_LIMIT;
+    end else if (!s2_entry_hit_r) begin
+      s2_cause = IND_CAUSE_NO_ENTRY;
+    end else if (!s2_any_result) begin
+      s2_cause = IND_CAUSE_NO_RESULT;
+    end else begin
+      s2_cause = IND_CAUSE_FSN;
+    end
+  end
+
   // Drive the check result, all zero when nothing is usable
   always_comb begin
     o_s2_resp = '0;
+    o_s2_resp.miss.cause = s2_cause;
+    o_s2_resp.miss.end_slot = s2_jalr_slot_r;
     if (s2_valid_r && s2_usable) begin
       o_s2_resp.usable = 1'b1;
       o_s2_resp.used = s2_used;
@@ -694,6 +722,8 @@ module chj_corr
       wait_start[t] = s2_valid_r && i_s2_wait && s2_tid_r == tid_t'(t);
       wait_mask_end[t] = wait_mask_r[t] == '0 || |(wait_mask_r[t] & i_chain_end);
       wait_end[t] = waiting_r[t] && (wait_mask_end[t] || wait_count_r[t] == '0 || red_sets_pc[t]);
+      wait_at_limit[t] = waiting_r[t] && wait_count_r[t] == '0 && !wait_mask_end[t]
+          && !red_sets_pc[t];
     end
   end
 
@@ -703,6 +733,7 @@ module chj_corr
       wait_mask_r <= '0;
       wait_count_r <= '0;
       nowait_r <= '0;
+      limit_mark_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (wait_start[t]) begin
@@ -722,7 +753,25 @@ module chj_corr
         end else if ((i_grant.pred_valid && i_grant.pred_tid == tid_t'(t)) || red_sets_pc[t]) begin
           nowait_r[t] <= 1'b0;
         end
+
+        // A waiting thread is never granted, and a redirect ends the wait before its limit
+        if (wait_at_limit[t]) begin
+          limit_mark_r[t] <= 1'b1;
+        end else if ((i_grant.pred_valid && i_grant.pred_tid == tid_t'(t)) || red_sets_pc[t]) begin
+          limit_mark_r[t] <= 1'b0;
+        end
       end
+    end
+  end
+
+  // Carry the wait-limit mark with the granted block to s2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_s1_r <= 1'b0;
+      limit_s2_r <= 1'b0;
+    end else begin
+      limit_s1_r <= i_grant.pred_valid && limit_mark_r[i_grant.pred_tid];
+      limit_s2_r <= limit_s1_r;
     end
   end
 
@@ -749,6 +798,7 @@ module chj_corr
   pc_t  [RESULTS-1:0] ref_targets;
   logic               ref_simple;
   logic               ref_lookahead;
+  ind_cause_e         ref_cause;
   logic               s2_live;
   logic               mark_s1_r;
   tid_t               mark_s1_tid_r;
@@ -788,6 +838,19 @@ module chj_corr
     ref_used = (ref_simple || ref_lookahead) && i_ctrl.pce_en
         && entry.conf >= i_ctrl.conf_threshold;
     ref_target = ref_simple ? ref_targets[RES_SIMPLE] : ref_targets[RES_LOOKAHEAD];
+    if (ref_used) begin
+      ref_cause = IND_CAUSE_WRONG;
+    end else if (ref_simple || ref_lookahead) begin
+      ref_cause = IND_CAUSE_LOW_CONF;
+    end else if (limit_s2_r) begin
+      ref_cause = IND_CAUSE_WAIT_LIMIT;
+    end else if (!hit) begin
+      ref_cause = IND_CAUSE_NO_ENTRY;
+    end else if (!entry.simple.valid && !(i_ctrl.lookahead_en && entry.lookahead.valid)) begin
+      ref_cause = IND_CAUSE_NO_RESULT;
+    end else begin
+      ref_cause = IND_CAUSE_FSN;
+    end
   end
 
   // A block is live in s2 when it is written or waits
@@ -828,6 +891,11 @@ module chj_corr
       !(i_s2_wait && mark_s2_r && mark_s2_tid_r == s2_tid_r));
   a_wait_requested :
   assert property (@(posedge clk) disable iff (!rst_n) !i_s2_wait || o_s2_resp.wait_req);
+
+  // The recorded cause equals the one decided from the tables
+  a_cause_matches_tables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s2_live || o_s2_resp.miss.cause == ref_cause);
 `endif
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert

@@ -451,6 +451,7 @@ module chj_pred_pipe
       o_ftq_wr.meta.pce.lookahead = i_pce_s2_resp.lookahead;
       o_ftq_wr.meta.pce.pbt_idx = i_pce_s2_resp.pbt_idx;
       o_ftq_wr.meta.pce.target = i_pce_s2_resp.target;
+      o_ftq_wr.meta.pce.miss = i_pce_s2_resp.miss;
     end
   end
 

@@ -139,6 +139,14 @@ module chj_train
     logic cond_mispredict;
     logic ind_mispredict;
     logic ret_mispredict;
+    logic ind_miss_jump;
+    logic ind_miss_unpredicted;
+    logic ind_miss_no_entry;
+    logic ind_miss_no_result;
+    logic ind_miss_fsn;
+    logic ind_miss_wait_limit;
+    logic ind_miss_low_conf;
+    logic ind_miss_wrong;
   } lane_events_t;
 
   typedef struct packed {
@@ -263,7 +271,7 @@ module chj_train
   function automatic lane_result_t train_lane(lane_state_t state, train_rec_t rec, mode_e mode);
     lane_result_t                    result;
     accum_t                          accum;
-    // Of the pre-computation fields only the used flag is read here.
+    // Of the pre-computation fields only the used flag and the miss cause are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     meta_t                           meta;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -385,6 +393,23 @@ module chj_train
       result.events.cond_mispredict = mispredict && br_type == BR_COND;
       result.events.ind_mispredict = mispredict && br_type inside {BR_JALR, BR_ICALL};
       result.events.ret_mispredict = mispredict && br_type == BR_RET;
+
+      // Give each indirect misprediction one cause: a plain jalr, a call that the block did not
+      // predict at its slot, or the cause recorded in s2
+      if (result.events.ind_mispredict) begin
+        if (br_type == BR_JALR) begin
+          result.events.ind_miss_jump = 1'b1;
+        end else if (meta.pce.miss.cause == IND_CAUSE_NONE || meta.pce.miss.end_slot != slot) begin
+          result.events.ind_miss_unpredicted = 1'b1;
+        end else begin
+          result.events.ind_miss_wrong = meta.pce.miss.cause == IND_CAUSE_WRONG;
+          result.events.ind_miss_low_conf = meta.pce.miss.cause == IND_CAUSE_LOW_CONF;
+          result.events.ind_miss_wait_limit = meta.pce.miss.cause == IND_CAUSE_WAIT_LIMIT;
+          result.events.ind_miss_no_entry = meta.pce.miss.cause == IND_CAUSE_NO_ENTRY;
+          result.events.ind_miss_no_result = meta.pce.miss.cause == IND_CAUSE_NO_RESULT;
+          result.events.ind_miss_fsn = meta.pce.miss.cause == IND_CAUSE_FSN;
+        end
+      end
     end
 
     // Close the block into one update
@@ -989,6 +1014,14 @@ module chj_train
     a_push_or_drop :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(push[l] && drop[l]) && (push[l] || drop[l]) == lane_out[l].push);
+    // Every indirect misprediction counts exactly one cause
+    a_one_miss_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $countones({lane_out[l].events.ind_miss_jump, lane_out[l].events.ind_miss_unpredicted,
+                    lane_out[l].events.ind_miss_no_entry, lane_out[l].events.ind_miss_no_result,
+                    lane_out[l].events.ind_miss_fsn, lane_out[l].events.ind_miss_wait_limit,
+                    lane_out[l].events.ind_miss_low_conf, lane_out[l].events.ind_miss_wrong})
+        == 32'(lane_out[l].events.ind_mispredict));
     a_hold_trains_nothing :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_rec[l].valid && i_walk_hold[i_rec[l].rec.tid])
