@@ -75,7 +75,7 @@ void Correspondence::Begin(CycleWires& wires, const PredPipe& pipe, const Ftq& f
   const uint16_t hash = DepHash(WindowPc(PcWindow(stage.pc), end_slot));
   const int index = PbtIndex(hash, tid, wires.mode);
   const PbtEntry& entry = pbt_[index];
-  if (!entry.valid || entry.tag != (hash >> 5) || entry.ctx != ctx) return;
+  if (!entry.valid || entry.tag != PbtTag(hash) || entry.ctx != ctx) return;
 
   // Build the instance list of a result, with this block's own push for O before the jalr
   const auto list = [&](const PbtResult& result, InstanceList* instances) {
@@ -163,7 +163,7 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
     const int index = PbtIndex(hash, tid, wires.mode);
     if (index != meta.pce.pbt_idx) continue;
     const PbtEntry& start = pbt_[index];
-    if (!start.valid || start.tag != (hash >> 5) || start.ctx != meta.ctx) continue;
+    if (!start.valid || start.tag != PbtTag(hash) || start.ctx != meta.ctx) continue;
     PbtEntry& entry = pbt_next_[index];
     if (correct && entry.conf < kConfMax) ++entry.conf;
     if (!correct && entry.conf > 0) --entry.conf;
@@ -230,7 +230,7 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
   const PceComplete& complete = pce.complete;
   if (complete.valid) {
     const int index = PbtIndex(complete.jalr_hash, complete.ctx.tid, wires.mode);
-    const uint8_t tag = static_cast<uint8_t>(complete.jalr_hash >> 5);
+    const uint8_t tag = PbtTag(complete.jalr_hash);
     const PbtEntry& start = pbt_[index];
     PbtEntry& entry = pbt_next_[index];
     if (!start.valid || start.tag != tag || start.ctx != complete.ctx) {
@@ -282,8 +282,11 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
   if (pce.wait_squash) {
     const uint8_t tid = pce.wait_tid & 1;
     waiting_next_[tid] = true;
-    wait_mask_next_[tid] = pce.s2.wait_mask;
-    wait_end_next_[tid] = wires.cycle + ctrl.wait_limit;
+
+    // Leave out the chains that end in the squash cycle, and end an empty wait after c+1
+    const uint8_t mask = static_cast<uint8_t>(pce.s2.wait_mask & ~pce.chain_end);
+    wait_mask_next_[tid] = mask;
+    wait_end_next_[tid] = wires.cycle + (mask == 0 ? 1 : ctrl.wait_limit);
     nowait_next_[tid] = true;
     wires.Count(tid, kCntPceWait);
   }

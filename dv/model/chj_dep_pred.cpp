@@ -63,7 +63,7 @@ void DependencePredictor::Insert(Window& window, const SnoopRec& snoop) {
 void DependencePredictor::Learn(CycleWires& wires, uint8_t tid, const LearnReq& request) {
   const int set = DepSet(request.phash, tid, wires.mode);
   DepRow row = table_[set];
-  const uint8_t ptag = static_cast<uint8_t>(request.phash >> 6);
+  const uint8_t ptag = DepTag(request.phash);
 
   // Strengthen a matching link
   for (DepLink& link : row) {
@@ -187,7 +187,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
 
     SnoopRec& rec = launch_[lane];
     rec = snoop;
-    const uint8_t ptag = static_cast<uint8_t>(snoop.hash >> 6);
+    const uint8_t ptag = DepTag(snoop.hash);
     const DepRow& row = table_[DepSet(snoop.hash, snoop.tid, wires.mode)];
     for (int w = 0; w < kDepWays; ++w) {
       const DepLink& link = row[w];

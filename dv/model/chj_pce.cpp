@@ -79,7 +79,7 @@ int PrecomputeEngine::ReadRequest(uint8_t mode, uint8_t cycle_tid) const {
 
 DepLink PrecomputeEngine::ChooseLink(const DepRow& row, uint16_t hash, const Context& ctx,
                                      bool lookahead, uint16_t ohash) {
-  const uint8_t ptag = static_cast<uint8_t>(hash >> 6);
+  const uint8_t ptag = DepTag(hash);
   const auto eligible = [&](const DepLink& link) {
     return link.valid && link.ctx == ctx && link.ptag == ptag && link.conf >= kConfident &&
            !(lookahead && link.chash == ohash);
@@ -335,7 +335,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     // Update the stride table
     const int stride_index = StrideIndex(snoop.hash, snoop.tid, wires.mode);
     StrideEntry& entry = stride_next_[stride_index];
-    const uint8_t tag = static_cast<uint8_t>(snoop.hash >> 5);
+    const uint8_t tag = StrideTag(snoop.hash);
     if (!entry.valid || entry.tag != tag || entry.ctx != snoop.ctx) {
       stride_alloc_[stride_index] = true;
       entry = StrideEntry{};

@@ -54,6 +54,11 @@ inline int PbtIndex(uint16_t hash, uint8_t tid, uint8_t mode) {
   return hash & 0x1F;
 }
 
+// Tags keep the index bit that partitioned mode drops, so they are the same in every mode
+inline uint8_t DepTag(uint16_t hash) { return static_cast<uint8_t>((hash >> 5) & 0x1F); }
+inline uint8_t StrideTag(uint16_t hash) { return static_cast<uint8_t>((hash >> 4) & 0x3F); }
+inline uint8_t PbtTag(uint16_t hash) { return static_cast<uint8_t>((hash >> 4) & 0x3F); }
+
 inline uint64_t SignExtend12(uint16_t imm) {
   const uint64_t value = imm & 0xFFFu;
   return (value & 0x800u) != 0 ? value | ~uint64_t{0xFFF} : value;
@@ -77,7 +82,7 @@ struct DepLink {
   bool valid = false;
   uint8_t kind = kDepL2L;
   Context ctx;
-  uint8_t ptag = 0;    // producer hash bits 9:6
+  uint8_t ptag = 0;    // producer hash bits 9:5
   uint16_t chash = 0;  // consumer hash
   uint16_t offset = 0;  // 12 bits
   uint8_t conf = 0;

@@ -540,7 +540,7 @@ void TestChainAndUse() {
     const uint16_t hp = Hash(producer);
     for (int w = 0; w < chj::kDepWays; ++w) {
       const chj::DepLink& link = dep.link(hp & 63, w);
-      if (link.valid && link.kind == kind && link.ptag == (hp >> 6) && link.chash == Hash(consumer) &&
+      if (link.valid && link.kind == kind && link.ptag == chj::DepTag(hp) && link.chash == Hash(consumer) &&
           link.offset == offset && link.ctx.Packed() == 0) {
         return static_cast<int>(link.conf);
       }
@@ -618,7 +618,7 @@ void TestChainAndUse() {
   // The O chain completes last, in c+9, and leaves its result in the PBT
   const uint16_t hj = Hash(jalr_pc);
   const chj::PbtEntry& pbt = core.model_.correspondence().pbt(hj & 31);
-  CHECK(pbt.valid && pbt.tag == (hj >> 5) && pbt.simple.valid && pbt.simple.opc == o_pc &&
+  CHECK(pbt.valid && pbt.tag == chj::PbtTag(hj) && pbt.simple.valid && pbt.simple.opc == o_pc &&
             pbt.simple.ofsn == o_fsn && pbt.simple.target == function >> 1 && !pbt.lookahead.valid,
         "PBT simple result opc %#llx fsn %u target %#llx", static_cast<ull>(pbt.simple.opc),
         pbt.simple.ofsn, static_cast<ull>(pbt.simple.target));
@@ -833,7 +833,7 @@ void TestLookahead() {
   const uint64_t o_pc = Pc(shape.o_window, 0);
   const uint16_t ho = Hash(o_pc);
   const chj::PrecomputeEngine::StrideEntry& stride = core.model_.pce().stride(ho & 31);
-  CHECK(stride.valid && stride.tag == (ho >> 5) && stride.stride == 8 && stride.conf == 3,
+  CHECK(stride.valid && stride.tag == chj::StrideTag(ho) && stride.stride == 8 && stride.conf == 3,
         "stride entry %d conf %u", stride.stride, stride.conf);
   int lookahead_used = 0;
   for (const Core::Block& block : core.written_) {
