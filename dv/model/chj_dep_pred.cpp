@@ -51,13 +51,41 @@ int DependencePredictor::FindProducer(const Window& window, const Context& ctx, 
   return -1;
 }
 
-void DependencePredictor::Insert(Window& window, const SnoopRec& snoop) {
+void DependencePredictor::Insert(Window& window, const SnoopRec& snoop, const DepRow& row) {
   WindowEntry& entry = window.entry[window.next];
   entry.valid = true;
   entry.ctx = snoop.ctx;
   entry.hash = snoop.hash;
   entry.value = snoop.value;
+
+  // Keep the saturated links of the load's own launch read
+  for (int w = 0; w < kDepWays; ++w) {
+    const DepLink& link = row[w];
+    SaturatedLink& saturated = entry.saturated[w];
+    saturated = SaturatedLink{};
+    if (!link.valid || link.ctx != snoop.ctx || link.ptag != DepTag(snoop.hash) || link.conf != kConfMax) continue;
+    saturated.valid = true;
+    saturated.kind = link.kind;
+    saturated.chash = link.chash;
+    saturated.offset = link.offset;
+  }
   window.next = (window.next + 1) % kProducerWindow;
+}
+
+bool DependencePredictor::Filtered(const WindowEntry& producer, const LearnReq& request) {
+  for (const SaturatedLink& link : producer.saturated) {
+    if (link.valid && link.kind == request.kind && link.chash == request.chash &&
+        link.offset == (request.offset & 0xFFF)) {
+      return true;
+    }
+  }
+  return false;
+}
+
+bool DependencePredictor::LearnUrgent(const CycleWires& wires) const {
+  const auto urgent = [&](int t) { return queues_[t].count >= kLearnUrgent && !wires.hold[t]; };
+  if (wires.mode == kModePart) return urgent(wires.cycle_tid & 1);
+  return urgent(0) || urgent(1);
 }
 
 void DependencePredictor::Learn(CycleWires& wires, uint8_t tid, const LearnReq& request) {
@@ -153,15 +181,16 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     rec.value = snoop.value;
   }
 
-  // Gather the learning requests in push order
+  // Gather the learning requests in push order, each with its producer's window entry
   struct Push {
     uint8_t tid;
     LearnReq request;
+    WindowEntry producer;
   };
   std::array<Push, kSnoopLanes + kRetireLanes> pushes{};
   int push_count = 0;
 
-  // P1: window lookup and insert, launch read
+  // P1: launch read, window lookup and insert
   for (int lane = 0; lane < kSnoopLanes; ++lane) {
     const SnoopRec& snoop = p1_[lane];
     if (!snoop.valid || wires.hold[snoop.tid]) continue;
@@ -170,21 +199,6 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
                       thread.tail, true)) {
       continue;
     }
-    Window& window = windows_next_[snoop.tid];
-    if ((snoop.addr & 7) == 0) {
-      const int producer = FindProducer(window, snoop.ctx, snoop.base);
-      if (producer >= 0) {
-        Push& push = pushes[push_count++];
-        push.tid = snoop.tid;
-        push.request.kind = kDepL2L;
-        push.request.ctx = snoop.ctx;
-        push.request.phash = window.entry[producer].hash;
-        push.request.chash = snoop.hash;
-        push.request.offset = snoop.imm;
-      }
-    }
-    Insert(window, snoop);
-
     SnoopRec& rec = launch_[lane];
     rec = snoop;
     const uint8_t ptag = DepTag(snoop.hash);
@@ -193,6 +207,22 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
       const DepLink& link = row[w];
       if (link.valid && link.ptag == ptag && link.ctx == snoop.ctx) rec.links[w] = link;
     }
+
+    Window& window = windows_next_[snoop.tid];
+    if ((snoop.addr & 7) == 0) {
+      const int producer = FindProducer(window, snoop.ctx, snoop.base);
+      if (producer >= 0) {
+        Push& push = pushes[push_count++];
+        push.tid = snoop.tid;
+        push.producer = window.entry[producer];
+        push.request.kind = kDepL2L;
+        push.request.ctx = snoop.ctx;
+        push.request.phash = window.entry[producer].hash;
+        push.request.chash = snoop.hash;
+        push.request.offset = snoop.imm;
+      }
+    }
+    Insert(window, snoop, row);
   }
 
   // Training stage: load-to-jalr lookups on the window at the start of the cycle
@@ -207,6 +237,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
       const uint64_t jalr_pc = WindowPc(PcWindow(record.meta.start_pc), record.rec.slot);
       Push& push = pushes[push_count++];
       push.tid = tid;
+      push.producer = windows_[tid].entry[producer];
       push.request.kind = kDepL2J;
       push.request.ctx = ctx;
       push.request.phash = windows_[tid].entry[producer].hash;
@@ -215,25 +246,33 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     }
   }
 
-  // Push into the learning queues, a pop of this cycle making no room. A held thread pushes
-  // nothing.
+  // Filter, drop at a full queue (a pop of this cycle making no room) or push. A held thread
+  // pushes nothing.
   std::array<int, kThreads> pushed{};
+  std::array<bool, kSnoopLanes + kRetireLanes> accepted{};
   for (int i = 0; i < push_count; ++i) {
     const uint8_t tid = pushes[i].tid;
     if (wires.hold[tid]) continue;
+    if (Filtered(pushes[i].producer, pushes[i].request)) {
+      wires.Count(tid, kCntLearnFiltered);
+      continue;
+    }
     if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
-      wires.Count(tid, kCntSnoopsDropped);
+      wires.Count(tid, kCntLearnDropped);
       continue;
     }
     ++pushed[tid];
+    accepted[i] = true;
   }
 
-  // Learn on the shared port when no chain reads it
+  // Learn on the shared port when it is urgent or no chain reads
+  const bool urgent = LearnUrgent(wires);
+  const bool port_free = urgent || !port_taken;
   int learner = -1;
   if (part) {
     const int owner = wires.cycle_tid & 1;
-    if (!port_taken && queues_[owner].count > 0 && !wires.hold[owner]) learner = owner;
-  } else if (!port_taken) {
+    if (port_free && queues_[owner].count > 0 && !wires.hold[owner]) learner = owner;
+  } else if (port_free) {
     const bool ready0 = queues_[0].count > 0 && !wires.hold[0];
     const bool ready1 = queues_[1].count > 0 && !wires.hold[1];
     if (ready0 && ready1) {
@@ -251,12 +290,9 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     --queue.count;
     last_learn_next_ = static_cast<uint8_t>(learner);
   }
-  std::array<int, kThreads> accepted{};
   for (int i = 0; i < push_count; ++i) {
-    const uint8_t tid = pushes[i].tid;
-    if (wires.hold[tid] || accepted[tid] >= pushed[tid]) continue;
-    ++accepted[tid];
-    LearnQueue& queue = queues_next_[tid];
+    if (!accepted[i]) continue;
+    LearnQueue& queue = queues_next_[pushes[i].tid];
     queue.entry[queue.count++] = pushes[i].request;
   }
 }

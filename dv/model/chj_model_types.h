@@ -76,7 +76,10 @@ enum Counter : uint8_t {
   kCntPclRspDropped = 26,
   kCntPredSlots = 27,
   kCntPceWait = 28,
-  kCntEvents = 29
+  kCntLearnDropped = 29,
+  kCntLaunchDropped = 30,
+  kCntLearnFiltered = 31,
+  kCntEvents = 32
 };
 
 enum ErrorBit : uint8_t {

@@ -183,8 +183,8 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     }
   }
 
-  // Give the shared read port to the lowest chain that needs it
-  const int reader = ReadRequest(wires.mode, owner);
+  // Give the shared read port to the lowest chain that needs it, unless learning is urgent
+  const int reader = dep.LearnUrgent(wires) ? -1 : ReadRequest(wires.mode, owner);
   if (reader >= 0) {
     const Chain& chain = chains_[reader];
     const DepRow& row = dep.ReadSet(DepSet(chain.read_hash, chain.tid, wires.mode));
@@ -371,7 +371,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     const int pool = part ? snoop.tid : 0;
     for (int c = 0; c < count; ++c) {
       if (c >= kLaunchPerLane || next_free[pool] >= free_count[pool]) {
-        wires.Count(snoop.tid, kCntSnoopsDropped);
+        wires.Count(snoop.tid, kCntLaunchDropped);
         continue;
       }
       const int index = free_entries[pool][next_free[pool]++];

@@ -23,7 +23,8 @@ constexpr int kStrideEntries = 32;
 constexpr int kPotEntries = 32;
 constexpr int kPotInstances = 8;
 constexpr int kPbtEntries = 32;
-constexpr int kLearnQueueDepth = 2;
+constexpr int kLearnQueueDepth = 8;
+constexpr int kLearnUrgent = 4;
 constexpr int kPclQueueDepth = 2;
 constexpr int kLaunchPerLane = 2;
 constexpr int kAddrGens = 2;
@@ -185,11 +186,19 @@ bool RedirectDrops(const Redirect& redirect, uint16_t fsn, uint8_t slot, uint16_
 // Producer windows, dependence table, learning queues and the snoop stages P0 and P1
 class DependencePredictor {
  public:
+  // A link of the load's own launch read that was saturated (conf 3) when the load was inserted
+  struct SaturatedLink {
+    bool valid = false;
+    uint8_t kind = kDepL2L;
+    uint16_t chash = 0;
+    uint16_t offset = 0;
+  };
   struct WindowEntry {
     bool valid = false;
     Context ctx;
     uint16_t hash = 0;
     uint64_t value = 0;
+    std::array<SaturatedLink, kDepWays> saturated{};
   };
   struct Window {
     std::array<WindowEntry, kProducerWindow> entry{};
@@ -203,6 +212,9 @@ class DependencePredictor {
   void Reset();
   bool Idle() const;
   const DepRow& ReadSet(int set) const { return table_[set & (kDepSets - 1)]; }
+
+  // The shared read port goes to learning ahead of the chains in this cycle
+  bool LearnUrgent(const CycleWires& wires) const;
   void Evaluate(const PortsIn& in, CycleWires& wires, const Ftq& ftq, bool port_taken);
   void Commit();
 
@@ -215,7 +227,8 @@ class DependencePredictor {
 
  private:
   static int FindProducer(const Window& window, const Context& ctx, uint64_t value);
-  static void Insert(Window& window, const SnoopRec& snoop);
+  static void Insert(Window& window, const SnoopRec& snoop, const DepRow& row);
+  static bool Filtered(const WindowEntry& producer, const LearnReq& request);
   void Learn(CycleWires& wires, uint8_t tid, const LearnReq& request);
 
   std::array<Window, kThreads> windows_{};
