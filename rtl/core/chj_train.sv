@@ -930,6 +930,14 @@ module chj_train
           o_events[t].cond_mispredict += {1'b0, lane_out[l].events.cond_mispredict};
           o_events[t].ind_mispredict += {1'b0, lane_out[l].events.ind_mispredict};
           o_events[t].ret_mispredict += {1'b0, lane_out[l].events.ret_mispredict};
+          o_events[t].ind_miss_jump += {1'b0, lane_out[l].events.ind_miss_jump};
+          o_events[t].ind_miss_unpredicted += {1'b0, lane_out[l].events.ind_miss_unpredicted};
+          o_events[t].ind_miss_no_entry += {1'b0, lane_out[l].events.ind_miss_no_entry};
+          o_events[t].ind_miss_no_result += {1'b0, lane_out[l].events.ind_miss_no_result};
+          o_events[t].ind_miss_fsn += {1'b0, lane_out[l].events.ind_miss_fsn};
+          o_events[t].ind_miss_wait_limit += {1'b0, lane_out[l].events.ind_miss_wait_limit};
+          o_events[t].ind_miss_low_conf += {1'b0, lane_out[l].events.ind_miss_low_conf};
+          o_events[t].ind_miss_wrong += {1'b0, lane_out[l].events.ind_miss_wrong};
           o_events[t].updates_dropped += {1'b0, drop[l]};
           o_events[t].pce_correct += {1'b0, pce_correct_event[l]};
         end
