@@ -484,9 +484,13 @@ its target is the ITTAGE prediction. ITTAGE predicts blocks that end in a jalr o
 call, and never a return. The metadata records the index and tag of every table and the
 provider's table, conf and u.
 
-Training uses a retired jalr or indirect call with ``block_end`` set that is not a return, and
-only when the block did not use a pre-computation. The branch was mispredicted when the block was
-redirected at its slot. With a provider in table j:
+Training uses a retired jalr or indirect call with ``block_end`` set that is not a return. ITTAGE
+is graded on its own prediction. When the block used no pre-computation, the branch was
+mispredicted when the block was redirected at its slot. When the block used a pre-computation,
+s2 records whether ITTAGE agreed, that is whether it had a provider whose target equals the used
+result's target, and the branch counts as mispredicted unless ITTAGE agreed and the block was not
+redirected at its slot. ITTAGE therefore keeps learning the calls that pre-computation covers only
+part of the time. With a provider in table j:
 
 * Not mispredicted: conf is incremented (saturating at 3) and u is set.
 * Mispredicted with conf 0: the target array takes the retired target, and u is cleared.
@@ -762,8 +766,8 @@ summaries from s1, the bimodal index and row as read, and the first two conditio
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
 final TAGE direction of its slot even past the end. It also records the TAGE indices, tags and
-provider fields, the ITTAGE indices, tags and provider fields, the pre-computation use, and the
-indirect-miss cause with its end slot (``meta_t``).
+provider fields, the ITTAGE indices, tags and provider fields, the pre-computation use with the
+ITTAGE agreement, and the indirect-miss cause with its end slot (``meta_t``).
 
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
