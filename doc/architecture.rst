@@ -772,6 +772,11 @@ ITTAGE agreement, and the indirect-miss cause with its end slot (``meta_t``).
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
+``chj_train`` runs each record through a ``chj_train_lane``, lane 1 on the state that lane 0
+leaves, and keeps the accumulators, the allocation filters and the victim counters.
+``chj_train_queue`` holds the update queues, and ``chj_train_write`` turns the head entry into
+the RAM reads and writes of a write slot.
+
 ``chj_train`` handles the records in c+1, lane 0 first. A record whose metadata epoch differs from
 the thread's epoch in c+1 is dropped and has no effect. A start redirect of T accepted
 in cycle c clears T's accumulator in c+1, after the records of cycle c are processed, because the
@@ -1118,6 +1123,11 @@ PBT
   ``H[9:4]`` (6 bits, in every mode) and context. An entry holds a 2-bit confidence and two
   results, simple and lookahead, each {valid, target, O PC, O FSN}. The tag holds bit 4 so that
   the bit that the partitioned index gives up still tells two jalrs apart.
+
+``chj_corr_pot`` holds the POT, ``chj_corr_pbt`` the PBT with its completion and confidence writes
+and the s1 read, and ``chj_corr_check`` the s1 to s2 registers, the check, the indirect-miss
+cause, the wait rule and its marks. ``chj_corr`` decodes the redirects and the scrub for all
+three.
 
 Check in s2
 ~~~~~~~~~~~

@@ -17,7 +17,15 @@ rtl/core/chj_ftq.sv
 rtl/core/chj_dep_pred.sv
 rtl/core/chj_pce_stride.sv
 rtl/core/chj_pce.sv
+rtl/core/chj_corr_pkg.sv
+rtl/core/chj_corr_pot.sv
+rtl/core/chj_corr_pbt.sv
+rtl/core/chj_corr_check.sv
 rtl/core/chj_corr.sv
+rtl/core/chj_train_pkg.sv
+rtl/core/chj_train_lane.sv
+rtl/core/chj_train_queue.sv
+rtl/core/chj_train_write.sv
 rtl/core/chj_train.sv
 rtl/core/chj_smt_arb.sv
 rtl/core/chj_iso_ctrl.sv

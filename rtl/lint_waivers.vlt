@@ -16,7 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*chj_btb.sv" -match "*'i_req'*"
 
 // Training receives the whole retire record, but its return-stack push flag is only for the return
 // stacks.
-lint_off -rule UNUSEDSIGNAL -file "*chj_train.sv" -match "*function variable are not used: 'rec'[0]*"
+lint_off -rule UNUSEDSIGNAL -file "*chj_train_lane.sv" -match "*function variable are not used: 'rec'[0]*"
 
 // The walk bundle is one variable to Verilator. Its step fields (active, rd, wr, row, sel) follow
 // this cycle's walk grant, while the write requests that reach the arbiter read only its clean
