@@ -668,6 +668,7 @@ package chj_bpu_pkg;
     logic                 lookahead;
     logic [PBT_IDX_W-1:0] pbt_idx;
     pc_t                  target;
+    logic                 ittage_agree;
     ind_miss_t            miss;
   } pce_meta_t;
 

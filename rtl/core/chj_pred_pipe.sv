@@ -452,6 +452,8 @@ module chj_pred_pipe
       o_ftq_wr.meta.pce.pbt_idx = i_pce_s2_resp.pbt_idx;
       o_ftq_wr.meta.pce.target = i_pce_s2_resp.target;
       o_ftq_wr.meta.pce.miss = i_pce_s2_resp.miss;
+      o_ftq_wr.meta.pce.ittage_agree = s2_ittage_r.meta.provider_valid
+          && s2_ittage_r.target == i_pce_s2_resp.target;
     end
   end
 

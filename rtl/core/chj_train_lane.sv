@@ -127,13 +127,14 @@ module chj_train_lane
   function automatic lane_result_t train_lane(lane_state_t state, train_rec_t rec, mode_e mode);
     lane_result_t                    result;
     accum_t                          accum;
-    // Of the pre-computation fields only the used flag and the miss cause are read here.
+    // Of the pre-computation fields only the use, the ITTAGE agreement and the miss cause are read.
     /* verilator lint_off UNUSEDSIGNAL */
     meta_t                           meta;
     /* verilator lint_on UNUSEDSIGNAL */
     slot_t                           slot;
     br_type_e                        br_type;
     logic                            mispredict;
+    logic                            ittage_miss;
     logic                            hit;
     logic            [BTB_WAY_W-1:0] hit_way;
     logic                            held;
@@ -323,9 +324,12 @@ module chj_train_lane
         };
       end
 
-      // Train ITTAGE on an indirect jump that ends the block without a pre-computation
-      if (br_type inside {BR_JALR, BR_ICALL} && !meta.pce.used) begin
-        result.update.ittage = ittage_train(meta.ittage, meta.ctx, mispredict, rec.rec.target);
+      // Train ITTAGE on an indirect jump that ends the block, graded on its own prediction
+      // A block that used a pre-computation was right for ITTAGE only where ITTAGE agreed with
+      // the used target and the target held.
+      if (br_type inside {BR_JALR, BR_ICALL}) begin
+        ittage_miss = meta.pce.used ? !(meta.pce.ittage_agree && !mispredict) : mispredict;
+        result.update.ittage = ittage_train(meta.ittage, meta.ctx, ittage_miss, rec.rec.target);
       end
 
       result.update.two = result.update.ittage.alloc;
