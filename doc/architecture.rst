@@ -837,8 +837,8 @@ Stage  Work
 =====  ==================================================================================================
 P0     The FTQ checks the snoop against the pointers at the start of c and reads the context of its
        block from the per-entry flops. The base ``addr - sext(imm)`` and ``H(pc)`` are computed.
-P1     Producer window lookup and insert, load-to-load learning request, launch read of the dependence
-       table, stride subtraction
+P1     Producer window lookup and insert, load-to-load learning request and its filter, launch read
+       of the dependence table, stride subtraction
 P2     Stride table update and chain launch (see the pre-computation engine)
 =====  ==================================================================================================
 
@@ -870,10 +870,15 @@ snoop that reaches the end of P2 launches only chains that no redirect has yet a
 Producer windows
 ~~~~~~~~~~~~~~~~
 
-Each thread keeps its last 16 snooped doubleword loads as {valid, ctx, ``H(pc)``, value}, the
-oldest replaced. A doubleword snoop is inserted at the end of its P1. Lane 0 is inserted before
-lane 1, and a load is inserted after its own lookup, so lane 1 sees lane 0 of the same cycle but
-a load never sees itself.
+Each thread keeps its last 16 snooped doubleword loads as {valid, ctx, ``H(pc)``, value,
+saturated links}, the oldest replaced. A doubleword snoop is inserted at the end of its P1. Lane 0
+is inserted before lane 1, and a load is inserted after its own lookup, so lane 1 sees lane 0 of
+the same cycle but a load never sees itself.
+
+The saturated links of an entry come from the load's own P1 launch read. For each way w of that
+read the entry holds a flag and the way's {kind, consumer hash, offset}. The flag is set when way
+w holds a valid link of the load's context and producer tag with conf 3. The flags are not
+changed after the insert, so they show the table as the launch read saw it.
 
 Load-to-load link
   In P1 a doubleword snoop at an 8-byte aligned address looks up its base among the window
@@ -894,22 +899,41 @@ Dependence table
 ~~~~~~~~~~~~~~~~
 
 The table has 64 sets of 4 ways in flops, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in
-partitioned mode). A link is {valid, kind, ctx, producer tag ``H[9:6]``, consumer hash
-``H(consumer)``, offset 12 bits, conf 2 bits} (36 bits). A link is confident when conf is 2 or
-more.
+partitioned mode). A link is {valid, kind, ctx, producer tag ``H[9:5]``, consumer hash
+``H(consumer)``, offset 12 bits, conf 2 bits} (37 bits). The tag holds bit 5 in every mode, so
+set and tag together hold the whole producer hash also when the partitioned set gives bit 5 up.
+A link is confident when conf is 2 or more.
 
 The table has three read ports and one write port. Each snoop lane has its own launch read in
-P1. The third read port is shared by chain read-ahead and learning. In every cycle it goes to the
-lowest-index chain that needs a link read, and only when no chain needs one, to a learning
-request. A write in cycle c is visible to every read in c+1.
+P1. The third read port is shared by chain read-ahead and learning. A thread is urgent in a cycle
+when its learning queue holds 4 or more requests at the start of the cycle and no selective walk
+of the thread is pending or running. In a cycle in which a thread is urgent, the port goes to
+learning and no chain reads. Otherwise it goes to the lowest-index chain that needs a link read,
+and only when no chain needs one, to learning. In partitioned mode only the urgency of the
+cycle's owner counts (see partitioned mode). A chain that needs a link read and does not get
+the port keeps its state and asks again in the next cycle. A write in cycle c is visible to every
+read in c+1.
 
-Each thread has a learning queue of 2 entries {kind, ctx, producer hash, consumer hash,
-offset}. In one cycle the requests are pushed in this order: P1 lane 0, P1 lane 1, training lane
-0, training lane 1. A request that finds its thread's queue full is dropped and counted in
-``snoops_dropped``, and a pop in the same cycle does not make room. When the shared port is free
-for learning and both queues hold a request, the thread that did not have the last learning
-cycle goes first (thread 0 after reset). A learning request reads its set and writes it in the
-same cycle and leaves its queue at the end of it:
+Each thread has a learning queue of 8 entries {kind, ctx, producer hash, consumer hash, offset}
+in flops. In one cycle the requests are taken in this order: P1 lane 0, P1 lane 1, training lane
+0, training lane 1. Each request is then handled by the first of these rules that applies:
+
+#. A request is filtered when the window entry of its producer (the newest match that gave the
+   request, or lane 0's load of the same cycle for lane 1) has a saturated link with the
+   request's kind, consumer hash and offset. It is not pushed and counts ``learn_filtered``.
+#. A request that finds its thread's queue full, after the pushes of the earlier requests of
+   this cycle, is dropped and counts ``learn_dropped``. A pop in the same cycle does not make
+   room.
+#. Otherwise the request is pushed behind the earlier ones.
+
+Both events are counted on the request's thread in the cycle in which the request is taken.
+
+The window entry has the request's context and producer hash, so a filtered request would only
+have raised a link at conf 3. The flags are a snapshot, so a request is filtered also when its
+link has lost confidence or its way has been replaced since the producer's launch read. When the
+port goes to learning and both queues hold a request, the thread that did not have the last
+learning cycle goes first (thread 0 after reset). A learning request reads its set and writes it
+in the same cycle and leaves its queue at the end of it:
 
 * A matching link (same kind, context, producer tag, consumer hash and offset) gets conf + 1,
   saturating at 3.
@@ -936,7 +960,7 @@ its index with a top bit of 0, and a chain has at most one load outstanding.
 
 Link choice
   A chain chooses among the links of a consumer hash x that are valid, of its context, with
-  producer tag ``x[9:6]`` in set ``x[5:0]`` and confident. A lookahead chain ignores links whose
+  producer tag ``x[9:5]`` in the set of x and confident. A lookahead chain ignores links whose
   consumer hash equals ``H(O.pc)``. It takes the lowest way with a load-to-jalr link, or else the
   lowest way with a load-to-load link, or else none. A chain that is not lookahead and chooses a
   link whose consumer hash equals ``H(O.pc)`` (a list's next pointer) has moved one instance
@@ -959,7 +983,7 @@ launched and the stride table is not updated. Candidates take the lowest free ch
 the order lane 0 first, lane 1 second, each in list order, so at most four chains start in one
 cycle. An entry is free when it is free at the start of L. Every candidate past the second of
 its lane, and every candidate left without a free entry, is dropped and counted in
-``snoops_dropped``. A launched chain counts ``chain_launched`` at L.
+``launch_dropped``. A launched chain counts ``chain_launched`` at L.
 
 ==========================  ==================================================================
 Candidate                   The chain at the end of L
@@ -979,7 +1003,7 @@ Stride table
 ~~~~~~~~~~~~
 
 A 32-entry table indexed by ``H(O.pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode) with tag
-``H[9:5]`` and context holds {address,
+``H[9:4]`` (6 bits, also in the modes whose index holds bit 4) and context holds {address,
 stride (16 bits signed), conf (2 bits)}. Every launching snoop with at least one confident link
 updates it in P2, lane 0 before lane 1, and each update sees every earlier one:
 
@@ -1407,10 +1431,13 @@ split is:
        allocation filter, producer window, learning queue
      - Per thread in every mode
    * - Dependence table
-     - Sets ``{T, H[4:0]}``. The shared read port serves, in an own cycle of T, T's lowest chain
-       that needs a link read, or else T's head learning request, which also writes in that
-       cycle. Launch reads keep their own port per lane
-   * - Stride table, PBT
+     - Sets ``{T, H[4:0]}``, tag ``H[9:5]``. The shared read port serves, in an own cycle of T,
+       T's head learning request when T is urgent, or else T's lowest chain that needs a link
+       read, or else T's head learning request. A learning request also writes in that cycle.
+       Urgency of the other thread does not matter. Launch reads keep their own port per lane
+   * - Stride table
+     - Entries ``{T, H[3:0]}``, tag ``H[9:4]`` and context as in the other modes
+   * - PBT
      - Entries ``{T, H[3:0]}``, tag ``H[9:5]`` and context as in the other modes
    * - POT
      - Entries 16T to 16T+15 and pointer ``pot_ptr[T]``

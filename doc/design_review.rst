@@ -146,7 +146,7 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - The 256-link dependence table needs up to seven reads and four writes per cycle, which no
        single-port macro gives, and as flops it was missing from the budget.
      - high
-     - Flops with 36-bit links (hashed consumer PCs), three read ports, one write port and
+     - Flops with 37-bit links (hashed consumer PCs), three read ports, one write port and
        learning queues. It may be laid out as its own unit.
      - built
      - The program tests print the dropped-snoop and dropped-learning counters after each

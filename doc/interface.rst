@@ -374,7 +374,7 @@ Redirect and a pre-computation response for an aborted chain    The response fre
 Redirect and a pre-computation request of the aborted chain     A transfer in the cycle of the redirect counts, and the response is discarded. Otherwise the request is withdrawn from the next cycle
 Pre-computation response in the cycle of its own transfer       The tag is not yet outstanding, so the response is dropped with ``pcl_tag``
 Two snoops that learn or launch in one cycle                    Lane 0 is applied first. Lane 1 sees lane 0's window insert and stride update, and lane 0's chains take the lower free entries
-Snoop launch, chain read-ahead and learning on the shared port  Read-ahead goes first, lowest chain index. Learning gets the port only when no chain needs it, alternating between threads when both queues hold a request
+Snoop launch, chain read-ahead and learning on the shared port  Learning goes first when a thread's learning queue holds 4 or more requests, and otherwise read-ahead goes first, lowest chain index. Learning alternates between threads when both queues hold a request
 Response completion and a chain waiting to complete             The response completes first, and the waiting chain completes in a later cycle, lowest index first
 Completion and a PBT confidence update of one entry             Both apply when the entry keeps its jalr and context. When the completion resets the entry for another jalr or context, the reset wins
 Completion and a redirect invalidation of one PBT result        The invalidation applies to the old result and the completion writes after it
@@ -638,7 +638,7 @@ i    Event                   Counted per thread
 17   ``pce_usable``          Blocks written into the fetch target queue whose jalr had a usable result
 18   ``pce_used``            Blocks written whose target came from a pre-computation
 19   ``pce_correct``         Retired jalr and indirect calls that trained, with a used result equal to the retired target
-20   ``snoops_dropped``      Snoops not in flight, learning requests at a full queue, and launch candidates without a chain entry
+20   ``snoops_dropped``      Snoops not in flight at the start of their cycle
 21   ``updates_dropped``     Training updates dropped at a full queue
 22   ``ftq_full``            Cycles in which the thread could not predict only because its queue share was reserved
 23   ``write_stolen``        Prediction slots spent on the thread's training writes
