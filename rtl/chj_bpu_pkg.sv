@@ -93,7 +93,8 @@ package chj_bpu_pkg;
   // Pre-computation path sizes
   localparam int DEP_HASH_W = 10;
   localparam int DEP_SET_W = $clog2(DEP_SETS);
-  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W;
+  // The producer tag also holds the top set bit, which the partitioned set gives up.
+  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W + 1;
   localparam int DEP_OFFSET_W = 12;
   localparam int LEARN_QUEUE_DEPTH = 2;
   localparam int PCL_QUEUE_DEPTH = 2;
@@ -322,7 +323,7 @@ package chj_bpu_pkg;
     dep_hash_t                  hash;
     xlen_t                      addr;
     xlen_t                      value;
-    dep_link_t [DEP_WAYS-1:0]   links;  // ways of set hash[5:0] whose ptag and ctx match, conf as read
+    dep_link_t [DEP_WAYS-1:0]   links;  // ways of the hash's set whose ptag and ctx match, conf as read
   } launch_rec_t;
 
   // Load-to-jalr learning record of one retire lane, train to dep pred, training stage
@@ -432,6 +433,11 @@ package chj_bpu_pkg;
 
   function automatic dep_hash_t dep_hash(pc_t pc);
     return pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]};
+  endfunction
+
+  // Producer tag of a hash
+  function automatic logic [DEP_TAG_W-1:0] dep_tag(dep_hash_t hash);
+    return hash[DEP_HASH_W-1:DEP_HASH_W-DEP_TAG_W];
   endfunction
 
   // Sv39 byte address of a halfword PC, as a 64-bit value

@@ -404,7 +404,7 @@ module chj_dep_pred
     fresh.valid = 1'b1;
     fresh.kind = learn_head.kind;
     fresh.ctx = learn_head.ctx;
-    fresh.ptag = learn_head.phash[DEP_HASH_W-1:DEP_SET_W];
+    fresh.ptag = dep_tag(learn_head.phash);
     fresh.chash = learn_head.chash;
     fresh.offset = learn_head.offset;
     fresh.conf = CONF_W'(1);
@@ -575,7 +575,7 @@ module chj_dep_pred
       o_launch[l].addr = p1_r[l].addr;
       o_launch[l].value = p1_r[l].value;
       for (int w = 0; w < DEP_WAYS; w++) begin
-        o_launch[l].links[w] = link_valid_r[set][w] && link_r[set][w].ptag == p1_r[l].hash[DEP_HASH_W-1:DEP_SET_W] && link_r[set][w].ctx == p1_r[l].ctx ? link_r[set][w] : '0;
+        o_launch[l].links[w] = link_valid_r[set][w] && link_r[set][w].ptag == dep_tag(p1_r[l].hash) && link_r[set][w].ctx == p1_r[l].ctx ? link_r[set][w] : '0;
       end
     end
   end

@@ -320,7 +320,7 @@ module chj_pce
       for (int way = 0; way < DEP_WAYS; way++) begin
         p2_conf_mask[lane][way] = p2[lane].links[way].valid
             && p2[lane].links[way].ctx == p2[lane].ctx
-            && p2[lane].links[way].ptag == p2[lane].hash[DEP_HASH_W-1:DEP_SET_W]
+            && p2[lane].links[way].ptag == dep_tag(p2[lane].hash)
             && p2[lane].links[way].conf >= CONF_W'(2);
       end
       p2_update[lane] = p2_live[lane] && p2_conf_mask[lane] != '0;
@@ -332,7 +332,7 @@ module chj_pce
     logic [2:0] listed;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
       p2_look_link[lane] = choose_link(p2[lane].links, p2[lane].ctx,
-                                       p2[lane].hash[DEP_HASH_W-1:DEP_SET_W], p2[lane].hash, 1'b1);
+                                       dep_tag(p2[lane].hash), p2[lane].hash, 1'b1);
       p2_look[lane] = p2_update[lane] && i_ctrl.lookahead_en && p2_conf_ok[lane]
           && p2_look_link[lane].found;
 
@@ -590,7 +590,7 @@ module chj_pce
     rd_choice = choose_link(
       i_rd_set,
       chain_r[rd_idx].ctx,
-      chain_r[rd_idx].read_hash[DEP_HASH_W-1:DEP_SET_W],
+      dep_tag(chain_r[rd_idx].read_hash),
       chain_r[rd_idx].ohash,
       chain_r[rd_idx].lookahead
     );

@@ -15,7 +15,8 @@ module chj_pce_stride
     output logic        [SNOOP_LANES-1:0][STRIDE_W-1:0] o_stride
 );
 
-  localparam int STRIDE_TAG_W = DEP_HASH_W - STRIDE_IDX_W;
+  // The tag also holds the top index bit, which the partitioned index gives up.
+  localparam int STRIDE_TAG_W = DEP_HASH_W - STRIDE_IDX_W + 1;
 
   typedef logic [STRIDE_IDX_W-1:0] stride_idx_t;
 
@@ -62,7 +63,7 @@ module chj_pce_stride
   endfunction
 
   function automatic logic [STRIDE_TAG_W-1:0] stride_tag(dep_hash_t hash);
-    return hash[DEP_HASH_W-1:STRIDE_IDX_W];
+    return hash[DEP_HASH_W-1:DEP_HASH_W-STRIDE_TAG_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
