@@ -910,9 +910,9 @@ when its learning queue holds 4 or more requests at the start of the cycle and n
 of the thread is pending or running. In a cycle in which a thread is urgent, the port goes to
 learning and no chain reads. Otherwise it goes to the lowest-index chain that needs a link read,
 and only when no chain needs one, to learning. In partitioned mode only the urgency of the
-cycle's owner counts (see partitioned mode). A chain that needs a link read and does not get
-the port keeps its state and asks again in the next cycle. A write in cycle c is visible to every
-read in c+1.
+cycle's owner counts (see partitioned mode). A chain that needs a link read and does not get the
+port waits for it, as every chain but the lowest does when chains alone want the port. A write
+in cycle c is visible to every read in c+1.
 
 Each thread has a learning queue of 8 entries {kind, ctx, producer hash, consumer hash, offset}
 in flops. In one cycle the requests are taken in this order: P1 lane 0, P1 lane 1, training lane
