@@ -96,7 +96,8 @@ package chj_bpu_pkg;
   // The producer tag also holds the top set bit, which the partitioned set gives up.
   localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W + 1;
   localparam int DEP_OFFSET_W = 12;
-  localparam int LEARN_QUEUE_DEPTH = 2;
+  localparam int LEARN_QUEUE_DEPTH = 8;
+  localparam int LEARN_URGENT = 4;
   localparam int PCL_QUEUE_DEPTH = 2;
   localparam int CHAIN_IDX_W = $clog2(CHAINS);
   localparam int CHAIN_CNT_W = $clog2(CHAIN_LOADS + 1);

@@ -193,7 +193,7 @@ module chj_bpu_top
   dep_rd_req_t                                            dep_rd_req;
   dep_link_t     [     DEP_WAYS-1:0]                      dep_rd_set;
   logic                                                   dep_idle;
-  logic          [  NUM_THREADS-1:0][                2:0] snoop_drops;
+  logic                                                   dep_rd_grant;
   logic                                                   pce_idle;
   logic                                                   pcl_idle;
   pce_complete_t                                          pce_complete;
@@ -209,6 +209,7 @@ module chj_bpu_top
   logic          [  NUM_THREADS-1:0]                      nowait;
   logic          [  NUM_THREADS-1:0]                      waiting;
   err_t                                                   err_pce;
+  events_t       [  NUM_THREADS-1:0]                      events_dep;
   events_t       [  NUM_THREADS-1:0]                      events_pce;
   events_t       [  NUM_THREADS-1:0]                      events_corr;
 
@@ -550,9 +551,10 @@ module chj_bpu_top
       .i_l2j_rec    (l2j_rec),
       .o_launch     (launch),
       .i_rd_req     (dep_rd_req),
+      .o_rd_grant   (dep_rd_grant),
       .o_rd_set     (dep_rd_set),
       .o_idle       (dep_idle),
-      .o_snoop_drops(snoop_drops)
+      .o_events     (events_dep)
   );
 
   // Pre-computation engine
@@ -571,9 +573,9 @@ module chj_bpu_top
       .i_flop_clear   (flop_clear),
       .i_launch       (launch),
       .o_rd_req       (dep_rd_req),
+      .i_rd_grant     (dep_rd_grant),
       .i_rd_set       (dep_rd_set),
       .i_asid_map     (asid_map),
-      .i_snoop_drops  (snoop_drops),
       .o_pcl_req_valid(pcl_req_valid),
       .i_pcl_req_ready(i_pcl_req_ready),
       .o_pcl_req      (pcl_req),
@@ -626,7 +628,7 @@ module chj_bpu_top
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       events[t] = events_pipe[t] | events_ftq[t] | events_train[t] | events_arb[t]
-          | events_pce[t] | events_corr[t];
+          | events_dep[t] | events_pce[t] | events_corr[t];
     end
   end
 

@@ -3,37 +3,40 @@
 module chj_dep_pred
   import chj_bpu_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  mode_e                               i_mode,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  mode_e                          i_mode,
     // verilator lint_off UNUSEDSIGNAL
     // Learning runs whatever the control fields say.
-    input  ctrl_t                               i_ctrl,
+    input  ctrl_t                          i_ctrl,
     // verilator lint_on UNUSEDSIGNAL
-    input  redirect_t                           i_redirect_pd,
-    input  redirect_t                           i_redirect_ex,
-    input  fsn_t        [ NUM_THREADS-1:0]      i_head_fsn,
-    input  fsn_t        [ NUM_THREADS-1:0]      i_tail_fsn,
+    input  redirect_t                      i_redirect_pd,
+    input  redirect_t                      i_redirect_ex,
+    input  fsn_t        [ NUM_THREADS-1:0] i_head_fsn,
+    input  fsn_t        [ NUM_THREADS-1:0] i_tail_fsn,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
-    input  walk_t                               i_walk,
+    input  walk_t                          i_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input  tid_t                                i_cycle_tid,
-    input  logic        [ NUM_THREADS-1:0]      i_walk_hold,
-    input  flop_clear_t [ NUM_THREADS-1:0]      i_flop_clear,
-    input  snoop_t      [ SNOOP_LANES-1:0]      i_snoop,
-    input  snoop_chk_t  [ SNOOP_LANES-1:0]      i_snoop_chk,
-    input  l2j_rec_t    [RETIRE_LANES-1:0]      i_l2j_rec,
-    output launch_rec_t [ SNOOP_LANES-1:0]      o_launch,
-    input  dep_rd_req_t                         i_rd_req,
-    output dep_link_t   [    DEP_WAYS-1:0]      o_rd_set,
-    output logic                                o_idle,
-    output logic        [ NUM_THREADS-1:0][2:0] o_snoop_drops
+    input  tid_t                           i_cycle_tid,
+    input  logic        [ NUM_THREADS-1:0] i_walk_hold,
+    input  flop_clear_t [ NUM_THREADS-1:0] i_flop_clear,
+    input  snoop_t      [ SNOOP_LANES-1:0] i_snoop,
+    input  snoop_chk_t  [ SNOOP_LANES-1:0] i_snoop_chk,
+    input  l2j_rec_t    [RETIRE_LANES-1:0] i_l2j_rec,
+    output launch_rec_t [ SNOOP_LANES-1:0] o_launch,
+    input  dep_rd_req_t                    i_rd_req,
+    output logic                           o_rd_grant,
+    output dep_link_t   [    DEP_WAYS-1:0] o_rd_set,
+    output logic                           o_idle,
+    output events_t     [ NUM_THREADS-1:0] o_events
 );
 
   localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
   localparam int LEARN_SOURCES = SNOOP_LANES + RETIRE_LANES;
   localparam int LEARN_CNT_W = $clog2(LEARN_QUEUE_DEPTH + 1);
+  localparam int LEARN_SLOT_W = $clog2(LEARN_QUEUE_DEPTH);
+  localparam int COUNT_W = 3;
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
 
   typedef logic [PRODUCER_WINDOW-1:0] window_vec_t;
@@ -41,13 +44,25 @@ module chj_dep_pred
   typedef logic [DEP_WAYS-1:0] way_vec_t;
   typedef logic [DEP_SETS-1:0] set_vec_t;
   typedef logic [LEARN_CNT_W-1:0] learn_cnt_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // Link of a producer at full confidence, as its launch read saw it
+  typedef struct packed {
+    logic                    valid;
+    dep_kind_e               kind;
+    dep_hash_t               chash;
+    logic [DEP_OFFSET_W-1:0] offset;
+  } saturated_t;
+
+  typedef saturated_t [DEP_WAYS-1:0] saturated_set_t;
 
   // Producer window entry without its valid bit
   typedef struct packed {
-    ctx_t      ctx;
-    dep_hash_t hash;
-    logic      va_ok;
-    xlen_t     value;
+    ctx_t           ctx;
+    dep_hash_t      hash;
+    logic           va_ok;
+    xlen_t          value;
+    saturated_set_t saturated;
   } producer_t;
 
   // Snoop held from P0 into P1
@@ -73,6 +88,34 @@ module chj_dep_pred
       seen = seen | (seen << (1 << level));
     end
     return bits & ~(seen << 1);
+  endfunction
+
+  // A request that the producer's saturated links already hold
+  function automatic logic request_saturated(saturated_set_t links, dep_kind_e kind,
+                                             dep_hash_t chash, logic [DEP_OFFSET_W-1:0] offset);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < DEP_WAYS; w++) begin
+      hit = hit || (links[w].valid && links[w].kind == kind && links[w].chash == chash
+          && links[w].offset == offset);
+    end
+    return hit;
+  endfunction
+
+  // Record the links at full confidence of one launch read
+  function automatic saturated_set_t saturated_of(dep_link_t [DEP_WAYS-1:0] links);
+    saturated_set_t result;
+    for (int w = 0; w < DEP_WAYS; w++) begin
+      result[w].valid  = links[w].valid && links[w].conf == CONF_MAX;
+      result[w].kind   = links[w].kind;
+      result[w].chash  = links[w].chash;
+      result[w].offset = links[w].offset;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [1:0] saturate(count_t count);
+    return count > count_t'(3) ? 2'd3 : count[1:0];
   endfunction
 
   function automatic way_vec_t lowest_way(way_vec_t bits);
@@ -117,55 +160,63 @@ module chj_dep_pred
   // verilator lint_on UNUSEDSIGNAL
 
   // P1 registers
-  logic        [  SNOOP_LANES-1:0]                        p1_valid_r;
-  p1_snoop_t   [  SNOOP_LANES-1:0]                        p1_r;
+  logic           [  SNOOP_LANES-1:0]                                          p1_valid_r;
+  p1_snoop_t      [  SNOOP_LANES-1:0]                                          p1_r;
 
   // Producer windows, index 0 newest
-  window_vec_t [  NUM_THREADS-1:0]                        window_valid_r;
-  producer_t   [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0] window_r;
+  window_vec_t    [  NUM_THREADS-1:0]                                          window_valid_r;
+  producer_t      [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0]                   window_r;
 
   // Dependence table
-  way_vec_t    [     DEP_SETS-1:0]                        link_valid_r;
-  dep_link_t   [     DEP_SETS-1:0][         DEP_WAYS-1:0] link_r;
+  way_vec_t       [     DEP_SETS-1:0]                                          link_valid_r;
+  dep_link_t      [     DEP_SETS-1:0][         DEP_WAYS-1:0]                   link_r;
 
   // Learning queues, entry 0 oldest
-  learn_req_t  [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0] queue_r;
-  tid_t                                                   last_learn_r;
+  learn_req_t     [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_r;
+  tid_t                                                                        last_learn_r;
 
-  logic                                                   clear;
-  logic        [  SNOOP_LANES-1:0]                        p0_valid;
-  p1_snoop_t   [  SNOOP_LANES-1:0]                        p0_snoop;
-  logic        [  SNOOP_LANES-1:0]                        p1_live;
-  logic                                                   forward;
-  window_vec_t [  SNOOP_LANES-1:0]                        lane_match;
-  logic                                                   forward_match;
-  dep_hash_t   [  SNOOP_LANES-1:0]                        lane_producer;
-  window_vec_t [ RETIRE_LANES-1:0]                        jump_match;
-  dep_hash_t   [ RETIRE_LANES-1:0]                        jump_producer;
-  learn_req_t  [LEARN_SOURCES-1:0]                        request;
-  tid_t        [LEARN_SOURCES-1:0]                        request_tid;
-  logic        [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0] push;
-  logic        [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0] drop;
-  logic        [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0] push_slot;
-  learn_req_t  [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0] queue_nxt;
-  logic        [  NUM_THREADS-1:0]                        queue_busy;
-  logic                                                   learn;
-  tid_t                                                   learn_tid;
-  learn_req_t                                             learn_head;
-  dep_set_t                                               learn_set;
-  dep_set_t                                               port_set;
-  way_vec_t                                               port_valid;
-  dep_link_t   [     DEP_WAYS-1:0]                        port_row;
-  dep_link_t   [     DEP_WAYS-1:0]                        learn_row;
-  way_vec_t                                               learn_valid;
-  set_vec_t                                               set_we;
-  logic        [  NUM_THREADS-1:0][      SNOOP_LANES-1:0] window_insert;
-  window_vec_t [  NUM_THREADS-1:0]                        window_valid_nxt;
-  window_vec_t [  NUM_THREADS-1:0]                        window_kept;
-  way_vec_t    [     DEP_SETS-1:0]                        link_kept;
-  way_vec_t                                               learn_alloc;
-  logic                                                   part;
-  producer_t   [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0] window_nxt;
+  logic                                                                        clear;
+  logic           [  SNOOP_LANES-1:0]                                          p0_valid;
+  p1_snoop_t      [  SNOOP_LANES-1:0]                                          p0_snoop;
+  logic           [  SNOOP_LANES-1:0]                                          p1_live;
+  logic                                                                        forward;
+  window_vec_t    [  SNOOP_LANES-1:0]                                          lane_match;
+  logic                                                                        forward_match;
+  dep_hash_t      [  SNOOP_LANES-1:0]                                          lane_producer;
+  saturated_set_t [  SNOOP_LANES-1:0]                                          lane_saturated;
+  window_vec_t    [ RETIRE_LANES-1:0]                                          jump_match;
+  dep_hash_t      [ RETIRE_LANES-1:0]                                          jump_producer;
+  saturated_set_t [ RETIRE_LANES-1:0]                                          jump_saturated;
+  dep_link_t      [  SNOOP_LANES-1:0][         DEP_WAYS-1:0]                   launch_links;
+  learn_req_t     [LEARN_SOURCES-1:0]                                          request;
+  tid_t           [LEARN_SOURCES-1:0]                                          request_tid;
+  logic           [LEARN_SOURCES-1:0]                                          filtered;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   push;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   drop;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   filter;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0][LEARN_SLOT_W-1:0] push_slot;
+  learn_req_t     [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_nxt;
+  logic           [  NUM_THREADS-1:0]                                          queue_busy;
+  logic           [  NUM_THREADS-1:0]                                          urgent;
+  logic                                                                        learn_first;
+  logic                                                                        chain_read;
+  logic                                                                        learn;
+  tid_t                                                                        learn_tid;
+  learn_req_t                                                                  learn_head;
+  dep_set_t                                                                    learn_set;
+  dep_set_t                                                                    port_set;
+  way_vec_t                                                                    port_valid;
+  dep_link_t      [     DEP_WAYS-1:0]                                          port_row;
+  dep_link_t      [     DEP_WAYS-1:0]                                          learn_row;
+  way_vec_t                                                                    learn_valid;
+  set_vec_t                                                                    set_we;
+  logic           [  NUM_THREADS-1:0][      SNOOP_LANES-1:0]                   window_insert;
+  window_vec_t    [  NUM_THREADS-1:0]                                          window_valid_nxt;
+  window_vec_t    [  NUM_THREADS-1:0]                                          window_kept;
+  way_vec_t       [     DEP_SETS-1:0]                                          link_kept;
+  way_vec_t                                                                    learn_alloc;
+  logic                                                                        part;
+  producer_t      [  NUM_THREADS-1:0][  PRODUCER_WINDOW-1:0]                   window_nxt;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
@@ -253,13 +304,17 @@ module chj_dep_pred
       window_vec_t newest;
       newest = lowest_set(lane_match[l]);
       lane_producer[l] = '0;
+      lane_saturated[l] = '0;
       for (int i = 0; i < PRODUCER_WINDOW; i++) begin
         lane_producer[l] = lane_producer[l] | ({DEP_HASH_W{newest[i]}}
             & window_r[p1_r[l].tid][i].hash);
+        lane_saturated[l] = lane_saturated[l] |
+            ({$bits(saturated_set_t) {newest[i]}} & window_r[p1_r[l].tid][i].saturated);
       end
     end
     if (forward_match) begin
-      lane_producer[1] = p1_r[0].hash;
+      lane_producer[1]  = p1_r[0].hash;
+      lane_saturated[1] = saturated_of(launch_links[0]);
     end
   end
 
@@ -275,9 +330,12 @@ module chj_dep_pred
       end
       newest = lowest_set(jump_match[l]);
       jump_producer[l] = '0;
+      jump_saturated[l] = '0;
       for (int i = 0; i < PRODUCER_WINDOW; i++) begin
         jump_producer[l] = jump_producer[l] | ({DEP_HASH_W{newest[i]}}
             & window_r[i_l2j_rec[l].tid][i].hash);
+        jump_saturated[l] = jump_saturated[l] |
+            ({$bits(saturated_set_t) {newest[i]}} & window_r[i_l2j_rec[l].tid][i].saturated);
       end
     end
   end
@@ -306,19 +364,39 @@ module chj_dep_pred
     end
   end
 
+  // Filter the requests that would only raise a link at full confidence
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      filtered[l] = request[l].valid && request_saturated(lane_saturated[l], request[l].kind,
+                                                          request[l].chash, request[l].offset);
+    end
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      filtered[SNOOP_LANES+l] = request[SNOOP_LANES+l].valid && request_saturated(
+        jump_saturated[l],
+        request[SNOOP_LANES+l].kind,
+        request[SNOOP_LANES+l].chash,
+        request[SNOOP_LANES+l].offset
+      );
+    end
+  end
+
   // Push into the learning queues
   // Room is judged before this cycle's pop, and a request of a thread takes the next free entry
   // after the earlier requests of that thread.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       learn_cnt_t used;
-      used = learn_cnt_t'(queue_r[t][0].valid) + learn_cnt_t'(queue_r[t][1].valid);
+      used = '0;
+      for (int e = 0; e < LEARN_QUEUE_DEPTH; e++) begin
+        used = used + learn_cnt_t'(queue_r[t][e].valid);
+      end
       for (int k = 0; k < LEARN_SOURCES; k++) begin
         logic mine;
-        mine = request[k].valid && request_tid[k] == tid_t'(t);
+        mine = request[k].valid && !filtered[k] && request_tid[k] == tid_t'(t);
+        filter[t][k] = request[k].valid && filtered[k] && request_tid[k] == tid_t'(t);
         push[t][k] = mine && used < learn_cnt_t'(LEARN_QUEUE_DEPTH);
         drop[t][k] = mine && !push[t][k];
-        push_slot[t][k] = used[0];
+        push_slot[t][k] = used[LEARN_SLOT_W-1:0];
         if (push[t][k]) begin
           used = used + learn_cnt_t'(1);
         end
@@ -337,8 +415,10 @@ module chj_dep_pred
       end
       queue_nxt[t] = filled;
       if (learn && learn_tid == tid_t'(t)) begin
-        queue_nxt[t][0] = filled[1];
-        queue_nxt[t][1] = '0;
+        for (int e = 0; e < LEARN_QUEUE_DEPTH - 1; e++) begin
+          queue_nxt[t][e] = filled[e+1];
+        end
+        queue_nxt[t][LEARN_QUEUE_DEPTH-1] = '0;
       end
       if (i_walk_hold[t] || i_flop_clear[t].valid) begin
         queue_nxt[t] = '0;
@@ -346,29 +426,42 @@ module chj_dep_pred
     end
   end
 
-  // Count the P0 and learning drops
+  // Count the P0 drops, the learning drops and the filtered requests
   always_comb begin
+    o_events = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_snoop_drops[t] = '0;
+      count_t snoops;
+      count_t dropped;
+      count_t skipped;
+      snoops  = '0;
+      dropped = '0;
+      skipped = '0;
       for (int l = 0; l < SNOOP_LANES; l++) begin
-        o_snoop_drops[t] = o_snoop_drops[t]
-            + 3'(i_snoop[l].valid && i_snoop_chk[l].not_inflight && i_snoop[l].tid == tid_t'(t)
-            && !i_walk_hold[t]);
+        snoops = snoops + count_t'(i_snoop[l].valid && i_snoop_chk[l].not_inflight
+            && i_snoop[l].tid == tid_t'(t) && !i_walk_hold[t]);
       end
       for (int k = 0; k < LEARN_SOURCES; k++) begin
-        o_snoop_drops[t] = o_snoop_drops[t] + 3'(drop[t][k]);
+        dropped = dropped + count_t'(drop[t][k]);
+        skipped = skipped + count_t'(filter[t][k]);
       end
+      o_events[t].snoops_dropped = saturate(snoops);
+      o_events[t].learn_dropped  = saturate(dropped);
+      o_events[t].learn_filtered = saturate(skipped);
     end
   end
 
-  // Give the shared port to learning when no chain reads
+  // Give the shared port to learning when a queue is urgent or no chain reads
+  // Urgency comes from the queue flops only, so the engine learns of a refused read early.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       queue_busy[t] = queue_r[t][0].valid && !i_walk_hold[t];
+      urgent[t] = queue_r[t][LEARN_URGENT-1].valid && !i_walk_hold[t];
     end
-    learn = !i_rd_req.valid && queue_busy != '0;
+    learn_first = part ? urgent[i_cycle_tid] : urgent != '0;
+    chain_read = i_rd_req.valid && !learn_first;
+    learn = !chain_read && queue_busy != '0;
     if (part) begin
-      learn = !i_rd_req.valid && queue_busy[i_cycle_tid];
+      learn = !chain_read && queue_busy[i_cycle_tid];
       learn_tid = i_cycle_tid;
     end else if (queue_busy[0] && queue_busy[1]) begin
       learn_tid = ~last_learn_r;
@@ -380,7 +473,8 @@ module chj_dep_pred
   end
 
   // Read the shared port
-  assign port_set = i_rd_req.valid ? dep_set(
+  assign o_rd_grant = !learn_first;
+  assign port_set = chain_read ? dep_set(
       i_rd_req.chash[DEP_SET_W-1:0], i_cycle_tid, i_mode
   ) : learn_set;
   assign port_valid = link_valid_r[port_set];
@@ -388,7 +482,7 @@ module chj_dep_pred
 
   always_comb begin
     for (int w = 0; w < DEP_WAYS; w++) begin
-      o_rd_set[w] = i_rd_req.valid && port_valid[w] ? port_row[w] : '0;
+      o_rd_set[w] = chain_read && port_valid[w] ? port_row[w] : '0;
     end
   end
 
@@ -522,6 +616,7 @@ module chj_dep_pred
         incoming[l].hash = p1_r[l].hash;
         incoming[l].va_ok = p1_r[l].va_ok;
         incoming[l].value = p1_r[l].value;
+        incoming[l].saturated = saturated_of(launch_links[l]);
       end
       // Drop the selection of a flop clear, then shift in the inserts of the cycle
       for (int i = 0; i < PRODUCER_WINDOW; i++) begin
@@ -561,11 +656,21 @@ module chj_dep_pred
     end
   end
 
-  // Present the launch reads
+  // Read the links of each P1 snoop
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
       dep_set_t set;
       set = dep_set(p1_r[l].hash[DEP_SET_W-1:0], p1_r[l].tid, i_mode);
+      for (int w = 0; w < DEP_WAYS; w++) begin
+        launch_links[l][w] = link_valid_r[set][w] && link_r[set][w].ptag == dep_tag(p1_r[l].hash) &&
+            link_r[set][w].ctx == p1_r[l].ctx ? link_r[set][w] : '0;
+      end
+    end
+  end
+
+  // Present the launch reads
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
       o_launch[l].valid = p1_live[l];
       o_launch[l].tid = p1_r[l].tid;
       o_launch[l].ctx = p1_r[l].ctx;
@@ -574,21 +679,20 @@ module chj_dep_pred
       o_launch[l].hash = p1_r[l].hash;
       o_launch[l].addr = p1_r[l].addr;
       o_launch[l].value = p1_r[l].value;
-      for (int w = 0; w < DEP_WAYS; w++) begin
-        o_launch[l].links[w] = link_valid_r[set][w] && link_r[set][w].ptag == dep_tag(p1_r[l].hash) && link_r[set][w].ctx == p1_r[l].ctx ? link_r[set][w] : '0;
-      end
+      o_launch[l].links = launch_links[l];
     end
   end
 
   assign o_idle = p1_valid_r == '0;
 
   // Assertion helpers
-  logic        [NUM_THREADS-1:0] holes_r;
-  logic        [NUM_THREADS-1:0] clear_check_r;
-  flush_sel_t  [NUM_THREADS-1:0] clear_sel_r;
-  set_vec_t    [NUM_THREADS-1:0] links_left;
-  window_vec_t [NUM_THREADS-1:0] window_left;
-  set_vec_t                      own_half;
+  logic        [NUM_THREADS-1:0]                        holes_r;
+  logic        [NUM_THREADS-1:0]                        clear_check_r;
+  flush_sel_t  [NUM_THREADS-1:0]                        clear_sel_r;
+  set_vec_t    [NUM_THREADS-1:0]                        links_left;
+  window_vec_t [NUM_THREADS-1:0]                        window_left;
+  set_vec_t                                             own_half;
+  logic        [NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0] queue_valid;
 
   // Track flop clears, which leave holes in a window until the next clean walk
   always_ff @(posedge clk) begin
@@ -622,24 +726,43 @@ module chj_dep_pred
     for (int s = 0; s < DEP_SETS; s++) begin
       own_half[s] = dep_set_t'(s) >> (DEP_SET_W - 1) == dep_set_t'(i_cycle_tid);
     end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int e = 0; e < LEARN_QUEUE_DEPTH; e++) begin
+        queue_valid[t][e] = queue_r[t][e].valid;
+      end
+    end
   end
 
   // Assertions
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_queue_checks
-    a_queue_compact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !queue_r[t][1].valid || queue_r[t][0].valid);
+    for (genvar e = 1; e < LEARN_QUEUE_DEPTH; e++) begin : g_compact
+      a_queue_compact :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !queue_r[t][e].valid || queue_r[t][e-1].valid);
+    end
     a_queue_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) $countones(
         push[t]
-    ) + 32'(queue_r[t][0].valid) + 32'(queue_r[t][1].valid) <= LEARN_QUEUE_DEPTH);
+    ) + $countones(
+        queue_valid[t]
+    ) <= LEARN_QUEUE_DEPTH);
+    a_filtered_not_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) (filter[t] & (push[t] | drop[t])) == '0);
+    a_drop_only_when_full :
+    assert property (@(posedge clk) disable iff (!rst_n) drop[t] == '0 || $countones(
+        push[t]
+    ) + $countones(
+        queue_valid[t]
+    ) == LEARN_QUEUE_DEPTH);
     a_window_prefix :
     assert property (@(posedge clk) disable iff (!rst_n)
         holes_r[t] || (window_valid_r[t] & (window_valid_r[t] + window_vec_t'(1))) == '0);
     a_held_no_push :
     assert property (@(posedge clk) disable iff (!rst_n) !i_walk_hold[t] || push[t] == '0);
     a_held_no_count :
-    assert property (@(posedge clk) disable iff (!rst_n) !i_walk_hold[t] || o_snoop_drops[t] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_walk_hold[t] || (o_events[t].snoops_dropped == '0 && o_events[t].learn_dropped == '0
+        && o_events[t].learn_filtered == '0));
     a_held_no_launch :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(o_launch[0].valid && i_walk_hold[o_launch[0].tid])
@@ -649,8 +772,7 @@ module chj_dep_pred
     a_clear_window :
     assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || window_left[t] == '0);
     a_clear_queue :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !clear_check_r[t] || (!queue_r[t][0].valid && !queue_r[t][1].valid));
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || queue_valid[t] == '0);
     a_clear_own_thread :
     assert property (@(posedge clk) disable iff (!rst_n)
         !i_flop_clear[t].valid || i_flop_clear[t].sel.tid == tid_t'(t));
@@ -674,7 +796,11 @@ module chj_dep_pred
   assert property (@(posedge clk) disable iff (!rst_n)
       !(part && (i_rd_req.valid || learn)) || port_set[DEP_SET_W-1] == i_cycle_tid);
   a_learn_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(learn && i_rd_req.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(learn && chain_read));
+  a_urgent_learns :
+  assert property (@(posedge clk) disable iff (!rst_n) !learn_first || learn);
+  a_refused_read_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_read || o_rd_set == '0);
   a_learn_from_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !learn || learn_head.valid);
   a_p1_dword :

@@ -20,9 +20,9 @@ module chj_pce
     input  fsn_t          [NUM_THREADS-1:0]                      i_tail_fsn,
     input  launch_rec_t   [SNOOP_LANES-1:0]                      i_launch,
     output dep_rd_req_t                                          o_rd_req,
+    input  logic                                                 i_rd_grant,
     input  dep_link_t     [   DEP_WAYS-1:0]                      i_rd_set,
     input  asid_t         [NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] i_asid_map,
-    input  logic          [NUM_THREADS-1:0][                2:0] i_snoop_drops,
     output logic                                                 o_pcl_req_valid,
     input  logic                                                 i_pcl_req_ready,
     output pcl_req_t                                             o_pcl_req,
@@ -320,8 +320,8 @@ module chj_pce
       for (int way = 0; way < DEP_WAYS; way++) begin
         p2_conf_mask[lane][way] = p2[lane].links[way].valid
             && p2[lane].links[way].ctx == p2[lane].ctx
-            && p2[lane].links[way].ptag == dep_tag(p2[lane].hash)
-            && p2[lane].links[way].conf >= CONF_W'(2);
+            && p2[lane].links[way].ptag == dep_tag(p2[lane].hash) &&
+            p2[lane].links[way].conf >= CONF_W'(2);
       end
       p2_update[lane] = p2_live[lane] && p2_conf_mask[lane] != '0;
     end
@@ -331,8 +331,8 @@ module chj_pce
   always_comb begin
     logic [2:0] listed;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_look_link[lane] = choose_link(p2[lane].links, p2[lane].ctx,
-                                       dep_tag(p2[lane].hash), p2[lane].hash, 1'b1);
+      p2_look_link[lane] =
+          choose_link(p2[lane].links, p2[lane].ctx, dep_tag(p2[lane].hash), p2[lane].hash, 1'b1);
       p2_look[lane] = p2_update[lane] && i_ctrl.lookahead_en && p2_conf_ok[lane]
           && p2_look_link[lane].found;
 
@@ -439,9 +439,6 @@ module chj_pce
     logic [2:0] launched;
     count_launched = '0;
     count_dropped  = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      count_dropped[t] = COUNT_W'(i_snoop_drops[t]);
-    end
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
       launched = 3'(slot_launched[lane*LAUNCH_PER_LANE]) + 3'(slot_launched[lane*LAUNCH_PER_LANE+1]);
       count_launched[p2[lane].tid] = count_launched[p2[lane].tid] + COUNT_W'(launched);
@@ -576,6 +573,7 @@ module chj_pce
   end
 
   // Give the shared read port to the lowest chain that needs a link read
+  // An urgent learning queue takes the port first, and the chain then asks again.
   always_comb begin
     rd_any = 1'b0;
     rd_idx = '0;
@@ -590,7 +588,9 @@ module chj_pce
     rd_choice = choose_link(
       i_rd_set,
       chain_r[rd_idx].ctx,
-      dep_tag(chain_r[rd_idx].read_hash),
+      dep_tag(
+        chain_r[rd_idx].read_hash
+      ),
       chain_r[rd_idx].ohash,
       chain_r[rd_idx].lookahead
     );
@@ -616,7 +616,7 @@ module chj_pce
     for (int i = 0; i < CHAINS; i++) begin
       chain = chain_r[i];
       granted = gen_grant[i+1] || (gen_grant[0] && rsp_idx == chain_idx_t'(i));
-      read_now = rd_any && rd_idx == chain_idx_t'(i);
+      read_now = rd_any && i_rd_grant && rd_idx == chain_idx_t'(i);
       holds_value = 1'b0;
 
       // Apply the link read
@@ -883,7 +883,7 @@ module chj_pce
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_events[t].chain_launched = saturate(count_launched[t]);
       o_events[t].chain_aborted  = saturate(count_aborted[t]);
-      o_events[t].snoops_dropped = saturate(count_dropped[t]);
+      o_events[t].launch_dropped = saturate(count_dropped[t]);
     end
     if (o_complete.valid) begin
       o_events[chain_r[comp_idx].tid].chain_completed = 2'd1;
