@@ -34,7 +34,7 @@ Unit               Owns                                                         
 ``chj_ittage``     Indirect target tables on path history                                      built
 ``chj_ras``        Per-thread return stacks with exact repair                                  built
 ``chj_dep_pred``   Producer windows and the dependence table                                   built    
-``chj_pce``        Chain table, address generators, stride table, load port                    built    
+``chj_pce``        Chain table, launch, address generators, stride table, load port           built    
 ``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  built    
 ``chj_ftq``        Per-thread queues, issue, squash and replay, retire, storage                built
 ``chj_train``      Retire records to table updates, write scheduling                           built
@@ -949,6 +949,11 @@ Pre-computation engine
 
 Nothing the engine does is visible to the program. ``CTRL.pce_en`` gates launches and the use of
 results. A chain already running when ``pce_en`` is cleared runs to its end.
+
+The engine is ``chj_pce`` (chain table, aborts, responses, completion and the shared read port)
+with three submodules: ``chj_pce_launch`` (launch candidates and their entries),
+``chj_pce_port`` (address generators, request queues and the port) and ``chj_pce_stride``
+(stride table and the launch stage registers). Their shared types are in ``chj_pce_pkg``.
 
 Chains
 ~~~~~~

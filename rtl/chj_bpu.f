@@ -15,7 +15,10 @@ rtl/core/chj_pred_pipe.sv
 rtl/core/chj_ftq_ptrs.sv
 rtl/core/chj_ftq.sv
 rtl/core/chj_dep_pred.sv
+rtl/core/chj_pce_pkg.sv
 rtl/core/chj_pce_stride.sv
+rtl/core/chj_pce_launch.sv
+rtl/core/chj_pce_port.sv
 rtl/core/chj_pce.sv
 rtl/core/chj_corr.sv
 rtl/core/chj_train.sv

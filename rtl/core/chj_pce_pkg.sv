@@ -1,0 +1,136 @@
+// Pre-computation engine types
+
+package chj_pce_pkg;
+  import chj_bpu_pkg::*;
+
+  localparam int PCE_CANDIDATES = CHAINS + 1;
+  localparam int PCE_CAND_W = $clog2(PCE_CANDIDATES);
+  localparam int LAUNCH_SLOTS = SNOOP_LANES * LAUNCH_PER_LANE;
+  localparam int LAUNCH_SLOT_W = $clog2(LAUNCH_SLOTS);
+  localparam int PCE_COUNT_W = 4;
+  localparam int THREAD_CHAINS = CHAINS / NUM_THREADS;
+
+  typedef logic [$clog2(PCL_QUEUE_DEPTH+1)-1:0] pcl_cnt_t;
+  typedef logic [PCE_COUNT_W-1:0] pce_count_t;
+
+  typedef enum logic [2:0] {
+    ST_LOAD   = 3'd0,
+    ST_QUEUED = 3'd1,
+    ST_OUT    = 3'd2,
+    ST_RSP    = 3'd3,
+    ST_LINK   = 3'd4,
+    ST_DONE   = 3'd5
+  } chain_state_e;
+
+  typedef struct packed {
+    logic                    found;
+    dep_kind_e               kind;
+    dep_hash_t               chash;
+    logic [DEP_OFFSET_W-1:0] offset;
+  } next_link_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   aborted;
+    chain_state_e           state;
+    logic                   need_read;
+    dep_hash_t              read_hash;
+    logic                   next_known;
+    next_link_t             next;
+    logic                   advance;
+    xlen_t                  value;
+    logic [STRIDE_W-1:0]    offset;
+    logic [CHAIN_CNT_W-1:0] loads;
+    tid_t                   tid;
+    ctx_t                   ctx;
+    pc_t                    opc;
+    fsn_t                   ofsn;
+    dep_hash_t              ohash;
+    asid_t                  asid;
+    logic                   lookahead;
+  } chain_t;
+
+  // Accepted redirect of the cycle as the position checks see it
+  typedef struct packed {
+    logic  valid;
+    tid_t  tid;
+    logic  all;
+    logic  replay;
+    slot_t slot;
+    fsn_t  offset;
+  } redir_pos_t;
+
+  // Thread of a chain entry in partitioned mode
+  function automatic tid_t entry_tid(int entry);
+    return tid_t'(entry / THREAD_CHAINS);
+  endfunction
+
+  // Sign-extend a link offset or a stride to an address
+  function automatic xlen_t sext_offset(logic [DEP_OFFSET_W-1:0] offset);
+    return {{(XLEN - DEP_OFFSET_W) {offset[DEP_OFFSET_W-1]}}, offset};
+  endfunction
+
+  function automatic xlen_t sext_stride(logic [STRIDE_W-1:0] stride);
+    return {{(XLEN - STRIDE_W) {stride[STRIDE_W-1]}}, stride};
+  endfunction
+
+  function automatic logic [STRIDE_W-1:0] offset_to_stride(logic [DEP_OFFSET_W-1:0] offset);
+    return {{(STRIDE_W - DEP_OFFSET_W) {offset[DEP_OFFSET_W-1]}}, offset};
+  endfunction
+
+  function automatic logic [1:0] saturate(pce_count_t count);
+    return count > pce_count_t'(3) ? 2'd3 : count[1:0];
+  endfunction
+
+  // Position (fsn, slot) of thread tid hit by an accepted redirect
+  // A start or context change takes every position of its thread. A mispredict takes the
+  // in-flight positions younger than (f, k), a replay those at or after (f, k). The offsets from
+  // head are shared, so each position needs one subtraction.
+  function automatic logic position_dropped(redir_pos_t [1:0] redir, fsn_t head, fsn_t span,
+                                            tid_t tid, fsn_t fsn, slot_t slot);
+    fsn_t offset;
+    logic hit;
+    offset = fsn - head;
+    hit = 1'b0;
+    for (int r = 0; r < 2; r++) begin
+      if (redir[r].valid && redir[r].tid == tid) begin
+        if (redir[r].all) begin
+          hit = 1'b1;
+        end else if (offset < span) begin
+          if (offset > redir[r].offset
+              || (offset == redir[r].offset && (slot > redir[r].slot
+              || (redir[r].replay && slot == redir[r].slot)))) begin
+            hit = 1'b1;
+          end
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  // Link choice over the set of consumer hash x
+  function automatic next_link_t choose_link(dep_link_t [DEP_WAYS-1:0] set, ctx_t ctx,
+                                             logic [DEP_TAG_W-1:0] ptag, dep_hash_t ohash,
+                                             logic lookahead);
+    next_link_t choice;
+    logic [DEP_WAYS-1:0] usable;
+    choice = '0;
+    for (int way = 0; way < DEP_WAYS; way++) begin
+      usable[way] = set[way].valid && set[way].ctx == ctx
+          && set[way].ptag == ptag && set[way].conf >= CONF_W'(2)
+          && !(lookahead && set[way].chash == ohash);
+    end
+    for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+      if (usable[way] && set[way].kind == DEP_L2L) begin
+        choice = '{found: 1'b1, kind: DEP_L2L, chash: set[way].chash, offset: set[way].offset};
+      end
+    end
+    for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+      if (usable[way] && set[way].kind == DEP_L2J) begin
+        choice = '{found: 1'b1, kind: DEP_L2J, chash: set[way].chash, offset: set[way].offset};
+      end
+    end
+    return choice;
+  endfunction
+
+endpackage
