@@ -37,6 +37,8 @@ void Correspondence::Reset() {
   wait_mask_.fill(0);
   wait_end_.fill(0);
   nowait_.fill(false);
+  limit_mark_.fill(false);
+  limit_mark_next_ = limit_mark_;
   waiting_next_ = waiting_;
   wait_mask_next_ = wait_mask_;
   wait_end_next_ = wait_end_;
@@ -55,6 +57,7 @@ void Correspondence::Begin(CycleWires& wires, const PredPipe& pipe, const Ftq& f
   PceWires& out = *wires.pce;
   out.waiting = waiting_;
   out.nowait = nowait_;
+  out.limit_mark = limit_mark_;
   out.s2 = PceS2Check{};
 
   // Find the jalr that ends the s2 block
@@ -75,7 +78,13 @@ void Correspondence::Begin(CycleWires& wires, const PredPipe& pipe, const Ftq& f
   const uint16_t hash = DepHash(WindowPc(PcWindow(stage.pc), end_slot));
   const int index = PbtIndex(hash, tid, wires.mode);
   const PbtEntry& entry = pbt_[index];
-  if (!entry.valid || entry.tag != PbtTag(hash) || entry.ctx != ctx) return;
+  const bool hit = entry.valid && entry.tag == PbtTag(hash) && entry.ctx == ctx;
+  PceMeta& result = out.s2.meta;
+  result.end_slot = end_slot;
+  if (!hit) {
+    result.miss_cause = stage.limit_mark ? kMissWaitLimit : kMissNoEntry;
+    return;
+  }
 
   // Build the instance list of a result, with this block's own push for O before the jalr
   const auto list = [&](const PbtResult& result, InstanceList* instances) {
@@ -103,13 +112,25 @@ void Correspondence::Begin(CycleWires& wires, const PredPipe& pipe, const Ftq& f
   const bool confident = entry.conf >= ctrl.conf_threshold;
 
   // Pick the result, the simple one first
-  PceMeta& result = out.s2.meta;
   if (simple_usable || lookahead_usable) {
     result.usable = true;
     result.used = ctrl.pce_en && confident;
     result.lookahead = !simple_usable;
     result.pbt_idx = static_cast<uint8_t>(index);
     result.target = simple_usable ? entry.simple.target : entry.lookahead.target;
+  }
+
+  // Record the cause that a misprediction of this jalr would be counted under
+  if (result.used) {
+    result.miss_cause = kMissWrong;
+  } else if (result.usable) {
+    result.miss_cause = kMissLowConf;
+  } else if (stage.limit_mark) {
+    result.miss_cause = kMissWaitLimit;
+  } else if (!entry.simple.valid && (!entry.lookahead.valid || !ctrl.lookahead_en)) {
+    result.miss_cause = kMissNoResult;
+  } else {
+    result.miss_cause = kMissFsn;
   }
 
   // Wait for a chain of the latest instances when nothing is used
@@ -143,6 +164,7 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
   wait_mask_next_ = wait_mask_;
   wait_end_next_ = wait_end_;
   nowait_next_ = nowait_;
+  limit_mark_next_ = limit_mark_;
   const PceWires& pce = *wires.pce;
   const FtqWrite& write = wires.ftq_write;
 
@@ -268,25 +290,31 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
     }
   }
 
-  // End a wait, clear the no-wait mark, then start a wait
+  // End a wait, clear the no-wait and wait-limit marks, set the wait-limit mark of a wait that
+  // ends at its limit alone, then start a wait
   for (int t = 0; t < kThreads; ++t) {
     const Redirect& redirect = wires.redirect[t];
     const bool sets_pc = redirect.valid && redirect.kind != kRedirReplay;
+    const bool empty = wait_mask_[t] == 0;
     const bool chain_done = (pce.chain_end & wait_mask_[t]) != 0;
-    if (waiting_[t] && (chain_done || wires.cycle == wait_end_[t] || sets_pc)) {
-      waiting_next_[t] = false;
-    }
+    const bool at_limit = wires.cycle == wait_end_[t];
     const bool granted = wires.grant.pred_valid && wires.grant.pred_tid == t;
-    if (granted || sets_pc) nowait_next_[t] = false;
+    if (granted || sets_pc) {
+      nowait_next_[t] = false;
+      limit_mark_next_[t] = false;
+    }
+    if (waiting_[t] && (empty || chain_done || at_limit || sets_pc)) {
+      waiting_next_[t] = false;
+      if (at_limit && !empty && !chain_done && !sets_pc) limit_mark_next_[t] = true;
+    }
   }
   if (pce.wait_squash) {
     const uint8_t tid = pce.wait_tid & 1;
     waiting_next_[tid] = true;
 
-    // Leave out the chains that end in the squash cycle, and end an empty wait after c+1
-    const uint8_t mask = static_cast<uint8_t>(pce.s2.wait_mask & ~pce.chain_end);
-    wait_mask_next_[tid] = mask;
-    wait_end_next_[tid] = wires.cycle + (mask == 0 ? 1 : ctrl.wait_limit);
+    // Leave out the chains that end in the squash cycle. An empty mask ends the wait after c+1.
+    wait_mask_next_[tid] = static_cast<uint8_t>(pce.s2.wait_mask & ~pce.chain_end);
+    wait_end_next_[tid] = wires.cycle + ctrl.wait_limit;
     nowait_next_[tid] = true;
     wires.Count(tid, kCntPceWait);
   }
@@ -327,6 +355,7 @@ void Correspondence::Commit() {
   pot_clear_.fill(false);
   pbt_clear_.fill(false);
   waiting_ = waiting_next_;
+  limit_mark_ = limit_mark_next_;
   wait_mask_ = wait_mask_next_;
   wait_end_ = wait_end_next_;
   nowait_ = nowait_next_;

@@ -38,7 +38,7 @@ constexpr int kCreditMin = 15;
 constexpr int kUrgentBound = 15;
 constexpr int kTwoCycleHoldBound = 16;
 constexpr int kCidsPerThread = 8;
-constexpr int kCounters = 32;
+constexpr int kCounters = 64;
 constexpr uint32_t kBpuId = 0x43484A01u;
 constexpr uint8_t kBimCounterReset = 2;
 constexpr uint8_t kPrivUser = 0;
@@ -79,7 +79,26 @@ enum Counter : uint8_t {
   kCntLearnDropped = 29,
   kCntLaunchDropped = 30,
   kCntLearnFiltered = 31,
-  kCntEvents = 32
+  kCntIndMissJump = 32,
+  kCntIndMissUnpredicted = 33,
+  kCntIndMissNoEntry = 34,
+  kCntIndMissNoResult = 35,
+  kCntIndMissFsn = 36,
+  kCntIndMissWaitLimit = 37,
+  kCntIndMissLowConf = 38,
+  kCntIndMissWrong = 39,
+  kCntEvents = 40
+};
+
+// Indirect-miss cause recorded in s2 for a block that ends in a jalr or indirect call
+enum IndMissCause : uint8_t {
+  kMissNone = 0,
+  kMissWrong,
+  kMissLowConf,
+  kMissWaitLimit,
+  kMissNoEntry,
+  kMissNoResult,
+  kMissFsn
 };
 
 enum ErrorBit : uint8_t {
@@ -394,6 +413,8 @@ struct PceMeta {
   bool lookahead = false;
   uint8_t pbt_idx = 0;
   uint64_t target = 0;
+  uint8_t miss_cause = kMissNone;
+  uint8_t end_slot = 0;
 };
 
 struct Meta {

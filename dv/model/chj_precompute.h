@@ -163,6 +163,7 @@ struct PceWires {
   bool pcl_idle = true;
   std::array<bool, kThreads> waiting{};
   std::array<bool, kThreads> nowait{};
+  std::array<bool, kThreads> limit_mark{};
   PceS2Check s2;
   bool wait_squash = false;
   uint8_t wait_tid = 0;
@@ -353,6 +354,7 @@ class Correspondence {
   uint8_t pot_thread_pointer(int tid) const { return thread_pointer_[tid & 1]; }
   bool waiting(int tid) const { return waiting_[tid & 1]; }
   bool nowait(int tid) const { return nowait_[tid & 1]; }
+  bool limit_mark(int tid) const { return limit_mark_[tid & 1]; }
   uint8_t wait_mask(int tid) const { return wait_mask_[tid & 1]; }
 
  private:
@@ -374,6 +376,8 @@ class Correspondence {
   std::array<uint8_t, kThreads> wait_mask_{};
   std::array<uint64_t, kThreads> wait_end_{};
   std::array<bool, kThreads> nowait_{};
+  std::array<bool, kThreads> limit_mark_{};
+  std::array<bool, kThreads> limit_mark_next_{};
   std::array<bool, kThreads> waiting_next_{};
   std::array<uint8_t, kThreads> wait_mask_next_{};
   std::array<uint64_t, kThreads> wait_end_next_{};

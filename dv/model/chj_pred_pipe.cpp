@@ -201,6 +201,7 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
       stage.tage_read = tage.Lookup(thread.pc, tid, wires.mode, stage.hist);
       stage.ittage_read = ittage.Lookup(thread.pc, tid, wires.mode, stage.hist.phr);
       stage.nowait = wires.pce->nowait[tid];
+      stage.limit_mark = wires.pce->limit_mark[tid];
       threads_next_[tid].pc = pred.next_pc;
       wires.hist_s0.valid = true;
       wires.hist_s0.tid = tid;

@@ -112,6 +112,27 @@ void TrainIttage(Train::Accumulator& acc, const TrainRecord& record) {
   }
 }
 
+// Indirect-miss cause of a mispredicted jalr or indirect call
+Counter IndMissEvent(const TrainRecord& record) {
+  const PceMeta& pce = record.meta.pce;
+  if (record.rec.type == kBrJalr) return kCntIndMissJump;
+  if (pce.miss_cause == kMissNone || pce.end_slot != record.rec.slot) return kCntIndMissUnpredicted;
+  switch (pce.miss_cause) {
+    case kMissWrong:
+      return kCntIndMissWrong;
+    case kMissLowConf:
+      return kCntIndMissLowConf;
+    case kMissWaitLimit:
+      return kCntIndMissWaitLimit;
+    case kMissNoEntry:
+      return kCntIndMissNoEntry;
+    case kMissNoResult:
+      return kCntIndMissNoResult;
+    default:
+      return kCntIndMissFsn;
+  }
+}
+
 }  // namespace
 
 void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record,
@@ -387,7 +408,10 @@ void Train::Evaluate(CycleWires& wires, const Ftq& ftq, const IsoCtrl& iso, Btb&
       if (mispredicted) wires.Count(tid, kCntCondMispredict);
     } else if (IsIndirectJump(type)) {
       wires.Count(tid, kCntRetiredInd);
-      if (mispredicted) wires.Count(tid, kCntIndMispredict);
+      if (mispredicted) {
+        wires.Count(tid, kCntIndMispredict);
+        wires.Count(tid, IndMissEvent(record));
+      }
     } else if (type == kBrRet) {
       wires.Count(tid, kCntRetiredRet);
       if (mispredicted) wires.Count(tid, kCntRetMispredict);

@@ -275,6 +275,7 @@ class PredPipe {
     Ittage::Read ittage_read;
     Ittage::Response ittage;
     bool nowait = false;
+    bool limit_mark = false;
   };
   struct ThreadState {
     bool started = false;
