@@ -27,7 +27,14 @@ constexpr uint32_t kCtrlShared = 0x1u | (1u << 2) | (1u << 3) | (2u << 4) | (4u 
 constexpr std::pair<int, const char*> kPceCounters[] = {
     {13, "chain_launched"}, {14, "chain_completed"}, {15, "chain_aborted"}, {16, "chain_no_trans"},
     {17, "pce_usable"},     {18, "pce_used"},        {19, "pce_correct"},   {20, "snoops_dropped"},
-    {26, "pcl_rsp_dropped"}, {28, "pce_wait"}};
+    {26, "pcl_rsp_dropped"}, {28, "pce_wait"},       {29, "learn_dropped"}, {30, "launch_dropped"},
+    {31, "learn_filtered"}, {32, "ind_miss_jump"},    {33, "ind_miss_unpredicted"}, {34, "ind_miss_no_entry"},
+    {35, "ind_miss_no_result"}, {36, "ind_miss_fsn"}, {37, "ind_miss_wait_limit"}, {38, "ind_miss_low_conf"},
+    {39, "ind_miss_wrong"}};
+
+// Indirect-miss causes, counters 32 to 39
+constexpr int kCntIndMissFirst = 32;
+constexpr int kCntIndMissLast = 39;
 
 // Counter indices
 constexpr int kCntBlocks = 0;
@@ -217,7 +224,8 @@ void parse_core_options(const std::string& text, CoreConfig& config) {
       static const std::pair<const char*, int> kNames[] = {
           {"chain_launched", 13}, {"chain_completed", 14}, {"chain_aborted", 15}, {"chain_no_trans", 16},
           {"pce_usable", 17},     {"pce_used", 18},        {"pce_correct", 19},   {"snoops_dropped", 20},
-          {"pcl_rsp_dropped", 26}, {"pce_wait", 28}};
+          {"pcl_rsp_dropped", 26}, {"pce_wait", 28},       {"learn_dropped", 29}, {"launch_dropped", 30},
+          {"learn_filtered", 31}};
       int index = -1;
       for (const auto& [name, i] : kNames) {
         if (key.substr(4) == name) index = i;
@@ -1643,6 +1651,23 @@ std::vector<std::string> CoreModel::report() const {
       line << "perf: " << threads_[t].name << " t" << t << " cond_mispredict " << c[10] << " of " << c[7] << " ("
            << rate(c[10], c[7]) << ") ind_mispredict " << c[11] << " of " << c[8] << " (" << rate(c[11], c[8])
            << ") ret_mispredict " << c[12] << " of " << c[9] << " (" << rate(c[12], c[9]) << ")";
+      lines.push_back(line.str());
+
+      // Split the indirect mispredictions by cause; the causes must add up to ind_mispredict
+      const auto& p = pce_counters_[t];
+      uint64_t sum = 0;
+      line.str("");
+      line << "perf: " << threads_[t].name << " t" << t << " ind_causes";
+      for (const auto& [index, name] : kPceCounters) {
+        if (index < kCntIndMissFirst || index > kCntIndMissLast) continue;
+        line << " " << std::string(name).substr(9) << " " << p[index];
+        sum += p[index];
+      }
+      line << " sum " << sum << " of " << c[11] << " " << (sum == c[11] ? "PASS" : "FAIL");
+      lines.push_back(line.str());
+      line.str("");
+      line << "perf: " << threads_[t].name << " t" << t << " learning filtered " << p[31] << " dropped " << p[29]
+           << " launch_dropped " << p[30] << " snoops_dropped " << p[20];
       lines.push_back(line.str());
     }
     return lines;

@@ -361,7 +361,7 @@ class CoreModel : public Stimulus {
   uint64_t fifo_pushes_ = 0;
   uint64_t fifo_pops_ = 0;
   bool ctrl_written_ = false;
-  std::array<std::array<uint32_t, 32>, kThreads> pce_counters_{};
+  std::array<std::array<uint32_t, 64>, kThreads> pce_counters_{};
 
   // Measurements
   std::vector<Snapshot> snapshots_;

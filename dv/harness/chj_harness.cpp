@@ -14,6 +14,7 @@
 #include "chj_core_model.h"
 #include "chj_directed_stim.h"
 #include "chj_model.h"
+#include "chj_pce_watch.h"
 #include "chj_ports.h"
 #include "chj_random_stim.h"
 
@@ -553,13 +554,14 @@ struct Options {
   std::string trace;
   bool model_only = false;
   std::string stream;
+  std::string cover;
   std::vector<std::string> plusargs;
 };
 
 void Usage() {
   std::fprintf(stderr,
                "usage: chj_harness --test NAME --seed N --cycles N [--trace FILE] [--stream FILE] "
-               "[--model-only] [+verilator+...]\ntests:");
+               "[--cover NAME=MIN,...] [--model-only] [+verilator+...]\ntests:");
   for (const std::string& name : chj::TestNames()) std::fprintf(stderr, " %s", name.c_str());
   for (const std::string& name : chj::DirectedTestNames()) std::fprintf(stderr, " %s", name.c_str());
   std::fprintf(stderr, "\n");
@@ -586,6 +588,8 @@ bool ParseOptions(int argc, char** argv, Options& options) {
       if (!value(options.trace)) return false;
     } else if (arg == "--stream") {
       if (!value(options.stream)) return false;
+    } else if (arg == "--cover") {
+      if (!value(options.cover)) return false;
     } else if (chj::is_core_option(arg)) {
       if (!value(text)) return false;
     } else if (arg == "--model-only") {
@@ -662,6 +666,8 @@ int RunHarness(int argc, char** argv) {
 
   PortChecker checker;
   StreamRecorder stream;
+  chj::PceWatch watch;
+  watch.Require(options.cover);
   struct Past {
     uint64_t cycle;
     PortsIn in;
@@ -688,7 +694,9 @@ int RunHarness(int argc, char** argv) {
     if (history.size() > kHistory) history.pop_front();
     const uint64_t model_cycle = model.cycle();
     const uint8_t mode = model.mode();
+    watch.Before(model);
     const PortsOut expected = model.step(in);
+    watch.After(model, in, expected);
     PortsOut seen = expected;
 #ifndef CHJ_MODEL_ONLY
     if (dut) {
@@ -707,6 +715,7 @@ int RunHarness(int argc, char** argv) {
       error = checker.Check(in, seen, mode);
       if (!error.empty()) error = "invariant: " + error;
     }
+    if (error.empty() && !watch.failure().empty()) error = "model: " + watch.failure();
     if (!error.empty()) {
       std::ostringstream s;
       s << "cycle " << cycle << " (cycle " << model_cycle << " after reset): " << error;
@@ -731,6 +740,11 @@ int RunHarness(int argc, char** argv) {
 #ifndef CHJ_MODEL_ONLY
   if (dut) dut->Finish();
 #endif
+
+  // Report the pre-computation cover points, failing on a minimum not reached
+  std::string cover_error;
+  std::printf("harness: %s\n", watch.Report(&cover_error).c_str());
+  if (failure.empty() && !cover_error.empty()) failure = "cover: " + cover_error;
 
   // Write thread 0's stream; a run that cannot say where it starts or ends fails
   if (failure.empty() && !options.stream.empty()) {

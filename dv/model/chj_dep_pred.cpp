@@ -253,16 +253,21 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
   for (int i = 0; i < push_count; ++i) {
     const uint8_t tid = pushes[i].tid;
     if (wires.hold[tid]) continue;
+    Event event;
+    event.kind = EventKind::kLearnRequest;
+    event.tid = tid;
+    event.lane = static_cast<uint8_t>(i);
     if (Filtered(pushes[i].producer, pushes[i].request)) {
       wires.Count(tid, kCntLearnFiltered);
-      continue;
-    }
-    if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
+      event.reason = DropReason::kFiltered;
+    } else if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
       wires.Count(tid, kCntLearnDropped);
-      continue;
+      event.reason = DropReason::kQueueFull;
+    } else {
+      ++pushed[tid];
+      accepted[i] = true;
     }
-    ++pushed[tid];
-    accepted[i] = true;
+    wires.Log(event);
   }
 
   // Learn on the shared port when it is urgent or no chain reads

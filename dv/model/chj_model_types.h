@@ -566,7 +566,8 @@ enum class EventKind : uint8_t {
   kSelectiveWalkRead,
   kSelectiveWalkWrite,
   kSelectiveWalkDone,
-  kFlushAccepted
+  kFlushAccepted,
+  kLearnRequest
 };
 
 enum class DropReason : uint8_t {
@@ -577,7 +578,8 @@ enum class DropReason : uint8_t {
   kOtherSourceWon,
   kEpoch,
   kWalk,
-  kQueueFull
+  kQueueFull,
+  kFiltered
 };
 
 struct Event {

@@ -33,6 +33,7 @@ PROGRAMS=(
   vcall_array_shuffled
   vcall_list_shuffled
   device_fifo
+  pce_part_alias
 )
 MEMORY_BASE=0x80000000
 MEMORY_BYTES=0x400000

@@ -35,12 +35,24 @@ while read -r name programs options seed cycles; do
   for program in ${programs//+/ }; do
     spec+="${spec:+,}$cases_dir/$program.elf:$cases_dir/$program.log"
   done
+  # Hand the cover_ options to the harness and the rest to the core model
+  core=
+  cover=
+  for item in ${options//,/ }; do
+    case "$item" in
+      cover_*) cover+="${cover:+,}${item#cover_}" ;;
+      *) core+="${core:+,}$item" ;;
+    esac
+  done
+  cover_args=()
+  [ -n "$cover" ] && cover_args=(--cover "$cover")
   log=$log_dir/$name.log
   echo "run_program_tests: $name ($programs, seed $seed)"
   rc=0
-  "$harness" --test program --seed "$seed" --cycles "$cycles" --program "$spec" --core "$options" \
-    "${extra_args[@]}" >"$log" 2>&1 </dev/null || rc=$?
+  "$harness" --test program --seed "$seed" --cycles "$cycles" --program "$spec" --core "${core:--}" \
+    "${cover_args[@]}" "${extra_args[@]}" >"$log" 2>&1 </dev/null || rc=$?
   grep '^perf: ' "$log" || true
+  [ -n "$cover" ] && { grep '^harness: cover:' "$log" || true; }
   tail -n 1 "$log"
   if [ $rc -ne 0 ] || grep -q '^perf: .* FAIL$' "$log"; then
     failed+=("$name")
