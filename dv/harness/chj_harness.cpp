@@ -667,7 +667,7 @@ int RunHarness(int argc, char** argv) {
   PortChecker checker;
   StreamRecorder stream;
   chj::PceWatch watch;
-  watch.Require(options.cover);
+  watch.Require(options.cover.empty() ? knobs.cover : options.cover);
   struct Past {
     uint64_t cycle;
     PortsIn in;

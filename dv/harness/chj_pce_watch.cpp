@@ -12,7 +12,16 @@ namespace {
 
 const char* const kCoverNames[] = {"wait",         "wait_empty",     "dep_alias",     "stride_alias",
                                    "pbt_alias",    "learn_requests", "learn_pushed",  "learn_filtered",
-                                   "learn_dropped"};
+                                   "learn_dropped", "read_snoops_dropped", "read_learn_dropped",
+                                   "read_launch_dropped", "read_learn_filtered"};
+
+// Counters whose reads are counted when they return a value other than 0
+constexpr std::pair<int, const char*> kReadCovers[] = {{kCntSnoopsDropped, "read_snoops_dropped"},
+                                                       {kCntLearnDropped, "read_learn_dropped"},
+                                                       {kCntLaunchDropped, "read_launch_dropped"},
+                                                       {kCntLearnFiltered, "read_learn_filtered"}};
+constexpr uint16_t kAddrCountersT0 = 0x200;
+constexpr uint16_t kAddrCountersT1 = 0x300;
 
 }  // namespace
 
@@ -42,6 +51,14 @@ void PceWatch::After(const BpuModel& model, const PortsIn& in, const PortsOut& o
     return;
   }
   const Correspondence& corr = model.correspondence();
+
+  // Count completed counter reads that return a value the model also gives, other than 0
+  if (in.psel && in.penable && !in.pwrite && out.pready && !out.pslverr && out.prdata != 0) {
+    for (const auto& [index, name] : kReadCovers) {
+      const uint16_t addr = in.paddr & 0xFFF;
+      if (addr == kAddrCountersT0 + 4 * index || addr == kAddrCountersT1 + 4 * index) ++counts_[name];
+    }
+  }
 
   // Count the learning requests of the model by outcome
   for (const Event& event : model.events()) {

@@ -347,6 +347,25 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.pcl_junk = 0.0;
     k.target_blocks = 4000;
     k.target_pcl_requests = 300;
+  } else if (test == "learn_counters") {
+    // Learning and launch drops, filtered requests and stale snoops, read under traffic
+    k.fetch_ready = 1.0;
+    k.retire_lane = 0.9;
+    k.branch_density = 0.05;
+    k.snoop_sites = 0.5;
+    k.site_ring = 4;
+    k.snoop_stale = 0.05;
+    k.learn_flood = 0.6;
+    k.pcl_ready = 1.0;
+    k.pcl_latency = 1;
+    k.pcl_junk = 0.0;
+    k.register_sweep = true;
+    k.counter_sweeps = 8;
+    k.first_cycle_access = false;
+    k.target_blocks = 6000;
+    k.target_pcl_requests = 300;
+    k.cover = "learn_dropped=1,learn_filtered=1,read_learn_dropped=4,read_launch_dropped=4,"
+              "read_learn_filtered=4,read_snoops_dropped=4";
   } else if (test == "program") {
     // Program runs take their stimulus from the core model and keep the default knobs
   } else if (test == "soak") {
@@ -386,7 +405,7 @@ std::vector<std::string> TestNames() {
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
           "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
           "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions",
-          "flush_traffic", "chains_flush", "window_alias", "readahead_contention"};
+          "flush_traffic", "chains_flush", "window_alias", "readahead_contention", "learn_counters"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
@@ -1677,6 +1696,17 @@ void RandomStimulus::DriveSnoops(PortsIn& in) {
       continue;
     }
     emit(due.tid, site.consumer_pc, target, site.imm, value);
+  }
+  // Flood loads: each chases the last one of its thread from a PC drawn anew, so that nearly every
+  // one asks to learn a link that the table does not hold
+  for (int tid = 0; tid < kThreads && knobs_.learn_flood > 0; ++tid) {
+    if (!ThreadActive(tid) || !threads_[tid].started) continue;
+    while (lane < kSnoopLanes && Chance(knobs_.learn_flood)) {
+      const uint64_t pc = ((uint64_t{0xA0000} << 4) + 2 * Range(0, 511)) & kPcMask;
+      const uint64_t value = 0x80400000ULL + 8 * Range(0, 0xFFFF);
+      if (!emit(tid, pc, flood_value_[tid] + 8, 8, value)) break;
+      flood_value_[tid] = value;
+    }
   }
   for (int tid = 0; tid < kThreads && lane < kSnoopLanes; ++tid) {
     if (!ThreadActive(tid) || !threads_[tid].started || !Chance(knobs_.snoop_sites)) continue;

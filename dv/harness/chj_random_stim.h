@@ -1,6 +1,7 @@
 // Random top-level stimulus
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <random>
@@ -67,6 +68,8 @@ struct StimKnobs {
   double snoop_sites = 0.0;        // per cycle, a producer and consumer pair that teaches a load-to-load link
   double snoop_stale = 0.0;        // share of site snoops sent with an FSN that is not in flight
   int site_ring = 0;               // a consumer's value is the next site's object, followed this many sites on
+  double learn_flood = 0.0;        // per lane, a load at a PC drawn from 512 that chases the last one, a new link
+  std::string cover;               // pre-computation cover minimums of the test, as for --cover
   double pcl_ready = 0.7;          // chance that i_pcl_req_ready is high
   double pcl_stall = 0.0;          // per-cycle chance to start a stretch with i_pcl_req_ready low
   int pcl_stall_cycles = 300;      // length of such a stretch
@@ -273,6 +276,9 @@ class RandomStimulus : public Stimulus {
     int ring_left = 0;  // sites still to follow along the ring
   };
   std::deque<ConsumerDue> consumer_due_;
+
+  // Value of the last flood load of each thread, the base of the next
+  std::array<uint64_t, 2> flood_value_{};
   std::vector<PclPending> pcl_pending_;
   bool pcl_rsp_planned_ = false;
   int pcl_stall_left_ = 0;
