@@ -102,7 +102,8 @@ package chj_bpu_pkg;
   localparam int STRIDE_IDX_W = $clog2(STRIDE_ENTRIES);
   localparam int STRIDE_W = 16;
   localparam int POT_IDX_W = $clog2(POT_ENTRIES);
-  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W;
+  // The PBT tag keeps the top index bit, which the partitioned index replaces by the thread.
+  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W + 1;
   localparam int LAUNCH_PER_LANE = 2;
   localparam int ADDR_GENS = 2;
   localparam logic [FSN_W-3:0] FSN_QUARTER_LAST = '1;
@@ -410,6 +411,22 @@ package chj_bpu_pkg;
     slot_t jalr_slot;
   } pce_s1_req_t;
 
+  // Indirect-miss cause of a block that ends in a jalr or indirect call, decided in s2
+  typedef enum logic [2:0] {
+    IND_CAUSE_NONE       = 3'd0,
+    IND_CAUSE_WRONG      = 3'd1,
+    IND_CAUSE_LOW_CONF   = 3'd2,
+    IND_CAUSE_WAIT_LIMIT = 3'd3,
+    IND_CAUSE_NO_ENTRY   = 3'd4,
+    IND_CAUSE_NO_RESULT  = 3'd5,
+    IND_CAUSE_FSN        = 3'd6
+  } ind_cause_e;
+
+  typedef struct packed {
+    ind_cause_e cause;
+    slot_t      end_slot;
+  } ind_miss_t;
+
   // s2 check result, corr to pipe; the pipe uses target only when the final end type is jalr or indirect call
   typedef struct packed {
     logic      usable;
@@ -417,6 +434,7 @@ package chj_bpu_pkg;
     logic      lookahead;
     pbt_idx_t  pbt_idx;
     pc_t       target;
+    ind_miss_t miss;
     logic      wait_req;  // the block waits if it is live, unmarked, and ends in its candidate jalr
   } pce_s2_resp_t;
 
@@ -432,6 +450,10 @@ package chj_bpu_pkg;
 
   function automatic dep_hash_t dep_hash(pc_t pc);
     return pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]};
+  endfunction
+
+  function automatic logic [PBT_TAG_W-1:0] pbt_tag(dep_hash_t hash);
+    return hash[DEP_HASH_W-1:DEP_HASH_W-PBT_TAG_W];
   endfunction
 
   // Sv39 byte address of a halfword PC, as a 64-bit value
@@ -646,6 +668,7 @@ package chj_bpu_pkg;
     logic                 lookahead;
     logic [PBT_IDX_W-1:0] pbt_idx;
     pc_t                  target;
+    ind_miss_t            miss;
   } pce_meta_t;
 
   // Training metadata stored per block in the FTQ
