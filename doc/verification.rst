@@ -92,6 +92,35 @@ that first cycle. A run that never reaches partitioned mode or never finishes th
 ``make harness-model-test`` runs the same test list against the model alone, without the design,
 which checks the stimulus and the port checker.
 
+``--cover NAME=MIN,...`` makes sure that a run reaches the pre-computation cases it was written
+for. A watch (``chj_pce_watch.cpp``) follows the model around each step, prints one ``cover:``
+line at the end, and fails the run when a count stays below its minimum:
+
+=======================  =========================================================================
+Count                    Counted when
+=======================  =========================================================================
+``wait``                 A block waits in s2 (``pce_wait``)
+``wait_empty``           A wait whose chains all complete, end or are aborted in its squash cycle c,
+                         so that its mask is empty. The watch also fails the run when the thread still
+                         waits after c+1
+``dep_alias``            In partitioned mode, a launch read meets a link of the same context whose
+                         producer tag differs from the load's only in the hash bit that the set gives
+                         up (bit 5)
+``stride_alias``         In partitioned mode, a launching load's stride entry holds the tag that
+                         differs only in hash bit 4
+``pbt_alias``            In partitioned mode, a block that ends in a jalr is sent while its PBT entry
+                         holds the tag that differs only in hash bit 4
+``learn_requests``       A learning request of the model, also split into ``learn_pushed``,
+                         ``learn_filtered`` and ``learn_dropped``
+``read_*``               An APB read of ``snoops_dropped``, ``learn_dropped``, ``launch_dropped`` or
+                         ``learn_filtered`` returns a value other than 0 (which the comparison
+                         checks against the model)
+=======================  =========================================================================
+
+The alias counts are the cases in which a tag without that bit would have hit. In the program
+tests a core option ``cover_NAME=MIN`` is handed to the harness as ``--cover``, and a random test
+can name its minimums with its knobs.
+
 The stimulus comes from one of three sources.
 
 Random stimulus (``chj_random_stim``)
@@ -112,7 +141,9 @@ Random stimulus (``chj_random_stim``)
   dependence predictor load-to-load links: a producer snoop whose value is an object address and,
   a few cycles later, a consumer snoop that loads from that address, both at an in-flight block
   that was transferred and whose slot range holds the load (now and then at an FSN out of flight,
-  or with a size other than a doubleword). A responder stands for the load pipeline. It answers
+  or with a size other than a doubleword). Flood loads, each at a PC drawn from 512 and chasing
+  the last one of its thread, ask to learn links that the table does not hold, so that learning
+  requests are dropped at a full queue. A responder stands for the load pipeline. It answers
   every transferred request once, after a latency with random jitter (so responses come back out
   of order), with data that points at another object or with "no translation", holds
   ``i_pcl_req_ready`` low at random and for stretches of hundreds of cycles, sends responses with
@@ -173,6 +204,7 @@ Program                        Content
 ``vcall_array_shuffled``       Dispatch over an array whose object types are drawn again in every round, so no round repeats the last
 ``vcall_list_shuffled``        The same over a linked list
 ``vcall_list_long``            ``vcall_list_random`` for 110 rounds, over 65,536 blocks of one thread
+``pce_part_alias``             Three dispatch sites 32 and 64 bytes apart over arrays of objects of four types, run alone in turn and then together. The hashes of the second site's loads and call differ from the first site's in bit 4 alone and the third site's loads in bit 5 alone, the bits that the partitioned indices give up
 ``device_fifo``                Four driver objects hold the address of a device FIFO data register in the last page of RAM, outside the loaded image. The program pushes an entry, then a driver loads the register through its pointer and calls its handler with the value
 =============================  =================================================================
 
@@ -233,13 +265,17 @@ The core model stands for the instruction cache, the core and the load pipeline:
 * At the end it reads the redirect, retire and mispredict counters of each thread and compares
   them with its own counts from the replayed stream, and checks that ``errors``,
   ``inputs_dropped`` and the input error flags in ERR read 0. It also reads and prints the
-  pre-computation counters 13 to 20, 26 and 28 of each thread (so ``snoops_dropped`` is read after
-  every dispatch program), and ``min_NAME=N`` fails the run when a counter's sum over both threads
-  is below N (``min_device=N`` does the same for requests to the device region).
+  pre-computation counters 13 to 20, 26 and 28 to 39 of each thread (so the learning and launch
+  drops are read after every dispatch program), and ``min_NAME=N`` fails the run when a counter's
+  sum over both threads is below N, for the counters 13 to 20, 26 and 28 to 31
+  (``min_device=N`` does the same for requests to the device region).
 * With ``ret_clean=N`` it reads ``ret_mispredict`` of each thread once every thread has retired N
   instructions, and fails the run when the counter reads more at the end.
 * With ``perf=mispredicts`` it prints the final counters 7 to 12 of each thread as one ``perf:``
-  line: retired and mispredicted conditional branches, jalr and indirect calls, and returns.
+  line: retired and mispredicted conditional branches, jalr and indirect calls, and returns. A
+  second line splits ``ind_mispredict`` by the eight causes (counters 32 to 39) and ends with
+  ``FAIL`` when they do not add up to it, and a third gives ``learn_filtered``, ``learn_dropped``,
+  ``launch_dropped`` and ``snoops_dropped``.
 
 Measured targets
 ----------------
@@ -257,6 +293,14 @@ Mispredictions per program (no target)        ``perf_mispredicts_*``            
 Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
 Partitioned thread 0 stream bit-identical     ``make isolation``                    Each set of ``dv/tests/isolation_tests.txt`` runs one thread 0 program in partitioned mode with thread 1 idle, then with thread 1 running ``hostile_alias``, dispatch programs with chains, ``jump_table`` or ``loop_kernel``, with FLUSH kinds 2 to 4 and switches through more than eight ASIDs on thread 1. Each run writes thread 0's stream (``--stream``), which must equal the set's reference byte for byte
 ============================================  ====================================  ===================================================================================
+
+``run_pce_perf.sh`` first prints one row per program and ``pce_en`` value: ``ind_mispredict``,
+its eight causes (counters 32 to 39), the learning requests, those filtered (``learn_filtered``)
+and those dropped (``learn_dropped``), and the dropped share of the requests. The number of
+learning requests has no counter, so it is counted on the model by the cover watch, and the
+filtered and dropped counts are the APB reads, which the harness compares with the model. Then it
+prints the cut per program and over the four programs together. A run in which the causes do not
+add up to ``ind_mispredict``, or a line is missing, fails.
 
 ``make isolation`` (``dv/scripts/run_isolation.sh``) checks the partitioned-mode target. A line
 named ``reference`` starts a set and runs its thread 0 program with thread 1 idle. Every other
@@ -770,6 +814,12 @@ every line.
        after its transfer, so responses come back before read-aheads held up on the shared
        dependence-table read port
      - 281
+   * - ``learn_counters``
+     - Flood loads, load sites, stale snoops and chains answered one cycle after each transfer in
+       single-thread mode, with eight sweeps of every counter under traffic. The learning queue
+       fills, so ``learn_dropped``, ``launch_dropped``, ``learn_filtered`` and ``snoops_dropped``
+       each read a value other than 0 at least four times, compared with the model
+     - 351
 
 Program tests
 ~~~~~~~~~~~~~
@@ -850,6 +900,19 @@ line.
        them must retire with the right target (``pce_correct`` against ``pce_used``, which also
        counts blocks that a redirect later squashed)
      - 67
+   * - ``pce_wait_squash_end``
+     - ``vcall_array_shuffled`` with responses 8 to 16 cycles late and ``wait_limit`` 12: waits
+       whose chains all complete, end or are aborted in the squash cycle. At least 20 such waits
+       are required, and the thread must be free to predict from the second cycle after the
+       squash (``cover_wait_empty=20``)
+     - 68
+   * - ``pce_part_alias``
+     - ``pce_part_alias`` in partitioned mode, responses two cycles after each transfer: sites whose
+       loads and calls share a dependence set, a stride entry and a PBT entry, and whose tags
+       differ only in the hash bit that the index gives up. Each must keep its own links and
+       results. At least 100 launch reads, stride updates and jalr blocks that meet the other
+       site's entry, and 50 used results, are required
+     - 69
    * - ``mix_shuffled_pair``
      - The two reshuffled programs as a two-thread mix with pre-computation on
      - 66
