@@ -812,6 +812,13 @@ void TestWaitRule() {
         CHECK(entry.meta.pce.target == kFunctions[RandomType(again->iteration)] >> 1,
               "waited-for target");
       }
+
+      // Check the cause recorded for the block predicted again, at the jalr's slot
+      const uint8_t cause = chain_done ? chj::kMissWrong
+                                       : (entry.meta.pce.usable ? chj::kMissLowConf : chj::kMissWaitLimit);
+      CHECK(entry.meta.pce.miss_cause == cause && entry.meta.pce.end_slot == shape.jalr_slot,
+            "latency %u: cause %u slot %u, expected cause %u slot %u", latency, entry.meta.pce.miss_cause,
+            entry.meta.pce.end_slot, cause, shape.jalr_slot);
     }
   }
 }
