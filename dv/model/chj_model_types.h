@@ -90,6 +90,17 @@ enum Counter : uint8_t {
   kCntEvents = 40
 };
 
+// Indirect-miss cause recorded in s2 for a block that ends in a jalr or indirect call
+enum IndMissCause : uint8_t {
+  kMissNone = 0,
+  kMissWrong,
+  kMissLowConf,
+  kMissWaitLimit,
+  kMissNoEntry,
+  kMissNoResult,
+  kMissFsn
+};
+
 enum ErrorBit : uint8_t {
   kErrRedirectRange = 0,
   kErrRetireRange = 1,
@@ -402,6 +413,8 @@ struct PceMeta {
   bool lookahead = false;
   uint8_t pbt_idx = 0;
   uint64_t target = 0;
+  uint8_t miss_cause = kMissNone;
+  uint8_t end_slot = 0;
 };
 
 struct Meta {
@@ -553,7 +566,8 @@ enum class EventKind : uint8_t {
   kSelectiveWalkRead,
   kSelectiveWalkWrite,
   kSelectiveWalkDone,
-  kFlushAccepted
+  kFlushAccepted,
+  kLearnRequest
 };
 
 enum class DropReason : uint8_t {
@@ -564,7 +578,8 @@ enum class DropReason : uint8_t {
   kOtherSourceWon,
   kEpoch,
   kWalk,
-  kQueueFull
+  kQueueFull,
+  kFiltered
 };
 
 struct Event {

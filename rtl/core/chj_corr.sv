@@ -86,6 +86,9 @@ module chj_corr
   logic        [NUM_THREADS-1:0][       CHAINS-1:0] wait_mask_r;
   logic        [NUM_THREADS-1:0][ WAIT_LIMIT_W-1:0] wait_count_r;
   logic        [NUM_THREADS-1:0]                    nowait_r;
+  logic        [NUM_THREADS-1:0]                    limit_mark_r;
+  logic                                             limit_s1_r;
+  logic                                             limit_s2_r;
 
   // Stage s2
   logic                                             s2_valid_r;
@@ -183,6 +186,10 @@ module chj_corr
   logic                                             s2_written;
   logic        [NUM_THREADS-1:0]                    wait_start;
   logic        [NUM_THREADS-1:0]                    wait_end;
+  logic        [NUM_THREADS-1:0]                    wait_mask_end;
+  logic        [NUM_THREADS-1:0]                    wait_at_limit;
+  logic                                             s2_any_result;
+  ind_cause_e                                       s2_cause;
 
   // Position of a sequence number against a squash point. The value counts when it lies past
   // the base and before the tail, or sits on the base itself and at_base holds. The span is at
@@ -279,7 +286,7 @@ module chj_corr
   // Completion: PBT entry and POT search
   assign comp_valid = i_complete.valid && !walk_clear;
   assign comp_idx = pbt_index(i_complete.jalr_hash[PBT_IDX_W-1:0], i_complete.ctx.tid, i_mode);
-  assign comp_tag = i_complete.jalr_hash[DEP_HASH_W-1:PBT_IDX_W];
+  assign comp_tag = pbt_tag(i_complete.jalr_hash);
   assign comp_reset = !pbt_r[comp_idx].valid || pbt_clear[comp_idx] || pbt_r[comp_idx].tag != comp_tag
       || pbt_r[comp_idx].ctx != i_complete.ctx;
 
@@ -496,7 +503,7 @@ module chj_corr
   assign s1_jalr_pc = {pc_window(i_s1_req.start_pc), i_s1_req.jalr_slot};
   assign s1_hash = dep_hash(s1_jalr_pc);
   assign s1_idx = pbt_index(s1_hash[PBT_IDX_W-1:0], i_s1_req.tid, i_mode);
-  assign s1_tag = s1_hash[DEP_HASH_W-1:PBT_IDX_W];
+  assign s1_tag = pbt_tag(s1_hash);
   always_comb begin
     s1_entry = pbt_r[s1_idx];
     s1_entry.valid = pbt_r[s1_idx].valid && !pbt_clear[s1_idx];
@@ -657,9 +664,31 @@ module chj_corr
     end
   end
 
+  // Decide the indirect-miss cause, first match in the specified order
+  assign s2_any_result = s2_res_r[RES_SIMPLE].res.valid
+      || (i_ctrl.lookahead_en && s2_res_r[RES_LOOKAHEAD].res.valid);
+
+  always_comb begin
+    if (s2_used) begin
+      s2_cause = IND_CAUSE_WRONG;
+    end else if (s2_usable) begin
+      s2_cause = IND_CAUSE_LOW_CONF;
+    end else if (limit_s2_r) begin
+      s2_cause = IND_CAUSE_WAIT_LIMIT;
+    end else if (!s2_entry_hit_r) begin
+      s2_cause = IND_CAUSE_NO_ENTRY;
+    end else if (!s2_any_result) begin
+      s2_cause = IND_CAUSE_NO_RESULT;
+    end else begin
+      s2_cause = IND_CAUSE_FSN;
+    end
+  end
+
   // Drive the check result, all zero when nothing is usable
   always_comb begin
     o_s2_resp = '0;
+    o_s2_resp.miss.cause = s2_cause;
+    o_s2_resp.miss.end_slot = s2_jalr_slot_r;
     if (s2_valid_r && s2_usable) begin
       o_s2_resp.usable = 1'b1;
       o_s2_resp.used = s2_used;
@@ -685,11 +714,16 @@ module chj_corr
   assign s2_written = s2_valid_r && i_s2_push.valid && i_s2_push.tid == s2_tid_r
       && i_s2_push.end_slot == s2_jalr_slot_r;
 
+  // End a wait whose mask is empty, whose chain ends, at its limit, or on a redirect
+  // Chains that end in the squash cycle are left out of the mask, so an empty mask ends the wait
+  // in the first waiting cycle.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       wait_start[t] = s2_valid_r && i_s2_wait && s2_tid_r == tid_t'(t);
-      wait_end[t] = waiting_r[t] && (|(wait_mask_r[t] & i_chain_end)
-          || wait_count_r[t] == '0 || red_sets_pc[t]);
+      wait_mask_end[t] = wait_mask_r[t] == '0 || |(wait_mask_r[t] & i_chain_end);
+      wait_end[t] = waiting_r[t] && (wait_mask_end[t] || wait_count_r[t] == '0 || red_sets_pc[t]);
+      wait_at_limit[t] = waiting_r[t] && wait_count_r[t] == '0 && !wait_mask_end[t]
+          && !red_sets_pc[t];
     end
   end
 
@@ -699,11 +733,12 @@ module chj_corr
       wait_mask_r <= '0;
       wait_count_r <= '0;
       nowait_r <= '0;
+      limit_mark_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (wait_start[t]) begin
           waiting_r[t] <= 1'b1;
-          wait_mask_r[t] <= s2_chain_match;
+          wait_mask_r[t] <= s2_chain_match & ~i_chain_end;
           wait_count_r[t] <= i_ctrl.wait_limit - WAIT_LIMIT_W'(1);
         end else if (wait_end[t]) begin
           waiting_r[t]   <= 1'b0;
@@ -718,7 +753,25 @@ module chj_corr
         end else if ((i_grant.pred_valid && i_grant.pred_tid == tid_t'(t)) || red_sets_pc[t]) begin
           nowait_r[t] <= 1'b0;
         end
+
+        // A waiting thread is never granted, and a redirect ends the wait before its limit
+        if (wait_at_limit[t]) begin
+          limit_mark_r[t] <= 1'b1;
+        end else if ((i_grant.pred_valid && i_grant.pred_tid == tid_t'(t)) || red_sets_pc[t]) begin
+          limit_mark_r[t] <= 1'b0;
+        end
       end
+    end
+  end
+
+  // Carry the wait-limit mark with the granted block to s2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      limit_s1_r <= 1'b0;
+      limit_s2_r <= 1'b0;
+    end else begin
+      limit_s1_r <= i_grant.pred_valid && limit_mark_r[i_grant.pred_tid];
+      limit_s2_r <= limit_s1_r;
     end
   end
 
@@ -745,6 +798,7 @@ module chj_corr
   pc_t  [RESULTS-1:0] ref_targets;
   logic               ref_simple;
   logic               ref_lookahead;
+  ind_cause_e         ref_cause;
   logic               s2_live;
   logic               mark_s1_r;
   tid_t               mark_s1_tid_r;
@@ -757,7 +811,7 @@ module chj_corr
     dep_hash_t  hash;
     hash  = dep_hash({s2_window, s2_jalr_slot_r});
     entry = pbt_r[pbt_index(hash[PBT_IDX_W-1:0], s2_tid_r, i_mode)];
-    hit   = entry.valid && entry.tag == hash[DEP_HASH_W-1:PBT_IDX_W] && entry.ctx == s2_ctx_r;
+    hit   = entry.valid && entry.tag == pbt_tag(hash) && entry.ctx == s2_ctx_r;
     for (int r = 0; r < RESULTS; r++) begin
       pbt_result_t res;
       pot_list_t   list;
@@ -784,6 +838,19 @@ module chj_corr
     ref_used = (ref_simple || ref_lookahead) && i_ctrl.pce_en
         && entry.conf >= i_ctrl.conf_threshold;
     ref_target = ref_simple ? ref_targets[RES_SIMPLE] : ref_targets[RES_LOOKAHEAD];
+    if (ref_used) begin
+      ref_cause = IND_CAUSE_WRONG;
+    end else if (ref_simple || ref_lookahead) begin
+      ref_cause = IND_CAUSE_LOW_CONF;
+    end else if (limit_s2_r) begin
+      ref_cause = IND_CAUSE_WAIT_LIMIT;
+    end else if (!hit) begin
+      ref_cause = IND_CAUSE_NO_ENTRY;
+    end else if (!entry.simple.valid && !(i_ctrl.lookahead_en && entry.lookahead.valid)) begin
+      ref_cause = IND_CAUSE_NO_RESULT;
+    end else begin
+      ref_cause = IND_CAUSE_FSN;
+    end
   end
 
   // A block is live in s2 when it is written or waits
@@ -824,6 +891,11 @@ module chj_corr
       !(i_s2_wait && mark_s2_r && mark_s2_tid_r == s2_tid_r));
   a_wait_requested :
   assert property (@(posedge clk) disable iff (!rst_n) !i_s2_wait || o_s2_resp.wait_req);
+
+  // The recorded cause equals the one decided from the tables
+  a_cause_matches_tables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s2_live || o_s2_resp.miss.cause == ref_cause);
 `endif
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
@@ -833,6 +905,13 @@ module chj_corr
     a_wait_blocks_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(waiting_r[t] && i_grant.pred_valid && i_grant.pred_tid == tid_t'(t)));
+
+    // Every chain of a running wait is still in the chain table and not aborted
+    for (genvar k = 0; k < CHAINS; k++) begin : g_mask_live
+      a_mask_chain_live :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(waiting_r[t] && wait_mask_r[t][k]) || i_chain_info[k].valid);
+    end
   end
 
   // POT lists are newest first without duplicates, and a squash drops only the newest
