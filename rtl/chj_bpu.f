@@ -19,7 +19,10 @@ rtl/core/chj_ftq_issue.sv
 rtl/core/chj_ftq_retire.sv
 rtl/core/chj_ftq.sv
 rtl/core/chj_dep_pred.sv
+rtl/core/chj_pce_pkg.sv
 rtl/core/chj_pce_stride.sv
+rtl/core/chj_pce_launch.sv
+rtl/core/chj_pce_port.sv
 rtl/core/chj_pce.sv
 rtl/core/chj_corr_pkg.sv
 rtl/core/chj_corr_pot.sv

@@ -95,9 +95,11 @@ package chj_bpu_pkg;
   // Pre-computation path sizes
   localparam int DEP_HASH_W = 10;
   localparam int DEP_SET_W = $clog2(DEP_SETS);
-  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W;
+  // The producer tag also holds the top set bit, which the partitioned set gives up.
+  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W + 1;
   localparam int DEP_OFFSET_W = 12;
-  localparam int LEARN_QUEUE_DEPTH = 2;
+  localparam int LEARN_QUEUE_DEPTH = 8;
+  localparam int LEARN_URGENT = 4;
   localparam int PCL_QUEUE_DEPTH = 2;
   localparam int CHAIN_IDX_W = $clog2(CHAINS);
   localparam int CHAIN_CNT_W = $clog2(CHAIN_LOADS + 1);
@@ -325,7 +327,7 @@ package chj_bpu_pkg;
     dep_hash_t                  hash;
     xlen_t                      addr;
     xlen_t                      value;
-    dep_link_t [DEP_WAYS-1:0]   links;  // ways of set hash[5:0] whose ptag and ctx match, conf as read
+    dep_link_t [DEP_WAYS-1:0]   links;  // ways of the hash's set whose ptag and ctx match, conf as read
   } launch_rec_t;
 
   // Load-to-jalr learning record of one retire lane, train to dep pred, training stage
@@ -452,6 +454,11 @@ package chj_bpu_pkg;
 
   function automatic dep_hash_t dep_hash(pc_t pc);
     return pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]};
+  endfunction
+
+  // Producer tag of a hash
+  function automatic logic [DEP_TAG_W-1:0] dep_tag(dep_hash_t hash);
+    return hash[DEP_HASH_W-1:DEP_HASH_W-DEP_TAG_W];
   endfunction
 
   function automatic logic [PBT_TAG_W-1:0] pbt_tag(dep_hash_t hash);
