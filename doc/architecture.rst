@@ -34,7 +34,7 @@ Unit               Owns                                                         
 ``chj_ittage``     Indirect target tables on path history                                      built
 ``chj_ras``        Per-thread return stacks with exact repair                                  built
 ``chj_dep_pred``   Producer windows and the dependence table                                   built    
-``chj_pce``        Chain table, address generators, stride table, load port                    built    
+``chj_pce``        Chain table, launch, address generators, stride table, load port           built    
 ``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  built    
 ``chj_ftq``        Per-thread queues, issue, squash and replay, retire, storage                built
 ``chj_train``      Retire records to table updates, write scheduling                           built
@@ -506,9 +506,13 @@ its target is the ITTAGE prediction. ITTAGE predicts blocks that end in a jalr o
 call, and never a return. The metadata records the index and tag of every table and the
 provider's table, conf and u.
 
-Training uses a retired jalr or indirect call with ``block_end`` set that is not a return, and
-only when the block did not use a pre-computation. The branch was mispredicted when the block was
-redirected at its slot. With a provider in table j:
+Training uses a retired jalr or indirect call with ``block_end`` set that is not a return. ITTAGE
+is graded on its own prediction. When the block used no pre-computation, the branch was
+mispredicted when the block was redirected at its slot. When the block used a pre-computation,
+s2 records whether ITTAGE agreed, that is whether it had a provider whose target equals the used
+result's target, and the branch counts as mispredicted unless ITTAGE agreed and the block was not
+redirected at its slot. ITTAGE therefore keeps learning the calls that pre-computation covers only
+part of the time. With a provider in table j:
 
 * Not mispredicted: conf is incremented (saturating at 3) and u is set.
 * Mispredicted with conf 0: the target array takes the retired target, and u is cleared.
@@ -790,11 +794,16 @@ summaries from s1, the bimodal index and row as read, and the first two conditio
 after the start slot in order, with their valid flags, slots and predicted directions. These are
 the hits used by the s2 walk, including ones past the block's end, and each direction is the
 final TAGE direction of its slot even past the end. It also records the TAGE indices, tags and
-provider fields, the ITTAGE indices, tags and provider fields, and the pre-computation use
-(``meta_t``).
+provider fields, the ITTAGE indices, tags and provider fields, the pre-computation use with the
+ITTAGE agreement, and the indirect-miss cause with its end slot (``meta_t``).
 
 Records and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chj_train`` runs each record through a ``chj_train_lane``, lane 1 on the state that lane 0
+leaves, and keeps the accumulators, the allocation filters and the victim counters.
+``chj_train_queue`` holds the update queues, and ``chj_train_write`` turns the head entry into
+the RAM reads and writes of a write slot.
 
 ``chj_train`` handles the records in c+1, lane 0 first. A record whose metadata epoch differs from
 the thread's epoch in c+1 is dropped and has no effect. A start redirect of T accepted
@@ -834,7 +843,9 @@ T in their training stage from a+1 until the walk ends train nothing.
 
 Events per record that trains: ``retired_cond`` for a conditional, ``retired_ind`` for a jalr or
 indirect call, ``retired_ret`` for a return. A retired branch at slot s of a block redirected at s also
-counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same grouping.
+counts ``cond_mispredict``, ``ind_mispredict`` or ``ret_mispredict`` by the same grouping, and a
+record that counts ``ind_mispredict`` also counts one indirect-miss cause (see the correspondence
+unit).
 ``write_stolen`` counts each write slot. Training is idle when no queue entry, no accumulator in
 progress and no record in its stage remain.
 
@@ -865,8 +876,8 @@ Stage  Work
 =====  ==================================================================================================
 P0     The FTQ checks the snoop against the pointers at the start of c and reads the context of its
        block from the per-entry flops. The base ``addr - sext(imm)`` and ``H(pc)`` are computed.
-P1     Producer window lookup and insert, load-to-load learning request, launch read of the dependence
-       table, stride subtraction
+P1     Producer window lookup and insert, load-to-load learning request and its filter, launch read
+       of the dependence table, stride subtraction
 P2     Stride table update and chain launch (see the pre-computation engine)
 =====  ==================================================================================================
 
@@ -898,10 +909,15 @@ snoop that reaches the end of P2 launches only chains that no redirect has yet a
 Producer windows
 ~~~~~~~~~~~~~~~~
 
-Each thread keeps its last 16 snooped doubleword loads as {valid, ctx, ``H(pc)``, value}, the
-oldest replaced. A doubleword snoop is inserted at the end of its P1. Lane 0 is inserted before
-lane 1, and a load is inserted after its own lookup, so lane 1 sees lane 0 of the same cycle but
-a load never sees itself.
+Each thread keeps its last 16 snooped doubleword loads as {valid, ctx, ``H(pc)``, value,
+saturated links}, the oldest replaced. A doubleword snoop is inserted at the end of its P1. Lane 0
+is inserted before lane 1, and a load is inserted after its own lookup, so lane 1 sees lane 0 of
+the same cycle but a load never sees itself.
+
+The saturated links of an entry come from the load's own P1 launch read. For each way w of that
+read the entry holds a flag and the way's {kind, consumer hash, offset}. The flag is set when way
+w holds a valid link of the load's context and producer tag with conf 3. The flags are not
+changed after the insert, so they show the table as the launch read saw it.
 
 Load-to-load link
   In P1 a doubleword snoop at an 8-byte aligned address looks up its base among the window
@@ -922,22 +938,41 @@ Dependence table
 ~~~~~~~~~~~~~~~~
 
 The table has 64 sets of 4 ways in flops, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in
-partitioned mode). A link is {valid, kind, ctx, producer tag ``H[9:6]``, consumer hash
-``H(consumer)``, offset 12 bits, conf 2 bits} (36 bits). A link is confident when conf is 2 or
-more.
+partitioned mode). A link is {valid, kind, ctx, producer tag ``H[9:5]``, consumer hash
+``H(consumer)``, offset 12 bits, conf 2 bits} (37 bits). The tag holds bit 5 in every mode, so
+set and tag together hold the whole producer hash also when the partitioned set gives bit 5 up.
+A link is confident when conf is 2 or more.
 
 The table has three read ports and one write port. Each snoop lane has its own launch read in
-P1. The third read port is shared by chain read-ahead and learning. In every cycle it goes to the
-lowest-index chain that needs a link read, and only when no chain needs one, to a learning
-request. A write in cycle c is visible to every read in c+1.
+P1. The third read port is shared by chain read-ahead and learning. A thread is urgent in a cycle
+when its learning queue holds 4 or more requests at the start of the cycle and no selective walk
+of the thread is pending or running. In a cycle in which a thread is urgent, the port goes to
+learning and no chain reads. Otherwise it goes to the lowest-index chain that needs a link read,
+and only when no chain needs one, to learning. In partitioned mode only the urgency of the
+cycle's owner counts (see partitioned mode). A chain that needs a link read and does not get the
+port waits for it, as every chain but the lowest does when chains alone want the port. A write
+in cycle c is visible to every read in c+1.
 
-Each thread has a learning queue of 2 entries {kind, ctx, producer hash, consumer hash,
-offset}. In one cycle the requests are pushed in this order: P1 lane 0, P1 lane 1, training lane
-0, training lane 1. A request that finds its thread's queue full is dropped and counted in
-``snoops_dropped``, and a pop in the same cycle does not make room. When the shared port is free
-for learning and both queues hold a request, the thread that did not have the last learning
-cycle goes first (thread 0 after reset). A learning request reads its set and writes it in the
-same cycle and leaves its queue at the end of it:
+Each thread has a learning queue of 8 entries {kind, ctx, producer hash, consumer hash, offset}
+in flops. In one cycle the requests are taken in this order: P1 lane 0, P1 lane 1, training lane
+0, training lane 1. Each request is then handled by the first of these rules that applies:
+
+#. A request is filtered when the window entry of its producer (the newest match that gave the
+   request, or lane 0's load of the same cycle for lane 1) has a saturated link with the
+   request's kind, consumer hash and offset. It is not pushed and counts ``learn_filtered``.
+#. A request that finds its thread's queue full, after the pushes of the earlier requests of
+   this cycle, is dropped and counts ``learn_dropped``. A pop in the same cycle does not make
+   room.
+#. Otherwise the request is pushed behind the earlier ones.
+
+Both events are counted on the request's thread in the cycle in which the request is taken.
+
+The window entry has the request's context and producer hash, so a filtered request would only
+have raised a link at conf 3. The flags are a snapshot, so a request is filtered also when its
+link has lost confidence or its way has been replaced since the producer's launch read. When the
+port goes to learning and both queues hold a request, the thread that did not have the last
+learning cycle goes first (thread 0 after reset). A learning request reads its set and writes it
+in the same cycle and leaves its queue at the end of it:
 
 * A matching link (same kind, context, producer tag, consumer hash and offset) gets conf + 1,
   saturating at 3.
@@ -954,6 +989,11 @@ Pre-computation engine
 Nothing the engine does is visible to the program. ``CTRL.pce_en`` gates launches and the use of
 results. A chain already running when ``pce_en`` is cleared runs to its end.
 
+The engine is ``chj_pce`` (chain table, aborts, responses, completion and the shared read port)
+with three submodules: ``chj_pce_launch`` (launch candidates and their entries),
+``chj_pce_port`` (address generators, request queues and the port) and ``chj_pce_stride``
+(stride table and the launch stage registers). Their shared types are in ``chj_pce_pkg``.
+
 Chains
 ~~~~~~
 
@@ -964,7 +1004,7 @@ its index with a top bit of 0, and a chain has at most one load outstanding.
 
 Link choice
   A chain chooses among the links of a consumer hash x that are valid, of its context, with
-  producer tag ``x[9:6]`` in set ``x[5:0]`` and confident. A lookahead chain ignores links whose
+  producer tag ``x[9:5]`` in the set of x and confident. A lookahead chain ignores links whose
   consumer hash equals ``H(O.pc)``. It takes the lowest way with a load-to-jalr link, or else the
   lowest way with a load-to-load link, or else none. A chain that is not lookahead and chooses a
   link whose consumer hash equals ``H(O.pc)`` (a list's next pointer) has moved one instance
@@ -987,7 +1027,7 @@ launched and the stride table is not updated. Candidates take the lowest free ch
 the order lane 0 first, lane 1 second, each in list order, so at most four chains start in one
 cycle. An entry is free when it is free at the start of L. Every candidate past the second of
 its lane, and every candidate left without a free entry, is dropped and counted in
-``snoops_dropped``. A launched chain counts ``chain_launched`` at L.
+``launch_dropped``. A launched chain counts ``chain_launched`` at L.
 
 ==========================  ==================================================================
 Candidate                   The chain at the end of L
@@ -1007,7 +1047,7 @@ Stride table
 ~~~~~~~~~~~~
 
 A 32-entry table indexed by ``H(O.pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode) with tag
-``H[9:5]`` and context holds {address,
+``H[9:4]`` (6 bits, also in the modes whose index holds bit 4) and context holds {address,
 stride (16 bits signed), conf (2 bits)}. Every launching snoop with at least one confident link
 updates it in P2, lane 0 before lane 1, and each update sees every earlier one:
 
@@ -1086,7 +1126,7 @@ of y aborts, does this at the end of y:
 * A target V is valid only when ``V[63:38]`` are all equal. Otherwise the chain ends without a
   result.
 * The PBT entry ``H(jalr)[4:0]`` of the chain's load-to-jalr link, when it is invalid or holds
-  another tag ``H[9:5]`` or context, is reset to {valid, tag, ctx, conf 0, both results
+  another tag ``H[9:4]`` or context, is reset to {valid, tag, ctx, conf 0, both results
   invalid}. The result, lookahead for a lookahead chain and simple otherwise, takes {valid,
   ``V[38:1]``, O PC, O FSN}.
 * When the POT has no entry for (O PC, ctx), the lowest invalid entry, or else the entry at a
@@ -1137,8 +1177,14 @@ POT
 
 PBT
   32 entries in flops, indexed by ``H(jalr pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode), tag
-  ``H[9:5]`` and context. An entry holds a 2-bit confidence and two results, simple and
-  lookahead, each {valid, target, O PC, O FSN}.
+  ``H[9:4]`` (6 bits, in every mode) and context. An entry holds a 2-bit confidence and two
+  results, simple and lookahead, each {valid, target, O PC, O FSN}. The tag holds bit 4 so that
+  the bit that the partitioned index gives up still tells two jalrs apart.
+
+``chj_corr_pot`` holds the POT, ``chj_corr_pbt`` the PBT with its completion and confidence writes
+and the s1 read, and ``chj_corr_check`` the s1 to s2 registers, the check, the indirect-miss
+cause, the wait rule and its marks. ``chj_corr`` decodes the redirects and the scrub for all
+three.
 
 Check in s2
 ~~~~~~~~~~~
@@ -1148,7 +1194,7 @@ s, and a final end type of jalr or indirect call at end slot e, so its jalr is J
 e``. The check sees the PBT and POT as they are at the start of c, that is after every write of
 c-1, and applies B's own POT pushes for O loads before the jalr:
 
-#. The PBT entry ``H(J)[4:0]`` hits when it is valid with tag ``H(J)[9:5]`` and context X.
+#. The PBT entry ``H(J)[4:0]`` hits when it is valid with tag ``H(J)[9:4]`` and context X.
 #. For each valid result R of the entry, let L be the instance list of the POT entry for (R's O
    PC, X). When there is no such entry, R is not usable. When R's O PC lies in B's window at a
    slot from s to e, L is B's FSN followed by the first seven instances of the list.
@@ -1182,7 +1228,7 @@ Retire training
 In the training stage of a record that trains (c+1 for a record accepted in c), a record of type
 jalr or indirect call whose metadata has usable set, and whose PC ``window*16 + slot`` has PBT
 index equal to the recorded one, updates the PBT. The entry, when at the start of the cycle it
-holds tag ``H(pc)[9:5]`` and the block's context, gets conf + 1 when the retired target equals the
+holds tag ``H(pc)[9:4]`` and the block's context, gets conf + 1 when the retired target equals the
 recorded target and conf - 1 otherwise, saturating at 0 and 3. Lane 0 is applied before lane 1.
 A record with used set and an equal target counts ``pce_correct``. When a completion resets the
 same entry in that cycle, the reset wins.
@@ -1199,8 +1245,10 @@ T and context X that is not aborted and matches one of these:
 * lookahead, with ``lookahead_en`` set and the lookahead result's O PC and FSN ``L[1]`` (for the
   lookahead result's list L).
 
-A result that is not valid offers no match. Every matching chain is recorded in the thread's wait
-mask. B is then squashed in c like an override, with these differences:
+A result that is not valid offers no match. B waits when at least one chain matches, even when
+every matching chain completes, ends or is aborted in c. The thread's wait mask records every
+matching chain except those that complete, end or are aborted in c, because those can no longer
+end the wait. B is then squashed in c like an override, with these differences:
 
 * T's blocks in s0 and s1 are squashed, and ``pc_r[T]`` takes B's start PC.
 * T's history takes B's checkpoint with nothing applied, and the return stack is unchanged.
@@ -1208,14 +1256,55 @@ mask. B is then squashed in c like an override, with these differences:
   ``pce_wait`` only.
 
 T waits from c+1. While it waits, ``pred_ok[T]`` is false. The wait ends at the end of the first
-cycle y in which a chain of the mask completes, ends or is aborted, in which y = c +
-``wait_limit`` (the limit of cycle c), or in which a redirect sets ``pc_r[T]``. T can be granted
-from y+1, so a chain that completes in y is seen by the block that reaches s2 in y+3.
+cycle y from c+1 on in which one of these holds:
+
+* the mask is empty, which happens only in y = c+1,
+* a chain of the mask completes, ends or is aborted in y,
+* y = c + ``wait_limit`` (the limit of cycle c),
+* a redirect sets ``pc_r[T]`` in y.
+
+T can be granted from y+1, so a chain that completes in y is seen by the block that reaches s2 in
+y+3, and a chain that completes in c itself by the block predicted again from c+2.
 
 The no-wait mark is set at the end of c. The next block of T granted a prediction slot carries
 it, and the grant clears it, as does a redirect that sets ``pc_r[T]``. A block with the mark never
 waits, so the block predicted again does not wait a second time. The other thread keeps its
 slots throughout.
+
+A wait ends at its limit when in y only the third condition holds: the mask is not empty, no
+chain of the mask completes, ends or is aborted in y, and no redirect sets ``pc_r[T]`` in y. The
+wait-limit mark of T is then set at the end of y. Like the no-wait mark, it is carried by the
+next block of T granted a prediction slot, and that grant clears it, as does a redirect that
+sets ``pc_r[T]``. The mark only selects the indirect-miss cause below.
+
+Indirect-miss causes
+~~~~~~~~~~~~~~~~~~~~
+
+When B is written into the FTQ in c with a final end type of jalr or indirect call at end slot e,
+its metadata records e and the first cause of this table that applies, decided on the check of c.
+The metadata of any other block records no cause.
+
+==============  ========================  =====================================================================
+Cause           Event                     Condition in c
+==============  ========================  =====================================================================
+Wrong           ``ind_miss_wrong``        A result is used
+Low confidence  ``ind_miss_low_conf``     A result is usable but not used (conf below the threshold, or
+                                          ``pce_en`` clear)
+Wait limit      ``ind_miss_wait_limit``   B carries the wait-limit mark
+No entry        ``ind_miss_no_entry``     The PBT entry misses
+No result       ``ind_miss_no_result``    The entry hits, its simple result is not valid, and its lookahead
+                                          result is not valid or ``lookahead_en`` is clear
+FSN             ``ind_miss_fsn``          Any other case: a result that the check considers is valid, but the
+                                          POT has no entry for its O or the instance at its place differs
+==============  ========================  =====================================================================
+
+A retire record that counts ``ind_mispredict`` counts exactly one of the events 32 to 39 in the
+same training cycle, on the record's thread:
+
+#. ``ind_miss_jump`` when the record's type is jalr,
+#. otherwise (an indirect call) ``ind_miss_unpredicted`` when the block's metadata records no
+   cause, or an end slot other than the record's slot,
+#. otherwise the event of the recorded cause.
 
 Squashes and wraparound
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1438,11 +1527,13 @@ split is:
        allocation filter, producer window, learning queue
      - Per thread in every mode
    * - Dependence table
-     - Sets ``{T, H[4:0]}``. The shared read port serves, in an own cycle of T, T's lowest chain
-       that needs a link read, or else T's head learning request, which also writes in that
-       cycle. Launch reads keep their own port per lane
+     - Sets ``{T, H[4:0]}``, with the tag and context of the other modes. The shared read port
+       serves, in an own cycle of T, T's head learning request when T is urgent, or else T's
+       lowest chain that needs a link read, or else T's head learning request. A learning request
+       also writes in that cycle. Urgency of the other thread does not matter. Launch reads keep
+       their own port per lane
    * - Stride table, PBT
-     - Entries ``{T, H[3:0]}``, tag ``H[9:5]`` and context as in the other modes
+     - Entries ``{T, H[3:0]}``, with the tag and context of the other modes
    * - POT
      - Entries 16T to 16T+15 and pointer ``pot_ptr[T]``
    * - Chain table

@@ -95,16 +95,19 @@ package chj_bpu_pkg;
   // Pre-computation path sizes
   localparam int DEP_HASH_W = 10;
   localparam int DEP_SET_W = $clog2(DEP_SETS);
-  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W;
+  // The producer tag also holds the top set bit, which the partitioned set gives up.
+  localparam int DEP_TAG_W = DEP_HASH_W - DEP_SET_W + 1;
   localparam int DEP_OFFSET_W = 12;
-  localparam int LEARN_QUEUE_DEPTH = 2;
+  localparam int LEARN_QUEUE_DEPTH = 8;
+  localparam int LEARN_URGENT = 4;
   localparam int PCL_QUEUE_DEPTH = 2;
   localparam int CHAIN_IDX_W = $clog2(CHAINS);
   localparam int CHAIN_CNT_W = $clog2(CHAIN_LOADS + 1);
   localparam int STRIDE_IDX_W = $clog2(STRIDE_ENTRIES);
   localparam int STRIDE_W = 16;
   localparam int POT_IDX_W = $clog2(POT_ENTRIES);
-  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W;
+  // The PBT tag keeps the top index bit, which the partitioned index replaces by the thread.
+  localparam int PBT_TAG_W = DEP_HASH_W - PBT_IDX_W + 1;
   localparam int LAUNCH_PER_LANE = 2;
   localparam int ADDR_GENS = 2;
   localparam logic [FSN_W-3:0] FSN_QUARTER_LAST = '1;
@@ -324,7 +327,7 @@ package chj_bpu_pkg;
     dep_hash_t                  hash;
     xlen_t                      addr;
     xlen_t                      value;
-    dep_link_t [DEP_WAYS-1:0]   links;  // ways of set hash[5:0] whose ptag and ctx match, conf as read
+    dep_link_t [DEP_WAYS-1:0]   links;  // ways of the hash's set whose ptag and ctx match, conf as read
   } launch_rec_t;
 
   // Load-to-jalr learning record of one retire lane, train to dep pred, training stage
@@ -412,6 +415,22 @@ package chj_bpu_pkg;
     slot_t jalr_slot;
   } pce_s1_req_t;
 
+  // Indirect-miss cause of a block that ends in a jalr or indirect call, decided in s2
+  typedef enum logic [2:0] {
+    IND_CAUSE_NONE       = 3'd0,
+    IND_CAUSE_WRONG      = 3'd1,
+    IND_CAUSE_LOW_CONF   = 3'd2,
+    IND_CAUSE_WAIT_LIMIT = 3'd3,
+    IND_CAUSE_NO_ENTRY   = 3'd4,
+    IND_CAUSE_NO_RESULT  = 3'd5,
+    IND_CAUSE_FSN        = 3'd6
+  } ind_cause_e;
+
+  typedef struct packed {
+    ind_cause_e cause;
+    slot_t      end_slot;
+  } ind_miss_t;
+
   // s2 check result, corr to pipe; the pipe uses target only when the final end type is jalr or indirect call
   typedef struct packed {
     logic      usable;
@@ -419,6 +438,7 @@ package chj_bpu_pkg;
     logic      lookahead;
     pbt_idx_t  pbt_idx;
     pc_t       target;
+    ind_miss_t miss;
     logic      wait_req;  // the block waits if it is live, unmarked, and ends in its candidate jalr
   } pce_s2_resp_t;
 
@@ -434,6 +454,15 @@ package chj_bpu_pkg;
 
   function automatic dep_hash_t dep_hash(pc_t pc);
     return pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]};
+  endfunction
+
+  // Producer tag of a hash
+  function automatic logic [DEP_TAG_W-1:0] dep_tag(dep_hash_t hash);
+    return hash[DEP_HASH_W-1:DEP_HASH_W-DEP_TAG_W];
+  endfunction
+
+  function automatic logic [PBT_TAG_W-1:0] pbt_tag(dep_hash_t hash);
+    return hash[DEP_HASH_W-1:DEP_HASH_W-PBT_TAG_W];
   endfunction
 
   // Sv39 byte address of a halfword PC, as a 64-bit value
@@ -648,6 +677,8 @@ package chj_bpu_pkg;
     logic                 lookahead;
     logic [PBT_IDX_W-1:0] pbt_idx;
     pc_t                  target;
+    logic                 ittage_agree;
+    ind_miss_t            miss;
   } pce_meta_t;
 
   // Training metadata stored per block in the FTQ

@@ -23,7 +23,8 @@ constexpr int kStrideEntries = 32;
 constexpr int kPotEntries = 32;
 constexpr int kPotInstances = 8;
 constexpr int kPbtEntries = 32;
-constexpr int kLearnQueueDepth = 2;
+constexpr int kLearnQueueDepth = 8;
+constexpr int kLearnUrgent = 4;
 constexpr int kPclQueueDepth = 2;
 constexpr int kLaunchPerLane = 2;
 constexpr int kAddrGens = 2;
@@ -54,6 +55,11 @@ inline int PbtIndex(uint16_t hash, uint8_t tid, uint8_t mode) {
   return hash & 0x1F;
 }
 
+// Tags keep the index bit that partitioned mode drops, so they are the same in every mode
+inline uint8_t DepTag(uint16_t hash) { return static_cast<uint8_t>((hash >> 5) & 0x1F); }
+inline uint8_t StrideTag(uint16_t hash) { return static_cast<uint8_t>((hash >> 4) & 0x3F); }
+inline uint8_t PbtTag(uint16_t hash) { return static_cast<uint8_t>((hash >> 4) & 0x3F); }
+
 inline uint64_t SignExtend12(uint16_t imm) {
   const uint64_t value = imm & 0xFFFu;
   return (value & 0x800u) != 0 ? value | ~uint64_t{0xFFF} : value;
@@ -77,7 +83,7 @@ struct DepLink {
   bool valid = false;
   uint8_t kind = kDepL2L;
   Context ctx;
-  uint8_t ptag = 0;    // producer hash bits 9:6
+  uint8_t ptag = 0;    // producer hash bits 9:5
   uint16_t chash = 0;  // consumer hash
   uint16_t offset = 0;  // 12 bits
   uint8_t conf = 0;
@@ -157,6 +163,7 @@ struct PceWires {
   bool pcl_idle = true;
   std::array<bool, kThreads> waiting{};
   std::array<bool, kThreads> nowait{};
+  std::array<bool, kThreads> limit_mark{};
   PceS2Check s2;
   bool wait_squash = false;
   uint8_t wait_tid = 0;
@@ -180,11 +187,19 @@ bool RedirectDrops(const Redirect& redirect, uint16_t fsn, uint8_t slot, uint16_
 // Producer windows, dependence table, learning queues and the snoop stages P0 and P1
 class DependencePredictor {
  public:
+  // A link of the load's own launch read that was saturated (conf 3) when the load was inserted
+  struct SaturatedLink {
+    bool valid = false;
+    uint8_t kind = kDepL2L;
+    uint16_t chash = 0;
+    uint16_t offset = 0;
+  };
   struct WindowEntry {
     bool valid = false;
     Context ctx;
     uint16_t hash = 0;
     uint64_t value = 0;
+    std::array<SaturatedLink, kDepWays> saturated{};
   };
   struct Window {
     std::array<WindowEntry, kProducerWindow> entry{};
@@ -198,6 +213,9 @@ class DependencePredictor {
   void Reset();
   bool Idle() const;
   const DepRow& ReadSet(int set) const { return table_[set & (kDepSets - 1)]; }
+
+  // The shared read port goes to learning ahead of the chains in this cycle
+  bool LearnUrgent(const CycleWires& wires) const;
   void Evaluate(const PortsIn& in, CycleWires& wires, const Ftq& ftq, bool port_taken);
   void Commit();
 
@@ -210,7 +228,8 @@ class DependencePredictor {
 
  private:
   static int FindProducer(const Window& window, const Context& ctx, uint64_t value);
-  static void Insert(Window& window, const SnoopRec& snoop);
+  static void Insert(Window& window, const SnoopRec& snoop, const DepRow& row);
+  static bool Filtered(const WindowEntry& producer, const LearnReq& request);
   void Learn(CycleWires& wires, uint8_t tid, const LearnReq& request);
 
   std::array<Window, kThreads> windows_{};
@@ -335,6 +354,7 @@ class Correspondence {
   uint8_t pot_thread_pointer(int tid) const { return thread_pointer_[tid & 1]; }
   bool waiting(int tid) const { return waiting_[tid & 1]; }
   bool nowait(int tid) const { return nowait_[tid & 1]; }
+  bool limit_mark(int tid) const { return limit_mark_[tid & 1]; }
   uint8_t wait_mask(int tid) const { return wait_mask_[tid & 1]; }
 
  private:
@@ -356,6 +376,8 @@ class Correspondence {
   std::array<uint8_t, kThreads> wait_mask_{};
   std::array<uint64_t, kThreads> wait_end_{};
   std::array<bool, kThreads> nowait_{};
+  std::array<bool, kThreads> limit_mark_{};
+  std::array<bool, kThreads> limit_mark_next_{};
   std::array<bool, kThreads> waiting_next_{};
   std::array<uint8_t, kThreads> wait_mask_next_{};
   std::array<uint64_t, kThreads> wait_end_next_{};
