@@ -88,6 +88,18 @@ compares it in the thread's next own cycle. It fails a request shown in a cycle 
 thread, and a request that follows a squash of its thread in the other thread's cycle. The mode
 of a cycle is not visible at the ports, so the checker takes it from the reference model.
 
+Two more checks run in every top-level and program test:
+
+* The stall hint check follows the fetch port alone. A request that is first presented in cycle d
+  (nothing or another request was shown in d-1, or the request of d-1 was transferred, compared
+  with the thread's own previous cycle d-2 in partitioned mode) was chosen in d-1, so its thread's
+  stall hint must have been low in d-2. A hint presented while ``rst_n`` is low counts as low.
+* The credit floor check takes the slot charges and the wants of each cycle from the reference
+  model. Every window of 32 cycles in which a thread wants a slot in every cycle must charge it at
+  least 15 of them. A cycle charged to the thread counts as wanted, because the second cycle of
+  its own two-cycle slot serves it without a request. The harness prints the number of such
+  windows, those at exactly 15, and the lowest charge of each thread at the end of the run.
+
 Each test has a cycle watchdog. A test that has not finished its work by then fails, and so does
 a stimulus that finds a state it cannot explain. On a failure the harness prints the cycle, the
 port, the expected and the seen value, and the inputs of the last eight cycles, and the run ends
@@ -777,6 +789,30 @@ every line.
        after its transfer, so responses come back before read-aheads held up on the shared
        dependence-table read port
      - 281
+   * - ``stall_hint_register``
+     - Shared mode, both threads looping, the cache not ready in a quarter of the cycles and stall
+       hints that change every one to three cycles. The run needs 200 requests chosen while
+       their thread's hint was high in the cycle of the choice and low in the cycle before, and 50
+       cycles in which both threads wanted a slot under unequal hints of the cycle before, so a
+       design that reads the hint of the current cycle fails the comparison or the stall hint check
+     - 371
+   * - ``hold_mutual``
+     - Shared mode, three rounds of FLUSH kind 2 of both threads at once with random stall hints, so
+       that both threads walk and reach 16 credits with two-cycle requests again and again (at
+       least 20 such arbitrated cycles and 3 x 2048 walk steps are required, and each thread must
+       be held at least once). The credit floor check fails a window of 14. With the hold rule
+       that releases both threads, seeds 351 and 352 fail it in cycles 6338 and 8026. Both seeds
+       also print 14 as the lowest charge of a window in which a thread had a request in every
+       cycle, held cycles included, because a held thread wants nothing and the guarantee covers
+       only the windows in which it wants
+     - 351, 352
+   * - ``part_alias_16k``
+     - Partitioned mode: two pairs of jumps at the same slot in windows 16 KiB apart (window bit 9
+       apart, so each pair shares a BTB set of thread 0's half) run in a loop. After training,
+       three laps must predict every jump with its own target and no mispredict may follow, and the
+       model's BTB set must hold two entries of each pair. With a tag without window bit 9 the
+       second jump of a pair hits the first one's entry
+     - 361
 
 Program tests
 ~~~~~~~~~~~~~
@@ -899,6 +935,202 @@ on. Among them:
 * ``o_pready`` equals ``rst_n``, nothing responds in reset, and PSLVERR comes only in an access
   phase.
 
+Coverage
+--------
+
+``make coverage`` (outside CI) builds every testbench again with Verilator's line and toggle
+coverage (``--coverage-line --coverage-toggle``) in ``$(BUILD)/coverage`` and runs ``test-prims``,
+``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs`` there.
+Each run writes its own coverage file (the unit testbenches and the harness write theirs where
+``CHJ_COVERAGE_DIR`` points), ``verilator_coverage --write`` merges them, and
+``dv/scripts/coverage_report.py`` prints the figures of each RTL file. Verilator counts line
+points (blocks and the arms of ``case`` and ``if``/``else if`` chains) and branch points (the two
+arms of an ``if`` with an ``else``). The report merges the points of every instance and testbench
+by source position. It leaves out every point whose source line holds an assertion, a property or
+sequence, or an assertion's action (``assert``, ``assume``, ``cover``, ``property``,
+``sequence``, ``$error``, ``$fatal``), and prints how many it left out. A clocked block that
+holds only assertions keeps its one line point, which every test hits. The target is 90% of the
+line points and 90% of the branch points of every file, and the target fails ``make coverage``.
+For every file below it, the report lists each line and branch point that no test reached, by
+line and column. Toggles are reported without a target.
+
+The harness also counts functional bins (``dv/harness/chj_func_cov.cpp``) from the ports and
+from the reference model's events and state, prints them as ``fcov:`` lines at the end of each
+run, and ``dv/scripts/func_coverage.py`` sums them over the logs of ``make coverage``. The chain
+abort causes are inferred from the redirect or walk of the thread in the abort cycle or the cycle
+before, and the wait outcomes from the wait's length and the redirects around its end, because
+neither cause is visible at the ports.
+
+The functional bins and their counts over every line of ``dv/tests/top_tests.txt`` and
+``dv/tests/program_tests.txt`` (86 runs, counted by the same harness against the model alone,
+``--model-only``, with the stimulus that the design runs see) are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Bins
+     - Result
+   * - Redirect kind by source, thread and mode (4 x 2 x 3)
+     - 20 of 24 hit. The four bins of thread 1 in single-thread mode cannot be hit, because the
+       block drops every thread 1 redirect in that mode
+   * - Mispredict at each slot (16) and of each branch type (7)
+     - All hit
+   * - Override by L0 hit and miss, and by each field of the prediction that differs (7)
+     - All hit
+   * - Each of the six mode changes with blocks in flight when the quiesce began
+     - All hit
+   * - FLUSH kinds 1 to 4 accepted in each mode, accepted during a walk, refused during a mode
+       change
+     - All hit
+   * - Chain launch, completion, no translation, unknown tag, reset with loads outstanding, abort
+       by mispredict, replay, start and walk
+     - All hit. The bin of an abort with no redirect or walk of the thread around it (the FSN scrub)
+       is not hit, because no chain of the tests lives while its thread's FSN moves a quarter of
+       the number space
+   * - Waits in s2 ended by a result, by the limit, and by a redirect
+     - All hit
+   * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread
+     - Both hit, once each (``vcall_list_long_wrap``)
+   * - Return stacks: committed overflow and underflow, live limit, a repair that leaves no live
+       top with a depth above 0 (taken for a repair across the bottom)
+     - All hit
+   * - TAGE provider T1 to T6, no provider, alternate used, ITTAGE provider T1 to T4 and none
+     - All hit
+   * - 15-of-32 credit floor reached by each thread
+     - Both hit
+
+The RTL figures below were measured with the coverage builds of ``make coverage`` on the RTL
+before the changes of the stall hint register, the mutual hold release and the partitioned tag
+bits, with the harness and model of that RTL. The run covered every unit testbench line (15 FTQ,
+10 history, 14 return-stack and 13 correspondence runs) and the 15 primitive and RAM cases, 43 of
+the 44 top-level lines of that list (all but ``mode_transitions`` seed 272), and 12 of the 38
+program lines (``vcall_array_random``, ``vcall_list_shuffled``, ``device_fifo``,
+``vcall_list_long_wrap``, ``pce_late_completion``, ``pce_redirects``, ``rvc_jalr_edge``,
+``pce_replay_live``, ``pce_port_stress``, ``mix_shuffled_pair``, ``walk_share_loop_hostile`` and
+``part_list_random_hostile``). The whole ``make coverage`` run had not finished when these figures
+were taken, so they are a lower bound. No coverage point fell on an assertion line, so the filter
+left out nothing in this RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - RTL file
+     - Line points
+     - Branch points
+     - Toggles
+   * - ``rtl/chj_bpu_top.sv``
+     - 5 of 5 (100.0%)
+     - none
+     - 9161 of 10924 (83.9%)
+   * - ``rtl/common/chj_fifo.sv``
+     - 3 of 3 (100.0%)
+     - 10 of 10 (100.0%)
+     - 298 of 298 (100.0%)
+   * - ``rtl/common/chj_popcount.sv``
+     - 3 of 3 (100.0%)
+     - none
+     - 16 of 16 (100.0%)
+   * - ``rtl/common/chj_prio_enc.sv``
+     - 3 of 3 (100.0%)
+     - 2 of 2 (100.0%)
+     - 28 of 28 (100.0%)
+   * - ``rtl/common/chj_rr_arb.sv``
+     - 2 of 2 (100.0%)
+     - 6 of 6 (100.0%)
+     - 97 of 100 (97.0%)
+   * - ``rtl/core/chj_apb_regs.sv``
+     - 19 of 19 (100.0%)
+     - 34 of 34 (100.0%)
+     - 1020 of 1210 (84.3%)
+   * - ``rtl/core/chj_btb.sv``
+     - 35 of 35 (100.0%)
+     - 18 of 18 (100.0%)
+     - 1298 of 1342 (96.7%)
+   * - ``rtl/core/chj_corr.sv``
+     - 66 of 66 (100.0%)
+     - 121 of 124 (97.6%)
+     - 5534 of 5794 (95.5%)
+   * - ``rtl/core/chj_dep_pred.sv``
+     - 92 of 92 (100.0%)
+     - 44 of 44 (100.0%)
+     - 4730 of 5054 (93.6%)
+   * - ``rtl/core/chj_ftq.sv``
+     - 69 of 69 (100.0%)
+     - 93 of 96 (96.9%)
+     - 6825 of 7134 (95.7%)
+   * - ``rtl/core/chj_ftq_ptrs.sv``
+     - 15 of 15 (100.0%)
+     - 32 of 32 (100.0%)
+     - 1620 of 1672 (96.9%)
+   * - ``rtl/core/chj_hist.sv``
+     - 54 of 54 (100.0%)
+     - 55 of 58 (94.8%)
+     - 1678 of 1682 (99.8%)
+   * - ``rtl/core/chj_iso_ctrl.sv``
+     - 46 of 47 (97.9%)
+     - 54 of 54 (100.0%)
+     - 1766 of 2180 (81.0%)
+   * - ``rtl/core/chj_ittage.sv``
+     - 26 of 26 (100.0%)
+     - 18 of 18 (100.0%)
+     - 2468 of 2586 (95.4%)
+   * - ``rtl/core/chj_l0_btb.sv``
+     - 24 of 24 (100.0%)
+     - 17 of 18 (94.4%)
+     - 1880 of 1884 (99.8%)
+   * - ``rtl/core/chj_pce.sv``
+     - 97 of 97 (100.0%)
+     - 84 of 84 (100.0%)
+     - 4267 of 4986 (85.6%)
+   * - ``rtl/core/chj_pce_stride.sv``
+     - 38 of 38 (100.0%)
+     - 17 of 18 (94.4%)
+     - 1286 of 1310 (98.2%)
+   * - ``rtl/core/chj_pred_pipe.sv``
+     - 38 of 38 (100.0%)
+     - 45 of 46 (97.8%)
+     - 7222 of 7700 (93.8%)
+   * - ``rtl/core/chj_ras.sv``
+     - 52 of 52 (100.0%)
+     - 56 of 56 (100.0%)
+     - 4289 of 4292 (99.9%)
+   * - ``rtl/core/chj_smt_arb.sv``
+     - 39 of 39 (100.0%)
+     - 56 of 56 (100.0%)
+     - 538 of 798 (67.4%)
+   * - ``rtl/core/chj_tage.sv``
+     - 52 of 52 (100.0%)
+     - 39 of 40 (97.5%)
+     - 2768 of 2960 (93.5%)
+   * - ``rtl/core/chj_train.sv``
+     - 71 of 71 (100.0%)
+     - 110 of 114 (96.5%)
+     - 2173 of 2416 (89.9%)
+   * - ``rtl/mem/chj_ram_1p.sv``
+     - 3 of 6 (50.0%)
+     - 8 of 10 (80.0%)
+     - 4436 of 4476 (99.1%)
+   * - ``rtl/mem/chj_ram_1r1w.sv``
+     - 3 of 6 (50.0%)
+     - 8 of 10 (80.0%)
+     - 4078 of 4198 (97.1%)
+   * - All files
+     - 855 of 862 (99.2%)
+     - 927 of 948 (97.8%)
+     - 69476 of 75040 (92.6%)
+
+
+Two files are below the target, and the points that no run reached are (line:column, kind):
+
+* ``rtl/mem/chj_ram_1p.sv``: 38:26 line block, 47:26 line block, 51:5 line block, 54:7 branch if, 54:8 branch else
+* ``rtl/mem/chj_ram_1r1w.sv``: 33:26 line block, 42:26 line block, 46:5 line block, 49:7 branch if, 49:8 branch else
+
+In these runs the harness builds the behavioural RAM arrays and only the primitive cases build
+the macro mapping, so every point of the wrappers is reached only by ``test-prims``. The figures
+have not been measured on the RTL with the three changes.
+
 Make targets
 ------------
 
@@ -912,6 +1144,7 @@ Target                  What it runs
 ``make isolation``      The partitioned isolation sets of ``dv/tests/isolation_tests.txt`` against the design (``isolation-model`` against the model alone)
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
+``make coverage``       Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================
 
 CI runs ``make lint test elab`` after ``dv/scripts/setup_tools.sh`` has installed the RISC-V
@@ -936,12 +1169,10 @@ Planned
 
 These parts are planned and do not exist yet:
 
-* ``make coverage``, with 90% of lines and branches, every exclusion with a reason, and cover
-  points for the L0 hit kinds, every override field and end type, each redirect kind and source
-  accepted and out of range, both winners of two redirects in one cycle, a replay past the
-  presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
-  contest is decided, each training write kind and a full update queue, starts during a walk and
-  a quiesce, and PSLVERR for each cause.
+* Functional bins not counted yet: redirects out of range by kind, both winners of two redirects
+  in one cycle, a replay past the presented block, two block ends in one cycle, a full FTQ with
+  the cache stalled, each way a contest is decided, each training write kind and a full update
+  queue, starts during a walk and a quiesce, and PSLVERR for each cause.
 * ``make formal``, with SymbiYosys proofs at small sizes of FTQ ordering (nothing lost or
   duplicated) and progress within a bound, each property also written as concurrent SVA.
 * The remaining mutant rows, each run against its test in CI once its unit's tests pass.
