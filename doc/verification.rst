@@ -1127,9 +1127,8 @@ Two files are below the target, and the points that no run reached are (line:col
 * ``rtl/mem/chj_ram_1p.sv``: 38:26 line block, 47:26 line block, 51:5 line block, 54:7 branch if, 54:8 branch else
 * ``rtl/mem/chj_ram_1r1w.sv``: 33:26 line block, 42:26 line block, 46:5 line block, 49:7 branch if, 49:8 branch else
 
-In these runs the harness builds the behavioural RAM arrays and only the primitive cases build
-the macro mapping, so every point of the wrappers is reached only by ``test-prims``. The figures
-have not been measured on the RTL with the three changes.
+The cause of these misses has not been traced, because the tests are written without reading the
+RTL. The figures have not been measured on the RTL with the three changes.
 
 Make targets
 ------------
