@@ -13,7 +13,7 @@ MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
 SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
 
 .PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
-  test-hist test-ras test-corr test-top test-programs perf isolation isolation-model synth clean
+  test-hist test-ras test-corr test-top test-programs perf isolation isolation-model clean
 
 all: lint test elab
 
@@ -87,15 +87,51 @@ isolation: $(HARNESS_BIN)
 isolation-model: $(HARNESS_MODEL_BIN)
 	@HARNESS_ARGS=--model-only $(ROOT)/dv/scripts/run_isolation.sh $(BUILD)/model-only $(HARNESS_MODEL_BIN)
 
-# Synthesis and setup timing of the whole design in the OpenROAD flow (outside CI)
-ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(BUILD)/orfs
+# Synthesis, layout and gate-level simulation in the OpenROAD flow (outside CI)
+# Each run has its own flow work folder under $(BUILD). Yosys's abc hangs without a terminal type
+# or with a long temporary path, so both are set for every flow step.
+UNIT ?= chj_tage
+UNITS := $(sort $(basename $(notdir $(wildcard $(ROOT)/rtl/core/*.sv))))
+ORFS_MAKE = TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk
+SYNTH_UNITS_JOBS ?= 3
 
-synth:
-	@test -d "$(FLOW_HOME)" || { echo "synth: FAIL, set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
-	@echo "synth: OpenROAD flow, asap7"
-	@$(ORFS_MAKE) synth
+.PHONY: flow-check synth synth-units pnr pnr-report gls
+
+flow-check:
+	@test -d "$(FLOW_HOME)" || { echo "flow: FAIL, set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
+
+synth: flow-check
+	@echo "synth: OpenROAD flow, asap7, $(TOP) with its units kept apart"
+	@$(ORFS_MAKE) WORK_HOME=$(BUILD)/synth/$(TOP) CHJ_UNIT=$(TOP) synth
 	@echo "synth: setup timing of the netlist"
-	@$(ORFS_MAKE) run RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+	@$(ORFS_MAKE) WORK_HOME=$(BUILD)/synth/$(TOP) CHJ_UNIT=$(TOP) run \
+	  RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
+
+# Synthesize and time every unit of rtl/core alone as its own top
+synth-units: flow-check
+	@echo "synth-units: $(words $(UNITS)) units, $(SYNTH_UNITS_JOBS) at a time"
+	@printf '%s\n' $(UNITS) | xargs -P $(SYNTH_UNITS_JOBS) -I{} sh -c '\
+	  mkdir -p $(BUILD)/synth-units/{}; \
+	  if $(ORFS_MAKE) WORK_HOME=$(BUILD)/synth-units/{} CHJ_UNIT={} synth \
+	       > $(BUILD)/synth-units/{}/synth.log 2>&1 && \
+	     $(ORFS_MAKE) WORK_HOME=$(BUILD)/synth-units/{} CHJ_UNIT={} run \
+	       RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing \
+	       >> $(BUILD)/synth-units/{}/synth.log 2>&1; \
+	  then echo "synth-units: {} done"; \
+	  else echo "synth-units: {} FAIL, see $(BUILD)/synth-units/{}/synth.log"; exit 1; fi'
+
+# Place and route one unit alone, or the whole block with UNIT=$(TOP)
+pnr: flow-check
+	@echo "pnr: OpenROAD flow, asap7, $(UNIT)"
+	@$(ORFS_MAKE) WORK_HOME=$(BUILD)/pnr/$(UNIT) CHJ_UNIT=$(UNIT) finish
+	@echo "pnr: timing of the routed design at both corners"
+	@CHJ_TIMING_STAGE=final $(ORFS_MAKE) WORK_HOME=$(BUILD)/pnr/$(UNIT) CHJ_UNIT=$(UNIT) run \
+	  RUN_SCRIPT=$(ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=final_timing
+
+# Gather the figures of every run into one table
+pnr-report:
+	@python3 $(ROOT)/syn/flow_report.py $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,11 @@
 # Chojnice-BPU settings for the OpenROAD flow
 
+# Pick the design: the whole block, or one unit alone with CHJ_UNIT set to its module name
+CHJ_UNIT ?= chj_bpu_top
+
 export PLATFORM = asap7
-export DESIGN_NAME = chj_bpu_top
-export DESIGN_NICKNAME = chj_bpu
+export DESIGN_NAME = $(CHJ_UNIT)
+export DESIGN_NICKNAME = $(CHJ_UNIT)
 
 CHJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export WORK_HOME ?= $(CHJ_ROOT)/build/orfs
@@ -15,6 +18,7 @@ ifneq ($(filter -f -F,$(CHJ_FILE_ENTRIES)),)
 endif
 chj_path = $(foreach entry,$(1),$(if $(filter /%,$(entry)),$(entry),$(CHJ_ROOT)/$(entry)))
 
+# The flow's slang reader defines SYNTHESIS and treats every macro of ADDITIONAL_LIBS as a black box
 export VERILOG_FILES = $(call chj_path,$(filter-out +% -%,$(CHJ_FILE_ENTRIES)))
 export VERILOG_INCLUDE_DIRS = $(call chj_path,$(patsubst +incdir+%,%,$(filter +incdir+%,$(CHJ_FILE_ENTRIES))))
 export VERILOG_DEFINES = -D CHJ_ASAP7_MACROS
@@ -23,6 +27,18 @@ export SDC_FILE = $(CHJ_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# Map the units of the whole block apart and keep them as modules for per-unit figures
+# The keep size is set past any unit, so that only the listed units stay as modules and
+# their RAM wrappers, FIFOs and helpers are flattened into them. The reader names each
+# module after its definition and its instance.
+CHJ_TOP_UNITS = chj_iso_ctrl chj_smt_arb chj_pred_pipe chj_l0_btb chj_btb chj_hist chj_tage \
+  chj_ittage chj_ras chj_ftq chj_train chj_dep_pred chj_pce chj_corr chj_apb_regs
+ifeq ($(CHJ_UNIT),chj_bpu_top)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_KEEP_MODULES = $(foreach unit,$(CHJ_TOP_UNITS),$(unit)$$chj_bpu_top.$(patsubst chj_%,u_%,$(unit)))
+  export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+endif
 
 # Every macro shape that the RAM wrappers can pick
 CHJ_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
@@ -39,6 +55,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Fill metal density after routing
+export USE_FILL = 1
+
+# Leave the other cores of the machine to the rest of the work
+export NUM_CORES = 3

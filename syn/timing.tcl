@@ -1,59 +1,71 @@
-# Setup timing of the synthesized netlist
+# Timing of a synthesized or routed design
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_2_yosys.v 1_synth.sdc
 
-# Report the reset apart and leave it out of the rest
+# Load the netlist after synthesis, or the routed design with its extracted parasitics
+set stage [expr {[info exists ::env(CHJ_TIMING_STAGE)] ? $::env(CHJ_TIMING_STAGE) : "synth"}]
+if {$stage eq "synth"} {
+  load_design 1_2_yosys.v 1_synth.sdc
+} elseif {$stage eq "final"} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  error "timing: unknown stage $stage"
+}
+
+# Report the reset apart and leave it out of the rest before placement
 # The reset net is buffered only at placement, so its delay before then means little.
-puts "timing: reset paths"
-report_checks -path_delay max -corner WC -from [get_ports rst_n] -format summary
-set_false_path -from [get_ports rst_n]
+set reset [get_ports -quiet rst_n]
+if {$stage eq "synth" && [llength $reset] > 0} {
+  puts "timing: reset paths"
+  report_checks -path_delay max -corner WC -from $reset -format summary
+  set_false_path -from $reset
+}
 
-# Report the worst paths of the whole design
-puts "timing: worst setup paths at the WC corner"
-report_worst_slack -max
-report_tns
-report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 -format summary
+# Print worst and total slack of each corner in one line each
+foreach corner {WC BC} {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    set worst [expr {[sta::worst_slack_scene $scene $min_max] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene $min_max] * 1e12}]
+    puts [format "chj-slack: %s %s worst %.1f total %.1f" $corner $check $worst $total]
+  }
+}
 
-# Report the worst paths between registers and macros
-puts "timing: worst setup paths between registers"
-set registers [all_registers]
-report_checks -path_delay max -corner WC -from $registers -to $registers -group_path_count 10 \
+# Report the worst setup path of each kind at the WC corner
+set sequential [all_registers]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+foreach {kind from to} [list reg-to-reg $sequential $sequential in-to-reg $inputs $sequential \
+    reg-to-out $sequential $outputs in-to-out $inputs $outputs] {
+  puts "chj-path: $kind"
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    puts "chj-path-none: $kind"
+    continue
+  }
+  report_checks -path_delay max -corner WC -from $from -to $to -format summary
+  report_checks -path_delay max -corner WC -from $from -to $to -fields {fanout cap slew}
+}
+
+# List every endpoint whose worst setup path has less than 250 ps of slack
+puts "chj-tight: setup paths below 250 ps at the WC corner"
+report_checks -path_delay max -corner WC -slack_max 250 -group_path_count 100000 \
   -endpoint_path_count 1 -format summary
-report_checks -path_delay max -corner WC -from $registers -to $registers -fields {fanout cap slew}
+puts "chj-tight-end"
 
-# Group the paths by the unit that holds the endpoint
-puts "timing: worst setup path per unit, from any start and from registers"
-set units [lsort -unique [lmap cell [get_cells u_*] {lindex [split [get_full_name $cell] .] 0}]]
-foreach unit $units {
-  group_path -name $unit -to [get_cells $unit.*]
-}
-report_checks -path_delay max -corner WC -group_path_count 1 -format summary
-report_checks -path_delay max -corner WC -from $registers -group_path_count 1 -format summary
-
-# Count the registers and macros of each unit
-# Synthesis flattens the design and renames the combinational cells, so only registers and macros
-# keep the name of their unit; every other cell is counted under top.
-puts "timing: registers and macros per unit, other cells under top"
-set block [ord::get_db_block]
-set dbu [[$block getTech] getDbUnitsPerMicron]
-array set unit_cells {}
-array set unit_area {}
-foreach inst [$block getInsts] {
-  set name [$inst getName]
-  set unit [lindex [split $name .] 0]
-  if {![string match u_* $unit]} {
-    set unit top
+# Group the setup paths by the unit that holds the endpoint register
+set unit_pins [dict create]
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
+    dict lappend unit_pins $unit $pin
   }
-  set master [$inst getMaster]
-  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
-  if {![info exists unit_cells($unit)]} {
-    set unit_cells($unit) 0
-    set unit_area($unit) 0.0
-  }
-  incr unit_cells($unit)
-  set unit_area($unit) [expr {$unit_area($unit) + $area}]
 }
-foreach unit [lsort [array names unit_cells]] {
-  puts [format "%-16s %8d cells %12.1f um2" $unit $unit_cells($unit) $unit_area($unit)]
+if {[dict size $unit_pins] > 0} {
+  puts "chj-units: worst setup path per unit at the WC corner"
+  dict for {unit pins} $unit_pins {
+    group_path -name $unit -to $pins
+  }
+  report_checks -path_delay max -corner WC -group_path_count 1 -format summary
 }
