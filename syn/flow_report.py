@@ -1,0 +1,349 @@
+#!/usr/bin/env python3
+"""Flow results table."""
+
+import glob
+import json
+import os
+import re
+import sys
+
+PLATFORM = "asap7"
+TOP = "chj_bpu_top"
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+PATH_KINDS = ("reg-to-reg", "in-to-reg", "reg-to-out", "in-to-out")
+TIGHT_SLACK_PS = 250.0
+
+FLOP_CELL = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
+LATCH_CELL = re.compile(r"^(DHL|DLL)")
+MACRO_CELL = re.compile(r"^fake")
+SUMMARY_ROW = re.compile(r"^(\S+) \((.+?)\)\s+(\S+) \((.+?)\)\s+(-?\d+(?:\.\d+)?)$")
+SLACK_LINE = re.compile(
+    r"^chj-slack: (WC|BC) (setup|hold) worst (-?\d+(?:\.\d+)?|inf|-inf) total (-?\d+(?:\.\d+)?)$"
+)
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing report {path}")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read().splitlines()
+
+
+def run_dirs(work_home, design):
+    base = os.path.join(PLATFORM, design, "base")
+    return (
+        os.path.join(work_home, "reports", base),
+        os.path.join(work_home, "logs", base),
+        os.path.join(work_home, "results", base),
+    )
+
+
+def parse_stat(path):
+    """Return the cell figures of each module section of a Yosys stat report."""
+    modules = {}
+    current = None
+    in_cells = False
+    for line in read(path):
+        text = line.strip()
+        header = re.match(r"^=== (.+) ===$", text)
+        if header:
+            current = {"cells": None, "types": {}, "area": None}
+            modules[header.group(1)] = current
+            in_cells = False
+            continue
+        if current is None:
+            continue
+        cells = re.match(r"^(\d+)\s+(\S+)\s+cells$", text)
+        if cells:
+            current["cells"] = int(cells.group(1))
+            in_cells = True
+            continue
+        area = re.match(r"^Chip area for (?:module|top module) '\\?(.+)': (\d+(?:\.\d+)?)$", text)
+        if area:
+            current["area"] = float(area.group(2))
+            in_cells = False
+            continue
+        if in_cells:
+            row = re.match(r"^(\d+)\s+(\S+)\s+(\S+)$", text)
+            if row:
+                current["types"][row.group(3)] = int(row.group(1))
+            elif text:
+                in_cells = False
+    if not modules:
+        raise ReportError(f"{path}: no module section")
+    for name, module in modules.items():
+        if name == "design hierarchy":
+            continue
+        if module["cells"] is None or module["area"] is None:
+            raise ReportError(f"{path}: module {name} has no cell count or area line")
+        if sum(module["types"].values()) != module["cells"]:
+            raise ReportError(f"{path}: cell rows of {name} do not add up to its cell count")
+    return modules
+
+
+def cell_figures(module):
+    types = module["types"]
+    macros = sum(count for name, count in types.items() if MACRO_CELL.match(name))
+    return {
+        "cells": module["cells"] - macros,
+        "flops": sum(count for name, count in types.items() if FLOP_CELL.match(name)),
+        "latches": sum(count for name, count in types.items() if LATCH_CELL.match(name)),
+        "macros": macros,
+        "area": module["area"],
+    }
+
+
+def summary_rows(lines, start, stop, path):
+    """Parse the rows of the summary reports between two marker lines."""
+    rows = []
+    for line in lines[start:stop]:
+        text = line.strip()
+        if not text or text.startswith("Startpoint") or set(text) == {"-"}:
+            continue
+        if text == "No paths found.":
+            continue
+        row = SUMMARY_ROW.match(text)
+        if not row:
+            raise ReportError(f"{path}: cannot parse line '{text}'")
+        rows.append(
+            {"start": row.group(1), "end": row.group(3), "slack": float(row.group(5))}
+        )
+    return rows
+
+
+def index_of(lines, marker, path, start=0):
+    for number in range(start, len(lines)):
+        if lines[number].startswith(marker):
+            return number
+    raise ReportError(f"{path}: no section '{marker}'")
+
+
+def parse_timing(path, with_paths):
+    lines = read(path)
+    slack = {}
+    for line in lines:
+        match = SLACK_LINE.match(line.strip())
+        if match:
+            slack[(match.group(1), match.group(2))] = (float(match.group(3)), float(match.group(4)))
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise ReportError(f"{path}: no {check} slack line for corner {corner}")
+    timing = {"slack": slack}
+    if not with_paths:
+        return timing
+
+    # Take the first row of each path kind, which is its summary
+    timing["paths"] = {}
+    for kind in PATH_KINDS:
+        start = index_of(lines, f"chj-path: {kind}", path)
+        if lines[start + 1].startswith(f"chj-path-none: {kind}"):
+            timing["paths"][kind] = None
+            continue
+        stop = index_of(lines, "Startpoint:", path, start)
+        rows = summary_rows(lines, start + 1, stop, path)
+        if len(rows) != 1:
+            raise ReportError(f"{path}: {kind} summary has {len(rows)} rows")
+        timing["paths"][kind] = rows[0]
+
+    start = index_of(lines, "chj-tight:", path)
+    stop = index_of(lines, "chj-tight-end", path, start)
+    timing["tight"] = summary_rows(lines, start + 1, stop, path)
+    for row in timing["tight"]:
+        if row["slack"] >= TIGHT_SLACK_PS:
+            raise ReportError(f"{path}: tight path list holds slack {row['slack']}")
+
+    # Worst path per unit, when the design has units
+    timing["units"] = {}
+    try:
+        start = index_of(lines, "chj-units:", path)
+    except ReportError:
+        return timing
+    headers = [number for number in range(start, len(lines)) if lines[number].startswith("Startpoint")]
+    for number in headers:
+        stop = number + 2
+        while stop < len(lines) and lines[stop].strip():
+            stop += 1
+        for row in summary_rows(lines, number, stop, path):
+            match = re.match(r"^(u_[A-Za-z0-9_]+)[./]", row["end"])
+            if not match:
+                raise ReportError(f"{path}: unit path ends outside a unit at {row['end']}")
+            timing["units"][match.group(1)] = row
+    return timing
+
+
+def read_metrics(log_dir):
+    metrics = {}
+    for path in sorted(glob.glob(os.path.join(log_dir, "*.json"))):
+        with open(path, encoding="utf-8") as handle:
+            try:
+                metrics.update(json.load(handle))
+            except json.JSONDecodeError as error:
+                raise ReportError(f"{path}: {error}") from error
+    return metrics
+
+
+def metric(metrics, key, log_dir):
+    if key not in metrics:
+        raise ReportError(f"{log_dir}: no metric {key}")
+    return metrics[key]
+
+
+def slack_text(value):
+    return f"{value:.1f}"
+
+
+def print_table(rows):
+    columns = [
+        ("run", "run"),
+        ("design", "design"),
+        ("cells", "std cells"),
+        ("flops", "flop bits"),
+        ("macros", "macros"),
+        ("area", "area um2"),
+        ("util", "util %"),
+        ("WC setup", "WC setup ws/tns"),
+        ("WC hold", "WC hold ws/tns"),
+        ("BC setup", "BC setup ws/tns"),
+        ("BC hold", "BC hold ws/tns"),
+        ("drc", "DRC"),
+        ("antenna", "antenna"),
+        ("wire", "wire um"),
+    ]
+    widths = [max(len(title), *(len(str(row.get(key, "-"))) for row in rows)) for key, title in columns]
+    print("  ".join(title.ljust(width) for (_, title), width in zip(columns, widths)))
+    for row in rows:
+        print("  ".join(str(row.get(key, "-")).ljust(width) for (key, _), width in zip(columns, widths)))
+
+
+def slack_columns(row, timing):
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, total = timing["slack"][(corner, check)]
+            row[f"{corner} {check}"] = f"{slack_text(worst)}/{slack_text(total)}"
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: flow_report.py BUILD", file=sys.stderr)
+        return 2
+    build = sys.argv[1]
+    rows = []
+    paths = []
+    tight = []
+    latches = []
+
+    # Read the units synthesized alone
+    unit_homes = sorted(glob.glob(os.path.join(build, "synth-units", "*")))
+    unit_homes = [home for home in unit_homes if os.path.isdir(home)]
+    print(f"flow-report: {len(unit_homes)} synth-units runs")
+    for home in unit_homes:
+        design = os.path.basename(home)
+        reports, logs, _ = run_dirs(home, design)
+        modules = parse_stat(os.path.join(reports, "synth_stat.txt"))
+        if design not in modules:
+            raise ReportError(f"{reports}: no stat section for {design}")
+        figures = cell_figures(modules[design])
+        timing = parse_timing(os.path.join(logs, "synth_timing.log"), True)
+        row = {"run": "synth-units", "design": design, **figures}
+        row["area"] = f"{figures['area']:.1f}"
+        slack_columns(row, timing)
+        rows.append(row)
+        paths.append(("synth-units", design, timing["paths"]))
+        tight.extend(("synth-units", design, entry) for entry in timing["tight"])
+        if figures["latches"]:
+            latches.append((design, figures["latches"]))
+
+    # Read the whole block, per unit kept in its hierarchy
+    home = os.path.join(build, "synth", TOP)
+    if os.path.isdir(home):
+        print(f"flow-report: synth run of {TOP}")
+        reports, logs, _ = run_dirs(home, TOP)
+        modules = parse_stat(os.path.join(reports, "synth_stat.txt"))
+        timing = parse_timing(os.path.join(logs, "synth_timing.log"), True)
+        total = {"cells": 0, "flops": 0, "latches": 0, "macros": 0, "area": 0.0}
+        for name in sorted(modules):
+            if name == "design hierarchy":
+                continue
+            figures = cell_figures(modules[name])
+            unit = name.split("$")[0]
+            instance = name.split(".")[-1] if "$" in name else "top"
+            unit_path = timing["units"].get(instance)
+            row = {"run": "synth", "design": f"{unit} ({instance})", **figures}
+            row["area"] = f"{figures['area']:.1f}"
+            row["WC setup"] = slack_text(unit_path["slack"]) if unit_path else "-"
+            rows.append(row)
+            for key in total:
+                total[key] += figures[key]
+            if figures["latches"]:
+                latches.append((name, figures["latches"]))
+        row = {"run": "synth", "design": f"{TOP} (whole)", **total}
+        row["area"] = f"{total['area']:.1f}"
+        slack_columns(row, timing)
+        rows.append(row)
+        paths.append(("synth", TOP, timing["paths"]))
+        tight.extend(("synth", TOP, entry) for entry in timing["tight"])
+        for instance, entry in sorted(timing["units"].items()):
+            paths.append(("synth", instance, {"worst": entry}))
+
+    # Read the layouts
+    pnr_homes = sorted(glob.glob(os.path.join(build, "pnr", "*")))
+    pnr_homes = [home for home in pnr_homes if os.path.isdir(home)]
+    for home in pnr_homes:
+        design = os.path.basename(home)
+        print(f"flow-report: pnr run of {design}")
+        reports, logs, _ = run_dirs(home, design)
+        modules = parse_stat(os.path.join(reports, "synth_stat.txt"))
+        figures = cell_figures(modules[design])
+        metrics = read_metrics(logs)
+        timing = parse_timing(os.path.join(logs, "final_timing.log"), True)
+        row = {
+            "run": "pnr",
+            "design": design,
+            "cells": metric(metrics, "finish__design__instance__count__stdcell", logs),
+            "flops": figures["flops"],
+            "macros": metric(metrics, "finish__design__instance__count__macros", logs),
+            "area": f"{metric(metrics, 'finish__design__instance__area', logs):.1f}",
+            "util": f"{100 * metric(metrics, 'finish__design__instance__utilization', logs):.1f}",
+            "drc": metric(metrics, "detailedroute__route__drc_errors", logs),
+            "antenna": metric(metrics, "detailedroute__antenna__violating__nets", logs),
+            "wire": metric(metrics, "detailedroute__route__wirelength", logs),
+        }
+        slack_columns(row, timing)
+        rows.append(row)
+        paths.append(("pnr", design, timing["paths"]))
+        tight.extend(("pnr", design, entry) for entry in timing["tight"])
+
+    if not rows:
+        raise ReportError(f"{build}: no synth-units, synth or pnr run")
+
+    print()
+    print_table(rows)
+    print()
+    print("Worst setup path of each kind at WC (ps)")
+    for run, design, kinds in paths:
+        for kind, entry in kinds.items():
+            if entry is None:
+                print(f"  {run:11} {design:22} {kind:10} none")
+            else:
+                print(f"  {run:11} {design:22} {kind:10} {entry['slack']:8.1f}  {entry['start']} -> {entry['end']}")
+    print()
+    print(f"Setup endpoints below {TIGHT_SLACK_PS:.0f} ps of slack at WC: {len(tight)}")
+    for run, design, entry in tight:
+        print(f"  {run:11} {design:22} {entry['slack']:8.1f}  {entry['start']} -> {entry['end']}")
+    for name, count in latches:
+        print(f"flow-report: {name} holds {count} latches")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except ReportError as error:
+        print(f"flow-report: FAIL, {error}", file=sys.stderr)
+        sys.exit(1)
