@@ -145,11 +145,16 @@ def parse_timing(path, with_paths):
         if lines[start + 1].startswith(f"chj-path-none: {kind}"):
             timing["paths"][kind] = None
             continue
-        stop = index_of(lines, "Startpoint:", path, start)
+        stop = start + 1
+        while stop < len(lines) and not lines[stop].startswith(("Startpoint:", "chj-")):
+            stop += 1
         rows = summary_rows(lines, start + 1, stop, path)
-        if len(rows) != 1:
+        if not rows and "No paths found." in (line.strip() for line in lines[start:stop]):
+            timing["paths"][kind] = None
+        elif len(rows) == 1:
+            timing["paths"][kind] = rows[0]
+        else:
             raise ReportError(f"{path}: {kind} summary has {len(rows)} rows")
-        timing["paths"][kind] = rows[0]
 
     start = index_of(lines, "chj-tight:", path)
     stop = index_of(lines, "chj-tight-end", path, start)
@@ -171,9 +176,7 @@ def parse_timing(path, with_paths):
             stop += 1
         for row in summary_rows(lines, number, stop, path):
             match = re.match(r"^(u_[A-Za-z0-9_]+)[./]", row["end"])
-            if not match:
-                raise ReportError(f"{path}: unit path ends outside a unit at {row['end']}")
-            timing["units"][match.group(1)] = row
+            timing["units"][match.group(1) if match else "rest"] = row
     return timing
 
 
@@ -192,6 +195,11 @@ def metric(metrics, key, log_dir):
     if key not in metrics:
         raise ReportError(f"{log_dir}: no metric {key}")
     return metrics[key]
+
+
+def bus_name(name):
+    name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
 
 
 def slack_text(value):
@@ -333,9 +341,16 @@ def main():
             else:
                 print(f"  {run:11} {design:22} {kind:10} {entry['slack']:8.1f}  {entry['start']} -> {entry['end']}")
     print()
-    print(f"Setup endpoints below {TIGHT_SLACK_PS:.0f} ps of slack at WC: {len(tight)}")
+    # Fold the bits of one bus and the register name suffixes into one line
+    print(f"Setup endpoints below {TIGHT_SLACK_PS:.0f} ps of slack at WC: {len(tight)}, by bus")
+    groups = {}
     for run, design, entry in tight:
-        print(f"  {run:11} {design:22} {entry['slack']:8.1f}  {entry['start']} -> {entry['end']}")
+        key = (run, design, bus_name(entry["start"]), bus_name(entry["end"]))
+        count, worst = groups.get(key, (0, entry["slack"]))
+        groups[key] = (count + 1, min(worst, entry["slack"]))
+    for (run, design, start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
+        noun = "endpoint" if count == 1 else "endpoints"
+        print(f"  {run:11} {design:22} {worst:8.1f}  {start} -> {end} ({count} {noun})")
     for name, count in latches:
         print(f"flow-report: {name} holds {count} latches")
     return 0

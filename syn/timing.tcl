@@ -54,9 +54,10 @@ report_checks -path_delay max -corner WC -slack_max 250 -group_path_count 100000
   -endpoint_path_count 1 -format summary
 puts "chj-tight-end"
 
-# Group the setup paths by the unit that holds the endpoint register
+# Group the setup paths by the unit that holds the endpoint register, where synthesis kept units
 set unit_pins [dict create]
-foreach pin [all_registers -data_pins] {
+set kept_units [expr {[info exists ::env(SYNTH_HIERARCHICAL)] && $::env(SYNTH_HIERARCHICAL)}]
+foreach pin [expr {$kept_units ? [all_registers -data_pins] : {}}] {
   set name [get_full_name $pin]
   if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name -> unit]} {
     dict lappend unit_pins $unit $pin
