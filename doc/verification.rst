@@ -903,13 +903,103 @@ Target                  What it runs
 ``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs``
 ``make perf``           The measured targets above, ``make isolation`` included
 ``make isolation``      The partitioned isolation sets of ``dv/tests/isolation_tests.txt`` against the design (``isolation-model`` against the model alone)
-``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7 (outside CI)
+``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7, each unit mapped apart, with setup timing of the netlist (outside CI)
+``make synth-units``    Synthesis and setup timing of every unit of ``rtl/core`` alone as its own top, three at a time (outside CI)
+``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
+``make pnr-report``     One table of the figures of every ``synth-units``, ``synth`` and ``pnr`` run in the build folder, failing on a missing report or a line it cannot read
+``make gls``            Gate-level replay of ``chj_iso_ctrl`` in Icarus against the ports recorded in a top-level test (outside CI)
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
 ======================  ===========================================================================
 
 CI runs ``make lint test elab`` after ``dv/scripts/setup_tools.sh`` has installed the RISC-V
 compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
 missing.
+
+Synthesis and layout
+--------------------
+
+Every flow run uses one configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``). You select the design with ``UNIT`` for ``make pnr`` and the flow variable
+``CHJ_UNIT`` underneath. The clock is 2.5 ns. Every data port carries the boundary budget of 40% of
+the cycle as its maximum delay, an input minimum delay of 100 ps and an output minimum delay of
+-50 ps. Before placement the reset input is reported apart and left out of the other paths,
+because its net is buffered only at placement. A unit synthesized alone has this budget on both
+sides of a combinational path from an input to an output, which leaves that path 500 ps. Such a
+path is a part of a longer path between two units at the top, so its slack at unit level shows
+where the top-level path spends its time rather than a failure of its own.
+
+``make synth-units`` gave these figures at the WC corner before placement. Cells are standard
+cells without the macros, and area includes the macros.
+
+==================  =======  =========  ======  =========  =============  ===============
+Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
+==================  =======  =========  ======  =========  =============  ===============
+``chj_apb_regs``     11,515      2,022       0      1,769          979.2            148.3
+``chj_btb``           3,758         53      16     22,393          604.6             none
+``chj_ftq``          46,676      4,521      52     10,230         -153.9           -484.1
+``chj_ftq_ptrs``      2,107         75       0        242          573.5           -313.1
+``chj_hist``         23,074      1,530       0      2,733          699.5             none
+``chj_iso_ctrl``      2,960        415       0        407          852.8            -88.0
+``chj_ittage``        1,380         92       8      4,295          965.9             none
+``chj_l0_btb``       23,812      4,752       0      3,626          629.8           -329.2
+``chj_pce``          64,649      6,014       0      7,823         -265.6          -1159.7
+``chj_pce_stride``   31,836      3,819       0      4,109          166.5           -415.6
+``chj_pred_pipe``     9,821      1,307       0      1,283          564.5           -156.0
+``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
+``chj_smt_arb``         574         85       0         75          769.2            -15.9
+``chj_tage``          9,869        462      49     20,948          358.1             none
+==================  =======  =========  ======  =========  =============  ===============
+
+"Registered" is the worst setup slack of the paths that start or end at a register or macro, and
+"Input-output" that of the combinational paths from an input to an output. ``chj_ftq_ptrs`` and ``chj_pce_stride``
+are timed alone as well, although they sit inside ``chj_ftq`` and ``chj_pce``. The runs of
+``chj_corr``, ``chj_dep_pred`` and ``chj_train`` had not finished when this table was written.
+
+These registered paths have less than 250 ps of slack. Each row gives the worst path of a group
+of endpoints with the same start bus and end register.
+
+====================  ========  =====================  ===============================  =========
+Unit                  Slack ps  Start point            End point                        Endpoints
+====================  ========  =====================  ===============================  =========
+``chj_pce``           -265.6    ``u_stride.o_p2``      ``o_events`` (output)            1
+``chj_pce``           -215.8    ``i_launch``           ``u_stride.delta_table_r``       2
+``chj_pce``           -193.9    ``i_head_fsn``         ``chain_r``                      595
+``chj_pce``           -187.4    ``i_redirect_pd``      ``chain_r``                      610
+``chj_pce``           -180.5    ``i_mode``             ``o_pcl_req`` register           84
+``chj_pce``           -171.6    ``i_redirect_pd``      ``o_chain_info`` register        426
+``chj_pce``           -166.7    ``i_mode``             ``queue_r``                      336
+``chj_ftq``           -153.9    ``i_wr[799]``          ``entry_*_r``                    1,088
+``chj_pce``           -121.3    ``i_mode``             ``older_r``                      4
+``chj_pce``           -69.5     ``i_launch``           ``u_stride.delta_p2_r``          4
+``chj_pce``           -8.3      ``i_mode``             ``pres_valid_r``                 1
+``chj_pce``           22.8      ``i_launch``           ``u_stride.same_p2_r``           4
+``chj_pce``           49.4      ``i_head_fsn``         ``u_stride.table_r``             522
+``chj_pce``           54.3      ``i_redirect_pd``      ``u_stride.table_r``             2,454
+``chj_pce``           108.1     ``i_head_fsn``         ``u_stride.valid_r``             24
+``chj_pce_stride``    166.5     ``i_mode``             ``delta_table_r``                1
+====================  ========  =====================  ===============================  =========
+
+The worst ``chj_pce`` paths run through two carry chains of majority cells, one after the other,
+in the same cycle. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before
+placement, so placement buffering will shorten it. The worst input-output paths are
+``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-1,159.7 ps, also -298.5 ps at the BC corner),
+``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of ``chj_ftq``
+(-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride`` (-415.6 ps) and
+``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
+
+``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
+``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
+harness (``dv/gls``), then replays the inputs on the synthesized netlist of the unit in Icarus with
+the ASAP7 cell models. Every flop of the netlist starts unknown. From the first cycle after reset,
+every output bit must be known and equal to the recorded value in every cycle. The run of 4,335
+cycles fails: ``o_asid_map`` is unknown in every one of the 4,331 cycles after reset, because its
+registers have no reset and the RTL simulation starts them at zero. Every other output is known
+and equal in every cycle.
+
+``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
+After global placement and resizing its worst setup slack at the WC corner is 8.3 ps, from
+``i_use_alt_upd[2]`` to ``use_alt_r[161]``. Its routing had not finished when this document was
+written.
 
 Mutants
 -------
@@ -947,7 +1037,6 @@ These parts are planned and do not exist yet:
 * A directed check that a selective walk reaches exactly the rows of the specification's row
   table in each mode. The tests above see the walk only through the entries it leaves and the
   model comparison.
-* A top-level test of the synthesized netlist, started from unknown values in Icarus.
 
-This document describes the tests and records no results. The README gives the measured figures
-and the known issues.
+Apart from the flow runs of the section on synthesis and layout, this document describes the tests
+and records no results. The README gives the measured figures and the known issues.
