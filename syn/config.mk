@@ -60,8 +60,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Fill metal density after routing
-export USE_FILL = 1
+# Leave metal fill off, because the ASAP7 platform of the flow has no fill rule file
+export USE_FILL = 0
 
 # Leave the other cores of the machine to the rest of the work
 export NUM_CORES = 3
