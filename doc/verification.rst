@@ -998,7 +998,10 @@ and equal in every cycle.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 After global placement and resizing its worst setup slack at the WC corner is 8.3 ps, from
-``i_use_alt_upd[2]`` to ``use_alt_r[161]``. Its routing had not finished when this document was
+``i_use_alt_upd[2]`` to ``use_alt_r[161]``. The macro placer leaves 4 um between neighbouring
+macros, which is two halos and holds no placement row. The first run stopped in detailed placement
+because 54 repair buffers sat in those gaps out of reach of the default displacement, so detailed
+placement may now move a cell up to 3,000 um. The rerun had not finished when this document was
 written.
 
 Mutants

@@ -60,6 +60,11 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Let detailed placement move a cell out of a macro array
+# The macro placer packs macros two halos apart, which leaves no rows between them, and the
+# buffers that placement repair puts on nets across an array must move past its edge.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {3000 800}
+
 # Leave metal fill off, because the ASAP7 platform of the flow has no fill rule file
 export USE_FILL = 0
 
