@@ -948,36 +948,43 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
 ``chj_smt_arb``         574         85       0         75          769.2            -15.9
 ``chj_tage``          9,869        462      49     20,948          358.1             none
+``chj_train``        58,039      6,690       0      7,067          141.8           -672.0
 ==================  =======  =========  ======  =========  =============  ===============
 
 "Registered" is the worst setup slack of the paths that start or end at a register or macro, and
 "Input-output" that of the combinational paths from an input to an output. ``chj_ftq_ptrs`` and ``chj_pce_stride``
 are timed alone as well, although they sit inside ``chj_ftq`` and ``chj_pce``. The runs of
-``chj_corr``, ``chj_dep_pred`` and ``chj_train`` had not finished when this table was written.
+``chj_corr`` and ``chj_dep_pred`` had not finished when this table was written, because their
+first runs were stopped from outside during technology mapping and the reruns were still mapping.
 
 These registered paths have less than 250 ps of slack. Each row gives the worst path of a group
 of endpoints with the same start bus and end register.
 
-====================  ========  =====================  ===============================  =========
-Unit                  Slack ps  Start point            End point                        Endpoints
-====================  ========  =====================  ===============================  =========
-``chj_pce``           -265.6    ``u_stride.o_p2``      ``o_events`` (output)            1
-``chj_pce``           -215.8    ``i_launch``           ``u_stride.delta_table_r``       2
-``chj_pce``           -193.9    ``i_head_fsn``         ``chain_r``                      595
-``chj_pce``           -187.4    ``i_redirect_pd``      ``chain_r``                      610
-``chj_pce``           -180.5    ``i_mode``             ``o_pcl_req`` register           84
-``chj_pce``           -171.6    ``i_redirect_pd``      ``o_chain_info`` register        426
-``chj_pce``           -166.7    ``i_mode``             ``queue_r``                      336
-``chj_ftq``           -153.9    ``i_wr[799]``          ``entry_*_r``                    1,088
-``chj_pce``           -121.3    ``i_mode``             ``older_r``                      4
-``chj_pce``           -69.5     ``i_launch``           ``u_stride.delta_p2_r``          4
-``chj_pce``           -8.3      ``i_mode``             ``pres_valid_r``                 1
-``chj_pce``           22.8      ``i_launch``           ``u_stride.same_p2_r``           4
-``chj_pce``           49.4      ``i_head_fsn``         ``u_stride.table_r``             522
-``chj_pce``           54.3      ``i_redirect_pd``      ``u_stride.table_r``             2,454
-``chj_pce``           108.1     ``i_head_fsn``         ``u_stride.valid_r``             24
-``chj_pce_stride``    166.5     ``i_mode``             ``delta_table_r``                1
-====================  ========  =====================  ===============================  =========
+==================  ========  =================  ===================================  =========
+Unit                Slack ps  Start point        End point                            Endpoints
+==================  ========  =================  ===================================  =========
+``chj_pce``         -265.6    ``u_stride.o_p2``  ``o_events`` (output)                1
+``chj_pce``         -215.8    ``i_launch``       ``u_stride.delta_table_r``           2
+``chj_pce``         -193.9    ``i_head_fsn``     ``chain_r``                          595
+``chj_pce``         -187.4    ``i_redirect_pd``  ``chain_r``                          610
+``chj_pce``         -180.5    ``i_mode``         ``o_pcl_req`` register               84
+``chj_pce``         -171.6    ``i_redirect_pd``  ``o_chain_info`` register            426
+``chj_pce``         -166.7    ``i_mode``         ``queue_r``                          336
+``chj_ftq``         -153.9    ``i_wr[799]``      ``entry_*_r``                        1,088
+``chj_pce``         -121.3    ``i_mode``         ``older_r``                          4
+``chj_pce``         -69.5     ``i_launch``       ``u_stride.delta_p2_r``              4
+``chj_pce``         -8.3      ``i_mode``         ``pres_valid_r``                     1
+``chj_pce``         22.8      ``i_launch``       ``u_stride.same_p2_r``               4
+``chj_pce``         49.4      ``i_head_fsn``     ``u_stride.table_r``                 522
+``chj_pce``         54.3      ``i_redirect_pd``  ``u_stride.table_r``                 2,454
+``chj_pce``         108.1     ``i_head_fsn``     ``u_stride.valid_r``                 24
+``chj_train``       141.8     ``i_rec``          ``queue_r``                          5,136
+``chj_train``       153.5     ``i_rec``          ``queue_tail_r``, ``queue_count_r``  10
+``chj_train``       159.1     ``i_rec``          ``accum_r``                          278
+``chj_pce_stride``  166.5     ``i_mode``         ``delta_table_r``                    1
+``chj_train``       212.3     ``i_rec``          ``filter_r``                         242
+``chj_train``       234.6     ``i_rec``          ``victim_r``, ``victim_part_r``      3
+==================  ========  =================  ===================================  =========
 
 The worst ``chj_pce`` paths run through two carry chains of majority cells, one after the other,
 in the same cycle. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before
@@ -985,7 +992,8 @@ placement, so placement buffering will shorten it. The worst input-output paths 
 ``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-1,159.7 ps, also -298.5 ps at the BC corner),
 ``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of ``chj_ftq``
 (-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride`` (-415.6 ps) and
-``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
+``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
+``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
 
 ``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
 ``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
