@@ -271,8 +271,9 @@ module chj_ftq_ptrs
       && i_pd_redirect.slot < i_ex_redirect.slot);
 
   // Pick one of two accepted same-thread redirects
-  assign pd_wins = pd_ok && !(ex_ok && (ex_is_start || !pd_older));
-  assign ex_wins = ex_ok && !pd_wins;
+  // Each winner is formed from both range checks side by side, not one from the other
+  assign pd_wins = pd_ok && (!ex_ok || (!ex_is_start && pd_older));
+  assign ex_wins = ex_ok && (!pd_ok || ex_is_start || !pd_older);
 
   assign o_pd_wins = pd_wins;
   assign o_pd_accept = pd_wins;
