@@ -5,6 +5,7 @@ rtl/common/chj_prio_enc.sv
 rtl/common/chj_popcount.sv
 rtl/mem/chj_ram_1p.sv
 rtl/mem/chj_ram_1r1w.sv
+rtl/core/chj_walk_step.sv
 rtl/core/chj_l0_btb.sv
 rtl/core/chj_btb.sv
 rtl/core/chj_hist.sv
@@ -13,6 +14,9 @@ rtl/core/chj_ittage.sv
 rtl/core/chj_ras.sv
 rtl/core/chj_pred_pipe.sv
 rtl/core/chj_ftq_ptrs.sv
+rtl/core/chj_ftq_entries.sv
+rtl/core/chj_ftq_issue.sv
+rtl/core/chj_ftq_retire.sv
 rtl/core/chj_ftq.sv
 rtl/core/chj_dep_pred.sv
 rtl/core/chj_pce_stride.sv
