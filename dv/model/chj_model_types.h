@@ -417,6 +417,7 @@ struct PceMeta {
   uint64_t target = 0;
   uint8_t miss_cause = kMissNone;
   uint8_t end_slot = 0;
+  bool ittage_agree = false;
 };
 
 struct Meta {

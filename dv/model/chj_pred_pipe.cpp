@@ -127,6 +127,9 @@ void PredPipe::Evaluate(CycleWires& wires, L0Btb& l0, const Btb& btb, const Bimo
     if (pce_s2.applies) {
       write.meta.pce = pce_s2.meta;
       if (pce_s2.meta.used) write.pred.next_pc = pce_s2.meta.target & kPcMask;
+      // Record whether ITTAGE's own provider gave the used target, for its training
+      write.meta.pce.ittage_agree = pce_s2.meta.used && s2_.ittage.meta.provider_valid &&
+                                    (s2_.ittage.target & kPcMask) == (pce_s2.meta.target & kPcMask);
     }
     write.ckpt.ras = ras.thread(tid).ptr;
     wires.ras_s2.valid = true;

@@ -78,7 +78,10 @@ void TrainTage(Train::Accumulator& acc, TageTagged& tage, const Meta& meta, int 
 void TrainIttage(Train::Accumulator& acc, const TrainRecord& record) {
   const Meta& meta = record.meta;
   const IttageMeta& recorded = meta.ittage;
-  const bool mispredicted = record.redirected && record.redirect_slot == record.rec.slot;
+  // Grade ITTAGE on its own prediction: a block that used a pre-computation counts as correct only
+  // when ITTAGE agreed with the used target and the block was not redirected at the jump
+  const bool redirected_here = record.redirected && record.redirect_slot == record.rec.slot;
+  const bool mispredicted = meta.pce.used ? (!meta.pce.ittage_agree || redirected_here) : redirected_here;
   acc.ittage.target = record.rec.target & kPcMask;
   if (recorded.provider_valid) {
     const int table = recorded.provider % kIttageTables;
@@ -142,7 +145,6 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
   const Meta& meta = record.meta;
   const RetireIn& rec = record.rec;
   const uint8_t slot = rec.slot;
-  const bool meta_uses_precompute = meta.pce.used;
 
   // Open the accumulator on the first record of a block
   if (!acc.active) {
@@ -176,8 +178,8 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
       }
     }
 
-    // Train ITTAGE on a block-end jalr or indirect call that used no pre-computation
-    if (IsIndirectJump(rec.type) && rec.block_end && !meta_uses_precompute) {
+    // Train ITTAGE on every block-end jalr or indirect call
+    if (IsIndirectJump(rec.type) && rec.block_end) {
       TrainIttage(acc, record);
     }
 

@@ -269,13 +269,16 @@ module chj_iso_ctrl
 
   // Update the map on an accepted execute redirect
   // A kind 4 flush keeps its map entry, because the thread may still run that ASID.
+  // The ASIDs are reset too, so that the map that the engine sees is known from reset on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       map_valid_r <= '0;
+      map_asid_r <= '0;
       victim_r <= '0;
     end else begin
       if (map_update) begin
         map_valid_r[lookup_tid][lookup_cid] <= 1'b1;
+        map_asid_r[lookup_tid][lookup_cid] <= i_ex_redirect.asid;
         if (lookup_reuse) begin
           victim_r[lookup_tid] <= victim_r[lookup_tid] + cid_t'(1);
         end
@@ -283,14 +286,7 @@ module chj_iso_ctrl
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (map_update) begin
-      map_asid_r[lookup_tid][lookup_cid] <= i_ex_redirect.asid;
-    end
-  end
-
   // Give the engine the ASID of each context ID
-  // An entry is read only for the context of a snooped block, which a redirect mapped first.
   assign o_asid_map = map_asid_r;
 
   // Track the context of each thread
