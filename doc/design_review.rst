@@ -4,7 +4,9 @@ Chojnice-BPU design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
 cases through it and reported only faults that they could show. A second review of the plan
 added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
-isolation designs were worked through against the specification, and were reviewed the same way. Each fix below is part of the specification. The state column says whether
+isolation designs were worked through against the specification, and were reviewed the same way.
+Cases 25 to 28 were found in a read of the feature-complete RTL, its known issues and its
+measured figures. Each fix below is part of the specification. The state column says whether
 the fix is in the RTL that exists today. The last column names the test or run that covers it,
 from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
 list (``make test-programs``) or ``make perf``, all described in the verification document.
@@ -252,3 +254,44 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        ASID by a reuse, which walks it.
      - built
      - ``asid_flush_tenant`` and ``cid_reuse_nine``.
+   * - 25
+     - Partitioned mode, thread 0 alone: two jumps at the same slot in windows 16 KiB apart map to
+       one BTB set of thread 0's half, and the tag does not hold window bit 9, so the second hits
+       the first's entry and predicts its target. The dependence, stride and PBT tables lose a
+       hash bit the same way.
+     - medium
+     - Every bit that the partitioned index gives up is kept in the tag, in every mode: BTB tag
+       {w[9], ...} of 17 bits, a 12th TAGE and a 10th ITTAGE tag bit, producer tag H[9:5],
+       stride and PBT tags H[9:4].
+     - built
+     - ``part_alias_16k`` and the program test ``pce_part_alias``.
+   * - 26
+     - ``vcall_array_random``: the two-entry learning queues share the third dependence-table
+       read port with the chains' read-aheads and overflow, so 18,535 drops were counted against
+       14,254 snoops, and the one counter mixed dropped snoops, learning requests and launch
+       candidates.
+     - medium
+     - Learning requests whose link is already saturated in the producer's own launch read are
+       filtered. The queues hold 8 entries, and a thread with 4 or more queued takes the shared
+       port ahead of the chains. ``learn_dropped``, ``launch_dropped`` and ``learn_filtered``
+       count apart from ``snoops_dropped``.
+     - built
+     - ``learn_counters``, and the learning rows of ``make perf``.
+   * - 27
+     - A block waits in s2 for a chain that completes in the squash cycle itself. The wait mask
+       records the chain, no later cycle sees it end, and the thread waits for the whole limit.
+     - medium
+     - Chains that complete, end or are aborted in the squash cycle are left out of the mask, and
+       an empty mask ends the wait at the end of the next cycle.
+     - built
+     - The program test ``pce_wait_squash_end``.
+   * - 28
+     - A call that pre-computation predicts correctly part of the time never trains ITTAGE,
+       because a block that used a result skipped ITTAGE training. When the result comes late,
+       ITTAGE has nothing for the call, and most of the remaining misses counted as FSN
+       mismatches.
+     - medium
+     - ITTAGE is trained on every indirect block and graded on its own prediction, using an
+       ``ittage_agree`` bit recorded in s2.
+     - built
+     - ``make perf`` (``dv/scripts/run_pce_perf.sh``) with the misses split by cause.

@@ -1313,8 +1313,10 @@ sides of a combinational path from an input to an output, which leaves that path
 path is a part of a longer path between two units at the top, so its slack at unit level shows
 where the top-level path spends its time rather than a failure of its own.
 
-``make synth-units`` gave these figures at the WC corner before placement. Cells are standard
-cells without the macros, and area includes the macros.
+``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
+partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
+redirect checks and the splits of the FTQ, training, engine and correspondence units. Cells are
+standard cells without the macros, and area includes the macros.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
