@@ -33,15 +33,15 @@ in indirect calls ahead of the calls and supplies their targets.
 | Prediction pipeline s0 to s2, 64-entry zero-bubble L0 BTB, 2-bubble override | built, tested at the top level |
 | 4,096-entry 4-way main BTB in RAM wrappers, hit sorting, straddling branches | built, tested at the top level |
 | TAGE: context-tagged bimodal base and six tagged tables on 8 to 256 history bits, use-alternate per context | built, tested at the top level |
-| Global and path histories with folded registers, checkpoint and exact repair on every redirect | built, own testbench and top level |
-| ITTAGE: four tables on path histories of 4 to 32 taken branches | built, tested at the top level |
-| Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench and top level |
-| Dependence predictor, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench and top level |
+| Global and path histories with folded registers, checkpoint and exact repair on every redirect | built, own testbench, top level and proof |
+| ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
+| Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench, top level and proof |
+| Dependence predictor with filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench and top level |
 | 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench and top level |
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
-| SMT arbiter with stall-aware round-robin and the 15-of-32 credit guarantee | built, tested at the top level |
-| Single-thread, shared and partitioned modes, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
-| APB registers behind one wait state, 40 event counters per thread, C header `sw/chj_bpu_regs.h` | built, tested at the top level |
+| SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, tested at the top level |
+| Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
+| APB registers behind one wait state, 40 event counters per thread (indirect mispredictions split by cause), C header `sw/chj_bpu_regs.h` | built, tested at the top level |
 
 The specification is in `doc/`: `interface.rst` (ports, contracts, registers), `architecture.rst`
 (units, tables, cycle rules), `verification.rst` (test plan) and `design_review.rst`.
@@ -55,7 +55,11 @@ make formal-long                 # the proofs that take longer than CI allows
 make perf                        # measured targets
 make isolation                   # partitioned-mode bit-identity of thread 0's stream
 make mutants-all                 # every mutant row
-make synth                       # OpenROAD flow synthesis and timing on ASAP7 (outside CI)
+make coverage                    # line, branch, toggle and functional coverage (outside CI)
+make synth                       # OpenROAD flow synthesis of the whole design on ASAP7 (outside CI)
+make synth-units                 # each unit synthesized and timed alone (outside CI)
+make pnr UNIT=chj_tage           # layout of one unit, then make pnr-report (outside CI)
+make gls                         # gate-level replay of chj_iso_ctrl in Icarus (outside CI)
 ```
 
 `.ci/run` installs the tools with `dv/scripts/setup_tools.sh` into `$CHJ_TOOLS` (default
@@ -73,6 +77,12 @@ streams. Every top-level test compares each fetch request and each pre-computati
 their transfer cycles, and every APB read, with the C++ reference model in `dv/model/`, which was
 written from the specification without reading the RTL. Assertions are on in every simulation.
 
+`make formal` runs the SymbiYosys proofs that finish within a few minutes: the FIFO, round-robin
+arbiter, priority encoder and population count, and the exact repair of the histories and the
+return stacks on every redirect, each by induction. The same properties run as concurrent SVA in
+every harness test. `make coverage` builds every testbench with Verilator coverage and reports line
+and branch figures per RTL file beside the harness's functional bins.
+
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
 repository and checks that the test named in each row fails on it. CI runs every row of the units
 whose own tests pass, each against the shortest test that kills it. Top-level rows build their own
@@ -87,33 +97,43 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | target | figure | measured by |
 |---|---|---|
 | at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
-| at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's; lowest 51.1% for thread 0 in 1,000-cycle windows inside thread 1's flush walks | `make perf` (`perf_share_loop_hostile`), `make test-programs` (`walk_share_loop_hostile`) |
-| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.2% over the four dispatch programs with randomly ordered types together: `vcall_array_random` 201 to 189 (6.0%), `vcall_list_random` 220 to 194 (11.8%), `vcall_array_shuffled` 1,961 to 1,084 (44.7%), `vcall_list_shuffled` 1,955 to 1,085 (44.5%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
-| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 188,254 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
-| TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on the build before the tagged tables |
-| about 400 MHz on ASAP7 | on the design with the main path, before the pre-computation and isolation units were added: setup met between registers at 2.5 ns at the WC corner, worst slack +264.7 ps, and two input paths failed by 84.3 ps and 48.0 ps (redirect range check into the event counters and into the return-stack prediction register), which the RTL now registers and precomputes; 197,109 cells, 125 RAM macros and 76,076 um2, before placement | `make synth` |
+| at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
+| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,337 to 2,543): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 139 (36.8%), `vcall_array_shuffled` 1,961 to 1,076 (45.1%), `vcall_list_shuffled` 1,955 to 1,204 (38.4%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | ISOLATION_FIGURE | `make isolation` |
+| TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
+| about 400 MHz on ASAP7 | not met at unit level before placement: `chj_pce` -265.6 ps and `chj_ftq` -153.9 ps at 2.5 ns WC, every other unit timed alone with positive register slack (table in `doc/verification.rst`); the whole design has not been synthesized to the end | `make synth-units` |
 
-`make perf` also prints the conditional, indirect and return mispredictions of every program from
-the APB counters (`perf_mispredicts_*`).
+`make perf` also prints, for every program, the conditional, indirect and return mispredictions
+from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
+learning requests filtered and dropped. With pre-computation on, the remaining indirect misses of
+the four random-order programs are mostly FSN mismatches (92 to 975 a program, results that come
+after their call was predicted) and wait-limit misses (26 to 295). No learning request was lost
+in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The pre-computation target is met over the four random-order programs together and on the two reshuffled ones, but missed on `vcall_array_random` (6.0%) and `vcall_list_random` (11.8%) | their random type order repeats every round, so ITTAGE already predicts 95% of their calls without pre-computation and little is left to cut |
+| The whole design has not been synthesized to the end (`make synth`) | the per-unit mapping of the hierarchical run took over an hour on a loaded machine; `chj_corr` and `chj_dep_pred` also have no `make synth-units` figures, because their first runs were stopped from outside during mapping |
+| Setup fails at unit level before placement: `chj_pce` -265.6 ps at WC and -298.5 ps at BC (two carry chains in series from the stride stage into the event outputs, and the redirect and head FSN into the chain table), `chj_ftq` -153.9 ps (one unbuffered net of 57 loads into the entry registers), and `chj_train` (141.8 ps), `chj_pce_stride` (166.5 ps) and `chj_ras` (250.6 ps) stay below the 250 ps aim | the unit figures were taken before the unit splits and the review fixes; the failing paths have not been restructured yet |
+| The registered stall hint and the shortened redirect checks have not been timed at the top. At unit level `chj_ftq_ptrs` still has port-to-port paths down to -257 ps | the FTQ slot-range mux and the RAM write enables still follow the redirect acceptance |
+| Storage has not been moved into RAM macros: the largest flop arrays are in training (6,690 flop bits), the return stacks (6,372), the engine (6,014), the L0 (4,752), the FTQ (4,521) and the stride table (3,819) | not yet designed; arrays with several read ports in one cycle (dependence table, POT, L0) must stay in flops |
+| The `chj_tage` layout (`make pnr UNIT=chj_tage`) stopped in clock-tree synthesis (RSZ-0060, maximum buffer count) after the macro-to-output paths failed by about 519 ps; no unit has been routed and the top has not been assembled | the clock tree adds delay to the macros while the output delay is measured from the ideal clock; one attempt so far |
+| Metal fill is off in the flow | the flow has no ASAP7 fill rules |
+| `make gls` on `chj_iso_ctrl` found `o_asid_map` unknown after reset. The ASID map is now reset, but the gate-level replay has not been run again | the recording build took over an hour on the loaded machine |
+| `make coverage` has not completed a run over the whole `make test`. A partial run on the RTL before the review fixes left `chj_ram_1p` and `chj_ram_1r1w` at 3 of 6 line points and 8 of 10 branch points | one coverage harness build took about 35 minutes on the loaded machine |
+| Functional bins not hit: the chain abort by the FSN scrub, and four redirect bins of thread 1 in single-thread mode | no test keeps a chain alive while its thread's FSN moves a quarter of the range; the block drops thread 1's inputs in single-thread mode |
+| The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
+| No proof of the FTQ payload (a tracked block from write to fetch and retire) or of the correspondence unit's FSN rule | not done yet |
+| The core units are proved with their own assertions ignored, and the arbiter checker reads `i_pipe_inflight` as a count from 0 to 2 and `i_walk_charge` as the clean-walk charge | the Yosys front end does not read `$onehot0` and some other SVA that the units use; those two ports are not described in the specification |
+| A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
+| Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | the model and the design agree; the cause has not been found |
+| `launch_dropped` is large under the dispatch programs (4,243 to 11,415 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
+| A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read; each producer-window entry carries 96 bits for it |
 | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
-| The whole design with the pre-computation and isolation units has not been synthesized to the end, and the two input-path fixes have not been timed at the top | `make synth` of the design with the pre-computation units was still in ABC mapping after more than an hour when this build was closed |
-| Input paths below the 250 ps aim at synthesis (design without the pre-computation and isolation units): `i_icache_stall` to the history registers 92.8 ps, to `pc_r` 112.7 ps, to a BTB macro address 115.2 ps, to a TAGE macro 127.8 ps; redirect FSN to the FTQ tail 139.5 ps, to an ITTAGE macro 206.3 ps and to the L0 247.8 ps | the stall hint and the redirect range check come late and steer the slot choice and the pipeline in their own cycle. Wire delay will reduce these further |
-| The pre-computation units are the largest logic of the design | three 64-way reads of the flop dependence table, the POT squash compares on 256 instances, and 64-bit stride addresses. Their area has not been reduced and their layout has not been tried |
-| No layout run (`make pnr`), no gate-level test and no coverage | not yet attempted |
-| The 15-of-32 slot guarantee falls to 14 of 32 for one window when both threads hold two-cycle write slots (allocating updates or walk steps) at a count of 16 | the arbiter lets both go rather than deadlock; the measured shares stay above 49% |
-| In partitioned mode the BTB set drops window bit 9 and the tag does not hold it, so two windows 16 KiB apart share entries within a thread's half; the dependence, stride and PBT indices drop one hash bit the same way | only prediction quality is affected, and only in partitioned mode |
-| The learning queues overflow under the dispatch programs (`snoops_dropped` 18,535 against 14,254 snoops in `vcall_array_random`, printed by `make test-programs`) | two entries per thread and one learning write a cycle; the counter also counts dropped launch candidates |
 | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
-| A wait in s2 ends only from the cycle after the squash, so a chain that ends in the squash cycle itself leaves the thread waiting for the whole limit | the rule is as specified; the model and design agree |
-| `chj_train.sv`, `chj_pce.sv`, `chj_ftq.sv` and `chj_corr.sv` are past the 600-line split guide (1,057, 1,028, 1,027 and 935 lines with assertions) | not split yet |
-| The selective-walk step logic is repeated in `chj_btb`, `chj_tage` and `chj_ittage`, and the unit testbenches repeat their option parsing and run loop | one shared walk-step module and one testbench helper would serve; not factored yet |
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| `.ci/run` takes about 22 minutes (22 min 28 s in the last run), more than the ten minutes it aims at | measured on this 8-core machine on a clean clone with an empty HOME, with other simulations running beside it; the top-level and program tests take most of it, and the 30 mutant rows 6.5 minutes |
+| The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
+| CI_TIME_LINE |
