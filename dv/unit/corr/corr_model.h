@@ -17,6 +17,17 @@ constexpr uint64_t kPcMask = (uint64_t(1) << kPcW) - 1;
 
 enum RedirKind : int { kMispredict = 0, kReplay = 1, kStart = 2 };
 
+// Indirect-miss cause encoding of the s2 response
+enum Cause : int {
+  kCauseNone = 0,
+  kCauseWrong = 1,
+  kCauseLowConf = 2,
+  kCauseWaitLimit = 3,
+  kCauseNoEntry = 4,
+  kCauseNoResult = 5,
+  kCauseFsn = 6
+};
+
 inline uint32_t dep_hash(uint64_t pc) {
   return uint32_t((pc & 0x3FF) ^ ((pc >> 10) & 0x3FF) ^ ((pc >> 20) & 0x3FF) ^ ((pc >> 30) & 0xFF)) & 0x3FF;
 }
@@ -25,6 +36,7 @@ inline int slot_of(uint64_t pc) { return int(pc & 15); }
 inline int ctx_tid(int ctx) { return (ctx >> 5) & 1; }
 inline int ctx_priv(int ctx) { return (ctx >> 3) & 3; }
 inline int ctx_cid(int ctx) { return ctx & 7; }
+inline int pbt_tag(uint32_t hash) { return int((hash >> 4) & 63); }
 inline int pbt_index(uint32_t hash, int tid, int mode) {
   return mode == 2 ? ((tid & 1) << 4) | int(hash & 15) : int(hash & 31);
 }
@@ -153,6 +165,8 @@ struct Resp {
   bool lookahead = false;
   int pbt_idx = 0;
   uint64_t target = 0;
+  int cause = kCauseNone;
+  int end_slot = 0;
   bool wait_req = false;
   uint8_t mask = 0;
   // Testbench details of the decision
@@ -175,6 +189,7 @@ struct Stats {
   uint64_t conf_updates = 0, completions = 0, pushes = 0, walk_clears = 0;
   uint64_t flop_clears = 0, cleared_pbt = 0, cleared_pot = 0, kept_pbt = 0, kept_pot = 0;
   uint64_t clear_beaten_by_write = 0;
+  uint64_t limit_marks = 0, empty_waits = 0, wait_chain_gone = 0;
 };
 
 class CorrModel {
@@ -187,6 +202,7 @@ class CorrModel {
   uint8_t mask[kThreads] = {0, 0};
   uint64_t wait_end[kThreads] = {0, 0};
   bool nowait[kThreads] = {false, false};
+  bool limit_mark[kThreads] = {false, false};
   Stats stats;
 
   void reset() {
@@ -199,6 +215,7 @@ class CorrModel {
       mask[t] = 0;
       wait_end[t] = 0;
       nowait[t] = false;
+      limit_mark[t] = false;
     }
   }
 
@@ -232,14 +249,18 @@ class CorrModel {
 
   // Check of the s2 block against the state at the start of the cycle
   Resp check(const S1Req& req, uint16_t b, uint64_t b_serial, const Ctrl& ctrl, const ChainInfo* chains,
-             int mode) const {
+             int mode, bool limit_mark) const {
     Resp out;
     if (!req.valid) return out;
+    out.end_slot = req.jalr_slot;
     uint64_t jalr = ((window_of(req.start_pc) << 4) | uint64_t(req.jalr_slot)) & kPcMask;
     uint32_t h = dep_hash(jalr);
     int idx = pbt_index(h, req.tid, mode);
     const PbtEntry& e = pbt[idx];
-    if (!e.valid || e.tag != int(h >> 5) || e.ctx != req.ctx) return out;
+    if (!e.valid || e.tag != pbt_tag(h) || e.ctx != req.ctx) {
+      out.cause = limit_mark ? kCauseWaitLimit : kCauseNoEntry;
+      return out;
+    }
     out.hit = true;
     Instance ls[kPotInstances], ll[kPotInstances];
     bool own_s = false, own_l = false;
@@ -260,6 +281,19 @@ class CorrModel {
       out.result_serial = out.simple_usable ? e.simple.serial : e.lookahead.serial;
       out.list_serial = out.simple_usable ? ls[0].serial : ll[1].serial;
       out.result_ofsn = out.simple_usable ? e.simple.ofsn : e.lookahead.ofsn;
+    }
+
+    // Take the first cause that applies
+    if (out.used) {
+      out.cause = kCauseWrong;
+    } else if (out.usable) {
+      out.cause = kCauseLowConf;
+    } else if (limit_mark) {
+      out.cause = kCauseWaitLimit;
+    } else if (!e.simple.valid && (!e.lookahead.valid || !ctrl.lookahead_en)) {
+      out.cause = kCauseNoResult;
+    } else {
+      out.cause = kCauseFsn;
     }
     if (out.used || !ctrl.pce_en || ctrl.wait_limit == 0 || !out.confident) return out;
     for (int i = 0; i < kChains; i++) {
@@ -430,7 +464,7 @@ class CorrModel {
       stats.completions++;
       int tid = ctx_tid(c.ctx);
       int idx = pbt_index(c.jalr_hash, tid, in.mode);
-      int tag = int(c.jalr_hash >> 5);
+      int tag = pbt_tag(c.jalr_hash);
       const PbtEntry& st = pbt[idx];
       PbtEntry& e = pbt_next[idx];
       if (!st.valid || st.tag != tag || st.ctx != c.ctx) {
@@ -473,23 +507,31 @@ class CorrModel {
       }
     }
 
-    // Wait end and no-wait mark, then a new wait
+    // Wait end and the marks, then a new wait
     for (int t = 0; t < kThreads; t++) {
       bool sets_pc = false;
       for (const Redirect& r : in.redirect) sets_pc |= r.valid && r.tid == t && r.kind != kReplay;
-      if (waiting[t] && ((in.chain_end & mask[t]) != 0 || in.cycle == wait_end[t] || sets_pc)) {
-        waiting_next_[t] = false;
-      } else {
-        waiting_next_[t] = waiting[t];
+      bool empty = mask[t] == 0;
+      bool by_chain = (in.chain_end & mask[t]) != 0;
+      bool at_limit = in.cycle == wait_end[t];
+      waiting_next_[t] = waiting[t] && !(empty || by_chain || at_limit || sets_pc);
+      bool grant_t = in.grant && in.grant_tid == t;
+      nowait_next_[t] = nowait[t] && !(grant_t || sets_pc);
+      limit_next_[t] = limit_mark[t] && !(grant_t || sets_pc);
+      if (waiting[t] && at_limit && !empty && !by_chain && !sets_pc) {
+        limit_next_[t] = true;
+        stats.limit_marks++;
       }
-      nowait_next_[t] = nowait[t] && !((in.grant && in.grant_tid == t) || sets_pc);
+      if (waiting[t] && empty) stats.empty_waits++;
       mask_next_[t] = mask[t];
       end_next_[t] = wait_end[t];
     }
     if (in.s2_wait) {
       int t = in.s2_tid;
       waiting_next_[t] = true;
-      mask_next_[t] = in.s2_resp.mask;
+      // Chains that finish in the squash cycle can no longer end the wait
+      mask_next_[t] = in.s2_resp.mask & uint8_t(~in.chain_end);
+      if (mask_next_[t] != in.s2_resp.mask) stats.wait_chain_gone++;
       end_next_[t] = in.cycle + uint64_t(in.ctrl.wait_limit);
       nowait_next_[t] = true;
     }
@@ -529,6 +571,7 @@ class CorrModel {
     for (int t = 0; t < kThreads; t++) {
       waiting[t] = waiting_next_[t];
       nowait[t] = nowait_next_[t];
+      limit_mark[t] = limit_next_[t];
       mask[t] = mask_next_[t];
       wait_end[t] = end_next_[t];
     }
@@ -543,6 +586,7 @@ class CorrModel {
  private:
   bool waiting_next_[kThreads] = {false, false};
   bool nowait_next_[kThreads] = {false, false};
+  bool limit_next_[kThreads] = {false, false};
   uint8_t mask_next_[kThreads] = {0, 0};
   uint64_t end_next_[kThreads] = {0, 0};
 };

@@ -36,12 +36,12 @@ constexpr int kWalkW = 1 + 1 + 1 + 1 + 1 + 2 + 11 + kSelW;
 constexpr int kFlopW = 1 + kSelW;
 constexpr int kGrantW = 8;
 constexpr int kS1W = 1 + 1 + kCtxW + kPcW + 4;
-constexpr int kRespW = 1 + 1 + 1 + 5 + kPcW + 1;
+constexpr int kRespW = 1 + 1 + 1 + 5 + kPcW + 3 + 4 + 1;
 constexpr int kPushW = 1 + 1 + kCtxW + 16 + kPcW + 4;
 constexpr int kResultW = 1 + kPcW + kPcW + 16;
 constexpr int kCompleteW = 1 + 10 + kCtxW + 1 + kResultW;
 constexpr int kChainW = 1 + 1 + kCtxW + kPcW + 16 + 1;
-constexpr int kConfW = 1 + 5 + 5 + kCtxW + 1;
+constexpr int kConfW = 1 + 5 + 6 + kCtxW + 1;
 constexpr int kEvents = 40;
 constexpr int kEventsW = 2 * kEvents;
 // Event field positions from the LSB, in units of two bits
@@ -96,6 +96,7 @@ struct Block {
   int ctx = 0;
   BlockSpec spec;
   bool marked = false;
+  bool limit_marked = false;
 };
 
 struct FtqBlock {
@@ -138,6 +139,8 @@ struct Covers {
   uint64_t plant_blocked = 0, scrubs = 0, wraps = 0, aborts = 0, write_slots = 0, resets = 0;
   uint64_t max_live_results = 0;
   uint64_t flushes = 0, hold_aborts = 0, walk_steps = 0, held_s2_checks = 0, overlapping_walks = 0;
+  uint64_t wait_end_empty = 0, limit_mark_carried = 0, redirect_clears_limit = 0, tag_bit4_miss = 0;
+  uint64_t cause[7] = {};
 };
 
 // Selective walk of one thread as the isolation control runs it
@@ -233,6 +236,13 @@ class Bench {
           s.jpc = ((w + 1 + uniform(0, 2)) << 4) | uint64_t(uniform(0, 15));
         }
         sites_[t].push_back(s);
+      }
+      // Give two jalrs one partitioned PBT index and tags that differ in H[4] only
+      if (cfg.mode == 2 && cfg.sites >= 4) {
+        Site twin = sites_[t][2];
+        twin.opc ^= 0x10;
+        twin.jpc ^= 0x10;
+        sites_[t][3] = twin;
       }
       if (cfg.plant && t == 0) {
         Site s;
@@ -505,6 +515,7 @@ class Bench {
     drive(top_->i_ctrl, cb);
 
     const bool mark_now[kThreads] = {ref.nowait[0], ref.nowait[1]};
+    const bool limit_now[kThreads] = {ref.limit_mark[0], ref.limit_mark[1]};
     CorrModel::Inputs in;
     in.mode = cfg.mode;
     in.ctrl = ctrl;
@@ -716,7 +727,7 @@ class Bench {
     bool wait_now = false;
     uint64_t serial = next_serial_;
     if (s2.valid && prev_req_.valid) {
-      resp = ref.check(prev_req_, tail0[s2.tid], serial, ctrl, info, cfg.mode);
+      resp = ref.check(prev_req_, tail0[s2.tid], serial, ctrl, info, cfg.mode, s2.limit_marked);
       s2_checked = true;
     }
     if (s2_live) {
@@ -737,13 +748,17 @@ class Bench {
       bool usable = r.take(1), used = r.take(1), look = r.take(1);
       int idx = int(r.take(5));
       uint64_t target = r.take(kPcW);
+      int cause = int(r.take(3));
+      int end_slot = int(r.take(4));
       bool wait_req = r.take(1);
-      char buf[400];
+      char buf[500];
       snprintf(buf, sizeof buf,
-               "s2 check t%d fsn %u start %09" PRIx64 " jalr slot %d: expected usable %d used %d lookahead %d idx %d "
-               "target %09" PRIx64 " wait %d, seen %d %d %d %d %09" PRIx64 " %d",
-               prev_req_.tid, tail0[prev_req_.tid], prev_req_.start_pc, prev_req_.jalr_slot, resp.usable, resp.used,
-               resp.lookahead, resp.pbt_idx, resp.target, resp.wait_req, usable, used, look, idx, target, wait_req);
+               "s2 check t%d fsn %u start %09" PRIx64 " jalr slot %d wait-limit mark %d: expected usable %d used %d "
+               "lookahead %d idx %d target %09" PRIx64 " cause %d end slot %d wait %d, seen %d %d %d %d %09" PRIx64
+               " %d %d %d",
+               prev_req_.tid, tail0[prev_req_.tid], prev_req_.start_pc, prev_req_.jalr_slot, s2.limit_marked,
+               resp.usable, resp.used, resp.lookahead, resp.pbt_idx, resp.target, resp.cause, resp.end_slot,
+               resp.wait_req, usable, used, look, idx, target, cause, end_slot, wait_req);
       bool wait_free = red[prev_req_.tid].valid;
       auto detail = [&]() {
         std::string d = std::string(buf);
@@ -773,7 +788,8 @@ class Bench {
         return d;
       };
       if (usable != resp.usable || used != resp.used || look != resp.lookahead || idx != resp.pbt_idx ||
-          target != resp.target || (!wait_free && wait_req != resp.wait_req)) {
+          target != resp.target || cause != resp.cause || end_slot != resp.end_slot ||
+          (!wait_free && wait_req != resp.wait_req)) {
         return fail(detail());
       }
       // The used target comes straight from the result flop of its kind
@@ -787,7 +803,15 @@ class Bench {
         }
       }
       cov.checks++;
+      if (s2_live) cov.cause[resp.cause]++;
+      if (s2_live && s2.limit_marked) cov.limit_mark_carried++;
       if (resp.hit) cov.hits++;
+      {
+        uint64_t jalr = ((window_of(prev_req_.start_pc) << 4) | uint64_t(prev_req_.jalr_slot)) & kPcMask;
+        uint32_t h = dep_hash(jalr);
+        const PbtEntry& e = ref.pbt[pbt_index(h, prev_req_.tid, cfg.mode)];
+        if (!resp.hit && e.valid && e.ctx == prev_req_.ctx && (e.tag ^ pbt_tag(h)) == 1) cov.tag_bit4_miss++;
+      }
       if (resp.simple_usable) cov.simple_usable++;
       if (resp.lookahead_usable) cov.lookahead_usable++;
       if (resp.simple_usable && resp.lookahead_usable) cov.both_usable++;
@@ -811,16 +835,16 @@ class Bench {
       if (!ctrl.lookahead_en && resp.hit) {
         Ctrl on = ctrl;
         on.lookahead_en = true;
-        if (ref.check(prev_req_, tail0[s2.tid], serial, on, info, cfg.mode).lookahead_usable) cov.lookahead_off_blocked++;
+        if (ref.check(prev_req_, tail0[s2.tid], serial, on, info, cfg.mode, s2.limit_marked).lookahead_usable) cov.lookahead_off_blocked++;
       }
       if (s2.spec.planted && s2.spec.jalr_slot >= 0 && plant_pending_ && pushes[0] > 65536) {
         // The old lap's result of the rare site is scrubbed, so nothing is usable
         if (resp.usable) return fail("scoreboard: rare site usable across the lap");
         uint32_t h = dep_hash(sites_[0][size_t(plant_site_)].jpc);
         const PbtEntry& e = ref.pbt[pbt_index(h, 0, cfg.mode)];
-        if (e.valid && e.tag == int(h >> 5) && !e.simple.valid) cov.plant_blocked++;
+        if (e.valid && e.tag == pbt_tag(h) && !e.simple.valid) cov.plant_blocked++;
         printf("corr: rare site checked again at FSN %u, PBT entry valid %d tag %d/%d simple %d ofsn %u\n", tail0[0], e.valid,
-               e.tag, int(h >> 5), e.simple.valid, e.simple.ofsn);
+               e.tag, pbt_tag(h), e.simple.valid, e.simple.ofsn);
       }
     }
 
@@ -1000,14 +1024,14 @@ class Bench {
         ConfUpd c;
         c.valid = true;
         c.idx = pbt_index(h, t, cfg.mode);
-        c.tag = int(h >> 5);
+        c.tag = pbt_tag(h);
         c.ctx = bern(0.9) ? ctx_[t] : random_ctx(t);
         c.correct = bern(cfg.p_correct);
         Bits one(kConfW);
         Writer w(one, kConfW);
         w.put(1, 1);
         w.put(5, uint64_t(c.idx));
-        w.put(5, uint64_t(c.tag));
+        w.put(6, uint64_t(c.tag));
         w.put(kCtxW, uint64_t(c.ctx));
         w.put(1, c.correct);
         u.set(l * kConfW, kConfW, one.get(0, kConfW));
@@ -1092,10 +1116,14 @@ class Bench {
     // Wait end causes, for the cover points
     for (int t = 0; t < kThreads; t++) {
       if (!ref.waiting[t]) continue;
-      if (chain_end & ref.mask[t]) cov.wait_end_chain++;
-      else if (cycle == ref.wait_end[t]) cov.wait_end_limit++;
+      if (ref.mask[t] == 0) cov.wait_end_empty++;
+      else if (chain_end & ref.mask[t]) cov.wait_end_chain++;
       else if (sets_pc[t]) cov.wait_end_redirect++;
+      else if (cycle == ref.wait_end[t]) cov.wait_end_limit++;
       if (sets_pc[t] && ref.nowait[t]) cov.redirect_clears_mark++;
+    }
+    for (int t = 0; t < kThreads; t++) {
+      if (sets_pc[t] && ref.limit_mark[t]) cov.redirect_clears_limit++;
     }
     ref.step(in);
     parity_ ^= 1;
@@ -1111,6 +1139,7 @@ class Bench {
       next0.tid = grant;
       next0.ctx = ctx_[grant];
       next0.marked = mark_now[grant];
+      next0.limit_marked = limit_now[grant];
       uint16_t at_s2 = uint16_t(tail_[grant] + int(push.valid && push.tid == grant) +
                                 int(stage_[1].valid && stage_[1].tid == grant));
       next0.spec = next_block(grant, at_s2);
@@ -1359,6 +1388,13 @@ uint64_t cover_value(const Covers& c, const std::string& name) {
   COVER(wait_same_cycle_grant) COVER(used_across_quarter) COVER(lookahead_across_wrap) COVER(plants)
   COVER(plant_blocked) COVER(scrubs) COVER(wraps) COVER(aborts) COVER(write_slots) COVER(resets)
   COVER(flushes) COVER(hold_aborts) COVER(walk_steps) COVER(held_s2_checks) COVER(overlapping_walks)
+  COVER(wait_end_empty) COVER(limit_mark_carried) COVER(redirect_clears_limit) COVER(tag_bit4_miss)
+  if (name == "cause_wrong") return c.cause[kCauseWrong];
+  if (name == "cause_low_conf") return c.cause[kCauseLowConf];
+  if (name == "cause_wait_limit") return c.cause[kCauseWaitLimit];
+  if (name == "cause_no_entry") return c.cause[kCauseNoEntry];
+  if (name == "cause_no_result") return c.cause[kCauseNoResult];
+  if (name == "cause_fsn") return c.cause[kCauseFsn];
 #undef COVER
   return ~uint64_t(0);
 }
@@ -1370,6 +1406,7 @@ uint64_t stat_value(const Stats& s, const std::string& name) {
   STAT(start_instances) STAT(scrub_results) STAT(scrub_instances) STAT(pot_evictions) STAT(pbt_resets)
   STAT(conf_saturate) STAT(reset_beats_conf) STAT(alloc_beats_push) STAT(walk_clears)
   STAT(flop_clears) STAT(cleared_pbt) STAT(cleared_pot) STAT(kept_pbt) STAT(kept_pot)
+  STAT(limit_marks) STAT(empty_waits) STAT(wait_chain_gone)
 #undef STAT
   return ~uint64_t(0);
 }
@@ -1391,7 +1428,8 @@ const TestEntry kTests[] = {
        b.progress("both threads, no redirects, no waiting");
        return b.run(40000);
      },
-     {"checks", "simple_usable", "lookahead_usable", "used", "own_push", "usable_not_confident"}},
+     {"checks", "simple_usable", "lookahead_usable", "used", "own_push", "usable_not_confident", "cause_wrong",
+      "cause_low_conf", "cause_no_entry", "cause_fsn"}},
     {"forward", 60000,
      [](Bench& b) {
        b.cfg.p_grant = 1.0;
@@ -1420,7 +1458,7 @@ const TestEntry kTests[] = {
        b.progress("list walks with lookahead chains, lookahead_en toggled");
        return b.run(40000);
      },
-     {"lookahead_usable", "both_usable", "lookahead_off_blocked", "own_push"}},
+     {"lookahead_usable", "both_usable", "lookahead_off_blocked", "own_push", "cause_no_result"}},
     {"threshold", 60000,
      [](Bench& b) {
        b.cfg.p_conf = 0.6;
@@ -1446,7 +1484,8 @@ const TestEntry kTests[] = {
        return b.run(60000);
      },
      {"waits", "wait_end_chain", "wait_end_limit", "wait_end_redirect", "marked_no_wait", "grant_clears_mark",
-      "wait_same_cycle_grant"}},
+      "wait_same_cycle_grant", "wait_end_empty", "wait_chain_gone", "limit_marks", "limit_mark_carried",
+      "cause_wait_limit"}},
     {"squash", 80000,
      [](Bench& b) {
        b.cfg.p_mispredict = 0.03;
@@ -1568,7 +1607,7 @@ const TestEntry kTests[] = {
        return true;
      },
      {"used", "waits", "flushes", "overlapping_walks", "hold_aborts", "held_s2_checks", "walk_steps",
-      "flop_clears", "cleared_pbt", "cleared_pot", "kept_pbt", "kept_pot", "pot_evictions"}},
+      "flop_clears", "cleared_pbt", "cleared_pot", "kept_pbt", "kept_pot", "pot_evictions", "tag_bit4_miss"}},
 };
 
 }  // namespace
@@ -1610,6 +1649,13 @@ int main(int argc, char** argv) {
            " chains aborted by a hold %" PRIu64 " held checks %" PRIu64 "\n",
            entry.name, c.flushes, c.overlapping_walks, c.walk_steps, s.flop_clears, s.cleared_pbt, s.cleared_pot,
            s.kept_pbt, s.kept_pot, c.hold_aborts, c.held_s2_checks);
+    printf("corr: %s causes of written checks wrong/low conf/wait limit/no entry/no result/FSN %" PRIu64 "/%" PRIu64
+           "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 " waits with an empty mask %" PRIu64
+           " waits losing a chain in the squash cycle %" PRIu64 " wait-limit marks set/carried/cleared by a redirect %"
+           PRIu64 "/%" PRIu64 "/%" PRIu64 " tag misses on H[4] only %" PRIu64 "\n",
+           entry.name, c.cause[kCauseWrong], c.cause[kCauseLowConf], c.cause[kCauseWaitLimit], c.cause[kCauseNoEntry],
+           c.cause[kCauseNoResult], c.cause[kCauseFsn], c.wait_end_empty, s.wait_chain_gone, s.limit_marks,
+           c.limit_mark_carried, c.redirect_clears_limit, c.tag_bit4_miss);
     if (ok && !missing.empty()) ok = bench.fail("cover points not reached:" + missing);
     return ok;
   };
