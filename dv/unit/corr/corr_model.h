@@ -189,7 +189,7 @@ struct Stats {
   uint64_t conf_updates = 0, completions = 0, pushes = 0, walk_clears = 0;
   uint64_t flop_clears = 0, cleared_pbt = 0, cleared_pot = 0, kept_pbt = 0, kept_pot = 0;
   uint64_t clear_beaten_by_write = 0;
-  uint64_t limit_marks = 0, empty_waits = 0, wait_chain_gone = 0;
+  uint64_t limit_marks = 0, empty_waits = 0, wait_chain_gone = 0, empty_at_limit = 0;
 };
 
 class CorrModel {
@@ -523,6 +523,7 @@ class CorrModel {
         stats.limit_marks++;
       }
       if (waiting[t] && empty) stats.empty_waits++;
+      if (waiting[t] && empty && at_limit) stats.empty_at_limit++;
       mask_next_[t] = mask[t];
       end_next_[t] = wait_end[t];
     }

@@ -140,6 +140,7 @@ struct Covers {
   uint64_t max_live_results = 0;
   uint64_t flushes = 0, hold_aborts = 0, walk_steps = 0, held_s2_checks = 0, overlapping_walks = 0;
   uint64_t wait_end_empty = 0, limit_mark_carried = 0, redirect_clears_limit = 0, tag_bit4_miss = 0;
+  uint64_t marks_across_walk = 0;
   uint64_t cause[7] = {};
 };
 
@@ -1327,6 +1328,7 @@ class Bench {
       if (cycle > limit) return fail("testbench: no drain before the walk");
       if (!run(1)) return false;
     }
+    for (int t = 0; t < kThreads; t++) cov.marks_across_walk += int(ref.nowait[t]) + int(ref.limit_mark[t]);
     start_walk();
     if (!run(2048 + 4)) return false;
     hold_grants = false;
@@ -1389,6 +1391,7 @@ uint64_t cover_value(const Covers& c, const std::string& name) {
   COVER(plant_blocked) COVER(scrubs) COVER(wraps) COVER(aborts) COVER(write_slots) COVER(resets)
   COVER(flushes) COVER(hold_aborts) COVER(walk_steps) COVER(held_s2_checks) COVER(overlapping_walks)
   COVER(wait_end_empty) COVER(limit_mark_carried) COVER(redirect_clears_limit) COVER(tag_bit4_miss)
+  COVER(marks_across_walk)
   if (name == "cause_wrong") return c.cause[kCauseWrong];
   if (name == "cause_low_conf") return c.cause[kCauseLowConf];
   if (name == "cause_wait_limit") return c.cause[kCauseWaitLimit];
@@ -1406,7 +1409,7 @@ uint64_t stat_value(const Stats& s, const std::string& name) {
   STAT(start_instances) STAT(scrub_results) STAT(scrub_instances) STAT(pot_evictions) STAT(pbt_resets)
   STAT(conf_saturate) STAT(reset_beats_conf) STAT(alloc_beats_push) STAT(walk_clears)
   STAT(flop_clears) STAT(cleared_pbt) STAT(cleared_pot) STAT(kept_pbt) STAT(kept_pot)
-  STAT(limit_marks) STAT(empty_waits) STAT(wait_chain_gone)
+  STAT(limit_marks) STAT(empty_waits) STAT(wait_chain_gone) STAT(empty_at_limit)
 #undef STAT
   return ~uint64_t(0);
 }
@@ -1584,7 +1587,7 @@ const TestEntry kTests[] = {
        }
        return true;
      },
-     {"used", "waits", "aborts", "lookahead_usable", "flop_clears"}},
+     {"used", "waits", "aborts", "lookahead_usable", "flop_clears", "empty_at_limit", "marks_across_walk"}},
     {"flush", 400000,
      [](Bench& b) {
        b.cfg.p_mispredict = 0.005;
@@ -1652,10 +1655,10 @@ int main(int argc, char** argv) {
     printf("corr: %s causes of written checks wrong/low conf/wait limit/no entry/no result/FSN %" PRIu64 "/%" PRIu64
            "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 " waits with an empty mask %" PRIu64
            " waits losing a chain in the squash cycle %" PRIu64 " wait-limit marks set/carried/cleared by a redirect %"
-           PRIu64 "/%" PRIu64 "/%" PRIu64 " tag misses on H[4] only %" PRIu64 "\n",
+           PRIu64 "/%" PRIu64 "/%" PRIu64 " tag misses on H[4] only %" PRIu64 " empty mask at the limit %" PRIu64 " marks kept over a clean walk %" PRIu64 "\n",
            entry.name, c.cause[kCauseWrong], c.cause[kCauseLowConf], c.cause[kCauseWaitLimit], c.cause[kCauseNoEntry],
            c.cause[kCauseNoResult], c.cause[kCauseFsn], c.wait_end_empty, s.wait_chain_gone, s.limit_marks,
-           c.limit_mark_carried, c.redirect_clears_limit, c.tag_bit4_miss);
+           c.limit_mark_carried, c.redirect_clears_limit, c.tag_bit4_miss, s.empty_at_limit, c.marks_across_walk);
     if (ok && !missing.empty()) ok = bench.fail("cover points not reached:" + missing);
     return ok;
   };
