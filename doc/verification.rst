@@ -590,8 +590,9 @@ and PBT entries in the third cycle after it, and drive their walk steps, which t
 ignore. ``i_cycle_tid`` toggles every cycle from 0 after reset, and in partitioned mode grants and
 completions go to its thread only. Every input that is not valid carries random bits.
 
-In every cycle the testbench compares ``o_s2_resp`` (usable, used, lookahead, PBT index, target
-and the wait request) for a block that was in s1 in the previous cycle, and ``o_nowait``,
+In every cycle the testbench compares ``o_s2_resp`` (usable, used, lookahead, PBT index, target,
+the indirect-miss cause with its end slot, and the wait request) for a block that was in s1 in
+the previous cycle, and ``o_nowait``,
 ``o_waiting``, ``o_scrub_valid``, ``o_scrub_quarter`` and every field of ``o_events`` (the three
 counted here exactly, all others 0), and, when used is set, ``o_s2_targets`` at the winning kind
 against the used target. The wait request is not compared in a cycle with a redirect
