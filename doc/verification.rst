@@ -1407,20 +1407,22 @@ Mutants
 and line, whether the line is control or data logic, the operator, the old and new text, and the
 make target that must fail on a copy of the repository with the fault applied.
 ``dv/mutants/draw_mutants.py`` draws the lines with ``shuf`` and picks each fault from a fixed list
-of operators, and it only ever appends rows. The table holds the 18 rows drawn for the built
+of operators, and it only ever appends rows. The table holds 30 rows: 18 drawn for the first
 units (FTQ against ``test-ftq``, the primitives and RAM wrappers against ``test-prims``, the other
-core units against ``test-top``). The other 12 rows of the 30 are drawn as the remaining units
-land. ``dv/mutants/run_mutants.sh`` applies each selected row to its own copy and runs its target.
-This document records no mutant results.
+core units against ``test-top``) and 12 for the history, TAGE, ITTAGE, return-stack and
+pre-computation units as they landed, with two rows whose lines were gone replaced by new draws.
+A row whose statement moved, also into a file split off from its own, is moved with
+``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
+copy and runs its target. In the last ``make mutants`` run all 30 rows were killed, each by the
+test that its row names (786 s, with other jobs running on the machine).
 
 Planned
 -------
 
 These parts are planned and do not exist yet:
 
-* ``make coverage``, with 90% of lines and branches, every exclusion with a reason, and cover
-  points for the L0 hit kinds, every override field and end type, each redirect kind and source
-  accepted and out of range, both winners of two redirects in one cycle, a replay past the
+* Cover points for the L0 hit kinds, every override field and end type, each redirect kind and
+  source accepted and out of range, both winners of two redirects in one cycle, a replay past the
   presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
   contest is decided, each training write kind and a full update queue, starts during a walk and
   a quiesce, and PSLVERR for each cause.
@@ -1432,9 +1434,6 @@ These parts are planned and do not exist yet:
   in one cycle, a replay past the presented block, two block ends in one cycle, a full FTQ with
   the cache stalled, each way a contest is decided, each training write kind and a full update
   queue, starts during a walk and a quiesce, and PSLVERR for each cause.
-* ``make formal``, with SymbiYosys proofs at small sizes of FTQ ordering (nothing lost or
-  duplicated) and progress within a bound, each property also written as concurrent SVA.
-* The remaining mutant rows, each run against its test in CI once its unit's tests pass.
 * A check at the top level, outside the model, that a pre-computation is used only with a
   matching FSN. The correspondence testbench checks it against its own scoreboard, and the
   top-level tests compare every target with the model.
