@@ -1387,18 +1387,20 @@ placement, so placement buffering will shorten it. The worst input-output paths 
 ``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
 harness (``dv/gls``), then replays the inputs on the synthesized netlist of the unit in Icarus with
 the ASAP7 cell models. Every flop of the netlist starts unknown. From the first cycle after reset,
-every output bit must be known and equal to the recorded value in every cycle. The run of 4,335
-cycles fails: ``o_asid_map`` is unknown in every one of the 4,331 cycles after reset, because its
-registers have no reset and the RTL simulation starts them at zero. Every other output is known
-and equal in every cycle.
+every output bit must be known and equal to the recorded value in every cycle. The first run found
+``o_asid_map`` unknown in every cycle after reset, because the ASIDs of the map had no reset, so
+they are now reset with their valid bits. The run of 4,335 cycles then passed: all 4,331 cycles
+after reset compared, every output known and equal.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 After global placement and resizing its worst setup slack at the WC corner is 8.3 ps, from
 ``i_use_alt_upd[2]`` to ``use_alt_r[161]``. The macro placer leaves 4 um between neighbouring
 macros, which is two halos and holds no placement row. The first run stopped in detailed placement
 because 54 repair buffers sat in those gaps out of reach of the default displacement, so detailed
-placement may now move a cell up to 3,000 um. The rerun had not finished when this document was
-written.
+placement may now move a cell up to 3,000 um. The rerun passed placement and clock-tree
+building, but the repair after clock-tree synthesis stopped at the maximum buffer count
+(RSZ-0060), with the macro-to-output paths failing by about 519 ps, because the clock tree adds
+delay to the macros while the output delay is still measured from the ideal clock.
 
 Mutants
 -------
