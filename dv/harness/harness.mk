@@ -46,15 +46,9 @@ $(HARNESS_MODEL_BIN): $(HARNESS_SRCS) $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS)
 	  -I$(HARNESS_MODEL_DIR) \
 	  $(HARNESS_SRCS) $(HARNESS_MODEL_SRCS) -o $@
 
-# Run every line of the test list: name, seed, cycle watchdog
+# Run every line of the test list (name, seed, cycle watchdog), HARNESS_TEST_JOBS at a time
 define harness_run_list
-	@fail=0; while read -r name seed cycles; do \
-	  case "$$name" in ''|\#*) continue ;; esac; \
-	  log=$(HARNESS_BUILD)/$$name.$$seed$(2).log; \
-	  echo "harness: running $$name seed $$seed$(2)"; \
-	  $(1) --test $$name --seed $$seed --cycles $$cycles $(3) > $$log 2>&1 || fail=1; \
-	  tail -n 1 $$log; \
-	done < $(HARNESS_TESTS); exit $$fail
+	@$(HARNESS_ROOT)/dv/scripts/run_top_tests.sh $(1) $(HARNESS_TESTS) $(HARNESS_BUILD) "$(2)" $(3)
 endef
 
 harness-test: $(HARNESS_BIN)

@@ -26,9 +26,11 @@ fi
 "$script_dir/build_cases.sh" "$cases_dir"
 mkdir -p "$log_dir"
 
-# Run every line, collecting the failures
-passed=0
-failed=()
+# Start every line, at most PROGRAM_TEST_JOBS at once
+jobs=${PROGRAM_TEST_JOBS:-$(nproc 2>/dev/null || echo 2)}
+rm -f "$log_dir"/*.rc
+names=()
+covers=()
 while read -r name programs options seed cycles; do
   case "$name" in '' | \#*) continue ;; esac
   spec=
@@ -46,20 +48,38 @@ while read -r name programs options seed cycles; do
   done
   cover_args=()
   [ -n "$cover" ] && cover_args=(--cover "$cover")
-  log=$log_dir/$name.log
+  names+=("$name")
+  covers+=("$cover")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
   echo "run_program_tests: $name ($programs, seed $seed)"
-  rc=0
-  "$harness" --test program --seed "$seed" --cycles "$cycles" --program "$spec" --core "${core:--}" \
-    "${cover_args[@]}" "${extra_args[@]}" >"$log" 2>&1 </dev/null || rc=$?
+  (
+    rc=0
+    "$harness" --test program --seed "$seed" --cycles "$cycles" --program "$spec" \
+      --core "${core:--}" "${cover_args[@]}" "${extra_args[@]}" >"$log_dir/$name.log" 2>&1 \
+      </dev/null || rc=$?
+    echo "$rc" >"$log_dir/$name.rc"
+  ) &
+done <"$test_list"
+wait
+
+# Report in list order, collecting the failures
+passed=0
+failed=()
+for i in "${!names[@]}"; do
+  name=${names[$i]}
+  log=$log_dir/$name.log
+  rc=$(cat "$log_dir/$name.rc" 2>/dev/null || echo missing)
   grep '^perf: ' "$log" || true
-  [ -n "$cover" ] && { grep '^harness: cover:' "$log" || true; }
+  [ -n "${covers[$i]}" ] && { grep '^harness: cover:' "$log" || true; }
   tail -n 1 "$log"
-  if [ $rc -ne 0 ] || grep -q '^perf: .* FAIL$' "$log"; then
+  if [ "$rc" != 0 ] || grep -q '^perf: .* FAIL$' "$log"; then
     failed+=("$name")
   else
     passed=$((passed + 1))
   fi
-done <"$test_list"
+done
 
 total=$((passed + ${#failed[@]}))
 if [ $total -eq 0 ]; then
