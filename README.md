@@ -101,7 +101,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,337 to 2,543): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 139 (36.8%), `vcall_array_shuffled` 1,961 to 1,076 (45.1%), `vcall_list_shuffled` 1,955 to 1,204 (38.4%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 186,474 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| about 400 MHz on ASAP7 | not met at unit level before placement: `chj_pce` -265.6 ps and `chj_ftq` -153.9 ps at 2.5 ns WC, every other unit timed alone with positive register slack (table in `doc/verification.rst`); the whole design has not been synthesized to the end | `make synth-units` |
+| about 400 MHz on ASAP7 | not met at unit level before placement: `chj_pce` -265.6 ps and `chj_ftq` -153.9 ps at 2.5 ns WC, the other units timed alone with positive register slack except `chj_corr` and `chj_dep_pred`, whose runs did not finish (table in `doc/verification.rst`, taken before the review fixes and the unit splits); the whole design has not been synthesized to the end | `make synth-units` |
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
@@ -137,4 +137,4 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
 | The assertion check that a flop clear leaves no matching entry is written out again in `chj_corr_pot`, `chj_corr_pbt`, `chj_pce_stride` and `chj_dep_pred` | one shared checker module would serve; not factored yet |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
-| CI_TIME_LINE |
+| `.ci/run` takes about 29 minutes (the make command took 1,754 s in the last run on a clean clone with an empty HOME), close to the half hour it must stay under | the 30 mutant rows take 11 minutes, because each top-level row builds its own harness |
