@@ -918,6 +918,11 @@ package chj_bpu_pkg;
 
   localparam int EVENTS = $bits(events_t) / 2;
 
+  // Increment of an event that occurred count times in one cycle, at most 3
+  function automatic logic [1:0] event_increment(logic [3:0] count);
+    return count > 4'd3 ? 2'd3 : count[1:0];
+  endfunction
+
   // Helpers
   function automatic window_t pc_window(pc_t pc);
     return pc[PC_W-1:SLOT_W];

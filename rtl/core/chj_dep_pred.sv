@@ -114,10 +114,6 @@ module chj_dep_pred
     return result;
   endfunction
 
-  function automatic logic [1:0] saturate(count_t count);
-    return count > count_t'(3) ? 2'd3 : count[1:0];
-  endfunction
-
   function automatic way_vec_t lowest_way(way_vec_t bits);
     way_vec_t below;
     below = '0;
@@ -444,9 +440,9 @@ module chj_dep_pred
         dropped = dropped + count_t'(drop[t][k]);
         skipped = skipped + count_t'(filter[t][k]);
       end
-      o_events[t].snoops_dropped = saturate(snoops);
-      o_events[t].learn_dropped  = saturate(dropped);
-      o_events[t].learn_filtered = saturate(skipped);
+      o_events[t].snoops_dropped = event_increment(4'(snoops));
+      o_events[t].learn_dropped  = event_increment(4'(dropped));
+      o_events[t].learn_filtered = event_increment(4'(skipped));
     end
   end
 

@@ -546,14 +546,14 @@ module chj_ftq
           + 3'(retire_range_err[t][0] || retire_order_err[t][0])
           + 3'(retire_range_err[t][1] || retire_order_err[t][1]);
       o_events[t] = '0;
-      o_events[t].errors = error_count[t] > 3'd3 ? 2'd3 : error_count[t][1:0];
+      o_events[t].errors = event_increment(4'(error_count[t]));
       o_events[t].redir_predecode = 2'(pd_accept[t]);
       o_events[t].redir_execute = 2'(ex_accept[t] && mispredict[t]);
       o_events[t].redir_replay = 2'(replay[t]);
       o_events[t].redir_start = 2'(start[t]);
     end
 
-    o_events[1].inputs_dropped = dropped_count > 3'd3 ? 2'd3 : dropped_count[1:0];
+    o_events[1].inputs_dropped = event_increment(4'(dropped_count));
   end
 
   // Assertions

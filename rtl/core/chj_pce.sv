@@ -502,9 +502,9 @@ module chj_pce
   always_comb begin
     o_events = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_events[t].chain_launched = saturate(count_launched[t]);
-      o_events[t].chain_aborted  = saturate(count_aborted[t]);
-      o_events[t].launch_dropped = saturate(count_dropped[t]);
+      o_events[t].chain_launched = event_increment(count_launched[t]);
+      o_events[t].chain_aborted  = event_increment(count_aborted[t]);
+      o_events[t].launch_dropped = event_increment(count_dropped[t]);
     end
     if (o_complete.valid) begin
       o_events[chain_r[comp_idx].tid].chain_completed = 2'd1;

@@ -78,10 +78,6 @@ package chj_pce_pkg;
     return {{(STRIDE_W - DEP_OFFSET_W) {offset[DEP_OFFSET_W-1]}}, offset};
   endfunction
 
-  function automatic logic [1:0] saturate(pce_count_t count);
-    return count > pce_count_t'(3) ? 2'd3 : count[1:0];
-  endfunction
-
   // Position (fsn, slot) of thread tid hit by an accepted redirect
   // A start or context change takes every position of its thread. A mispredict takes the
   // in-flight positions younger than (f, k), a replay those at or after (f, k). The offsets from
