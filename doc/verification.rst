@@ -1308,7 +1308,13 @@ Every flow run uses one configuration (``syn/config.mk``) and one constraint fil
 (``syn/constraint.sdc``). You select the design with ``UNIT`` for ``make pnr`` and the flow variable
 ``CHJ_UNIT`` underneath. The clock is 2.5 ns. Every data port carries the boundary budget of 40% of
 the cycle as its maximum delay, an input minimum delay of 100 ps and an output minimum delay of
--50 ps. Before placement the reset input is reported apart and left out of the other paths,
+-50 ps. The port delays are taken from a virtual clock that carries an insertion delay of 650 ps
+(``CHJ_CLOCK_LATENCY`` in ``syn/config.mk``), and the core clock carries the same figure as ideal
+latency until the flow propagates it through the built tree. A far-side register sits behind the
+top-level tree, so a port path is timed against a clock of about the depth of the unit's own tree
+rather than the ideal clock at the port. Before clock-tree synthesis both clocks carry the same
+latency, so the synthesis figures do not depend on it. The figure was estimated from the hold
+slack of the ``chj_tage`` macro inputs after its clock-tree synthesis. Before placement the reset input is reported apart and left out of the other paths,
 because its net is buffered only at placement. A unit synthesized alone has this budget on both
 sides of a combinational path from an input to an output, which leaves that path 500 ps. Such a
 path is a part of a longer path between two units at the top, so its slack at unit level shows
