@@ -864,6 +864,15 @@ every line.
        model's BTB set must hold two entries of each pair. With a tag without window bit 9 the
        second jump of a pair hits the first one's entry
      - 361
+   * - ``chain_scrub_abort``
+     - Thread 0 loops on one block while a producer and a consumer load, snooped twice, teach a
+       load-to-load link. A third producer load launches a chain, and its request is transferred
+       and left unanswered. The chain must be aborted in the cycle that writes FSN 65535, with no
+       redirect of the thread near it, and keep its entry until its response. The late response
+       is discarded (no completion, no ``pcl_tag``). A fourth producer load then launches a chain
+       into the freed entry, which ends without a result. The chain counters and ERR are read
+       before and after
+     - 391
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1129,10 +1138,9 @@ The functional bins and their counts over every line of ``dv/tests/top_tests.txt
        change
      - All hit
    * - Chain launch, completion, no translation, unknown tag, reset with loads outstanding, abort
-       by mispredict, replay, start and walk
-     - All hit. The bin of an abort with no redirect or walk of the thread around it (the FSN scrub)
-       is not hit, because no chain of the tests lives while its thread's FSN moves a quarter of
-       the number space
+       by mispredict, replay, start, walk and the FSN scrub
+     - All hit. The abort by the scrub (no redirect or walk of the thread around it) is hit by
+       ``chain_scrub_abort`` alone
    * - Waits in s2 ended by a result, by the limit, and by a redirect
      - All hit
    * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread

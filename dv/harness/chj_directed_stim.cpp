@@ -702,6 +702,7 @@ class DirectedStimulus::Scenario {
     Step();
     core_.Drive(now, in);
     apb_.Drive(in);
+    OnDrive(in);
   }
 
   void Observe(uint64_t now, const PortsIn& in, const PortsOut& out) {
@@ -746,6 +747,7 @@ class DirectedStimulus::Scenario {
   };
 
   virtual void Step() = 0;
+  virtual void OnDrive(PortsIn&) {}
   virtual void OnTransfer(const FetchOut&) {}
   virtual void OnCycle(const PortsIn&, const PortsOut&) {}
   virtual void OnWalkSeen() {}
@@ -2528,6 +2530,205 @@ class PartFlushTrainingScenario : public SequenceScenario {
   bool epoch_drop_ = false;
 };
 
+// A chain whose load is never answered lives until its thread's tail enters the quarter of the FSN
+// range that holds its O FSN, and the wraparound scrub aborts it with no redirect around
+class ScrubAbortScenario : public Scenario {
+ public:
+  ScrubAbortScenario(uint64_t seed, const BpuModel& model) : Scenario("chain_scrub_abort", seed, model) {
+    loop_ = 0x61000 + (rng_() % 0x100) * 4;
+    core_.thread(0).program.Add(Pc(loop_, 4), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8 + rng_() % 6;
+    object_ = 0x80200000ULL + (rng_() % 0x100) * 0x40;
+    offset_ = static_cast<uint16_t>(8 * (1 + rng_() % 6));
+    producer_addr_ = 0x80300000ULL + (rng_() % 0x100) * 8;
+  }
+
+ protected:
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
+    const uint32_t launched = model_.counter(0, kCntChainLaunched);
+    const uint32_t aborted = model_.counter(0, kCntChainAborted);
+    switch (step_) {
+      case 0:
+        // Teach the producer-to-consumer link in two rounds, then launch from the producer
+        if (rounds_ == 3 && snoops_.empty()) {
+          launch_wait_ = now_ + 20;
+          Next(1);
+        }
+        break;
+      case 1:
+        if (launched == 1) {
+          Check(model_.pce().chain(0).Valid() && model_.pce().chain(0).ofsn == ofsn_,
+                "the launched chain is not the producer's of FSN " + std::to_string(ofsn_));
+          ready_ = true;
+          Next(2);
+        } else if (now_ > launch_wait_) {
+          Fail("no chain launched after the third producer load (launched " + std::to_string(launched) + ")");
+        }
+        break;
+      case 2:
+        // Hold the response while thread 0 runs until the scrub of the chain's quarter
+        if (transferred_) Next(3);
+        break;
+      case 3:
+        if (aborted > 0) {
+          OnAbort();
+          Next(4);
+        } else if (core_.thread(0).transfers > 0x10000 + 4096) {
+          Fail("the chain of FSN " + std::to_string(ofsn_) + " was not aborted after " +
+               std::to_string(core_.thread(0).transfers) + " blocks");
+        }
+        break;
+      case 4:
+        // Answer the aborted chain's load late, then read the counters back
+        if (now_ == abort_cycle_ + 6) {
+          response_ = true;
+        } else if (now_ == abort_cycle_ + 10) {
+          Check(!model_.pce().chain(tag_).Valid(), "the aborted chain kept its entry after its response");
+          ReadCounters(1, 0, 1, [this]() { Next(5); });
+          Next(40);
+        }
+        break;
+      case 5:
+        // Launch again from the producer: the freed entry takes the chain, which ends without a result
+        rounds_ = 2;
+        transferred_ = false;
+        Next(6);
+        break;
+      case 6:
+        if (rounds_ == 3 && snoops_.empty()) {
+          launch_wait_ = now_ + 20;
+          Next(7);
+        }
+        break;
+      case 7:
+        if (launched == 2) {
+          ready_ = true;
+          Next(8);
+        } else if (now_ > launch_wait_) {
+          Fail("no chain launched by the producer load after the scrub");
+        }
+        break;
+      case 8:
+        if (transferred_ && now_ == transfer_cycle_ + 3) response_ = true;
+        if (transferred_ && now_ == transfer_cycle_ + 20) {
+          Check(model_.pce().Idle(), "the engine is not idle after the second chain's response");
+          ReadCounters(2, 0, 1, [this]() { finished_ = true; });
+          Next(40);
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    // Snoop the producer, and in the first two rounds the consumer, from this in-flight block
+    if (rounds_ >= 3 || core_.thread(0).transfers < 24 || now_ < next_round_) return;
+    SnoopIn producer;
+    producer.valid = true;
+    producer.tid = 0;
+    producer.fsn = f.fsn;
+    producer.pc = Pc(loop_, 0);
+    producer.addr = producer_addr_;
+    producer.imm = 0;
+    producer.size = 3;
+    producer.value = object_;
+    snoops_.push_back({now_ + 1, producer});
+    if (rounds_ < 2) {
+      SnoopIn consumer = producer;
+      consumer.pc = Pc(loop_, 2);
+      consumer.addr = object_ + offset_;
+      consumer.imm = offset_;
+      consumer.value = 0x80400000ULL;
+      snoops_.push_back({now_ + 2, consumer});
+    }
+    ofsn_ = f.fsn;
+    ++rounds_;
+    next_round_ = now_ + 40;
+  }
+
+  void OnDrive(PortsIn& in) override {
+    while (!snoops_.empty() && snoops_.front().first <= now_) {
+      in.snoop[0] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = ready_;
+    if (response_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = tag_;
+      in.pcl_rsp_status = 0;
+      in.pcl_rsp_data = 0x80500000ULL;
+      response_ = false;
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (in.pcl_req_ready && out.pcl_req.valid) {
+      Check(out.pcl_req.tid == 0 && out.pcl_req.addr == ((object_ + offset_) >> 3),
+            "pre-computation request of thread " + std::to_string(out.pcl_req.tid) + " at " + Hex(out.pcl_req.addr << 3) +
+                ", expected the consumer's address " + Hex(object_ + offset_));
+      tag_ = out.pcl_req.tag;
+      transferred_ = true;
+      transfer_cycle_ = now_;
+      ready_ = false;
+    }
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "chain O FSN " << ofsn_ << " tag " << int(tag_);
+    if (abort_cycle_ != 0) s << ", aborted in cycle " << abort_cycle_;
+    return s.str();
+  }
+
+ private:
+  // The abort comes in the cycle that writes FSN 0xFFFF, and no redirect of the thread is near
+  void OnAbort() {
+    abort_cycle_ = now_;
+    const uint16_t tail = model_.tail(0);
+    Check(ofsn_ >> 14 == 0 && tail == 0,
+          "chain of FSN " + std::to_string(ofsn_) + " aborted with tail " + std::to_string(tail) +
+              ", expected the write of FSN 65535 that enters quarter 0");
+    for (const SentRedirect& r : core_.redirects()) {
+      Check(r.tid != 0 || r.cycle + 8 < now_, "a redirect of thread 0 in cycle " + std::to_string(r.cycle) + " is near the abort");
+    }
+    const PrecomputeEngine::Chain& chain = model_.pce().chain(tag_);
+    Check(chain.Valid() && chain.aborted && chain.outstanding,
+          "the aborted chain with its load outstanding does not keep its entry until the response");
+  }
+
+  // Read the chain counters and ERR, which the harness compares with the model, and check them
+  void ReadCounters(uint32_t launched, uint32_t completed, uint32_t aborted, std::function<void()> done) {
+    ReadRegisters({CounterAddress(0, kCntChainLaunched), CounterAddress(0, kCntChainCompleted),
+                   CounterAddress(0, kCntChainAborted), CounterAddress(0, kCntPclRspDropped), kRegErr},
+                  [this, launched, completed, aborted, done](const std::vector<uint32_t>& v) {
+                    Check(v[0] == launched && v[1] == completed && v[2] == aborted && v[3] == 0 && v[4] == 0,
+                          "chain counters launched " + std::to_string(v[0]) + " completed " + std::to_string(v[1]) +
+                              " aborted " + std::to_string(v[2]) + " responses dropped " + std::to_string(v[3]) +
+                              " ERR " + Hex(v[4]) + ", expected " + std::to_string(launched) + ", " +
+                              std::to_string(completed) + ", " + std::to_string(aborted) + ", 0 and 0");
+                    done();
+                  });
+  }
+
+  uint64_t loop_ = 0;
+  uint64_t object_ = 0;
+  uint16_t offset_ = 0;
+  uint64_t producer_addr_ = 0;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  int rounds_ = 0;
+  uint64_t next_round_ = 0;
+  uint64_t launch_wait_ = 0;
+  uint16_t ofsn_ = 0;
+  bool ready_ = false;
+  bool response_ = false;
+  bool transferred_ = false;
+  uint64_t transfer_cycle_ = 0;
+  uint8_t tag_ = 0;
+  uint64_t abort_cycle_ = 0;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -2544,6 +2745,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "asid_flush_tenant") return std::unique_ptr<Scenario>(new AsidFlushTenantScenario(seed, model));
   if (test == "cid_reuse_nine") return std::unique_ptr<Scenario>(new CidReuseScenario(seed, model));
   if (test == "part_flush_training") return std::unique_ptr<Scenario>(new PartFlushTrainingScenario(seed, model));
+  if (test == "chain_scrub_abort") return std::unique_ptr<Scenario>(new ScrubAbortScenario(seed, model));
   return nullptr;
 }
 
@@ -2552,7 +2754,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
 std::vector<std::string> DirectedTestNames() {
   return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
-          "cid_reuse_nine", "part_flush_training"};
+          "cid_reuse_nine", "part_flush_training", "chain_scrub_abort"};
 }
 
 bool IsDirectedTest(const std::string& test) {
