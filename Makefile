@@ -188,17 +188,20 @@ clean:
 
 # Mutant rows (deliberate test bugs, dv/mutants/mutants.tsv), each applied to a copy. CI runs the
 # rows of every unit whose own tests pass. A row caught at the top level builds its own harness,
-# reusing the harness objects of $(BUILD)/harness where make test-top has left them.
+# reusing the harness objects of $(BUILD)/harness where make test-top has left them, also those of
+# the generated files that its fault leaves unchanged.
 MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w chj_ftq \
   chj_iso_ctrl chj_btb chj_l0_btb chj_train chj_pred_pipe chj_smt_arb chj_tage chj_hist chj_ras \
   chj_ittage chj_dep_pred chj_pce chj_corr
 MUTANT_FLAGS ?=
 
-# Build a mutant harness on a share of the cores and without C++ optimization, because its one
-# short test runs in a fraction of a second and the compile is nearly all of its time
+# Build a mutant harness on a share of the cores and compile the generated files that differ from
+# those of HARNESS_SEED (the object folder of the unmutated harness) without C++ optimization. The
+# Verilator flags stay those of the seed, because a different -j splits the output differently.
+HARNESS_SEED ?= -
 ifdef HARNESS_JOBS
-HARNESS_VFLAGS := $(subst -j 0,-j $(HARNESS_JOBS),$(HARNESS_VFLAGS))
 HARNESS_VCFLAGS := $(subst -O2,-O0,$(HARNESS_VCFLAGS))
+VERILATOR := $(ROOT)/dv/mutants/verilate_reuse.sh $(HARNESS_JOBS) $(HARNESS_SEED) $(VERILATOR)
 endif
 
 .PHONY: mutants mutants-all

@@ -115,7 +115,8 @@ spec_script() {
 set -u
 build=$1
 jobs=$2
-shift 2
+seed_dir=$3
+shift 3
 status=0
 built=
 for spec in "$@"; do
@@ -123,7 +124,7 @@ for spec in "$@"; do
   case $suite in
     top)
       if [ -z "$built" ]; then
-        make --no-print-directory BUILD="$build" HARNESS_JOBS="$jobs" harness || exit 2
+        make --no-print-directory BUILD="$build" HARNESS_JOBS="$jobs" HARNESS_SEED="$seed_dir" harness || exit 2
         built=1
       fi
       echo "harness: running $name seed $seed"
@@ -144,7 +145,7 @@ EOF
 }
 
 run_target() {
-  local dir=$1 target=$2 status
+  local dir=$1 target=$2 status seed_dir=-
   local start=$SECONDS
   shift 2
   if is_spec "$target"; then
@@ -152,9 +153,10 @@ run_target() {
       mkdir -p "$dir/repo/build"
       cp -a "$seed_objects" "$dir/repo/build/harness"
       rm -f "$dir/repo/build/harness/chj_harness"
+      seed_dir=$seed_objects/obj
     fi
     (cd "$dir/repo" && timeout --kill-after=30 "$limit" \
-      bash -c "$(spec_script)" spec "$dir/repo/build" "$build_jobs" "$target" "$@") \
+      bash -c "$(spec_script)" spec "$dir/repo/build" "$build_jobs" "$seed_dir" "$target" "$@") \
       > "$dir/make.log" 2>&1
   else
     (cd "$dir/repo" && timeout --kill-after=30 "$limit" \
