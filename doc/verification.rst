@@ -1423,8 +1423,19 @@ core units against ``test-top``) and 12 for the history, TAGE, ITTAGE, return-st
 pre-computation units as they landed, with two rows whose lines were gone replaced by new draws.
 A row whose statement moved, also into a file split off from its own, is moved with
 ``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
-copy and runs its target. In the last ``make mutants`` run all 30 rows were killed, each by the
-test that its row names (786 s, with other jobs running on the machine).
+copy and runs its target. A top-level row starts from a copy of the harness that ``make
+test-top`` left and verilates its mutated copy with the same flags. Verilator writes every
+generated file again, so ``dv/mutants/verilate_reuse.sh`` gives each file that is equal to the
+harness's own the harness's time stamp, and make compiles only the files that the fault changed
+(2 to 4 of the 42 for most faults, all of them when the fault changes the design's header), without
+C++ optimization. A row that does not build or runs past its time-out is not counted as killed.
+
+In the last ``make mutants MUTANT_FLAGS="--no-baseline -j 3"`` run all 30 rows were killed, each
+by the test that its row names, in 3,018 s with three rows at a time on a machine whose load
+average stayed between 32 and 50. The 23 top-level rows took 136 to 569 s each (median 197 s)
+and the seven unit-testbench rows 4,734 s together, because each of those builds its testbench
+from scratch. Before the objects were reused, top-level rows 1, 3 and 4 took 642 to 685 s each
+under the same conditions, and the same rows took 180 to 197 s after.
 
 Planned
 -------

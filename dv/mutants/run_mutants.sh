@@ -311,13 +311,14 @@ if [ $baseline -eq 1 ]; then
   run_parallel run_baseline "${targets[@]}"
 fi
 
-# Start the rows with the longest builds first, so that the short ones fill the tail
+# Start the rows with the longest builds first, so that the short ones fill the tail. A unit
+# testbench is built from scratch, while a top-level row compiles only what its fault changed.
 mapfile -t ordered < <(for id in "${rows[@]}"; do
   target=$(field "$id" 9)
   case ${target%% *} in
-    top) echo "0 $id" ;;
-    ftq|prims) echo "1 $id" ;;
-    *) echo "2 $id" ;;
+    top) echo "1 $id" ;;
+    prims) echo "2 $id" ;;
+    *) echo "0 $id" ;;
   esac
 done | sort -s -k1,1n | cut -d' ' -f2)
 run_parallel run_row "${ordered[@]}"

@@ -43,7 +43,7 @@ for file in "$mdir"/*.cpp "$mdir"/*.h "$mdir"/*.mk; do
     changed=$((changed + 1))
   fi
 done
-echo "verilate_reuse: $changed generated files to compile, $kept kept from the seed"
+echo "verilate_reuse: $changed generated files differ from the seed, $kept kept"
 
 # A precompiled header serves only the flags it was built with, and the seed's objects depend on
 # it. When the flags differ from the seed's, the compiler gets the header text to fall back on.

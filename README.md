@@ -85,8 +85,10 @@ and branch figures per RTL file beside the harness's functional bins.
 
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
 repository and checks that the test named in each row fails on it. CI runs every row of the units
-whose own tests pass, each against the shortest test that kills it. Top-level rows build their own
-harness without C++ optimization and reuse the objects that `make test-top` left.
+whose own tests pass, each against the shortest test that kills it. Each top-level row verilates
+its own mutated copy and compiles, without C++ optimization, only the generated files that its
+fault changed (`dv/mutants/verilate_reuse.sh`). Every other object comes from the harness that
+`make test-top` left.
 
 Spike is not a Debian package. `dv/scripts/setup_tools.sh` installs the `spike` package from PyPI
 ("Python bindings of Spike"), which carries a Spike executable, and uses that executable. The
