@@ -1430,7 +1430,8 @@ harness's own the harness's time stamp, and make compiles only the files that th
 (2 to 4 of the 42 for most faults, all of them when the fault changes the design's header), without
 C++ optimization. A row that does not build or runs past its time-out is not counted as killed.
 
-In the last ``make mutants MUTANT_FLAGS="--no-baseline -j 3"`` run all 30 rows were killed, each
+In the last ``make mutants MUTANT_FLAGS="--no-baseline -j 3"`` run, taken before the unit-testbench
+rows were moved to the front of the order, all 30 rows were killed, each
 by the test that its row names, in 3,018 s with three rows at a time on a machine whose load
 average stayed between 32 and 50. The 23 top-level rows took 136 to 569 s each (median 197 s)
 and the seven unit-testbench rows 4,734 s together, because each of those builds its testbench
