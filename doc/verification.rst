@@ -864,6 +864,15 @@ every line.
        model's BTB set must hold two entries of each pair. With a tag without window bit 9 the
        second jump of a pair hits the first one's entry
      - 361
+   * - ``chain_scrub_abort``
+     - Thread 0 loops on one block while a producer and a consumer load, snooped twice, teach a
+       load-to-load link. A third producer load launches a chain, and its request is transferred
+       and left unanswered. The chain must be aborted in the cycle that writes FSN 65535, with no
+       redirect of the thread near it, and keep its entry until its response. The late response
+       is discarded (no completion, no ``pcl_tag``). A fourth producer load then launches a chain
+       into the freed entry, which ends without a result. The chain counters and ERR are read
+       before and after
+     - 391
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1129,10 +1138,9 @@ The functional bins and their counts over every line of ``dv/tests/top_tests.txt
        change
      - All hit
    * - Chain launch, completion, no translation, unknown tag, reset with loads outstanding, abort
-       by mispredict, replay, start and walk
-     - All hit. The bin of an abort with no redirect or walk of the thread around it (the FSN scrub)
-       is not hit, because no chain of the tests lives while its thread's FSN moves a quarter of
-       the number space
+       by mispredict, replay, start, walk and the FSN scrub
+     - All hit. The abort by the scrub (no redirect or walk of the thread around it) is hit by
+       ``chain_scrub_abort`` alone
    * - Waits in s2 ended by a result, by the limit, and by a redirect
      - All hit
    * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread
@@ -1421,8 +1429,20 @@ core units against ``test-top``) and 12 for the history, TAGE, ITTAGE, return-st
 pre-computation units as they landed, with two rows whose lines were gone replaced by new draws.
 A row whose statement moved, also into a file split off from its own, is moved with
 ``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
-copy and runs its target. In the last ``make mutants`` run all 30 rows were killed, each by the
-test that its row names (786 s, with other jobs running on the machine).
+copy and runs its target. A top-level row starts from a copy of the harness that ``make
+test-top`` left and verilates its mutated copy with the same flags. Verilator writes every
+generated file again, so ``dv/mutants/verilate_reuse.sh`` gives each file that is equal to the
+harness's own the harness's time stamp, and make compiles only the files that the fault changed
+(2 to 4 of the 42 for most faults, all of them when the fault changes the design's header), without
+C++ optimization. A row that does not build or runs past its time-out is not counted as killed.
+
+In the last ``make mutants MUTANT_FLAGS="--no-baseline -j 3"`` run, taken before the unit-testbench
+rows were moved to the front of the order, all 30 rows were killed, each
+by the test that its row names, in 3,018 s with three rows at a time on a machine whose load
+average stayed between 32 and 50. The 23 top-level rows took 136 to 569 s each (median 197 s)
+and the seven unit-testbench rows 4,734 s together, because each of those builds its testbench
+from scratch. Before the objects were reused, top-level rows 1, 3 and 4 took 642 to 685 s each
+under the same conditions, and the same rows took 180 to 197 s after.
 
 Planned
 -------
