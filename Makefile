@@ -146,42 +146,58 @@ pnr: flow-check
 pnr-report:
 	@python3 $(ROOT)/syn/flow_report.py $(BUILD)
 
-# Record the ports of one unit in a top-level test on the RTL, then replay them on the unit's
-# synthesized netlist in Icarus from unknown flops, comparing every output in every cycle after reset
-GLS_UNIT := chj_iso_ctrl
+# Record the ports of one unit of rtl/core in a top-level test on the RTL, then replay them on the
+# unit's synthesized netlist in Icarus from unknown flops, comparing every output in every cycle
+# after reset. One harness build records any unit, because every clocked unit carries a recorder
+# that stays idle unless +gls_unit names it.
+GLS_UNIT ?= chj_iso_ctrl
 GLS_TEST ?= straddle_mode_change
 GLS_SEED ?= 111
-GLS_CYCLES ?= 20000
+GLS_CYCLES ?= $(or $(shell awk '$$1 == "$(GLS_TEST)" && $$2 == "$(GLS_SEED)" {print $$3}' \
+  $(HARNESS_TESTS)),20000)
 GLS_BUILD := $(BUILD)/gls
+GLS_UNIT_BUILD := $(GLS_BUILD)/$(GLS_UNIT)
 GLS_HARNESS := $(GLS_BUILD)/chj_harness_record
-GLS_TRACE := $(GLS_BUILD)/$(GLS_UNIT).$(GLS_TEST).$(GLS_SEED).trace
+GLS_GEN := $(ROOT)/dv/gls/gen_gls.py
+GLS_CORE := $(filter-out %_pkg.sv,$(wildcard $(ROOT)/rtl/core/*.sv))
+GLS_BIND := $(GLS_BUILD)/chj_gls_bind.sv
+GLS_TRACE := $(GLS_UNIT_BUILD)/$(GLS_TEST).$(GLS_SEED).trace
+GLS_WRAPPER := $(GLS_UNIT_BUILD)/chj_gls_unit.v
 GLS_NETLIST := $(BUILD)/synth-units/$(GLS_UNIT)/results/asap7/$(GLS_UNIT)/base/1_2_yosys.v
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_RECORD := $(ROOT)/dv/gls/chj_gls_record.sv $(ROOT)/dv/gls/chj_gls_bind.sv
+GLS_RECORD := $(ROOT)/dv/gls/chj_gls_pkg.sv $(ROOT)/dv/gls/chj_gls_record.sv $(GLS_BIND)
+
+$(GLS_BIND): $(GLS_GEN) $(GLS_CORE)
+	@mkdir -p $(GLS_BUILD)
+	@python3 $(GLS_GEN) bind $@ $(GLS_CORE)
 
 $(GLS_HARNESS): $(HARNESS_RTL_F) $(HARNESS_RTL) $(GLS_RECORD) $(HARNESS_SRCS) \
     $(HARNESS_DIR)/chj_dut.cpp $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS)
-	@mkdir -p $(GLS_BUILD)
-	@echo "gls: verilating the harness with the port recorder of $(GLS_UNIT)"
+	@echo "gls: verilating the harness with a port recorder in every unit"
 	@cd $(ROOT) && $(VERILATOR) $(subst -j 0,-j 2,$(HARNESS_VFLAGS)) --Mdir $(GLS_BUILD)/obj \
 	  -f rtl/chj_bpu.f $(GLS_RECORD) -CFLAGS "$(HARNESS_VCFLAGS)" -o $(GLS_HARNESS) \
 	  $(HARNESS_SRCS) $(HARNESS_DIR)/chj_dut.cpp $(HARNESS_MODEL_SRCS) \
 	  > $(GLS_BUILD)/verilate.log 2>&1 || { tail -n 40 $(GLS_BUILD)/verilate.log; exit 1; }
 
 gls: flow-check $(GLS_HARNESS)
-	@echo "gls: recording $(GLS_TEST) seed $(GLS_SEED) on the RTL"
+	@test -f $(ROOT)/rtl/core/$(GLS_UNIT).sv || { echo "gls: FAIL, no rtl/core/$(GLS_UNIT).sv"; exit 1; }
+	@mkdir -p $(GLS_UNIT_BUILD)
+	@rm -f $(GLS_TRACE)
+	@echo "gls: recording $(GLS_UNIT) in $(GLS_TEST) seed $(GLS_SEED) on the RTL"
 	@$(GLS_HARNESS) --test $(GLS_TEST) --seed $(GLS_SEED) --cycles $(GLS_CYCLES) \
-	  +gls_trace=$(GLS_TRACE) > $(GLS_BUILD)/record.log 2>&1 \
-	  || { tail -n 5 $(GLS_BUILD)/record.log; echo "gls: FAIL, the RTL test failed"; exit 1; }
-	@tail -n 1 $(GLS_BUILD)/record.log
+	  +gls_unit=$(GLS_UNIT) +gls_trace=$(GLS_TRACE) > $(GLS_UNIT_BUILD)/record.log 2>&1 \
+	  || { tail -n 5 $(GLS_UNIT_BUILD)/record.log; echo "gls: FAIL, the RTL test failed"; exit 1; }
+	@tail -n 1 $(GLS_UNIT_BUILD)/record.log
+	@test -s $(GLS_TRACE) || { echo "gls: FAIL, $(GLS_UNIT) wrote no trace"; exit 1; }
 	@echo "gls: synthesizing $(GLS_UNIT)"
 	@$(ORFS_MAKE) WORK_HOME=$(BUILD)/synth-units/$(GLS_UNIT) CHJ_UNIT=$(GLS_UNIT) synth \
-	  > $(GLS_BUILD)/synth.log 2>&1 || { echo "gls: FAIL, see $(GLS_BUILD)/synth.log"; exit 1; }
+	  > $(GLS_UNIT_BUILD)/synth.log 2>&1 || { echo "gls: FAIL, see $(GLS_UNIT_BUILD)/synth.log"; exit 1; }
+	@python3 $(GLS_GEN) replay $(GLS_WRAPPER) $(ROOT)/rtl/core/$(GLS_UNIT).sv $(GLS_NETLIST)
 	@echo "gls: compiling the netlist with the ASAP7 cell models"
-	@iverilog -g2012 -o $(GLS_BUILD)/tb_gls.vvp -s tb_gls_iso_ctrl \
-	  $(ROOT)/dv/gls/tb_gls_iso_ctrl.v $(GLS_NETLIST) $(GLS_CELLS)
-	@vvp -n $(GLS_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE)
+	@iverilog -g2012 -o $(GLS_UNIT_BUILD)/tb_gls.vvp -s tb_gls \
+	  $(GLS_WRAPPER) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_CELLS)
+	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE)
 
 clean:
 	rm -rf $(BUILD)
