@@ -155,6 +155,7 @@ GLS_TEST ?= straddle_mode_change
 GLS_SEED ?= 111
 GLS_CYCLES ?= $(or $(shell awk '$$1 == "$(GLS_TEST)" && $$2 == "$(GLS_SEED)" {print $$3}' \
   $(HARNESS_TESTS)),20000)
+GLS_ARGS ?=
 GLS_BUILD := $(BUILD)/gls
 GLS_UNIT_BUILD := $(GLS_BUILD)/$(GLS_UNIT)
 GLS_HARNESS := $(GLS_BUILD)/chj_harness_record
@@ -185,7 +186,7 @@ gls: flow-check $(GLS_HARNESS)
 	@mkdir -p $(GLS_UNIT_BUILD)
 	@rm -f $(GLS_TRACE)
 	@echo "gls: recording $(GLS_UNIT) in $(GLS_TEST) seed $(GLS_SEED) on the RTL"
-	@$(GLS_HARNESS) --test $(GLS_TEST) --seed $(GLS_SEED) --cycles $(GLS_CYCLES) \
+	@$(GLS_HARNESS) --test $(GLS_TEST) --seed $(GLS_SEED) --cycles $(GLS_CYCLES) $(GLS_ARGS) \
 	  +gls_unit=$(GLS_UNIT) +gls_trace=$(GLS_TRACE) > $(GLS_UNIT_BUILD)/record.log 2>&1 \
 	  || { tail -n 5 $(GLS_UNIT_BUILD)/record.log; echo "gls: FAIL, the RTL test failed"; exit 1; }
 	@tail -n 1 $(GLS_UNIT_BUILD)/record.log

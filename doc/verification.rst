@@ -1290,7 +1290,7 @@ Target                  What it runs
 ``make synth-units``    Synthesis and setup timing of every unit of ``rtl/core`` alone as its own top, three at a time (outside CI)
 ``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth`` and ``pnr`` run in the build folder, failing on a missing report or a line it cannot read
-``make gls``            Gate-level replay of ``chj_iso_ctrl`` in Icarus against the ports recorded in a top-level test (outside CI)
+``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
 ``make formal-long``    The long proofs above: ``smt_arb.sby`` and ``ftq_ptrs.sby``
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
@@ -1383,15 +1383,6 @@ placement, so placement buffering will shorten it. The worst input-output paths 
 ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
 ``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
 
-``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
-``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
-harness (``dv/gls``), then replays the inputs on the synthesized netlist of the unit in Icarus with
-the ASAP7 cell models. Every flop of the netlist starts unknown. From the first cycle after reset,
-every output bit must be known and equal to the recorded value in every cycle. The first run found
-``o_asid_map`` unknown in every cycle after reset, because the ASIDs of the map had no reset, so
-they are now reset with their valid bits. The run of 4,335 cycles then passed: all 4,331 cycles
-after reset compared, every output known and equal.
-
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 After global placement and resizing its worst setup slack at the WC corner is 8.3 ps, from
 ``i_use_alt_upd[2]`` to ``use_alt_r[161]``. The macro placer leaves 4 um between neighbouring
@@ -1401,6 +1392,70 @@ placement may now move a cell up to 3,000 um. The rerun passed placement and clo
 building, but the repair after clock-tree synthesis stopped at the maximum buffer count
 (RSZ-0060), with the macro-to-output paths failing by about 519 ps, because the clock tree adds
 delay to the macros while the output delay is still measured from the ideal clock.
+
+Gate-level simulation
+---------------------
+
+``make gls`` replays the port traffic of one unit of ``rtl/core`` on the unit's synthesized
+netlist. The traffic is recorded on the RTL in a top-level test, which must pass against the model
+as usual, so the expected value of every output in every cycle is what the RTL drove in that test.
+You select the run with these variables:
+
+==============================  ====================================================  =============================================
+Variable                        Meaning                                               Default
+==============================  ====================================================  =============================================
+``GLS_UNIT``                    Module of ``rtl/core``                                ``chj_iso_ctrl``
+``GLS_TEST``, ``GLS_SEED``      Top-level test and its seed                           ``straddle_mode_change``, 111
+``GLS_CYCLES``                  Cycle watchdog of the recording run                   The test's line of ``dv/tests/top_tests.txt``
+``GLS_ARGS``                    Further harness options, such as ``--program``        None
+==============================  ====================================================  =============================================
+
+Every clocked unit of the recording harness carries the port recorder ``chj_gls_record``, so one
+harness build records any unit. The bind file is written into the build folder by
+``dv/gls/gen_gls.py`` from the module headers. Only the recorder of the unit named by
+``+gls_unit`` writes its trace, one line per clock edge with the inputs and outputs that the unit
+saw in the cycle that the edge ends. A unit with more than one instance (``chj_walk_step``) stops
+the recording run, and ``chj_train_lane`` has no clock and no recorder.
+
+The unit is then synthesized with the flow settings of ``make synth-units``, without the timing
+step. ``gen_gls.py`` wraps the netlist for the testbench ``dv/gls/tb_gls.v``, taking the port
+order from the RTL header and the port widths from the netlist, and it fails when the two port
+lists differ. The testbench runs in Icarus with the ASAP7 cell models, and every flop of the
+netlist starts unknown. From the first cycle after reset, every output bit must be known and equal
+to the recorded value in every cycle. The first failing cycles are printed port by port with the
+expected value, the netlist value and the highest bad bit, and the run ends with a count of X and
+mismatch cycles per port.
+
+The runs below passed, each with every output known and equal in every compared cycle. "Compared"
+counts the cycles after the first reset in which reset was not asserted. The traffic column gives
+what the recorded ports carried, counted from the trace. The program row was recorded with
+``GLS_TEST=program``, ``GLS_SEED=10`` and ``GLS_ARGS`` holding the ``--program`` and ``--core``
+options of the program's line in ``dv/tests/program_tests.txt``, after
+``dv/scripts/build_cases.sh`` had built the program and its commit log.
+
+==================  =============================  ====  ======  ========  =================================================================================================
+Unit                Test                           Seed  Cycles  Compared  Traffic at the unit's ports
+==================  =============================  ====  ======  ========  =================================================================================================
+``chj_iso_ctrl``    ``straddle_mode_change``        111   4,335     4,331  One mode change, shared mode in 57 cycles
+``chj_iso_ctrl``    ``part_flush_training``         341  16,862    16,858  Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
+``chj_iso_ctrl``    ``mode_transitions``            271  40,955    40,952  12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
+``chj_hist``        ``path_repair``                 201   4,878     4,874  16 repairs of thread 0
+``chj_hist``        ``two_redirects``                41  29,700    29,695  400 repairs of thread 0 and 399 of thread 1
+``chj_hist``        ``part_alias_16k``              361   6,141     6,137  Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
+``chj_ras``         ``path_repair``                 201   4,878     4,874  16 repairs of thread 0
+``chj_pce_launch``  ``chains_redirect``             241  79,073    79,070  Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
+``chj_corr_check``  ``chains_redirect``             241  79,073    79,070  Chain ends in 11,812 cycles, no PBT hit
+``chj_corr_check``  ``readahead_contention``        281   9,768     9,765  Chain ends in 1,358 cycles, no PBT hit
+``chj_corr_check``  ``window_alias``                271   7,747     7,744  Chain ends in 817 cycles, no PBT hit
+``chj_corr_check``  ``vcall_list_random`` program    10  28,321    28,317  PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
+==================  =============================  ====  ======  ========  =================================================================================================
+
+The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
+the ASIDs of the map had no reset. They are now reset with their valid bits.
+
+Only netlists before placement have been replayed, and none of the whole block. Units with RAM
+macros (``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``) cannot be replayed yet, because the
+macros have no simulation models in the replay.
 
 Mutants
 -------
