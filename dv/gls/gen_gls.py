@@ -123,6 +123,8 @@ def write_replay(out_path, source, netlist):
 
     inputs = [(name, widths[name][1]) for direction, name in ports
               if direction == "input" and name != "clk"]
+    if inputs[0] != ("rst_n", 1):
+        fail(f"the first input of {unit} after clk is not a one-bit rst_n, which tb_gls.v expects")
     outputs = [(name, widths[name][1]) for direction, name in ports if direction == "output"]
     in_width = sum(width for _, width in inputs)
     out_width = sum(width for _, width in outputs)

@@ -23,31 +23,31 @@ module tb_gls;
   );
 
   // Reset is the first input after clk
-  wire rst_n = in_bits[IN_W-1];
+  wire                 rst_n = in_bits[IN_W-1];
 
-  integer port;
-  integer port_msb;
-  integer bit_index;
-  integer port_x      [0:PORTS-1];
-  integer port_differ [0:PORTS-1];
-  integer port_first  [0:PORTS-1];
-  integer bad_bit;
-  reg bit_x;
-  reg bit_differ;
-  reg [OUT_W-1:0] expected_value;
-  reg [OUT_W-1:0] netlist_value;
+  integer              port;
+  integer              port_msb;
+  integer              bit_index;
+  integer              port_x                  [0:PORTS-1];
+  integer              port_differ             [0:PORTS-1];
+  integer              port_first              [0:PORTS-1];
+  integer              bad_bit;
+  reg                  bit_x;
+  reg                  bit_differ;
+  reg     [ OUT_W-1:0] expected_value;
+  reg     [ OUT_W-1:0] netlist_value;
 
-  reg [8*1024-1:0] path;
-  reg [8*1024-1:0] line;
-  reg [8*64-1:0] unit_name;
-  integer file;
-  integer code;
-  integer trace_in_w;
-  integer trace_out_w;
-  integer cycle;
-  integer compared;
-  integer errors;
-  reg seen_reset;
+  reg     [8*1024-1:0] path;
+  reg     [8*1024-1:0] line;
+  reg     [  8*64-1:0] unit_name;
+  integer              file;
+  integer              code;
+  integer              trace_in_w;
+  integer              trace_out_w;
+  integer              cycle;
+  integer              compared;
+  integer              errors;
+  reg                  seen_reset;
 
   // Tally each output port of a failing cycle and print its values in the first few
   task check_ports;
@@ -61,7 +61,7 @@ module tb_gls;
         netlist_value = {OUT_W{1'b0}};
         for (bit_index = 0; bit_index < unit.port_width[port]; bit_index = bit_index + 1) begin
           expected_value[bit_index] = trace_out[port_msb-unit.port_width[port]+1+bit_index];
-          netlist_value[bit_index] = out_bits[port_msb-unit.port_width[port]+1+bit_index];
+          netlist_value[bit_index]  = out_bits[port_msb-unit.port_width[port]+1+bit_index];
           if (netlist_value[bit_index] !== 1'b0 && netlist_value[bit_index] !== 1'b1) begin
             bit_x = 1'b1;
           end else if (netlist_value[bit_index] !== expected_value[bit_index]) begin
@@ -123,7 +123,9 @@ module tb_gls;
     $display("gls: replaying %0s on the %0s netlist", path, `GLS_UNIT);
 
     // Apply each cycle's inputs, compare the outputs before the edge, then clock
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       code = $fscanf(file, "%h %h\n", trace_in, trace_out);
       if (code != 2) begin
         $display("gls: FAIL, cannot parse trace line %0d", cycle + 2);
