@@ -1401,14 +1401,14 @@ netlist. The traffic is recorded on the RTL in a top-level test, which must pass
 as usual, so the expected value of every output in every cycle is what the RTL drove in that test.
 You select the run with these variables:
 
-==============================  ====================================================  =============================================
+==============================  ====================================================  =========================================================
 Variable                        Meaning                                               Default
-==============================  ====================================================  =============================================
+==============================  ====================================================  =========================================================
 ``GLS_UNIT``                    Module of ``rtl/core``                                ``chj_iso_ctrl``
 ``GLS_TEST``, ``GLS_SEED``      Top-level test and its seed                           ``straddle_mode_change``, 111
-``GLS_CYCLES``                  Cycle watchdog of the recording run                   The test's line of ``dv/tests/top_tests.txt``
+``GLS_CYCLES``                  Cycle watchdog of the recording run                   The test's line of ``dv/tests/top_tests.txt``, else 20,000
 ``GLS_ARGS``                    Further harness options, such as ``--program``        None
-==============================  ====================================================  =============================================
+==============================  ====================================================  =========================================================
 
 Every clocked unit of the recording harness carries the port recorder ``chj_gls_record``, so one
 harness build records any unit. The bind file is written into the build folder by
@@ -1426,32 +1426,49 @@ to the recorded value in every cycle. The first failing cycles are printed port 
 expected value, the netlist value and the highest bad bit, and the run ends with a count of X and
 mismatch cycles per port.
 
-The runs below passed, each with every output known and equal in every compared cycle. "Compared"
-counts the cycles after the first reset in which reset was not asserted. The traffic column gives
-what the recorded ports carried, counted from the trace. The program row was recorded with
+The runs are listed below. "Compared" counts the cycles after the first reset in which reset was
+not asserted, and a run passes when every output is known and equal in every compared cycle. The
+traffic column gives what the recorded ports carried, counted from the trace. The program row was
+recorded with
 ``GLS_TEST=program``, ``GLS_SEED=10`` and ``GLS_ARGS`` holding the ``--program`` and ``--core``
 options of the program's line in ``dv/tests/program_tests.txt``, after
 ``dv/scripts/build_cases.sh`` had built the program and its commit log.
 
-==================  =============================  ====  ======  ========  =================================================================================================
-Unit                Test                           Seed  Cycles  Compared  Traffic at the unit's ports
-==================  =============================  ====  ======  ========  =================================================================================================
-``chj_iso_ctrl``    ``straddle_mode_change``        111   4,335     4,331  One mode change, shared mode in 57 cycles
-``chj_iso_ctrl``    ``part_flush_training``         341  16,862    16,858  Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
-``chj_iso_ctrl``    ``mode_transitions``            271  40,955    40,952  12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
-``chj_hist``        ``path_repair``                 201   4,878     4,874  16 repairs of thread 0
-``chj_hist``        ``two_redirects``                41  29,700    29,695  400 repairs of thread 0 and 399 of thread 1
-``chj_hist``        ``part_alias_16k``              361   6,141     6,137  Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
-``chj_ras``         ``path_repair``                 201   4,878     4,874  16 repairs of thread 0
-``chj_pce_launch``  ``chains_redirect``             241  79,073    79,070  Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
-``chj_corr_check``  ``chains_redirect``             241  79,073    79,070  Chain ends in 11,812 cycles, no PBT hit
-``chj_corr_check``  ``readahead_contention``        281   9,768     9,765  Chain ends in 1,358 cycles, no PBT hit
-``chj_corr_check``  ``window_alias``                271   7,747     7,744  Chain ends in 817 cycles, no PBT hit
-``chj_corr_check``  ``vcall_list_random`` program    10  28,321    28,317  PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
-==================  =============================  ====  ======  ========  =================================================================================================
+==================  ==============================  ====  =======  ========  =======  =================================================================================================
+Unit                Test                            Seed   Cycles  Compared  Result   Traffic at the unit's ports
+==================  ==============================  ====  =======  ========  =======  =================================================================================================
+``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass     One mode change, shared mode in 57 cycles
+``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass     Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
+``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass     12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
+``chj_hist``        ``path_repair``                  201    4,878     4,874  Pass     16 repairs of thread 0
+``chj_hist``        ``two_redirects``                 41   29,700    29,695  Pass     400 repairs of thread 0 and 399 of thread 1
+``chj_hist``        ``part_alias_16k``               361    6,141     6,137  Pass     Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
+``chj_hist``        ``redirects``                     11  129,465   129,463  Pass     1,362 repairs of thread 0
+``chj_ras``         ``path_repair``                  201    4,878     4,874  Pass     16 repairs of thread 0
+``chj_ras``         ``two_thread_redirect_retire``   161    6,545     6,541  Pass     4 repairs of each thread
+``chj_ras``         ``random_init``                   91    9,261     9,249  Pass     59 repairs of thread 0, a reset in mid-traffic
+``chj_smt_arb``     ``hold_mutual``                  351   18,146    18,142  Pass     Shared mode, walk requests of both threads in 5,795 cycles, cache grants in 1,667
+``chj_pce_launch``  ``chains_redirect``              241   79,073    79,070  Pass     Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
+``chj_corr_check``  ``chains_redirect``              241   79,073    79,070  Pass     Chain ends in 11,812 cycles, no PBT hit
+``chj_corr_check``  ``readahead_contention``         281    9,768     9,765  Pass     Chain ends in 1,358 cycles, no PBT hit
+``chj_corr_check``  ``window_alias``                 271    7,747     7,744  Pass     Chain ends in 817 cycles, no PBT hit
+``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass     PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
+``chj_pce_port``    ``smoke``                          1    5,058     5,055  Fail, X  No request presented
+``chj_pce_port``    ``pcl_reset``                    231   41,877    41,859  Fail, X  Requests presented in 4,829 cycles, transfers in 3,399, four resets in mid-traffic
+==================  ==============================  ====  =======  ========  =======  =================================================================================================
 
 The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
 the ASIDs of the map had no reset. They are now reset with their valid bits.
+
+``chj_pce_port`` fails. From the first cycle after reset, ``o_pcl_req`` (all 84 bits) and
+``o_transfer_idx`` are X in the netlist in every cycle in which ``o_pcl_req_valid`` is 0, where the
+RTL drove 0. In ``smoke`` no request is presented, so the first case is cycle 3 of the trace
+(expected 0, netlist X on both ports) and every one of the 5,055 compared cycles fails. In
+``pcl_reset`` the 37,030 cycles without a request fail, while the 4,829 cycles with a request and the
+3,399 transfers carry known and equal values. The netlist has no reset on the presented request
+(``o_pcl_req``, 84 flops) and the request queue (``queue_r``, 336 flops). Whether the payload of an
+idle request port may be unknown is not stated in the interface document, and the unit is left
+failing until it is.
 
 Only netlists before placement have been replayed, and none of the whole block. Units with RAM
 macros (``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``) cannot be replayed yet, because the

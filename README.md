@@ -120,7 +120,8 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Storage has not been moved into RAM macros: the largest flop arrays are in training (6,690 flop bits), the return stacks (6,372), the engine (6,014), the L0 (4,752), the FTQ (4,521) and the stride table (3,819) | not yet designed; arrays with several read ports in one cycle (dependence table, POT, L0) must stay in flops |
 | The `chj_tage` layout (`make pnr UNIT=chj_tage`) stopped in clock-tree synthesis (RSZ-0060, maximum buffer count) after the macro-to-output paths failed by about 519 ps; no unit has been routed and the top has not been assembled | the clock tree adds delay to the macros while the output delay is measured from the ideal clock; one attempt so far |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Gate-level replay (`make gls`) covers five units before placement: `chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_pce_launch` and `chj_corr_check`, in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
+| Gate-level replay (`make gls`) passes for six units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
+| `make gls GLS_UNIT=chj_pce_port GLS_TEST=smoke GLS_SEED=1` fails: `o_pcl_req` and `o_transfer_idx` are X in the netlist from the first cycle after reset in every cycle without `o_pcl_req_valid`, where the RTL drives 0 | the presented request and the request queue have no reset; the interface document does not say whether an idle request's payload may be unknown |
 | `make coverage` has not completed a run over the whole `make test`. A partial run on the RTL before the review fixes left `chj_ram_1p` and `chj_ram_1r1w` at 3 of 6 line points and 8 of 10 branch points | one coverage harness build took about 35 minutes on the loaded machine |
 | Functional bins not hit: the chain abort by the FSN scrub, and four redirect bins of thread 1 in single-thread mode | no test keeps a chain alive while its thread's FSN moves a quarter of the range; the block drops thread 1's inputs in single-thread mode |
 | The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
