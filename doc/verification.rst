@@ -1518,5 +1518,6 @@ These parts are planned and do not exist yet:
   table in each mode. The tests above see the walk only through the entries it leaves and the
   model comparison.
 
-Apart from the flow runs, the proofs, the coverage figures and the mutant run above, this document
-describes the tests and records no results. The README gives the measured figures and the known issues.
+Apart from the flow runs, the gate-level runs, the proofs, the coverage figures and the mutant run
+above, this document describes the tests and records no results. The README gives the measured
+figures and the known issues.
