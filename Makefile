@@ -180,6 +180,7 @@ $(GLS_HARNESS): $(HARNESS_RTL_F) $(HARNESS_RTL) $(GLS_RECORD) $(HARNESS_SRCS) \
 	  -f rtl/chj_bpu.f $(GLS_RECORD) -CFLAGS "$(HARNESS_VCFLAGS)" -o $(GLS_HARNESS) \
 	  $(HARNESS_SRCS) $(HARNESS_DIR)/chj_dut.cpp $(HARNESS_MODEL_SRCS) \
 	  > $(GLS_BUILD)/verilate.log 2>&1 || { tail -n 40 $(GLS_BUILD)/verilate.log; exit 1; }
+	@touch $@
 
 gls: flow-check $(GLS_HARNESS)
 	@test -f $(ROOT)/rtl/core/$(GLS_UNIT).sv || { echo "gls: FAIL, no rtl/core/$(GLS_UNIT).sv"; exit 1; }
