@@ -1428,15 +1428,16 @@ mismatch cycles per port.
 
 The runs are listed below. "Compared" counts the cycles after the first reset in which reset was
 not asserted, and a run passes when every output is known and equal in every compared cycle. The
-traffic column gives what the recorded ports carried, counted from the trace. The program row was
-recorded with
-``GLS_TEST=program``, ``GLS_SEED=10`` and ``GLS_ARGS`` holding the ``--program`` and ``--core``
-options of the program's line in ``dv/tests/program_tests.txt``, after
-``dv/scripts/build_cases.sh`` had built the program and its commit log.
+traffic column gives what the recorded ports carried, counted from the trace. The program rows were
+recorded with ``GLS_TEST=program``, the seed of their line and ``GLS_ARGS`` holding its
+``--program`` and ``--core`` options, after ``dv/scripts/build_cases.sh`` had built the programs
+and their commit logs. The ``vcall_list_random`` row takes its line from
+``dv/tests/program_tests.txt``, and the ``vcall_chains`` rows take theirs from
+``dv/tests/isolation_tests.txt`` (both threads in partitioned mode).
 
-==================  ==============================  ====  =======  ========  =======  =================================================================================================
+==================  ==============================  ====  =======  ========  =======  ==================================================================================================
 Unit                Test                            Seed   Cycles  Compared  Result   Traffic at the unit's ports
-==================  ==============================  ====  =======  ========  =======  =================================================================================================
+==================  ==============================  ====  =======  ========  =======  ==================================================================================================
 ``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass     One mode change, shared mode in 57 cycles
 ``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass     Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
 ``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass     12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
@@ -1453,9 +1454,11 @@ Unit                Test                            Seed   Cycles  Compared  Res
 ``chj_corr_check``  ``readahead_contention``         281    9,768     9,765  Pass     Chain ends in 1,358 cycles, no PBT hit
 ``chj_corr_check``  ``window_alias``                 271    7,747     7,744  Pass     Chain ends in 817 cycles, no PBT hit
 ``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass     PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
+``chj_pce_launch``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, chain launches in 7,529, a chain in flight in 75,389
+``chj_corr_check``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, PBT hits in 14,394, targets in 18,293, a waiting block in 7,576
 ``chj_pce_port``    ``smoke``                          1    5,058     5,055  Fail, X  No request presented
 ``chj_pce_port``    ``pcl_reset``                    231   41,877    41,859  Fail, X  Requests presented in 4,829 cycles, transfers in 3,399, four resets in mid-traffic
-==================  ==============================  ====  =======  ========  =======  =================================================================================================
+==================  ==============================  ====  =======  ========  =======  ==================================================================================================
 
 The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
 the ASIDs of the map had no reset. They are now reset with their valid bits.
