@@ -1298,7 +1298,7 @@ Target                  What it runs
 ``make synth-units``    Synthesis and setup timing of every unit of ``rtl/core`` alone as its own top, three at a time (outside CI)
 ``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth`` and ``pnr`` run in the build folder, failing on a missing report or a line it cannot read
-``make gls``            Gate-level replay of ``chj_iso_ctrl`` in Icarus against the ports recorded in a top-level test (outside CI)
+``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
 ``make formal-long``    The long proofs above: ``smt_arb.sby`` and ``ftq_ptrs.sby``
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
@@ -1397,15 +1397,6 @@ placement, so placement buffering will shorten it. The worst input-output paths 
 ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
 ``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
 
-``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
-``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
-harness (``dv/gls``), then replays the inputs on the synthesized netlist of the unit in Icarus with
-the ASAP7 cell models. Every flop of the netlist starts unknown. From the first cycle after reset,
-every output bit must be known and equal to the recorded value in every cycle. The first run found
-``o_asid_map`` unknown in every cycle after reset, because the ASIDs of the map had no reset, so
-they are now reset with their valid bits. The run of 4,335 cycles then passed: all 4,331 cycles
-after reset compared, every output known and equal.
-
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 After global placement and resizing its worst setup slack at the WC corner is 8.3 ps, from
 ``i_use_alt_upd[2]`` to ``use_alt_r[161]``. The macro placer leaves 4 um between neighbouring
@@ -1415,6 +1406,90 @@ placement may now move a cell up to 3,000 um. The rerun passed placement and clo
 building, but the repair after clock-tree synthesis stopped at the maximum buffer count
 (RSZ-0060), with the macro-to-output paths failing by about 519 ps, because the clock tree adds
 delay to the macros while the output delay is still measured from the ideal clock.
+
+Gate-level simulation
+---------------------
+
+``make gls`` replays the port traffic of one unit of ``rtl/core`` on the unit's synthesized
+netlist. The traffic is recorded on the RTL in a top-level test, which must pass against the model
+as usual, so the expected value of every output in every cycle is what the RTL drove in that test.
+You select the run with these variables:
+
+==============================  ====================================================  =========================================================
+Variable                        Meaning                                               Default
+==============================  ====================================================  =========================================================
+``GLS_UNIT``                    Module of ``rtl/core``                                ``chj_iso_ctrl``
+``GLS_TEST``, ``GLS_SEED``      Top-level test and its seed                           ``straddle_mode_change``, 111
+``GLS_CYCLES``                  Cycle watchdog of the recording run                   The test's line of ``dv/tests/top_tests.txt``, else 20,000
+``GLS_ARGS``                    Further harness options, such as ``--program``        None
+==============================  ====================================================  =========================================================
+
+Every clocked unit of the recording harness carries the port recorder ``chj_gls_record``, so one
+harness build records any unit. The bind file is written into the build folder by
+``dv/gls/gen_gls.py`` from the module headers. Only the recorder of the unit named by
+``+gls_unit`` writes its trace, one line per clock edge with the inputs and outputs that the unit
+saw in the cycle that the edge ends. A unit with more than one instance (``chj_walk_step``) stops
+the recording run, and ``chj_train_lane`` has no clock and no recorder.
+
+The unit is then synthesized with the flow settings of ``make synth-units``, without the timing
+step. ``gen_gls.py`` wraps the netlist for the testbench ``dv/gls/tb_gls.v``, taking the port
+order from the RTL header and the port widths from the netlist, and it fails when the two port
+lists differ. The testbench runs in Icarus with the ASAP7 cell models, and every flop of the
+netlist starts unknown. From the first cycle after reset, every output bit must be known and equal
+to the recorded value in every cycle. The first failing cycles are printed port by port with the
+expected value, the netlist value and the highest bad bit, and the run ends with a count of X and
+mismatch cycles per port.
+
+The runs are listed below. "Compared" counts the cycles after the first reset in which reset was
+not asserted, and a run passes when every output is known and equal in every compared cycle. The
+traffic column gives what the recorded ports carried, counted from the trace. The program rows were
+recorded with ``GLS_TEST=program``, the seed of their line and ``GLS_ARGS`` holding its
+``--program`` and ``--core`` options, after ``dv/scripts/build_cases.sh`` had built the programs
+and their commit logs. The ``vcall_list_random`` row takes its line from
+``dv/tests/program_tests.txt``, and the ``vcall_chains`` rows take theirs from
+``dv/tests/isolation_tests.txt`` (both threads in partitioned mode).
+
+==================  ==============================  ====  =======  ========  =======  ==================================================================================================
+Unit                Test                            Seed   Cycles  Compared  Result   Traffic at the unit's ports
+==================  ==============================  ====  =======  ========  =======  ==================================================================================================
+``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass     One mode change, shared mode in 57 cycles
+``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass     Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
+``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass     12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
+``chj_hist``        ``path_repair``                  201    4,878     4,874  Pass     16 repairs of thread 0
+``chj_hist``        ``two_redirects``                 41   29,700    29,695  Pass     400 repairs of thread 0 and 399 of thread 1
+``chj_hist``        ``part_alias_16k``               361    6,141     6,137  Pass     Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
+``chj_hist``        ``redirects``                     11  129,465   129,463  Pass     1,362 repairs of thread 0
+``chj_ras``         ``path_repair``                  201    4,878     4,874  Pass     16 repairs of thread 0
+``chj_ras``         ``two_thread_redirect_retire``   161    6,545     6,541  Pass     4 repairs of each thread
+``chj_ras``         ``random_init``                   91    9,261     9,249  Pass     59 repairs of thread 0, a reset in mid-traffic
+``chj_smt_arb``     ``hold_mutual``                  351   18,146    18,142  Pass     Shared mode, walk requests of both threads in 5,795 cycles, cache grants in 1,667
+``chj_pce_launch``  ``chains_redirect``              241   79,073    79,070  Pass     Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
+``chj_corr_check``  ``chains_redirect``              241   79,073    79,070  Pass     Chain ends in 11,812 cycles, no PBT hit
+``chj_corr_check``  ``readahead_contention``         281    9,768     9,765  Pass     Chain ends in 1,358 cycles, no PBT hit
+``chj_corr_check``  ``window_alias``                 271    7,747     7,744  Pass     Chain ends in 817 cycles, no PBT hit
+``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass     PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
+``chj_pce_launch``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, chain launches in 7,529, a chain in flight in 75,389
+``chj_corr_check``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, PBT hits in 14,394, targets in 18,293, a waiting block in 7,576
+``chj_pce_port``    ``smoke``                          1    5,058     5,055  Fail, X  No request presented
+``chj_pce_port``    ``pcl_reset``                    231   41,877    41,859  Fail, X  Requests presented in 4,829 cycles, transfers in 3,399, four resets in mid-traffic
+==================  ==============================  ====  =======  ========  =======  ==================================================================================================
+
+The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
+the ASIDs of the map had no reset. They are now reset with their valid bits.
+
+``chj_pce_port`` fails. From the first cycle after reset, ``o_pcl_req`` (all 84 bits) and
+``o_transfer_idx`` are X in the netlist in every cycle in which ``o_pcl_req_valid`` is 0, where the
+RTL drove 0. In ``smoke`` no request is presented, so the first case is cycle 3 of the trace
+(expected 0, netlist X on both ports) and every one of the 5,055 compared cycles fails. In
+``pcl_reset`` the 37,030 cycles without a request fail, while the 4,829 cycles with a request and the
+3,399 transfers carry known and equal values. The netlist has no reset on the presented request
+(``o_pcl_req``, 84 flops) and the request queue (``queue_r``, 336 flops). Whether the payload of an
+idle request port may be unknown is not stated in the interface document, and the unit is left
+failing until it is.
+
+Only netlists before placement have been replayed, and none of the whole block. Units with RAM
+macros (``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``) cannot be replayed yet, because the
+macros have no simulation models in the replay.
 
 Mutants
 -------
@@ -1472,5 +1547,6 @@ These parts are planned and do not exist yet:
   table in each mode. The tests above see the walk only through the entries it leaves and the
   model comparison.
 
-Apart from the flow runs, the proofs, the coverage figures and the mutant run above, this document
-describes the tests and records no results. The README gives the measured figures and the known issues.
+Apart from the flow runs, the gate-level runs, the proofs, the coverage figures and the mutant run
+above, this document describes the tests and records no results. The README gives the measured
+figures and the known issues.
