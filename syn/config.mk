@@ -29,6 +29,7 @@ export SDC_FILE = $(CHJ_ROOT)/syn/constraint.sdc
 # slack of its macro inputs after clock-tree synthesis showed. Units are laid out with the same
 # figure, so that a port path sees the clock of a far-side register on a tree of that depth.
 export CHJ_CLOCK_LATENCY ?= 650
+export PRE_CTS_TCL = $(CHJ_ROOT)/syn/cts_latency.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
