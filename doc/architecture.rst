@@ -108,9 +108,93 @@ Struct                                From and to               Content
 ``meta_t``                            pipe to FTQ to train      Training metadata of a block
 ====================================  ========================  ==================================================
 
-Every RAM of more than 4,096 bits sits behind ``chj_ram_1p`` or ``chj_ram_1r1w``. The ASAP7
-macros are single-ported with no write mask, so a row is always written whole from data that the
-writer already holds. A table that would need a partial write is split into narrower arrays.
+Storage
+~~~~~~~
+
+Every array of more than 4,096 bits sits behind ``chj_ram_1p`` or ``chj_ram_1r1w``, and so does
+every array of 32 rows or more whose accesses one read port and one write port can serve. In
+synthesis a wrapper builds its array from ASAP7 macros when the array has more than 4,096 bits,
+because the flow refuses a larger inferred memory, or when it has 32 rows or more and its flops
+would take more area than the macros. A flop is counted at 0.5 um\ :sup:`2` with its share of the
+write and read muxes. Other arrays stay in flops behind the same wrapper. The read is synchronous,
+so the read address must be known one cycle before the data is used, and a write to the row being
+read in that cycle must be forwarded by the user wherever this document says that the write is
+seen. The ASAP7 macros are single-ported with no write mask, so a row is always written whole from
+data that the writer already holds. A table that would need a partial write is split into
+narrower arrays.
+
+Valid bits, and every field that a flop clear, a walk clear, a squash or a scrub tests in all rows
+in one cycle, stay in flops. So do arrays that are searched, or read or written more than once,
+in one cycle. The arrays of 32 rows or more are held as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Array (unit)
+     - Rows x bits
+     - Storage and reason
+   * - Main BTB (``chj_btb``)
+     - 4 x 1,024 x 70
+     - ``chj_ram_1p`` macros. One s0 read or one training or walk write per cycle
+   * - Bimodal and TAGE tagged tables (``chj_tage``)
+     - 2,048 x 11, 2 x 6 x 1,024 x 24
+     - ``chj_ram_1p`` macros, as the BTB
+   * - ITTAGE control and targets (``chj_ittage``)
+     - 4 x 256 x 20, 4 x 256 x 38
+     - ``chj_ram_1p`` macros, as the BTB
+   * - FTQ request, checkpoint and metadata arrays (``chj_ftq``)
+     - See the FTQ storage table
+     - ``chj_ram_1r1w`` macros
+   * - PBT targets (``chj_corr_pbt``)
+     - 2 x 32 x 38
+     - ``chj_ram_1r1w`` macros, one per result. Both are read in s1 at the candidate's index and
+       used in s2, and a completion writes one of them. A completion to the s1 entry in the s1
+       cycle is forwarded into s2
+   * - PBT keys (``chj_corr_pbt``)
+     - 32 x 125
+     - Flops. Every result's O FSN and O slot are tested against each squash and scrub, and the
+       s1 read of the O PCs feeds the POT lookup in the same cycle
+   * - POT (``chj_corr_pot``)
+     - 32 x 184
+     - Flops. Searched on (O PC, context) by both s1 lookups and the completion, and every list
+       takes its drops, scrub and push in one cycle
+   * - Dependence table (``chj_dep_pred``)
+     - 64 x 4 x 37
+     - Flops. Two launch reads and the shared port read in one cycle, and a learning request
+       reads and writes its set in the same cycle. It fits 1R1W arrays only if the shared port
+       reads one cycle ahead, which changes the cycle rules
+   * - Return stacks (``chj_ras``)
+     - 2 x 32 x 44, 2 x 32 x 51
+     - Flops. Two retired calls write two committed entries of a thread in one cycle, the read
+       for the next s2 block is formed for both s2 outcomes, a repair reads a queue link in the
+       cycle it is used, and a flop clear tests every context
+   * - L0 BTB (``chj_l0_btb``)
+     - 64 x 74
+     - Flops. Fully associative, and the hit's payload is used in the lookup cycle
+   * - Global histories (``chj_hist``)
+     - 2 x 512 x 1
+     - Flops. Every table's leaving bits are read and up to two bits written per cycle
+   * - Stride table (``chj_pce_stride``)
+     - 32 x 94
+     - Flops. Both snoop lanes read it in P1 and P2 and update it in P2, and a flop clear tests
+       every context
+   * - FTQ per-entry fields (``chj_ftq_entries``)
+     - 64 x 60
+     - Flops. The redirect range checks, both retire lanes, both snoop lanes and the presented
+       block read them in one cycle
+   * - Use-alternate counters (``chj_tage``)
+     - 64 x 4
+     - Flops. A flop clear resets the counters of every covered context
+   * - Event counters (``chj_apb_regs``)
+     - 2 x 40 x 32
+     - Flops. Every counter can count in every cycle
+   * - Credit histories (``chj_smt_arb``)
+     - 2 x 32 x 1
+     - Flops. Shifted every cycle
+
+Producer windows (16 entries per thread), learning queues (8), update queues (4) and the chain
+table (8) have fewer than 32 rows and stay in flops.
 
 Threads and contexts
 --------------------
@@ -1176,10 +1260,11 @@ POT
   by completions and are never freed except by a walk.
 
 PBT
-  32 entries in flops, indexed by ``H(jalr pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode), tag
+  32 entries, indexed by ``H(jalr pc)[4:0]`` (``{tid, H[3:0]}`` in partitioned mode), tag
   ``H[9:4]`` (6 bits, in every mode) and context. An entry holds a 2-bit confidence and two
   results, simple and lookahead, each {valid, target, O PC, O FSN}. The tag holds bit 4 so that
-  the bit that the partitioned index gives up still tells two jalrs apart.
+  the bit that the partitioned index gives up still tells two jalrs apart. The targets are held
+  in two RAM arrays, one per result, and the rest of the entry in flops.
 
 ``chj_corr_pot`` holds the POT, ``chj_corr_pbt`` the PBT with its completion and confidence writes
 and the s1 read, and ``chj_corr_check`` the s1 to s2 registers, the check, the indirect-miss

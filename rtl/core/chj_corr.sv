@@ -61,6 +61,7 @@ module chj_corr
   logic         [      CONF_W-1:0] s1_conf;
   pbt_result_t  [     RESULTS-1:0] s1_res;
   logic         [     RESULTS-1:0] s1_comp;
+  pc_t          [     RESULTS-1:0] s2_target;
   pc_t          [     RESULTS-1:0] s1_opc;
   pbt_entry_t   [ PBT_ENTRIES-1:0] pbt_entries;
 
@@ -146,6 +147,7 @@ module chj_corr
       .o_s1_conf   (s1_conf),
       .o_s1_res    (s1_res),
       .o_s1_comp   (s1_comp),
+      .o_s2_target (s2_target),
       .o_entries   (pbt_entries)
   );
 
@@ -165,6 +167,7 @@ module chj_corr
       .i_s1_conf     (s1_conf),
       .i_s1_res      (s1_res),
       .i_s1_comp     (s1_comp),
+      .i_s2_target   (s2_target),
       .i_pot_lookup  (pot_lookup),
       .i_comp_pot_hit(comp_pot_hit),
       .i_comp_head0  (comp_pot_head0),

@@ -22,6 +22,7 @@ module chj_corr_check
     input  logic          [      CONF_W-1:0]        i_s1_conf,
     input  pbt_result_t   [     RESULTS-1:0]        i_s1_res,
     input  logic          [     RESULTS-1:0]        i_s1_comp,
+    input  pc_t           [     RESULTS-1:0]        i_s2_target,
     input  pot_lookup_t   [     RESULTS-1:0]        i_pot_lookup,
     input  logic                                    i_comp_pot_hit,
     input  pot_inst_t                               i_comp_head0,
@@ -249,21 +250,16 @@ module chj_corr_check
       o_s2_resp.used = s2_used;
       o_s2_resp.lookahead = !s2_simple_ok;
       o_s2_resp.pbt_idx = s2_idx_r;
-      o_s2_resp.target = s2_simple_ok ? s2_res_r[RES_SIMPLE].res.target
-          : s2_res_r[RES_LOOKAHEAD].res.target;
+      o_s2_resp.target = s2_simple_ok ? i_s2_target[RES_SIMPLE] : i_s2_target[RES_LOOKAHEAD];
     end
     o_s2_resp.wait_req = s2_valid_r && i_ctrl.wait_limit != '0 && s2_confident && !s2_used
         && |s2_chain_match;
   end
 
-  // Give the pipe both result targets straight from the flops, index 0 simple and 1 lookahead
+  // Give the pipe both result targets as the PBT reads them, index 0 simple and 1 lookahead
   // The pipe compares each with the s0 target before the usable select settles, so that only a
   // select lies on the override path.
-  always_comb begin
-    for (int r = 0; r < RESULTS; r++) begin
-      o_s2_targets[r] = s2_res_r[r].res.target;
-    end
-  end
+  assign o_s2_targets = i_s2_target;
 
   // Wait and no-wait state
   assign s2_written = s2_valid_r && i_s2_push.valid && i_s2_push.tid == s2_tid_r

@@ -19,16 +19,44 @@ module chj_corr_pbt
     output logic          [      CONF_W-1:0]            o_s1_conf,
     output pbt_result_t   [     RESULTS-1:0]            o_s1_res,
     output logic          [     RESULTS-1:0]            o_s1_comp,
+    output pc_t           [     RESULTS-1:0]            o_s2_target,
     output pbt_entry_t    [ PBT_ENTRIES-1:0]            o_entries
 );
 
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
 
-  pbt_entry_t  [PBT_ENTRIES-1:0]              pbt_r;
+  // Result fields held in flops, all but the target
+  typedef struct packed {
+    logic valid;
+    pc_t  opc;
+    fsn_t ofsn;
+  } result_key_t;
+
+  // Entry fields held in flops
+  typedef struct packed {
+    logic                 valid;
+    logic [PBT_TAG_W-1:0] tag;
+    ctx_t                 ctx;
+    logic [CONF_W-1:0]    conf;
+    result_key_t          simple;
+    result_key_t          lookahead;
+  } entry_key_t;
+
+  function automatic pbt_result_t key_result(result_key_t key, pc_t target);
+    return '{valid: key.valid, target: target, opc: key.opc, ofsn: key.ofsn};
+  endfunction
+
+  entry_key_t  [PBT_ENTRIES-1:0]              pbt_r;
   logic        [PBT_ENTRIES-1:0]              pbt_clear;
   logic        [PBT_ENTRIES-1:0][RESULTS-1:0] pbt_mid_valid;
   logic        [PBT_ENTRIES-1:0][ CONF_W-1:0] pbt_mid_conf;
-  pbt_entry_t  [PBT_ENTRIES-1:0]              pbt_nxt;
+  entry_key_t  [PBT_ENTRIES-1:0]              pbt_nxt;
+
+  // Target arrays, one per result
+  logic        [    RESULTS-1:0]              target_we;
+  pc_t         [    RESULTS-1:0]              target_rdata;
+  logic        [    RESULTS-1:0]              forward_r;
+  pc_t         [    RESULTS-1:0]              forward_target_r;
 
   // Completion
   logic                                       comp_valid;
@@ -42,7 +70,7 @@ module chj_corr_pbt
   dep_hash_t                                  s1_hash;
   pbt_idx_t                                   s1_idx;
   logic        [  PBT_TAG_W-1:0]              s1_tag;
-  pbt_entry_t                                 s1_entry;
+  entry_key_t                                 s1_entry;
   logic                                       s1_comp_to_idx;
 
   // Find the entries that a flop clear removes
@@ -75,7 +103,7 @@ module chj_corr_pbt
   always_comb begin
     for (int e = 0; e < PBT_ENTRIES; e++) begin
       tid_t                    owner;
-      pbt_entry_t              entry;
+      entry_key_t              entry;
       logic       [CONF_W-1:0] conf;
 
       owner = pbt_r[e].ctx.tid;
@@ -123,6 +151,7 @@ module chj_corr_pbt
       end
 
       // Completion writes after the invalidations, and its reset wins over the confidence
+      // Its target goes to the target arrays.
       if (comp_valid && comp_idx == pbt_idx_t'(e)) begin
         if (comp_reset) begin
           entry = '0;
@@ -131,9 +160,9 @@ module chj_corr_pbt
           entry.ctx = i_complete.ctx;
         end
         if (i_complete.lookahead) begin
-          entry.lookahead = comp_res;
+          entry.lookahead = '{valid: 1'b1, opc: comp_res.opc, ofsn: comp_res.ofsn};
         end else begin
-          entry.simple = comp_res;
+          entry.simple = '{valid: 1'b1, opc: comp_res.opc, ofsn: comp_res.ofsn};
         end
       end
       pbt_nxt[e] = entry;
@@ -174,19 +203,111 @@ module chj_corr_pbt
     o_s1_conf = (s1_comp_to_idx && comp_reset) ? '0 : s1_entry.conf;
     for (int r = 0; r < RESULTS; r++) begin
       o_s1_comp[r] = s1_comp_to_idx && i_complete.lookahead == (r == RES_LOOKAHEAD);
-      o_s1_res[r]  = (r == RES_SIMPLE) ? s1_entry.simple : s1_entry.lookahead;
+      o_s1_res[r]  = key_result((r == RES_SIMPLE) ? s1_entry.simple : s1_entry.lookahead, '0);
       if (o_s1_comp[r]) begin
         o_s1_res[r] = comp_res;
       end else if (s1_comp_to_idx && comp_reset) begin
         o_s1_res[r].valid = 1'b0;
       end
+      o_s1_res[r].target = '0;
     end
   end
 
-  assign o_s1_idx  = s1_idx;
-  assign o_entries = pbt_r;
+  // Write each completion's target and read both targets of the s1 candidate
+  // The arrays hold no valid bit, so a target is used only with its result valid in the flops.
+  for (genvar r = 0; r < RESULTS; r++) begin : g_target
+    assign target_we[r] = comp_valid && i_complete.lookahead == (r == RES_LOOKAHEAD);
+
+    chj_ram_1r1w #(
+        .DEPTH(PBT_ENTRIES),
+        .WIDTH(PC_W)
+    ) u_target_ram (
+        .clk    (clk),
+        .i_re   (i_s1_req.valid),
+        .i_raddr(s1_idx),
+        .o_rdata(target_rdata[r]),
+        .i_we   (target_we[r]),
+        .i_waddr(comp_idx),
+        .i_wdata(i_complete.result.target)
+    );
+  end
+
+  // Forward a completion to the s1 entry into s2
+  // The array returns the old target when a completion writes the row that s1 reads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_r <= '0;
+    end else begin
+      forward_r <= o_s1_comp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RESULTS; r++) begin
+      if (o_s1_comp[r]) begin
+        forward_target_r[r] <= i_complete.result.target;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RESULTS; r++) begin
+      o_s2_target[r] = forward_r[r] ? forward_target_r[r] : target_rdata[r];
+    end
+  end
+
+  assign o_s1_idx = s1_idx;
 
   // Assertions
+
+  // Give the entries with their targets to the checks of the s2 block
+  // Simulation keeps a copy of the targets in flops, written apart from the arrays.
+`ifndef SYNTHESIS
+  pc_t      [PBT_ENTRIES-1:0][RESULTS-1:0] shadow_target_r;
+  logic                                    s2_check_r;
+  pbt_idx_t                                s2_idx_r;
+  logic     [    RESULTS-1:0]              s2_valid_r;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RESULTS; r++) begin
+      if (target_we[r]) begin
+        shadow_target_r[comp_idx][r] <= i_complete.result.target;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < PBT_ENTRIES; e++) begin
+      o_entries[e].valid = pbt_r[e].valid;
+      o_entries[e].tag = pbt_r[e].tag;
+      o_entries[e].ctx = pbt_r[e].ctx;
+      o_entries[e].conf = pbt_r[e].conf;
+      o_entries[e].simple = key_result(pbt_r[e].simple, shadow_target_r[e][RES_SIMPLE]);
+      o_entries[e].lookahead = key_result(pbt_r[e].lookahead, shadow_target_r[e][RES_LOOKAHEAD]);
+    end
+  end
+
+  // A target read for s2 equals the copy when its result is valid
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_check_r <= 1'b0;
+    end else begin
+      s2_check_r <= i_s1_req.valid;
+    end
+    s2_idx_r <= s1_idx;
+    for (int r = 0; r < RESULTS; r++) begin
+      s2_valid_r[r] <= o_s1_res[r].valid;
+    end
+  end
+
+  for (genvar r = 0; r < RESULTS; r++) begin : g_target_check
+    a_target_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(s2_check_r && s2_valid_r[r]) || o_s2_target[r] == shadow_target_r[s2_idx_r][r]);
+  end
+`else
+  assign o_entries = '0;
+`endif
 
   // Partitioned mode: completions and lookups stay in the owner's half
   a_part_pbt_half :

@@ -14,11 +14,17 @@ module chj_ram_1p #(
 
   localparam int ADDR_WIDTH = $clog2(DEPTH);
 
-  // Synthesis defines CHJ_ASAP7_MACROS to build arrays of over FLOP_LIMIT_BITS
-  // from the ASAP7 fakeram macros. Smaller arrays, and every array in
-  // simulation, use the behavioural memory.
+  // Synthesis defines CHJ_ASAP7_MACROS to build arrays from the ASAP7 fakeram
+  // macros. An array of over FLOP_LIMIT_BITS always uses them, because the flow
+  // refuses a larger inferred memory. An array of MACRO_MIN_DEPTH rows or more
+  // uses them too when its flops would take more area than the macros, at
+  // FLOP_BIT_AREA hundredths of um^2 per bit for a flop with its share of the
+  // write and read muxes. Other arrays, and every array in simulation, use the
+  // behavioural memory.
 `ifdef CHJ_ASAP7_MACROS
   localparam int FLOP_LIMIT_BITS = 4096;
+  localparam int MACRO_MIN_DEPTH = 32;
+  localparam int FLOP_BIT_AREA = 50;
 
   // Macro shapes in the order of the case below, with each footprint plus a
   // 2 um halo in um^2
@@ -60,7 +66,11 @@ module chj_ram_1p #(
     return best;
   endfunction
 
-  localparam bit USE_MACROS = DEPTH * WIDTH > FLOP_LIMIT_BITS;
+  localparam int SHAPE = best_shape();
+  localparam int MACRO_AREA = tiles(SHAPE_DEPTH[SHAPE], SHAPE_WIDTH[SHAPE])
+      * (SHAPE_AREA[SHAPE] + MACRO_WEIGHT);
+  localparam bit USE_MACROS = DEPTH * WIDTH > FLOP_LIMIT_BITS
+      || (DEPTH >= MACRO_MIN_DEPTH && DEPTH * WIDTH * FLOP_BIT_AREA > MACRO_AREA * 100);
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -76,7 +86,6 @@ module chj_ram_1p #(
 
   if (USE_MACROS) begin : g_macro
 `ifdef CHJ_ASAP7_MACROS
-    localparam int SHAPE = best_shape();
     localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
     localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
