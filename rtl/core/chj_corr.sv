@@ -64,12 +64,23 @@ module chj_corr
   pc_t          [     RESULTS-1:0] s1_opc;
   pbt_entry_t   [ PBT_ENTRIES-1:0] pbt_entries;
 
+  // Candidate squash bases
+  localparam int SQUASH_BASES = 3;
+  localparam int SQUASH_HEAD = 0;
+  localparam int SQUASH_EX = 1;
+  localparam int SQUASH_PD = 2;
+
+  fsn_t    [NUM_THREADS-1:0][SQUASH_BASES-1:0] cand_base;
+  fsn_t    [NUM_THREADS-1:0][SQUASH_BASES-1:0] cand_span;
+  fsn_hi_t [NUM_THREADS-1:0][SQUASH_BASES-1:0] cand_hi_next;
+
   // Collect the redirects of each thread
   // The queue accepts at most one redirect per thread in a cycle.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic        take_ex;
       redir_kind_e kind;
+      int          pick;
       take_ex = i_redirect_ex.valid && i_redirect_ex.tid == tid_t'(t);
       kind = take_ex ? i_redirect_ex.kind : i_redirect_pd.kind;
       squash[t].valid = take_ex || (i_redirect_pd.valid && i_redirect_pd.tid == tid_t'(t));
@@ -77,10 +88,20 @@ module chj_corr
       squash[t].replay = kind == REDIR_REPLAY;
       squash[t].pot = squash[t].valid && !squash[t].replay;
       squash[t].slot = take_ex ? i_redirect_ex.slot : i_redirect_pd.slot;
-      squash[t].base = squash[t].start ? i_head_fsn[t]
-          : (take_ex ? i_redirect_ex.fsn : i_redirect_pd.fsn);
-      squash[t].span = i_tail_fsn[t] - squash[t].base;
-      squash[t].base_hi_next = squash[t].base[FSN_W-1:FSN_LOW_W] + fsn_hi_t'(1);
+
+      // Take the span and the next high part of every candidate base before choosing one
+      for (int b = 0; b < SQUASH_BASES; b++) begin
+        fsn_t cand;
+        cand = b == SQUASH_HEAD ? i_head_fsn[t] : (b == SQUASH_EX ? i_redirect_ex.fsn
+            : i_redirect_pd.fsn);
+        cand_base[t][b] = cand;
+        cand_span[t][b] = i_tail_fsn[t] - cand;
+        cand_hi_next[t][b] = cand[FSN_W-1:FSN_LOW_W] + fsn_hi_t'(1);
+      end
+      pick = squash[t].start ? SQUASH_HEAD : (take_ex ? SQUASH_EX : SQUASH_PD);
+      squash[t].base = cand_base[t][pick];
+      squash[t].span = cand_span[t][pick];
+      squash[t].base_hi_next = cand_hi_next[t][pick];
       red_sets_pc[t] = squash[t].pot;
     end
   end

@@ -32,7 +32,6 @@ module chj_corr_pot
 
   localparam int POT_HALF = POT_ENTRIES / NUM_THREADS;
   localparam int POT_HALF_W = $clog2(POT_HALF);
-  localparam int SHIFT_W = $clog2(POT_INSTANCES + 1);
 
   // Entries
   logic      [POT_ENTRIES-1:0]                    pot_valid_r;
@@ -46,6 +45,7 @@ module chj_corr_pot
   // Next state
   logic      [POT_ENTRIES-1:0]                    pot_clear;
   logic      [POT_ENTRIES-1:0][POT_INSTANCES-1:0] pot_drop;
+  pot_ptr_t  [POT_ENTRIES-1:0]                    pot_ptr_dropped;
   logic      [POT_ENTRIES-1:0]                    pot_push;
   pot_list_t [POT_ENTRIES-1:0]                    pot_slot_nxt;
   pot_ptr_t  [POT_ENTRIES-1:0]                    pot_ptr_nxt;
@@ -139,16 +139,14 @@ module chj_corr_pot
   // push writes the slot before the pointer, which held the oldest instance.
   always_comb begin
     for (int p = 0; p < POT_ENTRIES; p++) begin
-      tid_t                    owner;
-      logic                    at_base;
-      logic      [SHIFT_W-1:0] drops;
-      pot_list_t               slots;
-      pot_ptr_t                ptr;
+      tid_t      owner;
+      logic      at_base;
+      pot_list_t slots;
+      pot_ptr_t  push_ptr;
 
       owner = pot_ctx_r[p].tid;
       at_base = slot_squashed(pc_slot(pot_opc_r[p]), i_squash[owner].start, 1'b0,
                               i_squash[owner].slot, i_squash[owner].span);
-      drops = '0;
       for (int j = 0; j < POT_INSTANCES; j++) begin
         pot_drop[p][j] = i_squash[owner].pot && pot_slot_r[p][j].valid && fsn_squashed(
           pot_slot_r[p][j].fsn,
@@ -157,30 +155,38 @@ module chj_corr_pot
           i_squash[owner].span[FSN_LOW_W-1:0],
           at_base
         );
-        drops = drops + SHIFT_W'(pot_drop[p][j]);
       end
-      ptr   = pot_ptr_r[p] + pot_ptr_t'(drops);
 
-      // Drop and scrub, then push
+      // Move the pointer past the dropped run
+      // The drops form one run that starts at the pointer, so the new newest instance is the
+      // kept slot right after a dropped one. This avoids counting the drops and adding.
+      pot_ptr_dropped[p] = pot_ptr_r[p];
+      for (int j = 0; j < POT_INSTANCES; j++) begin
+        if (!pot_drop[p][j] && pot_drop[p][pot_ptr_t'(j-1)]) begin
+          pot_ptr_dropped[p] = pot_ptr_t'(j);
+        end
+      end
+
+      // Drop and scrub
       slots = pot_slot_r[p];
       for (int j = 0; j < POT_INSTANCES; j++) begin
         slots[j].valid = slots[j].valid && !pot_drop[p][j] && !(i_scrub.valid
             && i_scrub.tid == owner && slots[j].fsn[FSN_W-1:FSN_W-2] == i_scrub.quarter);
       end
 
+      // Push into the slot before the pointer
+      // A push never meets a drop in the same list, so its slot follows the old pointer.
       pot_push[p] = pot_valid_r[p] && i_s2_push.valid && pot_ctx_r[p] == i_s2_push.ctx &&
           in_block(pot_opc_r[p], pc_window(i_s2_push.start_pc), pc_slot(i_s2_push.start_pc),
                    i_s2_push.end_slot);
-      if (pot_push[p]) begin
-        ptr = ptr - pot_ptr_t'(1);
-      end
+      push_ptr = pot_ptr_r[p] - pot_ptr_t'(1);
       for (int j = 0; j < POT_INSTANCES; j++) begin
-        if (pot_push[p] && ptr == pot_ptr_t'(j)) begin
+        if (pot_push[p] && push_ptr == pot_ptr_t'(j)) begin
           slots[j] = pot_inst_t'({1'b1, i_s2_push.fsn});
         end
       end
       pot_slot_nxt[p] = slots;
-      pot_ptr_nxt[p]  = ptr;
+      pot_ptr_nxt[p]  = pot_push[p] ? push_ptr : pot_ptr_dropped[p];
     end
   end
 
