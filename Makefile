@@ -229,12 +229,22 @@ coverage:
 	    VERILATOR="$(VERILATOR) --coverage-line --coverage-toggle" COVERAGE_DIR=$(COVERAGE_DATA) \
 	    $(COVERAGE_TESTS) || { status=1; echo "coverage: FAIL, a test failed"; }; \
 	  ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1 || { echo "coverage: FAIL, no coverage data"; exit 1; }; \
+	  for group in prims ftq hist ras corr harness; do \
+	    ls $(COVERAGE_DATA)/$${group}_*.dat > /dev/null 2>&1 \
+	      || { echo "coverage: FAIL, no coverage data of the $$group runs"; status=1; }; \
+	  done; \
+	  runs=$$(ls $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log | wc -l); \
+	  written=$$(ls $(COVERAGE_DATA)/harness_*.dat | wc -l); \
+	  [ "$$runs" -eq "$$written" ] \
+	    || { echo "coverage: FAIL, $$written harness coverage files for $$runs runs"; status=1; }; \
 	  echo "coverage: merging $$(ls $(COVERAGE_DATA)/*.dat | wc -l) runs"; \
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat || exit 1; \
-	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) $(COVERAGE_BUILD)/merged.dat \
-	    > $(COVERAGE_BUILD)/report.txt || status=1; \
-	  sed -n '1,/^all /p' $(COVERAGE_BUILD)/report.txt; tail -n 1 $(COVERAGE_BUILD)/report.txt; \
-	  python3 $(ROOT)/dv/scripts/func_coverage.py $(COVERAGE_BUILD)/harness/*.log \
-	    $(COVERAGE_BUILD)/programs/program_tests/*.log > $(COVERAGE_BUILD)/functional.txt || status=1; \
+	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) --plan $(ROOT)/doc/verification.rst \
+	    --files $(RTL_F) $(COVERAGE_BUILD)/merged.dat > $(COVERAGE_BUILD)/report.txt || status=1; \
+	  sed -n '1,/^all /p' $(COVERAGE_BUILD)/report.txt; grep -e 'NOT LISTED' -e FAIL $(COVERAGE_BUILD)/report.txt; \
+	  tail -n 1 $(COVERAGE_BUILD)/report.txt; \
+	  python3 $(ROOT)/dv/scripts/func_coverage.py --plan $(ROOT)/doc/verification.rst \
+	    $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log \
+	    > $(COVERAGE_BUILD)/functional.txt || status=1; \
 	  tail -n 2 $(COVERAGE_BUILD)/functional.txt | cut -c1-300; \
 	  echo "coverage: reports in $(COVERAGE_BUILD)/report.txt and functional.txt"; exit $$status

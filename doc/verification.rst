@@ -1275,6 +1275,64 @@ Two files are below the target, and the points that no run reached are (line:col
 The cause of these misses has not been traced, because the tests are written without reading the
 RTL. The figures have not been measured on the RTL with the three changes.
 
+.. list-table:: Coverage points that no test can reach
+   :name: coverage-exclusions
+   :header-rows: 1
+   :widths: 22 12 26 40
+
+   * - RTL file
+     - Point
+     - Source line
+     - Reason
+   * - ``rtl/mem/chj_ram_1p.sv``
+     - line block
+     - ``function automatic int tiles(int macro_depth, int macro_width);``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1p.sv``
+     - line block
+     - ``function automatic int best_shape();``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1p.sv``
+     - line block
+     - ``for (int shape = 1; shape < SHAPES; shape++) begin``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1p.sv``
+     - branch if
+     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1p.sv``
+     - branch else
+     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1r1w.sv``
+     - line block
+     - ``function automatic int tiles(int macro_depth, int macro_width);``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1r1w.sv``
+     - line block
+     - ``function automatic int best_shape();``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1r1w.sv``
+     - line block
+     - ``for (int shape = 1; shape < SHAPES; shape++) begin``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1r1w.sv``
+     - branch if
+     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+   * - ``rtl/mem/chj_ram_1r1w.sv``
+     - branch else
+     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
+     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
+
+.. list-table:: Functional bins that no test can hit
+   :name: functional-exclusions
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Bin
+     - Reason
+
 Make targets
 ------------
 
