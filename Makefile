@@ -222,7 +222,8 @@ COVERAGE_TESTS ?= test-prims test-ftq test-hist test-ras test-corr test-top test
 .PHONY: coverage
 
 coverage:
-	@rm -rf $(COVERAGE_DATA) && mkdir -p $(COVERAGE_DATA)
+	@rm -rf $(COVERAGE_DATA) $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log
+	@mkdir -p $(COVERAGE_DATA)
 	@echo "coverage: $(COVERAGE_TESTS) with coverage builds in $(COVERAGE_BUILD)"
 	@status=0; \
 	  CHJ_COVERAGE_DIR=$(COVERAGE_DATA) $(MAKE) --no-print-directory -k BUILD=$(COVERAGE_BUILD) \
@@ -241,10 +242,10 @@ coverage:
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat || exit 1; \
 	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) --plan $(ROOT)/doc/verification.rst \
 	    --files $(RTL_F) $(COVERAGE_BUILD)/merged.dat > $(COVERAGE_BUILD)/report.txt || status=1; \
-	  sed -n '1,/^all /p' $(COVERAGE_BUILD)/report.txt; grep -e 'NOT LISTED' -e FAIL $(COVERAGE_BUILD)/report.txt; \
-	  tail -n 1 $(COVERAGE_BUILD)/report.txt; \
+	  sed -n -e '1,/^all /p' -e '/^Missed line and branch points that/,/^$$/p' -e '/FAIL/p' \
+	    $(COVERAGE_BUILD)/report.txt; tail -n 1 $(COVERAGE_BUILD)/report.txt; \
 	  python3 $(ROOT)/dv/scripts/func_coverage.py --plan $(ROOT)/doc/verification.rst \
 	    $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log \
 	    > $(COVERAGE_BUILD)/functional.txt || status=1; \
-	  tail -n 2 $(COVERAGE_BUILD)/functional.txt | cut -c1-300; \
+	  grep '^func_coverage:' $(COVERAGE_BUILD)/functional.txt | cut -c1-300; \
 	  echo "coverage: reports in $(COVERAGE_BUILD)/report.txt and functional.txt"; exit $$status

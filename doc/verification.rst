@@ -1090,14 +1090,20 @@ Each run writes its own coverage file (the unit testbenches and the harness writ
 ``CHJ_COVERAGE_DIR`` points), ``verilator_coverage --write`` merges them, and
 ``dv/scripts/coverage_report.py`` prints the figures of each RTL file. Verilator counts line
 points (blocks and the arms of ``case`` and ``if``/``else if`` chains) and branch points (the two
-arms of an ``if`` with an ``else``). The report merges the points of every instance and testbench
-by source position. It leaves out every point whose source line holds an assertion, a property or
-sequence, or an assertion's action (``assert``, ``assume``, ``cover``, ``property``,
-``sequence``, ``$error``, ``$fatal``), and prints how many it left out. A clocked block that
-holds only assertions keeps its one line point, which every test hits. The target is 90% of the
-line points and 90% of the branch points of every file, and the target fails ``make coverage``.
-For every file below it, the report lists each line and branch point that no test reached, by
-line and column. Toggles are reported without a target.
+arms of an ``if`` with an ``else``, and of a ``?:``). The report merges the points of every
+instance and testbench by source position. Assertion code does not count. The report leaves out
+every point whose source line holds an assertion, a property or sequence, or an assertion's
+action (``assert``, ``assume``, ``cover``, ``property``, ``sequence``, ``$error``, ``$fatal``),
+and every point between ```ifndef SYNTHESIS`` and its ```endif``, where the RTL keeps the shadow
+models and counters that only its assertions read. It also leaves out the points that the table
+of unreachable points below lists, each matched by file, point and source line, so that a
+line-number change does not lose it. The target is 90% of the remaining line points and 90% of
+the remaining branch points of every file. ``make coverage`` fails when a file misses it, when a
+missed point is not in the table, when a row of the table matches no missed point, when a file of
+``rtl/chj_bpu.f`` (packages aside) has no point in any run, when a coverage file holds a line it
+cannot parse, when a group of runs (primitives, each unit testbench, the harness) wrote no
+coverage file or the harness wrote fewer files than it ran tests, and when any test fails.
+Toggles are reported without a target.
 
 The harness also counts functional bins (``dv/harness/chj_func_cov.cpp``) from the ports and
 from the reference model's events and state, prints them as ``fcov:`` lines at the end of each
@@ -1106,9 +1112,10 @@ abort causes are inferred from the redirect or walk of the thread in the abort c
 before, and the wait outcomes from the wait's length and the redirects around its end, because
 neither cause is visible at the ports.
 
-The functional bins and their counts over every line of ``dv/tests/top_tests.txt`` and
-``dv/tests/program_tests.txt`` (86 runs, counted by the same harness against the model alone,
-``--model-only``, with the stimulus that the design runs see) are:
+The functional bins below were counted over the 89 harness runs of the last ``make coverage``
+run (every line of ``dv/tests/top_tests.txt`` and ``dv/tests/program_tests.txt``, design against
+model). ``func_coverage.py`` fails on a bin that no run hit unless the table of bins that no test
+can hit lists it, and on a row of that table whose bin was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1145,135 +1152,212 @@ The functional bins and their counts over every line of ``dv/tests/top_tests.txt
    * - 15-of-32 credit floor reached by each thread
      - Both hit
 
-The RTL figures below were measured with the coverage builds of ``make coverage`` on the RTL
-before the changes of the stall hint register, the mutual hold release and the partitioned tag
-bits, with the harness and model of that RTL. The run covered every unit testbench line (15 FTQ,
-10 history, 14 return-stack and 13 correspondence runs) and the 15 primitive and RAM cases, 43 of
-the 44 top-level lines of that list (all but ``mode_transitions`` seed 272), and 12 of the 38
-program lines (``vcall_array_random``, ``vcall_list_shuffled``, ``device_fifo``,
-``vcall_list_long_wrap``, ``pce_late_completion``, ``pce_redirects``, ``rvc_jalr_edge``,
-``pce_replay_live``, ``pce_port_stress``, ``mix_shuffled_pair``, ``walk_share_loop_hostile`` and
-``part_list_random_hostile``). The whole ``make coverage`` run had not finished when these figures
-were taken, so they are a lower bound. No coverage point fell on an assertion line, so the filter
-left out nothing in this RTL.
+The RTL figures below come from one whole ``make coverage`` run on this RTL: the 15 primitive and
+RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and 13 correspondence
+runs), the 49 lines of ``dv/tests/top_tests.txt`` and the 40 lines of
+``dv/tests/program_tests.txt``, 156 coverage files in all, every test passing. The figures leave
+out the points of assertion code and the unreachable points of the table below ("Left out" counts
+both). Every file meets the target. The one branch point that no run reached and no row explains
+is the ``else`` arm at the walk's test for a taken type in ``chj_pred_pipe.sv``, a BTB hit of type
+7, which training stores from a taken retire record of type 7. ``btb_type7`` is written for it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 20 20 20 10
 
    * - RTL file
      - Line points
      - Branch points
      - Toggles
+     - Left out
    * - ``rtl/chj_bpu_top.sv``
      - 5 of 5 (100.0%)
      - none
-     - 9161 of 10924 (83.9%)
+     - 9,511 of 11,912 (79.8%)
+     - 0
    * - ``rtl/common/chj_fifo.sv``
      - 3 of 3 (100.0%)
      - 10 of 10 (100.0%)
      - 298 of 298 (100.0%)
+     - 0
    * - ``rtl/common/chj_popcount.sv``
      - 3 of 3 (100.0%)
      - none
      - 16 of 16 (100.0%)
+     - 0
    * - ``rtl/common/chj_prio_enc.sv``
      - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
      - 28 of 28 (100.0%)
+     - 0
    * - ``rtl/common/chj_rr_arb.sv``
      - 2 of 2 (100.0%)
      - 6 of 6 (100.0%)
      - 97 of 100 (97.0%)
+     - 0
    * - ``rtl/core/chj_apb_regs.sv``
      - 19 of 19 (100.0%)
      - 34 of 34 (100.0%)
-     - 1020 of 1210 (84.3%)
+     - 1,156 of 1,388 (83.3%)
+     - 0
    * - ``rtl/core/chj_btb.sv``
-     - 35 of 35 (100.0%)
-     - 18 of 18 (100.0%)
-     - 1298 of 1342 (96.7%)
+     - 27 of 27 (100.0%)
+     - 12 of 12 (100.0%)
+     - 1,256 of 1,300 (96.6%)
+     - 0
    * - ``rtl/core/chj_corr.sv``
-     - 66 of 66 (100.0%)
-     - 121 of 124 (97.6%)
-     - 5534 of 5794 (95.5%)
+     - 6 of 6 (100.0%)
+     - 8 of 8 (100.0%)
+     - 2,793 of 3,140 (88.9%)
+     - 0
+   * - ``rtl/core/chj_corr_check.sv``
+     - 29 of 29 (100.0%)
+     - 42 of 42 (100.0%)
+     - 2,675 of 3,022 (88.5%)
+     - 20
+   * - ``rtl/core/chj_corr_pbt.sv``
+     - 19 of 19 (100.0%)
+     - 36 of 36 (100.0%)
+     - 2,265 of 2,266 (100.0%)
+     - 0
+   * - ``rtl/core/chj_corr_pot.sv``
+     - 27 of 27 (100.0%)
+     - 28 of 28 (100.0%)
+     - 3,240 of 3,318 (97.6%)
+     - 0
    * - ``rtl/core/chj_dep_pred.sv``
-     - 92 of 92 (100.0%)
-     - 44 of 44 (100.0%)
-     - 4730 of 5054 (93.6%)
+     - 105 of 105 (100.0%)
+     - 46 of 46 (100.0%)
+     - 4,802 of 5,612 (85.6%)
+     - 0
    * - ``rtl/core/chj_ftq.sv``
-     - 69 of 69 (100.0%)
-     - 93 of 96 (96.9%)
-     - 6825 of 7134 (95.7%)
-   * - ``rtl/core/chj_ftq_ptrs.sv``
-     - 15 of 15 (100.0%)
-     - 32 of 32 (100.0%)
-     - 1620 of 1672 (96.9%)
-   * - ``rtl/core/chj_hist.sv``
-     - 54 of 54 (100.0%)
-     - 55 of 58 (94.8%)
-     - 1678 of 1682 (99.8%)
-   * - ``rtl/core/chj_iso_ctrl.sv``
-     - 46 of 47 (97.9%)
-     - 54 of 54 (100.0%)
-     - 1766 of 2180 (81.0%)
-   * - ``rtl/core/chj_ittage.sv``
-     - 26 of 26 (100.0%)
-     - 18 of 18 (100.0%)
-     - 2468 of 2586 (95.4%)
-   * - ``rtl/core/chj_l0_btb.sv``
+     - 30 of 30 (100.0%)
+     - 29 of 29 (100.0%)
+     - 2,903 of 3,292 (88.2%)
+     - 3
+   * - ``rtl/core/chj_ftq_entries.sv``
      - 24 of 24 (100.0%)
-     - 17 of 18 (94.4%)
-     - 1880 of 1884 (99.8%)
+     - 28 of 28 (100.0%)
+     - 2,602 of 2,602 (100.0%)
+     - 0
+   * - ``rtl/core/chj_ftq_issue.sv``
+     - 15 of 15 (100.0%)
+     - 26 of 26 (100.0%)
+     - 2,198 of 2,204 (99.7%)
+     - 0
+   * - ``rtl/core/chj_ftq_ptrs.sv``
+     - 17 of 17 (100.0%)
+     - 32 of 32 (100.0%)
+     - 1,600 of 1,656 (96.6%)
+     - 0
+   * - ``rtl/core/chj_ftq_retire.sv``
+     - 16 of 16 (100.0%)
+     - 13 of 13 (100.0%)
+     - 1,058 of 1,064 (99.4%)
+     - 1
+   * - ``rtl/core/chj_hist.sv``
+     - 34 of 34 (100.0%)
+     - 33 of 33 (100.0%)
+     - 1,678 of 1,682 (99.8%)
+     - 45
+   * - ``rtl/core/chj_iso_ctrl.sv``
+     - 45 of 45 (100.0%)
+     - 52 of 52 (100.0%)
+     - 2,102 of 2,180 (96.4%)
+     - 1
+   * - ``rtl/core/chj_ittage.sv``
+     - 21 of 21 (100.0%)
+     - 12 of 12 (100.0%)
+     - 2,572 of 2,690 (95.6%)
+     - 0
+   * - ``rtl/core/chj_l0_btb.sv``
+     - 23 of 23 (100.0%)
+     - 19 of 19 (100.0%)
+     - 2,008 of 2,012 (99.8%)
+     - 1
    * - ``rtl/core/chj_pce.sv``
-     - 97 of 97 (100.0%)
-     - 84 of 84 (100.0%)
-     - 4267 of 4986 (85.6%)
+     - 49 of 49 (100.0%)
+     - 44 of 44 (100.0%)
+     - 2,858 of 3,314 (86.2%)
+     - 0
+   * - ``rtl/core/chj_pce_launch.sv``
+     - 20 of 20 (100.0%)
+     - 12 of 12 (100.0%)
+     - 894 of 1,070 (83.6%)
+     - 0
+   * - ``rtl/core/chj_pce_port.sv``
+     - 23 of 23 (100.0%)
+     - 20 of 20 (100.0%)
+     - 1,750 of 1,764 (99.2%)
+     - 0
    * - ``rtl/core/chj_pce_stride.sv``
      - 38 of 38 (100.0%)
-     - 17 of 18 (94.4%)
-     - 1286 of 1310 (98.2%)
+     - 17 of 17 (100.0%)
+     - 1,290 of 1,314 (98.2%)
+     - 1
    * - ``rtl/core/chj_pred_pipe.sv``
      - 38 of 38 (100.0%)
      - 45 of 46 (97.8%)
-     - 7222 of 7700 (93.8%)
+     - 7,296 of 7,848 (93.0%)
+     - 0
    * - ``rtl/core/chj_ras.sv``
      - 52 of 52 (100.0%)
      - 56 of 56 (100.0%)
-     - 4289 of 4292 (99.9%)
+     - 4,289 of 4,292 (99.9%)
+     - 0
    * - ``rtl/core/chj_smt_arb.sv``
-     - 39 of 39 (100.0%)
-     - 56 of 56 (100.0%)
-     - 538 of 798 (67.4%)
+     - 34 of 34 (100.0%)
+     - 50 of 50 (100.0%)
+     - 679 of 1,026 (66.2%)
+     - 9
    * - ``rtl/core/chj_tage.sv``
-     - 52 of 52 (100.0%)
-     - 39 of 40 (97.5%)
-     - 2768 of 2960 (93.5%)
+     - 42 of 42 (100.0%)
+     - 32 of 32 (100.0%)
+     - 2,888 of 3,060 (94.4%)
+     - 0
    * - ``rtl/core/chj_train.sv``
-     - 71 of 71 (100.0%)
-     - 110 of 114 (96.5%)
-     - 2173 of 2416 (89.9%)
+     - 24 of 24 (100.0%)
+     - 28 of 28 (100.0%)
+     - 1,601 of 1,852 (86.4%)
+     - 0
+   * - ``rtl/core/chj_train_lane.sv``
+     - 23 of 23 (100.0%)
+     - 62 of 62 (100.0%)
+     - 4 of 4 (100.0%)
+     - 4
+   * - ``rtl/core/chj_train_queue.sv``
+     - 9 of 9 (100.0%)
+     - 8 of 8 (100.0%)
+     - 114 of 114 (100.0%)
+     - 0
+   * - ``rtl/core/chj_train_write.sv``
+     - 22 of 22 (100.0%)
+     - 18 of 18 (100.0%)
+     - 1,391 of 1,460 (95.3%)
+     - 0
+   * - ``rtl/core/chj_walk_step.sv``
+     - 7 of 7 (100.0%)
+     - 10 of 10 (100.0%)
+     - 226 of 248 (91.1%)
+     - 0
    * - ``rtl/mem/chj_ram_1p.sv``
-     - 3 of 6 (50.0%)
-     - 8 of 10 (80.0%)
-     - 4436 of 4476 (99.1%)
+     - 3 of 3 (100.0%)
+     - 8 of 8 (100.0%)
+     - 4,444 of 4,484 (99.1%)
+     - 5
    * - ``rtl/mem/chj_ram_1r1w.sv``
-     - 3 of 6 (50.0%)
-     - 8 of 10 (80.0%)
-     - 4078 of 4198 (97.1%)
+     - 3 of 3 (100.0%)
+     - 8 of 8 (100.0%)
+     - 4,078 of 4,198 (97.1%)
+     - 5
    * - All files
-     - 855 of 862 (99.2%)
-     - 927 of 948 (97.8%)
-     - 69476 of 75040 (92.6%)
+     - 860 of 860 (100.0%)
+     - 886 of 887 (99.9%)
+     - 80,660 of 87,830 (91.8%)
+     - 95
 
-
-Two files are below the target, and the points that no run reached are (line:column, kind):
-
-* ``rtl/mem/chj_ram_1p.sv``: 38:26 line block, 47:26 line block, 51:5 line block, 54:7 branch if, 54:8 branch else
-* ``rtl/mem/chj_ram_1r1w.sv``: 33:26 line block, 42:26 line block, 46:5 line block, 49:7 branch if, 49:8 branch else
-
-The cause of these misses has not been traced, because the tests are written without reading the
-RTL. The figures have not been measured on the RTL with the three changes.
+The table below lists each point that no test can reach, with its reason. An arm that holds only
+a ``return`` is listed because Verilator never counts it, although the tests take it.
 
 .. list-table:: Coverage points that no test can reach
    :name: coverage-exclusions
@@ -1284,6 +1368,54 @@ RTL. The figures have not been measured on the RTL with the three changes.
      - Point
      - Source line
      - Reason
+   * - ``rtl/core/chj_ftq.sv``
+     - branch if
+     - ``if (mode == MODE_SINGLE) begin``
+     - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
+   * - ``rtl/core/chj_ftq.sv``
+     - branch if
+     - ``if ((mispredict[t] || (start[t] && start_restore[t]))``
+     - Assertion code outside ```ifndef SYNTHESIS``: the flag is read only by an assertion, and this arm sets it only when that assertion fails
+   * - ``rtl/core/chj_ftq_retire.sv``
+     - branch if
+     - ``if (o_lane_accept[lane] && !(meta_re[lane_bank[lane]]``
+     - Assertion code outside ```ifndef SYNTHESIS``: the flag is read only by an assertion, and this arm sets it only when that assertion fails
+   * - ``rtl/core/chj_hist.sv``
+     - branch if
+     - ``if (first_cond && second_cond && own_bit) begin``
+     - A block ends at its second conditional, and a mispredict slot lies within its block, so no redirect lies after both conditionals of a checkpoint (architecture document, final prediction in s2)
+   * - ``rtl/core/chj_hist.sv``
+     - branch cond_then
+     - ``second_cond ? repair.ckpt.cond_dir[1] : repair.taken;``
+     - Needs the second conditional before the redirect slot without the first, but the first lies before the second. A block ends at its second conditional, and a mispredict slot lies within its block, so no redirect lies after both conditionals of a checkpoint (architecture document, final prediction in s2)
+   * - ``rtl/core/chj_hist.sv``
+     - branch cond_then
+     - ``upd.dir[1] = (first_cond && second_cond) ? repair.ckpt.cond_dir[1] : repair.taken;``
+     - A block ends at its second conditional, and a mispredict slot lies within its block, so no redirect lies after both conditionals of a checkpoint (architecture document, final prediction in s2)
+   * - ``rtl/core/chj_iso_ctrl.sv``
+     - line case
+     - ``default: begin``
+     - The mode-change state has three states in two bits. Reset sets it to idle and every transition goes to one of the three, so the fourth value never occurs
+   * - ``rtl/core/chj_l0_btb.sv``
+     - branch if
+     - ``if (thread_clear[t][i] && ctx_r[i].tid != tid_t'(t)) begin``
+     - Assertion code outside ```ifndef SYNTHESIS``: the flag is read only by an assertion, and this arm sets it only when that assertion fails
+   * - ``rtl/core/chj_pce_stride.sv``
+     - branch if
+     - ``if (mode == MODE_PART) begin``
+     - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
+   * - ``rtl/core/chj_train_lane.sv``
+     - branch if
+     - ``if (taken) begin``
+     - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
+   * - ``rtl/core/chj_train_lane.sv``
+     - branch if
+     - ``if (up) begin``
+     - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
+   * - ``rtl/core/chj_train_lane.sv``
+     - branch if
+     - ``if (!rec.valid) begin``
+     - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
    * - ``rtl/mem/chj_ram_1p.sv``
      - line block
      - ``function automatic int tiles(int macro_depth, int macro_width);``
@@ -1332,6 +1464,14 @@ RTL. The figures have not been measured on the RTL with the three changes.
 
    * - Bin
      - Reason
+   * - ``redirect.pd_mispredict.t1.single``
+     - A redirect of thread 1 in single-thread mode is dropped (interface document, error table), so it is never accepted
+   * - ``redirect.ex_mispredict.t1.single``
+     - A redirect of thread 1 in single-thread mode is dropped (interface document, error table), so it is never accepted
+   * - ``redirect.ex_replay.t1.single``
+     - A redirect of thread 1 in single-thread mode is dropped (interface document, error table), so it is never accepted
+   * - ``redirect.ex_start.t1.single``
+     - A redirect of thread 1 in single-thread mode is dropped (interface document, error table), so it is never accepted
 
 Make targets
 ------------
