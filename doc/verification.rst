@@ -140,7 +140,7 @@ The alias counts are the cases in which a tag without that bit would have hit. I
 tests a core option ``cover_NAME=MIN`` is handed to the harness as ``--cover``, and a random test
 can name its minimums with its knobs.
 
-The stimulus comes from one of three sources.
+The stimulus comes from one of four sources.
 
 Random stimulus (``chj_random_stim``)
   A synthetic core. It starts thread 0 with a start redirect, switches to shared mode and starts
@@ -184,6 +184,14 @@ Directed scenarios (``chj_directed_stim``)
   ``mode_pending``, ``flush_busy`` and ``thread_walk`` bits, starts, and expected fetch payloads.
   They also count the model's valid entries of a context over the L0, BTB, bimodal, TAGE and
   ITTAGE tables and both return stacks.
+
+Closure tests (``chj_directed_cov``)
+  Tests written for coverage points and bins that the other tests miss. ``chain_scrub`` runs
+  thread 0 for 66,000 blocks with load sites that launch chains while ``i_pcl_req_ready`` stays
+  low, so the first chains never send their loads and live until the FSN wraparound scrub aborts
+  them without any redirect. ``btb_type7`` runs the random stimulus and retires half of the taken
+  jumps inside blocks with the reserved branch type 7, which training stores in the BTB, so that
+  the s2 walk meets type-7 hits and skips them.
 
 Core model (``chj_core_model``)
   Replays RISC-V programs. It is described under program tests.
@@ -1137,9 +1145,10 @@ can hit lists it, and on a row of that table whose bin was hit.
      - All hit
    * - Chain launch, completion, no translation, unknown tag, reset with loads outstanding, abort
        by mispredict, replay, start and walk
-     - All hit. The bin of an abort with no redirect or walk of the thread around it (the FSN scrub)
-       is not hit, because no chain of the tests lives while its thread's FSN moves a quarter of
-       the number space
+     - All hit in the run but the abort with no redirect or walk of the thread around it (the FSN
+       scrub, ``chain.abort.other``), because no chain of that list lives while its thread's FSN
+       moves three quarters of the number space. ``chain_scrub`` was written for it and hits it
+       three times, but has not yet run in a ``make coverage`` run
    * - Waits in s2 ended by a result, by the limit, and by a redirect
      - All hit
    * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "chj_core_model.h"
+#include "chj_directed_cov.h"
 #include "chj_directed_stim.h"
 #include "chj_func_cov.h"
 #include "chj_model.h"
@@ -689,6 +690,7 @@ void Usage() {
                "[--cover NAME=MIN,...] [--model-only] [+verilator+...]\ntests:");
   for (const std::string& name : chj::TestNames()) std::fprintf(stderr, " %s", name.c_str());
   for (const std::string& name : chj::DirectedTestNames()) std::fprintf(stderr, " %s", name.c_str());
+  for (const std::string& name : chj::CoverageTestNames()) std::fprintf(stderr, " %s", name.c_str());
   std::fprintf(stderr, "\n");
 }
 
@@ -751,7 +753,8 @@ int RunHarness(int argc, char** argv) {
   }
   chj::StimKnobs knobs;
   const bool directed = chj::IsDirectedTest(options.test);
-  if (!directed && !chj::KnobsForTest(options.test, knobs)) {
+  std::unique_ptr<chj::Stimulus> closure = directed ? nullptr : chj::MakeCoverageStimulus(options.test, options.seed);
+  if (!directed && !closure && !chj::KnobsForTest(options.test, knobs) && !chj::CoverageKnobs(options.test, knobs)) {
     std::fprintf(stderr, "harness: unknown test %s\n", options.test.c_str());
     Usage();
     return 2;
@@ -762,8 +765,9 @@ int RunHarness(int argc, char** argv) {
   chj::BpuModel model;
   chj::RandomStimulus random_stimulus(knobs, options.seed);
   std::unique_ptr<chj::Stimulus> core =
-      directed ? std::make_unique<chj::DirectedStimulus>(options.test, options.seed, model)
-               : chj::make_core_stimulus(argc, argv, options.seed);
+      directed  ? std::make_unique<chj::DirectedStimulus>(options.test, options.seed, model)
+      : closure ? std::move(closure)
+                : chj::make_core_stimulus(argc, argv, options.seed);
   chj::Stimulus& stimulus = core ? *core : random_stimulus;
   std::vector<std::string> plusargs = options.plusargs;
   if (knobs.random_init) {

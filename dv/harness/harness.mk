@@ -9,7 +9,7 @@ HARNESS_DIR := $(HARNESS_ROOT)/dv/harness
 HARNESS_MODEL_DIR := $(HARNESS_ROOT)/dv/model
 HARNESS_TESTS := $(HARNESS_ROOT)/dv/tests/top_tests.txt
 HARNESS_SRCS := $(HARNESS_DIR)/chj_harness.cpp $(HARNESS_DIR)/chj_random_stim.cpp \
-  $(HARNESS_DIR)/chj_directed_stim.cpp $(HARNESS_DIR)/chj_core_model.cpp $(HARNESS_DIR)/chj_func_cov.cpp \
+  $(HARNESS_DIR)/chj_directed_stim.cpp $(HARNESS_DIR)/chj_directed_cov.cpp $(HARNESS_DIR)/chj_core_model.cpp $(HARNESS_DIR)/chj_func_cov.cpp \
   $(HARNESS_DIR)/chj_pce_watch.cpp \
   $(wildcard $(HARNESS_DIR)/trace/*.cpp)
 HARNESS_MODEL_SRCS := $(filter-out %/test_model.cpp %/test_precompute.cpp,$(wildcard $(HARNESS_MODEL_DIR)/*.cpp))
