@@ -1088,6 +1088,7 @@ cycle, and the initial state is otherwise free, so no proof relies on initial va
        the share, thread 0 is enabled, the kind is one of three, and a thread is chosen for the
        cache only when cache-ready
      - Full size, thread 0. Bounded at depth 24 with no counterexample (abc bmc3), 180 s
+
 Coverage
 --------
 
