@@ -1121,9 +1121,8 @@ abort causes are inferred from the redirect or walk of the thread in the abort c
 before, and the wait outcomes from the wait's length and the redirects around its end, because
 neither cause is visible at the ports.
 
-The functional bins below were counted over the 89 harness runs of the last ``make coverage``
-run (every line of ``dv/tests/top_tests.txt`` and ``dv/tests/program_tests.txt``, design against
-model). ``func_coverage.py`` fails on a bin that no run hit unless the table of bins that no test
+The functional bins below were counted over the 89 harness runs of the whole ``make coverage``
+run described below (design against model) and the two closure tests run after it, 91 runs. ``func_coverage.py`` fails on a bin that no run hit unless the table of bins that no test
 can hit lists it, and on a row of that table whose bin was hit.
 
 .. list-table::
@@ -1148,8 +1147,8 @@ can hit lists it, and on a row of that table whose bin was hit.
        by mispredict, replay, start and walk
      - All hit in the run but the abort with no redirect or walk of the thread around it (the FSN
        scrub, ``chain.abort.other``), because no chain of that list lives while its thread's FSN
-       moves three quarters of the number space. ``chain_scrub`` was written for it and hits it
-       three times, but has not yet run in a ``make coverage`` run
+       moves three quarters of the number space. ``chain_scrub``, written for it and run apart in a
+       coverage build, hits it three times
    * - Waits in s2 ended by a result, by the limit, and by a redirect
      - All hit
    * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread
@@ -1164,12 +1163,16 @@ can hit lists it, and on a row of that table whose bin was hit.
 
 The RTL figures below come from one whole ``make coverage`` run on this RTL: the 15 primitive and
 RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and 13 correspondence
-runs), the 49 lines of ``dv/tests/top_tests.txt`` and the 40 lines of
-``dv/tests/program_tests.txt``, 156 coverage files in all, every test passing. The figures leave
-out the points of assertion code and the unreachable points of the table below ("Left out" counts
-both). Every file meets the target. The one branch point that no run reached and no row explains
-is the ``else`` arm at the walk's test for a taken type in ``chj_pred_pipe.sv``, a BTB hit of type
-7, which training stores from a taken retire record of type 7. ``btb_type7`` is written for it.
+runs), the 49 lines of ``dv/tests/top_tests.txt`` that came before the closure tests and the 40
+lines of ``dv/tests/program_tests.txt``, 156 coverage files in all, every test passing. That run
+reached every point but one that the table of unreachable points does not list: the ``else`` arm
+of the walk's test for a taken type in ``chj_pred_pipe.sv``, a BTB hit of type 7. The closure
+tests ``chain_scrub`` and ``btb_type7`` were then run in a second coverage build of the same RTL
+and harness, with the C++ compiled without optimization to shorten the build, and their two
+coverage files were merged into the run's file. The figures below are that merge. They leave
+out the points of assertion code and the unreachable points of the table below ("Left out"
+counts both). Every file meets the target, and no missed point is left without a row. A whole
+``make coverage`` run with the closure tests in the list has not been made.
 
 .. list-table::
    :header-rows: 1
@@ -1238,7 +1241,7 @@ is the ``else`` arm at the walk's test for a taken type in ``chj_pred_pipe.sv``,
    * - ``rtl/core/chj_dep_pred.sv``
      - 105 of 105 (100.0%)
      - 46 of 46 (100.0%)
-     - 4,802 of 5,612 (85.6%)
+     - 4,804 of 5,612 (85.6%)
      - 0
    * - ``rtl/core/chj_ftq.sv``
      - 30 of 30 (100.0%)
@@ -1307,7 +1310,7 @@ is the ``else`` arm at the walk's test for a taken type in ``chj_pred_pipe.sv``,
      - 1
    * - ``rtl/core/chj_pred_pipe.sv``
      - 38 of 38 (100.0%)
-     - 45 of 46 (97.8%)
+     - 46 of 46 (100.0%)
      - 7,296 of 7,848 (93.0%)
      - 0
    * - ``rtl/core/chj_ras.sv``
@@ -1362,8 +1365,8 @@ is the ``else`` arm at the walk's test for a taken type in ``chj_pred_pipe.sv``,
      - 5
    * - All files
      - 860 of 860 (100.0%)
-     - 886 of 887 (99.9%)
-     - 80,660 of 87,830 (91.8%)
+     - 887 of 887 (100.0%)
+     - 80,662 of 87,830 (91.8%)
      - 95
 
 The table below lists each point that no test can reach, with its reason. An arm that holds only

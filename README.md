@@ -123,8 +123,8 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | The `chj_tage` layout (`make pnr UNIT=chj_tage`) stopped in clock-tree synthesis (RSZ-0060, maximum buffer count) after the macro-to-output paths failed by about 519 ps; no unit has been routed and the top has not been assembled | the clock tree adds delay to the macros while the output delay is measured from the ideal clock; one attempt so far |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level simulation covers only `chj_iso_ctrl` (`make gls`, one test of 4,335 cycles, every output known and equal after reset); no netlist of the other units or of the whole block has been replayed, and none with redirects, chains or partitioned mode in its recorded traffic | the recorder and the replay testbench exist for that unit only |
-| `make coverage` fails on one point: the `else` arm of the s2 walk's taken-type test in `chj_pred_pipe.sv` (a BTB hit of the reserved type 7) was reached by no run, and `btb_type7`, written for it, has not yet run in a coverage build. Its figures come from one whole run before `chain_scrub` and `btb_type7` were added. Every file is at 100% of its line points and all but that file at 100% of its branch points, after the points that the verification document lists as unreachable | a coverage harness build takes 35 to 50 minutes on the loaded machine |
-| The chain abort by the FSN scrub (`chain.abort.other`) has been hit by `chain_scrub` but not yet in a `make coverage` run, so `make coverage` still fails on it. The four redirect bins of thread 1 in single-thread mode cannot be hit | the new test joined after the whole run; the block drops thread 1's inputs in single-thread mode |
+| No whole `make coverage` run has been made with the closure tests `chain_scrub` and `btb_type7` in the list. The recorded figures merge the whole run before them with a separate coverage run of the two tests on the same RTL: every file at 100% of its line and branch points after the points that the verification document lists as unreachable, and every functional bin but the four that cannot be hit | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
+| Three flags that only assertions read (`ckpt_read_missing` in `chj_ftq`, `meta_read_missing` in `chj_ftq_retire`, `clear_foreign` in `chj_l0_btb`) are computed outside `` `ifndef SYNTHESIS ``, so their blocks count in the coverage figures and their set arms are listed as unreachable | not yet moved under it, which is an RTL change |
 | The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
 | No proof of the FTQ payload (a tracked block from write to fetch and retire) or of the correspondence unit's FSN rule | not done yet |
 | The core units are proved with their own assertions ignored, and the arbiter checker reads `i_pipe_inflight` as a count from 0 to 2 and `i_walk_charge` as the clean-walk charge | the Yosys front end does not read `$onehot0` and some other SVA that the units use; those two ports are not described in the specification |
