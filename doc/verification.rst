@@ -1111,7 +1111,8 @@ the remaining branch points of every file. ``make coverage`` fails when a file m
 missed point is not in the table, when a row of the table matches no missed point, when a file of
 ``rtl/chj_bpu.f`` (packages aside) has no point in any run, when a coverage file holds a line it
 cannot parse, when a group of runs (primitives, each unit testbench, the harness) wrote no
-coverage file or the harness wrote fewer files than it ran tests, and when any test fails.
+coverage file or the harness wrote a number of files other than the number of its runs, and when
+any test fails.
 Toggles are reported without a target.
 
 The harness also counts functional bins (``dv/harness/chj_func_cov.cpp``) from the ports and
