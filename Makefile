@@ -243,19 +243,30 @@ COVERAGE_TESTS ?= test-prims test-ftq test-hist test-ras test-corr test-top test
 .PHONY: coverage
 
 coverage:
-	@rm -rf $(COVERAGE_DATA) && mkdir -p $(COVERAGE_DATA)
+	@rm -rf $(COVERAGE_DATA) $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log
+	@mkdir -p $(COVERAGE_DATA)
 	@echo "coverage: $(COVERAGE_TESTS) with coverage builds in $(COVERAGE_BUILD)"
 	@status=0; \
 	  CHJ_COVERAGE_DIR=$(COVERAGE_DATA) $(MAKE) --no-print-directory -k BUILD=$(COVERAGE_BUILD) \
 	    VERILATOR="$(VERILATOR) --coverage-line --coverage-toggle" COVERAGE_DIR=$(COVERAGE_DATA) \
 	    $(COVERAGE_TESTS) || { status=1; echo "coverage: FAIL, a test failed"; }; \
 	  ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1 || { echo "coverage: FAIL, no coverage data"; exit 1; }; \
+	  for group in prims ftq hist ras corr harness; do \
+	    ls $(COVERAGE_DATA)/$${group}_*.dat > /dev/null 2>&1 \
+	      || { echo "coverage: FAIL, no coverage data of the $$group runs"; status=1; }; \
+	  done; \
+	  runs=$$(ls $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log | wc -l); \
+	  written=$$(ls $(COVERAGE_DATA)/harness_*.dat | wc -l); \
+	  [ "$$runs" -eq "$$written" ] \
+	    || { echo "coverage: FAIL, $$written harness coverage files for $$runs runs"; status=1; }; \
 	  echo "coverage: merging $$(ls $(COVERAGE_DATA)/*.dat | wc -l) runs"; \
 	  $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_DATA)/*.dat || exit 1; \
-	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) $(COVERAGE_BUILD)/merged.dat \
-	    > $(COVERAGE_BUILD)/report.txt || status=1; \
-	  sed -n '1,/^all /p' $(COVERAGE_BUILD)/report.txt; tail -n 1 $(COVERAGE_BUILD)/report.txt; \
-	  python3 $(ROOT)/dv/scripts/func_coverage.py $(COVERAGE_BUILD)/harness/*.log \
-	    $(COVERAGE_BUILD)/programs/program_tests/*.log > $(COVERAGE_BUILD)/functional.txt || status=1; \
-	  tail -n 2 $(COVERAGE_BUILD)/functional.txt | cut -c1-300; \
+	  python3 $(ROOT)/dv/scripts/coverage_report.py --root $(ROOT) --plan $(ROOT)/doc/verification.rst \
+	    --files $(RTL_F) $(COVERAGE_BUILD)/merged.dat > $(COVERAGE_BUILD)/report.txt || status=1; \
+	  sed -n -e '1,/^all /p' -e '/^Missed line and branch points that/,/^$$/p' -e '/FAIL/p' \
+	    $(COVERAGE_BUILD)/report.txt; tail -n 1 $(COVERAGE_BUILD)/report.txt; \
+	  python3 $(ROOT)/dv/scripts/func_coverage.py --plan $(ROOT)/doc/verification.rst \
+	    $(COVERAGE_BUILD)/harness/*.*.log $(COVERAGE_BUILD)/programs/program_tests/*.log \
+	    > $(COVERAGE_BUILD)/functional.txt || status=1; \
+	  grep '^func_coverage:' $(COVERAGE_BUILD)/functional.txt | cut -c1-300; \
 	  echo "coverage: reports in $(COVERAGE_BUILD)/report.txt and functional.txt"; exit $$status

@@ -81,7 +81,9 @@ written from the specification without reading the RTL. Assertions are on in eve
 arbiter, priority encoder and population count, and the exact repair of the histories and the
 return stacks on every redirect, each by induction. The same properties run as concurrent SVA in
 every harness test. `make coverage` builds every testbench with Verilator coverage and reports line
-and branch figures per RTL file beside the harness's functional bins.
+and branch figures per RTL file beside the harness's functional bins. It leaves out assertion code
+and the points that the verification document lists as unreachable, each with its reason, and
+fails on any other point or bin that no run reached.
 
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
 repository and checks that the test named in each row fails on it. CI runs every row of the units
@@ -124,8 +126,8 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`) passes for six units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
 | `make gls GLS_UNIT=chj_pce_port GLS_TEST=smoke GLS_SEED=1` fails: `o_pcl_req` and `o_transfer_idx` are X in the netlist from the first cycle after reset in every cycle without `o_pcl_req_valid`, where the RTL drives 0 | the presented request and the request queue have no reset; the interface document does not say whether an idle request's payload may be unknown |
-| `make coverage` has not completed a run over the whole `make test`. A partial run on the RTL before the review fixes left `chj_ram_1p` and `chj_ram_1r1w` at 3 of 6 line points and 8 of 10 branch points | one coverage harness build took about 35 minutes on the loaded machine |
-| Functional bins not hit: the chain abort by the FSN scrub, and four redirect bins of thread 1 in single-thread mode | no test keeps a chain alive while its thread's FSN moves a quarter of the range; the block drops thread 1's inputs in single-thread mode |
+| No whole `make coverage` run has been made with the closure tests `chain_scrub` and `btb_type7` in the list. The recorded figures merge the whole run before them with a separate coverage run of the two tests on the same RTL: every file at 100% of its line and branch points after the points that the verification document lists as unreachable, and every functional bin but the four that cannot be hit | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
+| Three flags that only assertions read (`ckpt_read_missing` in `chj_ftq`, `meta_read_missing` in `chj_ftq_retire`, `clear_foreign` in `chj_l0_btb`) are computed outside `` `ifndef SYNTHESIS ``, so their blocks count in the coverage figures and their set arms are listed as unreachable | not yet moved under it, which is an RTL change |
 | The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
 | No proof of the FTQ payload (a tracked block from write to fetch and retire) or of the correspondence unit's FSN rule | not done yet |
 | The core units are proved with their own assertions ignored, and the arbiter checker reads `i_pipe_inflight` as a count from 0 to 2 and `i_walk_charge` as the clean-walk charge | the Yosys front end does not read `$onehot0` and some other SVA that the units use; those two ports are not described in the specification |
