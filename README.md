@@ -121,7 +121,9 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | The whole design has not been synthesized to the end (`make synth`) | the per-unit mapping of the hierarchical run took over an hour on a loaded machine; `chj_corr` and `chj_dep_pred` also have no `make synth-units` figures, because their first runs were stopped from outside during mapping |
 | Setup fails at unit level before placement: `chj_pce` -265.6 ps at WC and -298.5 ps at BC (two carry chains in series from the stride stage into the event outputs, and the redirect and head FSN into the chain table), `chj_ftq` -153.9 ps (one unbuffered net of 57 loads into the entry registers), and `chj_train` (141.8 ps), `chj_pce_stride` (166.5 ps) and `chj_ras` (250.6 ps) stay below the 250 ps aim | the unit figures were taken before the unit splits and the review fixes; the failing paths have not been restructured yet |
 | The registered stall hint and the shortened redirect checks have not been timed at the top. At unit level `chj_ftq_ptrs` still has port-to-port paths down to -257 ps | the FTQ slot-range mux and the RAM write enables still follow the redirect acceptance |
-| Storage has not been moved into RAM macros: the largest flop arrays are in training (6,690 flop bits), the return stacks (6,372), the engine (6,014), the L0 (4,752), the FTQ (4,521) and the stride table (3,819) | not yet designed; arrays with several read ports in one cycle (dependence table, POT, L0) must stay in flops |
+| Only the PBT targets moved into RAM (two 32 x 38 arrays on `fakeregfile_32x46` macros); the dependence-table links (9,472 flop bits) stay in flops | the dependence table's shared port reads and writes a set in one cycle, so a RAM needs the port to read a cycle ahead, a change of the cycle rules that is proposed (architecture, Storage) but not specified |
+| The FTQ's truncated ends (2,752 flop bits) stay in flops | they fit two 1R1W arrays, one per FTQ half, without a cycle change; not moved yet |
+| The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | The `chj_tage` layout (`make pnr UNIT=chj_tage`) stopped in clock-tree synthesis (RSZ-0060, maximum buffer count) after the macro-to-output paths failed by about 519 ps; no unit has been routed and the top has not been assembled | the clock tree adds delay to the macros while the output delay is measured from the ideal clock; one attempt so far |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`) passes for six units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
@@ -132,7 +134,7 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | No proof of the FTQ payload (a tracked block from write to fetch and retire) or of the correspondence unit's FSN rule | not done yet |
 | The core units are proved with their own assertions ignored, and the arbiter checker reads `i_pipe_inflight` as a count from 0 to 2 and `i_walk_charge` as the clean-walk charge | the Yosys front end does not read `$onehot0` and some other SVA that the units use; those two ports are not described in the specification |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
-| Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | the model and the design agree; the cause has not been found |
+| Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | two blocks in flight that allocate in one BTB set pick the same way from the summary read at prediction, the later write erases the earlier, and the allocation filter then keeps the lost return from being allocated again. A victim rule that skips ways named by the filter entries of either thread brings returns back to 15 to 17 in a model experiment; it is not specified yet |
 | `launch_dropped` is large under the dispatch programs (4,243 to 11,415 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
 | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read; each producer-window entry carries 96 bits for it |
 | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
