@@ -54,7 +54,7 @@ elab:
 FORMAL_PROOFS := fifo.sby:depth4 fifo.sby:depth1 prims.sby:rr_arb_2 prims.sby:rr_arb_5 \
   prims.sby:prio_enc_8 prims.sby:prio_enc_5 prims.sby:popcount_8 prims.sby:popcount_5 \
   hist.sby:prove ras.sby:prove
-FORMAL_LONG_PROOFS := smt_arb.sby ftq_ptrs.sby:bmc
+FORMAL_LONG_PROOFS := smt_arb.sby ftq_ptrs.sby:bmc ftq.sby:bmc corr.sby:prove
 
 formal:
 	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)

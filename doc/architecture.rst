@@ -168,10 +168,11 @@ A thread T can predict (``pred_ok[T]``) when all of these hold:
 * its live return-stack entries plus its valid blocks in s1 and s2 are at most 30 (see return
   stacks).
 
-The share is 64 for thread 0 in single-thread mode and 32 per thread in the other modes. A
-thread is recovering only in cycle c+1 after a mispredict or start redirect of that thread was
-accepted in cycle c. A replay never makes a thread recover. In single-thread mode only thread 0
-is considered.
+``chj_smt_arb`` receives the count of each thread's valid blocks in s1 and s2 as
+``i_pipe_inflight`` (0 to 2) and forms both sums itself. The share is 64 for thread 0 in
+single-thread mode and 32 per thread in the other modes. A thread is recovering only in cycle
+c+1 after a mispredict or start redirect of that thread was accepted in cycle c. A replay never
+makes a thread recover. In single-thread mode only thread 0 is considered.
 
 ``write_request[T]`` is set when T's update queue is not empty, no clean walk is running, no
 selective walk of T is pending or running, and T's head update is not held. ``walk_request[T]``
@@ -221,7 +222,8 @@ If the winner W has ``walk_request[W]`` set, the cycle is the first cycle of a w
 Otherwise, if W has ``write_request[W]`` set, the cycle is a write slot for W. In both cases no
 thread predicts. A walk step, and a write slot for an update that allocates in TAGE or ITTAGE,
 last two cycles (see two-cycle write slots). Otherwise W predicts. While a clean walk runs no slot
-is granted, and every clean walk cycle is charged to both threads. ``pred_ok[T]`` is also false
+is granted, and every clean walk cycle is charged to both threads through ``i_walk_charge``,
+whose two bits are set together in every clean walk cycle. ``pred_ok[T]`` is also false
 while T waits for a chain (see the wait rule).
 
 Partitioned mode

@@ -138,10 +138,43 @@ module chj_smt_arb_check
     quiet_r     <= i_walk_charge == '1;
   end
 
+  // Count the charges of each thread's run and the cycles of the run that it missed
+  localparam int MISS_BOUND = CREDIT_WINDOW - CREDIT_MIN;
+  logic [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] run_mask;
+  logic [NUM_THREADS-1:0][      COUNT_W-1:0] run_charges;
+  logic [NUM_THREADS-1:0][      COUNT_W-1:0] run_missed;
+  tid_t                                      second_tid_r;
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      run_charges[t] = '0;
+      for (int b = 0; b < CREDIT_WINDOW; b++) begin
+        run_mask[t][b] = COUNT_W'(b) < run_r[t];
+        run_charges[t] = run_charges[t] + COUNT_W'(window_r[t][b] && run_mask[t][b]);
+      end
+      run_missed[t] = run_r[t] - run_charges[t];
+    end
+  end
+
+  // Remember whose two-cycle slot takes the next cycle
+  always_ff @(posedge clk) begin
+    if (o_grant.walk_valid && o_grant.walk_first) begin
+      second_tid_r <= o_grant.walk_tid;
+    end else begin
+      second_tid_r <= o_grant.write_tid;
+    end
+  end
+
+  logic [NUM_THREADS-1:0] charged_ok;
+  logic [NUM_THREADS-1:0] missed_ok;
+  logic [NUM_THREADS-1:0] second_ok;
   logic [NUM_THREADS-1:0] floor_ok;
   logic [NUM_THREADS-1:0] progress_ok;
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      charged_ok[t] = ((window_r[0] | window_r[1]) & run_mask[t]) == run_mask[t];
+      missed_ok[t] = run_missed[t] <= COUNT_W'(MISS_BOUND);
+      second_ok[t] = !(second_r && second_tid_r != tid_t'(t))
+          || run_missed[t] <= COUNT_W'(MISS_BOUND - 1);
       floor_ok[t] = run_r[t] != COUNT_W'(CREDIT_WINDOW) || count[t] >= COUNT_W'(CREDIT_MIN);
       progress_ok[t] = starve_r[t] != COUNT_W'(CREDIT_WINDOW);
     end
@@ -203,12 +236,26 @@ module chj_smt_arb_check
     end
   end
 
+  // Strengthen the floor for induction with the charges of the current run. The run's cycles are
+  // the newest run_r bits of the window. Each of them was charged to one thread or both, a thread
+  // misses at most 17 of the first 32 cycles of its run, and at most 16 before the second cycle of
+  // the other thread's two-cycle slot, because that slot starts only while the thread is above 16.
+  ap_charged_0: assert property (@(posedge clk) !rst_n || charged_ok[0]);
+  ap_charged_1: assert property (@(posedge clk) !rst_n || charged_ok[1]);
+  ap_missed_0: assert property (@(posedge clk) !rst_n || missed_ok[0]);
+  ap_missed_1: assert property (@(posedge clk) !rst_n || missed_ok[1]);
+  ap_second_0: assert property (@(posedge clk) !rst_n || second_ok[0]);
+  ap_second_1: assert property (@(posedge clk) !rst_n || second_ok[1]);
+
   ap_floor_0: assert property (@(posedge clk) !rst_n || floor_ok[0]);
   ap_floor_1: assert property (@(posedge clk) !rst_n || floor_ok[1]);
   ap_progress_0: assert property (@(posedge clk) !rst_n || progress_ok[0]);
   ap_progress_1: assert property (@(posedge clk) !rst_n || progress_ok[1]);
 `else
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    ap_charged: assert property (@(posedge clk) disable iff (!rst_n) charged_ok[t]);
+    ap_missed: assert property (@(posedge clk) disable iff (!rst_n) missed_ok[t]);
+    ap_second: assert property (@(posedge clk) disable iff (!rst_n) second_ok[t]);
     ap_floor: assert property (@(posedge clk) disable iff (!rst_n)
         run_r[t] == COUNT_W'(CREDIT_WINDOW) |-> count[t] >= COUNT_W'(CREDIT_MIN));
     ap_progress: assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,10 +22,13 @@ cd "$OUT" || exit 1
 ln -sfn "$ROOT/rtl" rtl
 ln -sfn "$ROOT/dv/formal" formal
 
-# Make the port-only stub and the wrapper of each unit
+# Make the port-only stub and the wrapper of each unit. A unit whose properties sit in checkers
+# bound to its submodules has an input contract module (_env) in the wrapper instead.
 for file in "$ROOT"/rtl/common/*.sv "$ROOT"/rtl/core/*.sv; do
   unit=$(basename "$file" .sv)
-  [[ -f "$ROOT/dv/formal/${unit}_check.sv" ]] || continue
+  checker=${unit}_check
+  [[ -f "$ROOT/dv/formal/${unit}_env.sv" ]] && checker=${unit}_env
+  [[ -f "$ROOT/dv/formal/${checker}.sv" ]] || continue
   header=$(awk '/^module /{p=1} p{print} p&&/^\);/{exit}' "$file")
   params=$(printf '%s\n' "$header" | sed -n 's/^ *parameter *int *\([A-Z_0-9]*\) *=.*/\1/p')
   list=""
@@ -33,8 +36,8 @@ for file in "$ROOT"/rtl/common/*.sv "$ROOT"/rtl/core/*.sv; do
     list="${list:+$list, }.$param($param)"
   done
   printf '%s\nendmodule\n' "$header" > "gen/${unit}_stub.sv"
-  printf '%s\n  %s%s u_dut (.*);\n  %s_check%s u_check (.*);\nendmodule\n' \
-    "${header/module $unit/module ${unit}_formal}" "$unit" "${list:+ #($list)}" "$unit" \
+  printf '%s\n  %s%s u_dut (.*);\n  %s%s u_check (.*);\nendmodule\n' \
+    "${header/module $unit/module ${unit}_formal}" "$unit" "${list:+ #($list)}" "$checker" \
     "${list:+ #($list)}" > "gen/${unit}_formal.sv"
 done
 
