@@ -1012,7 +1012,7 @@ SVA forms run in every top-level harness test and the primitive checkers in the 
 tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` took 93 s for its ten proofs.
+their own assertions are proved as well. ``make formal`` took 87 s for its ten proofs.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
@@ -1022,6 +1022,28 @@ the machine's eight cores shared by several other jobs.
 Every assumption is a port contract of the interface document or an input contract of the
 architecture document, and the checker names it in a comment. Reset is asserted in the first
 cycle, and the initial state is otherwise free, so no proof relies on initial values.
+
+Where a rule is stated on state that a unit passes between its submodules, the checker is bound
+to the submodule and only asserts, and the input contracts sit in a separate module on the
+unit's ports (``chj_<unit>_env.sv``), which ``run_formal.sh`` places in the wrapper instead of a
+checker. The correspondence proof works this way. Its checker is bound to ``chj_corr_check``,
+whose ports carry the PBT and the POT as they stand at the start of the cycle, and the proof
+runs on the whole of ``chj_corr``.
+
+The arbiter checker forms ``pred_ok`` from two inputs of ``chj_smt_arb`` that carry the rules of
+"Slot arbitration" in the architecture document:
+
+=====================  ====  =====================================================================
+Input                  Bits  How the checker reads it
+=====================  ====  =====================================================================
+``i_pipe_inflight``    2x2   The thread's valid blocks in s1 and s2, 0 to 2 (assumed). It is added
+                             to the occupancy for the share rule and to the live return-stack
+                             entries for the limit of 30
+``i_walk_charge``      2x1   A clean walk cycle. Both bits are equal (assumed), the cycle is
+                             charged to both threads, and no thread predicts or has a write or
+                             walk request in it. A mode change takes effect only in the cycle
+                             after one
+=====================  ====  =====================================================================
 
 .. list-table::
    :header-rows: 1
@@ -1063,13 +1085,16 @@ cycle, and the initial state is otherwise free, so no proof relies on initial va
      - ``chj_smt_arb``: in single-thread and shared mode, a thread that wants in every cycle of a
        32-cycle window is charged at least 15 of them, and no thread wants for 32 cycles without
        a charge. ``want`` is formed from the arbiter's inputs by the rules of "Slot arbitration",
-       hold rule included
+       hold rule included. Three lemmas strengthen the floor: every cycle of a thread's current
+       run of wanting cycles is charged to one thread or both, the thread misses at most 17 of
+       the first 32 cycles of its run, and at most 16 before the second cycle of the other
+       thread's two-cycle slot
      - The cycle owner toggles from 0 after reset, the mode changes only at the end of a clean
        walk, which charges both threads and has no request, a thread has at most two blocks in
        s1 and s2, a write request has a non-empty queue and no walk request, a selective walk
        disables prediction, and the head's slot length holds while the head stays
      - Full size. Undecided: abc pdr reaches frame 35 with neither a counterexample nor a
-       proof, in 30 minutes under ``make formal-long`` and in 40 minutes without the limit, so
+       proof in the 1,800 s limit of ``make formal-long``, as it did without the lemmas, so
        ``make formal-long`` fails on it
    * - ``ftq_ptrs.sby``
      - ``chj_ftq_ptrs``: head, tail and occupancy equal a shadow model of retire and redirects,
@@ -1080,6 +1105,42 @@ cycle, and the initial state is otherwise free, so no proof relies on initial va
        the share, thread 0 is enabled, the kind is one of three, and a thread is chosen for the
        cache only when cache-ready
      - Full size, thread 0. Bounded at depth 24 with no counterexample (abc bmc3), 180 s
+   * - ``ftq.sby``
+     - ``chj_ftq``: a freely chosen block written at the tail is transferred to the instruction
+       cache with its own window, its start slot (or a later one after a replay at the block),
+       and the end and length that it held in the cycle before it was first presented, which
+       stay unchanged until it is transferred (its own end, or that of a truncation), and its
+       retire records carry its own metadata and start slot, its redirect flag and slot, and
+       one block end. No block of its thread that is older is transferred after it, and it is
+       not transferred again, unless a replay at or before that block came after its transfer.
+       No younger block of its thread is transferred before it was sent once, unless a redirect
+       or retire removed it. A mispredict before it or a start of its thread releases it
+     - The mode is held, a block is written only below the share and never in the cycle of its
+       thread's mispredict or start, its end slot is not below its start slot, only thread 0
+       predicts in single-thread mode, the kind is one of three, the cycle owner toggles, and
+       the cache-slot choice follows "Issue to the instruction cache"
+     - Full size. Bounded at depth 7 with no counterexample (abc bmc3), 28 minutes on the
+       shared machine. A longer run reached depth 8 in 41 minutes. No induction is attempted,
+       because the payload sits in RAM arrays that the checker cannot see from the ports
+   * - ``corr.sby``
+     - ``chj_corr``: the s2 check uses a result only when the PBT entry of the block's jalr hits
+       with the block's context and a confidence at or above the threshold, ``pce_en`` is set,
+       the result's target is the one given, and its FSN equals ``L[0]`` of the POT list of its O
+       in the block's context (simple) or ``L[1]`` with ``lookahead_en`` set and the simple result
+       not usable (lookahead), the list taken after the block's own push. The PBT and POT are
+       those of the start of the cycle, read at the ports of ``chj_corr_check``. The POT keys
+       stay unique, so that each O has one list
+     - The mode is one of three and held, a context carries its thread, the pushed block takes
+       the tail FSN and is the block that was in s1, a clean walk and a thread's flop clear meet
+       no block of the thread in s1 or s2, a mispredict or replay is at an in-flight FSN, a
+       mispredict or start discards the thread's pipeline, the tail moves as the FTQ moves it,
+       head moves by at most two, a thread holds at most 64 blocks, and only thread 0 predicts
+       in single-thread mode
+     - Full size. Undecided: smtbmc with yices passes the base case at depths 2 and 3 (no
+       counterexample within that many cycles of reset) and gives no answer for the induction
+       step in 25 minutes at depth 3 or in 16 minutes at depth 2, so ``make formal-long`` fails
+       on it
+
 Coverage
 --------
 
@@ -1292,7 +1353,7 @@ Target                  What it runs
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth`` and ``pnr`` run in the build folder, failing on a missing report or a line it cannot read
 ``make gls``            Gate-level replay of ``chj_iso_ctrl`` in Icarus against the ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
-``make formal-long``    The long proofs above: ``smt_arb.sby`` and ``ftq_ptrs.sby``
+``make formal-long``    The long proofs above: ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
 ``make coverage``       Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================
@@ -1428,10 +1489,6 @@ These parts are planned and do not exist yet:
   presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
   contest is decided, each training write kind and a full update queue, starts during a walk and
   a quiesce, and PSLVERR for each cause.
-* A formal proof of the FTQ data path (``chj_ftq``) that follows a tracked block's payload from
-  its write to its fetch request and its retire record, and a proof that the correspondence unit
-  uses a result only at the matching FSN. The pointer proof above covers the order of the blocks
-  but not their payload.
 * Functional bins not counted yet: redirects out of range by kind, both winners of two redirects
   in one cycle, a replay past the presented block, two block ends in one cycle, a full FTQ with
   the cache stalled, each way a contest is decided, each training write kind and a full update

@@ -1,12 +1,9 @@
 [tasks]
 prove
-bmc
 
 [options]
-prove: mode prove
-prove: depth 2
-bmc: mode bmc
-bmc: depth 12
+mode prove
+depth 3
 
 [engines]
 smtbmc yices

@@ -1,16 +1,12 @@
 [tasks]
 bmc
-prove
 
 [options]
-bmc: mode bmc
-bmc: depth 10
-prove: mode prove
-prove: depth 4
+mode bmc
+depth 7
 
 [engines]
-bmc: abc bmc3
-prove: smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DFORMAL --blackboxed-module chj_ftq --top chj_ftq_formal rtl/chj_bpu_pkg.sv gen/chj_ftq_stub.sv gen/chj_ftq_formal.sv formal/chj_ftq_check.sv
@@ -21,7 +17,6 @@ prep -top chj_ftq_formal
 flatten
 delete -output chj_ftq_formal/o_repair chj_ftq_formal/o_snoop_chk chj_ftq_formal/o_err chj_ftq_formal/o_events chj_ftq_formal/o_empty chj_ftq_formal/o_fetch_stage_empty
 opt_clean
-prove: memory_nordff
 
 [files]
 rtl

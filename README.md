@@ -37,7 +37,7 @@ in indirect calls ahead of the calls and supplies their targets.
 | ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
 | Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench, top level and proof |
 | Dependence predictor with filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench and top level |
-| 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench and top level |
+| 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench, top level and bounded proofs |
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
 | SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, tested at the top level |
 | Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
@@ -79,8 +79,10 @@ written from the specification without reading the RTL. Assertions are on in eve
 
 `make formal` runs the SymbiYosys proofs that finish within a few minutes: the FIFO, round-robin
 arbiter, priority encoder and population count, and the exact repair of the histories and the
-return stacks on every redirect, each by induction. The same properties run as concurrent SVA in
-every harness test. `make coverage` builds every testbench with Verilator coverage and reports line
+return stacks on every redirect, each by induction. `make formal-long` runs the rest: the
+arbiter's 15-of-32 floor, the FTQ pointers, the FTQ payload of a tracked block from its write to
+its fetch request and retire record, and the correspondence unit's FSN rule. The same properties
+run as concurrent SVA in every harness test. `make coverage` builds every testbench with Verilator coverage and reports line
 and branch figures per RTL file beside the harness's functional bins.
 
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
@@ -123,9 +125,10 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Gate-level simulation covers only `chj_iso_ctrl` (`make gls`, one test of 4,335 cycles, every output known and equal after reset); no netlist of the other units or of the whole block has been replayed, and none with redirects, chains or partitioned mode in its recorded traffic | the recorder and the replay testbench exist for that unit only |
 | `make coverage` has not completed a run over the whole `make test`. A partial run on the RTL before the review fixes left `chj_ram_1p` and `chj_ram_1r1w` at 3 of 6 line points and 8 of 10 branch points | one coverage harness build took about 35 minutes on the loaded machine |
 | Functional bins not hit: the chain abort by the FSN scrub, and four redirect bins of thread 1 in single-thread mode | no test keeps a chain alive while its thread's FSN moves a quarter of the range; the block drops thread 1's inputs in single-thread mode |
-| The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
-| No proof of the FTQ payload (a tracked block from write to fetch and retire) or of the correspondence unit's FSN rule | not done yet |
-| The core units are proved with their own assertions ignored, and the arbiter checker reads `i_pipe_inflight` as a count from 0 to 2 and `i_walk_charge` as the clean-walk charge | the Yosys front end does not read `$onehot0` and some other SVA that the units use; those two ports are not described in the specification |
+| The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes, also with the three run lemmas added to the floor; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
+| The FTQ payload proof (`ftq.sby`) is bounded at depth 7 (abc bmc3, 28 minutes; a longer run reached depth 8), not proved by induction | the payload sits in the unit's RAM arrays, which a checker on the unit's ports cannot tie to its tracked block, so no induction depth closes; each frame past the fifth took 9 to 12 minutes on the shared machine. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| The correspondence FSN proof (`corr.sby`) is undecided, so `make formal-long` fails on it. Its base case passes at depths 2 and 3 | the induction step (smtbmc with yices) gave no answer in 25 minutes at depth 3 and in 16 minutes at depth 2; it spans the PBT and POT flops and their s1 correction, and no other solver or abstraction has been tried. The SVA form runs in every harness test |
+| The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
 | Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | the model and the design agree; the cause has not been found |
 | `launch_dropped` is large under the dispatch programs (4,243 to 11,415 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
