@@ -1138,8 +1138,8 @@ Input                  Bits  How the checker reads it
        in single-thread mode
      - Full size. Undecided: smtbmc with yices passes the base case at depths 2 and 3 (no
        counterexample within that many cycles of reset) and gives no answer for the induction
-       step in 25 minutes at depth 3 or in 16 minutes at depth 2, so ``make formal-long`` fails
-       on it
+       step in 25 minutes at depth 3 or in 16 minutes at depth 2 (bitwuzla gave none in 24
+       minutes at depth 3), so ``make formal-long`` fails on it
 
 Coverage
 --------

@@ -127,7 +127,7 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Functional bins not hit: the chain abort by the FSN scrub, and four redirect bins of thread 1 in single-thread mode | no test keeps a chain alive while its thread's FSN moves a quarter of the range; the block drops thread 1's inputs in single-thread mode |
 | The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes, also with the three run lemmas added to the floor; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
 | The FTQ payload proof (`ftq.sby`) is bounded at depth 7 (abc bmc3, 28 minutes; a longer run reached depth 8), not proved by induction | the payload sits in the unit's RAM arrays, which a checker on the unit's ports cannot tie to its tracked block, so no induction depth closes; frames 5 to 7 took 9 to 12 minutes each on the shared machine. The SVA form runs in every harness test on the blocks that it picks by start PC |
-| The correspondence FSN proof (`corr.sby`) is undecided, so `make formal-long` fails on it. Its base case passes at depths 2 and 3 | the induction step (smtbmc with yices) gave no answer in 25 minutes at depth 3 and in 16 minutes at depth 2; it spans the PBT and POT flops and their s1 correction, and no other solver or abstraction has been tried. The SVA form runs in every harness test |
+| The correspondence FSN proof (`corr.sby`) is undecided, so `make formal-long` fails on it. Its base case passes at depths 2 and 3 | the induction step gave no answer with yices in 25 minutes at depth 3 and in 16 minutes at depth 2, nor with bitwuzla in 24 minutes at depth 3; it spans the PBT and POT flops and their s1 correction, and no abstraction has been tried. The SVA form runs in every harness test |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
 | Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | the model and the design agree; the cause has not been found |
