@@ -31,7 +31,8 @@ harness-model: $(HARNESS_MODEL_BIN)
 
 # Verilate the top level and link it with the harness and the model
 $(HARNESS_BIN): $(HARNESS_RTL_F) $(HARNESS_RTL) $(HARNESS_SRCS) $(HARNESS_DIR)/chj_dut.cpp \
-    $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS)
+    $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS) $(wildcard $(HARNESS_ROOT)/dv/formal/*.sv) \
+    $(wildcard $(HARNESS_ROOT)/dv/formal/*.f)
 	@mkdir -p $(HARNESS_BUILD)
 	@echo "harness: verilating rtl/chj_bpu.f into $(HARNESS_BUILD)"
 	cd $(HARNESS_ROOT) && $(VERILATOR) $(HARNESS_VFLAGS) --Mdir $(HARNESS_BUILD)/obj \
