@@ -124,6 +124,7 @@ module chj_ftq
   // s2 write and redirect targets
   logic                                              wr_valid;
   ftq_idx_t                                          wr_entry;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   tail_entry;
   ftq_idx_t                                          pd_entry;
   ftq_idx_t                                          ex_entry;
   ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_entry;
@@ -238,6 +239,9 @@ module chj_ftq
     assign trunc_src[t] = pd_wins[t] ? i_pd_redirect : i_ex_redirect;
     assign trunc_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(trunc_src[t].fsn));
 
+    // Entry that the next s2 write of the thread fills
+    assign tail_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(tail[t]));
+
     // Entries of the head block and the next one
     assign head_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t]));
     assign next_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t] + fsn_t'(1)));
@@ -273,7 +277,7 @@ module chj_ftq
   // The write is not gated by same-cycle redirects here because the tail entry is never in
   // flight, so an unwanted write only fills a free entry.
   assign wr_valid    = rst_n && i_wr.valid;
-  assign wr_entry    = entry_index(i_mode, i_wr.tid, ftq_idx_t'(tail[i_wr.tid]));
+  assign wr_entry    = tail_entry[i_wr.tid];
 
   // Per-entry flops
   chj_ftq_entries u_entries (
@@ -281,6 +285,8 @@ module chj_ftq
       .rst_n            (rst_n),
       .i_mode           (i_mode),
       .i_wr_valid       (wr_valid),
+      .i_wr_tid         (i_wr.tid),
+      .i_tail_entry     (tail_entry),
       .i_wr_entry       (wr_entry),
       .i_wr_start_slot  (pc_slot(i_wr.req.start_pc)),
       .i_wr_end_slot    (i_wr.req.pred.end_slot),

@@ -7,13 +7,15 @@ module chj_ftq_entries
     input logic  rst_n,
     input mode_e i_mode,
 
-    // s2 write
-    input logic     i_wr_valid,
-    input ftq_idx_t i_wr_entry,
-    input slot_t    i_wr_start_slot,
-    input slot_t    i_wr_end_slot,
-    input br_type_e i_wr_end_type,
-    input ctx_t     i_wr_ctx,
+    // s2 write at the tail entry of its thread
+    input logic                       i_wr_valid,
+    input tid_t                       i_wr_tid,
+    input ftq_idx_t [NUM_THREADS-1:0] i_tail_entry,
+    input ftq_idx_t                   i_wr_entry,
+    input slot_t                      i_wr_start_slot,
+    input slot_t                      i_wr_end_slot,
+    input br_type_e                   i_wr_end_type,
+    input ctx_t                       i_wr_ctx,
 
     // Truncation by each thread's accepted mispredict, and selective walk clears
     input logic         [NUM_THREADS-1:0] i_trunc,
@@ -65,19 +67,35 @@ module chj_ftq_entries
     return end_type inside {BR_CALL, BR_ICALL};
   endfunction
 
-  slot_t      [  FTQ_DEPTH-1:0] entry_start_slot_r;
-  slot_t      [  FTQ_DEPTH-1:0] entry_end_slot_r;
-  logic       [  FTQ_DEPTH-1:0] entry_redirected_r;
-  ftq_trunc_t [  FTQ_DEPTH-1:0] entry_trunc_r;
-  logic       [  FTQ_DEPTH-1:0] entry_push_r;
-  ctx_t       [  FTQ_DEPTH-1:0] entry_ctx_r;
-  logic       [  FTQ_DEPTH-1:0] entry_stale_r;
-  logic       [  FTQ_DEPTH-1:0] stale_set;
+  slot_t      [  FTQ_DEPTH-1:0]                entry_start_slot_r;
+  slot_t      [  FTQ_DEPTH-1:0]                entry_end_slot_r;
+  logic       [  FTQ_DEPTH-1:0]                entry_redirected_r;
+  ftq_trunc_t [  FTQ_DEPTH-1:0]                entry_trunc_r;
+  logic       [  FTQ_DEPTH-1:0]                entry_push_r;
+  ctx_t       [  FTQ_DEPTH-1:0]                entry_ctx_r;
+  logic       [  FTQ_DEPTH-1:0]                entry_stale_r;
+  logic       [  FTQ_DEPTH-1:0]                stale_set;
+  logic       [NUM_THREADS-1:0][FTQ_DEPTH-1:0] tail_hit;
+  logic       [  FTQ_DEPTH-1:0]                wr_select;
 
-  logic       [NUM_THREADS-1:0] trunc_pend_r;
-  ftq_idx_t   [NUM_THREADS-1:0] trunc_pend_entry_r;
-  slot_t      [NUM_THREADS-1:0] trunc_pend_slot_r;
-  ftq_trunc_t [NUM_THREADS-1:0] trunc_pend_end_r;
+  logic       [NUM_THREADS-1:0]                trunc_pend_r;
+  ftq_idx_t   [NUM_THREADS-1:0]                trunc_pend_entry_r;
+  slot_t      [NUM_THREADS-1:0]                trunc_pend_slot_r;
+  ftq_trunc_t [NUM_THREADS-1:0]                trunc_pend_end_r;
+
+  // Decode the s2 write entry from the tail registers of both threads
+  // The s2 thread then only picks one of two decoded bits per entry, so the port never drives
+  // the index decode or the 64-entry enable fanout through it.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+        tail_hit[t][entry] = i_tail_entry[t] == ftq_idx_t'(entry);
+      end
+    end
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      wr_select[entry] = i_wr_valid && tail_hit[i_wr_tid][entry];
+    end
+  end
 
   // Hold each accepted mispredict for one cycle before it truncates the entry flops
   // This keeps the redirect acceptance off the 64-entry write enables. Every reader of the
@@ -116,11 +134,13 @@ module chj_ftq_entries
           entry_push_r[trunc_pend_entry_r[t]]       <= ends_in_push(trunc_pend_end_r[t].end_type);
         end
       end
-      if (i_wr_valid) begin
-        entry_start_slot_r[i_wr_entry] <= i_wr_start_slot;
-        entry_end_slot_r[i_wr_entry]   <= i_wr_end_slot;
-        entry_redirected_r[i_wr_entry] <= 1'b0;
-        entry_push_r[i_wr_entry]       <= ends_in_push(i_wr_end_type);
+      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (wr_select[entry]) begin
+          entry_start_slot_r[entry] <= i_wr_start_slot;
+          entry_end_slot_r[entry]   <= i_wr_end_slot;
+          entry_redirected_r[entry] <= 1'b0;
+          entry_push_r[entry]       <= ends_in_push(i_wr_end_type);
+        end
       end
     end
   end
@@ -136,8 +156,10 @@ module chj_ftq_entries
   // Keep the context of every written block for the snoops of its loads
   // An entry is read only while its block is in flight, so the flops need no reset.
   always_ff @(posedge clk) begin
-    if (i_wr_valid) begin
-      entry_ctx_r[i_wr_entry] <= i_wr_ctx;
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (wr_select[entry]) begin
+        entry_ctx_r[entry] <= i_wr_ctx;
+      end
     end
   end
 
@@ -158,10 +180,10 @@ module chj_ftq_entries
     if (!rst_n) begin
       entry_stale_r <= '0;
     end else begin
-      if (i_wr_valid) begin
-        entry_stale_r[i_wr_entry] <= 1'b0;
-      end
       for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (wr_select[entry]) begin
+          entry_stale_r[entry] <= 1'b0;
+        end
         if (stale_set[entry]) begin
           entry_stale_r[entry] <= 1'b1;
         end
@@ -250,6 +272,11 @@ module chj_ftq_entries
   a_stale_set_by_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
       (entry_stale_r & stale_set_r) == stale_set_r);
+
+  // The decoded write selects exactly the s2 write entry
+  a_write_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_select == (i_wr_valid ? FTQ_DEPTH'(1) << i_wr_entry : '0));
 
   // Two threads never hold a truncation for one entry
   a_pending_distinct :
