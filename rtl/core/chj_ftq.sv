@@ -79,6 +79,8 @@ module chj_ftq
   fsn_t         [ NUM_THREADS-1:0]                   head;
   fsn_t         [ NUM_THREADS-1:0]                   issue;
   fsn_t         [ NUM_THREADS-1:0]                   tail;
+  fsn_t         [ NUM_THREADS-1:0]                   tail_next;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   tail_next_index;
   ftq_cnt_t     [ NUM_THREADS-1:0]                   occupancy;
   logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_accept;
   logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0] retire_second;
@@ -231,6 +233,7 @@ module chj_ftq
         .o_head            (head[t]),
         .o_issue           (issue[t]),
         .o_tail            (tail[t]),
+        .o_tail_next       (tail_next[t]),
         .o_occupancy       (occupancy[t]),
         .o_cache_ready     (o_cache_ready[t])
     );
@@ -241,6 +244,7 @@ module chj_ftq
 
     // Entry that the next s2 write of the thread fills
     assign tail_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(tail[t]));
+    assign tail_next_index[t] = ftq_idx_t'(tail_next[t]);
 
     // Entries of the head block and the next one
     assign head_entry[t] = entry_index(i_mode, tid_t'(t), ftq_idx_t'(head[t]));
@@ -286,7 +290,7 @@ module chj_ftq
       .i_mode           (i_mode),
       .i_wr_valid       (wr_valid),
       .i_wr_tid         (i_wr.tid),
-      .i_tail_entry     (tail_entry),
+      .i_tail_next      (tail_next_index),
       .i_wr_entry       (wr_entry),
       .i_wr_start_slot  (pc_slot(i_wr.req.start_pc)),
       .i_wr_end_slot    (i_wr.req.pred.end_slot),

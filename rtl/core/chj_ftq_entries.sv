@@ -10,7 +10,7 @@ module chj_ftq_entries
     // s2 write at the tail entry of its thread
     input logic                       i_wr_valid,
     input tid_t                       i_wr_tid,
-    input ftq_idx_t [NUM_THREADS-1:0] i_tail_entry,
+    input ftq_idx_t [NUM_THREADS-1:0] i_tail_next,
     input ftq_idx_t                   i_wr_entry,
     input slot_t                      i_wr_start_slot,
     input slot_t                      i_wr_end_slot,
@@ -75,7 +75,9 @@ module chj_ftq_entries
   ctx_t       [  FTQ_DEPTH-1:0]                entry_ctx_r;
   logic       [  FTQ_DEPTH-1:0]                entry_stale_r;
   logic       [  FTQ_DEPTH-1:0]                stale_set;
-  logic       [NUM_THREADS-1:0][FTQ_DEPTH-1:0] tail_hit;
+  logic       [NUM_THREADS-1:0][HALF_ROWS-1:0] tail_row_r;
+  logic       [NUM_THREADS-1:0]                tail_high_r;
+  logic       [NUM_THREADS-1:0][          1:0] tail_half;
   logic       [  FTQ_DEPTH-1:0]                wr_select;
 
   logic       [NUM_THREADS-1:0]                trunc_pend_r;
@@ -83,17 +85,43 @@ module chj_ftq_entries
   slot_t      [NUM_THREADS-1:0]                trunc_pend_slot_r;
   ftq_trunc_t [NUM_THREADS-1:0]                trunc_pend_end_r;
 
-  // Decode the s2 write entry from the tail registers of both threads
-  // The s2 thread then only picks one of two decoded bits per entry, so the port never drives
-  // the index decode or the 64-entry enable fanout through it.
+  // Keep each thread's tail row decoded in flops, loaded from the next tail
+  // The s2 write index also drives the address pins of every FTQ macro, and a decode from that
+  // index or from the tail registers is merged with it in synthesis. The decoded flops keep the
+  // 64 entry enables off that net, so the s2 thread and valid only gate them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tail_row_r[t] <= HALF_ROWS'(1);
+      end
+      tail_high_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tail_row_r[t]  <= HALF_ROWS'(1) << i_tail_next[t][FTQ_IDX_W-2:0];
+        tail_high_r[t] <= i_tail_next[t][FTQ_IDX_W-1];
+      end
+    end
+  end
+
+  // Select the half of each thread's tail by mode, then the entry
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
-        tail_hit[t][entry] = i_tail_entry[t] == ftq_idx_t'(entry);
+      for (int half = 0; half < 2; half++) begin
+        if (i_mode == MODE_SINGLE) begin
+          tail_half[t][half] = tail_high_r[t] == 1'(half);
+        end else begin
+          tail_half[t][half] = t == half;
+        end
       end
     end
     for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
-      wr_select[entry] = i_wr_valid && tail_hit[i_wr_tid][entry];
+      wr_select[entry] = 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (i_wr_valid && i_wr_tid == tid_t'(t) && tail_half[t][entry/HALF_ROWS]
+            && tail_row_r[t][entry%HALF_ROWS]) begin
+          wr_select[entry] = 1'b1;
+        end
+      end
     end
   end
 

@@ -51,6 +51,7 @@ module chj_ftq_ptrs
     output fsn_t     o_head,
     output fsn_t     o_issue,
     output fsn_t     o_tail,
+    output fsn_t     o_tail_next,
     output ftq_cnt_t o_occupancy,
     output logic     o_cache_ready
 );
@@ -434,6 +435,7 @@ module chj_ftq_ptrs
   assign o_head           = head_r;
   assign o_issue          = issue_r;
   assign o_tail           = tail_r;
+  assign o_tail_next      = tail_nxt;
   assign o_occupancy      = occupancy;
   assign o_cache_ready    = issue_r != tail_r && !skip_at_issue;
 
