@@ -59,6 +59,12 @@ module chj_train
   logic         [ NUM_THREADS-1:0][ QUEUE_CNT_W-1:0] queue_count;
   logic         [ NUM_THREADS-1:0]                   room_one;
   logic         [ NUM_THREADS-1:0]                   room_two;
+  logic         [RETIRE_LANES-1:0]                   fill;
+  pc_t          [RETIRE_LANES-1:0]                   branch_pc;
+  logic         [ NUM_THREADS-1:0][RETIRE_LANES-1:0][ALLOC_FILTER_DEPTH-1:0] filter_match;
+  logic         [RETIRE_LANES-1:0][ALLOC_FILTER_DEPTH-1:0] lane_match;
+  logic                                              lane1_at_lane0;
+  logic         [RETIRE_LANES-1:0]                   held;
   logic         [RETIRE_LANES-1:0]                   push;
   logic         [RETIRE_LANES-1:0]                   drop;
   update_t      [RETIRE_LANES-1:0]                   lane_update;
@@ -91,6 +97,30 @@ module chj_train
     end
   end
 
+  // Check each record's branch against both threads' allocation filters
+  // Lane 1 also checks against the branch of lane 0, so that its check runs beside lane 0 and
+  // lane 0's allocation only picks the result. Lane 0's allocation shifts the oldest entry out.
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      branch_pc[l] = {pc_window(lane_rec[l].meta.start_pc), lane_rec[l].rec.slot};
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int f = 0; f < ALLOC_FILTER_DEPTH; f++) begin
+          filter_match[t][l][f] = filter_r[t][f].valid && filter_r[t][f].pc == branch_pc[l]
+              && filter_r[t][f].ctx == lane_rec[l].meta.ctx;
+        end
+      end
+      lane_match[l] = filter_match[lane_tid[l]][l];
+    end
+    lane1_at_lane0 = branch_pc[1] == branch_pc[0] && lane_rec[1].meta.ctx == lane_rec[0].meta.ctx;
+
+    held[0] = lane_match[0] != '0;
+    if (same_thread && lane0_out.alloc) begin
+      held[1] = lane1_at_lane0 || lane_match[1][ALLOC_FILTER_DEPTH-2:0] != '0;
+    end else begin
+      held[1] = lane_match[1] != '0;
+    end
+  end
+
   // Run lane 0, then lane 1 on the state lane 0 left
   // The accumulator and filter are per thread. The victim counter is global, or per thread in
   // partitioned mode, so that one thread's allocations never move the other's victim.
@@ -105,6 +135,7 @@ module chj_train
   chj_train_lane u_lane0 (
       .i_mode  (i_mode),
       .i_state (lane0_in),
+      .i_held  (held[0]),
       .i_rec   (lane_rec[0]),
       .o_result(lane0_out)
   );
@@ -121,6 +152,7 @@ module chj_train
   chj_train_lane u_lane1 (
       .i_mode  (i_mode),
       .i_state (lane1_in),
+      .i_held  (held[1]),
       .i_rec   (lane_rec[1]),
       .o_result(lane1_out)
   );
@@ -178,6 +210,13 @@ module chj_train
     end
   end
 
+  // Mark the block-end records that train, the only ones that can push
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      fill[l] = lane_rec[l].valid && lane_rec[l].rec.block_end;
+    end
+  end
+
   // Update queues
   chj_train_queue u_queue (
       .clk            (clk),
@@ -186,6 +225,7 @@ module chj_train
       .i_walk_hold    (i_walk_hold),
       .i_queue_clear  (i_queue_clear),
       .i_tid          (lane_tid),
+      .i_fill         (fill),
       .i_push         (push),
       .i_update       (lane_update),
       .i_grant        (i_grant),
@@ -371,6 +411,28 @@ module chj_train
   ) || victim_r == $past(
       victim_r
   ));
+
+  // The filter checks outside the lanes match a check against each lane's own input filter
+  logic [RETIRE_LANES-1:0] held_direct;
+
+  always_comb begin
+    held_direct = '0;
+    for (int f = 0; f < ALLOC_FILTER_DEPTH; f++) begin
+      if (lane0_in.filter[f].valid && lane0_in.filter[f].pc == branch_pc[0]
+          && lane0_in.filter[f].ctx == lane_rec[0].meta.ctx) begin
+        held_direct[0] = 1'b1;
+      end
+      if (lane1_in.filter[f].valid && lane1_in.filter[f].pc == branch_pc[1]
+          && lane1_in.filter[f].ctx == lane_rec[1].meta.ctx) begin
+        held_direct[1] = 1'b1;
+      end
+    end
+  end
+
+  a_held_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!lane_rec[0].valid || held[0] == held_direct[0])
+      && (!lane_rec[1].valid || held[1] == held_direct[1]));
 
   for (genvar l = 0; l < RETIRE_LANES; l++) begin : g_lane_checks
     a_record_thread_matches_meta :

@@ -6,6 +6,7 @@ module chj_train_lane
 (
     input  mode_e        i_mode,
     input  lane_state_t  i_state,
+    input  logic         i_held,
     // The queue fills in record fields that training does not read (the return-stack push flag,
     // the pre-computation lookahead flag).
     /* verilator lint_off UNUSEDSIGNAL */
@@ -124,7 +125,9 @@ module chj_train_lane
   // Train with one retire record
   // A record that must not train (not valid, stale epoch, walk) arrives here
   // with valid clear and leaves the state untouched.
-  function automatic lane_result_t train_lane(lane_state_t state, train_rec_t rec, mode_e mode);
+  // The filter check arrives as held, and state.filter only takes the allocated branch.
+  function automatic lane_result_t train_lane(lane_state_t state, logic held, train_rec_t rec,
+                                              mode_e mode);
     lane_result_t                    result;
     accum_t                          accum;
     // Of the pre-computation fields only the use, the ITTAGE agreement and the miss cause are read.
@@ -137,7 +140,6 @@ module chj_train_lane
     logic                            ittage_miss;
     logic                            hit;
     logic            [BTB_WAY_W-1:0] hit_way;
-    logic                            held;
     logic                            free;
     logic            [BTB_WAY_W-1:0] free_way;
     logic            [BTB_WAY_W-1:0] alloc_way;
@@ -208,17 +210,9 @@ module chj_train_lane
           accum.way[hit_way] = way_write;
         end
       end else if (rec.rec.taken) begin
-        // Skip a branch allocated recently
-        held = 1'b0;
-        for (int f = 0; f < ALLOC_FILTER_DEPTH; f++) begin
-          if (state.filter[f].valid && state.filter[f].pc == branch_pc
-              && state.filter[f].ctx == meta.ctx) begin
-            held = 1'b1;
-          end
-        end
-
-        // Allocate a taken branch that missed
+        // Allocate a taken branch that missed, unless allocated recently
         if (!held) begin
+          result.alloc = 1'b1;
           free = 1'b0;
           free_way = '0;
           for (int w = BTB_WAYS - 1; w >= 0; w--) begin
@@ -347,6 +341,6 @@ module chj_train_lane
     return result;
   endfunction
 
-  assign o_result = train_lane(i_state, i_rec, i_mode);
+  assign o_result = train_lane(i_state, i_held, i_rec, i_mode);
 
 endmodule

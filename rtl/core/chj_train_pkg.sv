@@ -116,6 +116,7 @@ package chj_train_pkg;
 
   typedef struct packed {
     lane_state_t  state;
+    logic         alloc;
     logic         push;
     update_t      update;
     lane_events_t events;
