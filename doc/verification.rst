@@ -1317,15 +1317,14 @@ where the top-level path spends its time rather than a failure of its own.
 ``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
 partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
 redirect checks and the splits of the FTQ, training, engine and correspondence units. Cells are
-standard cells without the macros, and area includes the macros.
+standard cells without the macros, and area includes the macros. The FTQ and training units have
+later figures of their own below.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
 ==================  =======  =========  ======  =========  =============  ===============
 ``chj_apb_regs``     11,515      2,022       0      1,769          979.2            148.3
 ``chj_btb``           3,758         53      16     22,393          604.6             none
-``chj_ftq``          46,676      4,521      52     10,230         -153.9           -484.1
-``chj_ftq_ptrs``      2,107         75       0        242          573.5           -313.1
 ``chj_hist``         23,074      1,530       0      2,733          699.5             none
 ``chj_iso_ctrl``      2,960        415       0        407          852.8            -88.0
 ``chj_ittage``        1,380         92       8      4,295          965.9             none
@@ -1336,12 +1335,11 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
 ``chj_smt_arb``         574         85       0         75          769.2            -15.9
 ``chj_tage``          9,869        462      49     20,948          358.1             none
-``chj_train``        58,039      6,690       0      7,067          141.8           -672.0
 ==================  =======  =========  ======  =========  =============  ===============
 
 "Registered" is the worst setup slack of the paths that start or end at a register or macro, and
-"Input-output" that of the combinational paths from an input to an output. ``chj_ftq_ptrs`` and ``chj_pce_stride``
-are timed alone as well, although they sit inside ``chj_ftq`` and ``chj_pce``. The runs of
+"Input-output" that of the combinational paths from an input to an output. ``chj_pce_stride``
+is timed alone as well, although it sits inside ``chj_pce``. The runs of
 ``chj_corr`` and ``chj_dep_pred`` had not finished when this table was written, because their
 first runs were stopped from outside during technology mapping and the reruns were still mapping.
 
@@ -1358,7 +1356,6 @@ Unit                Slack ps  Start point        End point                      
 ``chj_pce``         -180.5    ``i_mode``         ``o_pcl_req`` register               84
 ``chj_pce``         -171.6    ``i_redirect_pd``  ``o_chain_info`` register            426
 ``chj_pce``         -166.7    ``i_mode``         ``queue_r``                          336
-``chj_ftq``         -153.9    ``i_wr[799]``      ``entry_*_r``                        1,088
 ``chj_pce``         -121.3    ``i_mode``         ``older_r``                          4
 ``chj_pce``         -69.5     ``i_launch``       ``u_stride.delta_p2_r``              4
 ``chj_pce``         -8.3      ``i_mode``         ``pres_valid_r``                     1
@@ -1366,22 +1363,61 @@ Unit                Slack ps  Start point        End point                      
 ``chj_pce``         49.4      ``i_head_fsn``     ``u_stride.table_r``                 522
 ``chj_pce``         54.3      ``i_redirect_pd``  ``u_stride.table_r``                 2,454
 ``chj_pce``         108.1     ``i_head_fsn``     ``u_stride.valid_r``                 24
-``chj_train``       141.8     ``i_rec``          ``queue_r``                          5,136
-``chj_train``       153.5     ``i_rec``          ``queue_tail_r``, ``queue_count_r``  10
-``chj_train``       159.1     ``i_rec``          ``accum_r``                          278
 ``chj_pce_stride``  166.5     ``i_mode``         ``delta_table_r``                    1
-``chj_train``       212.3     ``i_rec``          ``filter_r``                         242
-``chj_train``       234.6     ``i_rec``          ``victim_r``, ``victim_part_r``      3
 ==================  ========  =================  ===================================  =========
 
 The worst ``chj_pce`` paths run through two carry chains of majority cells, one after the other,
-in the same cycle. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before
-placement, so placement buffering will shorten it. The worst input-output paths are
-``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-1,159.7 ps, also -298.5 ps at the BC corner),
-``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of ``chj_ftq``
-(-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride`` (-415.6 ps) and
-``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
-``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
+in the same cycle. The worst input-output paths are ``i_head_fsn`` to ``o_events`` of ``chj_pce``
+(-1,159.7 ps, also -298.5 ps at the BC corner), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride``
+(-415.6 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
+
+FTQ and training units
+~~~~~~~~~~~~~~~~~~~~~~
+
+The FTQ, its parts and the training unit were synthesized on the RTL after the splits, one unit
+at a time (``make synth-units SYNTH_UNITS_JOBS=1 UNITS=chj_ftq``, and likewise for each unit). The
+table gives the WC figures before placement, with the worst path of the registered kinds
+(register to register, input to register, register to output). ``chj_ftq`` is the unit after its
+write-enable change, and the other rows were taken on the RTL before this section's changes.
+
+====================  =======  =========  ======  ========  =============  ================================================  ===============
+Unit                  Cells    Flop bits  Macros  Area um2  Registered ps  Worst registered path                             Input-output ps
+====================  =======  =========  ======  ========  =============  ================================================  ===============
+``chj_ftq``            47,328      4,585      52    10,294         -276.2  ``i_wr`` thread to the macro write addresses             -446.1
+``chj_ftq_entries``    31,865      3,948       0     4,061        1,015.7  ``trunc_pend_entry_r`` to ``o_lane_end_slot``              117.6
+``chj_ftq_issue``       1,879        271       2       700        1,013.4  request macro data to ``o_fetch_req``                      159.7
+``chj_ftq_ptrs``        2,305         75       0       268          581.7  ``head_r`` to ``o_withdraw``                              -257.0
+``chj_ftq_retire``      6,313        156      36     3,541          963.3  ``i_next_entry`` to a metadata macro read enable           348.2
+``chj_train``          60,482      6,858       0     7,337          102.8  ``i_rec`` to ``u_queue.queue_r``                          -742.8
+====================  =======  =========  ======  ========  =============  ================================================  ===============
+
+Before the change ``chj_ftq`` had 46,510 cells, 4,521 flop bits and -161.2 ps, from the s2 write
+thread (``i_wr[817]``) to ``u_entries.entry_push_r``. The thread picked the tail, and the picked
+index drove the write address pins of all 52 macros and the 64-entry enable decode through one net
+of 262 fF. A decode written from the tail registers is merged back onto that net in synthesis, so
+``chj_ftq_entries`` now keeps each thread's tail row one-hot in flops, loaded from the next tail
+that ``chj_ftq_ptrs`` puts out, and the s2 thread and valid only gate those bits. The entry
+registers have left the list of paths below 250 ps. The 208 macro write-address pins remain
+(-276.2 ps). Each of the five bits of the write index drives 52 macro pins (260 fF) from one AO21
+cell, because the mapper does not see the loads of the macro pins. A copy of the write index for
+each RAM, kept apart in synthesis, would split that net. It has not been made.
+
+In ``chj_train`` these registered endpoints stay below 250 ps: ``u_queue.queue_r`` (102.8 ps,
+5,260 endpoints), ``accum_r`` (151.6 ps), ``u_queue.queue_tail_r`` (154.0 ps), ``filter_r``
+(159.6 ps) and ``u_queue.queue_count_r`` (190.4 ps). Each runs from ``i_rec`` through lane 0 and
+lane 1 in series. The queue entry path ended in a buffer tree of about 145 ps on the push-driven
+write enables. The queue now writes each block-end update into the free slots where its push can
+land, so that the enables follow only the pointers and the block-end records, and the push only
+selects the data of a shared tail slot. The queue pointer sums are formed from the registers, and
+lane 1's allocation filter check is made beside lane 0 against both threads' filters and lane 0's
+branch, with lane 0's allocation only picking the result. These changes pass the top-level and
+program tests, but the unit has not been synthesized again since, so their effect on the figures
+above has not been measured.
+
+The input-output paths of these units are the parts of longer paths between units at the top:
+``i_snoop`` and the redirects to ``o_snoop_chk`` of ``chj_ftq`` (the snoop check is combinational
+by the interface), the redirects and retire lanes to ``o_events``, ``o_err`` and the redirect
+broadcasts of ``chj_ftq`` and ``chj_ftq_ptrs``, and ``i_rec`` to ``o_events`` of ``chj_train``.
 
 ``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
 ``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
