@@ -61,7 +61,7 @@ module chj_pce
   chain_t      [        CHAINS-1:0]               launch_chain;
 
   // Redirects of this cycle
-  fsn_t        [   NUM_THREADS-1:0]               span;
+  fsn_window_t [   NUM_THREADS-1:0]               window;
   redir_pos_t  [               1:0]               redir;
 
   // Aborts, response, generators, completion, read port
@@ -97,6 +97,7 @@ module chj_pce
   pce_count_t  [   NUM_THREADS-1:0]               count_dropped;
   pce_count_t  [   NUM_THREADS-1:0]               count_aborted;
   logic                                           part;
+  tid_t                                           cycle_tid_r;
   logic        [        CHAINS-1:0]               chain_owner;
   logic        [        CHAINS-1:0]               chain_valid;
   logic                                           rsp_owner;
@@ -108,9 +109,20 @@ module chj_pce
   // owns every cycle.
   assign part = i_mode == MODE_PART;
 
+  // Keep an own copy of the cycle parity
+  // The parity is a register that resets to 0 and toggles in every cycle. Its copy here keeps the
+  // ownership decisions from the port, whose fanout over the chains would otherwise start late.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_tid_r <= '0;
+    end else begin
+      cycle_tid_r <= cycle_tid_r + tid_t'(1);
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < CHAINS; i++) begin
-      chain_owner[i] = !part || chain_r[i].tid == i_cycle_tid;
+      chain_owner[i] = !part || chain_r[i].tid == cycle_tid_r;
       chain_valid[i] = chain_r[i].valid;
     end
   end
@@ -122,7 +134,9 @@ module chj_pce
     redirect_t redirect;
     /* verilator lint_on UNUSEDSIGNAL */
     for (int t = 0; t < NUM_THREADS; t++) begin
-      span[t] = i_tail_fsn[t] - i_head_fsn[t];
+      window[t].head = i_head_fsn[t];
+      window[t].tail = i_tail_fsn[t];
+      window[t].tail_below_head = i_tail_fsn[t] < i_head_fsn[t];
     end
     for (int r = 0; r < 2; r++) begin
       redirect = r == 0 ? i_redirect_pd : i_redirect_ex;
@@ -131,7 +145,8 @@ module chj_pce
       redir[r].all = redirect.kind == REDIR_START || redirect.ctx_change;
       redir[r].replay = redirect.kind == REDIR_REPLAY;
       redir[r].slot = redirect.slot;
-      redir[r].offset = redirect.fsn - i_head_fsn[redirect.tid];
+      redir[r].fsn = redirect.fsn;
+      redir[r].below_head = redirect.fsn < i_head_fsn[redirect.tid];
     end
   end
 
@@ -152,15 +167,8 @@ module chj_pce
   // Check the snoops of the launch cycle against the redirects
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_dropped[lane] = position_dropped(
-        redir,
-        i_head_fsn[p2[lane].tid],
-        span[p2[lane].tid],
-        p2[lane].tid,
-        p2[lane].fsn,
-        pc_slot(
-          p2[lane].pc)
-      );
+      p2_dropped[lane] = position_dropped(redir, window[p2[lane].tid], p2[lane].tid, p2[lane].fsn,
+                                          pc_slot(p2[lane].pc));
     end
   end
 
@@ -190,16 +198,10 @@ module chj_pce
     for (int i = 0; i < CHAINS; i++) begin
       abort_hit[i] = chain_r[i].valid && !chain_r[i].aborted &&
           (i_walk_hold[chain_r[i].tid] ||
-           position_dropped(
-        redir,
-        i_head_fsn[chain_r[i].tid],
-        span[chain_r[i].tid],
-        chain_r[i].tid,
-        chain_r[i].ofsn,
-        pc_slot(
-          chain_r[i].opc)
-      ) || (i_scrub_valid[chain_r[i].tid] &&
-            chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
+           position_dropped(redir, window[chain_r[i].tid], chain_r[i].tid, chain_r[i].ofsn,
+                            pc_slot(chain_r[i].opc)) ||
+          (i_scrub_valid[chain_r[i].tid] &&
+           chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
     end
   end
 
@@ -228,7 +230,7 @@ module chj_pce
       .clk            (clk),
       .rst_n          (rst_n),
       .i_part         (part),
-      .i_cycle_tid    (i_cycle_tid),
+      .i_cycle_tid    (cycle_tid_r),
       .i_walk_hold    (i_walk_hold),
       .i_chain        (chain_r),
       .i_chain_owner  (chain_owner),
@@ -316,7 +318,6 @@ module chj_pce
     chain_ended = '0;
     chain_done = '0;
     withdraw = '0;
-    count_aborted = '0;
 
     for (int i = 0; i < CHAINS; i++) begin
       chain = chain_r[i];
@@ -417,7 +418,6 @@ module chj_pce
       // A chain whose load is outstanding, or whose request is transferred in this cycle,
       // keeps its entry and tag until the response.
       if (abort_hit[i]) begin
-        count_aborted[chain_r[i].tid] = count_aborted[chain_r[i].tid] + 1'b1;
         if (chain_r[i].state == ST_OUT
             || (chain_r[i].state == ST_QUEUED && transfer && transfer_idx == chain_idx_t'(i))) begin
           chain.aborted   = 1'b1;
@@ -441,6 +441,17 @@ module chj_pce
       end
 
       chain_nxt[i] = chain;
+    end
+  end
+
+  // Count the aborted chains of each thread
+  always_comb begin
+    logic [CHAINS-1:0] aborted;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < CHAINS; i++) begin
+        aborted[i] = abort_hit[i] && chain_r[i].tid == tid_t'(t);
+      end
+      count_aborted[t] = count_chains(aborted);
     end
   end
 
@@ -553,6 +564,8 @@ module chj_pce
 
   // Assertions
   // verilog_format: off
+  a_cycle_parity_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_tid_r == i_cycle_tid);
   a_part_completion_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       !part || ((chain_done & ~chain_owner) == '0

@@ -30,20 +30,30 @@ module chj_pce_launch
   } cand_kind_e;
 
   typedef struct packed {
-    logic       valid;
     cand_kind_e kind;
     next_link_t link;
   } cand_t;
 
+  typedef logic [$clog2(CHAINS+1)-1:0] entry_cnt_t;
+  typedef logic [$clog2(DEP_WAYS+2)-1:0] cand_cnt_t;
+
   logic       [ SNOOP_LANES-1:0]                      p2_live;
   logic       [ SNOOP_LANES-1:0][       DEP_WAYS-1:0] p2_conf_mask;
+  cand_cnt_t  [ SNOOP_LANES-1:0]                      p2_links;
   next_link_t [ SNOOP_LANES-1:0]                      p2_look_link;
   logic       [ SNOOP_LANES-1:0]                      p2_look;
+  cand_cnt_t  [ SNOOP_LANES-1:0]                      p2_cand_count;
   cand_t      [ SNOOP_LANES-1:0][LAUNCH_PER_LANE-1:0] p2_cand;
-  logic       [ SNOOP_LANES-1:0][                2:0] p2_cand_count;
   chain_t     [LAUNCH_SLOTS-1:0]                      slot_chain;
-  logic       [      CHAINS-1:0][  LAUNCH_SLOT_W-1:0] launch_slot;
+  logic       [LAUNCH_SLOTS-1:0]                      slot_valid;
+  entry_cnt_t [LAUNCH_SLOTS-1:0]                      slot_rank;
+  entry_cnt_t [LAUNCH_SLOTS-1:0]                      slot_room;
   logic       [LAUNCH_SLOTS-1:0]                      slot_launched;
+  logic       [      CHAINS-1:0]                      entry_free;
+  entry_cnt_t [      CHAINS-1:0]                      entry_rank;
+  entry_cnt_t [ NUM_THREADS-1:0]                      half_room;
+  entry_cnt_t                                         all_room;
+  logic       [      CHAINS-1:0][   LAUNCH_SLOTS-1:0] entry_match;
 
   // Check the snoops of the launch cycle
   always_comb begin
@@ -61,41 +71,47 @@ module chj_pce_launch
   end
 
   // Build the launch candidates of each lane
+  // The candidates come from the snoop's own registers alone. Whether the snoop survives and
+  // whether it asks for a lookahead chain only decide how many of them are valid, which keeps the
+  // redirect checks and the stride update off the candidate fields.
   always_comb begin
-    logic [2:0] listed;
+    cand_cnt_t listed;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
       p2_look_link[lane] = choose_link(i_p2[lane].links, i_p2[lane].ctx, dep_tag(i_p2[lane].hash),
                                        i_p2[lane].hash, 1'b1);
-      p2_look[lane] = o_update[lane] && i_lookahead_en && i_conf_ok[lane]
-          && p2_look_link[lane].found;
+      p2_look[lane] = i_lookahead_en && i_conf_ok[lane] && p2_look_link[lane].found;
 
       p2_cand[lane] = '0;
+      for (int k = 0; k < LAUNCH_PER_LANE; k++) begin
+        p2_cand[lane][k].kind = CAND_LOOK;
+        p2_cand[lane][k].link = p2_look_link[lane];
+      end
       listed = '0;
-      for (int way = 0; way < DEP_WAYS; way++) begin
-        if (p2_live[lane] && p2_conf_mask[lane][way]) begin
-          if (listed < 3'(LAUNCH_PER_LANE)) begin
-            p2_cand[lane][listed[0]].valid = 1'b1;
-            p2_cand[lane][listed[0]].kind =
-                i_p2[lane].links[way].kind == DEP_L2J ? CAND_L2J : CAND_L2L;
-            p2_cand[lane][listed[0]].link = '{
-                found: 1'b1,
-                kind: i_p2[lane].links[way].kind,
-                chash: i_p2[lane].links[way].chash,
-                offset: i_p2[lane].links[way].offset
-            };
+      for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+        if (p2_conf_mask[lane][way]) begin
+          for (int k = LAUNCH_PER_LANE - 1; k > 0; k--) begin
+            p2_cand[lane][k] = p2_cand[lane][k-1];
           end
-          listed = listed + 3'd1;
+          p2_cand[lane][0].kind = i_p2[lane].links[way].kind == DEP_L2J ? CAND_L2J : CAND_L2L;
+          p2_cand[lane][0].link = '{
+              found: 1'b1,
+              kind: i_p2[lane].links[way].kind,
+              chash: i_p2[lane].links[way].chash,
+              offset: i_p2[lane].links[way].offset
+          };
+          listed = listed + 1'b1;
         end
       end
-      if (p2_look[lane]) begin
-        if (listed < 3'(LAUNCH_PER_LANE)) begin
-          p2_cand[lane][listed[0]].valid = 1'b1;
-          p2_cand[lane][listed[0]].kind  = CAND_LOOK;
-          p2_cand[lane][listed[0]].link  = p2_look_link[lane];
-        end
-        listed = listed + 3'd1;
+      p2_links[lane] = listed;
+
+      // Count the candidates of a surviving snoop, the lookahead chain last
+      p2_cand_count[lane] = '0;
+      if (o_update[lane]) begin
+        p2_cand_count[lane] = p2_links[lane] + cand_cnt_t'(p2_look[lane]);
       end
-      p2_cand_count[lane] = listed;
+      for (int k = 0; k < LAUNCH_PER_LANE; k++) begin
+        slot_valid[lane*LAUNCH_PER_LANE+k] = p2_cand_count[lane] > cand_cnt_t'(k);
+      end
     end
   end
 
@@ -140,46 +156,85 @@ module chj_pce_launch
     end
   end
 
-  // Give the candidates the lowest entries free at the start of the cycle
-  // In partitioned mode a thread takes only its own quarter of the entries.
+  // Rank the free entries at the start of the cycle
+  // In partitioned mode a thread takes only its own half of the entries, so an entry is ranked
+  // within its half there.
   always_comb begin
-    logic [CHAINS-1:0] taken;
-    logic              placed;
-    taken = '0;
-    o_launch_we = '0;
-    launch_slot = '0;
-    slot_launched = '0;
-    for (int slot = 0; slot < LAUNCH_SLOTS; slot++) begin
-      placed = 1'b0;
-      for (int entry = 0; entry < CHAINS; entry++) begin
-        if (p2_cand[slot/LAUNCH_PER_LANE][slot%LAUNCH_PER_LANE].valid && !placed
-            && !i_chain_valid[entry] && !taken[entry]
-            && (!i_part || entry_tid(
-                entry
-            ) == i_p2[slot/LAUNCH_PER_LANE].tid)) begin
-          placed = 1'b1;
-          taken[entry] = 1'b1;
-          o_launch_we[entry] = 1'b1;
-          launch_slot[entry] = LAUNCH_SLOT_W'(slot);
+    entry_cnt_t below_all;
+    entry_cnt_t below_half;
+    below_all  = '0;
+    below_half = '0;
+    half_room  = '0;
+    for (int entry = 0; entry < CHAINS; entry++) begin
+      if (entry % THREAD_CHAINS == 0) begin
+        below_half = '0;
+      end
+      entry_free[entry] = !i_chain_valid[entry];
+      entry_rank[entry] = i_part ? below_half : below_all;
+      below_all = below_all + entry_cnt_t'(entry_free[entry]);
+      below_half = below_half + entry_cnt_t'(entry_free[entry]);
+      half_room[entry_tid(entry)] = below_half;
+    end
+    all_room = below_all;
+  end
+
+  // Rank the valid slots in lane order within each thread's pool of entries
+  // The slots of a lane are valid from the first on, so a slot's rank is its place in the lane
+  // plus the valid slots of the earlier lanes that share its pool.
+  always_comb begin
+    entry_cnt_t ahead;
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      ahead = '0;
+      for (int older = 0; older < lane; older++) begin
+        if (!i_part || i_p2[older].tid == i_p2[lane].tid) begin
+          for (int k = 0; k < LAUNCH_PER_LANE; k++) begin
+            ahead = ahead + entry_cnt_t'(slot_valid[older*LAUNCH_PER_LANE+k]);
+          end
         end
       end
-      slot_launched[slot] = placed;
+      for (int k = 0; k < LAUNCH_PER_LANE; k++) begin
+        slot_rank[lane*LAUNCH_PER_LANE+k] = ahead + entry_cnt_t'(k);
+        slot_room[lane*LAUNCH_PER_LANE+k] = i_part ? half_room[i_p2[lane].tid] : all_room;
+        slot_launched[lane*LAUNCH_PER_LANE+k] = slot_valid[lane*LAUNCH_PER_LANE+k]
+            && slot_rank[lane*LAUNCH_PER_LANE+k] < slot_room[lane*LAUNCH_PER_LANE+k];
+      end
+    end
+  end
+
+  // Give the candidates the lowest entries free at the start of the cycle
+  // Slot s goes to the free entry of its pool whose rank equals that of s.
+  always_comb begin
+    for (int entry = 0; entry < CHAINS; entry++) begin
+      for (int slot = 0; slot < LAUNCH_SLOTS; slot++) begin
+        entry_match[entry][slot] = slot_valid[slot] && entry_free[entry] &&
+            (!i_part || entry_tid(entry) == i_p2[slot/LAUNCH_PER_LANE].tid) &&
+            entry_rank[entry] == slot_rank[slot];
+      end
+      o_launch_we[entry] = entry_match[entry] != '0;
     end
   end
 
   always_comb begin
-    for (int i = 0; i < CHAINS; i++) begin
-      o_launch_chain[i] = slot_chain[launch_slot[i]];
+    for (int entry = 0; entry < CHAINS; entry++) begin
+      o_launch_chain[entry] = '0;
+      for (int slot = 0; slot < LAUNCH_SLOTS; slot++) begin
+        if (entry_match[entry][slot]) begin
+          o_launch_chain[entry] = o_launch_chain[entry] | slot_chain[slot];
+        end
+      end
     end
   end
 
   // Count launches and dropped candidates
   always_comb begin
-    logic [2:0] launched;
+    cand_cnt_t launched;
     o_launched = '0;
     o_dropped  = '0;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      launched = 3'(slot_launched[lane*LAUNCH_PER_LANE]) + 3'(slot_launched[lane*LAUNCH_PER_LANE+1]);
+      launched = '0;
+      for (int k = 0; k < LAUNCH_PER_LANE; k++) begin
+        launched = launched + cand_cnt_t'(slot_launched[lane*LAUNCH_PER_LANE+k]);
+      end
       o_launched[i_p2[lane].tid] = o_launched[i_p2[lane].tid] + PCE_COUNT_W'(launched);
       o_dropped[i_p2[lane].tid] = o_dropped[i_p2[lane].tid]
           + PCE_COUNT_W'(p2_cand_count[lane] - launched);

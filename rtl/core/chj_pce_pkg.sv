@@ -6,7 +6,6 @@ package chj_pce_pkg;
   localparam int PCE_CANDIDATES = CHAINS + 1;
   localparam int PCE_CAND_W = $clog2(PCE_CANDIDATES);
   localparam int LAUNCH_SLOTS = SNOOP_LANES * LAUNCH_PER_LANE;
-  localparam int LAUNCH_SLOT_W = $clog2(LAUNCH_SLOTS);
   localparam int PCE_COUNT_W = 4;
   localparam int THREAD_CHAINS = CHAINS / NUM_THREADS;
 
@@ -57,8 +56,16 @@ package chj_pce_pkg;
     logic  all;
     logic  replay;
     slot_t slot;
-    fsn_t  offset;
+    fsn_t  fsn;
+    logic  below_head;
   } redir_pos_t;
+
+  // In-flight window of one thread
+  typedef struct packed {
+    fsn_t head;
+    fsn_t tail;
+    logic tail_below_head;
+  } fsn_window_t;
 
   // Thread of a chain entry in partitioned mode
   function automatic tid_t entry_tid(int entry);
@@ -80,21 +87,26 @@ package chj_pce_pkg;
 
   // Position (fsn, slot) of thread tid hit by an accepted redirect
   // A start or context change takes every position of its thread. A mispredict takes the
-  // in-flight positions younger than (f, k), a replay those at or after (f, k). The offsets from
-  // head are shared, so each position needs one subtraction.
-  function automatic logic position_dropped(redir_pos_t [1:0] redir, fsn_t head, fsn_t span,
-                                            tid_t tid, fsn_t fsn, slot_t slot);
-    fsn_t offset;
+  // in-flight positions younger than (f, k), a replay those at or after (f, k). Offsets from head
+  // are never formed. Two FSNs on the same side of head compare as their offsets do, and one below
+  // head has the larger offset, so each check is one compare of the FSNs themselves.
+  function automatic logic position_dropped(redir_pos_t [1:0] redir, fsn_window_t window, tid_t tid,
+                                            fsn_t fsn, slot_t slot);
+    logic below;
+    logic in_flight;
+    logic younger;
     logic hit;
-    offset = fsn - head;
+    below = fsn < window.head;
+    in_flight = below == window.tail_below_head ? fsn < window.tail : window.tail_below_head;
     hit = 1'b0;
     for (int r = 0; r < 2; r++) begin
+      younger = below == redir[r].below_head ? fsn > redir[r].fsn : below;
       if (redir[r].valid && redir[r].tid == tid) begin
         if (redir[r].all) begin
           hit = 1'b1;
-        end else if (offset < span) begin
-          if (offset > redir[r].offset
-              || (offset == redir[r].offset && (slot > redir[r].slot
+        end else if (in_flight) begin
+          if (younger
+              || (fsn == redir[r].fsn && (slot > redir[r].slot
               || (redir[r].replay && slot == redir[r].slot)))) begin
             hit = 1'b1;
           end
@@ -102,6 +114,20 @@ package chj_pce_pkg;
       end
     end
     return hit;
+  endfunction
+
+  // Count the set bits of a chain vector in a balanced tree of adders
+  function automatic pce_count_t count_chains(logic [CHAINS-1:0] bits);
+    pce_count_t [CHAINS-1:0] sum;
+    for (int i = 0; i < CHAINS; i++) begin
+      sum[i] = pce_count_t'(bits[i]);
+    end
+    for (int span = 1; span < CHAINS; span = span * 2) begin
+      for (int i = 0; i + span < CHAINS; i = i + 2 * span) begin
+        sum[i] = sum[i] + sum[i+span];
+      end
+    end
+    return sum[0];
   endfunction
 
   // Link choice over the set of consumer hash x

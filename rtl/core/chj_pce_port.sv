@@ -66,36 +66,56 @@ module chj_pce_port
   end
 
   // Grant the address generators
-  always_comb begin
-    logic [NUM_THREADS-1:0][1:0] pushes;
-    logic [            1:0]      used;
-    tid_t                        tid;
+  // The grants are formed for both ownership rules from flops, and the mode picks one of them
+  // at the end, because the mode input arrives late at the unit's edge.
+  typedef struct packed {
+    logic [PCE_CANDIDATES-1:0]            grant;
+    logic [ADDR_GENS-1:0]                 valid;
+    logic [ADDR_GENS-1:0][PCE_CAND_W-1:0] cand;
+  } gen_pick_t;
+
+  function automatic gen_pick_t pick_gens(logic [PCE_CANDIDATES-1:0] want,
+                                          tid_t [PCE_CANDIDATES-1:0] tid,
+                                          pcl_cnt_t [NUM_THREADS-1:0] queue_cnt);
+    gen_pick_t                        pick;
+    logic      [NUM_THREADS-1:0][1:0] pushes;
+    logic      [            1:0]      used;
+    pick   = '0;
     pushes = '0;
-    used = '0;
-    gen_want = '0;
-    o_gen_grant = '0;
-    gen_valid = '0;
-    gen_cand = '0;
-    gen_want[0] = i_rsp_step && i_rsp_owner;
-    for (int i = 0; i < CHAINS; i++) begin
-      gen_want[i+1] = i_chain[i].valid && !i_chain[i].aborted && i_chain[i].state == ST_LOAD
-          && i_chain_owner[i];
-    end
+    used   = '0;
     for (int c = 0; c < PCE_CANDIDATES; c++) begin
-      if (c == 0) begin
-        tid = rsp_tid;
-      end else begin
-        tid = i_chain[c-1].tid;
-      end
-      if (gen_want[c] && used < 2'(ADDR_GENS)
-          && 32'(pushes[tid]) + 32'(queue_cnt_r[tid]) < PCL_QUEUE_DEPTH) begin
-        o_gen_grant[c] = 1'b1;
-        gen_valid[used[0]] = 1'b1;
-        gen_cand[used[0]] = PCE_CAND_W'(c);
-        pushes[tid] = pushes[tid] + 2'd1;
+      if (want[c] && used < 2'(ADDR_GENS)
+          && 32'(pushes[tid[c]]) + 32'(queue_cnt[tid[c]]) < PCL_QUEUE_DEPTH) begin
+        pick.grant[c] = 1'b1;
+        pick.valid[used[0]] = 1'b1;
+        pick.cand[used[0]] = PCE_CAND_W'(c);
+        pushes[tid[c]] = pushes[tid[c]] + 2'd1;
         used = used + 2'd1;
       end
     end
+    return pick;
+  endfunction
+
+  always_comb begin
+    logic      [PCE_CANDIDATES-1:0] want_own;
+    tid_t      [PCE_CANDIDATES-1:0] cand_tid;
+    gen_pick_t                      pick_all;
+    gen_pick_t                      pick_own;
+    gen_want = '0;
+    want_own = '0;
+    gen_want[0] = i_rsp_step;
+    want_own[0] = i_rsp_step && rsp_tid == i_cycle_tid;
+    cand_tid[0] = rsp_tid;
+    for (int i = 0; i < CHAINS; i++) begin
+      gen_want[i+1] = i_chain[i].valid && !i_chain[i].aborted && i_chain[i].state == ST_LOAD;
+      want_own[i+1] = gen_want[i+1] && i_chain[i].tid == i_cycle_tid;
+      cand_tid[i+1] = i_chain[i].tid;
+    end
+    pick_all = pick_gens(gen_want, cand_tid, queue_cnt_r);
+    pick_own = pick_gens(want_own, cand_tid, queue_cnt_r);
+    o_gen_grant = i_part ? pick_own.grant : pick_all.grant;
+    gen_valid = i_part ? pick_own.valid : pick_all.valid;
+    gen_cand = i_part ? pick_own.cand : pick_all.cand;
   end
 
   // Build the generator requests

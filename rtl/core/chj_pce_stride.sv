@@ -34,24 +34,55 @@ module chj_pce_stride
     logic [STRIDE_W-1:0] low;
   } delta_t;
 
-  logic          [STRIDE_ENTRIES-1:0]                  valid_r;
-  stride_entry_t [STRIDE_ENTRIES-1:0]                  table_r;
-  logic          [   SNOOP_LANES-1:0]                  p2_valid_r;
-  launch_rec_t   [   SNOOP_LANES-1:0]                  p2_r;
-  launch_rec_t   [   SNOOP_LANES-1:0]                  p2;
-  delta_t        [   SNOOP_LANES-1:0]                  delta_table_r;
-  delta_t        [   SNOOP_LANES-1:0][SNOOP_LANES-1:0] delta_p2_r;
-  delta_t                                              delta_lane0_r;
-  logic          [   SNOOP_LANES-1:0][SNOOP_LANES-1:0] same_p2_r;
+  // Compare results formed in P1 for the confidence check of P2
+  // Each source of the entry seen in P2 has its own set: the table as read in P1, and the entry
+  // that each P2 update of the P1 cycle writes.
+  typedef struct packed {
+    logic                   table_match;
+    logic                   table_same;
+    logic                   table_conf;
+    logic [SNOOP_LANES-1:0] update_match;
+    logic [SNOOP_LANES-1:0] update_same;
+    logic [SNOOP_LANES-1:0] update_conf;
+  } entry_check_t;
 
-  delta_t        [   SNOOP_LANES-1:0]                  delta_table;
-  delta_t        [   SNOOP_LANES-1:0][SNOOP_LANES-1:0] delta_p2;
-  delta_t                                              delta_lane0;
-  logic          [   SNOOP_LANES-1:0][SNOOP_LANES-1:0] same_p2;
-  logic          [   SNOOP_LANES-1:0]                  hit;
-  stride_entry_t [   SNOOP_LANES-1:0]                  updated;
-  stride_idx_t   [   SNOOP_LANES-1:0]                  p2_idx;
-  logic          [STRIDE_ENTRIES-1:0]                  kept;
+  // Differences of lane 1 after lane 0 against each step that lane 0 can take
+  typedef struct packed {
+    logic                   match;
+    logic                   table_same;
+    logic [SNOOP_LANES-1:0] update_same;
+  } pair_check_t;
+
+  logic          [STRIDE_ENTRIES-1:0]                     valid_r;
+  stride_entry_t [STRIDE_ENTRIES-1:0]                     table_r;
+  logic          [   SNOOP_LANES-1:0]                     p2_valid_r;
+  launch_rec_t   [   SNOOP_LANES-1:0]                     p2_r;
+  launch_rec_t   [   SNOOP_LANES-1:0]                     p2;
+  delta_t        [   SNOOP_LANES-1:0]                     delta_table_r;
+  delta_t        [   SNOOP_LANES-1:0][   SNOOP_LANES-1:0] delta_p2_r;
+  delta_t                                                 delta_lane0_r;
+  logic          [   SNOOP_LANES-1:0][   SNOOP_LANES-1:0] same_idx_r;
+  logic          [   SNOOP_LANES-1:0]                     p2_update_r;
+  entry_check_t  [   SNOOP_LANES-1:0]                     check_r;
+  pair_check_t                                            pair_r;
+
+  delta_t        [   SNOOP_LANES-1:0]                     delta_table;
+  delta_t        [   SNOOP_LANES-1:0][   SNOOP_LANES-1:0] delta_p2;
+  delta_t                                                 delta_lane0;
+  logic          [   SNOOP_LANES-1:0][   SNOOP_LANES-1:0] same_idx;
+  logic          [   SNOOP_LANES-1:0][   SNOOP_LANES-1:0] same_p2;
+  logic          [   SNOOP_LANES-1:0][STRIDE_ENTRIES-1:0] launch_sel;
+  logic          [   SNOOP_LANES-1:0][STRIDE_ENTRIES-1:0] p2_sel;
+  stride_entry_t [   SNOOP_LANES-1:0]                     launch_entry;
+  entry_check_t  [   SNOOP_LANES-1:0]                     check;
+  pair_check_t                                            pair;
+  logic          [   SNOOP_LANES-1:0]                     step_ok;
+  stride_entry_t [   SNOOP_LANES-1:0]                     read_entry;
+  logic          [   SNOOP_LANES-1:0]                     read_valid;
+  logic          [   SNOOP_LANES-1:0]                     hit;
+  stride_entry_t [   SNOOP_LANES-1:0]                     updated;
+  stride_idx_t   [   SNOOP_LANES-1:0]                     p2_idx;
+  logic          [STRIDE_ENTRIES-1:0]                     kept;
 
   // The hash splits into index and tag, so each helper uses half of it.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,31 +130,63 @@ module chj_pce_stride
   // Subtract in P1 against every address the entry can hold in P2
   // The entry seen in P2 is the table at the start of P1 after the P2 updates of the P1 cycle,
   // so the three candidate differences are formed here and P2 only selects one. This keeps the
-  // 64-bit subtraction out of the launch cycle.
+  // 64-bit subtraction out of the launch cycle. The table is read through a decoded index,
+  // because a mux tree on the index bits loads each of them with every address bit.
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      delta_table[lane] = delta(
-        i_launch[lane].addr,
-        table_r[stride_index(
-          i_launch[lane].hash, i_launch[lane].tid, i_mode)].addr
-      );
+      launch_entry[lane] = '0;
+      for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+        launch_sel[lane][e] = stride_index(i_launch[lane].hash, i_launch[lane].tid, i_mode) ==
+            stride_idx_t'(e);
+        if (launch_sel[lane][e]) begin
+          launch_entry[lane] = launch_entry[lane] | table_r[e];
+        end
+      end
+      delta_table[lane] = delta(i_launch[lane].addr, launch_entry[lane].addr);
       for (int older = 0; older < SNOOP_LANES; older++) begin
         delta_p2[lane][older] = delta(i_launch[lane].addr, p2_r[older].addr);
-        same_p2[lane][older] = i_update[older] &&
-            p2_idx[older] == stride_index(i_launch[lane].hash, i_launch[lane].tid, i_mode);
+        same_idx[lane][older] = p2_idx[older] ==
+            stride_index(i_launch[lane].hash, i_launch[lane].tid, i_mode);
       end
     end
     delta_lane0 = delta(i_launch[1].addr, i_launch[0].addr);
   end
 
+  // Compare in P1 what the P2 confidence check needs
+  // An update keeps conf at 2 or more only when the entry hits, the step fits, equals the stored
+  // stride and conf was not 0. These compares are made here against every source of the entry, so
+  // that P2 only selects flop bits, as for the differences.
+  always_comb begin
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      check[lane].table_match = launch_entry[lane].tag == stride_tag(i_launch[lane].hash) &&
+          launch_entry[lane].ctx == i_launch[lane].ctx;
+      check[lane].table_same = delta_table[lane].low == launch_entry[lane].stride;
+      check[lane].table_conf = launch_entry[lane].conf != '0;
+      for (int older = 0; older < SNOOP_LANES; older++) begin
+        check[lane].update_match[older] = stride_tag(p2_r[older].hash) ==
+            stride_tag(i_launch[lane].hash) && p2_r[older].ctx == i_launch[lane].ctx;
+        check[lane].update_same[older] = delta_p2[lane][older].low == updated[older].stride;
+        check[lane].update_conf[older] = updated[older].conf != '0;
+      end
+    end
+    pair.match = stride_tag(i_launch[0].hash) == stride_tag(i_launch[1].hash) &&
+        i_launch[0].ctx == i_launch[1].ctx;
+    pair.table_same = delta_lane0.low == delta_table[0].low;
+    for (int older = 0; older < SNOOP_LANES; older++) begin
+      pair.update_same[older] = delta_lane0.low == delta_p2[0][older].low;
+    end
+  end
+
   // Register the launch records and the differences
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p2_valid_r <= '0;
+      p2_valid_r  <= '0;
+      p2_update_r <= '0;
     end else begin
       for (int lane = 0; lane < SNOOP_LANES; lane++) begin
         p2_valid_r[lane] <= i_launch[lane].valid;
       end
+      p2_update_r <= i_update;
     end
   end
 
@@ -132,7 +195,9 @@ module chj_pce_stride
     delta_table_r <= delta_table;
     delta_p2_r    <= delta_p2;
     delta_lane0_r <= delta_lane0;
-    same_p2_r     <= same_p2;
+    same_idx_r    <= same_idx;
+    check_r       <= check;
+    pair_r        <= pair;
   end
 
   always_comb begin
@@ -142,9 +207,22 @@ module chj_pce_stride
     end
   end
 
+  // Read the entries of the P2 records through decoded indices
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
       p2_idx[lane] = stride_index(p2_r[lane].hash, p2_r[lane].tid, i_mode);
+      read_entry[lane] = '0;
+      read_valid[lane] = 1'b0;
+      for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+        p2_sel[lane][e] = p2_idx[lane] == stride_idx_t'(e);
+        if (p2_sel[lane][e]) begin
+          read_entry[lane] = read_entry[lane] | table_r[e];
+          read_valid[lane] = read_valid[lane] | valid_r[e];
+        end
+      end
+      for (int older = 0; older < SNOOP_LANES; older++) begin
+        same_p2[lane][older] = p2_update_r[older] && same_idx_r[lane][older];
+      end
     end
   end
 
@@ -155,39 +233,81 @@ module chj_pce_stride
 
     lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
 
-    if (same_p2_r[0][1]) begin
+    if (same_p2[0][1]) begin
       step = delta_p2_r[0][1];
-    end else if (same_p2_r[0][0]) begin
+    end else if (same_p2[0][0]) begin
       step = delta_p2_r[0][0];
     end else begin
       step = delta_table_r[0];
     end
-    hit[0] = valid_r[p2_idx[0]] && table_r[p2_idx[0]].tag == stride_tag(p2_r[0].hash) &&
-        table_r[p2_idx[0]].ctx == p2_r[0].ctx;
-    updated[0] =
-        update_entry(table_r[p2_idx[0]], hit[0], step, p2_r[0].hash, p2_r[0].ctx, p2_r[0].addr);
+    hit[0] = read_valid[0] && read_entry[0].tag == stride_tag(p2_r[0].hash) &&
+        read_entry[0].ctx == p2_r[0].ctx;
+    updated[0] = update_entry(read_entry[0], hit[0], step, p2_r[0].hash, p2_r[0].ctx, p2_r[0].addr);
 
     if (lane1_after_lane0) begin
       step = delta_lane0_r;
       hit[1] = updated[0].tag == stride_tag(p2_r[1].hash) && updated[0].ctx == p2_r[1].ctx;
       updated[1] = update_entry(updated[0], hit[1], step, p2_r[1].hash, p2_r[1].ctx, p2_r[1].addr);
     end else begin
-      if (same_p2_r[1][1]) begin
+      if (same_p2[1][1]) begin
         step = delta_p2_r[1][1];
-      end else if (same_p2_r[1][0]) begin
+      end else if (same_p2[1][0]) begin
         step = delta_p2_r[1][0];
       end else begin
         step = delta_table_r[1];
       end
-      hit[1] = valid_r[p2_idx[1]] && table_r[p2_idx[1]].tag == stride_tag(p2_r[1].hash) &&
-          table_r[p2_idx[1]].ctx == p2_r[1].ctx;
+      hit[1] = read_valid[1] && read_entry[1].tag == stride_tag(p2_r[1].hash) &&
+          read_entry[1].ctx == p2_r[1].ctx;
       updated[1] =
-          update_entry(table_r[p2_idx[1]], hit[1], step, p2_r[1].hash, p2_r[1].ctx, p2_r[1].addr);
+          update_entry(read_entry[1], hit[1], step, p2_r[1].hash, p2_r[1].ctx, p2_r[1].addr);
     end
 
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      o_conf_ok[lane] = updated[lane].conf >= CONF_W'(2);
-      o_stride[lane]  = updated[lane].stride;
+      o_stride[lane] = updated[lane].stride;
+    end
+  end
+
+  // Check the confidence after the update from the P1 compares
+  // For lane 1 after lane 0, the entry that lane 0 leaves has lane 0's step as its stride and a
+  // conf above 0 exactly when lane 0's own check passes short of the conf test.
+  always_comb begin
+    logic [SNOOP_LANES-1:0] src_match;
+    logic [SNOOP_LANES-1:0] src_same;
+    logic [SNOOP_LANES-1:0] src_conf;
+    logic                   pair_same;
+    logic                   lane1_after_lane0;
+
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      if (same_p2[lane][1]) begin
+        src_match[lane] = check_r[lane].update_match[1];
+        src_same[lane]  = check_r[lane].update_same[1] && delta_p2_r[lane][1].fits;
+        src_conf[lane]  = check_r[lane].update_conf[1];
+      end else if (same_p2[lane][0]) begin
+        src_match[lane] = check_r[lane].update_match[0];
+        src_same[lane]  = check_r[lane].update_same[0] && delta_p2_r[lane][0].fits;
+        src_conf[lane]  = check_r[lane].update_conf[0];
+      end else begin
+        src_match[lane] = read_valid[lane] && check_r[lane].table_match;
+        src_same[lane]  = check_r[lane].table_same && delta_table_r[lane].fits;
+        src_conf[lane]  = check_r[lane].table_conf;
+      end
+      step_ok[lane] = src_match[lane] && src_same[lane];
+    end
+
+    if (same_p2[0][1]) begin
+      pair_same = pair_r.update_same[1];
+    end else if (same_p2[0][0]) begin
+      pair_same = pair_r.update_same[0];
+    end else begin
+      pair_same = pair_r.table_same;
+    end
+
+    lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
+    o_conf_ok[0] = step_ok[0] && src_conf[0];
+    if (lane1_after_lane0) begin
+      o_conf_ok[1] = pair_r.match && delta_lane0_r.fits && step_ok[0] && pair_same;
+    end else begin
+      o_conf_ok[1] = step_ok[1] && src_conf[1];
     end
   end
 
@@ -214,8 +334,10 @@ module chj_pce_stride
     end else begin
       valid_r <= kept;
       for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-        if (i_update[lane]) begin
-          valid_r[p2_idx[lane]] <= 1'b1;
+        for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+          if (i_update[lane] && p2_sel[lane][e]) begin
+            valid_r[e] <= 1'b1;
+          end
         end
       end
     end
@@ -223,8 +345,10 @@ module chj_pce_stride
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      if (i_update[lane]) begin
-        table_r[p2_idx[lane]] <= updated[lane];
+      for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+        if (i_update[lane] && p2_sel[lane][e]) begin
+          table_r[e] <= updated[lane];
+        end
       end
     end
   end
@@ -265,6 +389,10 @@ module chj_pce_stride
   a_update_needs_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       (i_update & ~p2_valid_r) == '0);
+  a_conf_ok_matches_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p2_valid_r[0] -> o_conf_ok[0] == (updated[0].conf >= CONF_W'(2)))
+      && (p2_valid_r[1] -> o_conf_ok[1] == (updated[1].conf >= CONF_W'(2))));
   a_no_update_on_clear :
   assert property (@(posedge clk) disable iff (!rst_n) i_clear -> i_update == '0);
   a_part_own_half :
