@@ -1162,6 +1162,20 @@ windows, the dependence table, the learning queues, the stride table, the POT an
 flop clear of a selective walk clears the entries of those tables whose context matches the
 selection, and T's learning queue.
 
+Timing structure
+~~~~~~~~~~~~~~~~
+
+The late inputs of the engine (redirects, head and tail FSNs, the mode and the launch records) pass
+through few gates before a flop. The position checks of aborts and launches never form an offset
+from head. They compare each FSN with head, with tail and with the redirect FSN directly, because
+two FSNs on the same side of head compare as their offsets do. The stride table is read through
+decoded indices, and every compare that the P2 confidence check needs is made in P1 against each
+source of the entry, so P2 only selects flop bits. A launch slot takes the free entry whose rank
+among the free entries of its pool equals the slot's rank among the valid slots of that pool. The
+address generators are granted under both ownership rules and the mode picks one grant. The
+engine keeps its own copy of the cycle parity register, and an assertion checks it against the
+input.
+
 Correspondence
 --------------
 

@@ -99,6 +99,7 @@ module chj_pce
   logic                                           part;
   tid_t                                           cycle_tid_r;
   logic        [        CHAINS-1:0]               chain_owner;
+  logic        [        CHAINS-1:0]               chain_own_cycle;
   logic        [        CHAINS-1:0]               chain_valid;
   logic                                           rsp_owner;
   logic                                           rsp_complete_now;
@@ -122,7 +123,8 @@ module chj_pce
 
   always_comb begin
     for (int i = 0; i < CHAINS; i++) begin
-      chain_owner[i] = !part || chain_r[i].tid == cycle_tid_r;
+      chain_own_cycle[i] = chain_r[i].tid == cycle_tid_r;
+      chain_owner[i] = !part || chain_own_cycle[i];
       chain_valid[i] = chain_r[i].valid;
     end
   end
@@ -222,7 +224,7 @@ module chj_pce
       && rsp_next_kind == DEP_L2L && rsp_loads < CHAIN_CNT_W'(CHAIN_LOADS);
 
   // A load-to-jalr response of the other thread's cycle waits to complete
-  assign rsp_owner = chain_owner[rsp_idx];
+  assign rsp_owner = !part || chain_own_cycle[rsp_idx];
   assign rsp_complete_now = rsp_complete && rsp_owner;
 
   // Address generators, request queues and the port
@@ -250,24 +252,29 @@ module chj_pce
   );
 
   // Choose the completion of the cycle
+  // The lowest waiting chain is found under both ownership rules from flops, and the mode picks
+  // one of them at the end, because the mode input arrives late.
   always_comb begin
-    comp_sel   = 1'b0;
-    comp_idx   = '0;
-    comp_value = '0;
-    if (rsp_complete_now) begin
-      comp_sel   = 1'b1;
-      comp_idx   = rsp_idx;
-      comp_value = rsp_r.data;
-    end else begin
-      for (int i = CHAINS - 1; i >= 0; i--) begin
-        if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE
-            && chain_owner[i]) begin
-          comp_sel   = 1'b1;
-          comp_idx   = chain_idx_t'(i);
-          comp_value = chain_r[i].value;
-        end
-      end
+    logic       [CHAINS-1:0] waiting;
+    logic                    any_all;
+    logic                    any_own;
+    chain_idx_t              idx_all;
+    chain_idx_t              idx_own;
+    for (int i = 0; i < CHAINS; i++) begin
+      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE;
     end
+    any_all = waiting != '0;
+    any_own = (waiting & chain_own_cycle) != '0;
+    idx_all = lowest_chain(waiting);
+    idx_own = lowest_chain(waiting & chain_own_cycle);
+    if (rsp_complete_now) begin
+      comp_sel = 1'b1;
+      comp_idx = rsp_idx;
+    end else begin
+      comp_sel = part ? any_own : any_all;
+      comp_idx = part ? idx_own : idx_all;
+    end
+    comp_value = rsp_complete_now ? rsp_r.data : chain_r[comp_idx].value;
   end
 
   always_comb begin
@@ -285,16 +292,17 @@ module chj_pce
   // Give the shared read port to the lowest chain that needs a link read
   // An urgent learning queue takes the port first, and the chain then asks again.
   always_comb begin
-    rd_any = 1'b0;
-    rd_idx = '0;
-    for (int i = CHAINS - 1; i >= 0; i--) begin
-      if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read && chain_owner[i]) begin
-        rd_any = 1'b1;
-        rd_idx = chain_idx_t'(i);
-      end
+    logic [CHAINS-1:0] waiting;
+    for (int i = 0; i < CHAINS; i++) begin
+      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read;
     end
+    rd_any = part ? (waiting & chain_own_cycle) != '0 : waiting != '0;
+    rd_idx = part ? lowest_chain(waiting & chain_own_cycle) : lowest_chain(waiting);
     o_rd_req.valid = rd_any;
     o_rd_req.chash = chain_r[rd_idx].read_hash;
+  end
+
+  always_comb begin
     rd_choice = choose_link(
       i_rd_set,
       chain_r[rd_idx].ctx,

@@ -116,6 +116,18 @@ package chj_pce_pkg;
     return hit;
   endfunction
 
+  // Index of the lowest set bit of a chain vector, 0 when none is set
+  function automatic chain_idx_t lowest_chain(logic [CHAINS-1:0] bits);
+    chain_idx_t idx;
+    idx = '0;
+    for (int i = CHAINS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        idx = chain_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
   // Count the set bits of a chain vector in a balanced tree of adders
   function automatic pce_count_t count_chains(logic [CHAINS-1:0] bits);
     pce_count_t [CHAINS-1:0] sum;

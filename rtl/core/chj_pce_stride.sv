@@ -118,12 +118,47 @@ module chj_pce_stride
     return result;
   endfunction
 
-  function automatic delta_t delta(xlen_t addr, xlen_t base);
-    xlen_t  diff;
-    delta_t result;
+  // True when x equals y + 1, without a carry chain
+  // x - y - 1 = x + ~y is 0 exactly when bit 0 of x and ~y agree and, at every higher bit, the
+  // operands differ exactly when the bit below sends a carry, which it does when either of its
+  // operands is 1.
+  function automatic logic plus_one_equal(logic [XLEN-STRIDE_W:0] x, logic [XLEN-STRIDE_W:0] y);
+    logic [XLEN-STRIDE_W:0] inverse;
+    logic                   equal;
+    inverse = ~y;
+    equal   = x[0] == inverse[0];
+    for (int i = 1; i <= XLEN - STRIDE_W; i++) begin
+      equal = equal && (x[i] ^ inverse[i]) == (x[i-1] | inverse[i-1]);
+    end
+    return equal;
+  endfunction
+
+  // Reference for the assertions below, which need only the upper bits of the difference
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fits_by_subtraction(xlen_t addr, xlen_t base);
+    xlen_t diff;
     diff = addr - base;
-    result.low = diff[STRIDE_W-1:0];
-    result.fits = &diff[XLEN-1:STRIDE_W-1] || ~|diff[XLEN-1:STRIDE_W-1];
+    return &diff[XLEN-1:STRIDE_W-1] || ~|diff[XLEN-1:STRIDE_W-1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Low bits of addr - base, and whether the difference fits in a signed stride
+  // The difference fits when its bits from STRIDE_W-1 up are all equal, that is when the upper
+  // parts differ by the borrow of the lower parts or by one less. The upper parts are compared
+  // instead of subtracted, because the 64-bit borrow chain would not fit in P1 after the read.
+  function automatic delta_t delta(xlen_t addr, xlen_t base);
+    logic   [   STRIDE_W-1:0] diff;
+    logic   [XLEN-STRIDE_W:0] addr_high;
+    logic   [XLEN-STRIDE_W:0] base_high;
+    logic                     borrow;
+    delta_t                   result;
+    diff = addr[STRIDE_W-1:0] - base[STRIDE_W-1:0];
+    addr_high = addr[XLEN-1:STRIDE_W-1];
+    base_high = base[XLEN-1:STRIDE_W-1];
+    borrow = addr[STRIDE_W-2:0] < base[STRIDE_W-2:0];
+    result.low = diff;
+    result.fits = addr_high == base_high ||
+        (borrow ? plus_one_equal(addr_high, base_high) : plus_one_equal(base_high, addr_high));
     return result;
   endfunction
 
@@ -400,6 +435,19 @@ module chj_pce_stride
       i_mode != MODE_PART || (p2_idx[0][STRIDE_IDX_W-1] == p2_r[0].tid
       && p2_idx[1][STRIDE_IDX_W-1] == p2_r[1].tid));
   // verilog_format: on
+
+  for (genvar lane = 0; lane < SNOOP_LANES; lane++) begin : g_delta_check
+    a_table_delta_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delta_table[lane].fits == fits_by_subtraction(
+        i_launch[lane].addr, launch_entry[lane].addr
+    ));
+    a_record_delta_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delta_p2[lane][0].fits == fits_by_subtraction(
+        i_launch[lane].addr, p2_r[0].addr
+    ));
+  end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_check
     a_flop_clear_removes :
