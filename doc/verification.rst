@@ -1316,8 +1316,10 @@ where the top-level path spends its time rather than a failure of its own.
 
 ``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
 partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
-redirect checks and the splits of the FTQ, training, engine and correspondence units. Cells are
-standard cells without the macros, and area includes the macros.
+redirect checks and the splits of the FTQ, training, engine and correspondence units. The
+``chj_pce`` row was taken again on the current engine, after the timing rework that the
+architecture guide describes under the pre-computation engine. Cells are standard cells without the
+macros, and area includes the macros.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
@@ -1330,7 +1332,7 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_iso_ctrl``      2,960        415       0        407          852.8            -88.0
 ``chj_ittage``        1,380         92       8      4,295          965.9             none
 ``chj_l0_btb``       23,812      4,752       0      3,626          629.8           -329.2
-``chj_pce``          64,649      6,014       0      7,823         -265.6          -1159.7
+``chj_pce``          60,134      6,077       0      7,602           49.5           -669.0
 ``chj_pce_stride``   31,836      3,819       0      4,109          166.5           -415.6
 ``chj_pred_pipe``     9,821      1,307       0      1,283          564.5           -156.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
@@ -1351,21 +1353,17 @@ of endpoints with the same start bus and end register.
 ==================  ========  =================  ===================================  =========
 Unit                Slack ps  Start point        End point                            Endpoints
 ==================  ========  =================  ===================================  =========
-``chj_pce``         -265.6    ``u_stride.o_p2``  ``o_events`` (output)                1
-``chj_pce``         -215.8    ``i_launch``       ``u_stride.delta_table_r``           2
-``chj_pce``         -193.9    ``i_head_fsn``     ``chain_r``                          595
-``chj_pce``         -187.4    ``i_redirect_pd``  ``chain_r``                          610
-``chj_pce``         -180.5    ``i_mode``         ``o_pcl_req`` register               84
-``chj_pce``         -171.6    ``i_redirect_pd``  ``o_chain_info`` register            426
-``chj_pce``         -166.7    ``i_mode``         ``queue_r``                          336
 ``chj_ftq``         -153.9    ``i_wr[799]``      ``entry_*_r``                        1,088
-``chj_pce``         -121.3    ``i_mode``         ``older_r``                          4
-``chj_pce``         -69.5     ``i_launch``       ``u_stride.delta_p2_r``              4
-``chj_pce``         -8.3      ``i_mode``         ``pres_valid_r``                     1
-``chj_pce``         22.8      ``i_launch``       ``u_stride.same_p2_r``               4
-``chj_pce``         49.4      ``i_head_fsn``     ``u_stride.table_r``                 522
-``chj_pce``         54.3      ``i_redirect_pd``  ``u_stride.table_r``                 2,454
-``chj_pce``         108.1     ``i_head_fsn``     ``u_stride.valid_r``                 24
+``chj_pce``         49.5      ``o_chain_info``   ``o_events`` (output)                1
+``chj_pce``         79.7      ``i_mode``         ``o_chain_info`` register            305
+``chj_pce``         139.4     ``i_mode``         ``chain_r``                          673
+``chj_pce``         158.4     ``i_redirect_pd``  ``queue_r``                          137
+``chj_pce``         158.9     ``i_redirect_pd``  ``o_pcl_req`` register               84
+``chj_pce``         208.1     ``i_head_fsn``     ``chain_r``                          57
+``chj_pce``         218.9     ``i_redirect_pd``  ``older_r``                          2
+``chj_pce``         219.1     ``i_head_fsn``     ``o_chain_info`` register            61
+``chj_pce``         240.5     ``i_mode``         ``u_stride.check_r``                 1
+``chj_pce``         245.1     ``i_head_fsn``     ``queue_r``                          3
 ``chj_train``       141.8     ``i_rec``          ``queue_r``                          5,136
 ``chj_train``       153.5     ``i_rec``          ``queue_tail_r``, ``queue_count_r``  10
 ``chj_train``       159.1     ``i_rec``          ``accum_r``                          278
@@ -1374,10 +1372,13 @@ Unit                Slack ps  Start point        End point                      
 ``chj_train``       234.6     ``i_rec``          ``victim_r``, ``victim_part_r``      3
 ==================  ========  =================  ===================================  =========
 
-The worst ``chj_pce`` paths run through two carry chains of majority cells, one after the other,
-in the same cycle. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before
-placement, so placement buffering will shorten it. The worst input-output paths are
-``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-1,159.7 ps, also -298.5 ps at the BC corner),
+The ``chj_pce`` rows are those of the new run. Its register-to-output row ends at the
+``chain_completed`` event of thread 0, and only the worst path of that kind is reported, so its
+endpoint count is not known. The ``i_mode`` rows start at the mode input, which the unit receives
+at 40% of the cycle although it leaves a register at the top. The ``chj_ftq`` path spends 867 ps
+in one buffer that drives 57 loads before placement, so placement buffering will shorten it. The worst input-output paths are
+``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in
+that unit),
 ``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of ``chj_ftq``
 (-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride`` (-415.6 ps) and
 ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
