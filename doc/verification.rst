@@ -1374,15 +1374,14 @@ Unit                Slack ps  Start point        End point                      
 
 The ``chj_pce`` rows are those of the new run. Its register-to-output row ends at the
 ``chain_completed`` event of thread 0, and only the worst path of that kind is reported, so its
-endpoint count is not known. The ``i_mode`` rows start at the mode input, which the unit receives
-at 40% of the cycle although it leaves a register at the top. The ``chj_ftq`` path spends 867 ps
-in one buffer that drives 57 loads before placement, so placement buffering will shorten it. The worst input-output paths are
-``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in
-that unit),
-``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of ``chj_ftq``
-(-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride`` (-415.6 ps) and
-``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
-``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
+endpoint count is not known. The ``i_mode`` rows start at the mode input, which the unit receives at
+40% of the cycle although it leaves a register at the top. The ``chj_ftq`` path spends 867 ps in one
+buffer that drives 57 loads before placement, so placement buffering will shorten it. The worst
+input-output paths are ``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-669.0 ps, with a worst BC
+setup slack of -53.2 ps in that unit), ``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and
+``i_mode`` to ``o_fetch_req`` of ``chj_ftq`` (-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok``
+of ``chj_pce_stride`` (-415.6 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps),
+and ``i_rec`` to ``o_events`` of ``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
 
 ``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
 ``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
