@@ -1317,9 +1317,9 @@ where the top-level path spends its time rather than a failure of its own.
 ``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
 partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
 redirect checks and the splits of the FTQ, training, engine and correspondence units. The
-``chj_pce`` row was taken again on the current engine, after the timing rework that the
-architecture guide describes under the pre-computation engine. Cells are standard cells without the
-macros, and area includes the macros.
+``chj_pce`` and ``chj_pce_stride`` rows were taken again on the current engine, after the timing
+rework that the architecture guide describes under the pre-computation engine. Cells are standard
+cells without the macros, and area includes the macros.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
@@ -1333,7 +1333,7 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_ittage``        1,380         92       8      4,295          965.9             none
 ``chj_l0_btb``       23,812      4,752       0      3,626          629.8           -329.2
 ``chj_pce``          60,134      6,077       0      7,602           49.5           -669.0
-``chj_pce_stride``   31,836      3,819       0      4,109          166.5           -415.6
+``chj_pce_stride``   28,871      3,881       0      3,986          522.8           -273.3
 ``chj_pred_pipe``     9,821      1,307       0      1,283          564.5           -156.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
 ``chj_smt_arb``         574         85       0         75          769.2            -15.9
@@ -1367,21 +1367,21 @@ Unit                Slack ps  Start point        End point                      
 ``chj_train``       141.8     ``i_rec``          ``queue_r``                          5,136
 ``chj_train``       153.5     ``i_rec``          ``queue_tail_r``, ``queue_count_r``  10
 ``chj_train``       159.1     ``i_rec``          ``accum_r``                          278
-``chj_pce_stride``  166.5     ``i_mode``         ``delta_table_r``                    1
 ``chj_train``       212.3     ``i_rec``          ``filter_r``                         242
 ``chj_train``       234.6     ``i_rec``          ``victim_r``, ``victim_part_r``      3
 ==================  ========  =================  ===================================  =========
 
-The ``chj_pce`` rows are those of the new run. Its register-to-output row ends at the
-``chain_completed`` event of thread 0, and only the worst path of that kind is reported, so its
-endpoint count is not known. The ``i_mode`` rows start at the mode input, which the unit receives at
-40% of the cycle although it leaves a register at the top. The ``chj_ftq`` path spends 867 ps in one
-buffer that drives 57 loads before placement, so placement buffering will shorten it. The worst
-input-output paths are ``i_head_fsn`` to ``o_events`` of ``chj_pce`` (-669.0 ps, with a worst BC
-setup slack of -53.2 ps in that unit), ``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and
-``i_mode`` to ``o_fetch_req`` of ``chj_ftq`` (-484.1 ps and -425.6 ps), ``i_mode`` to ``o_conf_ok``
-of ``chj_pce_stride`` (-415.6 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps),
-and ``i_rec`` to ``o_events`` of ``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
+The ``chj_pce`` rows come from the new run, and ``chj_pce_stride`` alone has no registered path
+below 250 ps in it. The register-to-output row ends at the ``chain_completed`` event of thread 0, and
+only the worst path of that kind is reported, so its endpoint count is not known. The ``i_mode``
+rows start at the mode input, which the unit receives at 40% of the cycle although it leaves a
+register at the top. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before
+placement, so placement buffering will shorten it. The worst input-output paths are ``i_head_fsn``
+to ``o_events`` of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in that unit),
+``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of
+``chj_ftq`` (-484.1 ps and -425.6 ps), ``i_mode`` to ``o_stride`` of ``chj_pce_stride`` (-273.3 ps)
+and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
+``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
 
 ``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
 ``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
