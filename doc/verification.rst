@@ -1316,10 +1316,10 @@ where the top-level path spends its time rather than a failure of its own.
 
 ``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
 partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
-redirect checks and the splits of the FTQ, training, engine and correspondence units. The
-``chj_pce`` and ``chj_pce_stride`` rows were taken again on the current engine, after the timing
-rework that the architecture guide describes under the pre-computation engine. Cells are standard
-cells without the macros, and area includes the macros.
+redirect checks and the splits of the FTQ, training, engine and correspondence units. The four
+pre-computation rows were taken on the current engine, after the timing rework that the architecture
+guide describes under the pre-computation engine. Cells are standard cells without the macros, and
+area includes the macros.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
@@ -1333,6 +1333,8 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_ittage``        1,380         92       8      4,295          965.9             none
 ``chj_l0_btb``       23,812      4,752       0      3,626          629.8           -329.2
 ``chj_pce``          60,134      6,077       0      7,602           49.5           -669.0
+``chj_pce_launch``    7,062          0       0        752           none           -293.6
+``chj_pce_port``      9,793        429       0      1,140           34.7           -370.9
 ``chj_pce_stride``   28,871      3,881       0      3,986          522.8           -273.3
 ``chj_pred_pipe``     9,821      1,307       0      1,283          564.5           -156.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
@@ -1364,6 +1366,13 @@ Unit                Slack ps  Start point        End point                      
 ``chj_pce``         219.1     ``i_head_fsn``     ``o_chain_info`` register            61
 ``chj_pce``         240.5     ``i_mode``         ``u_stride.check_r``                 1
 ``chj_pce``         245.1     ``i_head_fsn``     ``queue_r``                          3
+``chj_pce_port``    34.7      ``i_chain``        ``o_pcl_req`` register               84
+``chj_pce_port``    41.6      ``i_chain``        ``queue_r``                          256
+``chj_pce_port``    51.9      ``i_chain``        ``o_queue_cnt``, ``older_r``         6
+``chj_pce_port``    57.5      ``i_rsp_idx``      ``queue_r``                          80
+``chj_pce_port``    79.9      ``i_rsp_idx``      ``older_r``                          1
+``chj_pce_port``    95.4      ``i_rsp_idx``      ``o_queue_cnt``                      1
+``chj_pce_port``    206.4     ``i_chain``        ``pres_valid_r``                     1
 ``chj_train``       141.8     ``i_rec``          ``queue_r``                          5,136
 ``chj_train``       153.5     ``i_rec``          ``queue_tail_r``, ``queue_count_r``  10
 ``chj_train``       159.1     ``i_rec``          ``accum_r``                          278
@@ -1372,16 +1381,18 @@ Unit                Slack ps  Start point        End point                      
 ==================  ========  =================  ===================================  =========
 
 The ``chj_pce`` rows come from the new run, and ``chj_pce_stride`` alone has no registered path
-below 250 ps in it. The register-to-output row ends at the ``chain_completed`` event of thread 0, and
-only the worst path of that kind is reported, so its endpoint count is not known. The ``i_mode``
-rows start at the mode input, which the unit receives at 40% of the cycle although it leaves a
-register at the top. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before
-placement, so placement buffering will shorten it. The worst input-output paths are ``i_head_fsn``
-to ``o_events`` of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in that unit),
-``i_pd_redirect`` and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of
-``chj_ftq`` (-484.1 ps and -425.6 ps), ``i_mode`` to ``o_stride`` of ``chj_pce_stride`` (-273.3 ps)
-and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of
-``chj_train`` (-672.0 ps, also -66.5 ps at the BC corner).
+below 250 ps in it. ``chj_pce_launch`` holds no flop, and the inputs of ``chj_pce_port`` leave the
+chain table and the response register of ``chj_pce``, so its input rows overstate what the engine
+sees. The register-to-output row ends at the ``chain_completed`` event of thread 0, and only the
+worst path of that kind is reported, so its endpoint count is not known. The ``i_mode`` rows start
+at the mode input, which the unit receives at 40% of the cycle although it leaves a register at the
+top. The ``chj_ftq`` path spends 867 ps in one buffer that drives 57 loads before placement, so
+placement buffering will shorten it. The worst input-output paths are ``i_head_fsn`` to ``o_events``
+of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in that unit), ``i_pd_redirect``
+and ``i_snoop`` to ``o_snoop_chk`` and ``i_mode`` to ``o_fetch_req`` of ``chj_ftq`` (-484.1 ps and
+-425.6 ps), ``i_mode`` to ``o_stride`` of ``chj_pce_stride`` (-273.3 ps) and ``i_lookup_pc`` to
+``o_resp`` of ``chj_l0_btb`` (-329.2 ps), and ``i_rec`` to ``o_events`` of ``chj_train`` (-672.0 ps,
+also -66.5 ps at the BC corner).
 
 ``make gls`` records the ports of ``chj_iso_ctrl`` in the top-level test
 ``straddle_mode_change`` (seed 111) with a recorder bound to the unit in a Verilator build of the
