@@ -1603,9 +1603,10 @@ where the top-level path spends its time rather than a failure of its own.
 
 ``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
 partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
-redirect checks and the splits of the FTQ, training, engine and correspondence units. Cells are
-standard cells without the macros, and area includes the macros. The FTQ and training units have
-later figures of their own below.
+redirect checks and the splits of the FTQ, training, engine and correspondence units. The four
+pre-computation rows were taken on the current engine, after the timing rework that the architecture
+guide describes under the pre-computation engine. Cells are standard cells without the macros, and
+area includes the macros. The FTQ and training units have later figures of their own below.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
@@ -1616,8 +1617,10 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_iso_ctrl``      2,960        415       0        407          852.8            -88.0
 ``chj_ittage``        1,380         92       8      4,295          965.9             none
 ``chj_l0_btb``       23,812      4,752       0      3,626          629.8           -329.2
-``chj_pce``          64,649      6,014       0      7,823         -265.6          -1159.7
-``chj_pce_stride``   31,836      3,819       0      4,109          166.5           -415.6
+``chj_pce``          60,134      6,077       0      7,602           49.5           -669.0
+``chj_pce_launch``    7,062          0       0        752           none           -293.6
+``chj_pce_port``      9,793        429       0      1,140           34.7           -370.9
+``chj_pce_stride``   28,871      3,881       0      3,986          522.8           -273.3
 ``chj_pred_pipe``     9,821      1,307       0      1,283          564.5           -156.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
 ``chj_smt_arb``         574         85       0         75          769.2            -15.9
@@ -1636,27 +1639,40 @@ of endpoints with the same start bus and end register.
 ==================  ========  =================  ===================================  =========
 Unit                Slack ps  Start point        End point                            Endpoints
 ==================  ========  =================  ===================================  =========
-``chj_pce``         -265.6    ``u_stride.o_p2``  ``o_events`` (output)                1
-``chj_pce``         -215.8    ``i_launch``       ``u_stride.delta_table_r``           2
-``chj_pce``         -193.9    ``i_head_fsn``     ``chain_r``                          595
-``chj_pce``         -187.4    ``i_redirect_pd``  ``chain_r``                          610
-``chj_pce``         -180.5    ``i_mode``         ``o_pcl_req`` register               84
-``chj_pce``         -171.6    ``i_redirect_pd``  ``o_chain_info`` register            426
-``chj_pce``         -166.7    ``i_mode``         ``queue_r``                          336
-``chj_pce``         -121.3    ``i_mode``         ``older_r``                          4
-``chj_pce``         -69.5     ``i_launch``       ``u_stride.delta_p2_r``              4
-``chj_pce``         -8.3      ``i_mode``         ``pres_valid_r``                     1
-``chj_pce``         22.8      ``i_launch``       ``u_stride.same_p2_r``               4
-``chj_pce``         49.4      ``i_head_fsn``     ``u_stride.table_r``                 522
-``chj_pce``         54.3      ``i_redirect_pd``  ``u_stride.table_r``                 2,454
-``chj_pce``         108.1     ``i_head_fsn``     ``u_stride.valid_r``                 24
-``chj_pce_stride``  166.5     ``i_mode``         ``delta_table_r``                    1
-==================  ========  =================  ===================================  =========
 
 The worst ``chj_pce`` paths run through two carry chains of majority cells, one after the other,
 in the same cycle. The worst input-output paths are ``i_head_fsn`` to ``o_events`` of ``chj_pce``
 (-1,159.7 ps, also -298.5 ps at the BC corner), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride``
 (-415.6 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
+=======
+``chj_pce``         49.5      ``o_chain_info``   ``o_events`` (output)                1
+``chj_pce``         79.7      ``i_mode``         ``o_chain_info`` register            305
+``chj_pce``         139.4     ``i_mode``         ``chain_r``                          673
+``chj_pce``         158.4     ``i_redirect_pd``  ``queue_r``                          137
+``chj_pce``         158.9     ``i_redirect_pd``  ``o_pcl_req`` register               84
+``chj_pce``         208.1     ``i_head_fsn``     ``chain_r``                          57
+``chj_pce``         218.9     ``i_redirect_pd``  ``older_r``                          2
+``chj_pce``         219.1     ``i_head_fsn``     ``o_chain_info`` register            61
+``chj_pce``         240.5     ``i_mode``         ``u_stride.check_r``                 1
+``chj_pce``         245.1     ``i_head_fsn``     ``queue_r``                          3
+``chj_pce_port``    34.7      ``i_chain``        ``o_pcl_req`` register               84
+``chj_pce_port``    41.6      ``i_chain``        ``queue_r``                          256
+``chj_pce_port``    51.9      ``i_chain``        ``o_queue_cnt``, ``older_r``         6
+``chj_pce_port``    57.5      ``i_rsp_idx``      ``queue_r``                          80
+``chj_pce_port``    79.9      ``i_rsp_idx``      ``older_r``                          1
+``chj_pce_port``    95.4      ``i_rsp_idx``      ``o_queue_cnt``                      1
+``chj_pce_port``    206.4     ``i_chain``        ``pres_valid_r``                     1
+==================  ========  =================  ===================================  =========
+
+The ``chj_pce`` rows come from the new run, and ``chj_pce_stride`` alone has no registered path
+below 250 ps in it. ``chj_pce_launch`` holds no flop, and the inputs of ``chj_pce_port`` leave the
+chain table and the response register of ``chj_pce``, so its input rows overstate what the engine
+sees. The register-to-output row ends at the ``chain_completed`` event of thread 0, and only the
+worst path of that kind is reported, so its endpoint count is not known. The ``i_mode`` rows start
+at the mode input, which the unit receives at 40% of the cycle although it leaves a register at the
+top. The worst input-output paths are ``i_head_fsn`` to ``o_events``
+of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in that unit), ``i_mode`` to ``o_stride`` of ``chj_pce_stride`` (-273.3 ps) and ``i_lookup_pc`` to
+``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
 
 FTQ and training units
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -61,7 +61,7 @@ module chj_pce
   chain_t      [        CHAINS-1:0]               launch_chain;
 
   // Redirects of this cycle
-  fsn_t        [   NUM_THREADS-1:0]               span;
+  fsn_window_t [   NUM_THREADS-1:0]               window;
   redir_pos_t  [               1:0]               redir;
 
   // Aborts, response, generators, completion, read port
@@ -97,7 +97,9 @@ module chj_pce
   pce_count_t  [   NUM_THREADS-1:0]               count_dropped;
   pce_count_t  [   NUM_THREADS-1:0]               count_aborted;
   logic                                           part;
+  tid_t                                           cycle_tid_r;
   logic        [        CHAINS-1:0]               chain_owner;
+  logic        [        CHAINS-1:0]               chain_own_cycle;
   logic        [        CHAINS-1:0]               chain_valid;
   logic                                           rsp_owner;
   logic                                           rsp_complete_now;
@@ -108,9 +110,21 @@ module chj_pce
   // owns every cycle.
   assign part = i_mode == MODE_PART;
 
+  // Keep an own copy of the cycle parity
+  // The parity is a register that resets to 0 and toggles in every cycle. Its copy here keeps the
+  // ownership decisions from the port, whose fanout over the chains would otherwise start late.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_tid_r <= '0;
+    end else begin
+      cycle_tid_r <= cycle_tid_r + tid_t'(1);
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < CHAINS; i++) begin
-      chain_owner[i] = !part || chain_r[i].tid == i_cycle_tid;
+      chain_own_cycle[i] = chain_r[i].tid == cycle_tid_r;
+      chain_owner[i] = !part || chain_own_cycle[i];
       chain_valid[i] = chain_r[i].valid;
     end
   end
@@ -122,7 +136,9 @@ module chj_pce
     redirect_t redirect;
     /* verilator lint_on UNUSEDSIGNAL */
     for (int t = 0; t < NUM_THREADS; t++) begin
-      span[t] = i_tail_fsn[t] - i_head_fsn[t];
+      window[t].head = i_head_fsn[t];
+      window[t].tail = i_tail_fsn[t];
+      window[t].tail_below_head = i_tail_fsn[t] < i_head_fsn[t];
     end
     for (int r = 0; r < 2; r++) begin
       redirect = r == 0 ? i_redirect_pd : i_redirect_ex;
@@ -131,7 +147,8 @@ module chj_pce
       redir[r].all = redirect.kind == REDIR_START || redirect.ctx_change;
       redir[r].replay = redirect.kind == REDIR_REPLAY;
       redir[r].slot = redirect.slot;
-      redir[r].offset = redirect.fsn - i_head_fsn[redirect.tid];
+      redir[r].fsn = redirect.fsn;
+      redir[r].below_head = redirect.fsn < i_head_fsn[redirect.tid];
     end
   end
 
@@ -152,15 +169,8 @@ module chj_pce
   // Check the snoops of the launch cycle against the redirects
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_dropped[lane] = position_dropped(
-        redir,
-        i_head_fsn[p2[lane].tid],
-        span[p2[lane].tid],
-        p2[lane].tid,
-        p2[lane].fsn,
-        pc_slot(
-          p2[lane].pc)
-      );
+      p2_dropped[lane] = position_dropped(redir, window[p2[lane].tid], p2[lane].tid, p2[lane].fsn,
+                                          pc_slot(p2[lane].pc));
     end
   end
 
@@ -190,16 +200,10 @@ module chj_pce
     for (int i = 0; i < CHAINS; i++) begin
       abort_hit[i] = chain_r[i].valid && !chain_r[i].aborted &&
           (i_walk_hold[chain_r[i].tid] ||
-           position_dropped(
-        redir,
-        i_head_fsn[chain_r[i].tid],
-        span[chain_r[i].tid],
-        chain_r[i].tid,
-        chain_r[i].ofsn,
-        pc_slot(
-          chain_r[i].opc)
-      ) || (i_scrub_valid[chain_r[i].tid] &&
-            chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
+           position_dropped(redir, window[chain_r[i].tid], chain_r[i].tid, chain_r[i].ofsn,
+                            pc_slot(chain_r[i].opc)) ||
+          (i_scrub_valid[chain_r[i].tid] &&
+           chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
     end
   end
 
@@ -220,7 +224,7 @@ module chj_pce
       && rsp_next_kind == DEP_L2L && rsp_loads < CHAIN_CNT_W'(CHAIN_LOADS);
 
   // A load-to-jalr response of the other thread's cycle waits to complete
-  assign rsp_owner = chain_owner[rsp_idx];
+  assign rsp_owner = !part || chain_own_cycle[rsp_idx];
   assign rsp_complete_now = rsp_complete && rsp_owner;
 
   // Address generators, request queues and the port
@@ -228,7 +232,7 @@ module chj_pce
       .clk            (clk),
       .rst_n          (rst_n),
       .i_part         (part),
-      .i_cycle_tid    (i_cycle_tid),
+      .i_cycle_tid    (cycle_tid_r),
       .i_walk_hold    (i_walk_hold),
       .i_chain        (chain_r),
       .i_chain_owner  (chain_owner),
@@ -248,24 +252,29 @@ module chj_pce
   );
 
   // Choose the completion of the cycle
+  // The lowest waiting chain is found under both ownership rules from flops, and the mode picks
+  // one of them at the end, because the mode input arrives late.
   always_comb begin
-    comp_sel   = 1'b0;
-    comp_idx   = '0;
-    comp_value = '0;
-    if (rsp_complete_now) begin
-      comp_sel   = 1'b1;
-      comp_idx   = rsp_idx;
-      comp_value = rsp_r.data;
-    end else begin
-      for (int i = CHAINS - 1; i >= 0; i--) begin
-        if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE
-            && chain_owner[i]) begin
-          comp_sel   = 1'b1;
-          comp_idx   = chain_idx_t'(i);
-          comp_value = chain_r[i].value;
-        end
-      end
+    logic       [CHAINS-1:0] waiting;
+    logic                    any_all;
+    logic                    any_own;
+    chain_idx_t              idx_all;
+    chain_idx_t              idx_own;
+    for (int i = 0; i < CHAINS; i++) begin
+      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE;
     end
+    any_all = waiting != '0;
+    any_own = (waiting & chain_own_cycle) != '0;
+    idx_all = lowest_chain(waiting);
+    idx_own = lowest_chain(waiting & chain_own_cycle);
+    if (rsp_complete_now) begin
+      comp_sel = 1'b1;
+      comp_idx = rsp_idx;
+    end else begin
+      comp_sel = part ? any_own : any_all;
+      comp_idx = part ? idx_own : idx_all;
+    end
+    comp_value = rsp_complete_now ? rsp_r.data : chain_r[comp_idx].value;
   end
 
   always_comb begin
@@ -283,16 +292,17 @@ module chj_pce
   // Give the shared read port to the lowest chain that needs a link read
   // An urgent learning queue takes the port first, and the chain then asks again.
   always_comb begin
-    rd_any = 1'b0;
-    rd_idx = '0;
-    for (int i = CHAINS - 1; i >= 0; i--) begin
-      if (chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read && chain_owner[i]) begin
-        rd_any = 1'b1;
-        rd_idx = chain_idx_t'(i);
-      end
+    logic [CHAINS-1:0] waiting;
+    for (int i = 0; i < CHAINS; i++) begin
+      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read;
     end
+    rd_any = part ? (waiting & chain_own_cycle) != '0 : waiting != '0;
+    rd_idx = part ? lowest_chain(waiting & chain_own_cycle) : lowest_chain(waiting);
     o_rd_req.valid = rd_any;
     o_rd_req.chash = chain_r[rd_idx].read_hash;
+  end
+
+  always_comb begin
     rd_choice = choose_link(
       i_rd_set,
       chain_r[rd_idx].ctx,
@@ -316,7 +326,6 @@ module chj_pce
     chain_ended = '0;
     chain_done = '0;
     withdraw = '0;
-    count_aborted = '0;
 
     for (int i = 0; i < CHAINS; i++) begin
       chain = chain_r[i];
@@ -417,7 +426,6 @@ module chj_pce
       // A chain whose load is outstanding, or whose request is transferred in this cycle,
       // keeps its entry and tag until the response.
       if (abort_hit[i]) begin
-        count_aborted[chain_r[i].tid] = count_aborted[chain_r[i].tid] + 1'b1;
         if (chain_r[i].state == ST_OUT
             || (chain_r[i].state == ST_QUEUED && transfer && transfer_idx == chain_idx_t'(i))) begin
           chain.aborted   = 1'b1;
@@ -441,6 +449,17 @@ module chj_pce
       end
 
       chain_nxt[i] = chain;
+    end
+  end
+
+  // Count the aborted chains of each thread
+  always_comb begin
+    logic [CHAINS-1:0] aborted;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < CHAINS; i++) begin
+        aborted[i] = abort_hit[i] && chain_r[i].tid == tid_t'(t);
+      end
+      count_aborted[t] = count_chains(aborted);
     end
   end
 
@@ -553,6 +572,8 @@ module chj_pce
 
   // Assertions
   // verilog_format: off
+  a_cycle_parity_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_tid_r == i_cycle_tid);
   a_part_completion_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       !part || ((chain_done & ~chain_owner) == '0
