@@ -1639,12 +1639,6 @@ of endpoints with the same start bus and end register.
 ==================  ========  =================  ===================================  =========
 Unit                Slack ps  Start point        End point                            Endpoints
 ==================  ========  =================  ===================================  =========
-
-The worst ``chj_pce`` paths run through two carry chains of majority cells, one after the other,
-in the same cycle. The worst input-output paths are ``i_head_fsn`` to ``o_events`` of ``chj_pce``
-(-1,159.7 ps, also -298.5 ps at the BC corner), ``i_mode`` to ``o_conf_ok`` of ``chj_pce_stride``
-(-415.6 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
-=======
 ``chj_pce``         49.5      ``o_chain_info``   ``o_events`` (output)                1
 ``chj_pce``         79.7      ``i_mode``         ``o_chain_info`` register            305
 ``chj_pce``         139.4     ``i_mode``         ``chain_r``                          673
