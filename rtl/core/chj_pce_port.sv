@@ -135,7 +135,7 @@ module chj_pce_port
   end
 
   assign o_transfer = pres_valid_r && i_pcl_req_ready;
-  assign o_transfer_idx = pres_r.tag[CHAIN_IDX_W-1:0];
+  assign o_transfer_idx = pres_valid_r ? pres_r.tag[CHAIN_IDX_W-1:0] : '0;
 
   // Next state of the request queues and the presented request
   always_comb begin
@@ -225,9 +225,10 @@ module chj_pce_port
   end
 
   // Outputs
-  // Hold the port quiet in reset, because the register only clears at the first reset edge
+  // Hold the port quiet in reset, because the register only clears at the first reset edge. The
+  // payload and the queue carry no reset, so an idle port drives zeros rather than unknown bits.
   assign o_pcl_req_valid = rst_n && pres_valid_r;
-  assign o_pcl_req = pres_r;
+  assign o_pcl_req = pres_valid_r ? pres_r : '0;
   assign o_queue_cnt = queue_cnt_r;
 
   // Assertion helpers
