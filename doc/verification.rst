@@ -1601,37 +1601,40 @@ sides of a combinational path from an input to an output, which leaves that path
 path is a part of a longer path between two units at the top, so its slack at unit level shows
 where the top-level path spends its time rather than a failure of its own.
 
-``make synth-units`` gave these figures at the WC corner before placement, on the RTL before the
-partitioned tag bits, the learning queue and filter, the registered stall hint, the shortened
-redirect checks and the splits of the FTQ, training, engine and correspondence units. The four
-pre-computation rows were taken on the current engine, after the timing rework that the architecture
-guide describes under the pre-computation engine. Cells are standard cells without the macros, and
+``make synth-units`` gave these figures at the WC corner before placement. The four
+pre-computation rows were taken on the engine after the timing rework that the architecture guide
+describes under the pre-computation engine. The ``chj_corr`` row was taken after the POT pointer
+and squash-span change but before the PBT targets moved into RAM arrays (after that move, on the
+RTL without the POT change, the unit had 131,936 cells, 10,303 flop bits and 2 macros). The other
+rows were taken on RTL that has not changed since. Cells are standard cells without the macros, and
 area includes the macros. The FTQ and training units have later figures of their own below.
 
 ==================  =======  =========  ======  =========  =============  ===============
 Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
 ==================  =======  =========  ======  =========  =============  ===============
-``chj_apb_regs``     11,515      2,022       0      1,769          979.2            148.3
-``chj_btb``           3,758         53      16     22,393          604.6             none
+``chj_apb_regs``     15,822      2,770       0      2,433          974.1            115.5
+``chj_btb``           3,769         54      16     22,392          596.8             none
+``chj_corr``        137,414     12,733       0     17,301          372.9           -181.2
 ``chj_hist``         23,074      1,530       0      2,733          699.5             none
-``chj_iso_ctrl``      2,960        415       0        407          852.8            -88.0
-``chj_ittage``        1,380         92       8      4,295          965.9             none
-``chj_l0_btb``       23,812      4,752       0      3,626          629.8           -329.2
+``chj_iso_ctrl``      3,136        415       0        423          827.4            -90.5
+``chj_ittage``        1,446         96       8      4,303          914.3             none
+``chj_l0_btb``       23,664      4,752       0      3,609          629.2           -330.9
 ``chj_pce``          60,134      6,077       0      7,602           49.5           -669.0
 ``chj_pce_launch``    7,062          0       0        752           none           -293.6
 ``chj_pce_port``      9,793        429       0      1,140           34.7           -370.9
 ``chj_pce_stride``   28,871      3,881       0      3,986          522.8           -273.3
-``chj_pred_pipe``     9,821      1,307       0      1,283          564.5           -156.0
+``chj_pred_pipe``     9,981      1,317       0      1,305          634.5           -218.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
-``chj_smt_arb``         574         85       0         75          769.2            -15.9
-``chj_tage``          9,869        462      49     20,948          358.1             none
+``chj_smt_arb``         661         87       0         84          823.2            -53.8
+``chj_tage``         10,424        476      49     20,987          356.9             none
 ==================  =======  =========  ======  =========  =============  ===============
 
 "Registered" is the worst setup slack of the paths that start or end at a register or macro, and
 "Input-output" that of the combinational paths from an input to an output. ``chj_pce_stride``
-is timed alone as well, although it sits inside ``chj_pce``. The runs of
-``chj_corr`` and ``chj_dep_pred`` had not finished when this table was written, because their
-first runs were stopped from outside during technology mapping and the reruns were still mapping.
+is timed alone as well, although it sits inside ``chj_pce``. Every registered path of
+``chj_corr`` keeps more than 250 ps, and its worst input-output path runs from ``i_tail_fsn`` to
+``o_s2_resp``. The ``chj_dep_pred`` run was still in technology mapping (abc) after more than two
+hours, so it has no row.
 
 These registered paths have less than 250 ps of slack. Each row gives the worst path of a group
 of endpoints with the same start bus and end register.
