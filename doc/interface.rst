@@ -288,7 +288,8 @@ thread 0). A request that was not transferred stays presented until it is transf
 that it is withdrawn in the cycle after a redirect aborts its chain. Then the next oldest request,
 if any, is presented. In partitioned mode the port presents the oldest request of thread 0's
 queue in even cycles and of thread 1's queue in odd cycles, and a request is transferred only in
-its thread's cycles.
+its thread's cycles. While ``o_pcl_req_valid`` is low, the request fields are
+zero.
 
 Each tag from 0 to 7 is the index of one chain, and tags 8 to 15 are never sent. A tag is
 outstanding from the cycle after its transfer until its response, so the block never sends a tag
