@@ -1792,22 +1792,17 @@ Unit                Test                            Seed   Cycles  Compared  Res
 ``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass     PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
 ``chj_pce_launch``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, chain launches in 7,529, a chain in flight in 75,389
 ``chj_corr_check``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, PBT hits in 14,394, targets in 18,293, a waiting block in 7,576
-``chj_pce_port``    ``smoke``                          1    5,058     5,055  Fail, X  No request presented
-``chj_pce_port``    ``pcl_reset``                    231   41,877    41,859  Fail, X  Requests presented in 4,829 cycles, transfers in 3,399, four resets in mid-traffic
+``chj_pce_port``    ``smoke``                          1    5,058     5,055  Pass     No request presented
+``chj_pce_port``    ``pcl_reset``                    231   41,877    41,859  Pass     Requests presented in 4,829 cycles, transfers in 3,399, four resets in mid-traffic
 ==================  ==============================  ====  =======  ========  =======  ==================================================================================================
 
 The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
 the ASIDs of the map had no reset. They are now reset with their valid bits.
 
-``chj_pce_port`` fails. From the first cycle after reset, ``o_pcl_req`` (all 84 bits) and
-``o_transfer_idx`` are X in the netlist in every cycle in which ``o_pcl_req_valid`` is 0, where the
-RTL drove 0. In ``smoke`` no request is presented, so the first case is cycle 3 of the trace
-(expected 0, netlist X on both ports) and every one of the 5,055 compared cycles fails. In
-``pcl_reset`` the 37,030 cycles without a request fail, while the 4,829 cycles with a request and the
-3,399 transfers carry known and equal values. The netlist has no reset on the presented request
-(``o_pcl_req``, 84 flops) and the request queue (``queue_r``, 336 flops). Whether the payload of an
-idle request port may be unknown is not stated in the interface document, and the unit is left
-failing until it is.
+The first runs on ``chj_pce_port`` found ``o_pcl_req`` (all 84 bits) and ``o_transfer_idx``
+unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because the presented
+request and the request queue carry no reset. An idle port now drives zeros on both, as the
+interface document states, and the two runs above were taken after that change.
 
 Only netlists before placement have been replayed, and none of the whole block. Units with RAM
 macros (``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``) cannot be replayed yet, because the
