@@ -295,3 +295,22 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        ``ittage_agree`` bit recorded in s2.
      - built
      - ``make perf`` (``dv/scripts/run_pce_perf.sh``) with the misses split by cause.
+   * - 29
+     - ``vcall_array_shuffled`` with pre-computation on: two blocks in flight allocate in one BTB
+       set from the same summary read at prediction, pick the same way, and the later write
+       erases the earlier return. The allocation filter then keeps the lost return from being
+       allocated again, so about 300 returns mispredict.
+     - medium
+     - Proposed: each filter entry records the set and way it wrote, and the victim is the lowest
+       way that is empty in the summary, not written by this block, and not named for this set
+       by a filter entry of either thread. A model experiment brings the returns back to 15 to
+       17 in the four random-order programs.
+     - open
+     - ``make perf`` (return mispredictions per program).
+   * - 30
+     - The gate-level replay of ``chj_pce_port`` showed ``o_pcl_req`` and ``o_transfer_idx``
+       unknown in every idle cycle, because the presented request and its queue carry no reset.
+     - low
+     - An idle port drives zeros on both, and the interface document says so.
+     - built
+     - ``make gls GLS_UNIT=chj_pce_port`` with ``smoke`` and ``pcl_reset``.
