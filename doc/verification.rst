@@ -1720,14 +1720,25 @@ by the interface), the redirects and retire lanes to ``o_events``, ``o_err`` and
 broadcasts of ``chj_ftq`` and ``chj_ftq_ptrs``, and ``i_rec`` to ``o_events`` of ``chj_train``.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
-After global placement and resizing its worst setup slack at the WC corner is 8.3 ps, from
-``i_use_alt_upd[2]`` to ``use_alt_r[161]``. The macro placer leaves 4 um between neighbouring
-macros, which is two halos and holds no placement row. The first run stopped in detailed placement
-because 54 repair buffers sat in those gaps out of reach of the default displacement, so detailed
-placement may now move a cell up to 3,000 um. The rerun passed placement and clock-tree
-building, but the repair after clock-tree synthesis stopped at the maximum buffer count
-(RSZ-0060), with the macro-to-output paths failing by about 519 ps, because the clock tree adds
-delay to the macros while the output delay is still measured from the ideal clock.
+The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
+row. The first run stopped in detailed placement because 54 repair buffers sat in those gaps out
+of reach of the default displacement, so detailed placement may now move a cell up to 3,000 um.
+The rerun passed placement and clock-tree building, but the repair after clock-tree synthesis
+stopped at the maximum buffer count (RSZ-0060): the port delays were still taken from the ideal
+clock, so the macro-to-output paths failed by about 519 ps and the inputs into the macros broke
+hold by up to 567 ps once the tree delayed the macros.
+
+The second attempt took the port delays from the virtual clock described above. The flow's
+clock-tree step marks every clock propagated, the virtual one too, which dropped its latency from
+the SDC that the later stages read, so ``syn/cts_latency.tcl`` (the flow's ``PRE_CTS_TCL`` hook)
+marks it ideal again after the tree is built. After placement the worst setup slack at the WC
+corner was -163.2 ps, from ``i_use_alt_upd`` through about 1.5 ns of logic to ``use_alt_r``. The
+tree reaches the macros between 236 ps and 664 ps after the clock port, a skew of 428 ps. After
+the repair that follows clock-tree synthesis, the worst setup slack was -1.6 ps, and hold on the
+TAGE response outputs stayed at -268.2 ps, because the macros on the short branches of the tree
+launch them early. Global routing finished with no overflow (457,420 um of wire), and the repair
+after it left a worst setup slack of about -95 ps on ``use_alt_r``. The result of detailed routing
+is not recorded here.
 
 Gate-level simulation
 ---------------------

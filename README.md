@@ -126,7 +126,7 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Only the PBT targets moved into RAM (two 32 x 38 arrays on `fakeregfile_32x46` macros); the dependence-table links (9,472 flop bits) stay in flops | the dependence table's shared port reads and writes a set in one cycle, so a RAM needs the port to read a cycle ahead, a change of the cycle rules that is proposed (architecture, Storage) but not specified |
 | The FTQ's truncated ends (2,752 flop bits) stay in flops | they fit two 1R1W arrays, one per FTQ half, without a cycle change; not moved yet |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| The `chj_tage` layout (`make pnr UNIT=chj_tage`) stopped in clock-tree synthesis (RSZ-0060, maximum buffer count) after the macro-to-output paths failed by about 519 ps; no unit has been routed and the top has not been assembled | the clock tree adds delay to the macros while the output delay is measured from the ideal clock; one attempt so far |
+| The `chj_tage` layout (`make pnr UNIT=chj_tage`) misses timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs; global routing finished with no overflow. No unit has been routed to the end and the top has not been assembled | the tree reaches the macros with 428 ps of skew, and the use-alternate update path has about 1.5 ns of logic after its input; neither has been restructured |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
 | No whole `make coverage` run has been made with the closure tests `chain_scrub` and `btb_type7` in the list. The recorded figures merge the whole run before them with a separate coverage run of the two tests on the same RTL: every file at 100% of its line and branch points after the points that the verification document lists as unreachable, and every functional bin but the four that cannot be hit | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
