@@ -147,4 +147,4 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
 | The assertion check that a flop clear leaves no matching entry is written out again in `chj_corr_pot`, `chj_corr_pbt`, `chj_pce_stride` and `chj_dep_pred` | one shared checker module would serve; not factored yet |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
-| `.ci/run` takes about 29 minutes (the make command took 1,754 s in the last run on a clean clone with an empty HOME), close to the half hour it must stay under | the 30 mutant rows take 11 minutes, because each top-level row builds its own harness |
+| `.ci/run` is close to the half hour it must stay under: on a clean clone with an empty HOME its make command took 1,810 s (30 min 28 s in all) while a layout, a unit synthesis and a `make perf` run shared the machine | the mutant rows took 702 s of it; the unit-testbench rows still build their testbenches from scratch |
