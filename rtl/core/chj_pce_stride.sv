@@ -82,6 +82,7 @@ module chj_pce_stride
   logic          [   SNOOP_LANES-1:0]                     hit;
   stride_entry_t [   SNOOP_LANES-1:0]                     updated;
   stride_idx_t   [   SNOOP_LANES-1:0]                     p2_idx;
+  logic                                                   lane1_after_lane0;
   logic          [STRIDE_ENTRIES-1:0]                     kept;
 
   // The hash splits into index and tag, so each helper uses half of it.
@@ -261,12 +262,12 @@ module chj_pce_stride
     end
   end
 
+  // Lane 1 updates the entry that lane 0 leaves when both take one index
+  assign lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
+
   // Update the entries in P2, lane 0 first
   always_comb begin
     delta_t step;
-    logic   lane1_after_lane0;
-
-    lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
 
     if (same_p2[0][1]) begin
       step = delta_p2_r[0][1];
@@ -310,7 +311,6 @@ module chj_pce_stride
     logic [SNOOP_LANES-1:0] src_same;
     logic [SNOOP_LANES-1:0] src_conf;
     logic                   pair_same;
-    logic                   lane1_after_lane0;
 
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
       if (same_p2[lane][1]) begin
@@ -337,7 +337,6 @@ module chj_pce_stride
       pair_same = pair_r.table_same;
     end
 
-    lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
     o_conf_ok[0] = step_ok[0] && src_conf[0];
     if (lane1_after_lane0) begin
       o_conf_ok[1] = pair_r.match && delta_lane0_r.fits && step_ok[0] && pair_same;
