@@ -910,13 +910,20 @@ BTB rules for a retired record at slot s of type t other than none:
   start PC, block context, slot s, rvc, type, target) when the type or rvc differs from the
   summary, or when the record is taken and the block was redirected at s.
 * Without a hit, a taken record allocates unless the thread's allocation filter holds the branch
-  (PC ``window*16 + s`` and context). The filter is a 4-entry FIFO per thread of the last allocated
-  (PC, context) pairs. The victim is the lowest way whose summary is not valid and that this
-  block's update does not already write, or else the way of a 2-bit round-robin counter,
-  which advances after each use. The other modes use one global counter, and partitioned mode
-  uses one counter per thread (``victim[T]``). Reset and the first cycle of every clean walk
-  clear all three. The allocated pair is pushed into
-  the filter, and nothing else enters it.
+  (PC ``window*16 + s`` and context). The filter is a 4-entry FIFO per thread of the last
+  allocations, each {PC, context, set, way}. The victim is the lowest way whose summary is not
+  valid, that this block's update does not already write, and that no filter entry of either
+  thread names together with this set. Without such a way it is the way of a 2-bit round-robin
+  counter, which advances after each use, whatever the filters name. The other modes use one
+  global counter, and partitioned mode uses one counter per thread (``victim[T]``). Reset and the
+  first cycle of every clean walk clear all three. The allocation is pushed into the filter with
+  its set and way, and nothing else enters it.
+* The summary was read when the block was predicted, so two blocks in flight that allocate in one
+  set see the same empty ways. The set and way in the filter keep the later block off the way
+  that the earlier one took. In partitioned mode a set of one thread never equals a set of the
+  other, because the set holds the thread, so only the thread's own filter can name it.
+  Lane 1 sees both filters as lane 0 leaves them, also when the two lanes belong to different
+  threads.
 * At the block end, every way whose summary shows a hit at a slot between the start slot and the
   block-end record's slot, with no retired record at that slot in this block, is invalidated
   (written all zero). A way that this block's update already writes is left to that write.
