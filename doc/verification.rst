@@ -1242,7 +1242,10 @@ and harness, with the C++ compiled without optimization to shorten the build, an
 coverage files were merged into the run's file. The figures below are that merge. They leave
 out the points of assertion code and the unreachable points of the table below ("Left out"
 counts both). Every file meets the target, and no missed point is left without a row. A whole
-``make coverage`` run with the closure tests in the list has not been made.
+``make coverage`` run with the closure tests in the list has not been made. The rows of
+``chj_ftq.sv`` and ``chj_ftq_retire.sv`` were taken before the copies of the tail rows were added
+and the two flags that only assertions read moved under ```ifndef SYNTHESIS``, and have not been
+measured again.
 
 .. list-table::
    :header-rows: 1
@@ -1455,14 +1458,6 @@ a ``return`` is listed because Verilator never counts it, although the tests tak
      - branch if
      - ``if (mode == MODE_SINGLE) begin``
      - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
-   * - ``rtl/core/chj_ftq.sv``
-     - branch if
-     - ``if ((mispredict[t] || (start[t] && start_restore[t]))``
-     - Assertion code outside ```ifndef SYNTHESIS``: the flag is read only by an assertion, and this arm sets it only when that assertion fails
-   * - ``rtl/core/chj_ftq_retire.sv``
-     - branch if
-     - ``if (o_lane_accept[lane] && !(meta_re[lane_bank[lane]]``
-     - Assertion code outside ```ifndef SYNTHESIS``: the flag is read only by an assertion, and this arm sets it only when that assertion fails
    * - ``rtl/core/chj_hist.sv``
      - branch if
      - ``if (first_cond && second_cond && own_bit) begin``

@@ -28,6 +28,7 @@ package chj_bpu_pkg;
   localparam int FTQ_IDX_W = $clog2(FTQ_DEPTH);
   localparam int FTQ_SHARE_SMT = FTQ_DEPTH / NUM_THREADS;
   localparam int FTQ_CNT_W = FTQ_IDX_W + 1;
+  localparam int FTQ_META_BANKS = 4;
   localparam int RETIRE_LANES = 2;
   localparam int SNOOP_LANES = 2;
   localparam int EPOCH_W = 8;

@@ -52,6 +52,10 @@ module chj_ftq
   localparam int HALVES = 2;
   localparam int HALF_ROWS = FTQ_DEPTH / HALVES;
   localparam int HALF_ROW_W = FTQ_IDX_W - 1;
+  localparam int META_BANKS = FTQ_META_BANKS;
+
+  typedef logic [HALF_ROW_W-1:0] half_row_t;
+  typedef logic [HALF_ROW_W-2:0] meta_row_t;
 
   // Entry of block fsn in its thread's partition
   function automatic ftq_idx_t entry_index(mode_e mode, tid_t tid, ftq_idx_t fsn_low);
@@ -131,6 +135,12 @@ module chj_ftq
   ftq_idx_t                                          ex_entry;
   ftq_idx_t     [ NUM_THREADS-1:0]                   trunc_entry;
   redirect_in_t [ NUM_THREADS-1:0]                   trunc_src;
+
+  // Copies of the tail rows, one per RAM that s2 writes
+  half_row_t    [      HALVES-1:0][ NUM_THREADS-1:0] ckpt_row_r;
+  meta_row_t    [  META_BANKS-1:0][ NUM_THREADS-1:0] meta_row_r;
+  half_row_t    [      HALVES-1:0]                   ckpt_wr_row;
+  meta_row_t    [  META_BANKS-1:0]                   meta_wr_row;
 
   // Issue choice
   logic                                              choose;
@@ -283,6 +293,38 @@ module chj_ftq
   assign wr_valid    = rst_n && i_wr.valid;
   assign wr_entry    = tail_entry[i_wr.tid];
 
+  // Keep a copy of each thread's tail row for every checkpoint and metadata RAM
+  // The row bits of the write index are the low tail bits in every mode. One index net on the
+  // address pins of all the FTQ macros is far beyond what its driver was sized for, because
+  // synthesis does not see the macro pin loads, so each RAM takes its row from its own copy.
+  // The keep stops synthesis from merging the copies again.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ckpt_row_r <= '0;
+      meta_row_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int half = 0; half < HALVES; half++) begin
+          ckpt_row_r[half][t] <= half_row_t'(tail_next[t]);
+        end
+        for (int bank = 0; bank < META_BANKS; bank++) begin
+          meta_row_r[bank][t] <= tail_next[t][HALF_ROW_W-1:1];
+        end
+      end
+    end
+  end
+
+  // Pick the writing thread's row in each copy
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      ckpt_wr_row[half] = ckpt_row_r[half][i_wr.tid];
+    end
+    for (int bank = 0; bank < META_BANKS; bank++) begin
+      meta_wr_row[bank] = meta_row_r[bank][i_wr.tid];
+    end
+  end
+
   // Per-entry flops
   chj_ftq_entries u_entries (
       .clk              (clk),
@@ -428,7 +470,7 @@ module chj_ftq
         .i_raddr(ckpt_raddr[half]),
         .o_rdata(ckpt_rdata[half]),
         .i_we   (ckpt_we[half]),
-        .i_waddr(wr_entry[HALF_ROW_W-1:0]),
+        .i_waddr(ckpt_wr_row[half]),
         .i_wdata(i_wr.ckpt)
     );
   end
@@ -479,6 +521,7 @@ module chj_ftq
       .rst_n            (rst_n),
       .i_wr_valid       (wr_valid),
       .i_wr_entry       (wr_entry),
+      .i_wr_row         (meta_wr_row),
       .i_wr_meta        (i_wr.meta),
       .i_thread_enable  (thread_enable),
       .i_retire         (i_retire),
@@ -570,7 +613,6 @@ module chj_ftq
   // Registered copies of the previous cycle for the one-cycle checks
   fsn_t     [NUM_THREADS-1:0] seq_fsn_r;
   logic     [NUM_THREADS-1:0] seq_valid_r;
-  logic                       ckpt_read_missing;
   ftq_idx_t [NUM_THREADS-1:0] repair_entry_r;
 
   always_ff @(posedge clk) begin
@@ -600,17 +642,6 @@ module chj_ftq
 
   always_ff @(posedge clk) begin
     repair_entry_r <= repair_entry;
-  end
-
-  always_comb begin
-    ckpt_read_missing = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if ((mispredict[t] || (start[t] && start_restore[t]))
-          && !(ckpt_re[repair_entry[t][FTQ_IDX_W-1]]
-          && ckpt_raddr[repair_entry[t][FTQ_IDX_W-1]] == repair_entry[t][HALF_ROW_W-1:0])) begin
-        ckpt_read_missing = 1'b1;
-      end
-    end
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
@@ -647,7 +678,36 @@ module chj_ftq
         !repair_apply_r[t] || (repair_valid_r[t] && repair_restore_r[t]));
   end
 
+`ifndef SYNTHESIS
+  logic ckpt_read_missing;
+
+  always_comb begin
+    ckpt_read_missing = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if ((mispredict[t] || (start[t] && start_restore[t]))
+          && !(ckpt_re[repair_entry[t][FTQ_IDX_W-1]]
+          && ckpt_raddr[repair_entry[t][FTQ_IDX_W-1]] == repair_entry[t][HALF_ROW_W-1:0])) begin
+        ckpt_read_missing = 1'b1;
+      end
+    end
+  end
+
   a_ckpt_read_for_repair :
   assert property (@(posedge clk) disable iff (!rst_n) !ckpt_read_missing);
+
+  // Every copy of a tail row matches the tail register
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_row_assert
+    for (genvar half = 0; half < HALVES; half++) begin : g_ckpt
+      a_ckpt_row_matches_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ckpt_row_r[half][t] == half_row_t'(tail[t]));
+    end
+    for (genvar bank = 0; bank < META_BANKS; bank++) begin : g_meta
+      a_meta_row_matches_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          meta_row_r[bank][t] == tail[t][HALF_ROW_W-1:1]);
+    end
+  end
+`endif
 
 endmodule

@@ -7,9 +7,10 @@ module chj_ftq_retire
     input logic rst_n,
 
     // s2 write of the metadata
-    input logic     i_wr_valid,
-    input ftq_idx_t i_wr_entry,
-    input meta_t    i_wr_meta,
+    input logic                                         i_wr_valid,
+    input ftq_idx_t                                     i_wr_entry,
+    input logic     [FTQ_META_BANKS-1:0][FTQ_IDX_W-3:0] i_wr_row,
+    input meta_t                                        i_wr_meta,
 
     // Retire lanes and the accepting thread pointers
     input logic     [ NUM_THREADS-1:0]                   i_thread_enable,
@@ -30,7 +31,7 @@ module chj_ftq_retire
     output train_rec_t [RETIRE_LANES-1:0] o_train_rec
 );
 
-  localparam int META_BANKS = 4;
+  localparam int META_BANKS = FTQ_META_BANKS;
   localparam int META_ROWS = FTQ_DEPTH / META_BANKS;
   localparam int META_ROW_W = FTQ_IDX_W - 2;
 
@@ -103,7 +104,7 @@ module chj_ftq_retire
         .i_raddr(meta_raddr[bank]),
         .o_rdata(meta_rdata[bank]),
         .i_we   (meta_we[bank]),
-        .i_waddr(i_wr_entry[FTQ_IDX_W-2:1]),
+        .i_waddr(i_wr_row[bank]),
         .i_wdata(i_wr_meta)
     );
   end
@@ -142,7 +143,6 @@ module chj_ftq_retire
   end
 
   // Assertions
-  logic                       meta_read_missing;
   logic    [RETIRE_LANES-1:0] past_lane_accept_r;
   retire_t [RETIRE_LANES-1:0] past_retire_r;
 
@@ -158,6 +158,16 @@ module chj_ftq_retire
     past_retire_r <= i_retire;
   end
 
+  for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane_assert
+    a_train_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        o_train_rec[lane].valid == past_lane_accept_r[lane]
+        && (!past_lane_accept_r[lane] || o_train_rec[lane].rec == past_retire_r[lane]));
+  end
+
+`ifndef SYNTHESIS
+  logic meta_read_missing;
+
   always_comb begin
     meta_read_missing = 1'b0;
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
@@ -168,14 +178,14 @@ module chj_ftq_retire
     end
   end
 
-  for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane_assert
-    a_train_response :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        o_train_rec[lane].valid == past_lane_accept_r[lane]
-        && (!past_lane_accept_r[lane] || o_train_rec[lane].rec == past_retire_r[lane]));
-  end
-
   a_meta_read_for_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !meta_read_missing);
+
+  // Each bank writes the row of the s2 write index
+  a_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !i_wr_valid || i_wr_row[meta_bank(
+      i_wr_entry
+  )] == i_wr_entry[FTQ_IDX_W-2:1]);
+`endif
 
 endmodule
