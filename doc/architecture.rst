@@ -735,6 +735,13 @@ s2 writes every array once per cycle. The checkpoints are banked by FTQ half so 
 threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
 retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
 
+In every mode the checkpoint row of a block is the low five bits of its FSN and the metadata row
+is bits 4 to 1. Each checkpoint and metadata RAM takes its write row from its own copy of those
+bits of both threads' tails, which is loaded from the next tail together with the tail registers
+and selected by the s2 thread. No net then carries the row to more than the nine macros of one
+RAM, and the copies are kept apart in synthesis. The half, the metadata bank and the request
+array's index come from the tail registers.
+
 The metadata is 402 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
 to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history

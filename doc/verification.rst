@@ -1672,13 +1672,15 @@ FTQ and training units
 The FTQ, its parts and the training unit were synthesized on the RTL after the splits, one unit
 at a time (``make synth-units SYNTH_UNITS_JOBS=1 UNITS=chj_ftq``, and likewise for each unit). The
 table gives the WC figures before placement, with the worst path of the registered kinds
-(register to register, input to register, register to output). ``chj_ftq`` is the unit after its
-write-enable change, and the other rows were taken on the RTL before this section's changes.
+(register to register, input to register, register to output). The ``chj_ftq`` row was taken after
+the copies of the tail rows described below, with ``make synth-units UNITS="chj_ftq chj_btb
+chj_tage chj_ittage" SYNTH_UNITS_JOBS=2`` on commit ``a69ba64``. The other rows were taken on the
+RTL before this section's changes.
 
 ====================  =======  =========  ======  ========  =============  ================================================  ===============
 Unit                  Cells    Flop bits  Macros  Area um2  Registered ps  Worst registered path                             Input-output ps
 ====================  =======  =========  ======  ========  =============  ================================================  ===============
-``chj_ftq``            47,328      4,585      52    10,294         -276.2  ``i_wr`` thread to the macro write addresses             -446.1
+``chj_ftq``            48,584      4,627      52    10,310          307.0  ``i_retire`` to a checkpoint macro read address          -539.9
 ``chj_ftq_entries``    31,865      3,948       0     4,061        1,015.7  ``trunc_pend_entry_r`` to ``o_lane_end_slot``              117.6
 ``chj_ftq_issue``       1,879        271       2       700        1,013.4  request macro data to ``o_fetch_req``                      159.7
 ``chj_ftq_ptrs``        2,305         75       0       268          581.7  ``head_r`` to ``o_withdraw``                              -257.0
@@ -1686,16 +1688,38 @@ Unit                  Cells    Flop bits  Macros  Area um2  Registered ps  Worst
 ``chj_train``          60,482      6,858       0     7,337          102.8  ``i_rec`` to ``u_queue.queue_r``                          -742.8
 ====================  =======  =========  ======  ========  =============  ================================================  ===============
 
-Before the change ``chj_ftq`` had 46,510 cells, 4,521 flop bits and -161.2 ps, from the s2 write
-thread (``i_wr[817]``) to ``u_entries.entry_push_r``. The thread picked the tail, and the picked
-index drove the write address pins of all 52 macros and the 64-entry enable decode through one net
-of 262 fF. A decode written from the tail registers is merged back onto that net in synthesis, so
-``chj_ftq_entries`` now keeps each thread's tail row one-hot in flops, loaded from the next tail
-that ``chj_ftq_ptrs`` puts out, and the s2 thread and valid only gate those bits. The entry
-registers have left the list of paths below 250 ps. The 208 macro write-address pins remain
-(-276.2 ps). Each of the five bits of the write index drives 52 macro pins (260 fF) from one AO21
-cell, because the mapper does not see the loads of the macro pins. A copy of the write index for
-each RAM, kept apart in synthesis, would split that net. It has not been made.
+Before the write-enable change ``chj_ftq`` had 46,510 cells, 4,521 flop bits and -161.2 ps, from
+the s2 write thread (``i_wr[817]``) to ``u_entries.entry_push_r``. The thread picked the tail, and
+the picked index drove the write address pins of all 52 macros and the 64-entry enable decode
+through one net of 262 fF. A decode written from the tail registers is merged back onto that net
+in synthesis, so ``chj_ftq_entries`` now keeps each thread's tail row one-hot in flops, loaded from
+the next tail that ``chj_ftq_ptrs`` puts out, and the s2 thread and valid only gate those bits.
+The entry registers left the list of paths below 250 ps, but the 208 macro write-address pins
+stayed at -276.2 ps (47,328 cells and 4,585 flop bits, and 47,276 cells with the same slack on
+commit ``a241631``). Each of the four row bits shared by all the RAMs drove 52 macro pins (260 fF)
+from one AO21 cell, because the mapper does not see the loads of the macro pins.
+
+Each checkpoint and metadata RAM now takes its write row from its own copy of the tail rows, as the
+architecture guide describes under the FTQ storage. The copies are 52 flop bits, kept apart by a
+``keep`` attribute on their process, and all of them are in the netlist (``1_2_yosys.v``). Synthesis
+merges the low tail bits of ``chj_ftq_ptrs`` into the first checkpoint copy, so the unit gained 42
+flop bits, and that copy also drives the row of the request array. In the netlist no write-address
+net reaches more than 9 macro pins: 7 checkpoint and 2 request macros on the first copy, 7 on the
+second and the 9 macros of one metadata RAM on each of the others. The only net on a macro address
+or enable pin that reaches more is the constant 0 on the unused top address bit of the 16-row
+metadata RAMs (72 pins on one tie cell). A report of the paths into the macro write addresses of the
+same netlist, made with the flow's ``run`` step and ``report_checks``, gives 991.8 ps for the worst
+(an AO21 on 45 fF), and no registered path of the unit is below 250 ps. The worst registered paths
+are 1,151.5 ps from register to register, 307.0 ps from ``i_retire`` to a checkpoint read address
+and 400.2 ps from ``head_r`` to ``o_snoop_chk``. The input-output figure moved from -446.1 ps to
+-539.9 ps, on ``i_pd_redirect`` to ``o_snoop_chk``, a combinational path of the snoop check that the
+change leaves alone.
+
+The same run gave ``chj_btb``, ``chj_tage`` and ``chj_ittage`` the figures of the table of units
+above. In their netlists no net on a macro address or enable pin reaches more than 4 macros (1 in
+``chj_ittage``), because every array takes its address from its own mux. The s0 read address leaves
+``chj_pred_pipe`` as the PC register of the granted thread and reaches the macros only through the
+index hashes and those muxes, so those units need no copies.
 
 In ``chj_train`` these registered endpoints stay below 250 ps: ``u_queue.queue_r`` (102.8 ps,
 5,260 endpoints), ``accum_r`` (151.6 ps), ``u_queue.queue_tail_r`` (154.0 ps), ``filter_r``
