@@ -23,8 +23,17 @@ package chj_bpu_pkg;
   localparam int CTX_W = TID_W + PRIV_W + CID_W;
 
   // Sequence numbers and queue
+  // Proofs may shorten the sequence numbers and the queue
+`ifdef CHJ_FORMAL_FSN_W
+  localparam int FSN_W = `CHJ_FORMAL_FSN_W;
+`else
   localparam int FSN_W = 16;
+`endif
+`ifdef CHJ_FORMAL_FTQ_DEPTH
+  localparam int FTQ_DEPTH = `CHJ_FORMAL_FTQ_DEPTH;
+`else
   localparam int FTQ_DEPTH = 64;
+`endif
   localparam int FTQ_IDX_W = $clog2(FTQ_DEPTH);
   localparam int FTQ_SHARE_SMT = FTQ_DEPTH / NUM_THREADS;
   localparam int FTQ_CNT_W = FTQ_IDX_W + 1;
@@ -85,9 +94,21 @@ package chj_bpu_pkg;
   localparam int CHAINS = 8;
   localparam int CHAIN_LOADS = 4;
   localparam int STRIDE_ENTRIES = 32;
+`ifdef CHJ_FORMAL_POT_ENTRIES
+  localparam int POT_ENTRIES = `CHJ_FORMAL_POT_ENTRIES;
+`else
   localparam int POT_ENTRIES = 32;
+`endif
+`ifdef CHJ_FORMAL_POT_INSTANCES
+  localparam int POT_INSTANCES = `CHJ_FORMAL_POT_INSTANCES;
+`else
   localparam int POT_INSTANCES = 8;
+`endif
+`ifdef CHJ_FORMAL_PBT_ENTRIES
+  localparam int PBT_ENTRIES = `CHJ_FORMAL_PBT_ENTRIES;
+`else
   localparam int PBT_ENTRIES = 32;
+`endif
   localparam int PBT_IDX_W = $clog2(PBT_ENTRIES);
   localparam int PCL_TAG_W = 4;
   localparam int CONF_W = 2;
@@ -118,8 +139,14 @@ package chj_bpu_pkg;
   localparam int WALK_ROW_W = $clog2(WALK_ROWS);
 
   // Arbitration
+  // The floor is the 45% share of the window rounded up, so a proof at a shorter window keeps
+  // the rule.
+`ifdef CHJ_FORMAL_CREDIT_WINDOW
+  localparam int CREDIT_WINDOW = `CHJ_FORMAL_CREDIT_WINDOW;
+`else
   localparam int CREDIT_WINDOW = 32;
-  localparam int CREDIT_MIN = 15;
+`endif
+  localparam int CREDIT_MIN = (CREDIT_WINDOW * 45 + 99) / 100;
 
   // Registers
   localparam int APB_ADDR_W = 12;
