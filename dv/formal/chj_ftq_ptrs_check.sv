@@ -28,7 +28,14 @@ module chj_ftq_ptrs_check
     input fsn_t                             o_head,
     input fsn_t                             o_issue,
     input fsn_t                             o_tail,
-    input ftq_cnt_t                         o_occupancy
+    input ftq_cnt_t                         o_occupancy,
+
+    // Pointer state for the lemmas
+    input logic                             i_retired_valid,
+    input slot_t                            i_retired_slot,
+    input logic                             i_pending,
+    input fsn_t                             i_pending_fsn,
+    input logic                             i_pending_skip
 );
 
   fsn_t                    head_r;
@@ -138,6 +145,13 @@ module chj_ftq_ptrs_check
       && o_mispredict == mispredict && o_replay == replay && o_start == start;
   assign issue_ok = fsn_t'(o_issue - head_r) <= fsn_t'(tail_r - head_r);
 
+  // Follow the open head block and the pending replay inside the pointers
+  logic open_ok;
+  logic pending_ok;
+  assign open_ok = i_retired_valid == open_r && (!open_r || i_retired_slot == open_slot_r);
+  assign pending_ok = (!i_pending_skip || i_pending)
+      && (!i_pending || fsn_t'(i_pending_fsn - o_issue) < fsn_t'(tail_r - o_issue));
+
 `ifdef FORMAL
   logic init_r = 1'b1;
   always_ff @(posedge clk) init_r <= 1'b0;
@@ -165,6 +179,8 @@ module chj_ftq_ptrs_check
   ap_retire: assert property (@(posedge clk) !rst_n || retire_ok);
   ap_redirect: assert property (@(posedge clk) !rst_n || redirect_ok);
   ap_issue: assert property (@(posedge clk) !rst_n || issue_ok);
+  ap_open: assert property (@(posedge clk) !rst_n || open_ok);
+  ap_pending: assert property (@(posedge clk) !rst_n || pending_ok);
 `else
   ap_pointers: assert property (@(posedge clk) disable iff (!rst_n)
       o_head == head_r && o_tail == tail_r && o_occupancy == ftq_cnt_t'(tail_r - head_r));
@@ -174,6 +190,8 @@ module chj_ftq_ptrs_check
       && o_replay == replay && o_start == start);
   ap_issue: assert property (@(posedge clk) disable iff (!rst_n)
       fsn_t'(o_issue - head_r) <= fsn_t'(tail_r - head_r));
+  ap_open: assert property (@(posedge clk) disable iff (!rst_n) open_ok);
+  ap_pending: assert property (@(posedge clk) disable iff (!rst_n) pending_ok);
 `endif
 
 endmodule

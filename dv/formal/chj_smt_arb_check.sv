@@ -19,11 +19,19 @@ module chj_smt_arb_check
     input logic        [NUM_THREADS-1:0][RAS_QPTR_W-1:0] i_ras_live,
     input tid_t                                          i_cycle_tid,
     input logic        [NUM_THREADS-1:0]                 i_walk_request,
-    input slot_grant_t                                   o_grant
+    input slot_grant_t                                   o_grant,
+
+    // Arbiter state for the lemmas
+    input logic        [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] i_owner_history,
+    input logic        [NUM_THREADS-1:0][$clog2(CREDIT_WINDOW+1)-1:0] i_credit_count,
+    input logic                                          i_second,
+    input tid_t                                          i_second_tid,
+    input tid_t                                          i_last_winner
 );
 
   localparam int COUNT_W = $clog2(CREDIT_WINDOW + 1);
   localparam int HOLD_BOUND = CREDIT_MIN + 1;
+  localparam int MISS_BOUND = CREDIT_WINDOW - CREDIT_MIN;
 
   logic [NUM_THREADS-1:0]                    considered;
   logic [NUM_THREADS-1:0]                    pred_ok;
@@ -139,7 +147,6 @@ module chj_smt_arb_check
   end
 
   // Count the charges of each thread's run and the cycles of the run that it missed
-  localparam int MISS_BOUND = CREDIT_WINDOW - CREDIT_MIN;
   logic [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] run_mask;
   logic [NUM_THREADS-1:0][      COUNT_W-1:0] run_charges;
   logic [NUM_THREADS-1:0][      COUNT_W-1:0] run_missed;
@@ -164,13 +171,28 @@ module chj_smt_arb_check
     end
   end
 
+  logic [NUM_THREADS-1:0] history_ok;
+  logic                   state_ok;
+  logic [NUM_THREADS-1:0] starve_ok;
   logic [NUM_THREADS-1:0] charged_ok;
   logic [NUM_THREADS-1:0] missed_ok;
   logic [NUM_THREADS-1:0] second_ok;
   logic [NUM_THREADS-1:0] floor_ok;
   logic [NUM_THREADS-1:0] progress_ok;
   always_comb begin
+    state_ok = i_second == second_r && (!second_r || i_second_tid == second_tid_r)
+        && i_last_winner == last_winner_r;
     for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [CREDIT_WINDOW-1:0] starve_mask;
+      history_ok[t] = i_owner_history[t] == window_r[t] && i_credit_count[t] == count[t]
+          && run_r[t] <= COUNT_W'(CREDIT_WINDOW) && starve_r[t] <= COUNT_W'(CREDIT_WINDOW);
+      starve_mask = '0;
+      for (int b = 0; b < CREDIT_WINDOW; b++) begin
+        starve_mask[b] = COUNT_W'(b) < starve_r[t];
+      end
+      starve_ok[t] = (part ? starve_r[t] <= COUNT_W'(1) : starve_r[t] <= run_missed[t])
+          && (window_r[t] & starve_mask) == '0
+          && !(quiet_r && (run_r[t] != '0 || starve_r[t] != '0));
       charged_ok[t] = ((window_r[0] | window_r[1]) & run_mask[t]) == run_mask[t];
       missed_ok[t] = run_missed[t] <= COUNT_W'(MISS_BOUND);
       second_ok[t] = !(second_r && second_tid_r != tid_t'(t))
@@ -238,8 +260,17 @@ module chj_smt_arb_check
 
   // Strengthen the floor for induction with the charges of the current run. The run's cycles are
   // the newest run_r bits of the window. Each of them was charged to one thread or both, a thread
-  // misses at most 17 of the first 32 cycles of its run, and at most 16 before the second cycle of
-  // the other thread's two-cycle slot, because that slot starts only while the thread is above 16.
+  // misses at most MISS_BOUND (17 of 32) of the first window of its run, and one fewer before the
+  // second cycle of the other thread's two-cycle slot, because that slot starts only while the
+  // thread is above the hold bound. A run of cycles without a charge lies at the end of the
+  // current run and is all missed, and none is left over a clean walk. The arbiter's window,
+  // credit counts, two-cycle slot and tie state are the checker's own, and the run counts stop at
+  // the window.
+  ap_history_0: assert property (@(posedge clk) !rst_n || history_ok[0]);
+  ap_history_1: assert property (@(posedge clk) !rst_n || history_ok[1]);
+  ap_state: assert property (@(posedge clk) !rst_n || state_ok);
+  ap_starve_0: assert property (@(posedge clk) !rst_n || starve_ok[0]);
+  ap_starve_1: assert property (@(posedge clk) !rst_n || starve_ok[1]);
   ap_charged_0: assert property (@(posedge clk) !rst_n || charged_ok[0]);
   ap_charged_1: assert property (@(posedge clk) !rst_n || charged_ok[1]);
   ap_missed_0: assert property (@(posedge clk) !rst_n || missed_ok[0]);
@@ -252,7 +283,10 @@ module chj_smt_arb_check
   ap_progress_0: assert property (@(posedge clk) !rst_n || progress_ok[0]);
   ap_progress_1: assert property (@(posedge clk) !rst_n || progress_ok[1]);
 `else
+  ap_state: assert property (@(posedge clk) disable iff (!rst_n) state_ok);
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    ap_history: assert property (@(posedge clk) disable iff (!rst_n) history_ok[t]);
+    ap_starve: assert property (@(posedge clk) disable iff (!rst_n) starve_ok[t]);
     ap_charged: assert property (@(posedge clk) disable iff (!rst_n) charged_ok[t]);
     ap_missed: assert property (@(posedge clk) disable iff (!rst_n) missed_ok[t]);
     ap_second: assert property (@(posedge clk) disable iff (!rst_n) second_ok[t]);
