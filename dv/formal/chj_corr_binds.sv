@@ -14,3 +14,12 @@ bind chj_corr_check chj_corr_fsn_check u_corr_fsn_check (
     .i_pot_ctx    (i_pot_ctx),
     .i_pot_list   (i_pot_list)
 );
+
+bind chj_corr_pot chj_corr_list_check u_corr_list_check (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .i_tail_fsn(i_tail_fsn),
+    .o_valid   (o_valid),
+    .o_ctx     (o_ctx),
+    .o_list    (o_list)
+);

@@ -49,6 +49,7 @@ module chj_corr_env
   fsn_t      [NUM_THREADS-1:0] tail_nxt_r;
   logic      [NUM_THREADS-1:0] start_r;
   fsn_t      [NUM_THREADS-1:0] head_r;
+  fsn_t      [NUM_THREADS-1:0] tail_r;
   assign red[0] = i_redirect_pd;
   assign red[1] = i_redirect_ex;
   always_comb begin
@@ -70,6 +71,7 @@ module chj_corr_env
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       head_r[t]     <= i_head_fsn[t];
+      tail_r[t]     <= i_tail_fsn[t];
       start_r[t]    <= 1'b0;
       tail_nxt_r[t] <= i_tail_fsn[t];
       if (i_s2_push.valid && i_s2_push.tid == tid_t'(t)) begin
@@ -110,10 +112,13 @@ module chj_corr_env
     end
   end
 
+  // Retire: the head moves by at most one block per lane and only over blocks in flight, so it
+  // never passes the tail
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!init_r && rst_n) begin
         assume (fsn_t'(i_head_fsn[t] - head_r[t]) <= fsn_t'(RETIRE_LANES));
+        assume (fsn_t'(i_head_fsn[t] - head_r[t]) <= fsn_t'(tail_r[t] - head_r[t]));
         assume (i_tail_fsn[t] == (start_r[t] ? i_head_fsn[t] : tail_nxt_r[t]));
       end
     end

@@ -85,11 +85,12 @@ module chj_corr_fsn_check
       s1_req_r.jalr_slot, i_s2_push.fsn, i_pot_valid, i_pot_opc, i_pot_ctx, i_pot_list);
   assign result = o_s2_resp.lookahead ? entry.lookahead : entry.simple;
   assign match = entry_hit && i_ctrl.pce_en && entry.conf >= i_ctrl.conf_threshold
-      && (o_s2_resp.lookahead ? lookahead_match && !simple_match : simple_match)
-      && o_s2_resp.target == result.target;
+      && (o_s2_resp.lookahead ? lookahead_match && !simple_match : simple_match);
 
   logic use_ok;
+  logic target_ok;
   assign use_ok = !checked || !o_s2_resp.used || match;
+  assign target_ok = !checked || !o_s2_resp.used || o_s2_resp.target == result.target;
 
   // Keep the POT keys unique, so that each O has one instance list
   logic pot_ok;
@@ -108,9 +109,14 @@ module chj_corr_fsn_check
 `ifdef FORMAL
   ap_pot_unique: assert property (@(posedge clk) !rst_n || pot_ok);
   ap_use: assert property (@(posedge clk) !rst_n || use_ok);
+  // A proof that cuts out the PBT target arrays leaves the targets free
+`ifndef CHJ_FORMAL_CUT_TARGETS
+  ap_target: assert property (@(posedge clk) !rst_n || target_ok);
+`endif
 `else
   ap_pot_unique: assert property (@(posedge clk) disable iff (!rst_n) pot_ok);
   ap_use: assert property (@(posedge clk) disable iff (!rst_n) use_ok);
+  ap_target: assert property (@(posedge clk) disable iff (!rst_n) target_ok);
 `endif
 
 endmodule
