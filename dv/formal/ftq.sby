@@ -1,17 +1,23 @@
 [tasks]
+prove_small
 bmc
 
 [options]
-mode bmc
-depth 7
+prove_small: mode prove
+prove_small: depth 4
+bmc: mode bmc
+bmc: depth 7
 
 [engines]
-abc bmc3
+prove_small: smtbmc yices
+bmc: abc bmc3
 
 [script]
-read_slang -DFORMAL --blackboxed-module chj_ftq --top chj_ftq_formal rtl/chj_bpu_pkg.sv gen/chj_ftq_stub.sv gen/chj_ftq_formal.sv formal/chj_ftq_check.sv
+prove_small: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 --blackboxed-module chj_ftq --top chj_ftq_formal rtl/chj_bpu_pkg.sv gen/chj_ftq_stub.sv gen/chj_ftq_formal.sv formal/chj_ftq_check.sv
+bmc: read_slang -DFORMAL --blackboxed-module chj_ftq --top chj_ftq_formal rtl/chj_bpu_pkg.sv gen/chj_ftq_stub.sv gen/chj_ftq_formal.sv formal/chj_ftq_check.sv
 delete =chj_ftq
-read_slang --ignore-assertions --top chj_ftq -f rtl/chj_bpu.f
+prove_small: read_slang -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 --ignore-assertions --top chj_ftq -f rtl/chj_bpu.f
+bmc: read_slang --ignore-assertions --top chj_ftq -f rtl/chj_bpu.f
 hierarchy -check -top chj_ftq_formal
 prep -top chj_ftq_formal
 flatten
