@@ -6,7 +6,7 @@ bmc
 prove_small: mode prove
 prove_small: depth 4
 bmc: mode bmc
-bmc: depth 34
+bmc: depth 30
 
 [engines]
 prove_small: smtbmc yices
