@@ -80,7 +80,7 @@ Parameter                Value    Meaning
 ``PCL_TAG_W``            4        Pre-computation request tag
 ``UPDATE_QUEUE_DEPTH``   4        Training updates per thread
 ``WALK_ROWS``            2048     Clean walk length
-``CREDIT_WINDOW``        32       Credit window in cycles, ``CREDIT_MIN`` = 15
+``CREDIT_WINDOW``        32       Credit window, ``CREDIT_MIN`` = 15 (45%, rounded up)
 =======================  =======  ============================================================
 
 Units and what passes between them

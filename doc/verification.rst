@@ -1029,12 +1029,13 @@ SVA forms run in every top-level harness test and the primitive checkers in the 
 tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` took 87 s for its ten proofs.
+their own assertions are proved as well. ``make formal`` took 254 s for its twelve proofs.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
 ``FORMAL_TIMEOUT`` (1800 s by default) bounds each proof. The run times below were measured with
-the machine's eight cores shared by several other jobs.
+the machine's eight cores shared by several other jobs. Those of ``make formal-long`` come from
+runs of one proof at a time through its script (``dv/formal/run_formal.sh``).
 
 Every assumption is a port contract of the interface document or an input contract of the
 architecture document, and the checker names it in a comment. Reset is asserted in the first
@@ -1045,7 +1046,57 @@ to the submodule and only asserts, and the input contracts sit in a separate mod
 unit's ports (``chj_<unit>_env.sv``), which ``run_formal.sh`` places in the wrapper instead of a
 checker. The correspondence proof works this way. Its checker is bound to ``chj_corr_check``,
 whose ports carry the PBT and the POT as they stand at the start of the cycle, and the proof
-runs on the whole of ``chj_corr``.
+runs on the whole of ``chj_corr``. The PBT drives those ports only outside synthesis, so this
+proof reads the RTL with ``-U SYNTHESIS`` (``read_slang`` defines ``SYNTHESIS`` by default, and
+the checker would otherwise see an empty PBT).
+
+Induction needs more than the properties. Where the checker's own registers must agree with
+registers of the unit, the checker also takes those registers through extra ports, and a bind
+file of its own (``chj_smt_arb_binds.sv``, ``chj_ftq_ptrs_binds.sv``) connects them: the
+arbiter's charge history, credit counts, second-cycle and tie registers, and the pointers' open
+head block and pending replay. These proofs read the unit with the checker bound into it, so
+the unit is the top module. A lemma on a submodule's ports gets a checker of its own
+(``chj_corr_list_check.sv`` on ``chj_corr_pot``). Every lemma is asserted and proved like a
+property and runs as concurrent SVA in the harness.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+A proof that does not close at the shipped size is also run by induction at a reduced size.
+The package takes each of the sizes below from a define when it is set and otherwise keeps the
+shipped value. Only the ``.sby`` files set these defines, so simulation, lint, synthesis and
+``make elab`` build the shipped sizes. The widths and counts that follow from a size (index
+and count widths, ``FTQ_SHARE_SMT``, the FSN quarters, ``CREDIT_MIN``) are derived from it in
+the package at every size.
+
+=============================  =======  =======  ==============================================
+Define                         Shipped  Reduced  Proofs
+=============================  =======  =======  ==============================================
+``CHJ_FORMAL_CREDIT_WINDOW``   32       20       ``smt_arb.sby:prove_small``
+``CHJ_FORMAL_FTQ_DEPTH``       64       8, 4     ``ftq_ptrs`` and ``ftq`` (8), ``corr`` (4)
+``CHJ_FORMAL_FSN_W``           16       5        ``ftq_ptrs``, ``ftq``, ``corr``
+``CHJ_FORMAL_POT_ENTRIES``     32       4        ``corr.sby:prove_small``
+``CHJ_FORMAL_POT_INSTANCES``   8        2        ``corr.sby:prove_small``
+``CHJ_FORMAL_PBT_ENTRIES``     32       4        ``corr.sby:prove_small``
+=============================  =======  =======  ==============================================
+
+``CREDIT_MIN`` is the 45% share of the window rounded up, ``(45 * CREDIT_WINDOW + 99) / 100``,
+which gives 15 of 32 and exactly 9 of 20. A window of 20 is the shortest that leaves the two
+threads' floors the same slack as at 32, two cycles (``CREDIT_WINDOW - 2 * CREDIT_MIN``), so the
+floor sits one below half the window and the hold bound (``CREDIT_MIN + 1``) at half, as 15 and
+16 do at 32. Every shorter window rounds the share up to within one cycle of half the window or
+past it, which would be a different rule.
+
+The other reduced sizes keep every case that the properties depend on. An FTQ of 8 fills (a
+share of 4 in the shared modes), the FSN of 5 bits wraps every 32 blocks, and the pointer range
+checks still split an FSN into an index part (3 bits) and a high part (2 bits). In the
+correspondence proof an FTQ of 4 keeps a squash span below the FSN low part (3 bits), the FSN
+quarters hold 8 numbers each so that the scrub and the wraparound are reached, a list of two
+instances holds ``L[0]`` and ``L[1]`` and loses its oldest instance on a push, and the POT and
+PBT keep two entries per thread in partitioned mode. The FSN rule does not read the targets, so
+this proof cuts the PBT target arrays out: ``chj_ram_1r1w`` is read as a blackbox whose outputs
+are left free, and the target comparison (``ap_target``) is left out under
+``CHJ_FORMAL_CUT_TARGETS``. The full-size bounded run keeps both.
 
 The arbiter checker forms ``pred_ok`` from two inputs of ``chj_smt_arb`` that carry the rules of
 "Slot arbitration" in the architecture document:
@@ -1100,28 +1151,36 @@ Input                  Bits  How the checker reads it
      - Full size. Proved by induction at depth 3, 11 s
    * - ``smt_arb.sby``
      - ``chj_smt_arb``: in single-thread and shared mode, a thread that wants in every cycle of a
-       32-cycle window is charged at least 15 of them, and no thread wants for 32 cycles without
-       a charge. ``want`` is formed from the arbiter's inputs by the rules of "Slot arbitration",
-       hold rule included. Three lemmas strengthen the floor: every cycle of a thread's current
-       run of wanting cycles is charged to one thread or both, the thread misses at most 17 of
-       the first 32 cycles of its run, and at most 16 before the second cycle of the other
-       thread's two-cycle slot
+       window (32 cycles) is charged at least ``CREDIT_MIN`` of them (15), and no thread wants for
+       a window without a charge. ``want`` is formed from the arbiter's inputs by the rules of
+       "Slot arbitration", hold rule included. Lemmas: the arbiter's charge history, credit
+       counts, second-cycle and tie registers equal the checker's, every cycle of a thread's
+       current run of wanting cycles is charged to one thread or both, the thread misses at most
+       ``CREDIT_WINDOW - CREDIT_MIN`` of the first window of its run and one fewer before the
+       second cycle of the other thread's two-cycle slot, and its cycles without a charge end
+       its run, are all missed, and never outlast a clean walk
      - The cycle owner toggles from 0 after reset, the mode changes only at the end of a clean
        walk, which charges both threads and has no request, a thread has at most two blocks in
        s1 and s2, a write request has a non-empty queue and no walk request, a selective walk
        disables prediction, and the head's slot length holds while the head stays
-     - Full size. Undecided: abc pdr reaches frame 35 with neither a counterexample nor a
-       proof in the 1,800 s limit of ``make formal-long``, as it did without the lemmas, so
-       ``make formal-long`` fails on it
+     - ``prove_small``: window 20, floor 9. Proved by induction at depth 4 (smtbmc yices), 74 s,
+       ``make formal``. ``bmc``: full size, bounded at depth 30 with no counterexample (abc
+       bmc3), 878 s, ``make formal-long``. This depth checks the lemmas but not the floor
+       and the progress rule, which need a run of 32 cycles after reset (depth 34). A run to
+       depth 34 passed depth 32 after 1,937 s and was cut off at 2,400 s
    * - ``ftq_ptrs.sby``
      - ``chj_ftq_ptrs``: head, tail and occupancy equal a shadow model of retire and redirects,
        each retire record and redirect is accepted exactly when the specification accepts it
        (in flight, at the head, slot order, range check, winner of two redirects), and issue
-       stays between head and tail
-     - The share is 32 or 64 and changes only with the queue empty, a block is written only below
-       the share, thread 0 is enabled, the kind is one of three, and a thread is chosen for the
-       cache only when cache-ready
-     - Full size, thread 0. Bounded at depth 24 with no counterexample (abc bmc3), 180 s
+       stays between head and tail. Lemmas: the open head block and its last retired slot equal
+       the checker's, and a pending replay lies between issue and tail, with its skip flag set
+       only while it is pending
+     - The share is the whole queue or ``FTQ_SHARE_SMT`` and changes only with the queue empty,
+       a block is written only below the share, thread 0 is enabled, the kind is one of three,
+       and a thread is chosen for the cache only when cache-ready
+     - Thread 0. ``prove_small``: FTQ of 8, FSN of 5 bits. Proved by induction at depth 3
+       (smtbmc yices), 32 s, ``make formal``. ``bmc``: full size, bounded at depth 24 with no
+       counterexample (abc bmc3), 718 s, ``make formal-long``
    * - ``ftq.sby``
      - ``chj_ftq``: a freely chosen block written at the tail is transferred to the instruction
        cache with its own window, its start slot (or a later one after a replay at the block),
@@ -1136,27 +1195,40 @@ Input                  Bits  How the checker reads it
        thread's mispredict or start, its end slot is not below its start slot, only thread 0
        predicts in single-thread mode, the kind is one of three, the cycle owner toggles, and
        the cache-slot choice follows "Issue to the instruction cache"
-     - Full size. Bounded at depth 7 with no counterexample (abc bmc3), 28 minutes on the
-       shared machine. A longer run reached depth 8 in 41 minutes. No induction is attempted,
-       because the payload sits in RAM arrays that the checker cannot see from the ports
+     - ``prove_small``: FTQ of 8, FSN of 5 bits. Not proved: the induction step fails at depth 4
+       (smtbmc yices, 22 s) from an unreachable state in which a retire record of the tracked
+       block disagrees with the checker's copy of it. The lemmas that would exclude such states
+       tie the entry flops, the request and metadata arrays and both threads' pointers
+       to the tracked block, and they are not written, so ``make formal-long`` fails on it.
+       ``bmc``: full size, bounded at depth 7 with no counterexample (abc bmc3), 28 minutes on
+       the shared machine, ``make formal-long``. A longer run reached depth 8 in 41 minutes
    * - ``corr.sby``
      - ``chj_corr``: the s2 check uses a result only when the PBT entry of the block's jalr hits
        with the block's context and a confidence at or above the threshold, ``pce_en`` is set,
-       the result's target is the one given, and its FSN equals ``L[0]`` of the POT list of its O
-       in the block's context (simple) or ``L[1]`` with ``lookahead_en`` set and the simple result
-       not usable (lookahead), the list taken after the block's own push. The PBT and POT are
-       those of the start of the cycle, read at the ports of ``chj_corr_check``. The POT keys
-       stay unique, so that each O has one list
+       and its FSN equals ``L[0]`` of the POT list of its O in the block's context (simple) or
+       ``L[1]`` with ``lookahead_en`` set and the simple result not usable (lookahead), the list
+       taken after the block's own push (``ap_use``), and the result's target is the one given
+       (``ap_target``). The PBT and POT are those of the start of the cycle, read at the ports of
+       ``chj_corr_check``. The POT keys stay unique, so that each O has one list. Lemma
+       (``chj_corr_list_check`` on ``chj_corr_pot``): in every list of a valid entry the valid
+       instances come first, newest first, each before the tail of the entry's thread and
+       outside the part of the tail's quarter that the tail has not reached yet
      - The mode is one of three and held, a context carries its thread, the pushed block takes
        the tail FSN and is the block that was in s1, a clean walk and a thread's flop clear meet
        no block of the thread in s1 or s2, a mispredict or replay is at an in-flight FSN, a
        mispredict or start discards the thread's pipeline, the tail moves as the FTQ moves it,
-       head moves by at most two, a thread holds at most 64 blocks, and only thread 0 predicts
-       in single-thread mode
-     - Full size. Undecided: smtbmc with yices passes the base case at depths 2 and 3 (no
-       counterexample within that many cycles of reset) and gives no answer for the induction
-       step in 25 minutes at depth 3 or in 16 minutes at depth 2 (bitwuzla gave none in 24
-       minutes at depth 3), so ``make formal-long`` fails on it
+       the head moves by at most two and never past the tail, a thread holds at most the whole
+       queue, and only thread 0 predicts in single-thread mode
+     - ``prove_small``: FTQ of 4, FSN of 5 bits, POT of 4 entries of 2 instances, PBT of 4
+       entries, target arrays cut out. Undecided: smtbmc passes the base case, and the
+       induction step gave no answer with yices in 19 minutes at depth 2 or 10 minutes at depth
+       3, nor with boolector in 5 minutes at depth 2, and abc pdr had reached frame 6 after 7
+       minutes, so ``make formal-long`` fails on it. Without the list lemma and the rule that
+       the head never passes the tail, the step failed at once from unreachable states (a list
+       instance in the part of the tail's quarter that the scrub clears). ``bmc``: full size,
+       bounded at depth 4 with no counterexample (abc bmc3), 573 s, ``make formal-long``. Depth
+       4 is the first at which a result can be used (reset, a completion, the block in s1, its
+       check in s2). The same run gave no answer for depth 5 in the next 8 minutes
 
 Coverage
 --------

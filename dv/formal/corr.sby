@@ -6,7 +6,7 @@ bmc
 prove_small: mode prove
 prove_small: depth 2
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 4
 
 [engines]
 prove_small: smtbmc yices

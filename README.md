@@ -78,10 +78,11 @@ their transfer cycles, and every APB read, with the C++ reference model in `dv/m
 written from the specification without reading the RTL. Assertions are on in every simulation.
 
 `make formal` runs the SymbiYosys proofs that finish within a few minutes: the FIFO, round-robin
-arbiter, priority encoder and population count, and the exact repair of the histories and the
-return stacks on every redirect, each by induction. `make formal-long` runs the rest: the
-arbiter's 15-of-32 floor, the FTQ pointers, the FTQ payload of a tracked block from its write to
-its fetch request and retire record, and the correspondence unit's FSN rule. The same properties
+arbiter, priority encoder and population count, the exact repair of the histories and the
+return stacks on every redirect, and, at reduced sizes, the arbiter's credit floor and the FTQ
+pointers, each by induction. `make formal-long` runs the rest: bounded runs of the arbiter and the
+FTQ pointers at their shipped sizes, the FTQ payload of a tracked block from its write to its
+fetch request and retire record, and the correspondence unit's FSN rule. The same properties
 run as concurrent SVA in every harness test. `make coverage` builds every testbench with Verilator
 coverage and reports line and branch figures per RTL file beside the harness's functional bins.
 It leaves out assertion code and the points that the verification document lists as
@@ -131,9 +132,9 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
 | No whole `make coverage` run has been made with the closure tests `chain_scrub` and `btb_type7` in the list. The recorded figures merge the whole run before them with a separate coverage run of the two tests on the same RTL: every file at 100% of its line and branch points after the points that the verification document lists as unreachable, and every functional bin but the four that cannot be hit | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
 | Three flags that only assertions read (`ckpt_read_missing` in `chj_ftq`, `meta_read_missing` in `chj_ftq_retire`, `clear_foreign` in `chj_l0_btb`) are computed outside `` `ifndef SYNTHESIS ``, so their blocks count in the coverage figures and their set arms are listed as unreachable | not yet moved under it, which is an RTL change |
-| The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes, also with the three run lemmas added to the floor; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
-| The FTQ payload proof (`ftq.sby`) is bounded at depth 7 (abc bmc3, 28 minutes; a longer run reached depth 8), not proved by induction | the payload sits in the unit's RAM arrays, which a checker on the unit's ports cannot tie to its tracked block, so no induction depth closes; frames 5 to 7 took 9 to 12 minutes each on the shared machine. The SVA form runs in every harness test on the blocks that it picks by start PC |
-| The correspondence FSN proof (`corr.sby`) is undecided, so `make formal-long` fails on it. Its base case passes at depths 2 and 3 | the induction step gave no answer with yices in 25 minutes at depth 3 and in 16 minutes at depth 2, nor with bitwuzla in 24 minutes at depth 3; it spans the PBT and POT flops and their s1 correction, and no abstraction has been tried. The SVA form runs in every harness test |
+| The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
+| The FTQ payload proof (`ftq.sby`) is bounded at depth 7 at full size (abc bmc3, 28 minutes; a longer run reached depth 8), and its reduced-size induction fails, so `make formal-long` fails on it | the induction step starts from states in which the entry flops and arrays disagree with the tracked block; the lemmas that tie them and both threads' pointers to the block are not written. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| The correspondence FSN proof (`corr.sby`) is undecided at its reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out), so `make formal-long` fails on it. At full size it is bounded at depth 4, the first at which a result can be used | the induction step gave no answer with yices in 19 minutes at depth 2, nor with boolector or abc pdr in shorter runs; it spans the PBT and POT flops and their s1 correction. The SVA form runs in every harness test |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
 | Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | two blocks in flight that allocate in one BTB set pick the same way from the summary read at prediction, the later write erases the earlier, and the allocation filter then keeps the lost return from being allocated again. A victim rule that skips ways named by the filter entries of either thread brings returns back to 15 to 17 in a model experiment; it is not specified yet |
