@@ -26,14 +26,27 @@ bool Train::FilterHolds(const ThreadState& thread, uint64_t pc, const Context& c
   return false;
 }
 
-void Train::FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx) {
+void Train::FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx, uint16_t set,
+                       uint8_t way) {
   if (thread.filter_count == kAllocFilterDepth) {
     for (int i = 1; i < kAllocFilterDepth; ++i) thread.filter[i - 1] = thread.filter[i];
     --thread.filter_count;
   }
   thread.filter[thread.filter_count].pc = pc;
   thread.filter[thread.filter_count].ctx = ctx;
+  thread.filter[thread.filter_count].set = set;
+  thread.filter[thread.filter_count].way = way;
   ++thread.filter_count;
+}
+
+// Search both threads' filters as the earlier records of this cycle leave them
+bool Train::FilterNames(uint16_t set, int way) const {
+  for (const ThreadState& thread : next_) {
+    for (int i = 0; i < thread.filter_count; ++i) {
+      if (thread.filter[i].set == set && thread.filter[i].way == way) return true;
+    }
+  }
+  return false;
 }
 
 namespace {
@@ -212,9 +225,10 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
       // Allocate a missing taken branch unless the filter holds it
       const uint64_t pc = WindowPc(PcWindow(meta.start_pc), slot);
       if (!FilterHolds(thread, pc, meta.ctx)) {
+        // Skip ways that an allocation still in flight has taken in this set
         int victim = -1;
         for (int w = 0; w < kBtbWays; ++w) {
-          if (!meta.btb[w].valid && ((acc.way_mask >> w) & 1) == 0) {
+          if (!meta.btb[w].valid && ((acc.way_mask >> w) & 1) == 0 && !FilterNames(acc.set, w)) {
             victim = w;
             break;
           }
@@ -226,7 +240,7 @@ void Train::Accumulate(CycleWires& wires, uint8_t tid, const TrainRecord& record
         }
         acc.way_mask = static_cast<uint8_t>(acc.way_mask | (1u << victim));
         acc.data[victim] = fresh;
-        FilterPush(thread, pc, meta.ctx);
+        FilterPush(thread, pc, meta.ctx, acc.set, static_cast<uint8_t>(victim));
       }
     }
   }

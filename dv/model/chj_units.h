@@ -415,6 +415,8 @@ class Train {
   struct FilterEntry {
     uint64_t pc = 0;
     Context ctx;
+    uint16_t set = 0;
+    uint8_t way = 0;
   };
   struct ThreadState {
     Accumulator acc;
@@ -446,7 +448,9 @@ class Train {
   void WriteHead(CycleWires& wires, uint8_t tid, Btb& btb, Bimodal& bim, TageTagged& tage,
                  Ittage& ittage);
   static bool FilterHolds(const ThreadState& thread, uint64_t pc, const Context& ctx);
-  static void FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx);
+  static void FilterPush(ThreadState& thread, uint64_t pc, const Context& ctx, uint16_t set,
+                         uint8_t way);
+  bool FilterNames(uint16_t set, int way) const;
 
   std::array<ThreadState, kThreads> threads_{};
   std::array<ThreadState, kThreads> next_{};

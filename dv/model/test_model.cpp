@@ -808,6 +808,94 @@ void TestModeChangeAndShared() {
         "restart takes the oldest squashed FSN");
 }
 
+// Return true when no way of the block's recorded summary is valid
+bool EmptySummary(const Bench& bench, int tid, uint16_t fsn) {
+  const chj::Meta& meta = bench.model_.ftq_entry(tid, fsn).meta;
+  for (int w = 0; w < chj::kBtbWays; ++w) {
+    if (meta.btb[w].valid) return false;
+  }
+  return true;
+}
+
+// Two blocks in flight allocate in one set from the same empty summary
+void TestVictimInFlight() {
+  std::printf("BTB victim of two blocks in flight\n");
+  Bench bench;
+  bench.Reset();
+  const uint64_t pc = 0x2000;
+  bench.Step(bench.Start(0, pc));
+  bench.RunTo(kWalkEnd + 8);
+
+  // Send block 0 back to its own window at slot 4, so block 1 reads the same empty set
+  bench.Step(bench.Mispredict(0, 0, 4, chj::kBrJal, true, pc));
+  bench.Step(bench.Retire(0, 0, 4, chj::kBrJal, true, pc, true));
+  for (int i = 0; i < 8 && bench.model_.tail(0) < 2; ++i) bench.Step();
+  CHECK(bench.model_.tail(0) > 1 && bench.model_.ftq_entry(0, 1).start_pc == pc,
+        "block 1 at the target");
+  CHECK(EmptySummary(bench, 0, 0) && EmptySummary(bench, 0, 1), "both summaries empty");
+
+  // Retire a taken jal at slot 8 of block 1; way 0 is named by the filter, so way 1 is taken
+  const uint64_t second = bench.model_.cycle();
+  bench.Step(bench.Mispredict(0, 1, 8, chj::kBrJal, true, pc));
+  bench.Step(bench.Retire(0, 1, 8, chj::kBrJal, true, pc, true));
+  bench.RunTo(second + 6);
+  const auto writes = bench.Events(EventKind::kTrainingWrite, second);
+  CHECK(writes.size() == 1 && writes[0].event.way_mask == 2, "second allocation in way 1");
+  const uint16_t set = chj::BtbSet(pc, 0, chj::kModeSingle);
+  const chj::BtbEntry& first_way = bench.model_.btb_entry(set, 0);
+  const chj::BtbEntry& second_way = bench.model_.btb_entry(set, 1);
+  CHECK(first_way.valid && first_way.slot == 4 && first_way.type == chj::kBrJal, "way 0 kept");
+  CHECK(second_way.valid && second_way.slot == 8 && second_way.type == chj::kBrJal,
+        "way 1 written");
+}
+
+// In shared mode a filter entry of the other thread keeps lane 1 off its way
+void TestVictimSharedFilters() {
+  std::printf("BTB victim with the other thread's filter\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(kWalkEnd + 5);
+  const uint64_t write_cycle = bench.model_.cycle() + 1;
+  bench.Apb(true, kAddrCtrl, 0x42D);
+  bench.RunTo(write_cycle + 2 + 2050);
+  CHECK(bench.model_.mode() == chj::kModeShared, "shared mode");
+
+  // Start both threads in set 0, each with its own context
+  const uint64_t pc0 = 0x10000;
+  const uint64_t pc1 = 0x20000;
+  const uint16_t set = chj::BtbSet(pc0, 0, chj::kModeShared);
+  CHECK(set == chj::BtbSet(pc1, 1, chj::kModeShared), "one set for both threads");
+  bench.Step(bench.Start(0, pc0));
+  bench.Step(bench.Start(1, pc1, 7));
+  bench.RunTo(bench.model_.cycle() + 10);
+  CHECK(bench.model_.tail(0) > 0 && bench.model_.tail(1) > 0, "both threads predicted");
+  CHECK(bench.model_.ftq_entry(0, 0).start_pc == pc0 && bench.model_.ftq_entry(1, 0).start_pc == pc1,
+        "first blocks");
+  CHECK(EmptySummary(bench, 0, 0) && EmptySummary(bench, 1, 0), "both summaries empty");
+
+  // Retire both taken jals in one cycle, thread 0 on lane 0 and thread 1 on lane 1
+  const uint64_t retire = bench.model_.cycle();
+  PortsIn in = bench.Retire(0, 0, 4, chj::kBrJal, true, pc0, true);
+  in.retire[1] = in.retire[0];
+  in.retire[1].tid = 1;
+  in.retire[1].slot = 6;
+  in.retire[1].target = pc1;
+  bench.Step(in);
+  bench.RunTo(retire + 8);
+  const auto writes = bench.Events(EventKind::kTrainingWrite, retire);
+  CHECK(writes.size() == 2, "two writes, got %zu", writes.size());
+  for (const auto& logged : writes) {
+    const uint8_t expected = logged.event.tid == 0 ? 1 : 2;
+    CHECK(logged.event.way_mask == expected, "thread %u way mask %#x", logged.event.tid,
+          logged.event.way_mask);
+  }
+  const chj::BtbEntry& first_way = bench.model_.btb_entry(set, 0);
+  const chj::BtbEntry& second_way = bench.model_.btb_entry(set, 1);
+  CHECK(first_way.valid && first_way.slot == 4 && first_way.ctx.tid == 0, "way 0 of thread 0");
+  CHECK(second_way.valid && second_way.slot == 6 && second_way.ctx.tid == 1,
+        "way 1 of thread 1");
+}
+
 // Fold of a history of n ones over the last L bits, straight from the definition of F(W, L)
 uint16_t OnesFold(int width, int length, int ones) {
   uint32_t fold = 0;
@@ -2105,6 +2193,8 @@ int main() {
   TestArbitration();
   TestErrors();
   TestModeChangeAndShared();
+  TestVictimInFlight();
+  TestVictimSharedFilters();
   TestTageAllocation();
   TestIttage();
   TestTargetPriority();
