@@ -2530,6 +2530,99 @@ class PartFlushTrainingScenario : public SequenceScenario {
   bool epoch_drop_ = false;
 };
 
+// Design review row 29: two blocks in flight allocate in one BTB set from the same empty summary.
+// The second takes the next free way, so the first block's jump is still predicted on later laps.
+// A victim taken from the summary alone puts both in way 0, and the first jump is lost.
+class VictimInFlightScenario : public SequenceScenario {
+ public:
+  VictimInFlightScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("btb_victim_in_flight", seed, model) {
+    window_ = 0x52000 + (rng_() % 0x100) * 4;
+    far_ = window_ + 0x105 + rng_() % 0x40;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(window_, 2), kBrJal, Pc(window_, 6));
+    p.Add(Pc(window_, 10), kBrJal, Pc(far_, 0));
+    p.Add(Pc(far_, 4), kBrJal, Pc(window_, 0));
+    core_.retire_latency = 8 + rng_() % 8;
+
+    // Run the first lap with both jumps missing from the BTB
+    Start(0, Pc(window_, 0), kAsidA);
+    Expect(0, Pc(window_, 0), 15, kBrNone, false, Pc(window_ + 1, 0), "first visit, jump at slot 2 not yet in the BTB");
+    Expect(0, Pc(window_, 6), 15, kBrNone, false, Pc(window_ + 1, 0), "second block of the set, jump at slot 10 not yet in the BTB",
+           &second_);
+    Do("check the second block's summary", [this]() {
+      const Ftq::Entry& entry = model_.ftq_entry(0, second_);
+      for (int way = 0; way < kBtbWays; ++way) {
+        Check(!entry.meta.btb[way].valid, "the second block read way " + std::to_string(way) +
+                                              " valid, so the first block's allocation was already written");
+      }
+      ++checks_;
+    });
+
+    // Let both allocations land, then check three laps
+    Wait(400);
+    Do("note the mispredicts", [this]() { mispredicts_ = core_.thread(0).mispredicts; });
+    for (int lap = 0; lap < 3; ++lap) {
+      Expect(0, Pc(window_, 0), 2, kBrJal, true, Pc(window_, 6), "jump at slot 2 kept in its way");
+      Expect(0, Pc(window_, 6), 10, kBrJal, true, Pc(far_, 0), "jump at slot 10 in the next way");
+      Expect(0, Pc(far_, 0), 4, kBrJal, true, Pc(window_, 0), "jump back from the far window");
+    }
+    Do("check the set", [this]() {
+      Check(core_.thread(0).mispredicts == mispredicts_,
+            "thread 0 mispredicted " + std::to_string(core_.thread(0).mispredicts - mispredicts_) + " times after training");
+      const uint16_t set = BtbSet(Pc(window_, 0), 0, kModeSingle);
+      const BtbEntry& first = model_.btb_entry(set, 0);
+      const BtbEntry& next = model_.btb_entry(set, 1);
+      Check(first.valid && first.slot == 2 && next.valid && next.slot == 10,
+            "set " + Hex(set) + " holds slot " + std::to_string(first.slot) + " in way 0 and slot " +
+                std::to_string(next.slot) + " in way 1, expected 2 and 10");
+      ++checks_;
+    });
+
+    // In shared mode thread 1 allocates in the same set while thread 0's first lap is in flight
+    const uint64_t window1 = window_ + 0x400;
+    const uint64_t far1 = far_ + 0x40;
+    Program& p1 = core_.thread(1).program;
+    p1.Add(Pc(window1, 4), kBrJal, Pc(far1, 0));
+    p1.Add(Pc(far1, 8), kBrJal, Pc(window1, 0));
+    Mode(kModeShared);
+    Start(0, Pc(window_, 0), kAsidA);
+    Start(1, Pc(window1, 0), kAsidB);
+    Wait(600);
+    Do("note the mispredicts of both threads", [this]() {
+      mispredicts_ = core_.thread(0).mispredicts;
+      mispredicts1_ = core_.thread(1).mispredicts;
+    });
+    for (int lap = 0; lap < 3; ++lap) {
+      Expect(0, Pc(window_, 0), 2, kBrJal, true, Pc(window_, 6), "thread 0's jump at slot 2 in shared mode", nullptr, true);
+      Expect(1, Pc(window1, 0), 4, kBrJal, true, Pc(far1, 0), "thread 1's jump in the same set", nullptr, true);
+      ExpectDone();
+    }
+    Do("check the shared set", [this, window1]() {
+      Check(core_.thread(0).mispredicts == mispredicts_ && core_.thread(1).mispredicts == mispredicts1_,
+            "mispredicts after training in shared mode: thread 0 " +
+                std::to_string(core_.thread(0).mispredicts - mispredicts_) + ", thread 1 " +
+                std::to_string(core_.thread(1).mispredicts - mispredicts1_));
+      const uint16_t set = BtbSet(Pc(window_, 0), 0, kModeShared);
+      Check(set == BtbSet(Pc(window1, 0), 1, kModeShared), "the two threads' windows do not share a set");
+      int found = 0;
+      for (int way = 0; way < kBtbWays; ++way) {
+        const BtbEntry& e = model_.btb_entry(set, way);
+        if (!e.valid) continue;
+        found += (e.ctx.tid == 0 && (e.slot == 2 || e.slot == 10)) || (e.ctx.tid == 1 && e.slot == 4);
+      }
+      Check(found == 3, "shared set " + Hex(set) + " holds " + std::to_string(found) + " of the three jumps");
+      ++checks_;
+    });
+  }
+
+ private:
+  uint64_t window_ = 0;
+  uint64_t far_ = 0;
+  uint16_t second_ = 0;
+  uint64_t mispredicts_ = 0;
+  uint64_t mispredicts1_ = 0;
+};
+
 // A chain whose load is never answered lives until its thread's tail enters the quarter of the FSN
 // range that holds its O FSN, and the wraparound scrub aborts it with no redirect around
 class ScrubAbortScenario : public Scenario {
@@ -2746,6 +2839,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "cid_reuse_nine") return std::unique_ptr<Scenario>(new CidReuseScenario(seed, model));
   if (test == "part_flush_training") return std::unique_ptr<Scenario>(new PartFlushTrainingScenario(seed, model));
   if (test == "chain_scrub_abort") return std::unique_ptr<Scenario>(new ScrubAbortScenario(seed, model));
+  if (test == "btb_victim_in_flight") return std::unique_ptr<Scenario>(new VictimInFlightScenario(seed, model));
   return nullptr;
 }
 
@@ -2754,7 +2848,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
 std::vector<std::string> DirectedTestNames() {
   return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
-          "cid_reuse_nine", "part_flush_training", "chain_scrub_abort"};
+          "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight"};
 }
 
 bool IsDirectedTest(const std::string& test) {
