@@ -292,6 +292,20 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.apb_rate = 0.01;
     k.target_blocks = 8000;
     k.target_mode_changes = 6;
+  } else if (test == "snoop_mode_change") {
+    // Snoops on both lanes through the quiesce and around the walk end of all six mode changes
+    k.fetch_ready = 0.9;
+    k.branch_density = 0.1;
+    k.mispredict_rate = 0.005;
+    k.snoop_sites = 0.3;
+    k.site_strides = true;
+    k.walk_end_snoops = true;
+    k.mode_change_rate = 0.004;
+    k.all_transitions = true;
+    k.pcl_ready = 0.8;
+    k.target_blocks = 2000;
+    k.target_mode_changes = 6;
+    k.target_pcl_requests = 100;
   } else if (test == "flush_traffic") {
     // FLUSH kinds 1 to 4 accepted in every mode under traffic, with refused commands between
     k.fetch_ready = 0.85;
@@ -404,7 +418,7 @@ std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
           "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
-          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions",
+          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions", "snoop_mode_change",
           "flush_traffic", "chains_flush", "window_alias", "readahead_contention", "learn_counters"};
 }
 
@@ -425,6 +439,11 @@ RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(k
       site.consumer_pc = ((uint64_t{0x90020 + 0x40 * t + 3 * i} << 4) | Range(0, 15)) & kPcMask;
       site.imm = static_cast<uint16_t>(8 * Range(0, 6));
       site.object = 0x80100000ULL + 0x1000ULL * t + 0x40ULL * i;
+      site.producer_addr = 0x80200000ULL + 8 * i;
+      if (knobs_.site_strides) {
+        site.producer_addr = 0x80300000ULL + 0x10000ULL * t + 0x2000ULL * i;
+        site.stride = 8 * Range(1, 4);
+      }
       sites_[t].push_back(site);
     }
   }
@@ -1095,7 +1114,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
     apb_wdata_ = 0x42D;
     apb_strb_ = 0xF;
     shared_requested_ = true;
-  } else if (mode_pending_ && cycle_ >= last_status_poll_ + 50) {
+  } else if (mode_pending_ && cycle_ >= last_status_poll_ + (knobs_.walk_end_snoops ? 0 : 50)) {
     start = true;
     apb_addr_ = kRegStatus;
     last_status_poll_ = cycle_;
@@ -1113,12 +1132,15 @@ void RandomStimulus::DriveApb(PortsIn& in) {
   } else if (knobs_.register_sweep && script_.empty() && counter_sweeps_done_ < knobs_.counter_sweeps &&
              sweep_queued_ && !mode_pending_ && blocks_retired_ > 200) {
     QueueCounterSweep();
-  } else if (mode_write_due_ && hold_ready_low_ == 0 && !mode_pending_) {
+  } else if (mode_write_due_ && hold_ready_low_ == 0 && !mode_pending_ && window_swept_) {
     start = true;
     apb_write_ = true;
     apb_addr_ = kRegCtrl;
     apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U;
     apb_wdata_ |= NextMode();
+
+    // Keep pre-computation and lookahead on, so chains run through every change
+    if (knobs_.walk_end_snoops) apb_wdata_ |= 0xCU;
     apb_strb_ = static_cast<uint8_t>(1U | Range(0, 15));
     mode_write_due_ = false;
   } else if (knobs_.flush_rate > 0 && !mode_pending_ && Chance(knobs_.flush_rate)) {
@@ -1351,6 +1373,15 @@ void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
   }
   DriveSnoops(in);
   DriveJunk(in);
+
+  // Fill both snoop lanes around a mode change, then read every counter once the window is over
+  if (InSnoopWindow()) {
+    DriveWindowSnoops(in);
+  } else if (walk_seen_ && !window_swept_ && !mode_pending_) {
+    window_swept_ = true;
+    ++snoop_windows_;
+    QueueCounterSweep();
+  }
   DriveApb(in);
   for (int tid = 0; tid < kThreads; ++tid) PlanWinner(tid, in);
   redirects_sent_ += (in.pd_redirect.valid ? 1 : 0) + (in.ex_redirect.valid ? 1 : 0);
@@ -1378,6 +1409,11 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
       mode_pending_ = true;
       pending_since_ = cycle_;
       last_status_poll_ = cycle_;
+      walk_seen_ = false;
+      for (int tid = 0; tid < kThreads; ++tid) {
+        quiesce_fsns_[tid].clear();
+        for (const Block& b : threads_[tid].blocks) quiesce_fsns_[tid].push_back(b.fsn);
+      }
       if (knobs_.start_in_quiesce) quiesce_start_due_ = static_cast<int>(Range(1, 60));
     }
     ctrl_mode_req_ = new_req;
@@ -1385,6 +1421,13 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
   if (!in.pwrite && in.paddr == kRegStatus && !out.pslverr) {
     const uint8_t mode = out.prdata & 3U;
     const bool pending = (out.prdata >> 5) & 1U;
+    const bool walk = (out.prdata >> 3) & 1U;
+    const bool init_done = (out.prdata >> 4) & 1U;
+    if (mode_pending_ && pending && walk && init_done && !walk_seen_) {
+      walk_seen_ = true;
+      walk_seen_at_ = cycle_;
+      window_swept_ = false;
+    }
     if (mode_pending_ && !pending) {
       if (mode == ctrl_mode_req_) ++mode_changes_done_;
       if (mode < 3 && mode_ < 3 && mode != mode_) transitions_ |= 1U << (3 * mode_ + mode);
@@ -1501,7 +1544,8 @@ bool RandomStimulus::done() const {
          pcl_stretches_ >= knobs_.target_ready_low_stretches &&
          (!knobs_.all_transitions || transitions_ == kAllTransitions) &&
          (!knobs_.flush_each_mode || (FlushKindsDone(0) && FlushKindsDone(1) && FlushKindsDone(2))) &&
-         FlushesOfKind(4) >= knobs_.target_asid_flushes;
+         FlushesOfKind(4) >= knobs_.target_asid_flushes &&
+         (!knobs_.walk_end_snoops || (snoop_windows_ >= knobs_.target_mode_changes && script_.empty() && !script_active_));
 }
 
 std::string RandomStimulus::summary() const {
@@ -1524,6 +1568,7 @@ std::string RandomStimulus::summary() const {
     }
     s << " refused " << flushes_refused_;
   }
+  if (knobs_.walk_end_snoops) s << ", snoop windows " << snoop_windows_ << " with " << window_snoops_ << " snoops";
   s << ", site snoops " << site_snoops_ << ", pcl requests " << pcl_requests_ << "/" << knobs_.target_pcl_requests
     << " answered " << pcl_answered_ << " no_trans " << pcl_no_trans_sent_ << " out_of_order " << pcl_out_of_order_
     << " junk " << pcl_junk_sent_ << " ready_low_stretches " << pcl_stretches_ << "/"
@@ -1712,9 +1757,52 @@ void RandomStimulus::DriveSnoops(PortsIn& in) {
     if (!ThreadActive(tid) || !threads_[tid].started || !Chance(knobs_.snoop_sites)) continue;
     const size_t index = Range(0, sites_[tid].size() - 1);
     const LoadSite& site = sites_[tid][index];
-    if (emit(tid, site.producer_pc, 0x80200000ULL + 8 * index, 0, site.object)) {
+    if (emit(tid, site.producer_pc, ProducerAddress(tid, index), 0, site.object)) {
       if (consumer_due_.size() < 8) consumer_due_.push_back({tid, index, knobs_.site_ring});
     }
+  }
+}
+
+// Address of a site's next producer load, which advances by the site's stride
+uint64_t RandomStimulus::ProducerAddress(int tid, size_t index) {
+  LoadSite& site = sites_[tid][index];
+  const uint64_t addr = site.producer_addr;
+  site.producer_addr += site.stride;
+  return addr;
+}
+
+// From the CTRL write until the walk is seen, and from 16 cycles before the walk end to 40 after.
+// STATUS is read back to back, so the walk start is known within one transfer.
+bool RandomStimulus::InSnoopWindow() const {
+  if (!knobs_.walk_end_snoops) return false;
+  if (mode_pending_ && !walk_seen_) return true;
+  if (!walk_seen_) return false;
+  const uint64_t walk_end = walk_seen_at_ + kWalkCycles;
+  return cycle_ + 16 >= walk_end && cycle_ <= walk_end + 40;
+}
+
+// Producer snoops on both lanes, each of a random thread, with an FSN from before the quiesce, of a
+// block transferred since, or of a block not transferred yet
+void RandomStimulus::DriveWindowSnoops(PortsIn& in) {
+  for (int lane = 0; lane < kSnoopLanes; ++lane) {
+    const int tid = static_cast<int>(Range(0, kThreads - 1));
+    const ThreadView& v = threads_[tid];
+    const std::vector<uint16_t>& old = quiesce_fsns_[tid];
+    const uint64_t pick = Range(0, 2);
+    uint16_t fsn = static_cast<uint16_t>(v.head + v.blocks.size() + Range(0, 3));
+    if (pick == 0 && !old.empty()) fsn = old[Range(0, old.size() - 1)];
+    if (pick == 1 && !v.blocks.empty()) fsn = v.blocks[Range(0, v.blocks.size() - 1)].fsn;
+    const size_t index = Range(0, sites_[tid].size() - 1);
+    SnoopIn& s = in.snoop[lane];
+    s = SnoopIn();
+    s.valid = true;
+    s.tid = static_cast<uint8_t>(tid);
+    s.fsn = fsn;
+    s.pc = sites_[tid][index].producer_pc;
+    s.addr = ProducerAddress(tid, index);
+    s.size = 3;
+    s.value = sites_[tid][index].object;
+    ++window_snoops_;
   }
 }
 

@@ -69,6 +69,8 @@ struct StimKnobs {
   double snoop_stale = 0.0;        // share of site snoops sent with an FSN that is not in flight
   int site_ring = 0;               // a consumer's value is the next site's object, followed this many sites on
   double learn_flood = 0.0;        // per lane, a load at a PC drawn from 512 that chases the last one, a new link
+  bool site_strides = false;       // producer loads walk an array with a stride of their own site
+  bool walk_end_snoops = false;    // snoops on both lanes in every cycle of a quiesce and around the walk end
   std::string cover;               // pre-computation cover minimums of the test, as for --cover
   double pcl_ready = 0.7;          // chance that i_pcl_req_ready is high
   double pcl_stall = 0.0;          // per-cycle chance to start a stretch with i_pcl_req_ready low
@@ -171,6 +173,9 @@ class RandomStimulus : public Stimulus {
   void DriveApb(PortsIn& in);
   void DriveReplayFull(PortsIn& in);
   void DriveSnoops(PortsIn& in);
+  uint64_t ProducerAddress(int tid, size_t index);
+  bool InSnoopWindow() const;
+  void DriveWindowSnoops(PortsIn& in);
   void DrivePcl(PortsIn& in);
   void ObservePcl(const PortsIn& in, const PortsOut& out);
   void PlanWinner(int tid, const PortsIn& in);
@@ -262,6 +267,8 @@ class RandomStimulus : public Stimulus {
     uint64_t consumer_pc = 0;
     uint16_t imm = 0;
     uint64_t object = 0;
+    uint64_t producer_addr = 0;
+    uint64_t stride = 0;
   };
   struct PclPending {
     uint64_t due = 0;
@@ -290,6 +297,14 @@ class RandomStimulus : public Stimulus {
   uint64_t pcl_stretches_ = 0;
   uint64_t pcl_dropped_by_reset_ = 0;
   uint64_t site_snoops_ = 0;
+
+  // Snoops around each mode change: FSNs in flight when it was written, and the walk seen by STATUS
+  std::array<std::vector<uint16_t>, kThreads> quiesce_fsns_;
+  bool walk_seen_ = false;
+  uint64_t walk_seen_at_ = 0;
+  bool window_swept_ = true;
+  int snoop_windows_ = 0;
+  uint64_t window_snoops_ = 0;
 
   // Progress
   uint64_t blocks_retired_ = 0;
