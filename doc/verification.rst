@@ -318,6 +318,7 @@ At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``              
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
 Mispredictions per program (no target)        ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
 Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
+Returns unchanged by pre-computation          ``run_pce_perf.sh``                   Every ``vcall_*`` program alone, cache always ready, with ``pce_en=0`` and ``pce_en=1``. ``ret_mispredict`` side by side per program
 Partitioned thread 0 stream bit-identical     ``make isolation``                    Each set of ``dv/tests/isolation_tests.txt`` runs one thread 0 program in partitioned mode with thread 1 idle, then with thread 1 running ``hostile_alias``, dispatch programs with chains, ``jump_table`` or ``loop_kernel``, with FLUSH kinds 2 to 4 and switches through more than eight ASIDs on thread 1. Each run writes thread 0's stream (``--stream``), which must equal the set's reference byte for byte
 ============================================  ====================================  ===================================================================================
 
@@ -328,6 +329,13 @@ learning requests has no counter, so it is counted on the model by the cover wat
 filtered and dropped counts are the APB reads, which the harness compares with the model. Then it
 prints the cut per program and over the four programs together. A run in which the causes do not
 add up to ``ind_mispredict``, or a line is missing, fails.
+
+The script then prints ``ret_mispredict`` of every dispatch program (the nine ``vcall_*``
+programs) with ``pce_en=0`` and ``pce_en=1``. Pre-computation changes no return prediction
+directly, but its results change which blocks are in flight together, and so the BTB training
+that the returns depend on. The run fails when, in any of these programs, ``pce_en=1`` mispredicts
+more than 10 returns above ``pce_en=0``. You can name other programs with ``PCE_RET_PROGRAMS``
+and ``PCE_PERF_PROGRAMS``.
 
 ``make isolation`` (``dv/scripts/run_isolation.sh``) checks the partitioned-mode target. A line
 named ``reference`` starts a set and runs its thread 0 program with thread 1 idle. Every other
