@@ -52,7 +52,11 @@ values worked out by hand from the specification:
 * update queue overflow,
 * stall-aware and credit arbitration,
 * errors and registers,
-* a mode change and shared mode.
+* a mode change and shared mode,
+* two blocks in flight that allocate in one BTB set from the same empty summary, where the
+  second takes way 1 because the filter names way 0,
+* a filter entry of thread 0 that keeps thread 1's allocation on lane 1 of the same cycle off
+  way 0 in shared mode.
 
 After every repair the model also compares its repaired history and return stack with a replay
 of what the surviving blocks contributed since the restored checkpoint
@@ -889,6 +893,26 @@ every line.
        into the freed entry, which ends without a result. The chain counters and ERR are read
        before and after
      - 391
+   * - ``btb_victim_in_flight``
+     - Design-review row 29. Thread 0 runs a jump at slot 2 of a window to slot 6 of the same
+       window, a jump at slot 10 to a far window and a jump back. On the first lap both blocks of
+       the window read the set empty, so both allocate from one summary (the model must show the
+       second block's summary empty). After training, three laps must predict every jump with no
+       mispredict, and the model's set must hold slot 2 in way 0 and slot 10 in way 1. Then, in
+       shared mode, thread 1 runs a jump in a window 1,024 windows away (the same set) while
+       thread 0's first lap is in flight, and the set must end with all three jumps. A victim
+       chosen from the summary alone puts two of them in one way and fails the first lap after
+       training
+     - 401
+   * - ``snoop_mode_change``
+     - All six mode changes under traffic of both threads with load sites, chains and producer
+       loads that stride through arrays. From the CTRL write until STATUS shows the walk, and from
+       16 cycles before the walk end to 40 cycles after it, both snoop lanes carry a doubleword
+       producer snoop in every cycle, of a random thread, with an FSN in flight when the change
+       was written, of a block transferred since, or of a block not yet transferred. STATUS is
+       read back to back while a change is pending, so the walk end is known within one transfer.
+       Every counter of both threads is read after each window
+     - 411
 
 Program tests
 ~~~~~~~~~~~~~
