@@ -907,11 +907,12 @@ every line.
    * - ``snoop_mode_change``
      - All six mode changes under traffic of both threads with load sites, chains and producer
        loads that stride through arrays. From the CTRL write until STATUS shows the walk, and from
-       16 cycles before the walk end to 40 cycles after it, both snoop lanes carry a doubleword
-       producer snoop in every cycle, of a random thread, with an FSN in flight when the change
-       was written, of a block transferred since, or of a block not yet transferred. STATUS is
-       read back to back while a change is pending, so the walk end is known within one transfer.
-       Every counter of both threads is read after each window
+       16 cycles before the expected walk end to 40 cycles after it, both snoop lanes carry a
+       doubleword producer snoop in every cycle, of a random thread, with an FSN in flight when
+       the change was written, of a block transferred since, or of a block not yet transferred.
+       STATUS is read back to back while a change is pending, so the walk start, and with it the
+       walk end, is known within one transfer. Every counter of both threads is read after each
+       window, and no mode change is written before those reads
      - 411
 
 Program tests
