@@ -52,7 +52,11 @@ values worked out by hand from the specification:
 * update queue overflow,
 * stall-aware and credit arbitration,
 * errors and registers,
-* a mode change and shared mode.
+* a mode change and shared mode,
+* two blocks in flight that allocate in one BTB set from the same empty summary, where the
+  second takes way 1 because the filter names way 0,
+* a filter entry of thread 0 that keeps thread 1's allocation on lane 1 of the same cycle off
+  way 0 in shared mode.
 
 After every repair the model also compares its repaired history and return stack with a replay
 of what the surviving blocks contributed since the restored checkpoint
@@ -318,6 +322,7 @@ At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``              
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
 Mispredictions per program (no target)        ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
 Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third
+Returns unchanged by pre-computation          ``run_pce_perf.sh``                   Every ``vcall_*`` program alone, cache always ready, with ``pce_en=0`` and ``pce_en=1``. ``ret_mispredict`` side by side per program
 Partitioned thread 0 stream bit-identical     ``make isolation``                    Each set of ``dv/tests/isolation_tests.txt`` runs one thread 0 program in partitioned mode with thread 1 idle, then with thread 1 running ``hostile_alias``, dispatch programs with chains, ``jump_table`` or ``loop_kernel``, with FLUSH kinds 2 to 4 and switches through more than eight ASIDs on thread 1. Each run writes thread 0's stream (``--stream``), which must equal the set's reference byte for byte
 ============================================  ====================================  ===================================================================================
 
@@ -328,6 +333,13 @@ learning requests has no counter, so it is counted on the model by the cover wat
 filtered and dropped counts are the APB reads, which the harness compares with the model. Then it
 prints the cut per program and over the four programs together. A run in which the causes do not
 add up to ``ind_mispredict``, or a line is missing, fails.
+
+The script then prints ``ret_mispredict`` of every dispatch program (the nine ``vcall_*``
+programs) with ``pce_en=0`` and ``pce_en=1``. Pre-computation changes no return prediction
+directly, but its results change which blocks are in flight together, and so the BTB training
+that the returns depend on. The run fails when, in any of these programs, ``pce_en=1`` mispredicts
+more than 10 returns above ``pce_en=0``. You can name other programs with ``PCE_RET_PROGRAMS``
+and ``PCE_PERF_PROGRAMS``.
 
 ``make isolation`` (``dv/scripts/run_isolation.sh``) checks the partitioned-mode target. A line
 named ``reference`` starts a set and runs its thread 0 program with thread 1 idle. Every other
@@ -881,6 +893,27 @@ every line.
        into the freed entry, which ends without a result. The chain counters and ERR are read
        before and after
      - 391
+   * - ``btb_victim_in_flight``
+     - Design-review row 29. Thread 0 runs a jump at slot 2 of a window to slot 6 of the same
+       window, a jump at slot 10 to a far window and a jump back. On the first lap both blocks of
+       the window read the set empty, so both allocate from one summary (the model must show the
+       second block's summary empty). After training, three laps must predict every jump with no
+       mispredict, and the model's set must hold slot 2 in way 0 and slot 10 in way 1. Then, in
+       shared mode, thread 1 runs a jump in a window 1,024 windows away (the same set) while
+       thread 0's first lap is in flight, and the set must end with all three jumps. A victim
+       chosen from the summary alone puts two of them in one way and fails the first lap after
+       training
+     - 401
+   * - ``snoop_mode_change``
+     - All six mode changes under traffic of both threads with load sites, chains and producer
+       loads that stride through arrays. From the CTRL write until STATUS shows the walk, and from
+       16 cycles before the expected walk end to 40 cycles after it, both snoop lanes carry a
+       doubleword producer snoop in every cycle, of a random thread, with an FSN in flight when
+       the change was written, of a block transferred since, or of a block not yet transferred.
+       STATUS is read back to back while a change is pending, so the walk start, and with it the
+       walk end, is known within one transfer. Every counter of both threads is read after each
+       window, and no mode change is written before those reads
+     - 411
 
 Program tests
 ~~~~~~~~~~~~~
