@@ -981,8 +981,9 @@ P1     Producer window lookup and insert, load-to-load learning request and its 
 P2     Stride table update and chain launch (see the pre-computation engine)
 =====  ==================================================================================================
 
-A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped``. A
-snoop whose FSN is not in flight at the start of c is dropped and counted in ``snoops_dropped``.
+A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped``
+only, whatever its FSN. Any other snoop whose FSN is not in flight at the start of c is dropped and
+counted in ``snoops_dropped``.
 A snoop whose size is not 3 (doubleword) is accepted by nothing after P0 and counts nothing.
 A snoop of a thread T with a selective walk pending or running is dropped in every stage and
 counts nothing, and so is a snoop whose block has its stale bit set in the FTQ. The stale bit of
