@@ -1740,6 +1740,40 @@ launch them early. Global routing finished with no overflow (457,420 um of wire)
 after it left a worst setup slack of about -95 ps on ``use_alt_r``. The result of detailed routing
 is not recorded here.
 
+Mapping script
+~~~~~~~~~~~~~~
+
+Technology mapping runs abc with one of two scripts of the flow. The speed script
+(``abc_speed.script``) repeats restructuring and delay mapping five times, and the area script
+(``abc_area.script``, taken when ``ABC_AREA`` is 1) maps once. Placement repairs timing after
+either. ``syn/config.mk`` sets ``ABC_AREA`` to 1 for ``make synth`` and ``make synth-units``,
+because the speed script takes more than twice the CPU time on ``chj_corr`` for
+similar slack on the small units. You can still select the speed script with ``ABC_AREA=0`` on the
+make command line.
+
+The table compares both scripts on the RTL of commit ``a241631`` (``make synth-units UNITS=...``
+with ``ABC_AREA=0`` and ``ABC_AREA=1``), at the WC corner before placement. Time is the wall time
+and CPU time of the two Yosys steps. The machine ran at a load average of 20 to 50 on 8 cores,
+so the wall times are about two to three times the CPU times. The speed run of ``chj_corr`` was
+stopped in abc after 34.5 minutes of wall time and 13.0 minutes of CPU time in abc alone, which is
+more than twice the 6.0 minutes of CPU time that abc took in the area run.
+
+================  ======  ===============  ==============  =============  ===============  =======  =========
+Unit              Script  Wall time        CPU time        Registered ps  Input-output ps  Cells    Area um2
+================  ======  ===============  ==============  =============  ===============  =======  =========
+``chj_smt_arb``   speed   22 s             8 s                     823.2            -53.8      661       84.1
+``chj_smt_arb``   area    16 s             7 s                     796.5            -77.9      703       85.6
+``chj_iso_ctrl``  speed   52 s             17 s                    827.4            -90.5    3,136      423.2
+``chj_iso_ctrl``  area    43 s             11 s                    852.4             -6.6    4,625      553.2
+``chj_corr``      speed   over 38 min      over 14 min              none             none     none       none
+``chj_corr``      area    20 min 46 s      8 min 11 s              421.6           -154.5  142,412   16,667.9
+================  ======  ===============  ==============  =============  ===============  =======  =========
+
+On the small units the registered slack of the two scripts differs by less than 30 ps. The area
+script gave ``chj_iso_ctrl`` 47% more cells, and its input-output path gained 84 ps. The
+``chj_corr`` area run holds 10,303 flop bits and 2 macros, and its registered paths keep more than
+250 ps.
+
 Gate-level simulation
 ---------------------
 

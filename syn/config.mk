@@ -35,6 +35,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Map with the area script, because the speed script took over twice its CPU time on chj_corr
+export ABC_AREA ?= 1
+
 # Map the units of the whole block apart and keep them as modules for per-unit figures
 # The keep size is set past any unit, so that only the listed units stay as modules and
 # their RAM wrappers, FIFOs and helpers are flattened into them. The reader names each
