@@ -109,7 +109,7 @@ ORFS_MAKE = TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) 
   DESIGN_CONFIG=$(ROOT)/syn/config.mk
 SYNTH_UNITS_JOBS ?= 3
 
-.PHONY: flow-check synth synth-units pnr pnr-report gls
+.PHONY: flow-check synth synth-units sta-top pnr pnr-report gls
 
 flow-check:
 	@test -d "$(FLOW_HOME)" || { echo "flow: FAIL, set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
@@ -133,6 +133,23 @@ synth-units: flow-check
 	       >> $(BUILD)/synth-units/{}/synth.log 2>&1; \
 	  then echo "synth-units: {} done"; \
 	  else echo "synth-units: {} FAIL, see $(BUILD)/synth-units/{}/synth.log"; exit 1; fi'
+
+# Time the block from the netlists of make synth-units, linked under a netlist of the top glue
+# The glue stops at the Yosys netlist, because OpenROAD cannot read its black-box parameters, and
+# OpenSTA runs in place of OpenROAD in the flow's run step, which exports the corner Liberty lists.
+STA_TOP_HOME := $(BUILD)/sta-top
+sta-top: flow-check
+	@echo "sta-top: synthesizing the glue of $(TOP) with its units as black boxes"
+	@mkdir -p $(STA_TOP_HOME)
+	@$(ORFS_MAKE) WORK_HOME=$(STA_TOP_HOME) CHJ_UNIT=$(TOP) CHJ_TOP_GLUE=1 \
+	  $(STA_TOP_HOME)/results/asap7/$(TOP)/base/1_2_yosys.v \
+	  > $(STA_TOP_HOME)/synth.log 2>&1 || { echo "sta-top: FAIL, see $(STA_TOP_HOME)/synth.log"; exit 1; }
+	@echo "sta-top: linking the units of $(BUILD)/synth-units, RTL of commit $$(git -C $(ROOT) rev-parse --short HEAD)"
+	@CHJ_UNITS_HOME=$(BUILD)/synth-units $(ORFS_MAKE) WORK_HOME=$(STA_TOP_HOME) CHJ_UNIT=$(TOP) \
+	  CHJ_TOP_GLUE=1 OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(ROOT)/syn/sta_top.tcl \
+	  RUN_LOG_NAME_STEM=sta_top > $(STA_TOP_HOME)/sta_top.log 2>&1 \
+	  || { tail -n 5 $(STA_TOP_HOME)/sta_top.log; echo "sta-top: FAIL, see $(STA_TOP_HOME)/sta_top.log"; exit 1; }
+	@python3 $(ROOT)/syn/flow_report.py --sta-top $(BUILD)
 
 # Place and route one unit alone, or the whole block with UNIT=$(TOP)
 pnr: flow-check

@@ -1569,8 +1569,9 @@ Target                  What it runs
 ``make isolation``      The partitioned isolation sets of ``dv/tests/isolation_tests.txt`` against the design (``isolation-model`` against the model alone)
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7, each unit mapped apart, with setup timing of the netlist (outside CI)
 ``make synth-units``    Synthesis and setup timing of every unit of ``rtl/core`` alone as its own top, three at a time (outside CI)
+``make sta-top``        Setup timing of the whole design at the WC corner in OpenSTA, from the ``make synth-units`` netlists of the units linked under a synthesized netlist of the top glue (outside CI)
 ``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
-``make pnr-report``     One table of the figures of every ``synth-units``, ``synth`` and ``pnr`` run in the build folder, failing on a missing report or a line it cannot read
+``make pnr-report``     One table of the figures of every ``synth-units``, ``synth``, ``sta-top`` and ``pnr`` run in the build folder, failing on a missing report or section or a line it cannot read
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
 ``make formal-long``    The long proofs above: ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
@@ -1746,8 +1747,8 @@ Mapping script
 Technology mapping runs abc with one of two scripts of the flow. The speed script
 (``abc_speed.script``) repeats restructuring and delay mapping five times, and the area script
 (``abc_area.script``, taken when ``ABC_AREA`` is 1) maps once. Placement repairs timing after
-either. ``syn/config.mk`` sets ``ABC_AREA`` to 1 for ``make synth`` and ``make synth-units``,
-because the speed script takes more than twice the CPU time on ``chj_corr`` for
+either. ``syn/config.mk`` sets ``ABC_AREA`` to 1 for ``make synth``, ``make synth-units`` and
+``make sta-top``, because the speed script takes more than twice the CPU time on ``chj_corr`` for
 similar slack on the small units. You can still select the speed script with ``ABC_AREA=0`` on the
 make command line.
 

@@ -38,13 +38,20 @@ export ADDER_MAP_FILE =
 # Map with the area script, because the speed script took over twice its CPU time on chj_corr
 export ABC_AREA ?= 1
 
+# Units that the top instantiates
+export CHJ_TOP_UNITS = chj_iso_ctrl chj_smt_arb chj_pred_pipe chj_l0_btb chj_btb chj_hist chj_tage \
+  chj_ittage chj_ras chj_ftq chj_train chj_dep_pred chj_pce chj_corr chj_apb_regs
+
+# Synthesize only the glue of the top, with the units as black boxes, for make sta-top
+CHJ_TOP_GLUE ?= 0
+ifeq ($(CHJ_TOP_GLUE),1)
+  export SYNTH_BLACKBOXES = $(CHJ_TOP_UNITS)
+
 # Map the units of the whole block apart and keep them as modules for per-unit figures
 # The keep size is set past any unit, so that only the listed units stay as modules and
 # their RAM wrappers, FIFOs and helpers are flattened into them. The reader names each
 # module after its definition and its instance.
-CHJ_TOP_UNITS = chj_iso_ctrl chj_smt_arb chj_pred_pipe chj_l0_btb chj_btb chj_hist chj_tage \
-  chj_ittage chj_ras chj_ftq chj_train chj_dep_pred chj_pce chj_corr chj_apb_regs
-ifeq ($(CHJ_UNIT),chj_bpu_top)
+else ifeq ($(CHJ_UNIT),chj_bpu_top)
   export SYNTH_HIERARCHICAL = 1
   export SYNTH_KEEP_MODULES = $(foreach unit,$(CHJ_TOP_UNITS),$(unit)$$chj_bpu_top.$(patsubst chj_%,u_%,$(unit)))
   export SYNTH_MINIMUM_KEEP_SIZE = 100000000

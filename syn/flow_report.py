@@ -18,6 +18,24 @@ FLOP_CELL = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
 LATCH_CELL = re.compile(r"^(DHL|DLL)")
 MACRO_CELL = re.compile(r"^fake")
 SUMMARY_ROW = re.compile(r"^(\S+) \((.+?)\)\s+(\S+) \((.+?)\)\s+(-?\d+(?:\.\d+)?)$")
+TOP_PATH_LINE = re.compile(r"^chj-top-path: (-?\d+(?:\.\d+)?) (\S+) (\S+) (\S+)$")
+STA_TOP_SECTIONS = (
+    "redirect:u_ftq",
+    "redirect:u_iso_ctrl",
+    "redirect:u_pred_pipe",
+    "redirect:u_train",
+    "redirect:u_dep_pred",
+    "redirect:u_pce",
+    "redirect:u_corr",
+    "redirect:u_hist",
+    "redirect:u_ras",
+    "snoop:u_dep_pred",
+    "s1:u_btb",
+    "s1:u_tage",
+    "s1:u_ittage",
+    "worst",
+    "tight",
+)
 SLACK_LINE = re.compile(
     r"^chj-slack: (WC|BC) (setup|hold) worst (-?\d+(?:\.\d+)?|inf|-inf) total (-?\d+(?:\.\d+)?)$"
 )
@@ -180,6 +198,72 @@ def parse_timing(path, with_paths):
     return timing
 
 
+def parse_sta_top(path):
+    """Return the path rows of each section of the sta-top log."""
+    sections = {}
+    current = None
+    ended = False
+    for line in read(path):
+        text = line.strip()
+        if text.startswith("chj-top: "):
+            current = text[len("chj-top: "):]
+            sections[current] = []
+        elif text.startswith("chj-top-none: "):
+            if text[len("chj-top-none: "):] != current:
+                raise ReportError(f"{path}: '{text}' outside its section")
+        elif text == "chj-top-end":
+            ended = True
+            current = None
+        elif current is not None:
+            row = TOP_PATH_LINE.match(text)
+            if not row:
+                raise ReportError(f"{path}: cannot parse line '{text}'")
+            sections[current].append(
+                {
+                    "slack": float(row.group(1)),
+                    "start": row.group(2),
+                    "end": row.group(3),
+                    "units": row.group(4).split(">"),
+                }
+            )
+    if not ended:
+        raise ReportError(f"{path}: no end line, the run stopped early")
+    for name in STA_TOP_SECTIONS:
+        if name not in sections:
+            raise ReportError(f"{path}: no section '{name}'")
+        if name != "tight" and not sections[name]:
+            raise ReportError(f"{path}: section '{name}' holds no path")
+    for row in sections["tight"]:
+        if row["slack"] >= TIGHT_SLACK_PS:
+            raise ReportError(f"{path}: tight path list holds slack {row['slack']}")
+    return sections
+
+
+def print_sta_top(build):
+    path = os.path.join(build, "sta-top", "logs", PLATFORM, TOP, "base", "sta_top.log")
+    sections = parse_sta_top(path)
+    print(f"Top-level setup paths at WC from the unit netlists ({path})")
+    for name in STA_TOP_SECTIONS[:-2]:
+        row = sections[name][0]
+        units = " > ".join(row["units"])
+        print(f"  {name:22} {row['slack']:8.1f}  {row['start']} -> {row['end']} ({units})")
+    print("Worst paths of the block")
+    for row in sections["worst"]:
+        units = " > ".join(row["units"])
+        print(f"  {row['slack']:8.1f}  {row['start']} -> {row['end']} ({units})")
+    tight = sections["tight"]
+    between = [row for row in tight if len(row["units"]) > 1]
+    print(f"Setup endpoints below {TIGHT_SLACK_PS:.0f} ps: {len(tight)}, {len(between)} on paths between units")
+    groups = {}
+    for row in between:
+        key = (bus_name(row["start"]), bus_name(row["end"]), " > ".join(row["units"]))
+        count, worst = groups.get(key, (0, row["slack"]))
+        groups[key] = (count + 1, min(worst, row["slack"]))
+    for (start, end, units), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
+        noun = "endpoint" if count == 1 else "endpoints"
+        print(f"  {worst:8.1f}  {start} -> {end} ({units}, {count} {noun})")
+
+
 def read_metrics(log_dir):
     metrics = {}
     for path in sorted(glob.glob(os.path.join(log_dir, "*.json"))):
@@ -237,8 +321,11 @@ def slack_columns(row, timing):
 
 
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--sta-top":
+        print_sta_top(sys.argv[2])
+        return 0
     if len(sys.argv) != 2:
-        print("usage: flow_report.py BUILD", file=sys.stderr)
+        print("usage: flow_report.py [--sta-top] BUILD", file=sys.stderr)
         return 2
     build = sys.argv[1]
     rows = []
@@ -327,32 +414,37 @@ def main():
         paths.append(("pnr", design, timing["paths"]))
         tight.extend(("pnr", design, entry) for entry in timing["tight"])
 
-    if not rows:
-        raise ReportError(f"{build}: no synth-units, synth or pnr run")
+    sta_top = os.path.isdir(os.path.join(build, "sta-top"))
+    if not rows and not sta_top:
+        raise ReportError(f"{build}: no synth-units, synth, sta-top or pnr run")
 
-    print()
-    print_table(rows)
-    print()
-    print("Worst setup path of each kind at WC (ps)")
-    for run, design, kinds in paths:
-        for kind, entry in kinds.items():
-            if entry is None:
-                print(f"  {run:11} {design:22} {kind:10} none")
-            else:
-                print(f"  {run:11} {design:22} {kind:10} {entry['slack']:8.1f}  {entry['start']} -> {entry['end']}")
-    print()
-    # Fold the bits of one bus and the register name suffixes into one line
-    print(f"Setup endpoints below {TIGHT_SLACK_PS:.0f} ps of slack at WC: {len(tight)}, by bus")
-    groups = {}
-    for run, design, entry in tight:
-        key = (run, design, bus_name(entry["start"]), bus_name(entry["end"]))
-        count, worst = groups.get(key, (0, entry["slack"]))
-        groups[key] = (count + 1, min(worst, entry["slack"]))
-    for (run, design, start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
-        noun = "endpoint" if count == 1 else "endpoints"
-        print(f"  {run:11} {design:22} {worst:8.1f}  {start} -> {end} ({count} {noun})")
-    for name, count in latches:
-        print(f"flow-report: {name} holds {count} latches")
+    if rows:
+        print()
+        print_table(rows)
+        print()
+        print("Worst setup path of each kind at WC (ps)")
+        for run, design, kinds in paths:
+            for kind, entry in kinds.items():
+                if entry is None:
+                    print(f"  {run:11} {design:22} {kind:10} none")
+                else:
+                    print(f"  {run:11} {design:22} {kind:10} {entry['slack']:8.1f}  {entry['start']} -> {entry['end']}")
+        print()
+        # Fold the bits of one bus and the register name suffixes into one line
+        print(f"Setup endpoints below {TIGHT_SLACK_PS:.0f} ps of slack at WC: {len(tight)}, by bus")
+        groups = {}
+        for run, design, entry in tight:
+            key = (run, design, bus_name(entry["start"]), bus_name(entry["end"]))
+            count, worst = groups.get(key, (0, entry["slack"]))
+            groups[key] = (count + 1, min(worst, entry["slack"]))
+        for (run, design, start, end), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
+            noun = "endpoint" if count == 1 else "endpoints"
+            print(f"  {run:11} {design:22} {worst:8.1f}  {start} -> {end} ({count} {noun})")
+        for name, count in latches:
+            print(f"flow-report: {name} holds {count} latches")
+    if sta_top:
+        print()
+        print_sta_top(build)
     return 0
 
 

@@ -1,0 +1,142 @@
+# Top-level timing from the unit netlists
+
+# Read the WC Liberty files, the macros included
+define_corners WC
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty -corner WC $lib
+}
+
+# Read the glue netlist and the netlist of every unit, each newer than every RTL file
+set rtl_time [tcl::mathfunc::max {*}[lmap file $::env(VERILOG_FILES) {file mtime $file}]]
+set netlists [list $::env(RESULTS_DIR)/1_2_yosys.v]
+foreach unit $::env(CHJ_TOP_UNITS) {
+  lappend netlists $::env(CHJ_UNITS_HOME)/$unit/results/asap7/$unit/base/1_2_yosys.v
+}
+foreach netlist $netlists {
+  if {![file exists $netlist]} {
+    error "sta-top: no netlist $netlist"
+  }
+  if {[file mtime $netlist] < $rtl_time} {
+    error "sta-top: $netlist is older than the RTL"
+  }
+}
+
+# Drop the parameter lists that the reader writes on the black-box instances
+# OpenSTA cannot read them. The top overrides no unit parameter, so they hold the defaults
+# that the units were synthesized with.
+set file [open [lindex $netlists 0]]
+set glue [read $file]
+close $file
+set count [regsub -all {(\n  chj_[a-z0-9_]+) #\(\n(?:    \.[^\n]*\n)*  \) } $glue {\1 } glue]
+puts "sta-top: dropped the parameters of $count unit instances"
+set file [open $::env(OBJECTS_DIR)/glue.v w]
+puts $file $glue
+close $file
+lset netlists 0 $::env(OBJECTS_DIR)/glue.v
+
+foreach netlist $netlists {
+  puts "sta-top: reading $netlist"
+  read_verilog $netlist
+}
+link_design $::env(DESIGN_NAME)
+
+# Check that every unit is linked and every leaf cell has a Liberty view
+# The linker turns a module that it cannot find into an empty black box, which would time as
+# a cut in every path through it.
+foreach unit $::env(CHJ_TOP_UNITS) {
+  set instance [get_cells -quiet u_[string range $unit 4 end]]
+  if {[llength $instance] != 1 || [$instance is_leaf]} {
+    error "sta-top: $unit is not linked as a module"
+  }
+}
+set unresolved 0
+foreach instance [sta::network_leaf_instances] {
+  if {[$instance liberty_cell] eq "NULL"} {
+    puts "sta-top: unresolved [get_full_name $instance] ([get_name [$instance cell]])"
+    incr unresolved
+  }
+}
+if {$unresolved > 0} {
+  error "sta-top: $unresolved unresolved cells"
+}
+puts "sta-top: linked [sta::network_leaf_instance_count] cells"
+
+# Constrain the block as the unit runs are constrained, the reset left out before placement
+read_sdc $::env(SDC_FILE)
+set_false_path -from [get_ports rst_n]
+
+# Collect the endpoints of each unit
+set endpoints [dict create]
+foreach pin [all_registers -data_pins] {
+  if {[regexp {^(u_[a-z0-9_]+)/} [get_full_name $pin] -> instance]} {
+    dict lappend endpoints $instance $pin
+  }
+}
+
+# Print each path with its slack, start, end and the units that it passes in order
+proc path_lines {section paths} {
+  puts "chj-top: $section"
+  if {[llength $paths] == 0} {
+    puts "chj-top-none: $section"
+  }
+  foreach path_end $paths {
+    set path [$path_end path]
+    set start [get_full_name [[$path start_path] pin]]
+    set names [lmap pin [lreverse [$path pins]] {get_full_name $pin}]
+    set names [lrange $names [lsearch -exact $names $start] end]
+    set units {}
+    foreach name $names {
+      set unit [expr {[regexp {^(u_[a-z0-9_]+)/} $name -> instance] ? $instance : "top"}]
+      if {[lindex $units end] ne $unit} {
+        lappend units $unit
+      }
+    }
+    puts [format "chj-top-path: %.1f %s %s %s" [expr {[$path_end slack] * 1e12}] $start \
+      [lindex $names end] [join $units ">"]]
+  }
+}
+
+proc worst_path {section args} {
+  path_lines $section [find_timing_paths -path_delay max -corner WC -group_path_count 1 {*}$args]
+}
+
+# Report redirects through the FTQ range checks into the FTQ and into every squash
+set redirects [get_ports {i_pd_redirect_* i_ex_redirect_*}]
+worst_path redirect:u_ftq -from $redirects -to [dict get $endpoints u_ftq]
+foreach {instance ports} {
+  u_iso_ctrl i_redirect_ex u_pred_pipe {i_redirect_pd i_redirect_ex} u_train i_redirect_ex
+  u_dep_pred {i_redirect_pd i_redirect_ex} u_pce {i_redirect_pd i_redirect_ex}
+  u_corr {i_redirect_pd i_redirect_ex} u_hist i_repair u_ras i_repair
+} {
+  set unit_ports [get_pins [lmap port $ports {string cat $instance/$port*}]]
+  worst_path redirect:$instance -from $redirects -through $unit_ports \
+    -to [dict get $endpoints $instance]
+}
+
+# Report the snoop check into the dependence stage
+worst_path snoop:u_dep_pred -from [get_ports i_snoop_*] -through [get_pins u_ftq/o_snoop_chk*] \
+  -through [get_pins u_dep_pred/i_snoop_chk*] -to [dict get $endpoints u_dep_pred]
+
+# Report the s1 read data of the predictor macros into the pipeline
+foreach {instance ports} {u_btb o_resp u_tage {o_bim_resp o_tage_resp} u_ittage o_resp} {
+  set macros {}
+  foreach cell [get_cells $instance/*] {
+    if {[string match fake* [get_name [$cell cell]]]} {
+      lappend macros $cell
+    }
+  }
+  if {[llength $macros] == 0} {
+    error "sta-top: no macro in $instance"
+  }
+  set unit_ports [get_pins [lmap port $ports {string cat $instance/$port*}]]
+  worst_path s1:$instance -from $macros -through $unit_ports
+}
+
+# Report the worst paths of the block, one per endpoint
+path_lines worst [find_timing_paths -path_delay max -corner WC -group_path_count 20 -sort_by_slack \
+  -endpoint_path_count 1]
+
+# List every endpoint whose worst setup path has less than 250 ps of slack
+path_lines tight [find_timing_paths -path_delay max -corner WC -slack_max 250 \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+puts "chj-top-end"
