@@ -1775,6 +1775,158 @@ script gave ``chj_iso_ctrl`` 47% more cells, and its input-output path gained 84
 ``chj_corr`` area run holds 10,303 flop bits and 2 macros, and its registered paths keep more than
 250 ps.
 
+Top-level timing
+~~~~~~~~~~~~~~~~
+
+A flat synthesis of the whole design takes too long, so ``make sta-top`` times the block from the
+unit netlists instead. It synthesizes the glue of ``chj_bpu_top`` (the event and error ORs, the
+idle AND and the reset gate of the load port) in the same flow settings, with the units of
+``CHJ_TOP_UNITS`` in ``syn/config.mk`` as black boxes. OpenSTA then links the glue with the
+netlists that ``make synth-units`` left in the build folder and times it with
+``syn/constraint.sdc`` and the WC Liberty files of the cells and macros. The reset is left out, as
+in the unit runs. A path between units is timed on its real drivers and loads rather than on the
+40% budget at each unit port, but the wires carry no parasitics before placement. Run the units
+first, all from the same RTL:
+
+.. code-block:: sh
+
+   make synth-units UNITS="chj_iso_ctrl chj_smt_arb ..." SYNTH_UNITS_JOBS=2
+   make sta-top
+
+The target fails when a unit netlist is missing or older than an RTL file, when a unit is not
+linked as a module or a cell has no Liberty view, and when a report section is missing or holds
+no path. ``make pnr-report`` prints the same sections. Each section gives the worst setup path of
+one group at the WC corner with the units it passes through.
+
+=====================  ==================  =========================================  ===================
+Section                From                Through                                    To
+=====================  ==================  =========================================  ===================
+``redirect:u_ftq``     Redirect inputs                                                FTQ registers and macros
+``redirect:<unit>``    Redirect inputs     The unit's redirect inputs                 The unit's registers
+``repair:<unit>``      Any start point     The repair inputs of the unit              The unit's registers
+``snoop:u_dep_pred``   Snoop inputs        ``o_snoop_chk`` of the FTQ                 Dependence predictor registers
+``s1:<unit>``          The unit's macros   The unit's response outputs                Any endpoint
+``worst``                                                                             The 20 worst endpoints
+``tight``                                                                             Every endpoint below 250 ps
+=====================  ==================  =========================================  ===================
+
+``make sta-top`` on the RTL of commit ``a241631`` linked 653,426 cells and gave these worst paths
+at the WC corner before placement. Register and pin names are shortened by the suffixes that
+synthesis adds and by the RAM wrapper's bank and slice levels. "Units passed" names the units in
+the order that the path enters them, from the start point.
+
+========================  ========  ==================================================================  ================================================================  ======================
+Section                   Slack ps  Start                                                               End                                                               Units passed
+========================  ========  ==================================================================  ================================================================  ======================
+``redirect:u_ftq``        -263.4    ``i_ex_redirect_fsn[4]``                                            ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  ftq > pred_pipe > ftq
+``redirect:u_iso_ctrl``   289.6     ``i_ex_redirect_fsn[1]``                                            ``u_iso_ctrl/o_flop_clear[3]/D``                                  ftq > iso_ctrl
+``redirect:u_pred_pipe``  167.1     ``i_ex_redirect_fsn[1]``                                            ``u_pred_pipe/pc_r[55]/D``                                        ftq > pred_pipe
+``redirect:u_train``      622.6     ``i_pd_redirect_fsn[0]``                                            ``u_train/start_clear_r[0]/D``                                    ftq > train
+``redirect:u_dep_pred``   -603.1    ``i_ex_redirect_fsn[1]``                                            ``u_dep_pred/queue_r[481]/D``                                     ftq > dep_pred
+``redirect:u_pce``        -407.9    ``i_ex_redirect_fsn[1]``                                            ``u_pce/chain_r[623]/D``                                          ftq > pce
+``redirect:u_corr``       -340.8    ``i_pd_redirect_fsn[0]``                                            ``u_corr/u_check.s2_res_r[257]/D``                                ftq > corr
+``repair:u_hist``         1474.8    ``u_ftq/repair_half_r[1]/Q``                                        ``u_hist/o_hist[415]/D``                                          ftq > hist
+``repair:u_ras``          1191.3    ``u_ftq/repair_half_r[0]/Q``                                        ``u_ras/pred_r[41]/D``                                            ftq > ras
+``snoop:u_dep_pred``      528.1     ``i_snoop_tid[1]``                                                  ``u_dep_pred/p1_valid_r[1]/D``                                    ftq > dep_pred
+``s1:u_btb``              315.6     ``u_btb/g_way[0].u_array.fakeram_256x128/rd_out[44]``               ``u_corr/u_check.s2_res_r[134]/D``                                btb > pred_pipe > corr
+``s1:u_tage``             1498.3    ``u_tage/g_slot[0].g_table[5].u_array.fakeram7_256x32/rd_out[11]``  ``u_pred_pipe/s2_tage_r[152]/D``                                  tage > pred_pipe
+``s1:u_ittage``           1871.8    ``u_ittage/g_table[2].u_ctrl_array.fakeram7_256x32/rd_out[4]``      ``u_pred_pipe/s2_ittage_r[109]/D``                                ittage > pred_pipe
+========================  ========  ==================================================================  ================================================================  ======================
+
+The worst path of the block has -1,308.6 ps. It runs from ``i_ex_redirect_fsn`` through the FTQ's
+range check and redirect broadcast into the prediction pipeline, on into the correspondence unit,
+through the pre-computation engine and back into the correspondence unit. Every setup endpoint
+below 250 ps lies on a path between units: 32,834 endpoints, 19,735 of them with negative slack.
+Each row of the list below gives the worst path of a group of endpoints with the same start bus,
+end register and units passed.
+
+========  ========================================  ==================================================================  =====================================================  =========
+Slack ps  Start                                     End                                                                 Units passed                                           Endpoints
+========  ========================================  ==================================================================  =====================================================  =========
+-1308.6   ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.s2_res_r[*]/D``                                    ftq > pred_pipe > corr > pce > corr                    165
+-908.9    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.pbt_r[*]/D``                                         ftq > pred_pipe > corr > pce > corr                    4,000
+-903.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_slot_r[*]/D``                                    ftq > pred_pipe > corr > pce > corr                    4,352
+-900.7    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.queue_r[*]/D``                                       ftq > pred_pipe > corr > pce                           336
+-882.7    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.pres_r[*]/D``                                        ftq > pred_pipe > corr > pce                           84
+-880.2    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_ptr_r[*]/D``                                     ftq > pred_pipe > corr > pce > corr                    96
+-874.7    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.older_r[*]/D``                                       ftq > pred_pipe > corr > pce                           4
+-873.9    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.forward_target_r[*]/D``                              ftq > pred_pipe > corr > pce > corr                    76
+-867.3    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.o_queue_cnt[*]/D``                                   ftq > pred_pipe > corr > pce                           4
+-859.8    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.forward_r[*]/D``                                     ftq > pred_pipe > corr > pce > corr                    2
+-830.6    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.o_opc[*]/D``                                         ftq > pred_pipe > corr > pce > corr                    1,216
+-830.6    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.o_ctx[*]/D``                                         ftq > pred_pipe > corr > pce > corr                    192
+-830.0    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.o_valid[*]/D``                                       ftq > pred_pipe > corr > pce > corr                    32
+-819.8    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_rr_r[*]/D``                                      ftq > pred_pipe > corr > pce > corr                    5
+-773.2    ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pred_pipe > corr > pce > apb_regs                8
+-734.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_rr_part_r[*]/D``                                 ftq > pred_pipe > corr > pce > corr                    8
+-702.2    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.pres_valid_r/D``                                     ftq > pred_pipe > corr > pce                           1
+-701.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.wait_count_r[*]/D``                                ftq > pred_pipe > corr > pce > corr                    8
+-694.0    ``i_ex_redirect_fsn[*]``                  ``u_pce/chain_r[*]/D``                                              ftq > pred_pipe > corr > pce                           1,208
+-687.2    ``i_ex_redirect_fsn[*]``                  ``u_pce/o_chain_info[*]/D``                                         ftq > pred_pipe > corr > pce                           496
+-681.8    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.s2_entry_hit_r/D``                                 ftq > pred_pipe > corr > pce > corr                    1
+-659.3    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.s2_conf_r[*]/D``                                   ftq > pred_pipe > corr > pce > corr                    2
+-653.2    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.wait_mask_r[*]/D``                                 ftq > pred_pipe > corr > pce > corr                    16
+-626.5    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.o_waiting[*]/D``                                   ftq > pred_pipe > corr > pce > corr                    2
+-603.1    ``i_ex_redirect_fsn[*]``                  ``u_dep_pred/queue_r[*]/D``                                         ftq > dep_pred                                         640
+-587.6    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.limit_mark_r[*]/D``                                ftq > pred_pipe > corr > pce > corr                    2
+-578.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.g_target[*].u_target_ram.fakeregfile_32x46/wen_in``  ftq > pred_pipe > corr > pce > corr                    2
+-508.0    ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > dep_pred > apb_regs                              8
+-370.9    ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pce > apb_regs                                   8
+-263.4    ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_retire.g_meta[*].u_meta_ram.fakeregfile_32x46/wen_in``    ftq > pred_pipe > ftq                                  36
+-251.4    ``i_ex_redirect_fsn[*]``                  ``u_hist/o_hist[*]/D``                                              ftq > pred_pipe > hist                                 472
+-239.0    ``i_ex_redirect_fsn[*]``                  ``u_hist/ghr_r[*]/D``                                               ftq > pred_pipe > hist                                 858
+-224.6    ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_hist/o_hist[*]/D``                                              ftq > smt_arb > pred_pipe > l0_btb > pred_pipe > hist  34
+-220.1    ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_hist/ghr_r[*]/D``                                               ftq > smt_arb > pred_pipe > l0_btb > pred_pipe > hist  166
+-124.4    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.check_r[*]/D``                                     ftq > pce                                              3
+-124.3    ``i_ex_redirect_fsn[*]``                  ``u_ras/queue_data_r[*]/D``                                         ftq > pred_pipe > ras                                  2,816
+-124.3    ``i_ex_redirect_fsn[*]``                  ``u_ras/queue_link_r[*]/D``                                         ftq > pred_pipe > ras                                  448
+-97.3     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.tail_row_r[*]/D``                                 ftq > pred_pipe > ftq                                  64
+-96.7     ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pred_pipe > corr > apb_regs                      6
+-96.5     ``i_ex_redirect_fsn[*]``                  ``u_ras/queue_valid_r[*]/D``                                        ftq > pred_pipe > ras                                  64
+-76.5     ``i_ex_redirect_fsn[*]``                  ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/D``                            ftq > pred_pipe > ftq                                  31
+-72.1     ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.table_r[*]/D``                                     ftq > pce                                              3,008
+-48.5     ``i_ex_redirect_fsn[*]``                  ``u_ftq/g_ckpt[*].u_ckpt_ram.fakeregfile_32x46/wen_in``             ftq > pred_pipe > ftq                                  14
+-47.1     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_start_slot_r[*]/D``                         ftq > pred_pipe > ftq                                  256
+-33.7     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_end_slot_r[*]/D``                           ftq > pred_pipe > ftq                                  256
+-32.8     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_ctx_r[*]/D``                                ftq > pred_pipe > ftq                                  384
+-30.6     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_push_r[*]/D``                               ftq > pred_pipe > ftq                                  64
+-24.8     ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.valid_r[*]/D``                                     ftq > pce                                              30
+9.7       ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_redirected_r[*]/D``                         ftq > pred_pipe > ftq                                  64
+14.8      ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_stale_r[*]/D``                              ftq > pred_pipe > ftq                                  64
+23.3      ``i_ex_redirect_fsn[*]``                  ``u_ras/pred_r[*]/D``                                               ftq > pred_pipe > ras                                  90
+24.3      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/tag_r[*]/D``                                             ftq > pred_pipe > l0_btb                               1,024
+24.3      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/pred_r[*]/D``                                            ftq > pred_pipe > l0_btb                               3,264
+24.6      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/ctx_r[*]/D``                                             ftq > pred_pipe > l0_btb                               384
+52.0      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/valid_r[*]/D``                                           ftq > pred_pipe > l0_btb                               64
+55.8      ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/pc_r[*]/D``                                           ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         76
+61.7      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/half_pointer_r[*]/D``                                    ftq > pred_pipe > l0_btb                               10
+70.2      ``i_ex_redirect_fsn[*]``                  ``u_dep_pred/window_r[*]/D``                                        ftq > dep_pred                                         5,664
+73.1      ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.tail_high_r[*]/D``                                ftq > pred_pipe > ftq                                  1
+79.5      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/pointer_r[*]/D``                                         ftq > pred_pipe > l0_btb                               6
+89.9      ``i_ex_redirect_fsn[*]``                  ``u_dep_pred/window_valid_r[*]/D``                                  ftq > dep_pred                                         32
+110.6     ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.push_valid_r/D``                                   ftq > pred_pipe > corr                                 1
+110.8     ``i_ex_redirect_fsn[*]``                  ``u_ras/o_ckpt[*]/D``                                               ftq > pred_pipe > ras                                  38
+133.3     ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/s1_pred_r[*]/D``                                      ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         51
+157.9     ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.scrub_valid_r/D``                                  ftq > pred_pipe > corr                                 1
+162.9     ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.p2_update_r[*]/D``                                 ftq > pce                                              1
+172.0     ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.o_nowait[*]/D``                                    ftq > pred_pipe > corr                                 2
+195.2     ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/s1_l0_idx_r[*]/D``                                    ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         6
+205.4     ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pred_pipe > apb_regs                             2
+224.1     ``i_ex_redirect_fsn[*]``                  ``u_pred_pipe/s1_valid_r/D``                                        ftq > pred_pipe                                        1
+225.4     ``i_ex_redirect_fsn[*]``                  ``u_pred_pipe/s2_valid_r/D``                                        ftq > pred_pipe                                        1
+233.5     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_issue.u_req_ram.fakeregfile_64x64/wen_in``                ftq > pred_pipe > ftq                                  2
+248.1     ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/s1_l0_hit_r/D``                                       ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         1
+========  ========================================  ==================================================================  =====================================================  =========
+
+The redirect paths must be cut in the units. The broadcast of the checked redirect reaches the
+prediction pipeline, the dependence predictor, the engine and the correspondence unit in the same
+cycle, and the pipeline passes it on to the correspondence unit, the histories, the return stacks
+and the L0 BTB. A second chain starts at the FTQ tail pointers and runs through the arbiter, the
+pipeline's s0 stage and the L0 lookup into the s1 registers of the pipeline and the histories
+(-224.6 ps). The repair into the histories and return stacks leaves FTQ registers and keeps more
+than 1 ns, and the snoop check into the dependence stage and the s1 macro reads keep more than
+300 ps.
+
 Gate-level simulation
 ---------------------
 

@@ -106,10 +106,16 @@ worst_path redirect:u_ftq -from $redirects -to [dict get $endpoints u_ftq]
 foreach {instance ports} {
   u_iso_ctrl i_redirect_ex u_pred_pipe {i_redirect_pd i_redirect_ex} u_train i_redirect_ex
   u_dep_pred {i_redirect_pd i_redirect_ex} u_pce {i_redirect_pd i_redirect_ex}
-  u_corr {i_redirect_pd i_redirect_ex} u_hist i_repair u_ras i_repair
+  u_corr {i_redirect_pd i_redirect_ex}
 } {
   set unit_ports [get_pins [lmap port $ports {string cat $instance/$port*}]]
   worst_path redirect:$instance -from $redirects -through $unit_ports \
+    -to [dict get $endpoints $instance]
+}
+
+# Report the repair into the histories and return stacks, which the FTQ sends from registers
+foreach instance {u_hist u_ras} {
+  worst_path repair:$instance -through [get_pins $instance/i_repair*] \
     -to [dict get $endpoints $instance]
 }
 
