@@ -1927,6 +1927,44 @@ pipeline's s0 stage and the L0 lookup into the s1 registers of the pipeline and 
 than 1 ns, and the snoop check into the dependence stage and the s1 macro reads keep more than
 300 ps.
 
+Whole-design synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` with the area script was started on the RTL of commit ``a241631`` once the unit
+runs above had finished, and it was stopped after 24 minutes. Canonicalization had taken
+1 minute 10 seconds. The main Yosys step had run generic synthesis and flop mapping of the whole
+hierarchy in 22 minutes (12 minutes of CPU time), and abc, which maps the 16 modules one at a time
+in name order, had mapped ``chj_apb_regs``, the top glue and ``chj_btb`` and had just started on
+``chj_corr``. The run gave no figures.
+
+The unit netlists that ``make sta-top`` links give the size of the design instead. They were
+synthesized alone with the area script (``make synth-units``, ``ABC_AREA=1``) on the same RTL.
+Ten of them were run to the netlist only, to leave time for the top-level run, so they have no
+timing of their own. The slack columns are those of the unit alone, with the boundary budget on
+every port. ``chj_dep_pred`` took 40 minutes 27 seconds of synthesis (15 minutes 32 seconds of
+CPU time, 13 minutes of it in abc), and this is its first figure.
+
+=================  =======  =========  ======  =========  =============  ===============
+Unit                 Cells  Flop bits  Macros   Area um2  Registered ps  Input-output ps
+=================  =======  =========  ======  =========  =============  ===============
+``chj_iso_ctrl``     4,625        415       0      553.2  852.4          -6.6
+``chj_smt_arb``        703         87       0       85.6  796.5          -77.9
+``chj_pred_pipe``   11,403      1,317       0    1,381.2  not timed      not timed
+``chj_l0_btb``      29,795      4,752       0    4,204.2  not timed      not timed
+``chj_btb``          5,511         54      16   22,577.5  not timed      not timed
+``chj_hist``        24,956      1,530       0    2,854.7  not timed      not timed
+``chj_tage``        13,101        476      49   21,219.9  not timed      not timed
+``chj_ittage``       1,706         96       8    4,320.2  not timed      not timed
+``chj_ras``         51,590      6,372       0    6,458.2  not timed      not timed
+``chj_ftq``         48,116      4,585      52   10,176.6  not timed      not timed
+``chj_train``       58,437      6,754       0    7,168.8  359.0          -506.5
+``chj_dep_pred``   177,106     16,621       0   21,287.4  -332.6         -1,081.0
+``chj_pce``         59,502      6,077       0    7,461.7  not timed      not timed
+``chj_corr``       142,412     10,303       2   16,667.9  421.6          -154.5
+``chj_apb_regs``    23,528      2,770       0    3,050.7  not timed      not timed
+Sum                652,491     62,209     127  129,467.8
+=================  =======  =========  ======  =========  =============  ===============
+
 Gate-level simulation
 ---------------------
 
