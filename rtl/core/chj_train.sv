@@ -65,6 +65,11 @@ module chj_train
   logic         [RETIRE_LANES-1:0][ALLOC_FILTER_DEPTH-1:0] lane_match;
   logic                                              lane1_at_lane0;
   logic         [RETIRE_LANES-1:0]                   held;
+  logic         [RETIRE_LANES-1:0][   BTB_SET_W-1:0] lane_set;
+  logic         [    BTB_WAYS-1:0]                   named_lane0;
+  logic         [    BTB_WAYS-1:0]                   named_kept;
+  logic         [    BTB_WAYS-1:0]                   named_shifted;
+  logic         [    BTB_WAYS-1:0]                   named_lane1;
   logic         [RETIRE_LANES-1:0]                   push;
   logic         [RETIRE_LANES-1:0]                   drop;
   update_t      [RETIRE_LANES-1:0]                   lane_update;
@@ -121,6 +126,43 @@ module chj_train
     end
   end
 
+  // Find the ways that the filter entries of both threads name for each record's set
+  // Lane 1 sees the filters as lane 0 leaves them. Its mask is formed beside lane 0 apart from
+  // the oldest entry of lane 0's thread, which lane 0's allocation shifts out, and lane 0's
+  // allocation then adds its own way.
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      lane_set[l] = btb_set(lane_rec[l].meta.start_pc, lane_rec[l].meta.ctx.tid, i_mode);
+    end
+
+    named_lane0 = '0;
+    named_kept = '0;
+    named_shifted = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int f = 0; f < ALLOC_FILTER_DEPTH; f++) begin
+        if (filter_r[t][f].valid && filter_r[t][f].set == lane_set[0]) begin
+          named_lane0[filter_r[t][f].way] = 1'b1;
+        end
+        if (filter_r[t][f].valid && filter_r[t][f].set == lane_set[1]) begin
+          if (tid_t'(t) == lane_tid[0] && f == ALLOC_FILTER_DEPTH - 1) begin
+            named_shifted[filter_r[t][f].way] = 1'b1;
+          end else begin
+            named_kept[filter_r[t][f].way] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    named_lane1 = named_kept;
+    if (!lane0_out.alloc) begin
+      named_lane1 |= named_shifted;
+    end else if (lane_set[1] == lane_set[0]) begin
+      named_lane1[lane0_out.state.filter[0].way] = 1'b1;
+    end
+  end
+
   // Run lane 0, then lane 1 on the state lane 0 left
   // The accumulator and filter are per thread. The victim counter is global, or per thread in
   // partitioned mode, so that one thread's allocations never move the other's victim.
@@ -136,6 +178,7 @@ module chj_train
       .i_mode  (i_mode),
       .i_state (lane0_in),
       .i_held  (held[0]),
+      .i_named (named_lane0),
       .i_rec   (lane_rec[0]),
       .o_result(lane0_out)
   );
@@ -153,6 +196,7 @@ module chj_train
       .i_mode  (i_mode),
       .i_state (lane1_in),
       .i_held  (held[1]),
+      .i_named (named_lane1),
       .i_rec   (lane_rec[1]),
       .o_result(lane1_out)
   );
@@ -428,6 +472,35 @@ module chj_train
       end
     end
   end
+
+  // The way masks outside the lanes match a check against both filters as each lane sees them
+  filter_t [ NUM_THREADS-1:0]               filter_seen;
+  logic    [RETIRE_LANES-1:0][BTB_WAYS-1:0] named_direct;
+
+  always_comb begin
+    named_direct = '0;
+    filter_seen  = filter_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int f = 0; f < ALLOC_FILTER_DEPTH; f++) begin
+        if (filter_r[t][f].valid && filter_r[t][f].set == lane_set[0]) begin
+          named_direct[0][filter_r[t][f].way] = 1'b1;
+        end
+      end
+    end
+    filter_seen[lane_tid[0]] = lane0_out.state.filter;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int f = 0; f < ALLOC_FILTER_DEPTH; f++) begin
+        if (filter_seen[t][f].valid && filter_seen[t][f].set == lane_set[1]) begin
+          named_direct[1][filter_seen[t][f].way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_named_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!lane_rec[0].valid || named_lane0 == named_direct[0])
+      && (!lane_rec[1].valid || named_lane1 == named_direct[1]));
 
   a_held_split :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,15 +4,16 @@ module chj_train_lane
   import chj_bpu_pkg::*;
   import chj_train_pkg::*;
 (
-    input  mode_e        i_mode,
-    input  lane_state_t  i_state,
-    input  logic         i_held,
+    input  mode_e                       i_mode,
+    input  lane_state_t                 i_state,
+    input  logic                        i_held,
+    input  logic         [BTB_WAYS-1:0] i_named,
     // The queue fills in record fields that training does not read (the return-stack push flag,
     // the pre-computation lookahead flag).
     /* verilator lint_off UNUSEDSIGNAL */
-    input  train_rec_t   i_rec,
+    input  train_rec_t                  i_rec,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lane_result_t o_result
+    output lane_result_t                o_result
 );
 
   // Saturating 2-bit counter step
@@ -125,9 +126,9 @@ module chj_train_lane
   // Train with one retire record
   // A record that must not train (not valid, stale epoch, walk) arrives here
   // with valid clear and leaves the state untouched.
-  // The filter check arrives as held, and state.filter only takes the allocated branch.
-  function automatic lane_result_t train_lane(lane_state_t state, logic held, train_rec_t rec,
-                                              mode_e mode);
+  // The filter checks arrive as held and named, and state.filter only takes the allocated branch.
+  function automatic lane_result_t train_lane(
+      lane_state_t state, logic held, logic [BTB_WAYS-1:0] named, train_rec_t rec, mode_e mode);
     lane_result_t                    result;
     accum_t                          accum;
     // Of the pre-computation fields only the use, the ITTAGE agreement and the miss cause are read.
@@ -144,6 +145,7 @@ module chj_train_lane
     logic            [BTB_WAY_W-1:0] free_way;
     logic            [BTB_WAY_W-1:0] alloc_way;
     pc_t                             branch_pc;
+    logic            [BTB_SET_W-1:0] set;
     way_write_t                      way_write;
     logic            [ BTB_WAYS-1:0] invalidate;
     slot_t                           way_slot;
@@ -160,6 +162,7 @@ module chj_train_lane
     br_type = rec.rec.br_type;
     mispredict = rec.redirected && rec.redirect_slot == slot;
     branch_pc = {pc_window(meta.start_pc), slot};
+    set = btb_set(meta.start_pc, meta.ctx.tid, mode);
     way_write = '{slot: slot, rvc: rec.rec.rvc, br_type: br_type, target: rec.rec.target};
 
     // Open the block on its first record
@@ -213,10 +216,14 @@ module chj_train_lane
         // Allocate a taken branch that missed, unless allocated recently
         if (!held) begin
           result.alloc = 1'b1;
+
+          // Pick the lowest empty way that no filter entry names for this set
+          // The summary was read at prediction, so a named way can hold an allocation of a block
+          // that was still in flight then.
           free = 1'b0;
           free_way = '0;
           for (int w = BTB_WAYS - 1; w >= 0; w--) begin
-            if (!meta.btb[w].valid && !accum.way_we[w]) begin
+            if (!meta.btb[w].valid && !accum.way_we[w] && !named[w]) begin
               free = 1'b1;
               free_way = BTB_WAY_W'(w);
             end
@@ -233,7 +240,13 @@ module chj_train_lane
           for (int f = ALLOC_FILTER_DEPTH - 1; f > 0; f--) begin
             result.state.filter[f] = state.filter[f-1];
           end
-          result.state.filter[0] = '{valid: 1'b1, pc: branch_pc, ctx: meta.ctx};
+          result.state.filter[0] = '{
+              valid: 1'b1,
+              pc: branch_pc,
+              ctx: meta.ctx,
+              set: set,
+              way: alloc_way
+          };
         end
       end
 
@@ -273,7 +286,7 @@ module chj_train_lane
             && way_slot <= slot && !accum.retired[way_slot];
       end
 
-      result.update.btb.set = btb_set(meta.start_pc, meta.ctx.tid, mode);
+      result.update.btb.set = set;
       for (int w = 0; w < BTB_WAYS; w++) begin
         result.update.btb.way_we[w] = accum.way_we[w] || invalidate[w];
         if (accum.way_we[w]) begin
@@ -341,6 +354,6 @@ module chj_train_lane
     return result;
   endfunction
 
-  assign o_result = train_lane(i_state, i_held, i_rec, i_mode);
+  assign o_result = train_lane(i_state, i_held, i_named, i_rec, i_mode);
 
 endmodule

@@ -34,10 +34,13 @@ package chj_train_pkg;
     tage_slot_acc_t [BR_SLOTS-1:0] tage;
   } accum_t;
 
+  // Allocated branch with the set and way that it took
   typedef struct packed {
-    logic valid;
-    pc_t  pc;
-    ctx_t ctx;
+    logic                 valid;
+    pc_t                  pc;
+    ctx_t                 ctx;
+    logic [BTB_SET_W-1:0] set;
+    logic [BTB_WAY_W-1:0] way;
   } filter_entry_t;
 
   // Entry 0 is the newest allocation
