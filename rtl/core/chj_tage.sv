@@ -340,22 +340,47 @@ module chj_tage
     o_tage_resp.meta.slot = slot_meta;
   end
 
+  // Saturating steps of a use-alternate counter
+  function automatic logic [USE_ALT_W-1:0] use_alt_count(logic [USE_ALT_W-1:0] ctr, logic up);
+    if (up) begin
+      return ctr == USE_ALT_MAX ? ctr : ctr + 1'b1;
+    end
+    return ctr == '0 ? ctr : ctr - 1'b1;
+  endfunction
+
   // Step the use-alternate counters, lane 0 first, then reset the contexts a flush covers
+  // The results of one and two steps are formed from the counter, and the lane inputs, which
+  // arrive late in the cycle, only select one of them.
   always_comb begin
-    use_alt_nxt = use_alt_r;
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
       use_alt_step[lane] = i_use_alt_upd[lane].valid;
-      if (use_alt_step[lane]) begin
-        if (i_use_alt_upd[lane].up) begin
-          if (use_alt_nxt[i_use_alt_upd[lane].ctx] != USE_ALT_MAX) begin
-            use_alt_nxt[i_use_alt_upd[lane].ctx] = use_alt_nxt[i_use_alt_upd[lane].ctx] + 1'b1;
-          end
-        end else if (use_alt_nxt[i_use_alt_upd[lane].ctx] != '0) begin
-          use_alt_nxt[i_use_alt_upd[lane].ctx] = use_alt_nxt[i_use_alt_upd[lane].ctx] - 1'b1;
-        end
-      end
     end
+
     for (int c = 0; c < CONTEXTS; c++) begin
+      logic [RETIRE_LANES-1:0] lane_hit;
+      logic [   USE_ALT_W-1:0] one_up;
+      logic [   USE_ALT_W-1:0] one_down;
+      logic [   USE_ALT_W-1:0] after_up;
+      logic [   USE_ALT_W-1:0] after_down;
+
+      for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+        lane_hit[lane] = use_alt_step[lane] && i_use_alt_upd[lane].ctx == ctx_t'(c);
+      end
+
+      // Form the results of the counter
+      one_up = use_alt_count(use_alt_r[c], 1'b1);
+      one_down = use_alt_count(use_alt_r[c], 1'b0);
+      after_up = use_alt_count(one_up, i_use_alt_upd[1].up);
+      after_down = use_alt_count(one_down, i_use_alt_upd[1].up);
+
+      // Pick by the lanes that step this context
+      case (lane_hit)
+        2'b01: use_alt_nxt[c] = i_use_alt_upd[0].up ? one_up : one_down;
+        2'b10: use_alt_nxt[c] = i_use_alt_upd[1].up ? one_up : one_down;
+        2'b11: use_alt_nxt[c] = i_use_alt_upd[0].up ? after_up : after_down;
+        default: use_alt_nxt[c] = use_alt_r[c];
+      endcase
+
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (i_flop_clear[t].valid && sel_match(i_flop_clear[t].sel, 1'b1, ctx_t'(c))) begin
           use_alt_nxt[c] = USE_ALT_RESET;
