@@ -1605,8 +1605,9 @@ where the top-level path spends its time rather than a failure of its own.
 pre-computation rows were taken on the engine after the timing rework that the architecture guide
 describes under the pre-computation engine. The ``chj_corr`` row was taken after the POT pointer
 and squash-span change but before the PBT targets moved into RAM arrays (after that move, on the
-RTL without the POT change, the unit had 131,936 cells, 10,303 flop bits and 2 macros). The other
-rows were taken on RTL that has not changed since. Cells are standard cells without the macros, and
+RTL without the POT change, the unit had 131,936 cells, 10,303 flop bits and 2 macros). The
+``chj_tage`` row was taken after the use-alternate change described under the FTQ and training
+units. The other rows were taken on RTL that has not changed since. Cells are standard cells without the macros, and
 area includes the macros. The FTQ and training units have later figures of their own below.
 
 ==================  =======  =========  ======  =========  =============  ===============
@@ -1626,7 +1627,7 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_pred_pipe``     9,981      1,317       0      1,305          634.5           -218.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
 ``chj_smt_arb``         661         87       0         84          823.2            -53.8
-``chj_tage``         10,424        476      49     20,987          356.9             none
+``chj_tage``         12,148        476      49     21,131          611.3             none
 ==================  =======  =========  ======  =========  =============  ===============
 
 "Registered" is the worst setup slack of the paths that start or end at a register or macro, and
@@ -1710,9 +1711,38 @@ write enables. The queue now writes each block-end update into the free slots wh
 land, so that the enables follow only the pointers and the block-end records, and the push only
 selects the data of a shared tail slot. The queue pointer sums are formed from the registers, and
 lane 1's allocation filter check is made beside lane 0 against both threads' filters and lane 0's
-branch, with lane 0's allocation only picking the result. These changes pass the top-level and
-program tests, but the unit has not been synthesized again since, so their effect on the figures
-above has not been measured.
+branch, with lane 0's allocation only picking the result.
+
+The training inputs that reach table state were measured again with ``make synth-units``, before
+the changes below with ``UNITS="chj_train chj_tage" SYNTH_UNITS_JOBS=2`` and after them with each
+unit alone (WC, before placement). Commit ``a241631`` holds the queue and filter changes above, ``c28f6cc`` adds the set
+and way to the allocation filters, and ``8ba9a89`` changes the use-alternate counters of
+``chj_tage``.
+
+=============  ===========  ======  =========  ========  =============  ==================================  ===============
+Unit           Commit       Cells   Flop bits  Area um2  Registered ps  Worst registered path               Input-output ps
+=============  ===========  ======  =========  ========  =============  ==================================  ===============
+``chj_train``  ``a241631``  57,606      6,754     7,117          463.4  ``i_rec`` to ``u_queue.queue_r``             -482.6
+``chj_train``  ``c28f6cc``  56,853      6,850     7,109          516.8  ``i_rec`` to ``accum_r``                     -418.2
+``chj_tage``   ``a241631``  10,424        476    20,987          356.9  ``i_use_alt_upd`` to ``use_alt_r``             none
+``chj_tage``   ``8ba9a89``  12,148        476    21,131          611.3  macro data to ``o_tage_resp``                  none
+=============  ===========  ======  =========  ========  =============  ==================================  ===============
+
+No registered endpoint of ``chj_train`` is below 250 ps in either run, so the queue and filter
+changes have cleared the five endpoint groups listed above. The set and way of the eight filter
+entries add 96 flop bits. Lane 1's way mask is formed beside lane 0 from the filter entries that
+lane 0 cannot shift out, and lane 0's allocation only adds its own way or the oldest entry of its
+thread. The worst registered slack did not fall with the filter rule. The worst input-output
+path is still ``i_rec`` to ``o_events``, and after it come the write-slot grant to the table
+writes (``i_grant`` to ``o_tage_wr``, -266.7 ps).
+
+In ``chj_tage`` the use-alternate counters took the two lanes in series: lane 0's context picked
+one of the 64 counters, the stepped value was written back, and lane 1 picked its counter from
+that result, so ``i_use_alt_upd`` reached ``use_alt_r`` through about 1.1 ns of logic. Each
+counter now forms its results of one and two steps from its own register, and the lane contexts
+and directions only select one of them. The path has about 0.5 ns of logic left, with 989.4 ps
+of slack in a report of the paths to ``use_alt_r`` on the ``make synth-units`` netlist, at a cost
+of 1,724 cells. No training cycle moves, so the model is unchanged.
 
 The input-output paths of these units are the parts of longer paths between units at the top:
 ``i_snoop`` and the redirects to ``o_snoop_chk`` of ``chj_ftq`` (the snoop check is combinational
@@ -1738,7 +1768,8 @@ the repair that follows clock-tree synthesis, the worst setup slack was -1.6 ps,
 TAGE response outputs stayed at -268.2 ps, because the macros on the short branches of the tree
 launch them early. Global routing finished with no overflow (457,420 um of wire), and the repair
 after it left a worst setup slack of about -95 ps on ``use_alt_r``. The result of detailed routing
-is not recorded here.
+is not recorded here. This layout was made before the use-alternate change above, and the unit has
+not been placed again since.
 
 Gate-level simulation
 ---------------------
