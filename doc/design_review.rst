@@ -301,11 +301,11 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        erases the earlier return. The allocation filter then keeps the lost return from being
        allocated again, so about 300 returns mispredict.
      - medium
-     - Proposed: each filter entry records the set and way it wrote, and the victim is the lowest
-       way that is empty in the summary, not written by this block, and not named for this set
-       by a filter entry of either thread. A model experiment brings the returns back to 15 to
-       17 in the four random-order programs.
-     - open
+     - Each filter entry records the set and way it wrote, and the victim is the lowest way that
+       is empty in the summary, not written by this block, and not named for this set by a filter
+       entry of either thread. ``vcall_array_shuffled`` and ``vcall_list_shuffled`` now
+       mispredict 15 returns with pre-computation on and off.
+     - built
      - ``make perf`` (return mispredictions per program).
    * - 30
      - The gate-level replay of ``chj_pce_port`` showed ``o_pcl_req`` and ``o_transfer_idx``
