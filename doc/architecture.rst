@@ -159,11 +159,13 @@ in one cycle. The arrays of 32 rows or more are held as follows.
      - 32 x 184
      - Flops. Searched on (O PC, context) by both s1 lookups and the completion, and every list
        takes its drops, scrub and push in one cycle
-   * - Dependence table (``chj_dep_pred``)
-     - 64 x 4 x 37
-     - Flops. Two launch reads and the shared port read in one cycle, and a learning request
-       reads and writes its set in the same cycle. It fits 1R1W arrays only if the shared port
-       reads one cycle ahead, which changes the cycle rules
+   * - Dependence table links (``chj_dep_pred``)
+     - 3 x 64 x 144
+     - ``chj_ram_1r1w`` macros, one copy per read port (launch lane 0, launch lane 1, shared
+       port), each written whole by the one learning write. Every read takes its address from
+       flops one cycle before its data is used, and the write of that cycle to the same set is
+       forwarded (see the dependence table). The valid bits (64 x 4) stay in flops for the
+       clean-walk and flop clears
    * - Return stacks (``chj_ras``)
      - 2 x 32 x 44, 2 x 32 x 51
      - Flops. Two retired calls write two committed entries of a thread in one cycle, the read
@@ -1007,10 +1009,16 @@ saturated links}, the oldest replaced. A doubleword snoop is inserted at the end
 is inserted before lane 1, and a load is inserted after its own lookup, so lane 1 sees lane 0 of
 the same cycle but a load never sees itself.
 
-The saturated links of an entry come from the load's own P1 launch read. For each way w of that
-read the entry holds a flag and the way's {kind, consumer hash, offset}. The flag is set when way
-w holds a valid link of the load's context and producer tag with conf 3. The flags are not
-changed after the insert, so they show the table as the launch read saw it.
+The saturated links of an entry come from the load's own launch read, whose address cycle is
+its P1 (so it shows the table at the start of P1) and whose data cycle is its P2. For each way w
+of that read the entry holds a flag and the way's {kind, consumer hash, offset}. The flag is set
+when way w holds a valid link of the load's context and producer tag with conf 3. The flags are
+written into the entry at the end of the load's P2, and a lookup in the load's P2 that selects
+the entry takes them from the launch data of that cycle, so every lookup after the insert sees
+the flags of the launch read. Only lane 1's lookup in the load's own P1 comes before the data,
+and a request that it gives is not filtered (see the dependence table). The flags are not
+changed after that, so they show the table as the launch read saw it. An entry inserted at the
+end of P1 keeps its flags whatever happens to its snoop in P2.
 
 Load-to-load link
   In P1 a doubleword snoop at an 8-byte aligned address looks up its base among the window
@@ -1030,29 +1038,81 @@ forwarded to lane 1 in P1.
 Dependence table
 ~~~~~~~~~~~~~~~~
 
-The table has 64 sets of 4 ways in flops, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in
-partitioned mode). A link is {valid, kind, ctx, producer tag ``H[9:5]``, consumer hash
-``H(consumer)``, offset 12 bits, conf 2 bits} (37 bits). The tag holds bit 5 in every mode, so
-set and tag together hold the whole producer hash also when the partitioned set gives bit 5 up.
-A link is confident when conf is 2 or more.
+The table has 64 sets of 4 ways, set ``H(producer)[5:0]`` (``{tid, H[4:0]}`` in partitioned
+mode). A link is {valid, kind, ctx, producer tag ``H[9:5]``, consumer hash ``H(consumer)``, offset
+12 bits, conf 2 bits} (37 bits). The tag holds bit 5 in every mode, so set and tag together hold
+the whole producer hash also when the partitioned set gives bit 5 up. A link is confident when
+conf is 2 or more.
 
-The table has three read ports and one write port. Each snoop lane has its own launch read in
-P1. The third read port is shared by chain read-ahead and learning. A thread is urgent in a cycle
-when its learning queue holds 4 or more requests at the start of the cycle and no selective walk
-of the thread is pending or running. In a cycle in which a thread is urgent, the port goes to
-learning and no chain reads. Otherwise it goes to the lowest-index chain that needs a link read,
-and only when no chain needs one, to learning. In partitioned mode only the urgency of the
-cycle's owner counts (see partitioned mode). A chain that needs a link read and does not get the
-port waits for it, as every chain but the lowest does when chains alone want the port. A write
-in cycle c is visible to every read in c+1.
+The rules below define the table's content in every cycle, the *table at the start of cycle c*.
+Learning changes it as if its read and write were made in one cycle, and the clears of a cycle
+take effect at its end (see abort). Every read returns a set as it is in the table at the start
+of the read's *address cycle*, and its user acts on it in the *data cycle* that follows. A set is
+read by three ports:
+
+Launch reads
+  Each snoop lane has its own launch read. Its address cycle is P1, and the address is formed
+  from the P1 registers of the snoop (its hash, thread and the mode of P1). Its data cycle is P2,
+  where the launch uses the links. So a launch sees the table at the start of its snoop's P1, as
+  before this rule.
+
+Shared port
+  The third port is shared by chain read-ahead and learning. It is given in the *grant cycle* g,
+  which is its address cycle, from state at the start of g only: the learning queues, the
+  selective-walk state of each thread, the chain table and, in partitioned mode, the owner of g.
+  Nothing that arrives in g (a redirect, a response, a snoop, a retire record) changes the grant
+  of g. The data cycle is g+1.
+
+A thread is urgent in a cycle when its learning queue holds 4 or more requests at the start of
+the cycle and no selective walk of the thread is pending or running. In a grant cycle in which a
+thread is urgent, the port goes to learning and no chain reads. Otherwise it goes to the
+lowest-index chain that needs a link read at the start of g, and only when no chain needs one, to
+learning. In partitioned mode only the urgency of g's owner counts and only g's owner can be
+given the port (see partitioned mode). A chain that needs a link read and does not get the port
+waits for it, as every chain but the lowest does when chains alone want the port.
+
+A chain given the port in g stops needing a link read at the end of g, so it is not a candidate
+in g+1, and the port can go to another chain or to learning in g+1. It reads the set of the
+consumer hash it wants, as the set is at the start of g, and decides at the end of g+1 (link
+choice in the chains section, and the response rows). From g+2 its state shows the decision. A
+chain that is freed or aborted in g or in g+1 ignores the data. A chain therefore acts on a link
+read one cycle later than a read made and used in one cycle would allow.
+
+A learning request given the port in g leaves its queue at the end of g, and the thread's turn
+(last learning cycle) is set at the end of g. Its read and write count as made in g: it sees the
+table at the start of g, and its update is part of the table at the start of g+1, exactly as when
+reading and writing in one cycle. The clears of g combine with it as before: the clean-walk clear
+of g leaves every way invalid, so a request given the port in the first cycle of a clean walk
+leaves no link behind, and a flop clear of g removes the selected links of the table at the start
+of g except a way that the request of g allocates.
+
+A learning write is therefore visible to every launch read whose address cycle is after the grant
+cycle of the write, to every chain given the port after it, and to the next learning request.
+
+Implementation
+  The links without their valid bits sit in ``chj_ram_1r1w`` arrays of 64 rows by 144 bits (4
+  ways of 36 bits), one copy per read port: launch lane 0, launch lane 1 and the shared port.
+  Every copy is written whole by the one write port. The valid bits (64 x 4) stay in flops,
+  because the clean walk and the flop clears clear them in one cycle. The arrays and the valid
+  flops hold the table one cycle late: a learning request given the port in g reads its set in
+  g, computes the new set in g+1 from the data and writes it at the end of g+1, and the clean-walk
+  and flop clears of cycle c are applied to the valid flops at the end of c+1 (registered, with
+  the selection), combined with the learning write of c+1 as the rules combine them in c. So the
+  arrays and the valid flops at the start of c+1 hold the table at the start of c. The data of a
+  read addressed in c is taken in c+1 from its array, except that a write made at the end of c to
+  the same set is forwarded, and the valid bits are taken from the flops in c+1. The learning
+  read of g+1 forwards in this way the write in flight of the request given the port in g. No
+  read address depends on an input of its address cycle: the launch address comes from the P1
+  registers and the shared-port address from the chain table and the learning queues.
 
 Each thread has a learning queue of 8 entries {kind, ctx, producer hash, consumer hash, offset}
 in flops. In one cycle the requests are taken in this order: P1 lane 0, P1 lane 1, training lane
 0, training lane 1. Each request is then handled by the first of these rules that applies:
 
 #. A request is filtered when the window entry of its producer (the newest match that gave the
-   request, or lane 0's load of the same cycle for lane 1) has a saturated link with the
-   request's kind, consumer hash and offset. It is not pushed and counts ``learn_filtered``.
+   request) has a saturated link with the request's kind, consumer hash and offset. It is not
+   pushed and counts ``learn_filtered``. A lane 1 request whose producer is lane 0's load of the
+   same cycle is never filtered, because that load's launch data arrives only in its P2.
 #. A request that finds its thread's queue full, after the pushes of the earlier requests of
    this cycle, is dropped and counts ``learn_dropped``. A pop in the same cycle does not make
    room.
@@ -1064,8 +1124,9 @@ The window entry has the request's context and producer hash, so a filtered requ
 have raised a link at conf 3. The flags are a snapshot, so a request is filtered also when its
 link has lost confidence or its way has been replaced since the producer's launch read. When the
 port goes to learning and both queues hold a request, the thread that did not have the last
-learning cycle goes first (thread 0 after reset). A learning request reads its set and writes it
-in the same cycle and leaves its queue at the end of it:
+learning cycle goes first (thread 0 after reset). A learning request given the port in g updates
+its set as the set is at the start of g, as follows, and the result is in the table at the start
+of g+1:
 
 * A matching link (same kind, context, producer tag, consumer hash and offset) gets conf + 1,
   saturating at 3.
@@ -1101,7 +1162,8 @@ Link choice
   consumer hash equals ``H(O.pc)``. It takes the lowest way with a load-to-jalr link, or else the
   lowest way with a load-to-load link, or else none. A chain that is not lookahead and chooses a
   link whose consumer hash equals ``H(O.pc)`` (a list's next pointer) has moved one instance
-  ahead, so it becomes a lookahead chain at the end of that cycle.
+  ahead, so it becomes a lookahead chain at the end of that cycle. For a link read on the shared
+  port that cycle is the data cycle, one after the grant (see the dependence table).
 
 This one rule serves the launch, the lookahead step and every read-ahead. It replaces "O's lowest
 confident link" for the lookahead step, so that a load-to-jalr link is preferred in every step.
@@ -1127,8 +1189,9 @@ Candidate                   The chain at the end of L
 ==========================  ==================================================================
 Load-to-jalr link           Waits to complete with O's value as the target (no load)
 Load-to-load link           Wants its first load at ``O.value + sext(offset)`` and a link read
-                            for the link's consumer hash. It is lookahead when that hash equals
-                            ``H(O.pc)``
+                            for the link's consumer hash, so it can be given the shared port from
+                            L+1 and decide at the end of L+2 at the earliest. It is lookahead
+                            when that hash equals ``H(O.pc)``
 Lookahead                   Wants its first load at ``O.addr + sext(stride)`` and holds O's
                             chosen link (link choice above, as a lookahead chain) as its next link
 ==========================  ==================================================================
@@ -1163,12 +1226,14 @@ queue has a free entry after the pushes already granted in this cycle (a pop of 
 does not count):
 
 #. the response handled in this cycle, when its chain's next link was known at the start of the
-   cycle and is a load-to-load link and the chain has issued fewer than 4 loads,
+   cycle and is a load-to-load link and the chain has issued fewer than 4 loads. A link read
+   whose data cycle is this cycle does not make the link known at the start of it,
 #. the chains that want a load, in index order.
 
 A granted address is pushed into the thread's request queue at the end of the cycle, in grant
 order. A chain that was not granted keeps its value and tries again in the next cycle. A chain
-granted a load-to-load step wants a link read for that link's consumer hash from the next cycle.
+granted a load-to-load step wants a link read for that link's consumer hash from the next cycle,
+so the read can be granted in that cycle at the earliest and decides one cycle later.
 
 Request queues and the port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1196,8 +1261,9 @@ Chain and response            Outcome in r+1
 ============================  ===============================================================================
 Chain aborted                 The entry is freed and the data discarded. Nothing is counted
 No translation                The chain ends without a result and counts ``chain_no_trans``
-Next link not read yet        The chain keeps V and waits for its link read. The read in cycle y decides at
-                              the end of y as in the rows below, and the chain acts from y+1
+Next link not read yet        The chain keeps V and waits for its link read. The read whose data cycle is y
+                              (granted in y-1, possibly in r) decides at the end of y as in the rows below,
+                              and the chain acts from y+1
 No next link                  The chain ends without a result
 Load-to-jalr link             The chain completes with target V in r+1 (completion port)
 Load-to-load link, 4 loads    The chain ends without a result
@@ -1636,10 +1702,11 @@ split is:
      - Per thread in every mode
    * - Dependence table
      - Sets ``{T, H[4:0]}``, with the tag and context of the other modes. The shared read port
-       serves, in an own cycle of T, T's head learning request when T is urgent, or else T's
-       lowest chain that needs a link read, or else T's head learning request. A learning request
-       also writes in that cycle. Urgency of the other thread does not matter. Launch reads keep
-       their own port per lane
+       is granted, in an own cycle of T, to T's head learning request when T is urgent, or else
+       T's lowest chain that needs a link read, or else T's head learning request. Its data cycle
+       is the next cycle, the other thread's, in which a granted chain of T decides. A learning
+       request counts as written in its grant cycle. Urgency of the other thread does not
+       matter. Launch reads keep their own port per lane
    * - Stride table, PBT
      - Entries ``{T, H[3:0]}``, with the tag and context of the other modes
    * - POT
@@ -1708,8 +1775,9 @@ Reset walk                                                          Cycles 0 to 
 Return-stack update by s2 in cycle c                                Read by the s2 block of c+1
 POT update by s2 in cycle c                                         Seen by the s2 check of c+1, and by the check of the same block for O before the jalr
 PBT write by a chain completing in cycle c                          Seen by the s2 check of c+1
-Dependence table write in cycle c                                   Visible in c+1
-Snoop presented in cycle c                                          FTQ check in c, window, learning request and launch read in c+1, stride update and launch at the end of c+2
+Dependence table update by a learning request granted in cycle g    In the table at the start of g+1 (written in the arrays at the end of g+1)
+Shared-port grant in cycle g                                        From the state at the start of g; set as at the start of g; chain decides at the end of g+1
+Snoop presented in cycle c                                          FTQ check in c, window, learning request and launch read address in c+1, launch data, stride update and launch at the end of c+2
 Chain launched in cycle L                                           First address generated in L+1 at the earliest, first request presented in L+2
 Pre-computation response in cycle r                                 Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
 Completion in cycle c                                               PBT and POT written at the end of c

@@ -149,7 +149,7 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        single-port macro gives, and as flops it was missing from the budget.
      - high
      - Flops with 37-bit links (hashed consumer PCs), three read ports, one write port and
-       learning queues. It may be laid out as its own unit.
+       learning queues. It may be laid out as its own unit. Row 31 moves the links into arrays.
      - built
      - The program tests print the dropped-snoop and dropped-learning counters after each
        dispatch program. Synthesis of the unit alone is in the known issues (its size).
@@ -314,3 +314,21 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - An idle port drives zeros on both, and the interface document says so.
      - built
      - ``make gls GLS_UNIT=chj_pce_port`` with ``smoke`` and ``pcl_reset``.
+   * - 31
+     - ``chj_dep_pred`` kept its 9,472-bit dependence table in flops with three read ports and one
+       write port, and its synthesis stopped in technology mapping after more than two hours, so
+       the unit had no figure. A learning request read and wrote its set in one cycle and a chain
+       acted on its link read in the cycle of the read, so no synchronous array could hold it.
+     - medium
+     - Approved by the customer's review: the links sit in ``chj_ram_1r1w`` arrays, one copy per
+       read port, and the valid bits in flops. Every read takes its address one cycle before its
+       data is used (the launch reads from the P1 registers, the shared port from flop state
+       only). The table keeps its content rules: a learning request still counts as read and
+       written in its grant cycle, its write is made one cycle later and forwarded to the reads
+       in flight. Visible changes: a chain acts on a shared-port read one cycle after the grant
+       instead of in it, and a lane 1 learning request whose producer is lane 0's load of the
+       same cycle is never filtered. Chain count, queue depths, ways, sets and the other rules
+       stay.
+     - open
+     - ``make test-top`` (``readahead_contention``, ``learn_counters``, ``chains_redirect`` and
+       the other pre-computation tests), the ``vcall_*`` program tests and ``make synth-units``.
