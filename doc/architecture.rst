@@ -955,6 +955,12 @@ The dependence predictor learns two kinds of link from the snooped loads and the
 indirect jumps. Every table entry carries the full context, and a snoop's context is the context
 stored with its block in the FTQ.
 
+The predictor is ``chj_dep_pred`` with three submodules: ``chj_dep_window`` (the P0 and P1
+snoop registers, the snoop drops, the producer windows and their lookups), ``chj_dep_learn`` (the
+learning requests, the filter, the learning queues and the push, drop and filter counts) and
+``chj_dep_table`` (the dependence table, its launch reads, the shared port with its arbitration,
+and the learning update). Their shared types are in ``chj_dep_pkg``.
+
 PCs are hashed to 10 bits::
 
   H(pc) = pc[9:0] ^ pc[19:10] ^ pc[29:20] ^ {2'b0, pc[37:30]}

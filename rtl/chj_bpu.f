@@ -18,6 +18,10 @@ rtl/core/chj_ftq_entries.sv
 rtl/core/chj_ftq_issue.sv
 rtl/core/chj_ftq_retire.sv
 rtl/core/chj_ftq.sv
+rtl/core/chj_dep_pkg.sv
+rtl/core/chj_dep_window.sv
+rtl/core/chj_dep_learn.sv
+rtl/core/chj_dep_table.sv
 rtl/core/chj_dep_pred.sv
 rtl/core/chj_pce_pkg.sv
 rtl/core/chj_pce_stride.sv

@@ -1,0 +1,373 @@
+// Dependence predictor snoop stage and producer windows
+
+module chj_dep_window
+  import chj_bpu_pkg::*;
+  import chj_dep_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  redirect_t                                   i_redirect_pd,
+    input  redirect_t                                   i_redirect_ex,
+    input  fsn_t        [ NUM_THREADS-1:0]              i_head_fsn,
+    input  fsn_t        [ NUM_THREADS-1:0]              i_tail_fsn,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the first cycle of a clean walk matters.
+    input  walk_t                                       i_walk,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [ NUM_THREADS-1:0]              i_walk_hold,
+    input  flop_clear_t [ NUM_THREADS-1:0]              i_flop_clear,
+    input  snoop_t      [ SNOOP_LANES-1:0]              i_snoop,
+    input  snoop_chk_t  [ SNOOP_LANES-1:0]              i_snoop_chk,
+    input  l2j_rec_t    [RETIRE_LANES-1:0]              i_l2j_rec,
+    input  dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] i_launch_links,
+    output p1_snoop_t   [ SNOOP_LANES-1:0]              o_p1,
+    output logic        [ SNOOP_LANES-1:0]              o_p1_live,
+    output dep_source_t [ SNOOP_LANES-1:0]              o_lane_src,
+    output dep_source_t [RETIRE_LANES-1:0]              o_jump_src,
+    output dep_count_t  [ NUM_THREADS-1:0]              o_snoops_dropped,
+    output logic                                        o_idle
+);
+
+  localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
+
+  typedef logic [PRODUCER_WINDOW-1:0] window_vec_t;
+
+  // Producer window entry without its valid bit
+  typedef struct packed {
+    ctx_t           ctx;
+    dep_hash_t      hash;
+    logic           va_ok;
+    xlen_t          value;
+    saturated_set_t saturated;
+  } producer_t;
+
+  // Keep the lowest set bit, with a log-depth prefix OR
+  function automatic window_vec_t lowest_set(window_vec_t bits);
+    window_vec_t seen;
+    seen = bits;
+    for (int level = 0; level < WINDOW_IDX_W; level++) begin
+      seen = seen | (seen << (1 << level));
+    end
+    return bits & ~(seen << 1);
+  endfunction
+
+  // A value that is a canonical Sv39 byte address of a halfword PC
+  function automatic logic value_is_va(logic [XLEN-1:PC_W] upper, logic low);
+    return !low && (&upper || ~|upper);
+  endfunction
+
+  // A redirect that drops a snoop of its thread at (fsn, slot)
+  // verilator lint_off UNUSEDSIGNAL
+  // The new PC, branch fields and new context of the redirect do not matter here.
+  function automatic logic redirect_drops(redirect_t redirect, tid_t tid, fsn_t fsn, slot_t slot,
+                                          fsn_t head, fsn_t tail);
+    fsn_t position;
+    fsn_t limit;
+    fsn_t redirect_position;
+    logic in_flight;
+    logic after;
+    position = fsn - head;
+    limit = tail - head;
+    redirect_position = redirect.fsn - head;
+    in_flight = position < limit;
+    after = position > redirect_position
+        || (position == redirect_position
+            && (redirect.kind == REDIR_REPLAY ? slot >= redirect.slot : slot > redirect.slot));
+    return redirect.valid && redirect.tid == tid
+        && (redirect.kind == REDIR_START || redirect.ctx_change || (in_flight && after));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // P1 registers
+  logic           [ SNOOP_LANES-1:0]                       p1_valid_r;
+  p1_snoop_t      [ SNOOP_LANES-1:0]                       p1_r;
+
+  // Producer windows, index 0 newest
+  window_vec_t    [ NUM_THREADS-1:0]                       window_valid_r;
+  producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_r;
+
+  logic                                                    clear;
+  logic           [ SNOOP_LANES-1:0]                       p0_valid;
+  p1_snoop_t      [ SNOOP_LANES-1:0]                       p0_snoop;
+  logic           [ SNOOP_LANES-1:0]                       p1_live;
+  logic                                                    forward;
+  window_vec_t    [ SNOOP_LANES-1:0]                       lane_match;
+  logic                                                    forward_match;
+  dep_hash_t      [ SNOOP_LANES-1:0]                       lane_producer;
+  saturated_set_t [ SNOOP_LANES-1:0]                       lane_saturated;
+  window_vec_t    [RETIRE_LANES-1:0]                       jump_match;
+  dep_hash_t      [RETIRE_LANES-1:0]                       jump_producer;
+  saturated_set_t [RETIRE_LANES-1:0]                       jump_saturated;
+  logic           [ NUM_THREADS-1:0][    SNOOP_LANES-1:0] window_insert;
+  window_vec_t    [ NUM_THREADS-1:0]                       window_valid_nxt;
+  window_vec_t    [ NUM_THREADS-1:0]                       window_kept;
+  producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_nxt;
+
+  // Detect the first cycle of a clean walk
+  assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
+
+  // Form the P0 base and hash
+  // The FTQ check arrives late, so it only gates the valid bit of the P1 register. A snoop of a
+  // block predicted before a selective walk, or of a thread whose walk is pending or running,
+  // goes no further.
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      p0_valid[l] = i_snoop[l].valid && i_snoop_chk[l].ok && !i_snoop_chk[l].stale
+          && !i_walk_hold[i_snoop[l].tid] && i_snoop[l].size == 2'd3;
+      p0_snoop[l].tid = i_snoop[l].tid;
+      p0_snoop[l].ctx = i_snoop_chk[l].ctx;
+      p0_snoop[l].fsn = i_snoop[l].fsn;
+      p0_snoop[l].pc = i_snoop[l].pc;
+      p0_snoop[l].hash = dep_hash(i_snoop[l].pc);
+      p0_snoop[l].addr = i_snoop[l].addr;
+      p0_snoop[l].base = i_snoop[l].addr - {{(XLEN - DEP_OFFSET_W) {i_snoop[l].imm[11]}},
+                                            i_snoop[l].imm};
+      p0_snoop[l].imm = i_snoop[l].imm;
+      p0_snoop[l].aligned = i_snoop[l].addr[2:0] == 3'd0;
+      p0_snoop[l].va_ok = value_is_va(i_snoop[l].value[XLEN-1:PC_W], i_snoop[l].value[0]);
+      p0_snoop[l].value = i_snoop[l].value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_r <= '0;
+    end else begin
+      p1_valid_r <= p0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_r <= p0_snoop;
+  end
+
+  // Count the snoops that the FTQ drops in P0
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      dep_count_t snoops;
+      snoops = '0;
+      for (int l = 0; l < SNOOP_LANES; l++) begin
+        snoops = snoops + dep_count_t'(i_snoop[l].valid && i_snoop_chk[l].not_inflight
+            && i_snoop[l].tid == tid_t'(t) && !i_walk_hold[t]);
+      end
+      o_snoops_dropped[t] = snoops;
+    end
+  end
+
+  // Drop P1 snoops on this cycle's redirects
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      p1_live[l] = p1_valid_r[l] && !i_walk_hold[p1_r[l].tid] && !redirect_drops(
+        i_redirect_pd,
+        p1_r[l].tid,
+        p1_r[l].fsn,
+        p1_r[l].pc[SLOT_W-1:0],
+        i_head_fsn[p1_r[l].tid],
+        i_tail_fsn[p1_r[l].tid]
+      ) && !redirect_drops(
+        i_redirect_ex,
+        p1_r[l].tid,
+        p1_r[l].fsn,
+        p1_r[l].pc[SLOT_W-1:0],
+        i_head_fsn[p1_r[l].tid],
+        i_tail_fsn[p1_r[l].tid]
+      );
+    end
+  end
+
+  assign o_p1 = p1_r;
+  assign o_p1_live = p1_live;
+
+  // Look up the base of each P1 snoop
+  // Lane 1 sees lane 0's insert of the same thread as its newest entry, and then only the 15
+  // older entries that survive that insert.
+  assign forward = p1_live[0] && p1_r[0].tid == p1_r[1].tid;
+
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      window_vec_t candidates;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        candidates[i] = window_valid_r[p1_r[l].tid][i]
+            && window_r[p1_r[l].tid][i].ctx == p1_r[l].ctx
+            && window_r[p1_r[l].tid][i].value == p1_r[l].base;
+      end
+      lane_match[l] = candidates;
+    end
+    lane_match[1][PRODUCER_WINDOW-1] = lane_match[1][PRODUCER_WINDOW-1] && !forward;
+  end
+
+  assign forward_match = forward && p1_r[0].ctx == p1_r[1].ctx && p1_r[0].value == p1_r[1].base;
+
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      window_vec_t newest;
+      newest = lowest_set(lane_match[l]);
+      lane_producer[l] = '0;
+      lane_saturated[l] = '0;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        lane_producer[l] = lane_producer[l] | ({DEP_HASH_W{newest[i]}}
+            & window_r[p1_r[l].tid][i].hash);
+        lane_saturated[l] = lane_saturated[l] |
+            ({$bits(saturated_set_t) {newest[i]}} & window_r[p1_r[l].tid][i].saturated);
+      end
+    end
+    if (forward_match) begin
+      lane_producer[1]  = p1_r[0].hash;
+      lane_saturated[1] = saturated_of(i_launch_links[0]);
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      o_lane_src[l].found = lane_match[l] != '0 || (l == 1 && forward_match);
+      o_lane_src[l].phash = lane_producer[l];
+      o_lane_src[l].saturated = lane_saturated[l];
+    end
+  end
+
+  // Look up the target of each training record
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      window_vec_t newest;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        jump_match[l][i] = window_valid_r[i_l2j_rec[l].tid][i]
+            && window_r[i_l2j_rec[l].tid][i].ctx == i_l2j_rec[l].ctx
+            && window_r[i_l2j_rec[l].tid][i].va_ok
+            && window_r[i_l2j_rec[l].tid][i].value[PC_W:1] == i_l2j_rec[l].target;
+      end
+      newest = lowest_set(jump_match[l]);
+      jump_producer[l] = '0;
+      jump_saturated[l] = '0;
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        jump_producer[l] = jump_producer[l] | ({DEP_HASH_W{newest[i]}}
+            & window_r[i_l2j_rec[l].tid][i].hash);
+        jump_saturated[l] = jump_saturated[l] |
+            ({$bits(saturated_set_t) {newest[i]}} & window_r[i_l2j_rec[l].tid][i].saturated);
+      end
+      o_jump_src[l].found = jump_match[l] != '0;
+      o_jump_src[l].phash = jump_producer[l];
+      o_jump_src[l].saturated = jump_saturated[l];
+    end
+  end
+
+  // Insert the P1 snoops into their windows, lane 0 first
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      producer_t [SNOOP_LANES-1:0] incoming;
+      for (int l = 0; l < SNOOP_LANES; l++) begin
+        window_insert[t][l] = p1_live[l] && p1_r[l].tid == tid_t'(t);
+        incoming[l].ctx = p1_r[l].ctx;
+        incoming[l].hash = p1_r[l].hash;
+        incoming[l].va_ok = p1_r[l].va_ok;
+        incoming[l].value = p1_r[l].value;
+        incoming[l].saturated = saturated_of(i_launch_links[l]);
+      end
+      // Drop the selection of a flop clear, then shift in the inserts of the cycle
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        window_kept[t][i] = window_valid_r[t][i] &&
+            !(i_flop_clear[t].valid &&
+              sel_match(i_flop_clear[t].sel, window_valid_r[t][i], window_r[t][i].ctx));
+      end
+      window_valid_nxt[t] = window_kept[t];
+      window_nxt[t] = window_r[t];
+      if (window_insert[t] == 2'b11) begin
+        window_valid_nxt[t] = {window_kept[t][PRODUCER_WINDOW-3:0], 2'b11};
+        window_nxt[t] = {window_r[t][PRODUCER_WINDOW-3:0], incoming[0], incoming[1]};
+      end else if (window_insert[t] != 2'b00) begin
+        window_valid_nxt[t] = {window_kept[t][PRODUCER_WINDOW-2:0], 1'b1};
+        window_nxt[t] = {
+          window_r[t][PRODUCER_WINDOW-2:0], window_insert[t][0] ? incoming[0] : incoming[1]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid_r <= '0;
+    end else if (clear) begin
+      window_valid_r <= '0;
+    end else begin
+      window_valid_r <= window_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (window_insert[t] != '0) begin
+        window_r[t] <= window_nxt[t];
+      end
+    end
+  end
+
+  assign o_idle = p1_valid_r == '0;
+
+  // Assertion helpers
+  logic        [NUM_THREADS-1:0] holes_r;
+  logic        [NUM_THREADS-1:0] clear_check_r;
+  flush_sel_t  [NUM_THREADS-1:0] clear_sel_r;
+  window_vec_t [NUM_THREADS-1:0] window_left;
+
+  // Track flop clears, which leave holes in a window until the next clean walk
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holes_r <= '0;
+      clear_check_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        holes_r[t] <= !clear && (holes_r[t] || i_flop_clear[t].valid);
+        clear_check_r[t] <= i_flop_clear[t].valid && i_walk_hold[t];
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      clear_sel_r[t] <= i_flop_clear[t].sel;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < PRODUCER_WINDOW; i++) begin
+        window_left[t][i] = sel_match(clear_sel_r[t], window_valid_r[t][i], window_r[t][i].ctx);
+      end
+    end
+  end
+
+  // Assertions
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_window_checks
+    a_window_prefix :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        holes_r[t] || (window_valid_r[t] & (window_valid_r[t] + window_vec_t'(1))) == '0);
+    a_held_no_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_walk_hold[t] || o_snoops_dropped[t] == '0);
+    a_held_no_launch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(p1_live[0] && i_walk_hold[p1_r[0].tid]) && !(p1_live[1] && i_walk_hold[p1_r[1].tid]));
+    a_clear_window :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || window_left[t] == '0);
+    a_clear_own_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_flop_clear[t].valid || i_flop_clear[t].sel.tid == tid_t'(t));
+    a_lane_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_insert[t] == 2'b11 && !clear |=> window_r[t][1].value == $past(
+        p1_r[0].value
+    ) && window_r[t][0].value == $past(
+        p1_r[1].value
+    ));
+  end
+  a_p1_dword :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && p1_valid_r[0] |-> $past(
+      i_snoop[0].size
+  ) == 2'd3);
+
+`ifndef SYNTHESIS
+  a_inputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {i_l2j_rec[0].valid, i_l2j_rec[1].valid, i_walk.active}
+  ));
+`endif
+
+endmodule
