@@ -159,13 +159,13 @@ in one cycle. The arrays of 32 rows or more are held as follows.
      - 32 x 184
      - Flops. Searched on (O PC, context) by both s1 lookups and the completion, and every list
        takes its drops, scrub and push in one cycle
-   * - Dependence table links (``chj_dep_pred``)
-     - 3 x 64 x 144
+   * - Dependence table links (``chj_dep_table``)
+     - 3 x 64 x 120
      - ``chj_ram_1r1w`` macros, one copy per read port (launch lane 0, launch lane 1, shared
        port), each written whole by the one learning write. Every read takes its address from
        flops one cycle before its data is used, and the write of that cycle to the same set is
-       forwarded (see the dependence table). The valid bits (64 x 4) stay in flops for the
-       clean-walk and flop clears
+       forwarded (see the dependence table). The valid bits (64 x 4) and the contexts (64 x 4 x
+       6) stay in flops for the clean-walk and flop clears
    * - Return stacks (``chj_ras``)
      - 2 x 32 x 44, 2 x 32 x 51
      - Flops. Two retired calls write two committed entries of a thread in one cycle, the read
@@ -1096,17 +1096,18 @@ A learning write is therefore visible to every launch read whose address cycle i
 cycle of the write, to every chain given the port after it, and to the next learning request.
 
 Implementation
-  The links without their valid bits sit in ``chj_ram_1r1w`` arrays of 64 rows by 144 bits (4
-  ways of 36 bits), one copy per read port: launch lane 0, launch lane 1 and the shared port.
-  Every copy is written whole by the one write port. The valid bits (64 x 4) stay in flops,
-  because the clean walk and the flop clears clear them in one cycle. The arrays and the valid
-  flops hold the table one cycle late: a learning request given the port in g reads its set in
+  The links without their valid bits and contexts sit in ``chj_ram_1r1w`` arrays of 64 rows by
+  120 bits (4 ways of {kind, producer tag, consumer hash, offset, conf}, 30 bits), one copy per
+  read port: launch lane 0, launch lane 1 and the shared port. Every copy is written whole by the
+  one write port. The valid bits (64 x 4) and the contexts (64 x 4 x 6) stay in flops, because
+  the clean walk clears every valid bit and a flop clear tests every context in one cycle. The
+  arrays and the flops hold the table one cycle late: a learning request given the port in g reads its set in
   g, computes the new set in g+1 from the data and writes it at the end of g+1, and the clean-walk
   and flop clears of cycle c are applied to the valid flops at the end of c+1 (registered, with
   the selection), combined with the learning write of c+1 as the rules combine them in c. So the
   arrays and the valid flops at the start of c+1 hold the table at the start of c. The data of a
   read addressed in c is taken in c+1 from its array, except that a write made at the end of c to
-  the same set is forwarded, and the valid bits are taken from the flops in c+1. The learning
+  the same set is forwarded, and the valid bits and contexts are taken from the flops in c+1. The learning
   read of g+1 forwards in this way the write in flight of the request given the port in g. No
   read address depends on an input of its address cycle: the launch address comes from the P1
   registers and the shared-port address from the chain table and the learning queues.

@@ -329,6 +329,6 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        instead of in it, and a lane 1 learning request whose producer is lane 0's load of the
        same cycle is never filtered. Chain count, queue depths, ways, sets and the other rules
        stay.
-     - open
+     - built
      - ``make test-top`` (``readahead_contention``, ``learn_counters``, ``chains_redirect`` and
        the other pre-computation tests), the ``vcall_*`` program tests and ``make synth-units``.

@@ -317,7 +317,7 @@ package chj_bpu_pkg;
     ctx_t ctx;           // context of the snoop's block
   } snoop_chk_t;
 
-  // Snoop in P1 with its launch read, dep pred to pce; valid already masked by the P1 drop
+  // Snoop in P1, dep pred to pce; valid already masked by the P1 drop. Its launch read arrives in P2.
   typedef struct packed {
     logic                       valid;
     tid_t                       tid;
@@ -327,7 +327,6 @@ package chj_bpu_pkg;
     dep_hash_t                  hash;
     xlen_t                      addr;
     xlen_t                      value;
-    dep_link_t [DEP_WAYS-1:0]   links;  // ways of the hash's set whose ptag and ctx match, conf as read
   } launch_rec_t;
 
   // Load-to-jalr learning record of one retire lane, train to dep pred, training stage

@@ -192,6 +192,7 @@ module chj_bpu_top
   launch_rec_t   [  SNOOP_LANES-1:0]                      launch;
   dep_rd_req_t                                            dep_rd_req;
   dep_link_t     [     DEP_WAYS-1:0]                      dep_rd_set;
+  dep_link_t     [  SNOOP_LANES-1:0][DEP_WAYS-1:0]        dep_launch_links;
   logic                                                   dep_idle;
   logic                                                   dep_rd_grant;
   logic                                                   pce_idle;
@@ -550,6 +551,7 @@ module chj_bpu_top
       .i_snoop_chk  (snoop_chk),
       .i_l2j_rec    (l2j_rec),
       .o_launch     (launch),
+      .o_launch_links(dep_launch_links),
       .i_rd_req     (dep_rd_req),
       .o_rd_grant   (dep_rd_grant),
       .o_rd_set     (dep_rd_set),
@@ -572,6 +574,7 @@ module chj_bpu_top
       .i_walk_hold    (walk_hold),
       .i_flop_clear   (flop_clear),
       .i_launch       (launch),
+      .i_launch_links (dep_launch_links),
       .o_rd_req       (dep_rd_req),
       .i_rd_grant     (dep_rd_grant),
       .i_rd_set       (dep_rd_set),

@@ -21,6 +21,17 @@ package chj_dep_pkg;
 
   typedef saturated_t [DEP_WAYS-1:0] saturated_set_t;
 
+  // Link without its valid bit and context, as the arrays hold it
+  typedef struct packed {
+    dep_kind_e               kind;
+    logic [DEP_TAG_W-1:0]    ptag;
+    dep_hash_t               chash;
+    logic [DEP_OFFSET_W-1:0] offset;
+    logic [CONF_W-1:0]       conf;
+  } dep_body_t;
+
+  typedef dep_body_t [DEP_WAYS-1:0] dep_row_t;
+
   // Snoop held from P0 into P1
   typedef struct packed {
     tid_t                    tid;

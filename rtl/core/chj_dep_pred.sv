@@ -26,6 +26,7 @@ module chj_dep_pred
     input  snoop_chk_t  [ SNOOP_LANES-1:0] i_snoop_chk,
     input  l2j_rec_t    [RETIRE_LANES-1:0] i_l2j_rec,
     output launch_rec_t [ SNOOP_LANES-1:0] o_launch,
+    output dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] o_launch_links,
     input  dep_rd_req_t                    i_rd_req,
     output logic                           o_rd_grant,
     output dep_link_t   [    DEP_WAYS-1:0] o_rd_set,
@@ -33,6 +34,7 @@ module chj_dep_pred
     output events_t     [ NUM_THREADS-1:0] o_events
 );
 
+  logic        [ SNOOP_LANES-1:0]               p1_valid;
   p1_snoop_t   [ SNOOP_LANES-1:0]               p1;
   logic        [ SNOOP_LANES-1:0]               p1_live;
   dep_source_t [ SNOOP_LANES-1:0]               lane_src;
@@ -61,6 +63,7 @@ module chj_dep_pred
       .i_snoop_chk     (i_snoop_chk),
       .i_l2j_rec       (i_l2j_rec),
       .i_launch_links  (launch_links),
+      .o_p1_valid      (p1_valid),
       .o_p1            (p1),
       .o_p1_live       (p1_live),
       .o_lane_src      (lane_src),
@@ -98,6 +101,7 @@ module chj_dep_pred
       .i_cycle_tid   (i_cycle_tid),
       .i_walk_hold   (i_walk_hold),
       .i_flop_clear  (i_flop_clear),
+      .i_p1_valid    (p1_valid),
       .i_p1          (p1),
       .i_rd_req      (i_rd_req),
       .i_head        (head),
@@ -109,7 +113,9 @@ module chj_dep_pred
       .o_pop         (pop)
   );
 
-  // Present the launch reads
+  // Present the P1 snoops, and their launch reads in P2
+  assign o_launch_links = launch_links;
+
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
       o_launch[l].valid = p1_live[l];
@@ -120,7 +126,6 @@ module chj_dep_pred
       o_launch[l].hash = p1[l].hash;
       o_launch[l].addr = p1[l].addr;
       o_launch[l].value = p1[l].value;
-      o_launch[l].links = launch_links[l];
     end
   end
 

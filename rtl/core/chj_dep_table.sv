@@ -1,4 +1,9 @@
 // Dependence table with its launch reads, shared port and learning write
+// The link bodies sit in one 1R1W array per read port and the valid bits and contexts in flops.
+// The arrays and flops hold the table of the rules one cycle late: a learning request granted in
+// g is read in g and written at the end of g+1, and the clears of cycle c reach the flops at the
+// end of c+1. Every read is addressed from flops one cycle before its data is used, and the write
+// of the address cycle to the same set is forwarded.
 
 module chj_dep_table
   import chj_bpu_pkg::*;
@@ -14,6 +19,7 @@ module chj_dep_table
     input  tid_t                                         i_cycle_tid,
     input  logic        [NUM_THREADS-1:0]                i_walk_hold,
     input  flop_clear_t [NUM_THREADS-1:0]                i_flop_clear,
+    input  logic        [SNOOP_LANES-1:0]                i_p1_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the hash, thread and context of a P1 snoop address its launch read.
     input  p1_snoop_t   [SNOOP_LANES-1:0]                i_p1,
@@ -28,6 +34,8 @@ module chj_dep_table
     output logic        [NUM_THREADS-1:0]                o_pop
 );
 
+  localparam int ROW_W = $bits(dep_row_t);
+
   typedef logic [DEP_SETS-1:0] set_vec_t;
 
   function automatic way_vec_t lowest_way(way_vec_t bits);
@@ -39,36 +47,67 @@ module chj_dep_table
     return bits & ~below;
   endfunction
 
-  // Dependence table
-  way_vec_t  [DEP_SETS-1:0]              link_valid_r;
-  dep_link_t [DEP_SETS-1:0][DEP_WAYS-1:0] link_r;
+  // Valid bits and contexts, which the clears test in every row
+  way_vec_t  [  DEP_SETS-1:0]                link_valid_r;
+  ctx_t      [  DEP_SETS-1:0][DEP_WAYS-1:0] link_ctx_r;
 
-  tid_t                                   last_learn_r;
+  tid_t                                      last_learn_r;
 
-  logic                                   clear;
-  logic                                   part;
-  logic                                   learn_first;
-  logic                                   chain_read;
-  logic                                   learn;
-  tid_t                                   learn_tid;
-  learn_req_t                             learn_head;
-  dep_set_t                               learn_set;
-  dep_set_t                               port_set;
-  way_vec_t                               port_valid;
-  dep_link_t [DEP_WAYS-1:0]               port_row;
-  dep_link_t [DEP_WAYS-1:0]               learn_row;
-  way_vec_t                               learn_valid;
-  set_vec_t                               set_we;
-  way_vec_t  [DEP_SETS-1:0]               link_kept;
-  way_vec_t                               learn_alloc;
+  // Clears of the previous cycle
+  logic                                      clear_r;
+  flop_clear_t [NUM_THREADS-1:0]             flop_clear_r;
+
+  // Shared port in its data cycle
+  logic                                      u_chain_r;
+  logic                                      u_learn_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The request was valid when it was granted.
+  learn_req_t                                u_head_r;
+  // verilator lint_on UNUSEDSIGNAL
+  dep_set_t                                  u_set_r;
+  logic                                      u_fwd_r;
+
+  // Learning write of the previous cycle, forwarded to the reads addressed in that cycle
+  dep_row_t                                  wrow_r;
+
+  // Launch reads in their data cycle (P2)
+  logic      [SNOOP_LANES-1:0]               p2_read_r;
+  dep_set_t  [SNOOP_LANES-1:0]               p2_set_r;
+  logic      [SNOOP_LANES-1:0][DEP_TAG_W-1:0] p2_ptag_r;
+  ctx_t      [SNOOP_LANES-1:0]               p2_ctx_r;
+  logic      [SNOOP_LANES-1:0]               p2_fwd_r;
+
+  logic                                      clear;
+  logic                                      part;
+  logic                                      learn_first;
+  logic                                      chain_read;
+  logic                                      learn;
+  tid_t                                      learn_tid;
+  learn_req_t                                learn_head;
+  dep_set_t                                  learn_set;
+  dep_set_t                                  port_set;
+  logic                                      port_read;
+  dep_set_t  [SNOOP_LANES-1:0]               launch_set;
+  dep_row_t                                  port_rdata;
+  dep_row_t  [SNOOP_LANES-1:0]               launch_rdata;
+  dep_row_t                                  u_row;
+  way_vec_t                                  u_valid;
+  ctx_t      [   DEP_WAYS-1:0]               u_ctx;
+  dep_row_t                                  learn_row;
+  ctx_t      [   DEP_WAYS-1:0]               learn_ctx;
+  way_vec_t                                  learn_valid;
+  way_vec_t                                  learn_alloc;
+  logic                                      we;
+  set_vec_t                                  set_we;
+  way_vec_t  [  DEP_SETS-1:0]                link_kept;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
 
   assign part  = i_mode == MODE_PART;
 
-  // Give the shared port to learning when a queue is urgent or no chain reads
-  // Urgency comes from the queue flops only, so the engine learns of a refused read early.
+  // Grant the shared port to learning when a queue is urgent or no chain reads
+  // Every input of the grant is a flop, so the read address is formed from flops only.
   always_comb begin
     learn_first = part ? i_urgent[i_cycle_tid] : i_urgent != '0;
     chain_read = i_rd_req.valid && !learn_first;
@@ -88,50 +127,133 @@ module chj_dep_table
     end
   end
 
-  // Read the shared port
   assign o_rd_grant = !learn_first;
   assign port_set = chain_read ? dep_set(
       i_rd_req.chash[DEP_SET_W-1:0], i_cycle_tid, i_mode
   ) : learn_set;
-  assign port_valid = link_valid_r[port_set];
-  assign port_row = link_r[port_set];
+  assign port_read = chain_read || learn;
 
+  // Address the launch reads from the P1 registers
   always_comb begin
-    for (int w = 0; w < DEP_WAYS; w++) begin
-      o_rd_set[w] = chain_read && port_valid[w] ? port_row[w] : '0;
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      launch_set[l] = dep_set(i_p1[l].hash[DEP_SET_W-1:0], i_p1[l].tid, i_mode);
     end
   end
 
-  // Update the set of the learning request
+  // One copy of the link bodies per read port, all written by the learning write
+  chj_ram_1r1w #(
+      .DEPTH(DEP_SETS),
+      .WIDTH(ROW_W)
+  ) u_port_ram (
+      .clk    (clk),
+      .i_re   (port_read),
+      .i_raddr(port_set),
+      .o_rdata(port_rdata),
+      .i_we   (we),
+      .i_waddr(u_set_r),
+      .i_wdata(learn_row)
+  );
+
+  for (genvar l = 0; l < SNOOP_LANES; l++) begin : g_launch_ram
+    chj_ram_1r1w #(
+        .DEPTH(DEP_SETS),
+        .WIDTH(ROW_W)
+    ) u_launch_ram (
+        .clk    (clk),
+        .i_re   (i_p1_valid[l]),
+        .i_raddr(launch_set[l]),
+        .o_rdata(launch_rdata[l]),
+        .i_we   (we),
+        .i_waddr(u_set_r),
+        .i_wdata(learn_row)
+    );
+  end
+
+  // Register the reads, each with the forward of this cycle's write to its set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      u_chain_r <= 1'b0;
+      u_learn_r <= 1'b0;
+      p2_read_r <= '0;
+      clear_r   <= 1'b0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flop_clear_r[t].valid <= 1'b0;
+      end
+    end else begin
+      u_chain_r <= chain_read;
+      u_learn_r <= learn;
+      p2_read_r <= i_p1_valid;
+      clear_r   <= clear;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flop_clear_r[t].valid <= i_flop_clear[t].valid;
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flop_clear_r[t].sel <= i_flop_clear[t].sel;
+    end
+    u_head_r <= learn_head;
+    u_set_r  <= port_set;
+    u_fwd_r  <= we && u_set_r == port_set;
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      p2_set_r[l]  <= launch_set[l];
+      p2_ptag_r[l] <= dep_tag(i_p1[l].hash);
+      p2_ctx_r[l]  <= i_p1[l].ctx;
+      p2_fwd_r[l]  <= we && u_set_r == launch_set[l];
+    end
+    if (we) begin
+      wrow_r <= learn_row;
+    end
+  end
+
+  // Present the set of the shared port in its data cycle
+  assign u_row   = u_fwd_r ? wrow_r : port_rdata;
+  assign u_valid = link_valid_r[u_set_r];
+  assign u_ctx   = link_ctx_r[u_set_r];
+
+  always_comb begin
+    for (int w = 0; w < DEP_WAYS; w++) begin
+      o_rd_set[w] = '0;
+      if (u_chain_r && u_valid[w]) begin
+        o_rd_set[w].valid = 1'b1;
+        o_rd_set[w].kind = u_row[w].kind;
+        o_rd_set[w].ctx = u_ctx[w];
+        o_rd_set[w].ptag = u_row[w].ptag;
+        o_rd_set[w].chash = u_row[w].chash;
+        o_rd_set[w].offset = u_row[w].offset;
+        o_rd_set[w].conf = u_row[w].conf;
+      end
+    end
+  end
+
+  // Update the set of the learning request granted in the previous cycle
   always_comb begin
     way_vec_t  matching;
     way_vec_t  free_ways;
     way_vec_t  weak_ways;
     way_vec_t  victim;
-    dep_link_t fresh;
+    dep_body_t fresh;
     victim = '0;
     learn_alloc = '0;
-    fresh.valid = 1'b1;
-    fresh.kind = learn_head.kind;
-    fresh.ctx = learn_head.ctx;
-    fresh.ptag = dep_tag(learn_head.phash);
-    fresh.chash = learn_head.chash;
-    fresh.offset = learn_head.offset;
+    fresh.kind = u_head_r.kind;
+    fresh.ptag = dep_tag(u_head_r.phash);
+    fresh.chash = u_head_r.chash;
+    fresh.offset = u_head_r.offset;
     fresh.conf = CONF_W'(1);
     for (int w = 0; w < DEP_WAYS; w++) begin
-      matching[w] = port_valid[w] && port_row[w].kind == fresh.kind
-          && port_row[w].ctx == fresh.ctx && port_row[w].ptag == fresh.ptag
-          && port_row[w].chash == fresh.chash && port_row[w].offset == fresh.offset;
-      free_ways[w] = !port_valid[w];
-      weak_ways[w] = port_valid[w] && port_row[w].conf == '0;
+      matching[w] = u_valid[w] && u_row[w].kind == fresh.kind
+          && u_ctx[w] == u_head_r.ctx && u_row[w].ptag == fresh.ptag
+          && u_row[w].chash == fresh.chash && u_row[w].offset == fresh.offset;
+      free_ways[w] = !u_valid[w];
+      weak_ways[w] = u_valid[w] && u_row[w].conf == '0;
     end
-    learn_row   = port_row;
-    learn_valid = port_valid;
+    learn_row   = u_row;
+    learn_ctx   = u_ctx;
+    learn_valid = u_valid;
     if (matching != '0) begin
       victim = lowest_way(matching);
       for (int w = 0; w < DEP_WAYS; w++) begin
-        if (victim[w] && port_row[w].conf != CONF_MAX) begin
-          learn_row[w].conf = port_row[w].conf + CONF_W'(1);
+        if (victim[w] && u_row[w].conf != CONF_MAX) begin
+          learn_row[w].conf = u_row[w].conf + CONF_W'(1);
         end
       end
     end else if (free_ways != '0 || weak_ways != '0) begin
@@ -140,23 +262,26 @@ module chj_dep_table
       for (int w = 0; w < DEP_WAYS; w++) begin
         if (victim[w]) begin
           learn_row[w]   = fresh;
+          learn_ctx[w]   = u_head_r.ctx;
           learn_valid[w] = 1'b1;
         end
       end
     end else begin
       for (int w = 0; w < DEP_WAYS; w++) begin
-        learn_row[w].conf = port_row[w].conf - CONF_W'(1);
+        learn_row[w].conf = u_row[w].conf - CONF_W'(1);
       end
     end
   end
 
+  assign we = u_learn_r;
+
   always_comb begin
     for (int s = 0; s < DEP_SETS; s++) begin
-      set_we[s] = learn && learn_set == dep_set_t'(s);
+      set_we[s] = we && u_set_r == dep_set_t'(s);
     end
   end
 
-  // Remove the links of a selective walk's selection
+  // Remove the links of a selective walk's selection, one cycle late as the learning write
   // The learning write of the same cycle lands after the clear. Only a way that it allocates
   // becomes valid again, so a confidence decrement never brings a removed link back.
   always_comb begin
@@ -165,21 +290,21 @@ module chj_dep_table
         logic hit;
         hit = 1'b0;
         for (int t = 0; t < NUM_THREADS; t++) begin
-          hit = hit || (i_flop_clear[t].valid &&
-                        sel_match(i_flop_clear[t].sel, link_valid_r[s][w], link_r[s][w].ctx));
+          hit = hit || (flop_clear_r[t].valid &&
+                        sel_match(flop_clear_r[t].sel, link_valid_r[s][w], link_ctx_r[s][w]));
         end
         link_kept[s][w] = link_valid_r[s][w] && !hit;
       end
     end
   end
 
-  // Write the table, the walk clear last
+  // Write the valid bits, the walk clear last
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_valid_r <= '0;
     end else begin
       for (int s = 0; s < DEP_SETS; s++) begin
-        if (clear) begin
+        if (clear_r) begin
           link_valid_r[s] <= '0;
         end else if (set_we[s]) begin
           link_valid_r[s] <= (learn_valid & link_kept[s]) | learn_alloc;
@@ -193,12 +318,12 @@ module chj_dep_table
   always_ff @(posedge clk) begin
     for (int s = 0; s < DEP_SETS; s++) begin
       if (set_we[s]) begin
-        link_r[s] <= learn_row;
+        link_ctx_r[s] <= learn_ctx;
       end
     end
   end
 
-  // Advance the thread turn
+  // Advance the thread turn in the grant cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_learn_r <= tid_t'(1);
@@ -207,36 +332,54 @@ module chj_dep_table
     end
   end
 
-  // Read the links of each P1 snoop
+  // Present the links of each launch read in P2
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
-      dep_set_t set;
-      set = dep_set(i_p1[l].hash[DEP_SET_W-1:0], i_p1[l].tid, i_mode);
+      dep_row_t row;
+      way_vec_t valid;
+      row   = p2_fwd_r[l] ? wrow_r : launch_rdata[l];
+      valid = link_valid_r[p2_set_r[l]];
       for (int w = 0; w < DEP_WAYS; w++) begin
-        o_launch_links[l][w] = link_valid_r[set][w]
-            && link_r[set][w].ptag == dep_tag(i_p1[l].hash)
-            && link_r[set][w].ctx == i_p1[l].ctx ? link_r[set][w] : '0;
+        o_launch_links[l][w] = '0;
+        if (p2_read_r[l] && valid[w] && row[w].ptag == p2_ptag_r[l]
+            && link_ctx_r[p2_set_r[l]][w] == p2_ctx_r[l]) begin
+          o_launch_links[l][w].valid = 1'b1;
+          o_launch_links[l][w].kind = row[w].kind;
+          o_launch_links[l][w].ctx = p2_ctx_r[l];
+          o_launch_links[l][w].ptag = row[w].ptag;
+          o_launch_links[l][w].chash = row[w].chash;
+          o_launch_links[l][w].offset = row[w].offset;
+          o_launch_links[l][w].conf = row[w].conf;
+        end
       end
     end
   end
 
   // Assertion helpers
   logic       [NUM_THREADS-1:0] clear_check_r;
+  logic       [NUM_THREADS-1:0] clear_check2_r;
   flush_sel_t [NUM_THREADS-1:0] clear_sel_r;
+  flush_sel_t [NUM_THREADS-1:0] clear_sel2_r;
   set_vec_t   [NUM_THREADS-1:0] links_left;
-  set_vec_t                     own_half;
+  tid_t                         u_tid_r;
+  logic                         u_part_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clear_check_r <= '0;
+      clear_check_r  <= '0;
+      clear_check2_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         clear_check_r[t] <= i_flop_clear[t].valid && i_walk_hold[t];
       end
+      clear_check2_r <= clear_check_r;
     end
     for (int t = 0; t < NUM_THREADS; t++) begin
       clear_sel_r[t] <= i_flop_clear[t].sel;
     end
+    clear_sel2_r <= clear_sel_r;
+    u_tid_r  <= i_cycle_tid;
+    u_part_r <= part;
   end
 
   always_comb begin
@@ -245,28 +388,25 @@ module chj_dep_table
         links_left[t][s] = 1'b0;
         for (int w = 0; w < DEP_WAYS; w++) begin
           links_left[t][s] = links_left[t][s] ||
-              sel_match(clear_sel_r[t], link_valid_r[s][w], link_r[s][w].ctx);
+              sel_match(clear_sel2_r[t], link_valid_r[s][w], link_ctx_r[s][w]);
         end
       end
-    end
-    for (int s = 0; s < DEP_SETS; s++) begin
-      own_half[s] = dep_set_t'(s) >> (DEP_SET_W - 1) == dep_set_t'(i_cycle_tid);
     end
   end
 
   // Assertions
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_table_checks
     a_clear_links :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || links_left[t] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !clear_check2_r[t] || links_left[t] == '0);
   end
-  a_one_table_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(set_we));
   a_held_no_learn :
   assert property (@(posedge clk) disable iff (!rst_n) !(learn && i_walk_hold[learn_tid]));
   a_part_learn_own :
   assert property (@(posedge clk) disable iff (!rst_n) !(part && learn) || learn_tid == i_cycle_tid);
   a_part_write_own_half :
-  assert property (@(posedge clk) disable iff (!rst_n) !part || (set_we & ~own_half) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_part_r && we) || u_set_r[DEP_SET_W-1] == u_tid_r);
   a_part_read_own_half :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(part && (i_rd_req.valid || learn)) || port_set[DEP_SET_W-1] == i_cycle_tid);
@@ -275,9 +415,11 @@ module chj_dep_table
   a_urgent_learns :
   assert property (@(posedge clk) disable iff (!rst_n) !learn_first || learn);
   a_refused_read_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_read || o_rd_set == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) u_chain_r || o_rd_set == '0);
   a_learn_from_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !learn || learn_head.valid);
+  a_one_port_user :
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_chain_r && u_learn_r));
 
 `ifndef SYNTHESIS
   a_inputs_known :

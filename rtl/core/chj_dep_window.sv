@@ -20,6 +20,7 @@ module chj_dep_window
     input  snoop_chk_t  [ SNOOP_LANES-1:0]              i_snoop_chk,
     input  l2j_rec_t    [RETIRE_LANES-1:0]              i_l2j_rec,
     input  dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] i_launch_links,
+    output logic        [ SNOOP_LANES-1:0]              o_p1_valid,
     output p1_snoop_t   [ SNOOP_LANES-1:0]              o_p1,
     output logic        [ SNOOP_LANES-1:0]              o_p1_live,
     output dep_source_t [ SNOOP_LANES-1:0]              o_lane_src,
@@ -86,6 +87,10 @@ module chj_dep_window
   window_vec_t    [ NUM_THREADS-1:0]                       window_valid_r;
   producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_r;
 
+  // Entries 0 and 1 inserted in the previous cycle, whose flags come from this cycle's launch data
+  logic           [ NUM_THREADS-1:0][                1:0] pend_r;
+  logic           [ NUM_THREADS-1:0][                1:0] pend_lane_r;
+
   logic                                                    clear;
   logic           [ SNOOP_LANES-1:0]                       p0_valid;
   p1_snoop_t      [ SNOOP_LANES-1:0]                       p0_snoop;
@@ -102,6 +107,7 @@ module chj_dep_window
   window_vec_t    [ NUM_THREADS-1:0]                       window_valid_nxt;
   window_vec_t    [ NUM_THREADS-1:0]                       window_kept;
   producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_nxt;
+  producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_now;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
@@ -175,7 +181,21 @@ module chj_dep_window
     end
   end
 
+  assign o_p1_valid = p1_valid_r;
   assign o_p1 = p1_r;
+
+  // Complete the flags of the entries inserted in the previous cycle from their launch data
+  // The launch read of a load is addressed in its P1 and its data arrives in P2, after the insert.
+  always_comb begin
+    window_now = window_r;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int i = 0; i < 2; i++) begin
+        if (pend_r[t][i]) begin
+          window_now[t][i].saturated = saturated_of(i_launch_links[pend_lane_r[t][i]]);
+        end
+      end
+    end
+  end
   assign o_p1_live = p1_live;
 
   // Look up the base of each P1 snoop
@@ -208,12 +228,13 @@ module chj_dep_window
         lane_producer[l] = lane_producer[l] | ({DEP_HASH_W{newest[i]}}
             & window_r[p1_r[l].tid][i].hash);
         lane_saturated[l] = lane_saturated[l] |
-            ({$bits(saturated_set_t) {newest[i]}} & window_r[p1_r[l].tid][i].saturated);
+            ({$bits(saturated_set_t) {newest[i]}} & window_now[p1_r[l].tid][i].saturated);
       end
     end
+    // Lane 0's launch data arrives only in its P2, so a request from it to lane 1 is not filtered.
     if (forward_match) begin
       lane_producer[1]  = p1_r[0].hash;
-      lane_saturated[1] = saturated_of(i_launch_links[0]);
+      lane_saturated[1] = '0;
     end
   end
 
@@ -242,7 +263,7 @@ module chj_dep_window
         jump_producer[l] = jump_producer[l] | ({DEP_HASH_W{newest[i]}}
             & window_r[i_l2j_rec[l].tid][i].hash);
         jump_saturated[l] = jump_saturated[l] |
-            ({$bits(saturated_set_t) {newest[i]}} & window_r[i_l2j_rec[l].tid][i].saturated);
+            ({$bits(saturated_set_t) {newest[i]}} & window_now[i_l2j_rec[l].tid][i].saturated);
       end
       o_jump_src[l].found = jump_match[l] != '0;
       o_jump_src[l].phash = jump_producer[l];
@@ -260,7 +281,7 @@ module chj_dep_window
         incoming[l].hash = p1_r[l].hash;
         incoming[l].va_ok = p1_r[l].va_ok;
         incoming[l].value = p1_r[l].value;
-        incoming[l].saturated = saturated_of(i_launch_links[l]);
+        incoming[l].saturated = '0;
       end
       // Drop the selection of a flop clear, then shift in the inserts of the cycle
       for (int i = 0; i < PRODUCER_WINDOW; i++) begin
@@ -269,14 +290,14 @@ module chj_dep_window
               sel_match(i_flop_clear[t].sel, window_valid_r[t][i], window_r[t][i].ctx));
       end
       window_valid_nxt[t] = window_kept[t];
-      window_nxt[t] = window_r[t];
+      window_nxt[t] = window_now[t];
       if (window_insert[t] == 2'b11) begin
         window_valid_nxt[t] = {window_kept[t][PRODUCER_WINDOW-3:0], 2'b11};
-        window_nxt[t] = {window_r[t][PRODUCER_WINDOW-3:0], incoming[0], incoming[1]};
+        window_nxt[t] = {window_now[t][PRODUCER_WINDOW-3:0], incoming[0], incoming[1]};
       end else if (window_insert[t] != 2'b00) begin
         window_valid_nxt[t] = {window_kept[t][PRODUCER_WINDOW-2:0], 1'b1};
         window_nxt[t] = {
-          window_r[t][PRODUCER_WINDOW-2:0], window_insert[t][0] ? incoming[0] : incoming[1]
+          window_now[t][PRODUCER_WINDOW-2:0], window_insert[t][0] ? incoming[0] : incoming[1]
         };
       end
     end
@@ -294,9 +315,23 @@ module chj_dep_window
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (window_insert[t] != '0) begin
+      if (window_insert[t] != '0 || pend_r[t] != '0) begin
         window_r[t] <= window_nxt[t];
       end
+    end
+  end
+
+  // Mark the inserted entries, lane 1 newest when both lanes insert
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        pend_r[t] <= window_insert[t] == 2'b11 ? 2'b11 : {1'b0, window_insert[t] != 2'b00};
+      end
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pend_lane_r[t] <= window_insert[t] == 2'b11 ? 2'b01 : {1'b0, !window_insert[t][0]};
     end
   end
 

@@ -23,6 +23,7 @@ module chj_pce
     output dep_rd_req_t                                          o_rd_req,
     input  logic                                                 i_rd_grant,
     input  dep_link_t     [   DEP_WAYS-1:0]                      i_rd_set,
+    input  dep_link_t     [SNOOP_LANES-1:0][DEP_WAYS-1:0]       i_launch_links,
     input  asid_t         [NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] i_asid_map,
     output logic                                                 o_pcl_req_valid,
     input  logic                                                 i_pcl_req_ready,
@@ -86,6 +87,7 @@ module chj_pce
   xlen_t                                          comp_value;
   logic                                           rd_any;
   chain_idx_t                                     rd_idx;
+  chain_idx_t                                     rd_idx_r;
   next_link_t                                     rd_choice;
   logic                                           transfer;
   chain_idx_t                                     transfer_idx;
@@ -183,6 +185,7 @@ module chj_pce
       .i_lookahead_en(i_ctrl.lookahead_en),
       .i_walk_hold   (i_walk_hold),
       .i_p2          (p2),
+      .i_p2_links    (i_launch_links),
       .i_p2_dropped  (p2_dropped),
       .i_conf_ok     (p2_conf_ok),
       .i_stride      (p2_stride),
@@ -302,15 +305,20 @@ module chj_pce
     o_rd_req.chash = chain_r[rd_idx].read_hash;
   end
 
+  // The set arrives in the cycle after the grant, for the chain granted then
+  always_ff @(posedge clk) begin
+    rd_idx_r <= rd_idx;
+  end
+
   always_comb begin
     rd_choice = choose_link(
       i_rd_set,
-      chain_r[rd_idx].ctx,
+      chain_r[rd_idx_r].ctx,
       dep_tag(
-        chain_r[rd_idx].read_hash
+        chain_r[rd_idx_r].read_hash
       ),
-      chain_r[rd_idx].ohash,
-      chain_r[rd_idx].lookahead
+      chain_r[rd_idx_r].ohash,
+      chain_r[rd_idx_r].lookahead
     );
   end
 
@@ -319,6 +327,7 @@ module chj_pce
     chain_t chain;
     logic   holds_value;
     logic   granted;
+    logic   read_grant;
     logic   read_now;
 
     chain_nxt = chain_r;
@@ -330,12 +339,19 @@ module chj_pce
     for (int i = 0; i < CHAINS; i++) begin
       chain = chain_r[i];
       granted = gen_grant[i+1] || (gen_grant[0] && rsp_idx == chain_idx_t'(i));
-      read_now = rd_any && i_rd_grant && rd_idx == chain_idx_t'(i);
+      read_grant = rd_any && i_rd_grant && rd_idx == chain_idx_t'(i);
+      read_now = chain_r[i].reading && !chain_r[i].aborted && rd_idx_r == chain_idx_t'(i);
       holds_value = 1'b0;
 
-      // Apply the link read
-      if (read_now) begin
+      // Start the link read, whose set arrives in the next cycle
+      if (read_grant) begin
         chain.need_read = 1'b0;
+        chain.reading = 1'b1;
+      end
+
+      // Apply the link read granted in the previous cycle
+      if (read_now) begin
+        chain.reading = 1'b0;
         chain.next_known = 1'b1;
         chain.next = rd_choice;
         if (!chain_r[i].lookahead && rd_choice.found && rd_choice.chash == chain_r[i].ohash) begin
@@ -430,6 +446,7 @@ module chj_pce
             || (chain_r[i].state == ST_QUEUED && transfer && transfer_idx == chain_idx_t'(i))) begin
           chain.aborted   = 1'b1;
           chain.need_read = 1'b0;
+          chain.reading   = 1'b0;
         end else begin
           chain_freed[i] = 1'b1;
           withdraw[i] = chain_r[i].state == ST_QUEUED;
@@ -545,6 +562,7 @@ module chj_pce
       chain_bad_abort[i] = chain_r[i].valid && chain_r[i].aborted
           && !(chain_r[i].state inside {ST_OUT, ST_RSP});
       chain_bad_read[i] = chain_r[i].valid && !chain_r[i].aborted && !chain_r[i].next_known
+          && !chain_r[i].reading
           && !chain_r[i].need_read;
     end
   end

@@ -11,6 +11,7 @@ module chj_pce_launch
     input  logic                                               i_lookahead_en,
     input  logic        [NUM_THREADS-1:0]                      i_walk_hold,
     input  launch_rec_t [SNOOP_LANES-1:0]                      i_p2,
+    input  dep_link_t   [SNOOP_LANES-1:0][       DEP_WAYS-1:0] i_p2_links,
     input  logic        [SNOOP_LANES-1:0]                      i_p2_dropped,
     input  logic        [SNOOP_LANES-1:0]                      i_conf_ok,
     input  logic        [SNOOP_LANES-1:0][       STRIDE_W-1:0] i_stride,
@@ -61,10 +62,10 @@ module chj_pce_launch
       p2_live[lane] = i_p2[lane].valid && i_pce_en && !i_walk_hold[i_p2[lane].tid] &&
           !i_p2_dropped[lane];
       for (int way = 0; way < DEP_WAYS; way++) begin
-        p2_conf_mask[lane][way] = i_p2[lane].links[way].valid
-            && i_p2[lane].links[way].ctx == i_p2[lane].ctx
-            && i_p2[lane].links[way].ptag == dep_tag(i_p2[lane].hash) &&
-            i_p2[lane].links[way].conf >= CONF_W'(2);
+        p2_conf_mask[lane][way] = i_p2_links[lane][way].valid
+            && i_p2_links[lane][way].ctx == i_p2[lane].ctx
+            && i_p2_links[lane][way].ptag == dep_tag(i_p2[lane].hash) &&
+            i_p2_links[lane][way].conf >= CONF_W'(2);
       end
       o_update[lane] = p2_live[lane] && p2_conf_mask[lane] != '0;
     end
@@ -77,7 +78,7 @@ module chj_pce_launch
   always_comb begin
     cand_cnt_t listed;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_look_link[lane] = choose_link(i_p2[lane].links, i_p2[lane].ctx, dep_tag(i_p2[lane].hash),
+      p2_look_link[lane] = choose_link(i_p2_links[lane], i_p2[lane].ctx, dep_tag(i_p2[lane].hash),
                                        i_p2[lane].hash, 1'b1);
       p2_look[lane] = i_lookahead_en && i_conf_ok[lane] && p2_look_link[lane].found;
 
@@ -92,12 +93,12 @@ module chj_pce_launch
           for (int k = LAUNCH_PER_LANE - 1; k > 0; k--) begin
             p2_cand[lane][k] = p2_cand[lane][k-1];
           end
-          p2_cand[lane][0].kind = i_p2[lane].links[way].kind == DEP_L2J ? CAND_L2J : CAND_L2L;
+          p2_cand[lane][0].kind = i_p2_links[lane][way].kind == DEP_L2J ? CAND_L2J : CAND_L2L;
           p2_cand[lane][0].link = '{
               found: 1'b1,
-              kind: i_p2[lane].links[way].kind,
-              chash: i_p2[lane].links[way].chash,
-              offset: i_p2[lane].links[way].offset
+              kind: i_p2_links[lane][way].kind,
+              chash: i_p2_links[lane][way].chash,
+              offset: i_p2_links[lane][way].offset
           };
           listed = listed + 1'b1;
         end

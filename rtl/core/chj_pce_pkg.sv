@@ -33,6 +33,7 @@ package chj_pce_pkg;
     logic                   aborted;
     chain_state_e           state;
     logic                   need_read;
+    logic                   reading;
     dep_hash_t              read_hash;
     logic                   next_known;
     next_link_t             next;
