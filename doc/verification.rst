@@ -1633,8 +1633,9 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 "Input-output" that of the combinational paths from an input to an output. ``chj_pce_stride``
 is timed alone as well, although it sits inside ``chj_pce``. Every registered path of
 ``chj_corr`` keeps more than 250 ps, and its worst input-output path runs from ``i_tail_fsn`` to
-``o_s2_resp``. The ``chj_dep_pred`` run was still in technology mapping (abc) after more than two
-hours, so it has no row.
+``o_s2_resp``. The ``chj_dep_pred`` run of that time, with the table in flops, was still in
+technology mapping (abc) after more than two hours, so it has no row here; its units have their
+own section below.
 
 These registered paths have less than 250 ps of slack. Each row gives the worst path of a group
 of endpoints with the same start bus and end register.
@@ -1718,6 +1719,43 @@ The input-output paths of these units are the parts of longer paths between unit
 ``i_snoop`` and the redirects to ``o_snoop_chk`` of ``chj_ftq`` (the snoop check is combinational
 by the interface), the redirects and retire lanes to ``o_events``, ``o_err`` and the redirect
 broadcasts of ``chj_ftq`` and ``chj_ftq_ptrs``, and ``i_rec`` to ``o_events`` of ``chj_train``.
+
+Dependence predictor units
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chj_dep_pred`` was split into ``chj_dep_window``, ``chj_dep_learn`` and ``chj_dep_table``, and
+the table's links moved into ``chj_ram_1r1w`` arrays (design review row 31). The units were
+synthesized alone with ``make synth-units UNITS="chj_dep_table chj_dep_window chj_dep_pred"
+SYNTH_UNITS_JOBS=2`` on commit 9fe6463 (the arrays), and ``chj_dep_learn`` with ``make
+synth-units UNITS=chj_dep_learn SYNTH_UNITS_JOBS=1`` on commit 65dba81 (the split), whose
+``chj_dep_learn`` is the same file. The machine ran several other flows at the same time. The
+table gives the WC figures before placement, with the worst path of the registered kinds.
+
+==================  =======  =========  ======  ========  =============  ===================================================  ===============
+Unit                Cells    Flop bits  Macros  Area um2  Registered ps  Worst registered path                                Input-output ps
+==================  =======  =========  ======  ========  =============  ===================================================  ===============
+``chj_dep_learn``     7,508        640       0       936          646.8  ``queue_r`` head to ``o_dropped``                              -215.8
+``chj_dep_table``    25,304      2,015       6     4,437          640.3  ``p2_set_r`` to ``o_launch_links``                              227.2
+``chj_dep_window``   53,964      6,258       0     7,369          297.2  ``p1_r`` to ``o_lane_src``                                     -555.6
+==================  =======  =========  ======  ========  =============  ===================================================  ===============
+
+Cells are standard cells without the macros, and area includes the macros. The six macros of
+``chj_dep_table`` are the three link arrays of 64 x 120 bits, each two ``fakeregfile_64x64``
+slices, and its 2,015 flop bits are mainly the valid bits and contexts (1,792). Its other
+registered paths keep at least 993.4 ps (input to register, ``i_mode`` to ``u_fwd_r``) and
+1,390.4 ps (register to register, into the write data of a launch array). The window keeps the
+producer windows in flops (5,664 bits), and its worst paths are input-output paths that the top
+joins to the learning unit: ``i_head_fsn`` through the P1 drop and the window lookup to
+``o_lane_src`` (-555.6 ps), ``i_l2j_rec`` through the jump lookup to ``o_jump_src`` (-532.1 ps)
+and ``i_head_fsn`` to ``o_p1_live`` (-332.5 ps). The launch links of P2, which now leave the
+arrays, reach ``o_lane_src`` with 1.1 ps of the 500 ps that a unit alone gives an input-output
+path. In ``chj_dep_learn`` the input-output paths run from ``i_p1`` and ``i_l2j_rec`` through the
+filter and the push count to ``o_dropped`` and ``o_filtered``.
+
+``chj_dep_pred`` as a whole (the three units and the wiring) was started in the same run at 05:05
+UTC and was still in technology mapping (abc) at 05:40, as was a second run with ``ABC_AREA=1``
+started at 05:06, so it has no row yet. Its units together give 86,776 cells, 8,913 flop bits and
+6 macros (12,741 um2) before any sharing across their ports.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
