@@ -1737,6 +1737,7 @@ Unit                Cells    Flop bits  Macros  Area um2  Registered ps  Worst r
 ``chj_dep_learn``     7,508        640       0       936          646.8  ``queue_r`` head to ``o_dropped``                              -215.8
 ``chj_dep_table``    25,304      2,015       6     4,437          640.3  ``p2_set_r`` to ``o_launch_links``                              227.2
 ``chj_dep_window``   53,964      6,258       0     7,369          297.2  ``p1_r`` to ``o_lane_src``                                     -555.6
+``chj_dep_pred``    102,654      8,913       6    13,686         -210.2  ``i_l2j_rec`` to ``u_learn.queue_r``                         -1,067.1
 ==================  =======  =========  ======  ========  =============  ===================================================  ===============
 
 Cells are standard cells without the macros, and area includes the macros. The six macros of
@@ -1752,10 +1753,14 @@ arrays, reach ``o_lane_src`` with 1.1 ps of the 500 ps that a unit alone gives a
 path. In ``chj_dep_learn`` the input-output paths run from ``i_p1`` and ``i_l2j_rec`` through the
 filter and the push count to ``o_dropped`` and ``o_filtered``.
 
-``chj_dep_pred`` as a whole (the three units and the wiring) was started in the same run at 05:05
-UTC and was still in technology mapping (abc) at 05:40, as was a second run with ``ABC_AREA=1``
-started at 05:06, so it has no row yet. Its units together give 86,776 cells, 8,913 flop bits and
-6 macros (12,741 um2) before any sharing across their ports.
+The ``chj_dep_pred`` row (the three units and their wiring) comes from a run with ``ABC_AREA=1``
+on the flow command line (``make synth-units BUILD=... UNITS=chj_dep_pred ABC_AREA=1``, same
+commit), which mapped in about 25 minutes. The run with the default mapping script was still in
+technology mapping after about 32 minutes at the time of writing and was stopped. In the whole
+unit the learning paths from the training records are the worst: ``i_l2j_rec`` through the jump
+lookup, the filter and the push to the queue entries (-210.2 ps, 560 endpoints) and to
+``o_events`` (-1,067.1 ps), and the P1 register through the lookup and the filter to
+``o_events`` (-180.5 ps). Register-to-register paths keep 660.1 ps.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
