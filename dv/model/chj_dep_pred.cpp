@@ -58,7 +58,9 @@ void DependencePredictor::Insert(Window& window, const SnoopRec& snoop, const De
   entry.hash = snoop.hash;
   entry.value = snoop.value;
 
-  // Keep the saturated links of the load's own launch read
+  // Keep the saturated links of the load's own launch read. Storing them at the insert gives
+  // every later lookup what the P2 write and its bypass give, and the one lookup before the data
+  // (lane 1 of the same cycle) is never filtered.
   for (int w = 0; w < kDepWays; ++w) {
     const DepLink& link = row[w];
     SaturatedLink& saturated = entry.saturated[w];
@@ -186,11 +188,13 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     uint8_t tid;
     LearnReq request;
     WindowEntry producer;
+    bool unfiltered;  // the producer is lane 0's load of this cycle, whose flags come in its P2
   };
   std::array<Push, kSnoopLanes + kRetireLanes> pushes{};
   int push_count = 0;
 
   // P1: launch read, window lookup and insert
+  std::array<int, kThreads> inserted{-1, -1};
   for (int lane = 0; lane < kSnoopLanes; ++lane) {
     const SnoopRec& snoop = p1_[lane];
     if (!snoop.valid || wires.hold[snoop.tid]) continue;
@@ -220,8 +224,10 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
         push.request.phash = window.entry[producer].hash;
         push.request.chash = snoop.hash;
         push.request.offset = snoop.imm;
+        push.unfiltered = producer == inserted[snoop.tid];
       }
     }
+    inserted[snoop.tid] = window.next;
     Insert(window, snoop, row);
   }
 
@@ -243,6 +249,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
       push.request.phash = windows_[tid].entry[producer].hash;
       push.request.chash = DepHash(jalr_pc);
       push.request.offset = 0;
+      push.unfiltered = false;
     }
   }
 
@@ -257,7 +264,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     event.kind = EventKind::kLearnRequest;
     event.tid = tid;
     event.lane = static_cast<uint8_t>(i);
-    if (Filtered(pushes[i].producer, pushes[i].request)) {
+    if (!pushes[i].unfiltered && Filtered(pushes[i].producer, pushes[i].request)) {
       wires.Count(tid, kCntLearnFiltered);
       event.reason = DropReason::kFiltered;
     } else if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {

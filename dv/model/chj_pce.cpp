@@ -25,6 +25,8 @@ void PrecomputeEngine::Reset() {
   p2_next_ = p2_;
   response_ = Response{};
   response_next_ = Response{};
+  read_ = LinkRead{};
+  read_next_ = LinkRead{};
   stride_clear_.fill(false);
   stride_alloc_.fill(false);
 }
@@ -183,32 +185,46 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     }
   }
 
-  // Give the shared read port to the lowest chain that needs it, unless learning is urgent
+  // Decide on the link read granted in the previous cycle, unless its chain was freed or aborted
+  // since the grant
+  if (read_.valid) {
+    const int index = read_.chain;
+    const Chain& chain = chains_[index];
+    if (chain.Valid() && !chain.aborted && !abort[index] && !freed[index]) {
+      const DepLink choice =
+          ChooseLink(read_.row, chain.read_hash, chain.ctx, chain.lookahead, chain.ohash);
+      Chain& next = chains_next_[index];
+      next.next_known = true;
+      next.next = choice;
+      if (choice.valid && !chain.lookahead && choice.chash == chain.ohash) next.lookahead = true;
+
+      // Decide for a chain that already holds its value
+      if (next.phase == Phase::kHoldValue) {
+        if (!choice.valid || (choice.kind == kDepL2L && next.loads >= kChainLoads)) {
+          freed[index] = true;
+          ended[index] = true;
+        } else if (choice.kind == kDepL2J) {
+          next.phase = Phase::kWaitComplete;
+          next.jalr_hash = choice.chash;
+        } else {
+          next.phase = Phase::kWantLoad;
+          next.load_addr = next.value + SignExtend12(choice.offset);
+          next.load_steps = true;
+        }
+      }
+    }
+  }
+
+  // Give the shared read port to the lowest chain that needs it, unless learning is urgent. The
+  // set is read as it is at the start of the cycle and used in the next one.
+  read_next_ = LinkRead{};
   const int reader = dep.LearnUrgent(wires) ? -1 : ReadRequest(wires.mode, owner);
   if (reader >= 0) {
     const Chain& chain = chains_[reader];
-    const DepRow& row = dep.ReadSet(DepSet(chain.read_hash, chain.tid, wires.mode));
-    const DepLink choice = ChooseLink(row, chain.read_hash, chain.ctx, chain.lookahead, chain.ohash);
-    Chain& next = chains_next_[reader];
-    next.need_read = false;
-    next.next_known = true;
-    next.next = choice;
-    if (choice.valid && !chain.lookahead && choice.chash == chain.ohash) next.lookahead = true;
-
-    // Decide for a chain that already holds its value
-    if (next.phase == Phase::kHoldValue && !freed[reader]) {
-      if (!choice.valid || (choice.kind == kDepL2L && next.loads >= kChainLoads)) {
-        freed[reader] = true;
-        ended[reader] = true;
-      } else if (choice.kind == kDepL2J) {
-        next.phase = Phase::kWaitComplete;
-        next.jalr_hash = choice.chash;
-      } else {
-        next.phase = Phase::kWantLoad;
-        next.load_addr = next.value + SignExtend12(choice.offset);
-        next.load_steps = true;
-      }
-    }
+    chains_next_[reader].need_read = false;
+    read_next_.valid = true;
+    read_next_.chain = reader;
+    read_next_.row = dep.ReadSet(DepSet(chain.read_hash, chain.tid, wires.mode));
   }
 
   // Grant the address generators: the response first, then the chains in index order
@@ -428,6 +444,11 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     if (freed[i]) chains_next_[i] = Chain{};
   }
 
+  // Drop the read of a chain freed or aborted in its grant cycle
+  if (read_next_.valid && (freed[read_next_.chain] || abort[read_next_.chain])) {
+    read_next_.valid = false;
+  }
+
   // Pop, push and drop the requests of aborted chains
   for (int t = 0; t < kThreads; ++t) {
     Queue queue;
@@ -468,6 +489,7 @@ void PrecomputeEngine::Commit() {
   stride_alloc_.fill(false);
   p2_ = p2_next_;
   response_ = response_next_;
+  read_ = read_next_;
 }
 
 }  // namespace chj

@@ -297,6 +297,12 @@ class PrecomputeEngine {
     int16_t stride = 0;
     uint8_t conf = 0;
   };
+  // Shared-port read of a chain, granted in one cycle and used in the next
+  struct LinkRead {
+    bool valid = false;
+    int chain = 0;
+    DepRow row{};
+  };
   struct Response {
     bool valid = false;
     bool outstanding = false;
@@ -321,6 +327,7 @@ class PrecomputeEngine {
   const Chain& chain(int index) const { return chains_[index]; }
   const Queue& queue(int tid) const { return queues_[tid & 1]; }
   const StrideEntry& stride(int index) const { return stride_[index]; }
+  const LinkRead& link_read() const { return read_; }
 
  private:
   int PresentedThread(uint8_t mode, uint8_t cycle_tid) const;
@@ -337,6 +344,8 @@ class PrecomputeEngine {
   std::array<SnoopRec, kSnoopLanes> p2_next_{};
   Response response_;
   Response response_next_;
+  LinkRead read_;
+  LinkRead read_next_;
 };
 
 // POT, PBT, confidence, wait rule and wraparound scrub
