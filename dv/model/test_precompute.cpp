@@ -57,7 +57,8 @@ enum : int {
   kCorrect = 19,
   kSnoopsDropped = 20,
   kPclDropped = 26,
-  kWait = 28
+  kWait = 28,
+  kFiltered = 31
 };
 
 // One instruction of the test programs, 4 bytes each
@@ -1075,6 +1076,321 @@ void TestFlushHold() {
   CHECK(!core.model_.thread_walk(0), "walk done from a + 4099");
 }
 
+// Thread 0 loops on one window whose blocks are left in flight, so that snoops, responses and
+// their cycles can be driven by hand against blocks that nothing retires
+class Hand {
+ public:
+  struct Snoop {
+    uint64_t pc = 0;
+    uint64_t addr = 0;
+    uint16_t imm = 0;
+    uint64_t value = 0;
+  };
+
+  Hand(uint32_t ctrl, bool partitioned) : core(Loop()) {
+    Boot(core, partitioned ? ctrl | 2u : ctrl);
+    if (partitioned) core.RunUntil([&] { return core.model_.mode() == chj::kModePart; }, 6000);
+    core.Run(40);
+    core.manual_ = true;
+    core.Run(100);
+  }
+
+  // Step one cycle with up to two doubleword snoops on the oldest block and an optional response
+  void Step(const std::vector<Snoop>& loads = {}, int tag = -1, uint64_t data = 0) {
+    PortsIn in = core.idle_;
+    for (size_t lane = 0; lane < loads.size() && lane < chj::kSnoopLanes; ++lane) {
+      chj::SnoopIn& snoop = in.snoop[lane];
+      snoop.valid = true;
+      snoop.tid = 0;
+      snoop.fsn = core.model_.head(0);
+      snoop.pc = loads[lane].pc;
+      snoop.addr = loads[lane].addr;
+      snoop.imm = loads[lane].imm;
+      snoop.size = 3;
+      snoop.value = loads[lane].value;
+    }
+    if (tag >= 0) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = static_cast<uint8_t>(tag);
+      in.pcl_rsp_data = data;
+    }
+    core.Step(in);
+  }
+  void Idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) Step();
+  }
+
+  uint64_t Cycle() const { return core.model_.cycle(); }
+  const chj::PrecomputeEngine::Chain& Chain(int index) const { return core.model_.pce().chain(index); }
+
+  // Confidence of the link from a producer to a consumer, -1 when absent, and the ways holding it
+  int Conf(uint64_t producer, uint64_t consumer, uint16_t offset, int* ways = nullptr) const {
+    const uint16_t hp = Hash(producer);
+    const int set = core.model_.mode() == chj::kModePart ? hp & 31 : hp & 63;
+    int conf = -1;
+    int count = 0;
+    for (int w = 0; w < chj::kDepWays; ++w) {
+      const chj::DepLink& link = core.model_.dependence().link(set, w);
+      if (link.valid && link.kind == chj::kDepL2L && link.ptag == chj::DepTag(hp) &&
+          link.chash == Hash(consumer) && link.offset == offset) {
+        conf = link.conf;
+        ++count;
+      }
+    }
+    if (ways != nullptr) *ways = count;
+    return conf;
+  }
+
+  // Requests presented in a cycle
+  std::vector<chj::PclReqOut> Presented(uint64_t cycle) const {
+    std::vector<chj::PclReqOut> found;
+    for (const Core::Transfer& seen : core.presented_) {
+      if (seen.cycle == cycle) found.push_back(seen.req);
+    }
+    return found;
+  }
+
+  Core core;
+
+ private:
+  static Program Loop() {
+    Program program;
+    program.head = Pc(kHeadWindow, 0);
+    program.branch = [](uint64_t window, unsigned from, int) {
+      Branch branch;
+      if (window == kHeadWindow && from <= 6) {
+        branch.valid = true;
+        branch.slot = 6;
+        branch.type = chj::kBrJal;
+        branch.target = Pc(kHeadWindow, 0);
+      }
+      return branch;
+    };
+    program.loads = [](uint64_t, int) { return std::map<unsigned, Load>{}; };
+    return program;
+  }
+};
+
+// Load PCs below 0x400, so each hash is the PC itself and the set its low six bits
+constexpr uint64_t kProducerPc = 0x041;
+constexpr uint64_t kFirstPc = 0x042;
+constexpr uint64_t kSecondPc = 0x043;
+constexpr uint64_t kThirdPc = 0x045;
+constexpr uint64_t kProducerValue = 0x82000;
+constexpr uint64_t kFirstValue = 0x83000;
+constexpr uint64_t kSecondValue = 0x84000;
+constexpr uint64_t kThirdValue = 0x85000;
+
+// Teach producer to first (offset 8), producer to second (16) and first to third (24) to conf 2
+void TeachChainLinks(Hand& hand) {
+  const Hand::Snoop producer{kProducerPc, 0x81000, 0, kProducerValue};
+  const Hand::Snoop first{kFirstPc, kProducerValue + 8, 8, kFirstValue};
+  const Hand::Snoop second{kSecondPc, kProducerValue + 16, 16, kSecondValue};
+  const Hand::Snoop third{kThirdPc, kFirstValue + 24, 24, kThirdValue};
+  for (int round = 0; round < 2; ++round) {
+    hand.Step({producer});
+    hand.Step({first, second});
+    hand.Step({third});
+    hand.Idle(12);
+  }
+  CHECK(hand.Conf(kProducerPc, kFirstPc, 8) == 2 && hand.Conf(kProducerPc, kSecondPc, 16) == 2 &&
+            hand.Conf(kFirstPc, kThirdPc, 24) == 2,
+        "links at conf %d, %d and %d", hand.Conf(kProducerPc, kFirstPc, 8),
+        hand.Conf(kProducerPc, kSecondPc, 16), hand.Conf(kFirstPc, kThirdPc, 24));
+}
+
+// Two chains of one launch take the shared port in turn, each deciding a cycle after its grant
+void TestReadAhead() {
+  std::printf("shared-port read granted in g, decided at the end of g+1\n");
+  Hand hand(kCtrlReset & ~0x8u, false);
+  TeachChainLinks(hand);
+  for (int i = 0; i < chj::kChains; ++i) CHECK(!hand.Chain(i).Valid(), "no chain before the launch");
+
+  // Launch in L from the producer snooped in L-2: chain 0 on the first link, chain 1 on the second
+  const uint64_t s = hand.Cycle();
+  const uint64_t L = s + 2;
+  hand.Step({{kProducerPc, 0x81000, 0, kProducerValue}});
+  hand.Idle(2);
+  CHECK(hand.core.Counted(L, kLaunched) == 2, "two launches in L, %u", hand.core.Counted(L, kLaunched));
+  CHECK(hand.Chain(0).need_read && hand.Chain(0).read_hash == Hash(kFirstPc) && hand.Chain(1).need_read &&
+            hand.Chain(1).read_hash == Hash(kSecondPc),
+        "both chains want a link read after L");
+
+  // L+1: chain 0 is granted and stops wanting the port, but nothing is decided yet
+  hand.Step();
+  const chj::PrecomputeEngine& pce = hand.core.model_.pce();
+  CHECK(!hand.Chain(0).need_read && !hand.Chain(0).next_known && hand.Chain(1).need_read,
+        "after L+1: chain 0 need %d known %d, chain 1 need %d", hand.Chain(0).need_read,
+        hand.Chain(0).next_known, hand.Chain(1).need_read);
+  CHECK(pce.link_read().valid && pce.link_read().chain == 0, "chain 0's read in flight after L+1");
+
+  // L+2: chain 0 decides on the third link, chain 1 is granted as chain 0 is no candidate
+  hand.Step();
+  CHECK(hand.Chain(0).next_known && hand.Chain(0).next.valid && hand.Chain(0).next.chash == Hash(kThirdPc) &&
+            hand.Chain(0).next.offset == 24,
+        "chain 0 decided in L+2: known %d chash %#x", hand.Chain(0).next_known, hand.Chain(0).next.chash);
+  CHECK(!hand.Chain(1).need_read && !hand.Chain(1).next_known && pce.link_read().valid &&
+            pce.link_read().chain == 1,
+        "chain 1 granted in L+2");
+
+  // L+3: chain 1 decides on no link; answer chain 0's load
+  hand.Step({}, 0, kFirstValue);
+  CHECK(hand.Chain(1).next_known && !hand.Chain(1).next.valid && !pce.link_read().valid,
+        "chain 1 decided in L+3 on no link, port idle");
+
+  // L+4: chain 0 steps with its known link; answer chain 1's load, which ends it in L+5
+  hand.Step({}, 1, kSecondValue);
+  hand.Step();
+  CHECK(!hand.Chain(1).Valid(), "chain 1 ends in L+5");
+  CHECK(hand.Chain(0).Valid() && !hand.Chain(0).need_read && pce.link_read().valid && pce.link_read().chain == 0,
+        "chain 0 granted its second read in L+5");
+
+  // L+6: answer the second load; the read of L+5 decides on no link at the end of L+6
+  hand.Step({}, 0, 0x86000);
+  CHECK(hand.Chain(0).Valid() && hand.Chain(0).next_known && !hand.Chain(0).next.valid,
+        "chain 0 decided in L+6");
+  hand.Step();
+  CHECK(!hand.Chain(0).Valid(), "chain 0 ends in L+7 when its response is handled");
+  hand.Idle(4);
+
+  // Requests: chain 0 in L+2, chain 1 in L+3, chain 0's step in L+5
+  const uint64_t expected[][3] = {{L + 2, 0, (kProducerValue + 8) >> 3},
+                                  {L + 3, 1, (kProducerValue + 16) >> 3},
+                                  {L + 5, 0, (kFirstValue + 24) >> 3}};
+  int presented = 0;
+  for (uint64_t cycle = L; cycle < L + 12; ++cycle) {
+    for (const chj::PclReqOut& req : hand.Presented(cycle)) {
+      CHECK(presented < 3 && cycle == expected[presented][0] && req.tag == expected[presented][1] &&
+                req.addr == expected[presented][2],
+            "request %d in L+%lld tag %u addr %#llx", presented, static_cast<long long>(cycle - L), req.tag,
+            static_cast<ull>(req.addr << 3));
+      ++presented;
+    }
+  }
+  CHECK(presented == 3, "three requests, %d", presented);
+}
+
+// Learning given the port in g is seen by the next request and by a launch read addressed in g+1
+void TestLearnVisible() {
+  std::printf("learning write seen in the next cycle\n");
+  Hand hand(kCtrlReset & ~0x8u, false);
+  const uint64_t producer = 0x051;
+  const uint64_t consumer = 0x052;
+  const Hand::Snoop load{producer, 0x81800, 0, 0x88000};
+
+  // Two equal requests from the same cycle are granted in t+3 and t+4
+  const uint64_t t = hand.Cycle();
+  hand.Step({load});
+  hand.Step({{consumer, 0x88008, 8, 0x89000}, {consumer, 0x88008, 8, 0x89100}});
+  hand.Step();
+  CHECK(hand.core.model_.dependence().learn_queue(0).count == 2, "two requests queued after t+2, %d",
+        hand.core.model_.dependence().learn_queue(0).count);
+  int ways = 0;
+  hand.Step({load});
+  CHECK(hand.Conf(producer, consumer, 8, &ways) == 1 && ways == 1, "after t+3: conf %d in %d ways",
+        hand.Conf(producer, consumer, 8), ways);
+
+  // The second request sees the first one's link and raises it; a launch read in t+4 sees conf 1
+  hand.Step({load});
+  CHECK(hand.Conf(producer, consumer, 8, &ways) == 2 && ways == 1, "after t+4: conf %d in %d ways",
+        hand.Conf(producer, consumer, 8), ways);
+
+  // The launch read of t+5, one after the grant of t+4, sees conf 2 and launches in t+6
+  hand.Idle(4);
+  CHECK(hand.core.Counted(t + 5, kLaunched) == 0, "no launch from the read of t+4, %u",
+        hand.core.Counted(t + 5, kLaunched));
+  CHECK(hand.core.Counted(t + 6, kLaunched) == 1, "launch from the read of t+5, %u",
+        hand.core.Counted(t + 6, kLaunched));
+}
+
+// The saturated-link flags: taken from the launch data in the producer's P2, never in its P1
+void TestWindowFlags() {
+  std::printf("window flags in P2 and lane 1 of the producer's own cycle\n");
+  Hand hand(kCtrlReset & ~0xCu, false);  // no launches, learning only
+  const uint64_t producer = 0x061;
+  const uint64_t consumer = 0x062;
+  const Hand::Snoop load{producer, 0x81C00, 0, 0x8A000};
+  const Hand::Snoop use{consumer, 0x8A010, 16, 0x8B000};
+  for (int round = 0; round < 3; ++round) {
+    hand.Step({load});
+    hand.Step({use});
+    hand.Idle(6);
+  }
+  CHECK(hand.Conf(producer, consumer, 16) == 3, "link saturated, conf %d", hand.Conf(producer, consumer, 16));
+
+  // The consumer's lookup in the producer's P2 takes the flags of the producer's launch read
+  uint64_t u = hand.Cycle();
+  hand.Step({load});
+  hand.Step({use});
+  hand.Idle(3);
+  CHECK(hand.core.Counted(u + 2, kFiltered) == 1 && hand.core.model_.dependence().learn_queue(0).count == 0,
+        "request in the producer's P2 filtered, %u", hand.core.Counted(u + 2, kFiltered));
+
+  // On lane 1 beside the producer the flags are not there yet, so the request is pushed
+  u = hand.Cycle();
+  hand.Step({load, use});
+  hand.Step();
+  CHECK(hand.core.Counted(u + 1, kFiltered) == 0 && hand.core.model_.dependence().learn_queue(0).count == 1,
+        "lane 1 request of the producer's own cycle pushed: filtered %u, queued %d",
+        hand.core.Counted(u + 1, kFiltered), hand.core.model_.dependence().learn_queue(0).count);
+  hand.Idle(2);
+  CHECK(hand.Conf(producer, consumer, 16) == 3 && hand.core.model_.dependence().learn_queue(0).count == 0,
+        "the pushed request is learned, conf stays 3");
+
+  // A link saturated by learning granted in the producer's P1 is not in its flags
+  const uint64_t other = 0x063;
+  const Hand::Snoop use_other{other, 0x8A018, 24, 0x8C000};
+  for (int round = 0; round < 2; ++round) {
+    hand.Step({load});
+    hand.Step({use_other});
+    hand.Idle(6);
+  }
+  CHECK(hand.Conf(producer, other, 24) == 2, "second link at conf 2, %d", hand.Conf(producer, other, 24));
+
+  // u: producer and consumer; u+1: the request of u is granted in the producer's P1; u+2: lookup
+  u = hand.Cycle();
+  hand.Step({load, use_other});
+  hand.Step({use_other});
+  hand.Step();
+  CHECK(hand.Conf(producer, other, 24) == 3, "saturated in u+1");
+  CHECK(hand.core.Counted(u + 2, kFiltered) == 0, "request against a snapshot of conf 2 not filtered");
+  hand.Idle(4);
+}
+
+// Partitioned mode: thread 0's grant in an even cycle, its decision in the odd cycle after it
+void TestPartitionedReadAhead() {
+  std::printf("partitioned grant in an own cycle, decided in the other thread's cycle\n");
+  Hand hand(kCtrlReset & ~0x8u, true);
+  CHECK(hand.core.model_.mode() == chj::kModePart, "partitioned mode");
+  TeachChainLinks(hand);
+  const chj::PrecomputeEngine& pce = hand.core.model_.pce();
+
+  // Launch in L, then the first even cycle g from L+1 grants chain 0
+  const uint64_t L = hand.Cycle() + 2;
+  hand.Step({{kProducerPc, 0x81000, 0, kProducerValue}});
+  hand.Idle(2);
+  CHECK(hand.core.Counted(L, kLaunched) == 2, "two launches, %u", hand.core.Counted(L, kLaunched));
+  const uint64_t g = (L + 1) % 2 == 0 ? L + 1 : L + 2;
+  while (hand.Cycle() < g) {
+    hand.Step();
+    CHECK(hand.Chain(0).need_read && !pce.link_read().valid, "no grant in the odd cycle %llu",
+          static_cast<ull>(hand.Cycle() - 1));
+  }
+  hand.Step();
+  CHECK(!hand.Chain(0).need_read && !hand.Chain(0).next_known && pce.link_read().valid &&
+            pce.link_read().chain == 0,
+        "chain 0 granted in the even cycle g");
+
+  // g+1, thread 1's cycle: chain 0 decides, chain 1 waits for g+2
+  hand.Step();
+  CHECK(hand.Chain(0).next_known && hand.Chain(0).next.chash == Hash(kThirdPc), "chain 0 decided in g+1");
+  CHECK(hand.Chain(1).need_read && !pce.link_read().valid, "chain 1 not granted in g+1");
+  hand.Step();
+  CHECK(!hand.Chain(1).need_read && pce.link_read().valid && pce.link_read().chain == 1, "chain 1 granted in g+2");
+  hand.Step();
+  CHECK(hand.Chain(1).next_known && !hand.Chain(1).next.valid, "chain 1 decided in g+3");
+}
+
 int main() {
   TestChainAndUse();
   TestRedirectAbort();
@@ -1086,6 +1402,10 @@ int main() {
   TestWraparound();
   TestPartitioned();
   TestFlushHold();
+  TestReadAhead();
+  TestLearnVisible();
+  TestWindowFlags();
+  TestPartitionedReadAhead();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
