@@ -2729,6 +2729,224 @@ class ScrubAbortScenario : public Scenario {
   uint64_t abort_cycle_ = 0;
 };
 
+// A chain whose load returns while urgent learning holds the shared dependence port. The port
+// goes to the chain in the first cycle g without urgency, the link read decides at the end of g+1,
+// and the step load is presented in g+3.
+class ReadaheadUrgentScenario : public Scenario {
+ public:
+  ReadaheadUrgentScenario(uint64_t seed, const BpuModel& model) : Scenario("readahead_urgent", seed, model) {
+    loop_ = 0x62000 + (rng_() % 0x100) * 4;
+    core_.thread(0).program.Add(Pc(loop_, 4), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8 + rng_() % 6;
+    object_ = 0x80200000ULL + (rng_() % 0x100) * 0x40;
+    first_offset_ = static_cast<uint16_t>(8 * (1 + rng_() % 6));
+    second_offset_ = static_cast<uint16_t>(8 * (1 + rng_() % 6));
+    first_value_ = 0x80600000ULL + (rng_() % 0x100) * 0x40;
+    second_value_ = 0x80700000ULL + (rng_() % 0x100) * 0x40;
+    producer_addr_ = 0x80300000ULL + (rng_() % 0x100) * 8;
+    for (int slot = 0; slot < 3; ++slot) busy_sets_[slot] = DepHash(Pc(loop_, slot)) & 63;
+  }
+
+ protected:
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        // Teach the producer-to-first and first-to-second links to conf 2, 40 cycles apart
+        if (core_.thread(0).transfers >= 24 && now_ >= next_round_) {
+          ScheduleTeach(now_ + 1);
+          next_round_ = now_ + 40;
+          if (++teach_rounds_ == 2) Next(1);
+        }
+        break;
+      case 1:
+        if (now_ >= next_round_) Next(2);
+        break;
+      case 2:
+        // Flood learning on both lanes, with the producer on lane 0 in the fourth cycle
+        ScheduleRound(now_ + 1, 10 + 2 * rounds_);
+        round_start_ = now_;
+        Next(3);
+        break;
+      case 3:
+        if (now_ > round_start_ + 400) Fail("round " + std::to_string(rounds_) + " did not end within 400 cycles");
+        if (schedule_.empty() && round_end_ != 0 && now_ > round_end_ + 4 && model_.pce().Idle() &&
+            model_.dependence().learn_queue(0).count == 0) {
+          EndRound();
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override { fsn_ = f.fsn; }
+
+  void OnDrive(PortsIn& in) override {
+    while (!schedule_.empty() && schedule_.front().cycle <= now_) {
+      const Planned& planned = schedule_.front();
+      for (int lane = 0; lane < kSnoopLanes; ++lane) {
+        if (!planned.valid[lane]) continue;
+        in.snoop[lane] = planned.snoop[lane];
+        in.snoop[lane].fsn = fsn_;
+      }
+      schedule_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.front().first <= now_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = responses_.front().second.first;
+      in.pcl_rsp_status = 0;
+      in.pcl_rsp_data = responses_.front().second.second;
+      responses_.pop_front();
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    // Answer each load one cycle after its transfer
+    if (in.pcl_req_ready && out.pcl_req.valid) {
+      const uint64_t addr = out.pcl_req.addr << 3;
+      uint64_t data = 0;
+      if (addr == object_ + first_offset_) {
+        data = first_value_;
+        tag_ = out.pcl_req.tag;
+        first_sent_ = true;
+      } else if (addr == first_value_ + second_offset_) {
+        data = second_value_;
+        Check(out.pcl_req.tag == tag_, "step load of tag " + std::to_string(out.pcl_req.tag) + ", expected " +
+                                           std::to_string(tag_));
+        if (grant_ != 0) {
+          Check(now_ == grant_ + 3, "step load presented in cycle " + std::to_string(now_) +
+                                        ", expected g+3 for the shared-port grant in cycle " + std::to_string(grant_));
+          ++timed_steps_;
+        }
+        step_sent_ = true;
+      }
+      responses_.push_back({now_ + 1, {out.pcl_req.tag, data}});
+    }
+    if (step_ != 3 || !first_sent_ || step_sent_) return;
+
+    // Follow the chain: its value held while learning is urgent, then its grant
+    const PrecomputeEngine::Chain& chain = model_.pce().chain(tag_);
+    const bool holding = chain.Valid() && chain.phase == PrecomputeEngine::Phase::kHoldValue;
+    if (holding && chain.need_read && model_.dependence().learn_queue(0).count >= 4) ++urgent_holds_;
+    const PrecomputeEngine::LinkRead& read = model_.pce().link_read();
+    if (holding && read.valid && read.chain == tag_ && urgent_holds_ > 0 && grant_ == 0) grant_ = now_;
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "rounds " << rounds_ << ", urgent holds " << urgent_holds_total_ << ", timed steps " << timed_steps_;
+    return s.str();
+  }
+
+ private:
+  struct Planned {
+    uint64_t cycle = 0;
+    std::array<bool, kSnoopLanes> valid{};
+    std::array<SnoopIn, kSnoopLanes> snoop{};
+  };
+
+  static SnoopIn Load(uint64_t pc, uint64_t addr, uint16_t imm, uint64_t value) {
+    SnoopIn snoop;
+    snoop.valid = true;
+    snoop.tid = 0;
+    snoop.pc = pc;
+    snoop.addr = addr;
+    snoop.imm = imm;
+    snoop.size = 3;
+    snoop.value = value;
+    return snoop;
+  }
+
+  SnoopIn Producer() const {
+    return Load(Pc(loop_, 0), producer_addr_ + 0x100ULL * rounds_ * rounds_, 0, object_);
+  }
+
+  // Producer, first and second load in three cycles
+  void ScheduleTeach(uint64_t cycle) {
+    Planned planned;
+    planned.cycle = cycle;
+    planned.valid[0] = true;
+    planned.snoop[0] = Producer();
+    schedule_.push_back(planned);
+    planned.cycle = cycle + 1;
+    planned.snoop[0] = Load(Pc(loop_, 1), object_ + first_offset_, first_offset_, first_value_);
+    schedule_.push_back(planned);
+    planned.cycle = cycle + 2;
+    planned.snoop[0] = Load(Pc(loop_, 2), first_value_ + second_offset_, second_offset_, second_value_);
+    schedule_.push_back(planned);
+  }
+
+  // Flood loads, each based on the value of the load before it, so that every one gives a request.
+  // Their PCs stay off the sets of the chain's links.
+  SnoopIn Flood() {
+    uint64_t pc = 0;
+    do {
+      pc = Pc(0xA4000 + rng_() % 0x400, static_cast<unsigned>(2 * (rng_() % 8)));
+    } while (std::find(busy_sets_.begin(), busy_sets_.end(), DepHash(pc) & 63) != busy_sets_.end());
+    const uint64_t value = 0x80800000ULL + 8 * (rng_() % 0x10000);
+    const SnoopIn snoop = Load(pc, flood_value_ + 8, 8, value);
+    flood_value_ = value;
+    return snoop;
+  }
+
+  void ScheduleRound(uint64_t cycle, int length) {
+    for (int i = 0; i < length; ++i) {
+      Planned planned;
+      planned.cycle = cycle + static_cast<uint64_t>(i);
+      planned.valid = {true, true};
+      planned.snoop[0] = i == 3 ? Producer() : Flood();
+      planned.snoop[1] = Flood();
+      schedule_.push_back(planned);
+    }
+    round_end_ = cycle + static_cast<uint64_t>(length);
+  }
+
+  void EndRound() {
+    Check(first_sent_ && step_sent_, "round " + std::to_string(rounds_) + ": the chain's loads were not both sent");
+    Check(urgent_holds_ > 0 && grant_ != 0,
+          "round " + std::to_string(rounds_) + ": the chain's value was never held while learning was urgent");
+    urgent_holds_total_ += urgent_holds_;
+    urgent_holds_ = 0;
+    grant_ = 0;
+    first_sent_ = false;
+    step_sent_ = false;
+    round_end_ = 0;
+    if (++rounds_ == 4) {
+      Check(timed_steps_ == 4, "only " + std::to_string(timed_steps_) + " step loads timed");
+      finished_ = true;
+    } else {
+      Next(2);
+    }
+  }
+
+  uint64_t loop_ = 0;
+  uint64_t object_ = 0;
+  uint16_t first_offset_ = 0;
+  uint16_t second_offset_ = 0;
+  uint64_t first_value_ = 0;
+  uint64_t second_value_ = 0;
+  uint64_t producer_addr_ = 0;
+  std::array<int, 3> busy_sets_{};
+  uint64_t flood_value_ = 0x80900000ULL;
+  uint16_t fsn_ = 0;
+  std::deque<Planned> schedule_;
+  std::deque<std::pair<uint64_t, std::pair<uint8_t, uint64_t>>> responses_;
+  int teach_rounds_ = 0;
+  uint64_t next_round_ = 0;
+  int rounds_ = 0;
+  uint64_t round_start_ = 0;
+  uint64_t round_end_ = 0;
+  uint8_t tag_ = 0;
+  bool first_sent_ = false;
+  bool step_sent_ = false;
+  uint64_t grant_ = 0;
+  int urgent_holds_ = 0;
+  int urgent_holds_total_ = 0;
+  int timed_steps_ = 0;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -2746,6 +2964,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "cid_reuse_nine") return std::unique_ptr<Scenario>(new CidReuseScenario(seed, model));
   if (test == "part_flush_training") return std::unique_ptr<Scenario>(new PartFlushTrainingScenario(seed, model));
   if (test == "chain_scrub_abort") return std::unique_ptr<Scenario>(new ScrubAbortScenario(seed, model));
+  if (test == "readahead_urgent") return std::unique_ptr<Scenario>(new ReadaheadUrgentScenario(seed, model));
   return nullptr;
 }
 
@@ -2754,7 +2973,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
 std::vector<std::string> DirectedTestNames() {
   return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
-          "cid_reuse_nine", "part_flush_training", "chain_scrub_abort"};
+          "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "readahead_urgent"};
 }
 
 bool IsDirectedTest(const std::string& test) {
