@@ -54,6 +54,23 @@ values worked out by hand from the specification:
 * errors and registers,
 * a mode change and shared mode.
 
+The second runs thread 0 through a virtual-dispatch loop for the chain, abort, wait, lookahead,
+wraparound and walk cases. For the dependence table's cycle rules it holds thread 0's blocks in
+flight and drives the snoops and responses by hand, cycle by cycle:
+
+* two chains of one launch on the shared port. Chain 0 is granted in L+1 and decides on its link
+  at the end of L+2, and chain 1, which is no candidate while chain 0 is, is granted in L+2 and
+  decides at the end of L+3. The requests are presented in L+2, L+3 and L+5,
+* two equal learning requests of one cycle. The first allocates the link at conf 1 and the
+  second raises the same way to conf 2 in the next cycle. A launch read addressed in the cycle of
+  the second grant does not launch, and one addressed in the cycle after it does,
+* a consumer looked up in its producer's P2, which is filtered by the flags of the producer's
+  launch read, and the same consumer on lane 1 beside its producer, which is pushed,
+* a link saturated by learning granted in the producer's P1, which is missing from the
+  producer's flags, so a request against it is not filtered,
+* partitioned mode, with thread 0's grants only in even cycles and each decision in the odd
+  cycle after its grant.
+
 After every repair the model also compares its repaired history and return stack with a replay
 of what the surviving blocks contributed since the restored checkpoint
 (``dv/model/chj_repair_check.h``), so every top-level and program test checks that each redirect
@@ -842,6 +859,15 @@ every line.
        after its transfer, so responses come back before read-aheads held up on the shared
        dependence-table read port
      - 281
+   * - ``readahead_urgent``
+     - Thread 0 loops on one block while a producer and two loads teach two load-to-load links.
+       Then, four times, flood loads on both lanes fill the learning queue while the producer
+       launches a chain. The chain's first load is answered one cycle after its transfer, so its
+       value is held while learning is urgent and takes the shared port. The scenario checks in
+       the model that the chain is granted the port after its response and that its step load is
+       presented three cycles after the grant. A design that uses the link in its grant cycle
+       presents the step load one cycle early, which the comparison fails
+     - 401
    * - ``learn_counters``
      - Flood loads, load sites, stale snoops and chains answered one cycle after each transfer in
        single-thread mode, with eight sweeps of every counter under traffic. The learning queue
