@@ -1357,6 +1357,52 @@ void TestWindowFlags() {
   hand.Idle(4);
 }
 
+// A chain aborted in its grant cycle drops its read, and the chain launched into its entry in
+// the data cycle keeps its own state
+void TestReadAfterAbort() {
+  std::printf("shared-port read of a chain aborted in its grant cycle\n");
+  Hand hand(kCtrlReset & ~0x8u, false);
+  const uint64_t late = 0x04A;     // slot 10 of the head block, behind the redirect
+  const uint64_t early = 0x071;    // slot 1, before it
+  const uint64_t late_use = 0x04B;
+  const uint64_t early_use = 0x072;
+  const Hand::Snoop late_load{late, 0x81E00, 0, 0x8D000};
+  const Hand::Snoop early_load{early, 0x81F00, 0, 0x8E000};
+  for (int round = 0; round < 2; ++round) {
+    hand.Step({late_load, early_load});
+    hand.Step({{late_use, 0x8D008, 8, 0x8F000}, {early_use, 0x8E010, 16, 0x90000}});
+    hand.Idle(8);
+  }
+  CHECK(hand.Conf(late, late_use, 8) == 2 && hand.Conf(early, early_use, 16) == 2, "both links at conf 2");
+
+  // L-2: the late producer; L: the early one, whose P1 meets the redirect of L+1
+  const uint64_t L = hand.Cycle() + 2;
+  hand.Step({late_load});
+  hand.Step();
+  hand.Step({early_load});
+  CHECK(hand.core.Counted(L, kLaunched) == 1 && hand.Chain(0).Valid() && hand.Chain(0).opc == late &&
+            hand.Chain(0).need_read,
+        "late chain in entry 0 after L");
+
+  // L+1: chain 0 is granted the port and aborted by a mispredict at slot 5 of its block
+  hand.core.Mispredict(hand.core.model_.head(0), 5, chj::kBrJal, Pc(kHeadWindow, 0));
+  hand.Step();
+  const chj::PrecomputeEngine& pce = hand.core.model_.pce();
+  CHECK(hand.core.Counted(L + 1, kAborted) == 1 && !hand.Chain(0).Valid() && !pce.link_read().valid,
+        "chain 0 aborted and freed in L+1, its read dropped");
+
+  // L+2: the early producer's chain takes entry 0 and keeps wanting its own read
+  hand.Step();
+  CHECK(hand.core.Counted(L + 2, kLaunched) == 1 && hand.Chain(0).Valid() && hand.Chain(0).opc == early &&
+            hand.Chain(0).need_read && !hand.Chain(0).next_known && hand.Chain(0).read_hash == Hash(early_use),
+        "new chain 0 after L+2: opc %#llx need %d known %d", static_cast<ull>(hand.Chain(0).opc),
+        hand.Chain(0).need_read, hand.Chain(0).next_known);
+  hand.Step();
+  CHECK(!hand.Chain(0).need_read && pce.link_read().valid && pce.link_read().chain == 0, "granted in L+3");
+  hand.Step();
+  CHECK(hand.Chain(0).next_known && !hand.Chain(0).next.valid, "decided on no link in L+4");
+}
+
 // Partitioned mode: thread 0's grant in an even cycle, its decision in the odd cycle after it
 void TestPartitionedReadAhead() {
   std::printf("partitioned grant in an own cycle, decided in the other thread's cycle\n");
@@ -1405,6 +1451,7 @@ int main() {
   TestReadAhead();
   TestLearnVisible();
   TestWindowFlags();
+  TestReadAfterAbort();
   TestPartitionedReadAhead();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
