@@ -68,6 +68,8 @@ flight and drives the snoops and responses by hand, cycle by cycle:
   launch read, and the same consumer on lane 1 beside its producer, which is pushed,
 * a link saturated by learning granted in the producer's P1, which is missing from the
   producer's flags, so a request against it is not filtered,
+* a chain aborted by a mispredict in the cycle of its grant, whose read is dropped, and the
+  chain launched into its entry in the next cycle, which keeps wanting its own read,
 * partitioned mode, with thread 0's grants only in even cycles and each decision in the odd
   cycle after its grant.
 
