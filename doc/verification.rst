@@ -59,7 +59,7 @@ wraparound and walk cases. For the dependence table's cycle rules it holds threa
 flight and drives the snoops and responses by hand, cycle by cycle:
 
 * two chains of one launch on the shared port. Chain 0 is granted in L+1 and decides on its link
-  at the end of L+2, and chain 1, which is no candidate while chain 0 is, is granted in L+2 and
+  at the end of L+2. Chain 1 is granted in L+2, because chain 0 no longer asks for the port, and
   decides at the end of L+3. The requests are presented in L+2, L+3 and L+5,
 * two equal learning requests of one cycle. The first allocates the link at conf 1 and the
   second raises the same way to conf 2 in the next cycle. A launch read addressed in the cycle of
