@@ -68,6 +68,10 @@ flight and drives the snoops and responses by hand, cycle by cycle:
   launch read, and the same consumer on lane 1 beside its producer, which is pushed,
 * a link saturated by learning granted in the producer's P1, which is missing from the
   producer's flags, so a request against it is not filtered,
+* a chain whose value returns while urgent learning holds the port. Flood loads on both lanes
+  fill the learning queue from the cycle f, so the chain launched in f+5 holds its value from
+  f+9, is granted the port in f+13 when the queue is down to 3, decides at the end of f+14 and
+  presents its step load in f+16,
 * a chain aborted by a mispredict in the cycle of its grant, whose read is dropped, and the
   chain launched into its entry in the next cycle, which keeps wanting its own read,
 * partitioned mode, with thread 0's grants only in even cycles and each decision in the odd

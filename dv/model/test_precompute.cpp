@@ -1357,6 +1357,71 @@ void TestWindowFlags() {
   hand.Idle(4);
 }
 
+// A chain's value returns while urgent learning holds the port: granted in the first cycle g
+// without urgency, it decides at the end of g+1 and presents its step load in g+3
+void TestReadBehindLearning() {
+  std::printf("shared-port read behind urgent learning\n");
+  Hand hand(kCtrlReset & ~0x8u, false);
+  const Hand::Snoop producer{kProducerPc, 0x81000, 0, kProducerValue};
+  for (int round = 0; round < 2; ++round) {
+    hand.Step({producer});
+    hand.Step({{kFirstPc, kProducerValue + 8, 8, kFirstValue}});
+    hand.Step({{kThirdPc, kFirstValue + 24, 24, kThirdValue}});
+    hand.Idle(10);
+  }
+  CHECK(hand.Conf(kProducerPc, kFirstPc, 8) == 2 && hand.Conf(kFirstPc, kThirdPc, 24) == 2, "links at conf 2");
+
+  // Flood pairs in sets 16 to 23 and 48 to 55, each lane based on the load before it; the
+  // producer replaces the lane 0 load of f+3
+  const uint64_t f = hand.Cycle();
+  uint64_t previous = 0x9F000;
+  for (int k = 0; k < 8; ++k) {
+    const uint64_t lane0 = 0x90000 + 0x100 * static_cast<uint64_t>(k);
+    const uint64_t lane1 = 0xA0000 + 0x100 * static_cast<uint64_t>(k);
+    const Hand::Snoop second{0x130 + static_cast<uint64_t>(k), (k == 3 ? previous : lane0) + 8, 8, lane1};
+    if (k == 3) {
+      hand.Step({producer, second});
+    } else {
+      hand.Step({{0x110 + static_cast<uint64_t>(k), previous + 8, 8, lane0}, second});
+    }
+    previous = lane1;
+    if (k == 5) {
+      CHECK(hand.core.model_.dependence().learn_queue(0).count == 4 && hand.Chain(0).need_read,
+            "queue of 4 and a chain wanting the port at the start of L+1, %d",
+            hand.core.model_.dependence().learn_queue(0).count);
+    }
+    if (k == 7) hand.Step({}, 0, kFirstValue);  // f+8: answer the load of f+7
+  }
+  const chj::PrecomputeEngine& pce = hand.core.model_.pce();
+  CHECK(hand.Cycle() == f + 9, "flood ends in f+8");
+  hand.Step();
+  CHECK(hand.Chain(0).phase == chj::PrecomputeEngine::Phase::kHoldValue && hand.Chain(0).need_read,
+        "value held from f+9 without a link");
+
+  // The queue drains from 7 to 3 by the start of f+13
+  hand.Idle(3);
+  CHECK(hand.Chain(0).need_read && !pce.link_read().valid, "no grant through f+12");
+  hand.Step();
+  CHECK(!hand.Chain(0).need_read && pce.link_read().valid && pce.link_read().chain == 0 &&
+            hand.core.model_.dependence().learn_queue(0).count == 3,
+        "granted in f+13, the queue of 3 left waiting");
+  hand.Step();
+  CHECK(hand.Chain(0).phase == chj::PrecomputeEngine::Phase::kWantLoad && hand.Chain(0).next_known,
+        "decided at the end of f+14");
+  hand.Idle(4);
+  int presented = 0;
+  for (uint64_t cycle = f; cycle < f + 19; ++cycle) {
+    for (const chj::PclReqOut& req : hand.Presented(cycle)) {
+      const bool first = cycle == f + 7 && req.addr == (kProducerValue + 8) >> 3;
+      const bool step = cycle == f + 16 && req.addr == (kFirstValue + 24) >> 3;
+      CHECK(req.tag == 0 && (first || step), "request in f+%lld addr %#llx", static_cast<long long>(cycle - f),
+            static_cast<ull>(req.addr << 3));
+      ++presented;
+    }
+  }
+  CHECK(presented == 2, "two requests, %d", presented);
+}
+
 // A chain aborted in its grant cycle drops its read, and the chain launched into its entry in
 // the data cycle keeps its own state
 void TestReadAfterAbort() {
@@ -1451,6 +1516,7 @@ int main() {
   TestReadAhead();
   TestLearnVisible();
   TestWindowFlags();
+  TestReadBehindLearning();
   TestReadAfterAbort();
   TestPartitionedReadAhead();
   std::printf("%d checks, %d failed\n", checks, failures);
