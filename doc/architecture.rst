@@ -1463,6 +1463,11 @@ write of kind 1 accepted in cycle a starts the same sequence and keeps the mode.
    ``flush_busy`` are cleared. The first prediction slot can be granted in cycle q+2049, in
    partitioned mode only to the thread that owns that cycle.
 
+A snoop never sees the mode change between its stages. The FTQ is empty at the start of every
+cycle from q to q+2048, so every snoop presented in those cycles is dropped in P0, and no snoop
+is in P1 or P2 in q+2049. This matters because the stride table forms its index from the mode in
+P1 for the compares and again in P2 for the update.
+
 Every change resets the same state, whichever modes it joins. The clean walk zeroes every RAM
 row and, in its first cycle, clears the flop tables (L0, both return stacks with ``cvalid``,
 producer windows, dependence table, learning queues, stride table, POT, PBT, update queues,

@@ -429,6 +429,9 @@ module chj_pce_stride
       && (p2_valid_r[1] -> o_conf_ok[1] == (updated[1].conf >= CONF_W'(2))));
   a_no_update_on_clear :
   assert property (@(posedge clk) disable iff (!rst_n) i_clear -> i_update == '0);
+  a_mode_steady_under_snoops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (i_launch[0].valid || i_launch[1].valid || p2_valid_r != '0) |-> $stable(i_mode));
   a_part_own_half :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_mode != MODE_PART || (p2_idx[0][STRIDE_IDX_W-1] == p2_r[0].tid

@@ -139,7 +139,6 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | two blocks in flight that allocate in one BTB set pick the same way from the summary read at prediction, the later write erases the earlier, and the allocation filter then keeps the lost return from being allocated again. A victim rule that skips ways named by the filter entries of either thread brings returns back to 15 to 17 in a model experiment; it is not specified yet |
 | `launch_dropped` is large under the dispatch programs (4,243 to 11,415 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
 | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read; each producer-window entry carries 96 bits for it |
-| A stride-table update whose snoop is in P1 when the mode changes and in P2 after it takes its compares with the P1 index, where the model takes the whole update in P2 with the new mode | the mode changes after a clean walk while snoops may go on; no test reaches the case |
 | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
 | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
