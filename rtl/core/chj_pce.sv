@@ -83,7 +83,7 @@ module chj_pce
   pcl_cnt_t    [   NUM_THREADS-1:0]               queue_cnt;
   logic                                           comp_sel;
   chain_idx_t                                     comp_idx;
-  xlen_t                                          comp_value;
+  pc_t                                            comp_target;
   logic                                           rd_any;
   chain_idx_t                                     rd_idx;
   next_link_t                                     rd_choice;
@@ -96,6 +96,7 @@ module chj_pce
   pce_count_t  [   NUM_THREADS-1:0]               count_launched;
   pce_count_t  [   NUM_THREADS-1:0]               count_dropped;
   pce_count_t  [   NUM_THREADS-1:0]               count_aborted;
+  mode_e                                          mode_r;
   logic                                           part;
   tid_t                                           cycle_tid_r;
   logic        [        CHAINS-1:0]               chain_owner;
@@ -103,12 +104,27 @@ module chj_pce
   logic        [        CHAINS-1:0]               chain_valid;
   logic                                           rsp_owner;
   logic                                           rsp_complete_now;
+  logic        [        CHAINS-1:0]               chain_target_ok;
+  logic                                           rsp_target_ok;
+  logic                                           comp_target_ok;
+
+  // Keep a copy of the mode
+  // The mode changes only at the end of a clean walk, and the engine is idle from the drain cycle
+  // until after the first cycle of the new mode, so the copy one cycle late decides the same. The
+  // copy keeps the late mode input away from the chain table and the request queues.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_r <= MODE_SINGLE;
+    end else begin
+      mode_r <= i_mode;
+    end
+  end
 
   // Find the chains that own this cycle
   // In partitioned mode the shared read port, the address generators, the completion port and
   // the request port serve only the thread that owns the cycle. In the other modes every chain
   // owns every cycle.
-  assign part = i_mode == MODE_PART;
+  assign part = mode_r == MODE_PART;
 
   // Keep an own copy of the cycle parity
   // The parity is a register that resets to 0 and toggles in every cycle. Its copy here keeps the
@@ -156,7 +172,7 @@ module chj_pce
   chj_pce_stride u_stride (
       .clk         (clk),
       .rst_n       (rst_n),
-      .i_mode      (i_mode),
+      .i_mode      (mode_r),
       .i_launch    (i_launch),
       .i_clear     (i_walk.active && i_walk.clean && i_walk.row == '0),
       .i_flop_clear(i_flop_clear),
@@ -274,17 +290,26 @@ module chj_pce
       comp_sel = part ? any_own : any_all;
       comp_idx = part ? idx_own : idx_all;
     end
-    comp_value = rsp_complete_now ? rsp_r.data : chain_r[comp_idx].value;
+    comp_target = rsp_complete_now ? rsp_r.data[PC_W:1] : chain_r[comp_idx].value[PC_W:1];
+    comp_target_ok = rsp_complete_now ? rsp_target_ok : chain_target_ok[comp_idx];
+  end
+
+  // Check every target that can complete before the choice
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      chain_target_ok[i] = pce_target_ok(chain_r[i].value);
+    end
+    rsp_target_ok = pce_target_ok(rsp_r.data);
   end
 
   always_comb begin
     o_complete = '0;
-    o_complete.valid = comp_sel && !abort_hit[comp_idx] && pce_target_ok(comp_value);
+    o_complete.valid = comp_sel && !abort_hit[comp_idx] && comp_target_ok;
     o_complete.jalr_hash = chain_r[comp_idx].next.chash;
     o_complete.ctx = chain_r[comp_idx].ctx;
     o_complete.lookahead = chain_r[comp_idx].lookahead;
     o_complete.result.valid = 1'b1;
-    o_complete.result.target = comp_value[PC_W:1];
+    o_complete.result.target = comp_target;
     o_complete.result.opc = chain_r[comp_idx].opc;
     o_complete.result.ofsn = chain_r[comp_idx].ofsn;
   end
@@ -532,7 +557,11 @@ module chj_pce
       o_events[rsp_tid].chain_no_trans = 2'd1;
     end
     // A dropped response counts on thread 0, or on the thread of tag bit 2 in partitioned mode
-    o_events[part?rsp_r.tag[CHAIN_IDX_W-1] : tid_t'(0)].pcl_rsp_dropped = {1'b0, rsp_drop};
+    // The mode input is read here, because a stray response can be handled in the first cycle
+    // of a new mode, when the copy still holds the old one.
+    o_events[i_mode==MODE_PART?rsp_r.tag[CHAIN_IDX_W-1] : tid_t'(0)].pcl_rsp_dropped = {
+      1'b0, rsp_drop
+    };
   end
 
   // Invariant helpers
@@ -594,6 +623,8 @@ module chj_pce
   assert property (@(posedge clk) disable iff (!rst_n) chain_bad_abort == '0);
   a_unknown_link_is_read :
   assert property (@(posedge clk) disable iff (!rst_n) chain_bad_read == '0);
+  a_mode_copy_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_r == i_mode || o_idle);
   a_idle_at_clean_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && i_walk.clean && i_walk.row == '0 -> o_idle);

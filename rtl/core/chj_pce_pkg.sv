@@ -4,12 +4,12 @@ package chj_pce_pkg;
   import chj_bpu_pkg::*;
 
   localparam int PCE_CANDIDATES = CHAINS + 1;
-  localparam int PCE_CAND_W = $clog2(PCE_CANDIDATES);
   localparam int LAUNCH_SLOTS = SNOOP_LANES * LAUNCH_PER_LANE;
   localparam int PCE_COUNT_W = 4;
   localparam int THREAD_CHAINS = CHAINS / NUM_THREADS;
 
   typedef logic [$clog2(PCL_QUEUE_DEPTH+1)-1:0] pcl_cnt_t;
+  typedef logic [PCE_CANDIDATES-1:0] cand_vec_t;
   typedef logic [PCE_COUNT_W-1:0] pce_count_t;
 
   typedef enum logic [2:0] {
@@ -126,6 +126,26 @@ package chj_pce_pkg;
       end
     end
     return idx;
+  endfunction
+
+  // Flag the candidates with at least one set bit below them
+  function automatic cand_vec_t before_one(cand_vec_t bits);
+    cand_vec_t result;
+    for (int c = 0; c < PCE_CANDIDATES; c++) begin
+      result[c] = (bits & ((cand_vec_t'(1) << c) - cand_vec_t'(1))) != '0;
+    end
+    return result;
+  endfunction
+
+  // Flag the candidates with at least two set bits below them
+  function automatic cand_vec_t before_two(cand_vec_t bits);
+    cand_vec_t one;
+    cand_vec_t result;
+    one = before_one(bits);
+    for (int c = 0; c < PCE_CANDIDATES; c++) begin
+      result[c] = (bits & one & ((cand_vec_t'(1) << c) - cand_vec_t'(1))) != '0;
+    end
+    return result;
   endfunction
 
   // Count the set bits of a chain vector in a balanced tree of adders
