@@ -116,7 +116,8 @@ every array of 32 rows or more whose accesses one read port and one write port c
 synthesis a wrapper builds its array from ASAP7 macros when the array has more than 4,096 bits,
 because the flow refuses a larger inferred memory, or when it has 32 rows or more and its flops
 would take more area than the macros. A flop is counted at 0.5 um\ :sup:`2` with its share of the
-write and read muxes. Other arrays stay in flops behind the same wrapper. The read is synchronous,
+write and read muxes. Both wrappers take this choice and the macro shape from one function of
+``chj_ram_pkg``. Other arrays stay in flops behind the same wrapper. The read is synchronous,
 so the read address must be known one cycle before the data is used, and a write to the row being
 read in that cycle must be forwarded by the user wherever this document says that the write is
 seen. The ASAP7 macros are single-ported with no write mask, so a row is always written whole from

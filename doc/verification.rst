@@ -1479,10 +1479,6 @@ a ``return`` is listed because Verilator never counts it, although the tests tak
      - line case
      - ``default: begin``
      - The mode-change state has three states in two bits. Reset sets it to idle and every transition goes to one of the three, so the fourth value never occurs
-   * - ``rtl/core/chj_l0_btb.sv``
-     - branch if
-     - ``if (thread_clear[t][i] && ctx_r[i].tid != tid_t'(t)) begin``
-     - Assertion code outside ```ifndef SYNTHESIS``: the flag is read only by an assertion, and this arm sets it only when that assertion fails
    * - ``rtl/core/chj_pce_stride.sv``
      - branch if
      - ``if (mode == MODE_PART) begin``
@@ -1499,46 +1495,6 @@ a ``return`` is listed because Verilator never counts it, although the tests tak
      - branch if
      - ``if (!rec.valid) begin``
      - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
-   * - ``rtl/mem/chj_ram_1p.sv``
-     - line block
-     - ``function automatic int tiles(int macro_depth, int macro_width);``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1p.sv``
-     - line block
-     - ``function automatic int best_shape();``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1p.sv``
-     - line block
-     - ``for (int shape = 1; shape < SHAPES; shape++) begin``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1p.sv``
-     - branch if
-     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1p.sv``
-     - branch else
-     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1r1w.sv``
-     - line block
-     - ``function automatic int tiles(int macro_depth, int macro_width);``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1r1w.sv``
-     - line block
-     - ``function automatic int best_shape();``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1r1w.sv``
-     - line block
-     - ``for (int shape = 1; shape < SHAPES; shape++) begin``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1r1w.sv``
-     - branch if
-     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
-   * - ``rtl/mem/chj_ram_1r1w.sv``
-     - branch else
-     - ``if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin``
-     - A constant function of the macro choice, called only for the ``SHAPE`` parameter, so Verilator evaluates it at elaboration and never runs it in simulation
 
 .. list-table:: Functional bins that no test can hit
    :name: functional-exclusions

@@ -3,6 +3,8 @@ rtl/common/chj_fifo.sv
 rtl/common/chj_rr_arb.sv
 rtl/common/chj_prio_enc.sv
 rtl/common/chj_popcount.sv
+rtl/common/chj_clear_check.sv
+rtl/mem/chj_ram_pkg.sv
 rtl/mem/chj_ram_1p.sv
 rtl/mem/chj_ram_1r1w.sv
 rtl/core/chj_walk_step.sv

@@ -71,7 +71,6 @@ module chj_corr
   localparam int SQUASH_EX = 1;
   localparam int SQUASH_PD = 2;
 
-  fsn_t    [NUM_THREADS-1:0][SQUASH_BASES-1:0] cand_base;
   fsn_t    [NUM_THREADS-1:0][SQUASH_BASES-1:0] cand_span;
   fsn_hi_t [NUM_THREADS-1:0][SQUASH_BASES-1:0] cand_hi_next;
 
@@ -95,12 +94,12 @@ module chj_corr
         fsn_t cand;
         cand = b == SQUASH_HEAD ? i_head_fsn[t] : (b == SQUASH_EX ? i_redirect_ex.fsn
             : i_redirect_pd.fsn);
-        cand_base[t][b] = cand;
         cand_span[t][b] = i_tail_fsn[t] - cand;
         cand_hi_next[t][b] = cand[FSN_W-1:FSN_LOW_W] + fsn_hi_t'(1);
       end
       pick = squash[t].start ? SQUASH_HEAD : (take_ex ? SQUASH_EX : SQUASH_PD);
-      squash[t].base = cand_base[t][pick];
+      squash[t].base = squash[t].start ? i_head_fsn[t]
+          : (take_ex ? i_redirect_ex.fsn : i_redirect_pd.fsn);
       squash[t].span = cand_span[t][pick];
       squash[t].base_hi_next = cand_hi_next[t][pick];
       red_sets_pc[t] = squash[t].pot;

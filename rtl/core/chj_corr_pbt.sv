@@ -318,35 +318,29 @@ module chj_corr_pbt
       !(i_mode == MODE_PART && i_s1_req.valid) || s1_idx[PBT_IDX_W-1] == i_s1_req.tid);
 
   // A flop clear leaves no matching entry
-  logic       [NUM_THREADS-1:0]                  clear_check_r;
-  flush_sel_t [NUM_THREADS-1:0]                  clear_sel_r;
-  logic       [NUM_THREADS-1:0][PBT_ENTRIES-1:0] pbt_left;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_check_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        clear_check_r[t] <= i_flop_clear[t].valid &&
-            !sel_match(i_flop_clear[t].sel, comp_valid, i_complete.ctx);
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      clear_sel_r[t] <= i_flop_clear[t].sel;
-    end
-  end
+`ifndef SYNTHESIS
+  logic [PBT_ENTRIES-1:0] clear_valid;
+  ctx_t [PBT_ENTRIES-1:0] clear_ctx;
 
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int e = 0; e < PBT_ENTRIES; e++) begin
-        pbt_left[t][e] = sel_match(clear_sel_r[t], pbt_r[e].valid, pbt_r[e].ctx);
-      end
+    for (int e = 0; e < PBT_ENTRIES; e++) begin
+      clear_valid[e] = pbt_r[e].valid;
+      clear_ctx[e]   = pbt_r[e].ctx;
     end
   end
 
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_check
-    a_clear_pbt :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || pbt_left[t] == '0);
-  end
+  chj_clear_check #(
+      .ENTRIES(PBT_ENTRIES),
+      .WRITES (1)
+  ) u_clear_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_flop_clear(i_flop_clear),
+      .i_write     (comp_valid),
+      .i_write_ctx (i_complete.ctx),
+      .i_valid     (clear_valid),
+      .i_ctx       (clear_ctx)
+  );
+`endif
 
 endmodule

@@ -285,35 +285,19 @@ module chj_corr_pot
       !(i_mode == MODE_PART && pot_alloc) || pot_alloc_idx[POT_IDX_W-1] == i_complete.ctx.tid);
 
   // A flop clear leaves no matching entry
-  logic       [NUM_THREADS-1:0]                  clear_check_r;
-  flush_sel_t [NUM_THREADS-1:0]                  clear_sel_r;
-  logic       [NUM_THREADS-1:0][POT_ENTRIES-1:0] pot_left;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_check_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        clear_check_r[t] <= i_flop_clear[t].valid &&
-            !sel_match(i_flop_clear[t].sel, comp_valid, i_complete.ctx);
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      clear_sel_r[t] <= i_flop_clear[t].sel;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int p = 0; p < POT_ENTRIES; p++) begin
-        pot_left[t][p] = sel_match(clear_sel_r[t], pot_valid_r[p], pot_ctx_r[p]);
-      end
-    end
-  end
-
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_check
-    a_clear_pot :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || pot_left[t] == '0);
-  end
+`ifndef SYNTHESIS
+  chj_clear_check #(
+      .ENTRIES(POT_ENTRIES),
+      .WRITES (1)
+  ) u_clear_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_flop_clear(i_flop_clear),
+      .i_write     (comp_valid),
+      .i_write_ctx (i_complete.ctx),
+      .i_valid     (pot_valid_r),
+      .i_ctx       (pot_ctx_r)
+  );
+`endif
 
 endmodule

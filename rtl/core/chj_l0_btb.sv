@@ -69,7 +69,6 @@ module chj_l0_btb
   logic                                          half_pointer_used;
   l0_vec_t                                       flop_clear;
   logic        [NUM_THREADS-1:0][L0_ENTRIES-1:0] thread_clear;
-  logic        [NUM_THREADS-1:0]                 clear_foreign;
 
   // Limit lookup and allocation to the thread's half when partitioned
   assign partitioned = i_mode == MODE_PART;
@@ -225,7 +224,18 @@ module chj_l0_btb
       flop_clear & ~write_select
   )) == '0);
 
+  a_part_hit_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      partitioned && o_resp.hit |-> o_resp.idx[L0_IDX_W-1] == i_lookup_ctx.tid);
+  a_part_write_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n) partitioned |-> (write_select & ~half_mask(
+      write_tid
+  )) == '0);
+
+`ifndef SYNTHESIS
   // Flag a flop clear that reaches an entry of another thread
+  logic [NUM_THREADS-1:0] clear_foreign;
+
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       clear_foreign[t] = 1'b0;
@@ -239,15 +249,7 @@ module chj_l0_btb
 
   a_flop_clear_in_thread :
   assert property (@(posedge clk) disable iff (!rst_n) clear_foreign == '0);
-  a_part_hit_own_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      partitioned && o_resp.hit |-> o_resp.idx[L0_IDX_W-1] == i_lookup_ctx.tid);
-  a_part_write_own_half :
-  assert property (@(posedge clk) disable iff (!rst_n) partitioned |-> (write_select & ~half_mask(
-      write_tid
-  )) == '0);
 
-`ifndef SYNTHESIS
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(i_wr.valid));
   a_flop_clear_known :

@@ -81,11 +81,20 @@ module chj_pce
   logic                                           rsp_step;
   logic        [PCE_CANDIDATES-1:0]               gen_grant;
   pcl_cnt_t    [   NUM_THREADS-1:0]               queue_cnt;
+  logic        [        CHAINS-1:0]               comp_waiting;
+  logic                                           comp_any;
+  chain_idx_t                                     comp_lowest;
+  logic        [        CHAINS-1:0]               comp_onehot;
   logic                                           comp_sel;
   chain_idx_t                                     comp_idx;
   pc_t                                            comp_target;
+  logic        [        CHAINS-1:0]               rd_waiting;
   logic                                           rd_any;
   chain_idx_t                                     rd_idx;
+  // The read port needs only the index of the chosen chain.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [        CHAINS-1:0]               rd_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
   next_link_t                                     rd_choice;
   logic                                           transfer;
   chain_idx_t                                     transfer_idx;
@@ -251,11 +260,9 @@ module chj_pce
       .i_cycle_tid    (cycle_tid_r),
       .i_walk_hold    (i_walk_hold),
       .i_chain        (chain_r),
-      .i_chain_owner  (chain_owner),
       .i_abort_hit    (abort_hit),
       .i_withdraw     (withdraw),
       .i_rsp_step     (rsp_step),
-      .i_rsp_owner    (rsp_owner),
       .i_rsp_idx      (rsp_idx),
       .i_rsp_data     (rsp_r.data),
       .o_gen_grant    (gen_grant),
@@ -268,30 +275,32 @@ module chj_pce
   );
 
   // Choose the completion of the cycle
-  // The lowest waiting chain is found under both ownership rules from flops, and the mode picks
-  // one of them at the end, because the mode input arrives late.
   always_comb begin
-    logic       [CHAINS-1:0] waiting;
-    logic                    any_all;
-    logic                    any_own;
-    chain_idx_t              idx_all;
-    chain_idx_t              idx_own;
     for (int i = 0; i < CHAINS; i++) begin
-      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE;
+      comp_waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE
+          && chain_owner[i];
     end
-    any_all = waiting != '0;
-    any_own = (waiting & chain_own_cycle) != '0;
-    idx_all = lowest_chain(waiting);
-    idx_own = lowest_chain(waiting & chain_own_cycle);
+  end
+
+  chj_prio_enc #(
+      .WIDTH(CHAINS)
+  ) u_comp_enc (
+      .i_request(comp_waiting),
+      .o_valid  (comp_any),
+      .o_index  (comp_lowest),
+      .o_onehot (comp_onehot)
+  );
+
+  always_comb begin
     if (rsp_complete_now) begin
       comp_sel = 1'b1;
       comp_idx = rsp_idx;
     end else begin
-      comp_sel = part ? any_own : any_all;
-      comp_idx = part ? idx_own : idx_all;
+      comp_sel = comp_any;
+      comp_idx = comp_lowest;
     end
     comp_target = rsp_complete_now ? rsp_r.data[PC_W:1] : chain_r[comp_idx].value[PC_W:1];
-    comp_target_ok = rsp_complete_now ? rsp_target_ok : chain_target_ok[comp_idx];
+    comp_target_ok = rsp_complete_now ? rsp_target_ok : (comp_onehot & chain_target_ok) != '0;
   end
 
   // Check every target that can complete before the choice
@@ -317,12 +326,22 @@ module chj_pce
   // Give the shared read port to the lowest chain that needs a link read
   // An urgent learning queue takes the port first, and the chain then asks again.
   always_comb begin
-    logic [CHAINS-1:0] waiting;
     for (int i = 0; i < CHAINS; i++) begin
-      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read;
+      rd_waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read
+          && chain_owner[i];
     end
-    rd_any = part ? (waiting & chain_own_cycle) != '0 : waiting != '0;
-    rd_idx = part ? lowest_chain(waiting & chain_own_cycle) : lowest_chain(waiting);
+  end
+
+  chj_prio_enc #(
+      .WIDTH(CHAINS)
+  ) u_read_enc (
+      .i_request(rd_waiting),
+      .o_valid  (rd_any),
+      .o_index  (rd_idx),
+      .o_onehot (rd_onehot)
+  );
+
+  always_comb begin
     o_rd_req.valid = rd_any;
     o_rd_req.chash = chain_r[rd_idx].read_hash;
   end

@@ -116,18 +116,6 @@ package chj_pce_pkg;
     return hit;
   endfunction
 
-  // Index of the lowest set bit of a chain vector, 0 when none is set
-  function automatic chain_idx_t lowest_chain(logic [CHAINS-1:0] bits);
-    chain_idx_t idx;
-    idx = '0;
-    for (int i = CHAINS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        idx = chain_idx_t'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   // Flag the candidates with at least one set bit below them
   function automatic cand_vec_t before_one(cand_vec_t bits);
     cand_vec_t result;

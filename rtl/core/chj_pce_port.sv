@@ -10,11 +10,9 @@ module chj_pce_port
     input  tid_t                            i_cycle_tid,
     input  logic       [   NUM_THREADS-1:0] i_walk_hold,
     input  chain_t     [        CHAINS-1:0] i_chain,
-    input  logic       [        CHAINS-1:0] i_chain_owner,
     input  logic       [        CHAINS-1:0] i_abort_hit,
     input  logic       [        CHAINS-1:0] i_withdraw,
     input  logic                            i_rsp_step,
-    input  logic                            i_rsp_owner,
     input  chain_idx_t                      i_rsp_idx,
     input  xlen_t                           i_rsp_data,
     output logic       [PCE_CANDIDATES-1:0] o_gen_grant,
@@ -285,6 +283,16 @@ module chj_pce_port
     end
   end
 
+  // Candidates of the thread that owns the cycle
+  cand_vec_t cand_own;
+
+  always_comb begin
+    cand_own[0] = i_chain[i_rsp_idx].tid == i_cycle_tid;
+    for (int i = 0; i < CHAINS; i++) begin
+      cand_own[i+1] = i_chain[i].tid == i_cycle_tid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_part_r  <= 1'b0;
@@ -329,8 +337,7 @@ module chj_pce_port
       !(i_part && o_pcl_req_valid) || o_pcl_req.tid == i_cycle_tid);
   a_part_generators_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !i_part || ((o_gen_grant[CHAINS:1] & ~i_chain_owner) == '0
-      && !(o_gen_grant[0] && !i_rsp_owner)));
+      !i_part || (o_gen_grant & ~cand_own) == '0);
   a_held_no_push :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(gen_push[0] && i_walk_hold[gen_req[0].tid]) && !(gen_push[1] && i_walk_hold[gen_req[1].tid]));

@@ -53,6 +53,22 @@ module chj_pce_stride
     logic [SNOOP_LANES-1:0] update_same;
   } pair_check_t;
 
+  // Source of the entry that a lane sees in P2
+  typedef enum logic [1:0] {
+    SOURCE_TABLE = 2'd0,
+    SOURCE_LANE0 = 2'd1,
+    SOURCE_LANE1 = 2'd2
+  } entry_source_e;
+
+  // What a lane takes from its source
+  typedef struct packed {
+    delta_t step;
+    logic   match;
+    logic   same;
+    logic   conf;
+    logic   pair_same;
+  } source_view_t;
+
   logic          [STRIDE_ENTRIES-1:0]                     valid_r;
   stride_entry_t [STRIDE_ENTRIES-1:0]                     table_r;
   logic          [   SNOOP_LANES-1:0]                     p2_valid_r;
@@ -77,6 +93,8 @@ module chj_pce_stride
   entry_check_t  [   SNOOP_LANES-1:0]                     check;
   pair_check_t                                            pair;
   logic          [   SNOOP_LANES-1:0]                     step_ok;
+  entry_source_e [   SNOOP_LANES-1:0]                     source;
+  source_view_t  [   SNOOP_LANES-1:0]                     view;
   stride_entry_t [   SNOOP_LANES-1:0]                     read_entry;
   logic          [   SNOOP_LANES-1:0]                     read_valid;
   logic          [   SNOOP_LANES-1:0]                     hit;
@@ -265,37 +283,61 @@ module chj_pce_stride
   // Lane 1 updates the entry that lane 0 leaves when both take one index
   assign lane1_after_lane0 = i_update[0] && p2_idx[0] == p2_idx[1];
 
+  // Choose the source of each lane's entry once
+  // The newest P2 update of the P1 cycle to the lane's index wins over the table. The step, the
+  // confidence compares and the lane-pair compare are all taken from that source.
+  always_comb begin
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      if (same_p2[lane][1]) begin
+        source[lane] = SOURCE_LANE1;
+      end else if (same_p2[lane][0]) begin
+        source[lane] = SOURCE_LANE0;
+      end else begin
+        source[lane] = SOURCE_TABLE;
+      end
+
+      unique case (source[lane])
+        SOURCE_LANE1: begin
+          view[lane].step = delta_p2_r[lane][1];
+          view[lane].match = check_r[lane].update_match[1];
+          view[lane].same = check_r[lane].update_same[1];
+          view[lane].conf = check_r[lane].update_conf[1];
+          view[lane].pair_same = pair_r.update_same[1];
+        end
+        SOURCE_LANE0: begin
+          view[lane].step = delta_p2_r[lane][0];
+          view[lane].match = check_r[lane].update_match[0];
+          view[lane].same = check_r[lane].update_same[0];
+          view[lane].conf = check_r[lane].update_conf[0];
+          view[lane].pair_same = pair_r.update_same[0];
+        end
+        default: begin
+          view[lane].step = delta_table_r[lane];
+          view[lane].match = read_valid[lane] && check_r[lane].table_match;
+          view[lane].same = check_r[lane].table_same;
+          view[lane].conf = check_r[lane].table_conf;
+          view[lane].pair_same = pair_r.table_same;
+        end
+      endcase
+    end
+  end
+
   // Update the entries in P2, lane 0 first
   always_comb begin
-    delta_t step;
-
-    if (same_p2[0][1]) begin
-      step = delta_p2_r[0][1];
-    end else if (same_p2[0][0]) begin
-      step = delta_p2_r[0][0];
-    end else begin
-      step = delta_table_r[0];
-    end
     hit[0] = read_valid[0] && read_entry[0].tag == stride_tag(p2_r[0].hash) &&
         read_entry[0].ctx == p2_r[0].ctx;
-    updated[0] = update_entry(read_entry[0], hit[0], step, p2_r[0].hash, p2_r[0].ctx, p2_r[0].addr);
+    updated[0] =
+        update_entry(read_entry[0], hit[0], view[0].step, p2_r[0].hash, p2_r[0].ctx, p2_r[0].addr);
 
     if (lane1_after_lane0) begin
-      step = delta_lane0_r;
       hit[1] = updated[0].tag == stride_tag(p2_r[1].hash) && updated[0].ctx == p2_r[1].ctx;
-      updated[1] = update_entry(updated[0], hit[1], step, p2_r[1].hash, p2_r[1].ctx, p2_r[1].addr);
+      updated[1] =
+          update_entry(updated[0], hit[1], delta_lane0_r, p2_r[1].hash, p2_r[1].ctx, p2_r[1].addr);
     end else begin
-      if (same_p2[1][1]) begin
-        step = delta_p2_r[1][1];
-      end else if (same_p2[1][0]) begin
-        step = delta_p2_r[1][0];
-      end else begin
-        step = delta_table_r[1];
-      end
       hit[1] = read_valid[1] && read_entry[1].tag == stride_tag(p2_r[1].hash) &&
           read_entry[1].ctx == p2_r[1].ctx;
-      updated[1] =
-          update_entry(read_entry[1], hit[1], step, p2_r[1].hash, p2_r[1].ctx, p2_r[1].addr);
+      updated[1] = update_entry(read_entry[1], hit[1], view[1].step, p2_r[1].hash, p2_r[1].ctx,
+                                p2_r[1].addr);
     end
 
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
@@ -307,41 +349,15 @@ module chj_pce_stride
   // For lane 1 after lane 0, the entry that lane 0 leaves has lane 0's step as its stride and a
   // conf above 0 exactly when lane 0's own check passes short of the conf test.
   always_comb begin
-    logic [SNOOP_LANES-1:0] src_match;
-    logic [SNOOP_LANES-1:0] src_same;
-    logic [SNOOP_LANES-1:0] src_conf;
-    logic                   pair_same;
-
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      if (same_p2[lane][1]) begin
-        src_match[lane] = check_r[lane].update_match[1];
-        src_same[lane]  = check_r[lane].update_same[1] && delta_p2_r[lane][1].fits;
-        src_conf[lane]  = check_r[lane].update_conf[1];
-      end else if (same_p2[lane][0]) begin
-        src_match[lane] = check_r[lane].update_match[0];
-        src_same[lane]  = check_r[lane].update_same[0] && delta_p2_r[lane][0].fits;
-        src_conf[lane]  = check_r[lane].update_conf[0];
-      end else begin
-        src_match[lane] = read_valid[lane] && check_r[lane].table_match;
-        src_same[lane]  = check_r[lane].table_same && delta_table_r[lane].fits;
-        src_conf[lane]  = check_r[lane].table_conf;
-      end
-      step_ok[lane] = src_match[lane] && src_same[lane];
+      step_ok[lane] = view[lane].match && view[lane].same && view[lane].step.fits;
     end
 
-    if (same_p2[0][1]) begin
-      pair_same = pair_r.update_same[1];
-    end else if (same_p2[0][0]) begin
-      pair_same = pair_r.update_same[0];
-    end else begin
-      pair_same = pair_r.table_same;
-    end
-
-    o_conf_ok[0] = step_ok[0] && src_conf[0];
+    o_conf_ok[0] = step_ok[0] && view[0].conf;
     if (lane1_after_lane0) begin
-      o_conf_ok[1] = pair_r.match && delta_lane0_r.fits && step_ok[0] && pair_same;
+      o_conf_ok[1] = pair_r.match && delta_lane0_r.fits && step_ok[0] && view[0].pair_same;
     end else begin
-      o_conf_ok[1] = step_ok[1] && src_conf[1];
+      o_conf_ok[1] = step_ok[1] && view[1].conf;
     end
   end
 
@@ -387,37 +403,6 @@ module chj_pce_stride
     end
   end
 
-  // Flop clear check on the cycle after the clear
-  logic       [NUM_THREADS-1:0]                     clear_check_r;
-  flush_sel_t [NUM_THREADS-1:0]                     clear_sel_r;
-  logic       [NUM_THREADS-1:0][STRIDE_ENTRIES-1:0] left;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_check_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        // An update of the same cycle lands after the clear, so skip the check then
-        clear_check_r[t] <= i_flop_clear[t].valid && !sel_match(
-            i_flop_clear[t].sel, i_update[0], p2_r[0].ctx
-        ) && !sel_match(
-            i_flop_clear[t].sel, i_update[1], p2_r[1].ctx
-        );
-      end
-    end
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      clear_sel_r[t] <= i_flop_clear[t].sel;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int e = 0; e < STRIDE_ENTRIES; e++) begin
-        left[t][e] = sel_match(clear_sel_r[t], valid_r[e], table_r[e].ctx);
-      end
-    end
-  end
-
   // Assertions
   // verilog_format: off
   a_update_needs_record :
@@ -451,9 +436,32 @@ module chj_pce_stride
     ));
   end
 
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_check
-    a_flop_clear_removes :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear_check_r[t] || left[t] == '0);
+  // A flop clear leaves no matching entry
+`ifndef SYNTHESIS
+  ctx_t [STRIDE_ENTRIES-1:0] clear_ctx;
+  ctx_t [   SNOOP_LANES-1:0] update_ctx;
+
+  always_comb begin
+    for (int e = 0; e < STRIDE_ENTRIES; e++) begin
+      clear_ctx[e] = table_r[e].ctx;
+    end
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      update_ctx[lane] = p2_r[lane].ctx;
+    end
   end
+
+  chj_clear_check #(
+      .ENTRIES(STRIDE_ENTRIES),
+      .WRITES (SNOOP_LANES)
+  ) u_clear_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_flop_clear(i_flop_clear),
+      .i_write     (i_update),
+      .i_write_ctx (update_ctx),
+      .i_valid     (valid_r),
+      .i_ctx       (clear_ctx)
+  );
+`endif
 
 endmodule

@@ -15,57 +15,14 @@ module chj_ram_1r1w #(
 
   localparam int ADDR_WIDTH = $clog2(DEPTH);
 
-  // Synthesis defines CHJ_ASAP7_MACROS to build arrays from the ASAP7 fakeregfile
-  // macros. An array of over FLOP_LIMIT_BITS always uses them, because the flow
-  // refuses a larger inferred memory. An array of MACRO_MIN_DEPTH rows or more
-  // uses them too when its flops would take more area than the macros, at
-  // FLOP_BIT_AREA hundredths of um^2 per bit for a flop with its share of the
-  // write and read muxes. Other arrays, and every array in simulation, use the
-  // behavioural memory.
+  // Synthesis defines CHJ_ASAP7_MACROS to build large arrays from the ASAP7 fakeregfile
+  // macros. Every array in simulation uses the behavioural memory.
 `ifdef CHJ_ASAP7_MACROS
-  localparam int FLOP_LIMIT_BITS = 4096;
-  localparam int MACRO_MIN_DEPTH = 32;
-  localparam int FLOP_BIT_AREA = 50;
-
-  // Macro shapes in the order of the case below, with each footprint plus a
-  // 2 um halo in um^2
-  // verilog_format: off
-  localparam int SHAPES = 3;
-  localparam int SHAPE_DEPTH[SHAPES] = '{ 64, 128,  32};
-  localparam int SHAPE_WIDTH[SHAPES] = '{ 64,  64,  46};
-  localparam int SHAPE_AREA[SHAPES] = '{396, 465, 210};
-  // verilog_format: on
-
-  function automatic int tiles(int macro_depth, int macro_width);
-    return ((DEPTH + macro_depth - 1) / macro_depth) * ((WIDTH + macro_width - 1) / macro_width);
-  endfunction
-
-  // Pick the smallest placed area, then the fewest macros
-  // Every macro also counts MACRO_WEIGHT um^2, a weight that favours fewer and
-  // larger macros for placement and power hookup.
-  localparam int MACRO_WEIGHT = 250;
-
-  function automatic int best_shape();
-    int best = 0;
-    int best_tiles = tiles(SHAPE_DEPTH[0], SHAPE_WIDTH[0]);
-    int best_area = best_tiles * (SHAPE_AREA[0] + MACRO_WEIGHT);
-    for (int shape = 1; shape < SHAPES; shape++) begin
-      int shape_tiles = tiles(SHAPE_DEPTH[shape], SHAPE_WIDTH[shape]);
-      int shape_area = shape_tiles * (SHAPE_AREA[shape] + MACRO_WEIGHT);
-      if (shape_area < best_area || (shape_area == best_area && shape_tiles < best_tiles)) begin
-        best = shape;
-        best_tiles = shape_tiles;
-        best_area = shape_area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int SHAPE = best_shape();
-  localparam int MACRO_AREA = tiles(SHAPE_DEPTH[SHAPE], SHAPE_WIDTH[SHAPE])
-      * (SHAPE_AREA[SHAPE] + MACRO_WEIGHT);
-  localparam bit USE_MACROS = DEPTH * WIDTH > FLOP_LIMIT_BITS
-      || (DEPTH >= MACRO_MIN_DEPTH && DEPTH * WIDTH * FLOP_BIT_AREA > MACRO_AREA * 100);
+  localparam chj_ram_pkg::ram_choice_t CHOICE = chj_ram_pkg::ram_choice(
+      chj_ram_pkg::RAM_1R1W, DEPTH, WIDTH
+  );
+  localparam int SHAPE = int'(CHOICE.shape);
+  localparam bit USE_MACROS = CHOICE.use_macros;
 `else
   localparam bit USE_MACROS = 1'b0;
 `endif
@@ -78,8 +35,8 @@ module chj_ram_1r1w #(
 
   if (USE_MACROS) begin : g_macro
 `ifdef CHJ_ASAP7_MACROS
-    localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
-    localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int MACRO_DEPTH = int'(CHOICE.depth);
+    localparam int MACRO_WIDTH = int'(CHOICE.width);
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

@@ -4,7 +4,7 @@ CORR_TB_DIR := $(ROOT)/dv/unit/corr
 CORR_BUILD_DIR ?= $(BUILD)/corr
 CORR_BIN := $(CORR_BUILD_DIR)/obj/Vtb_corr
 CORR_RTL := $(ROOT)/rtl/chj_bpu_pkg.sv $(sort $(wildcard $(ROOT)/rtl/common/*.sv)) \
-  $(ROOT)/rtl/mem/chj_ram_1r1w.sv \
+  $(ROOT)/rtl/mem/chj_ram_pkg.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv \
   $(ROOT)/rtl/core/chj_corr_pkg.sv $(ROOT)/rtl/core/chj_corr_pot.sv $(ROOT)/rtl/core/chj_corr_pbt.sv \
   $(ROOT)/rtl/core/chj_corr_check.sv $(ROOT)/rtl/core/chj_corr.sv
 CORR_TB := $(CORR_TB_DIR)/tb_corr.sv $(CORR_TB_DIR)/tb_corr.cpp $(CORR_TB_DIR)/corr_model.h \

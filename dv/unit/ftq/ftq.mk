@@ -4,7 +4,7 @@ FTQ_TB_DIR := $(ROOT)/dv/unit/ftq
 FTQ_BUILD_DIR ?= $(BUILD)/ftq
 FTQ_BIN := $(FTQ_BUILD_DIR)/obj/Vtb_ftq
 FTQ_RTL := $(ROOT)/rtl/chj_bpu_pkg.sv $(sort $(wildcard $(ROOT)/rtl/common/*.sv)) \
-  $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv \
+  $(ROOT)/rtl/mem/chj_ram_pkg.sv $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv \
   $(sort $(wildcard $(ROOT)/rtl/core/chj_ftq_*.sv)) $(ROOT)/rtl/core/chj_ftq.sv
 FTQ_TB := $(FTQ_TB_DIR)/tb_ftq.sv $(FTQ_TB_DIR)/tb_ftq.cpp $(FTQ_TB_DIR)/ftq_model.h
 FTQ_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \

@@ -11,7 +11,7 @@ PRIMS := $(ROOT)/rtl/common/chj_fifo.sv $(ROOT)/rtl/common/chj_prio_enc.sv \
   $(ROOT)/rtl/common/chj_rr_arb.sv $(ROOT)/rtl/common/chj_popcount.sv
 PRIMS += $(addprefix $(ROOT)/dv/formal/,chj_fifo_check.sv chj_prio_enc_check.sv chj_rr_arb_check.sv \
   chj_popcount_check.sv chj_binds_common.sv)
-RAMS := $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv
+RAMS := $(ROOT)/rtl/mem/chj_ram_pkg.sv $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv
 MODELS := $(CURDIR)/asap7_macro_models.sv
 
 # Name, testbench, parameters, extra sources and defines

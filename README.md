@@ -130,7 +130,7 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
 | No whole `make coverage` run has been made with the closure tests `chain_scrub` and `btb_type7` in the list. The recorded figures merge the whole run before them with a separate coverage run of the two tests on the same RTL: every file at 100% of its line and branch points after the points that the verification document lists as unreachable, and every functional bin but the four that cannot be hit | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
-| Three flags that only assertions read (`ckpt_read_missing` in `chj_ftq`, `meta_read_missing` in `chj_ftq_retire`, `clear_foreign` in `chj_l0_btb`) are computed outside `` `ifndef SYNTHESIS ``, so their blocks count in the coverage figures and their set arms are listed as unreachable | not yet moved under it, which is an RTL change |
+| Two flags that only assertions read (`ckpt_read_missing` in `chj_ftq`, `meta_read_missing` in `chj_ftq_retire`) are computed outside `` `ifndef SYNTHESIS ``, so their blocks count in the coverage figures and their set arms are listed as unreachable | not yet moved under it, which is an RTL change |
 | The arbiter's 15-of-32 proof (`smt_arb.sby`) is undecided, so `make formal-long` fails. The FTQ pointer check is bounded at depth 24 | abc pdr stops at frame 35 after 30 to 40 minutes, also with the three run lemmas added to the floor; counting charges over a 32-cycle window is hard for the SAT engines. The SVA forms run in every harness test |
 | The FTQ payload proof (`ftq.sby`) is bounded at depth 7 (abc bmc3, 28 minutes; a longer run reached depth 8), not proved by induction | the payload sits in the unit's RAM arrays, which a checker on the unit's ports cannot tie to its tracked block, so no induction depth closes; frames 5 to 7 took 9 to 12 minutes each on the shared machine. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | The correspondence FSN proof (`corr.sby`) is undecided, so `make formal-long` fails on it. Its base case passes at depths 2 and 3 | the induction step gave no answer with yices in 25 minutes at depth 3 and in 16 minutes at depth 2, nor with bitwuzla in 24 minutes at depth 3; it spans the PBT and POT flops and their s1 correction, and no abstraction has been tried. The SVA form runs in every harness test |
@@ -144,6 +144,6 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| The assertion check that a flop clear leaves no matching entry is written out again in `chj_corr_pot`, `chj_corr_pbt`, `chj_pce_stride` and `chj_dep_pred` | one shared checker module would serve; not factored yet |
+| `chj_dep_pred` still writes out its own check that a flop clear leaves no matching entry, while `chj_corr_pot`, `chj_corr_pbt` and `chj_pce_stride` use the shared checker `chj_clear_check` | not moved to the checker yet |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | `.ci/run` is close to the half hour it must stay under: on a clean clone with an empty HOME its make command took 1,810 s (30 min 28 s in all) while a layout, a unit synthesis and a `make perf` run shared the machine | the mutant rows took 702 s of it; the unit-testbench rows still build their testbenches from scratch |
