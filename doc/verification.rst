@@ -1557,12 +1557,16 @@ sides of a combinational path from an input to an output, which leaves that path
 path is a part of a longer path between two units at the top, so its slack at unit level shows
 where the top-level path spends its time rather than a failure of its own.
 
-``make synth-units`` gave these figures at the WC corner before placement. The four
-pre-computation rows were taken on the engine after the timing rework that the architecture guide
-describes under the pre-computation engine. The ``chj_corr`` row was taken after the POT pointer
-and squash-span change but before the PBT targets moved into RAM arrays (after that move, on the
-RTL without the POT change, the unit had 131,936 cells, 10,303 flop bits and 2 macros). The other
-rows were taken on RTL that has not changed since. Cells are standard cells without the macros, and
+``make synth-units`` gave these figures at the WC corner before placement. The
+``chj_pce_port``, ``chj_pce_stride`` and ``chj_pce_launch`` rows were taken at commit 31d5d72 with
+``make synth-units UNITS="chj_pce chj_pce_port chj_pce_stride chj_pce_launch" SYNTH_UNITS_JOBS=2``,
+on the engine with its own mode copy, the flat generator grant and the presented queue head
+(architecture guide, timing structure). The ``chj_pce`` run of that command was stopped in
+technology mapping (abc) after 40 minutes, so the ``chj_pce`` row comes from the same commit with
+``ABC_AREA=1`` added, which maps for area and finished within 40 minutes. The ``chj_corr`` row
+was taken after the POT pointer and squash-span change but before the PBT targets moved into RAM
+arrays (after that move, on the RTL without the POT change, the unit had 131,936 cells, 10,303
+flop bits and 2 macros). The other rows were taken on RTL that has not changed since. Cells are standard cells without the macros, and
 area includes the macros. The FTQ and training units have later figures of their own below.
 
 ==================  =======  =========  ======  =========  =============  ===============
@@ -1575,10 +1579,10 @@ Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-
 ``chj_iso_ctrl``      3,136        415       0        423          827.4            -90.5
 ``chj_ittage``        1,446         96       8      4,303          914.3             none
 ``chj_l0_btb``       23,664      4,752       0      3,609          629.2           -330.9
-``chj_pce``          60,134      6,077       0      7,602           49.5           -669.0
+``chj_pce``          67,401      5,992       0      8,100          356.0           -540.8
 ``chj_pce_launch``    7,062          0       0        752           none           -293.6
-``chj_pce_port``      9,793        429       0      1,140           34.7           -370.9
-``chj_pce_stride``   28,871      3,881       0      3,986          522.8           -273.3
+``chj_pce_port``     10,079        342       0      1,144          583.8           -225.7
+``chj_pce_stride``   28,264      3,881       0      3,934          516.7           -344.9
 ``chj_pred_pipe``     9,981      1,317       0      1,305          634.5           -218.0
 ``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
 ``chj_smt_arb``         661         87       0         84          823.2            -53.8
@@ -1592,40 +1596,26 @@ is timed alone as well, although it sits inside ``chj_pce``. Every registered pa
 ``o_s2_resp``. The ``chj_dep_pred`` run was still in technology mapping (abc) after more than two
 hours, so it has no row.
 
-These registered paths have less than 250 ps of slack. Each row gives the worst path of a group
-of endpoints with the same start bus and end register.
+Every registered path of the four pre-computation units keeps more than 250 ps. Before
+the change, the same command gave ``chj_pce_port`` -85.6 ps at commit ae7cfe0, from the thread of
+a chain (``i_chain``) through the generator grant into the presented request, which is below the
+34.7 ps recorded earlier. The grant no longer ripples through the nine candidates, the port
+presents its queue head behind a registered thread instead of a copy, and the response's address
+adds only the 12 offset bits behind the pick by ``i_rsp_idx``. The worst registered path of the
+port now runs from ``i_rsp_idx`` into ``queue_r``. ``chj_pce_launch`` holds no flop. The inputs of
+``chj_pce_port`` leave the chain table and the response register of ``chj_pce``, so its input rows
+overstate what the engine sees.
 
-==================  ========  =================  ===================================  =========
-Unit                Slack ps  Start point        End point                            Endpoints
-==================  ========  =================  ===================================  =========
-``chj_pce``         49.5      ``o_chain_info``   ``o_events`` (output)                1
-``chj_pce``         79.7      ``i_mode``         ``o_chain_info`` register            305
-``chj_pce``         139.4     ``i_mode``         ``chain_r``                          673
-``chj_pce``         158.4     ``i_redirect_pd``  ``queue_r``                          137
-``chj_pce``         158.9     ``i_redirect_pd``  ``o_pcl_req`` register               84
-``chj_pce``         208.1     ``i_head_fsn``     ``chain_r``                          57
-``chj_pce``         218.9     ``i_redirect_pd``  ``older_r``                          2
-``chj_pce``         219.1     ``i_head_fsn``     ``o_chain_info`` register            61
-``chj_pce``         240.5     ``i_mode``         ``u_stride.check_r``                 1
-``chj_pce``         245.1     ``i_head_fsn``     ``queue_r``                          3
-``chj_pce_port``    34.7      ``i_chain``        ``o_pcl_req`` register               84
-``chj_pce_port``    41.6      ``i_chain``        ``queue_r``                          256
-``chj_pce_port``    51.9      ``i_chain``        ``o_queue_cnt``, ``older_r``         6
-``chj_pce_port``    57.5      ``i_rsp_idx``      ``queue_r``                          80
-``chj_pce_port``    79.9      ``i_rsp_idx``      ``older_r``                          1
-``chj_pce_port``    95.4      ``i_rsp_idx``      ``o_queue_cnt``                      1
-``chj_pce_port``    206.4     ``i_chain``        ``pres_valid_r``                     1
-==================  ========  =================  ===================================  =========
+Before the change ``chj_pce`` had ten groups of registered paths below 250 ps, the worst at 49.5 ps
+from the chain table to the ``chain_completed`` event output and at 79.7 ps from the mode input
+into the chain table (305 endpoints). The engine now takes the mode from its own copy and checks
+the target of every chain that can complete before the completion is chosen, and its worst
+registered path keeps 356.0 ps, from the stride stage register to the ``o_events`` output.
 
-The ``chj_pce`` rows come from the new run, and ``chj_pce_stride`` alone has no registered path
-below 250 ps in it. ``chj_pce_launch`` holds no flop, and the inputs of ``chj_pce_port`` leave the
-chain table and the response register of ``chj_pce``, so its input rows overstate what the engine
-sees. The register-to-output row ends at the ``chain_completed`` event of thread 0, and only the
-worst path of that kind is reported, so its endpoint count is not known. The ``i_mode`` rows start
-at the mode input, which the unit receives at 40% of the cycle although it leaves a register at the
-top. The worst input-output paths are ``i_head_fsn`` to ``o_events``
-of ``chj_pce`` (-669.0 ps, with a worst BC setup slack of -53.2 ps in that unit), ``i_mode`` to ``o_stride`` of ``chj_pce_stride`` (-273.3 ps) and ``i_lookup_pc`` to
-``o_resp`` of ``chj_l0_btb`` (-329.2 ps).
+The worst input-output paths are ``i_redirect_pd`` to ``o_events`` of ``chj_pce`` (-540.8 ps, with
+a worst BC setup slack of -2.6 ps in that unit), ``i_mode`` to ``o_stride`` of ``chj_pce_stride``
+(-344.9 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps). Inside the engine the stride table takes the mode from
+the engine's copy, so its ``i_mode`` path starts at a register there.
 
 FTQ and training units
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1769,7 +1759,9 @@ the ASIDs of the map had no reset. They are now reset with their valid bits.
 The first runs on ``chj_pce_port`` found ``o_pcl_req`` (all 84 bits) and ``o_transfer_idx``
 unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because the presented
 request and the request queue carry no reset. An idle port now drives zeros on both, as the
-interface document states, and the two runs above were taken after that change.
+interface document states, and the two runs above were taken after that change. They were taken
+before the port presented its queue head behind a registered thread, and the port has not been
+replayed since.
 
 Only netlists before placement have been replayed, and none of the whole block. Units with RAM
 macros (``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``) cannot be replayed yet, because the

@@ -107,7 +107,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,337 to 2,543): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 139 (36.8%), `vcall_array_shuffled` 1,961 to 1,076 (45.1%), `vcall_list_shuffled` 1,955 to 1,204 (38.4%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 186,474 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| about 400 MHz on ASAP7 | not met at unit level before placement: registered paths of `chj_ftq` -276.2 ps at 2.5 ns WC, and `chj_pce` (49.5 ps), `chj_pce_port` (34.7 ps) and `chj_train` (102.8 ps, before its last change) below the 250 ps aim; every other unit timed alone keeps at least 250 ps on its registered paths, `chj_dep_pred` has no figure, and the whole design has not been synthesized to the end (tables in `doc/verification.rst`) | `make synth-units` |
+| about 400 MHz on ASAP7 | not met at unit level before placement: registered paths of `chj_ftq` -276.2 ps at 2.5 ns WC, and `chj_train` (102.8 ps, before its last change) below the 250 ps aim; every other unit timed alone keeps at least 250 ps on its registered paths, `chj_dep_pred` has no figure, and the whole design has not been synthesized to the end (tables in `doc/verification.rst`) | `make synth-units` |
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
@@ -121,7 +121,8 @@ in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
 | issue | reason |
 |---|---|
 | The whole design has not been synthesized to the end (`make synth`), and `chj_dep_pred` has no `make synth-units` figure | technology mapping (abc) of `chj_dep_pred` alone ran for more than two hours and of `chj_corr` for about 40 minutes on the loaded machine; the hierarchical whole-design run maps the same logic. The logic that mapping is slow on has not been restructured |
-| Setup fails at unit level before placement: `chj_ftq` -276.2 ps (the s2 write index drives the write address pins of 52 macros from one cell), and `chj_pce` (49.5 ps, the mode input into the chain table and the `chain_completed` event output), `chj_pce_port` (34.7 ps, from the chain table into the presented request) and `chj_train` (102.8 ps, `i_rec` through both lanes into the update queue) stay below the 250 ps aim | the macro address net has not been split; the mode input reaches the engine at 40% of the cycle in a unit run although it leaves a register at the top; the training queue, pointer and filter changes have not been synthesized again |
+| Setup fails at unit level before placement: `chj_ftq` -276.2 ps (the s2 write index drives the write address pins of 52 macros from one cell), and `chj_train` (102.8 ps, `i_rec` through both lanes into the update queue) stays below the 250 ps aim | the macro address net has not been split; the training queue, pointer and filter changes have not been synthesized again |
+| The `chj_pce` figures (356.0 ps on its registered paths) come from a run mapped for area (`ABC_AREA=1`) | the run mapped for speed was still in technology mapping after 40 minutes on the loaded machine |
 | The registered stall hint and the shortened redirect checks have not been timed at the top. At unit level the input-output paths of `chj_ftq_ptrs` reach -257.0 ps and those of `chj_ftq` -446.1 ps (`i_snoop` to `o_snoop_chk`) | the snoop check and the redirect broadcast are combinational by the interface; inside `chj_ftq` the redirect and retire paths into registers keep more than 250 ps |
 | Only the PBT targets moved into RAM (two 32 x 38 arrays on `fakeregfile_32x46` macros); the dependence-table links (9,472 flop bits) stay in flops | the dependence table's shared port reads and writes a set in one cycle, so a RAM needs the port to read a cycle ahead, a change of the cycle rules that is proposed (architecture, Storage) but not specified |
 | The FTQ's truncated ends (2,752 flop bits) stay in flops | they fit two 1R1W arrays, one per FTQ half, without a cycle change; not moved yet |
