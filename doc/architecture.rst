@@ -116,7 +116,8 @@ every array of 32 rows or more whose accesses one read port and one write port c
 synthesis a wrapper builds its array from ASAP7 macros when the array has more than 4,096 bits,
 because the flow refuses a larger inferred memory, or when it has 32 rows or more and its flops
 would take more area than the macros. A flop is counted at 0.5 um\ :sup:`2` with its share of the
-write and read muxes. Other arrays stay in flops behind the same wrapper. The read is synchronous,
+write and read muxes. Both wrappers take this choice and the macro shape from one function of
+``chj_ram_pkg``. Other arrays stay in flops behind the same wrapper. The read is synchronous,
 so the read address must be known one cycle before the data is used, and a write to the row being
 read in that cycle must be forwarded by the user wherever this document says that the write is
 seen. The ASAP7 macros are single-ported with no write mask, so a row is always written whole from
@@ -1346,9 +1347,19 @@ two FSNs on the same side of head compare as their offsets do. The stride table 
 decoded indices, and every compare that the P2 confidence check needs is made in P1 against each
 source of the entry, so P2 only selects flop bits. A launch slot takes the free entry whose rank
 among the free entries of its pool equals the slot's rank among the valid slots of that pool. The
-address generators are granted under both ownership rules and the mode picks one grant. The
-engine keeps its own copy of the cycle parity register, and an assertion checks it against the
-input.
+address generators are granted under both ownership rules and the mode picks one grant. A
+candidate is granted when it is among the first two candidates that fit in their thread's queue,
+and each of these tests is a flat OR over the earlier candidates, so no grant waits for the one
+before it. The response's address adds only the 12 offset bits behind the pick by response
+index, because the upper bits of the value are incremented and decremented beforehand. The
+presented request is not a copy: the port registers only the thread whose queue head it presents.
+Every target that can complete is checked for a valid address before the completion is chosen.
+
+The engine keeps its own copies of the cycle parity register and of the mode, and assertions
+check them against the inputs. The mode copy lags the input by one cycle, which is safe because
+the engine is idle from the drain cycle of a mode change until after the first cycle of the new
+mode (see modes, quiesce and walks). Only the thread that a dropped response counts on is taken
+from the mode input, because a stray response can arrive in that first cycle.
 
 Correspondence
 --------------
@@ -1543,6 +1554,11 @@ write of kind 1 accepted in cycle a starts the same sequence and keeps the mode.
 #. At the end of cycle q+2048 the mode takes the new value, and ``quiesce``, ``mode_pending`` and
    ``flush_busy`` are cleared. The first prediction slot can be granted in cycle q+2049, in
    partitioned mode only to the thread that owns that cycle.
+
+A snoop never sees the mode change between its stages. The FTQ is empty at the start of every
+cycle from q to q+2048, so every snoop presented in those cycles is dropped in P0, and no snoop
+is in P1 or P2 in q+2049. This matters because the stride table forms its index from the mode in
+P1 for the compares and again in P2 for the update.
 
 Every change resets the same state, whichever modes it joins. The clean walk zeroes every RAM
 row and, in its first cycle, clears the flop tables (L0, both return stacks with ``cvalid``,

@@ -82,12 +82,21 @@ module chj_pce
   logic                                           rsp_step;
   logic        [PCE_CANDIDATES-1:0]               gen_grant;
   pcl_cnt_t    [   NUM_THREADS-1:0]               queue_cnt;
+  logic        [        CHAINS-1:0]               comp_waiting;
+  logic                                           comp_any;
+  chain_idx_t                                     comp_lowest;
+  logic        [        CHAINS-1:0]               comp_onehot;
   logic                                           comp_sel;
   chain_idx_t                                     comp_idx;
-  xlen_t                                          comp_value;
+  pc_t                                            comp_target;
+  logic        [        CHAINS-1:0]               rd_waiting;
   logic                                           rd_any;
   chain_idx_t                                     rd_idx;
   chain_idx_t                                     rd_idx_r;
+  // The read port needs only the index of the chosen chain.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [        CHAINS-1:0]               rd_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
   next_link_t                                     rd_choice;
   logic                                           transfer;
   chain_idx_t                                     transfer_idx;
@@ -98,6 +107,7 @@ module chj_pce
   pce_count_t  [   NUM_THREADS-1:0]               count_launched;
   pce_count_t  [   NUM_THREADS-1:0]               count_dropped;
   pce_count_t  [   NUM_THREADS-1:0]               count_aborted;
+  mode_e                                          mode_r;
   logic                                           part;
   tid_t                                           cycle_tid_r;
   logic        [        CHAINS-1:0]               chain_owner;
@@ -105,12 +115,27 @@ module chj_pce
   logic        [        CHAINS-1:0]               chain_valid;
   logic                                           rsp_owner;
   logic                                           rsp_complete_now;
+  logic        [        CHAINS-1:0]               chain_target_ok;
+  logic                                           rsp_target_ok;
+  logic                                           comp_target_ok;
+
+  // Keep a copy of the mode
+  // The mode changes only at the end of a clean walk, and the engine is idle from the drain cycle
+  // until after the first cycle of the new mode, so the copy one cycle late decides the same. The
+  // copy keeps the late mode input away from the chain table and the request queues.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_r <= MODE_SINGLE;
+    end else begin
+      mode_r <= i_mode;
+    end
+  end
 
   // Find the chains that own this cycle
   // In partitioned mode the shared read port, the address generators, the completion port and
   // the request port serve only the thread that owns the cycle. In the other modes every chain
   // owns every cycle.
-  assign part = i_mode == MODE_PART;
+  assign part = mode_r == MODE_PART;
 
   // Keep an own copy of the cycle parity
   // The parity is a register that resets to 0 and toggles in every cycle. Its copy here keeps the
@@ -158,7 +183,7 @@ module chj_pce
   chj_pce_stride u_stride (
       .clk         (clk),
       .rst_n       (rst_n),
-      .i_mode      (i_mode),
+      .i_mode      (mode_r),
       .i_launch    (i_launch),
       .i_clear     (i_walk.active && i_walk.clean && i_walk.row == '0),
       .i_flop_clear(i_flop_clear),
@@ -238,11 +263,9 @@ module chj_pce
       .i_cycle_tid    (cycle_tid_r),
       .i_walk_hold    (i_walk_hold),
       .i_chain        (chain_r),
-      .i_chain_owner  (chain_owner),
       .i_abort_hit    (abort_hit),
       .i_withdraw     (withdraw),
       .i_rsp_step     (rsp_step),
-      .i_rsp_owner    (rsp_owner),
       .i_rsp_idx      (rsp_idx),
       .i_rsp_data     (rsp_r.data),
       .o_gen_grant    (gen_grant),
@@ -255,39 +278,50 @@ module chj_pce
   );
 
   // Choose the completion of the cycle
-  // The lowest waiting chain is found under both ownership rules from flops, and the mode picks
-  // one of them at the end, because the mode input arrives late.
   always_comb begin
-    logic       [CHAINS-1:0] waiting;
-    logic                    any_all;
-    logic                    any_own;
-    chain_idx_t              idx_all;
-    chain_idx_t              idx_own;
     for (int i = 0; i < CHAINS; i++) begin
-      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE;
+      comp_waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].state == ST_DONE
+          && chain_owner[i];
     end
-    any_all = waiting != '0;
-    any_own = (waiting & chain_own_cycle) != '0;
-    idx_all = lowest_chain(waiting);
-    idx_own = lowest_chain(waiting & chain_own_cycle);
+  end
+
+  chj_prio_enc #(
+      .WIDTH(CHAINS)
+  ) u_comp_enc (
+      .i_request(comp_waiting),
+      .o_valid  (comp_any),
+      .o_index  (comp_lowest),
+      .o_onehot (comp_onehot)
+  );
+
+  always_comb begin
     if (rsp_complete_now) begin
       comp_sel = 1'b1;
       comp_idx = rsp_idx;
     end else begin
-      comp_sel = part ? any_own : any_all;
-      comp_idx = part ? idx_own : idx_all;
+      comp_sel = comp_any;
+      comp_idx = comp_lowest;
     end
-    comp_value = rsp_complete_now ? rsp_r.data : chain_r[comp_idx].value;
+    comp_target = rsp_complete_now ? rsp_r.data[PC_W:1] : chain_r[comp_idx].value[PC_W:1];
+    comp_target_ok = rsp_complete_now ? rsp_target_ok : (comp_onehot & chain_target_ok) != '0;
+  end
+
+  // Check every target that can complete before the choice
+  always_comb begin
+    for (int i = 0; i < CHAINS; i++) begin
+      chain_target_ok[i] = pce_target_ok(chain_r[i].value);
+    end
+    rsp_target_ok = pce_target_ok(rsp_r.data);
   end
 
   always_comb begin
     o_complete = '0;
-    o_complete.valid = comp_sel && !abort_hit[comp_idx] && pce_target_ok(comp_value);
+    o_complete.valid = comp_sel && !abort_hit[comp_idx] && comp_target_ok;
     o_complete.jalr_hash = chain_r[comp_idx].next.chash;
     o_complete.ctx = chain_r[comp_idx].ctx;
     o_complete.lookahead = chain_r[comp_idx].lookahead;
     o_complete.result.valid = 1'b1;
-    o_complete.result.target = comp_value[PC_W:1];
+    o_complete.result.target = comp_target;
     o_complete.result.opc = chain_r[comp_idx].opc;
     o_complete.result.ofsn = chain_r[comp_idx].ofsn;
   end
@@ -295,12 +329,22 @@ module chj_pce
   // Give the shared read port to the lowest chain that needs a link read
   // An urgent learning queue takes the port first, and the chain then asks again.
   always_comb begin
-    logic [CHAINS-1:0] waiting;
     for (int i = 0; i < CHAINS; i++) begin
-      waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read;
+      rd_waiting[i] = chain_r[i].valid && !chain_r[i].aborted && chain_r[i].need_read
+          && chain_owner[i];
     end
-    rd_any = part ? (waiting & chain_own_cycle) != '0 : waiting != '0;
-    rd_idx = part ? lowest_chain(waiting & chain_own_cycle) : lowest_chain(waiting);
+  end
+
+  chj_prio_enc #(
+      .WIDTH(CHAINS)
+  ) u_read_enc (
+      .i_request(rd_waiting),
+      .o_valid  (rd_any),
+      .o_index  (rd_idx),
+      .o_onehot (rd_onehot)
+  );
+
+  always_comb begin
     o_rd_req.valid = rd_any;
     o_rd_req.chash = chain_r[rd_idx].read_hash;
   end
@@ -549,7 +593,11 @@ module chj_pce
       o_events[rsp_tid].chain_no_trans = 2'd1;
     end
     // A dropped response counts on thread 0, or on the thread of tag bit 2 in partitioned mode
-    o_events[part?rsp_r.tag[CHAIN_IDX_W-1] : tid_t'(0)].pcl_rsp_dropped = {1'b0, rsp_drop};
+    // The mode input is read here, because a stray response can be handled in the first cycle
+    // of a new mode, when the copy still holds the old one.
+    o_events[i_mode==MODE_PART?rsp_r.tag[CHAIN_IDX_W-1] : tid_t'(0)].pcl_rsp_dropped = {
+      1'b0, rsp_drop
+    };
   end
 
   // Invariant helpers
@@ -612,6 +660,8 @@ module chj_pce
   assert property (@(posedge clk) disable iff (!rst_n) chain_bad_abort == '0);
   a_unknown_link_is_read :
   assert property (@(posedge clk) disable iff (!rst_n) chain_bad_read == '0);
+  a_mode_copy_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_r == i_mode || o_idle);
   a_idle_at_clean_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && i_walk.clean && i_walk.row == '0 -> o_idle);
