@@ -1678,13 +1678,13 @@ Every flow run uses one configuration (``syn/config.mk``) and one constraint fil
 (``syn/constraint.sdc``). You select the design with ``UNIT`` for ``make pnr`` and the flow variable
 ``CHJ_UNIT`` underneath. The clock is 2.5 ns. Every data port carries the boundary budget of 40% of
 the cycle as its maximum delay, an input minimum delay of 100 ps and an output minimum delay of
--50 ps. The port delays are taken from a virtual clock that carries an insertion delay of 650 ps
-(``CHJ_CLOCK_LATENCY`` in ``syn/config.mk``), and the core clock carries the same figure as ideal
-latency until the flow propagates it through the built tree. A far-side register sits behind the
+-50 ps. The port delays are taken from a virtual clock. A far-side register sits behind the
 top-level tree, so a port path is timed against a clock of about the depth of the unit's own tree
-rather than the ideal clock at the port. Before clock-tree synthesis both clocks carry the same
-latency, so the synthesis figures do not depend on it. The figure was estimated from the hold
-slack of the ``chj_tage`` macro inputs after its clock-tree synthesis. Before placement the reset input is reported apart and left out of the other paths,
+rather than the ideal clock at the port. Until the tree is built, the virtual clock and the core
+clock carry the same ideal latency of 650 ps (``CHJ_CLOCK_LATENCY`` in ``syn/config.mk``), so the
+synthesis and placement figures do not depend on it. Once the tree is built,
+``syn/cts_latency.tcl`` gives the virtual clock the earliest and latest arrival of the clock at the
+unit's own registers and macros, as its minimum and maximum latency. Before placement the reset input is reported apart and left out of the other paths,
 because its net is buffered only at placement. A unit synthesized alone has this budget on both
 sides of a combinational path from an input to an output, which leaves that path 500 ps. Such a
 path is a part of a longer path between two units at the top, so its slack at unit level shows
@@ -1917,6 +1917,17 @@ launch them early. Global routing finished with no overflow (457,420 um of wire)
 after it left a worst setup slack of about -95 ps on ``use_alt_r``. The result of detailed routing
 is not recorded here. This layout was made before the use-alternate change above, and the unit has
 not been placed again since.
+
+The first layout of ``chj_hist`` (``make pnr UNIT=chj_hist``, on commit a241631) still took the
+port clock at a fixed 650 ps after the tree was built. The unit's own tree has four buffer levels
+and reaches its registers between 196 ps and 245 ps after the clock port, so every history output
+started about 450 ps before the virtual clock's edge and broke hold by up to 505.7 ps at 506
+endpoints. The setup repair after clock-tree synthesis closed setup (worst slack +0.4 ps at the
+output registers), and the hold repair then added buffers until it gave up at -330.6 ps with 36%
+more area, and detailed placement failed on 44 of those buffers (DPL-0036). The run stopped there,
+so the unit has no routed figures. The measured port latency of ``syn/cts_latency.tcl`` replaced the
+fixed figure after this run. On the same placed design it gives the outputs 196 ps to 245 ps, but
+no layout has been run with it yet.
 
 Mapping script
 ~~~~~~~~~~~~~~

@@ -24,10 +24,9 @@ export VERILOG_INCLUDE_DIRS = $(call chj_path,$(patsubst +incdir+%,%,$(filter +i
 export VERILOG_DEFINES = -D CHJ_ASAP7_MACROS
 export SDC_FILE = $(CHJ_ROOT)/syn/constraint.sdc
 
-# Clock-tree insertion delay assumed at the far side of every port (ps)
-# The chj_tage clock tree reached its macros about 650 ps after the clock port, as the hold
-# slack of its macro inputs after clock-tree synthesis showed. Units are laid out with the same
-# figure, so that a port path sees the clock of a far-side register on a tree of that depth.
+# Clock-tree insertion delay assumed at the far side of every port until the tree is built (ps)
+# The chj_tage clock tree reached its macros about 650 ps after the clock port. Both clocks carry
+# the figure as ideal latency, and syn/cts_latency.tcl replaces it with the built tree's own.
 export CHJ_CLOCK_LATENCY ?= 650
 export PRE_CTS_TCL = $(CHJ_ROOT)/syn/cts_latency.tcl
 
