@@ -192,7 +192,7 @@ module chj_bpu_top
   launch_rec_t   [  SNOOP_LANES-1:0]                      launch;
   dep_rd_req_t                                            dep_rd_req;
   dep_link_t     [     DEP_WAYS-1:0]                      dep_rd_set;
-  dep_link_t     [  SNOOP_LANES-1:0][DEP_WAYS-1:0]        dep_launch_links;
+  dep_link_t     [  SNOOP_LANES-1:0][       DEP_WAYS-1:0] dep_launch_links;
   logic                                                   dep_idle;
   logic                                                   dep_rd_grant;
   logic                                                   pce_idle;
@@ -535,28 +535,28 @@ module chj_bpu_top
 
   // Dependence predictor
   chj_dep_pred u_dep_pred (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_mode       (mode),
-      .i_ctrl       (ctrl),
-      .i_redirect_pd(redirect_pd),
-      .i_redirect_ex(redirect_ex),
-      .i_head_fsn   (ftq_head_fsn),
-      .i_tail_fsn   (ftq_tail_fsn),
-      .i_walk       (walk),
-      .i_cycle_tid  (cycle_tid),
-      .i_walk_hold  (walk_hold),
-      .i_flop_clear (flop_clear),
-      .i_snoop      (snoop_in),
-      .i_snoop_chk  (snoop_chk),
-      .i_l2j_rec    (l2j_rec),
-      .o_launch     (launch),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_mode        (mode),
+      .i_ctrl        (ctrl),
+      .i_redirect_pd (redirect_pd),
+      .i_redirect_ex (redirect_ex),
+      .i_head_fsn    (ftq_head_fsn),
+      .i_tail_fsn    (ftq_tail_fsn),
+      .i_walk        (walk),
+      .i_cycle_tid   (cycle_tid),
+      .i_walk_hold   (walk_hold),
+      .i_flop_clear  (flop_clear),
+      .i_snoop       (snoop_in),
+      .i_snoop_chk   (snoop_chk),
+      .i_l2j_rec     (l2j_rec),
+      .o_launch      (launch),
       .o_launch_links(dep_launch_links),
-      .i_rd_req     (dep_rd_req),
-      .o_rd_grant   (dep_rd_grant),
-      .o_rd_set     (dep_rd_set),
-      .o_idle       (dep_idle),
-      .o_events     (events_dep)
+      .i_rd_req      (dep_rd_req),
+      .o_rd_grant    (dep_rd_grant),
+      .o_rd_set      (dep_rd_set),
+      .o_idle        (dep_idle),
+      .o_events      (events_dep)
   );
 
   // Pre-computation engine

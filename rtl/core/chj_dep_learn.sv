@@ -4,32 +4,32 @@ module chj_dep_learn
   import chj_bpu_pkg::*;
   import chj_dep_pkg::*;
 (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
-    input  walk_t                                                       i_walk,
+    input  walk_t                          i_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [ NUM_THREADS-1:0]                              i_walk_hold,
+    input  logic        [ NUM_THREADS-1:0] i_walk_hold,
     // verilator lint_off UNUSEDSIGNAL
     // A flop clear empties the whole queue of its thread.
-    input  flop_clear_t [ NUM_THREADS-1:0]                              i_flop_clear,
+    input  flop_clear_t [ NUM_THREADS-1:0] i_flop_clear,
     // The FSN, PC, address, base and value of a P1 snoop do not matter here.
-    input  p1_snoop_t   [ SNOOP_LANES-1:0]                              i_p1,
+    input  p1_snoop_t   [ SNOOP_LANES-1:0] i_p1,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [ SNOOP_LANES-1:0]                              i_p1_live,
-    input  dep_source_t [ SNOOP_LANES-1:0]                              i_lane_src,
+    input  logic        [ SNOOP_LANES-1:0] i_p1_live,
+    input  dep_source_t [ SNOOP_LANES-1:0] i_lane_src,
     // verilator lint_off UNUSEDSIGNAL
     // The target was used by the window lookup.
-    input  l2j_rec_t    [RETIRE_LANES-1:0]                              i_l2j_rec,
+    input  l2j_rec_t    [RETIRE_LANES-1:0] i_l2j_rec,
     // verilator lint_on UNUSEDSIGNAL
-    input  dep_source_t [RETIRE_LANES-1:0]                              i_jump_src,
-    input  logic        [ NUM_THREADS-1:0]                              i_pop,
-    output learn_req_t  [ NUM_THREADS-1:0]                              o_head,
-    output logic        [ NUM_THREADS-1:0]                              o_busy,
-    output logic        [ NUM_THREADS-1:0]                              o_urgent,
-    output dep_count_t  [ NUM_THREADS-1:0]                              o_dropped,
-    output dep_count_t  [ NUM_THREADS-1:0]                              o_filtered
+    input  dep_source_t [RETIRE_LANES-1:0] i_jump_src,
+    input  logic        [ NUM_THREADS-1:0] i_pop,
+    output learn_req_t  [ NUM_THREADS-1:0] o_head,
+    output logic        [ NUM_THREADS-1:0] o_busy,
+    output logic        [ NUM_THREADS-1:0] o_urgent,
+    output dep_count_t  [ NUM_THREADS-1:0] o_dropped,
+    output dep_count_t  [ NUM_THREADS-1:0] o_filtered
 );
 
   localparam int LEARN_CNT_W = $clog2(LEARN_QUEUE_DEPTH + 1);
@@ -50,17 +50,17 @@ module chj_dep_learn
   endfunction
 
   // Learning queues, entry 0 oldest
-  learn_req_t [NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0] queue_r;
+  learn_req_t [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_r;
 
-  logic                                                           clear;
-  learn_req_t [LEARN_SOURCES-1:0]                                 request;
-  tid_t       [LEARN_SOURCES-1:0]                                 request_tid;
-  logic       [LEARN_SOURCES-1:0]                                 filtered;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]          push;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]          drop;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]          filter;
+  logic                                                                    clear;
+  learn_req_t [LEARN_SOURCES-1:0]                                          request;
+  tid_t       [LEARN_SOURCES-1:0]                                          request_tid;
+  logic       [LEARN_SOURCES-1:0]                                          filtered;
+  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   push;
+  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   drop;
+  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   filter;
   logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0][LEARN_SLOT_W-1:0] push_slot;
-  learn_req_t [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]          queue_nxt;
+  learn_req_t [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_nxt;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
@@ -91,9 +91,8 @@ module chj_dep_learn
   // Filter the requests that would only raise a link at full confidence
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
-      filtered[l] = request[l].valid && request_saturated(i_lane_src[l].saturated,
-                                                          request[l].kind, request[l].chash,
-                                                          request[l].offset);
+      filtered[l] = request[l].valid && request_saturated(i_lane_src[l].saturated, request[l].kind,
+                                                          request[l].chash, request[l].offset);
     end
     for (int l = 0; l < RETIRE_LANES; l++) begin
       filtered[SNOOP_LANES+l] = request[SNOOP_LANES+l].valid && request_saturated(

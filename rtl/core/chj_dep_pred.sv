@@ -1,37 +1,34 @@
 // Dependence predictor
-// The snoop stage and producer windows are in chj_dep_window, the learning requests and queues in
-// chj_dep_learn, and the link table with its ports and the shared-port arbitration in
-// chj_dep_table.
 
 module chj_dep_pred
   import chj_bpu_pkg::*;
   import chj_dep_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  mode_e                          i_mode,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  mode_e                                        i_mode,
     // verilator lint_off UNUSEDSIGNAL
     // Learning runs whatever the control fields say.
-    input  ctrl_t                          i_ctrl,
+    input  ctrl_t                                        i_ctrl,
     // verilator lint_on UNUSEDSIGNAL
-    input  redirect_t                      i_redirect_pd,
-    input  redirect_t                      i_redirect_ex,
-    input  fsn_t        [ NUM_THREADS-1:0] i_head_fsn,
-    input  fsn_t        [ NUM_THREADS-1:0] i_tail_fsn,
-    input  walk_t                          i_walk,
-    input  tid_t                           i_cycle_tid,
-    input  logic        [ NUM_THREADS-1:0] i_walk_hold,
-    input  flop_clear_t [ NUM_THREADS-1:0] i_flop_clear,
-    input  snoop_t      [ SNOOP_LANES-1:0] i_snoop,
-    input  snoop_chk_t  [ SNOOP_LANES-1:0] i_snoop_chk,
-    input  l2j_rec_t    [RETIRE_LANES-1:0] i_l2j_rec,
-    output launch_rec_t [ SNOOP_LANES-1:0] o_launch,
+    input  redirect_t                                    i_redirect_pd,
+    input  redirect_t                                    i_redirect_ex,
+    input  fsn_t        [ NUM_THREADS-1:0]               i_head_fsn,
+    input  fsn_t        [ NUM_THREADS-1:0]               i_tail_fsn,
+    input  walk_t                                        i_walk,
+    input  tid_t                                         i_cycle_tid,
+    input  logic        [ NUM_THREADS-1:0]               i_walk_hold,
+    input  flop_clear_t [ NUM_THREADS-1:0]               i_flop_clear,
+    input  snoop_t      [ SNOOP_LANES-1:0]               i_snoop,
+    input  snoop_chk_t  [ SNOOP_LANES-1:0]               i_snoop_chk,
+    input  l2j_rec_t    [RETIRE_LANES-1:0]               i_l2j_rec,
+    output launch_rec_t [ SNOOP_LANES-1:0]               o_launch,
     output dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] o_launch_links,
-    input  dep_rd_req_t                    i_rd_req,
-    output logic                           o_rd_grant,
-    output dep_link_t   [    DEP_WAYS-1:0] o_rd_set,
-    output logic                           o_idle,
-    output events_t     [ NUM_THREADS-1:0] o_events
+    input  dep_rd_req_t                                  i_rd_req,
+    output logic                                         o_rd_grant,
+    output dep_link_t   [    DEP_WAYS-1:0]               o_rd_set,
+    output logic                                         o_idle,
+    output events_t     [ NUM_THREADS-1:0]               o_events
 );
 
   logic        [ SNOOP_LANES-1:0]               p1_valid;

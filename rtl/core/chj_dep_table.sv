@@ -1,37 +1,32 @@
-// Dependence table with its launch reads, shared port and learning write
-// The link bodies sit in one 1R1W array per read port and the valid bits and contexts in flops.
-// The arrays and flops hold the table of the rules one cycle late: a learning request granted in
-// g is read in g and written at the end of g+1, and the clears of cycle c reach the flops at the
-// end of c+1. Every read is addressed from flops one cycle before its data is used, and the write
-// of the address cycle to the same set is forwarded.
+// Dependence table
 
 module chj_dep_table
   import chj_bpu_pkg::*;
   import chj_dep_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  mode_e                                        i_mode,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  mode_e                                       i_mode,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
-    input  walk_t                                        i_walk,
+    input  walk_t                                       i_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input  tid_t                                         i_cycle_tid,
-    input  logic        [NUM_THREADS-1:0]                i_walk_hold,
-    input  flop_clear_t [NUM_THREADS-1:0]                i_flop_clear,
-    input  logic        [SNOOP_LANES-1:0]                i_p1_valid,
+    input  tid_t                                        i_cycle_tid,
+    input  logic        [NUM_THREADS-1:0]               i_walk_hold,
+    input  flop_clear_t [NUM_THREADS-1:0]               i_flop_clear,
+    input  logic        [SNOOP_LANES-1:0]               i_p1_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the hash, thread and context of a P1 snoop address its launch read.
-    input  p1_snoop_t   [SNOOP_LANES-1:0]                i_p1,
+    input  p1_snoop_t   [SNOOP_LANES-1:0]               i_p1,
     // verilator lint_on UNUSEDSIGNAL
-    input  dep_rd_req_t                                  i_rd_req,
-    input  learn_req_t  [NUM_THREADS-1:0]                i_head,
-    input  logic        [NUM_THREADS-1:0]                i_busy,
-    input  logic        [NUM_THREADS-1:0]                i_urgent,
+    input  dep_rd_req_t                                 i_rd_req,
+    input  learn_req_t  [NUM_THREADS-1:0]               i_head,
+    input  logic        [NUM_THREADS-1:0]               i_busy,
+    input  logic        [NUM_THREADS-1:0]               i_urgent,
     output dep_link_t   [SNOOP_LANES-1:0][DEP_WAYS-1:0] o_launch_links,
-    output logic                                         o_rd_grant,
-    output dep_link_t   [   DEP_WAYS-1:0]                o_rd_set,
-    output logic        [NUM_THREADS-1:0]                o_pop
+    output logic                                        o_rd_grant,
+    output dep_link_t   [   DEP_WAYS-1:0]               o_rd_set,
+    output logic        [NUM_THREADS-1:0]               o_pop
 );
 
   localparam int ROW_W = $bits(dep_row_t);
@@ -48,58 +43,58 @@ module chj_dep_table
   endfunction
 
   // Valid bits and contexts, which the clears test in every row
-  way_vec_t  [  DEP_SETS-1:0]                link_valid_r;
-  ctx_t      [  DEP_SETS-1:0][DEP_WAYS-1:0] link_ctx_r;
+  way_vec_t    [   DEP_SETS-1:0]                link_valid_r;
+  ctx_t        [   DEP_SETS-1:0][ DEP_WAYS-1:0] link_ctx_r;
 
-  tid_t                                      last_learn_r;
+  tid_t                                         last_learn_r;
 
   // Clears of the previous cycle
-  logic                                      clear_r;
-  flop_clear_t [NUM_THREADS-1:0]             flop_clear_r;
+  logic                                         clear_r;
+  flop_clear_t [NUM_THREADS-1:0]                flop_clear_r;
 
   // Shared port in its data cycle
-  logic                                      u_chain_r;
-  logic                                      u_learn_r;
+  logic                                         u_chain_r;
+  logic                                         u_learn_r;
   // verilator lint_off UNUSEDSIGNAL
   // The request was valid when it was granted.
-  learn_req_t                                u_head_r;
+  learn_req_t                                   u_head_r;
   // verilator lint_on UNUSEDSIGNAL
-  dep_set_t                                  u_set_r;
-  logic                                      u_fwd_r;
+  dep_set_t                                     u_set_r;
+  logic                                         u_fwd_r;
 
   // Learning write of the previous cycle, forwarded to the reads addressed in that cycle
-  dep_row_t                                  wrow_r;
+  dep_row_t                                     wrow_r;
 
   // Launch reads in their data cycle (P2)
-  logic      [SNOOP_LANES-1:0]               p2_read_r;
-  dep_set_t  [SNOOP_LANES-1:0]               p2_set_r;
-  logic      [SNOOP_LANES-1:0][DEP_TAG_W-1:0] p2_ptag_r;
-  ctx_t      [SNOOP_LANES-1:0]               p2_ctx_r;
-  logic      [SNOOP_LANES-1:0]               p2_fwd_r;
+  logic        [SNOOP_LANES-1:0]                p2_read_r;
+  dep_set_t    [SNOOP_LANES-1:0]                p2_set_r;
+  logic        [SNOOP_LANES-1:0][DEP_TAG_W-1:0] p2_ptag_r;
+  ctx_t        [SNOOP_LANES-1:0]                p2_ctx_r;
+  logic        [SNOOP_LANES-1:0]                p2_fwd_r;
 
-  logic                                      clear;
-  logic                                      part;
-  logic                                      learn_first;
-  logic                                      chain_read;
-  logic                                      learn;
-  tid_t                                      learn_tid;
-  learn_req_t                                learn_head;
-  dep_set_t                                  learn_set;
-  dep_set_t                                  port_set;
-  logic                                      port_read;
-  dep_set_t  [SNOOP_LANES-1:0]               launch_set;
-  dep_row_t                                  port_rdata;
-  dep_row_t  [SNOOP_LANES-1:0]               launch_rdata;
-  dep_row_t                                  u_row;
-  way_vec_t                                  u_valid;
-  ctx_t      [   DEP_WAYS-1:0]               u_ctx;
-  dep_row_t                                  learn_row;
-  ctx_t      [   DEP_WAYS-1:0]               learn_ctx;
-  way_vec_t                                  learn_valid;
-  way_vec_t                                  learn_alloc;
-  logic                                      we;
-  set_vec_t                                  set_we;
-  way_vec_t  [  DEP_SETS-1:0]                link_kept;
+  logic                                         clear;
+  logic                                         part;
+  logic                                         learn_first;
+  logic                                         chain_read;
+  logic                                         learn;
+  tid_t                                         learn_tid;
+  learn_req_t                                   learn_head;
+  dep_set_t                                     learn_set;
+  dep_set_t                                     port_set;
+  logic                                         port_read;
+  dep_set_t    [SNOOP_LANES-1:0]                launch_set;
+  dep_row_t                                     port_rdata;
+  dep_row_t    [SNOOP_LANES-1:0]                launch_rdata;
+  dep_row_t                                     u_row;
+  way_vec_t                                     u_valid;
+  ctx_t        [   DEP_WAYS-1:0]                u_ctx;
+  dep_row_t                                     learn_row;
+  ctx_t        [   DEP_WAYS-1:0]                learn_ctx;
+  way_vec_t                                     learn_valid;
+  way_vec_t                                     learn_alloc;
+  logic                                         we;
+  set_vec_t                                     set_we;
+  way_vec_t    [   DEP_SETS-1:0]                link_kept;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
@@ -141,6 +136,9 @@ module chj_dep_table
   end
 
   // One copy of the link bodies per read port, all written by the learning write
+  // The arrays and flops hold the table one cycle late: a learning request granted in g is read in
+  // g and written at the end of g+1, and the clears of cycle c reach the flops at the end of c+1.
+  // A read addressed in the cycle of a write to its set takes the write's row instead.
   chj_ram_1r1w #(
       .DEPTH(DEP_SETS),
       .WIDTH(ROW_W)
@@ -378,7 +376,7 @@ module chj_dep_table
       clear_sel_r[t] <= i_flop_clear[t].sel;
     end
     clear_sel2_r <= clear_sel_r;
-    u_tid_r  <= i_cycle_tid;
+    u_tid_r <= i_cycle_tid;
     u_part_r <= part;
   end
 
@@ -397,8 +395,7 @@ module chj_dep_table
   // Assertions
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_table_checks
     a_clear_links :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !clear_check2_r[t] || links_left[t] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_check2_r[t] || links_left[t] == '0);
   end
   a_held_no_learn :
   assert property (@(posedge clk) disable iff (!rst_n) !(learn && i_walk_hold[learn_tid]));
@@ -423,7 +420,9 @@ module chj_dep_table
 
 `ifndef SYNTHESIS
   a_inputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({i_rd_req.valid, i_walk.active}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {i_rd_req.valid, i_walk.active}
+  ));
 `endif
 
 endmodule

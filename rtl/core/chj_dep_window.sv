@@ -4,29 +4,29 @@ module chj_dep_window
   import chj_bpu_pkg::*;
   import chj_dep_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  redirect_t                                   i_redirect_pd,
-    input  redirect_t                                   i_redirect_ex,
-    input  fsn_t        [ NUM_THREADS-1:0]              i_head_fsn,
-    input  fsn_t        [ NUM_THREADS-1:0]              i_tail_fsn,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  redirect_t                                    i_redirect_pd,
+    input  redirect_t                                    i_redirect_ex,
+    input  fsn_t        [ NUM_THREADS-1:0]               i_head_fsn,
+    input  fsn_t        [ NUM_THREADS-1:0]               i_tail_fsn,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
-    input  walk_t                                       i_walk,
+    input  walk_t                                        i_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [ NUM_THREADS-1:0]              i_walk_hold,
-    input  flop_clear_t [ NUM_THREADS-1:0]              i_flop_clear,
-    input  snoop_t      [ SNOOP_LANES-1:0]              i_snoop,
-    input  snoop_chk_t  [ SNOOP_LANES-1:0]              i_snoop_chk,
-    input  l2j_rec_t    [RETIRE_LANES-1:0]              i_l2j_rec,
+    input  logic        [ NUM_THREADS-1:0]               i_walk_hold,
+    input  flop_clear_t [ NUM_THREADS-1:0]               i_flop_clear,
+    input  snoop_t      [ SNOOP_LANES-1:0]               i_snoop,
+    input  snoop_chk_t  [ SNOOP_LANES-1:0]               i_snoop_chk,
+    input  l2j_rec_t    [RETIRE_LANES-1:0]               i_l2j_rec,
     input  dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] i_launch_links,
-    output logic        [ SNOOP_LANES-1:0]              o_p1_valid,
-    output p1_snoop_t   [ SNOOP_LANES-1:0]              o_p1,
-    output logic        [ SNOOP_LANES-1:0]              o_p1_live,
-    output dep_source_t [ SNOOP_LANES-1:0]              o_lane_src,
-    output dep_source_t [RETIRE_LANES-1:0]              o_jump_src,
-    output dep_count_t  [ NUM_THREADS-1:0]              o_snoops_dropped,
-    output logic                                        o_idle
+    output logic        [ SNOOP_LANES-1:0]               o_p1_valid,
+    output p1_snoop_t   [ SNOOP_LANES-1:0]               o_p1,
+    output logic        [ SNOOP_LANES-1:0]               o_p1_live,
+    output dep_source_t [ SNOOP_LANES-1:0]               o_lane_src,
+    output dep_source_t [RETIRE_LANES-1:0]               o_jump_src,
+    output dep_count_t  [ NUM_THREADS-1:0]               o_snoops_dropped,
+    output logic                                         o_idle
 );
 
   localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
@@ -80,32 +80,32 @@ module chj_dep_window
   // verilator lint_on UNUSEDSIGNAL
 
   // P1 registers
-  logic           [ SNOOP_LANES-1:0]                       p1_valid_r;
-  p1_snoop_t      [ SNOOP_LANES-1:0]                       p1_r;
+  logic           [ SNOOP_LANES-1:0]                      p1_valid_r;
+  p1_snoop_t      [ SNOOP_LANES-1:0]                      p1_r;
 
   // Producer windows, index 0 newest
-  window_vec_t    [ NUM_THREADS-1:0]                       window_valid_r;
+  window_vec_t    [ NUM_THREADS-1:0]                      window_valid_r;
   producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_r;
 
   // Entries 0 and 1 inserted in the previous cycle, whose flags come from this cycle's launch data
   logic           [ NUM_THREADS-1:0][                1:0] pend_r;
   logic           [ NUM_THREADS-1:0][                1:0] pend_lane_r;
 
-  logic                                                    clear;
-  logic           [ SNOOP_LANES-1:0]                       p0_valid;
-  p1_snoop_t      [ SNOOP_LANES-1:0]                       p0_snoop;
-  logic           [ SNOOP_LANES-1:0]                       p1_live;
-  logic                                                    forward;
-  window_vec_t    [ SNOOP_LANES-1:0]                       lane_match;
-  logic                                                    forward_match;
-  dep_hash_t      [ SNOOP_LANES-1:0]                       lane_producer;
-  saturated_set_t [ SNOOP_LANES-1:0]                       lane_saturated;
-  window_vec_t    [RETIRE_LANES-1:0]                       jump_match;
-  dep_hash_t      [RETIRE_LANES-1:0]                       jump_producer;
-  saturated_set_t [RETIRE_LANES-1:0]                       jump_saturated;
+  logic                                                   clear;
+  logic           [ SNOOP_LANES-1:0]                      p0_valid;
+  p1_snoop_t      [ SNOOP_LANES-1:0]                      p0_snoop;
+  logic           [ SNOOP_LANES-1:0]                      p1_live;
+  logic                                                   forward;
+  window_vec_t    [ SNOOP_LANES-1:0]                      lane_match;
+  logic                                                   forward_match;
+  dep_hash_t      [ SNOOP_LANES-1:0]                      lane_producer;
+  saturated_set_t [ SNOOP_LANES-1:0]                      lane_saturated;
+  window_vec_t    [RETIRE_LANES-1:0]                      jump_match;
+  dep_hash_t      [RETIRE_LANES-1:0]                      jump_producer;
+  saturated_set_t [RETIRE_LANES-1:0]                      jump_saturated;
   logic           [ NUM_THREADS-1:0][    SNOOP_LANES-1:0] window_insert;
-  window_vec_t    [ NUM_THREADS-1:0]                       window_valid_nxt;
-  window_vec_t    [ NUM_THREADS-1:0]                       window_kept;
+  window_vec_t    [ NUM_THREADS-1:0]                      window_valid_nxt;
+  window_vec_t    [ NUM_THREADS-1:0]                      window_kept;
   producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_nxt;
   producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_now;
 
@@ -201,7 +201,7 @@ module chj_dep_window
   // Look up the base of each P1 snoop
   // Lane 1 sees lane 0's insert of the same thread as its newest entry, and then only the 15
   // older entries that survive that insert.
-  assign forward = p1_live[0] && p1_r[0].tid == p1_r[1].tid;
+  assign forward   = p1_live[0] && p1_r[0].tid == p1_r[1].tid;
 
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin

@@ -23,7 +23,7 @@ module chj_pce
     output dep_rd_req_t                                          o_rd_req,
     input  logic                                                 i_rd_grant,
     input  dep_link_t     [   DEP_WAYS-1:0]                      i_rd_set,
-    input  dep_link_t     [SNOOP_LANES-1:0][DEP_WAYS-1:0]       i_launch_links,
+    input  dep_link_t     [SNOOP_LANES-1:0][       DEP_WAYS-1:0] i_launch_links,
     input  asid_t         [NUM_THREADS-1:0][CIDS_PER_THREAD-1:0] i_asid_map,
     output logic                                                 o_pcl_req_valid,
     input  logic                                                 i_pcl_req_ready,
@@ -390,7 +390,7 @@ module chj_pce
       // Start the link read, whose set arrives in the next cycle
       if (read_grant) begin
         chain.need_read = 1'b0;
-        chain.reading = 1'b1;
+        chain.reading   = 1'b1;
       end
 
       // Apply the link read granted in the previous cycle

@@ -375,9 +375,9 @@ module chj_tage
 
       // Pick by the lanes that step this context
       case (lane_hit)
-        2'b01: use_alt_nxt[c] = i_use_alt_upd[0].up ? one_up : one_down;
-        2'b10: use_alt_nxt[c] = i_use_alt_upd[1].up ? one_up : one_down;
-        2'b11: use_alt_nxt[c] = i_use_alt_upd[0].up ? after_up : after_down;
+        2'b01:   use_alt_nxt[c] = i_use_alt_upd[0].up ? one_up : one_down;
+        2'b10:   use_alt_nxt[c] = i_use_alt_upd[1].up ? one_up : one_down;
+        2'b11:   use_alt_nxt[c] = i_use_alt_upd[0].up ? after_up : after_down;
         default: use_alt_nxt[c] = use_alt_r[c];
       endcase
 
