@@ -320,8 +320,8 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        the unit had no figure. A learning request read and wrote its set in one cycle and a chain
        acted on its link read in the cycle of the read, so no synchronous array could hold it.
      - medium
-     - Approved by the customer's review: the links sit in ``chj_ram_1r1w`` arrays, one copy per
-       read port, and the valid bits in flops. Every read takes its address one cycle before its
+     - The links sit in ``chj_ram_1r1w`` arrays, one copy per read port, and the valid bits and
+       contexts in flops. Every read takes its address one cycle before its
        data is used (the launch reads from the P1 registers, the shared port from flop state
        only). The table keeps its content rules: a learning request still counts as read and
        written in its grant cycle, its write is made one cycle later and forwarded to the reads
@@ -330,5 +330,6 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        same cycle is never filtered. Chain count, queue depths, ways, sets and the other rules
        stay.
      - built
-     - ``make test-top`` (``readahead_contention``, ``learn_counters``, ``chains_redirect`` and
-       the other pre-computation tests), the ``vcall_*`` program tests and ``make synth-units``.
+     - ``make test-top`` (``readahead_urgent``, which fails on the build before, and
+       ``readahead_contention``, ``learn_counters``, ``chains_redirect`` and the other
+       pre-computation tests), the ``vcall_*`` program tests and ``make synth-units``.
