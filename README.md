@@ -36,7 +36,7 @@ in indirect calls ahead of the calls and supplies their targets.
 | Global and path histories with folded registers, checkpoint and exact repair on every redirect | built, own testbench, top level and proof |
 | ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
 | Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench, top level and proof |
-| Dependence predictor with filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench and top level |
+| Dependence predictor with its link table in 1R1W arrays and filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench and top level |
 | 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench, top level and bounded proofs |
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
 | SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, tested at the top level |
@@ -58,6 +58,7 @@ make mutants-all                 # every mutant row
 make coverage                    # line, branch, toggle and functional coverage (outside CI)
 make synth                       # OpenROAD flow synthesis of the whole design on ASAP7 (outside CI)
 make synth-units                 # each unit synthesized and timed alone (outside CI)
+make sta-top                     # the whole block timed from the unit netlists (outside CI)
 make pnr UNIT=chj_tage           # layout of one unit, then make pnr-report (outside CI)
 make gls GLS_UNIT=chj_hist       # gate-level replay of one unit in Icarus (outside CI)
 ```
@@ -105,47 +106,46 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 |---|---|---|
 | at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
 | at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
-| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,337 to 2,543): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 139 (36.8%), `vcall_array_shuffled` 1,961 to 1,076 (45.1%), `vcall_list_shuffled` 1,955 to 1,204 (38.4%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
-| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 186,474 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
+| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 42.5% over the four dispatch programs with randomly ordered types together (4,337 to 2,494): `vcall_array_random` 201 to 132 (34.3%), `vcall_list_random` 220 to 144 (34.5%), `vcall_array_shuffled` 1,961 to 1,144 (41.7%), `vcall_list_shuffled` 1,955 to 1,074 (45.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal or lower in all nine (`vcall_array_sorted` 19 off, 17 on; `vcall_list_sorted` 19 and 18; the other seven equal, 15 to 17) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 184,336 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| about 400 MHz on ASAP7 | not met before placement: the whole design timed from its unit netlists has a worst setup slack of -1,308.6 ps at 2.5 ns WC, from the execute redirect through the FTQ range check, the prediction pipeline, the correspondence unit and the pre-computation engine, with 19,735 endpoints failing, all on paths between units; alone, `chj_dep_pred` has -332.6 ps on its registered paths (tables in `doc/verification.rst`) | `make sta-top`, `make synth-units` |
+| about 400 MHz on ASAP7 | not met before placement. Timed whole from its unit netlists, the block has a worst setup slack of -1,308.6 ps at 2.5 ns WC, from the execute redirect through the FTQ range check, the prediction pipeline, the correspondence unit and the pre-computation engine, with 19,735 endpoints failing, all on paths between units (taken on the RTL before this release's unit changes). Timed alone, every unit keeps at least 250 ps on its registered paths except `chj_dep_pred` as a whole (-210.2 ps, `i_l2j_rec` to the learning queues), whose three units alone keep 297.2 ps or more (tables in `doc/verification.rst`) | `make sta-top`, `make synth-units` |
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
 learning requests filtered and dropped. With pre-computation on, the remaining indirect misses of
-the four random-order programs are mostly FSN mismatches (92 to 975 a program, results that come
-after their call was predicted) and wait-limit misses (26 to 295). No learning request was lost
-in those runs, and the worst program, `vcall_list_sorted`, lost 28 (under 0.2%).
+the four random-order programs are mostly FSN mismatches (97 to 743 a program, results that come
+after their call was predicted) and wait-limit misses (27 to 394). Of those four programs only
+`vcall_list_random` lost learning requests (53, 0.3%). `vcall_list_sorted` lost 531 of 16,895
+(3.1%) with pre-computation on and 296 (1.8%) with it off, which the known issues list.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The whole design has not been synthesized to the end (`make synth`) | the hierarchical run maps every unit in turn, and with the area script `chj_dep_pred` alone took 40 minutes and `chj_corr` 21 minutes of synthesis on the loaded machine, so `make sta-top` times the block from the unit netlists instead |
-| Setup fails at unit level before placement: `chj_ftq` -276.2 ps (the s2 write index drives the write address pins of 52 macros from one cell), and `chj_pce` (49.5 ps, the mode input into the chain table and the `chain_completed` event output), `chj_pce_port` (34.7 ps, from the chain table into the presented request) and `chj_train` (102.8 ps, `i_rec` through both lanes into the update queue) stay below the 250 ps aim | the macro address net has not been split; the mode input reaches the engine at 40% of the cycle in a unit run although it leaves a register at the top; the training queue, pointer and filter changes have not been synthesized again |
-| The redirect paths fail at the top (`make sta-top`): the checked redirect reaches the pipeline, the dependence predictor, the engine and the correspondence unit in the cycle of the check, and the worst chain passes five units (-1,308.6 ps). The FTQ tail pointers through the arbiter, s0 and the L0 lookup into s1 reach -224.6 ps | the snoop check and the redirect broadcast are combinational by the interface, and the units have not been changed to cut them |
-| Only the PBT targets moved into RAM (two 32 x 38 arrays on `fakeregfile_32x46` macros); the dependence-table links (9,472 flop bits) stay in flops | the dependence table's shared port reads and writes a set in one cycle, so a RAM needs the port to read a cycle ahead, a change of the cycle rules that is proposed (architecture, Storage) but not specified |
+| The whole design has not been synthesized to the end (`make synth`): a run with the area script was stopped after 24 minutes, with three of its sixteen modules mapped | the hierarchical run maps every unit in turn, and alone `chj_dep_pred` took 25 to 40 minutes and `chj_corr` 21 minutes on the loaded machine, so `make sta-top` times the block from the unit netlists instead |
+| The redirect paths fail at the top (`make sta-top`, -1,308.6 ps, 19,735 endpoints): the checked redirect reaches the pipeline, the dependence predictor, the engine and the correspondence unit in the cycle of the check, and the worst chain passes five units. The FTQ tail pointers through the arbiter, s0 and the L0 lookup into s1 reach -224.6 ps. The figure was taken on unit netlists of the RTL before this release's FTQ, engine, training and dependence-table changes | the snoop check and the redirect broadcast are combinational by the interface, and no unit registers them; cutting them changes the cycle rules of aborts, squashes and the s2 check |
+| `chj_dep_pred` synthesized whole keeps -210.2 ps from `i_l2j_rec` into its learning queues, and has -1,067.1 ps on its input-output paths | the load-to-jalr lookup of the producer window and the queue push are made in one cycle from the retire input; not restructured |
+| `vcall_list_sorted` loses 3.1% of its learning requests with pre-computation on (531 of 16,895) and 1.8% with it off, above the 1% of design review row 26; the previous build lost 28 | since the link table moved into arrays, a lane 1 request whose producer is lane 0's load of the same cycle is never filtered, which is the likely cause; not measured apart |
 | The FTQ's truncated ends (2,752 flop bits) stay in flops | they fit two 1R1W arrays, one per FTQ half, without a cycle change; not moved yet |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| The `chj_tage` layout (`make pnr UNIT=chj_tage`) misses timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs; global routing finished with no overflow. No unit has been routed to the end and the top has not been assembled | the tree reaches the macros with 428 ps of skew, and the use-alternate update path has about 1.5 ns of logic after its input; neither has been restructured |
+| No unit has been routed to the end, and the top has not been assembled. The `chj_tage` layout (`make pnr UNIT=chj_tage`) missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The first `chj_hist` layout stopped in clock-tree synthesis: the port clock was still fixed at 650 ps, its outputs broke hold by up to 505.7 ps, and detailed placement failed on the hold buffers | the TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (989.4 ps at unit level) but not placed again. The port clock now takes the unit's own tree latency after clock-tree synthesis (`syn/cts_latency.tcl`), which no layout has run with yet |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros (`chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`) cannot be | the replay has no simulation models of the macros; no unit has been routed; each unit's synthesis takes minutes to a quarter of an hour on the loaded machine |
-| No whole `make coverage` run has been made with the closure tests `chain_scrub` and `btb_type7` in the list. The recorded figures merge the whole run before them with a separate coverage run of the two tests on the same RTL: every file at 100% of its line and branch points after the points that the verification document lists as unreachable, and every functional bin but the four that cannot be hit | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
-| Three flags that only assertions read (`ckpt_read_missing` in `chj_ftq`, `meta_read_missing` in `chj_ftq_retire`, `clear_foreign` in `chj_l0_btb`) are computed outside `` `ifndef SYNTHESIS ``, so their blocks count in the coverage figures and their set arms are listed as unreachable | not yet moved under it, which is an RTL change |
+| Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document, `chj_pce_port` on its RTL before this release. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros cannot be | the replay has no simulation models of the macros; no unit has been routed |
+| The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from the RTL before this release, partly merged from a separate run of two tests; no `make coverage` run has been made on this RTL, whose dependence-table units are new | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
 | The FTQ payload proof (`ftq.sby`) is bounded at depth 7 at full size (abc bmc3, 28 minutes; a longer run reached depth 8), and its reduced-size induction fails, so `make formal-long` fails on it | the induction step starts from states in which the entry flops and arrays disagree with the tracked block; the lemmas that tie them and both threads' pointers to the block are not written. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | The correspondence FSN proof (`corr.sby`) is undecided at its reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out), so `make formal-long` fails on it. At full size it is bounded at depth 4, the first at which a result can be used | the induction step gave no answer with yices in 19 minutes at depth 2, nor with boolector or abc pdr in shorter runs; it spans the PBT and POT flops and their s1 correction. The SVA form runs in every harness test |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
-| Return mispredictions rise with pre-computation on in `vcall_array_shuffled` (316 of 3,862 against 15 with it off) | two blocks in flight that allocate in one BTB set pick the same way from the summary read at prediction, the later write erases the earlier, and the allocation filter then keeps the lost return from being allocated again. A victim rule that skips ways named by the filter entries of either thread brings returns back to 15 to 17 in a model experiment; it is not specified yet |
-| `launch_dropped` is large under the dispatch programs (4,243 to 11,415 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
-| A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read; each producer-window entry carries 96 bits for it |
-| A stride-table update whose snoop is in P1 when the mode changes and in P2 after it takes its compares with the P1 index, where the model takes the whole update in P2 with the new mode | the mode changes after a clean walk while snoops may go on; no test reaches the case |
+| `launch_dropped` is large under the dispatch programs (5,570 to 12,029 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
+| A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
 | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
 | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
-| Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins |
+| Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| The assertion check that a flop clear leaves no matching entry is written out again in `chj_corr_pot`, `chj_corr_pbt`, `chj_pce_stride` and `chj_dep_pred` | one shared checker module would serve; not factored yet |
+| The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
-| `.ci/run` is close to the half hour it must stay under: on a clean clone with an empty HOME its make command took 1,810 s (30 min 28 s in all) while a layout, a unit synthesis and a `make perf` run shared the machine | the mutant rows took 702 s of it; the unit-testbench rows still build their testbenches from scratch |
+| `.ci/run` is close to the half hour it must stay under: its make command took 1,810 s on a clean clone with an empty HOME for the previous release, while a layout and other runs shared the machine | the mutant rows take about 700 s of it; the unit-testbench rows still build their testbenches from scratch |
