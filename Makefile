@@ -66,8 +66,12 @@ formal-long:
 # Self-checking tests
 test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-top test-programs
 
+# Build the primitive cases side by side, each with its output kept together
+PRIMS_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
 test-prims:
-	@$(MAKE) --no-print-directory -C $(ROOT)/dv/unit/prims BUILD_DIR=$(BUILD)/prims test
+	@$(MAKE) --no-print-directory -j $(PRIMS_JOBS) -Otarget -C $(ROOT)/dv/unit/prims \
+	  BUILD_DIR=$(BUILD)/prims test
 
 test-trace:
 	@$(ROOT)/dv/unit/trace/run_tests.sh $(BUILD)/trace

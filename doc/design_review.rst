@@ -306,7 +306,9 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        entry of either thread. ``vcall_array_shuffled`` and ``vcall_list_shuffled`` now
        mispredict 15 returns with pre-computation on and off.
      - built
-     - ``make perf`` (return mispredictions per program).
+     - The top-level test ``btb_victim_in_flight``, which fails on the build before, and
+       ``make perf``, which fails when pre-computation adds more than 10 return mispredictions
+       to a dispatch program.
    * - 30
      - The gate-level replay of ``chj_pce_port`` showed ``o_pcl_req`` and ``o_transfer_idx``
        unknown in every idle cycle, because the presented request and its queue carry no reset.

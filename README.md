@@ -148,4 +148,4 @@ after their call was predicted) and wait-limit misses (27 to 394). Of those four
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
 | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
-| `.ci/run` is close to the half hour it must stay under: its make command took 1,810 s on a clean clone with an empty HOME for the previous release, while a layout and other runs shared the machine | the mutant rows take about 700 s of it; the unit-testbench rows still build their testbenches from scratch |
+| `.ci/run` is above the half hour it must stay under on this machine: on a clean clone with an empty HOME its make command took 2,046 s (34 min 31 s in all, 30 of 30 mutant rows killed in 724 s), while other runs shared the machine in its first minutes | the mutant rows take about 720 s and the unit testbenches build from scratch. The primitive cases now build side by side (`test-prims` took under 2 minutes alone, against about 6 in series); the whole run has not been repeated since that change |
