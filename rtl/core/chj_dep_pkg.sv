@@ -66,6 +66,19 @@ package chj_dep_pkg;
     return result;
   endfunction
 
+  // Join a link body from the arrays with its context from the flops
+  function automatic dep_link_t link_of(dep_body_t body, ctx_t ctx);
+    return '{
+        valid: 1'b1,
+        kind: body.kind,
+        ctx: ctx,
+        ptag: body.ptag,
+        chash: body.chash,
+        offset: body.offset,
+        conf: body.conf
+    };
+  endfunction
+
   // Set of a producer or consumer hash, split by thread in partitioned mode
   function automatic dep_set_t dep_set(dep_set_t low, tid_t tid, mode_e mode);
     return mode == MODE_PART ? {tid, low[DEP_SET_W-2:0]} : low;

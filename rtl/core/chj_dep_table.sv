@@ -210,16 +210,7 @@ module chj_dep_table
 
   always_comb begin
     for (int w = 0; w < DEP_WAYS; w++) begin
-      o_rd_set[w] = '0;
-      if (u_chain_r && u_valid[w]) begin
-        o_rd_set[w].valid = 1'b1;
-        o_rd_set[w].kind = u_row[w].kind;
-        o_rd_set[w].ctx = u_ctx[w];
-        o_rd_set[w].ptag = u_row[w].ptag;
-        o_rd_set[w].chash = u_row[w].chash;
-        o_rd_set[w].offset = u_row[w].offset;
-        o_rd_set[w].conf = u_row[w].conf;
-      end
+      o_rd_set[w] = u_chain_r && u_valid[w] ? link_of(u_row[w], u_ctx[w]) : '0;
     end
   end
 
@@ -341,13 +332,7 @@ module chj_dep_table
         o_launch_links[l][w] = '0;
         if (p2_read_r[l] && valid[w] && row[w].ptag == p2_ptag_r[l]
             && link_ctx_r[p2_set_r[l]][w] == p2_ctx_r[l]) begin
-          o_launch_links[l][w].valid = 1'b1;
-          o_launch_links[l][w].kind = row[w].kind;
-          o_launch_links[l][w].ctx = p2_ctx_r[l];
-          o_launch_links[l][w].ptag = row[w].ptag;
-          o_launch_links[l][w].chash = row[w].chash;
-          o_launch_links[l][w].offset = row[w].offset;
-          o_launch_links[l][w].conf = row[w].conf;
+          o_launch_links[l][w] = link_of(row[w], p2_ctx_r[l]);
         end
       end
     end
