@@ -109,7 +109,7 @@ isolation-model: $(HARNESS_MODEL_BIN)
 # Each run has its own flow work folder under $(BUILD). Yosys's abc hangs without a terminal type
 # or with a long temporary path, so both are set for every flow step.
 UNIT ?= chj_tage
-UNITS := $(sort $(basename $(notdir $(wildcard $(ROOT)/rtl/core/*.sv))))
+UNITS := $(filter-out %_pkg,$(sort $(basename $(notdir $(wildcard $(ROOT)/rtl/core/*.sv)))))
 ORFS_MAKE = TERM=xterm TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk
 SYNTH_UNITS_JOBS ?= 3
