@@ -17,6 +17,12 @@ The ports, their contracts and the registers are specified in the interface docu
 that can change a prediction is stated below exactly, so that you can write the reference model
 from it.
 
+``chj_bpu_top`` registers the redirect, retire and snoop ports before any unit sees them. In this
+document the cycle of a redirect, a retire record or a snoop is the cycle in which the units see
+the registered copy, one cycle after it was presented at the port. The register cuts the
+boundary's input budget off the range checks, whose results reach the FTQ pointers, the pipeline,
+the dependence predictor, the engine and the correspondence unit in the same cycle.
+
 Build status
 ------------
 
@@ -25,7 +31,7 @@ Every unit below exists in RTL and follows this document.
 =================  =========================================================================  ==========
 Unit               Owns                                                                        Status
 =================  =========================================================================  ==========
-``chj_bpu_top``    Wiring only                                                                 built
+``chj_bpu_top``    Port registers and wiring                                                   built
 ``chj_pred_pipe``  Stages s0 to s2, thread PC registers, next-line path, override, FTQ write   built
 ``chj_l0_btb``     64-entry block predictor in flops                                           built
 ``chj_btb``        Main BTB in RAM, hit sorting                                                built
@@ -976,7 +982,7 @@ PCs are hashed to 10 bits::
 Snoop pipeline
 ~~~~~~~~~~~~~~
 
-A snoop presented in cycle c passes three stages, P0 in c, P1 in c+1 and P2 in c+2. In every
+A snoop seen in cycle c passes three stages, P0 in c, P1 in c+1 and P2 in c+2. In every
 stage it is checked against the redirects accepted in that cycle. When a redirect drops it, it has
 no effect from that stage on, and what earlier stages did stays done.
 
@@ -1526,11 +1532,14 @@ T's results and instances are those of entries whose context has thread T. A com
 writes after these invalidations. Results and instances of blocks retired before x are never
 touched by a redirect.
 
-When T's block with FSN w, ``w[13:0]`` = 0x3FFF, is written into the FTQ in cycle c, ``tail[T]``
-enters a new quarter of the FSN range. At the end of c every POT instance and PBT result of T
-whose FSN has bits 15:14 equal to ``(w+1)[15:14]`` is invalidated, and every chain of T with such
-an O FSN is aborted. Every stored FSN then lies within one lap of the tail, so equality compares
-are exact. The push of w in c is not affected.
+In every cycle c that starts with ``tail[T][13:0]`` = 0x3FFF, T's next block is the last of a
+quarter of the FSN range. At the end of c every POT instance and PBT result of T whose FSN has bits
+15:14 equal to ``(tail[T]+1)[15:14]`` is invalidated, and every chain of T with such an O FSN is
+aborted. No block of that quarter is in flight, because the tail lies at most 64 blocks past the
+head, so only stale entries are hit. Every stored FSN then lies within one lap of the tail, so
+equality compares are exact. The scrub is decided from the tail register alone, so it does not
+wait for the s2 write and repeats while the tail stays. The push of the block with FSN ``tail[T]``
+in c is not affected.
 
 Modes, quiesce and walks
 ------------------------
@@ -1556,7 +1565,7 @@ write of kind 1 accepted in cycle a starts the same sequence and keeps the mode.
    partitioned mode only to the thread that owns that cycle.
 
 A snoop never sees the mode change between its stages. The FTQ is empty at the start of every
-cycle from q to q+2048, so every snoop presented in those cycles is dropped in P0, and no snoop
+cycle from q to q+2048, so every snoop seen in those cycles is dropped in P0, and no snoop
 is in P1 or P2 in q+2049. This matters because the stride table forms its index from the mode in
 P1 for the compares and again in P2 for the update.
 
@@ -1791,6 +1800,7 @@ Override in s2 in cycle c                                           The thread c
 Taken L0 hit in s0 in cycle c                                       The target block can enter s0 in c+1 (no bubble)
 FTQ write                                                           End of the s2 cycle, tail advances then
 Block presented to the instruction cache                            At the earliest two cycles after its FTQ write
+Redirect, retire record or snoop presented in cycle c               Seen by every unit in c+1, the cycle of the redirect, record or snoop
 Mispredict or start redirect in cycle c                             Pipeline blocks of the thread in c discarded, next grant of the thread in c+2
 Replay redirect in cycle c                                          Issue rewinds at the end of c, prediction is unaffected
 Retire record in cycle c                                            Head advances at the end of c, training sees it in c+1
@@ -1808,7 +1818,7 @@ POT update by s2 in cycle c                                         Seen by the 
 PBT write by a chain completing in cycle c                          Seen by the s2 check of c+1
 Dependence table update by a learning request granted in cycle g    In the table at the start of g+1 (written in the arrays at the end of g+1)
 Shared-port grant in cycle g                                        From the state at the start of g; set as at the start of g; chain decides at the end of g+1
-Snoop presented in cycle c                                          FTQ check in c, window, learning request and launch read address in c+1, launch data, stride update and launch at the end of c+2
+Snoop seen in cycle c (presented in c-1)                           FTQ check in c, window, learning request and launch read address in c+1, launch data, stride update and launch at the end of c+2
 Chain launched in cycle L                                           First address generated in L+1 at the earliest, first request presented in L+2
 Pre-computation response in cycle r                                 Handled in r+1. Next address in r+1, next request presented in r+2 at the earliest
 Completion in cycle c                                               PBT and POT written at the end of c

@@ -12,6 +12,12 @@ The block has one clock, ``clk`` (about 400 MHz), and one synchronous active-low
 ``rst_n``. The APB slave uses the same clock and reset, so there is no reset of one part alone.
 Every input is sampled at the rising edge of ``clk``.
 
+The redirect, retire and snoop ports pass through one register stage before any logic looks at
+them. Such an input presented in cycle c acts in cycle c+1, and every rule below that names the
+cycle of a redirect, a retire record or a snoop means the cycle in which it acts. The other inputs
+act in the cycle in which they are presented, except the stall hints and the pre-computation
+responses, whose own rules give their cycles.
+
 Addresses and encodings
 -----------------------
 
@@ -188,8 +194,10 @@ Fetch requests
 A request is transferred in a cycle with ``o_fetch_valid`` and ``i_fetch_ready`` both high. Once
 presented, a request stays unchanged until it is transferred, unless a redirect accepted in the
 previous cycle squashes it. In that case ``o_fetch_valid`` falls, or a block of the other thread
-is presented. A transfer in the cycle of the squashing redirect still counts, and you must drop a
-request of a thread that you accept in the cycle of that thread's own squashing redirect.
+is presented. A redirect that you present in cycle c is accepted in c+1, so a squashed request can
+still be transferred in c and in c+1. Such a transfer counts, and you must drop a request of a
+thread that you accept in the cycle in which you present that thread's own squashing redirect or
+in the next.
 
 The request asks for ``o_fetch_len`` halfwords from ``o_fetch_pc``. For a block that ends in a
 branch, the length covers the branch with its full size. For a block whose end type is none, the
@@ -231,7 +239,7 @@ Redirects
 ~~~~~~~~~
 
 Redirects have no backpressure. A redirect is presented for one cycle and is accepted or dropped
-in that cycle. A thread predicts nothing until an execute redirect of kind start gives it a PC and
+in the next cycle, the cycle in which it acts. A thread predicts nothing until an execute redirect of kind start gives it a PC and
 a context, and you must send an execute redirect (start or mispredict) whenever a thread's
 privilege level or ASID changes.
 
@@ -272,8 +280,7 @@ mispredict redirect at (f, k), or at or after (f, k) for a replay, or in any in-
 start redirect, is never snooped after the cycle in which that redirect is presented. The load's
 slot is ``i_snoop_pc[3:0]``.
 
-A snoop is used only when its FSN is in flight at the start of the cycle in which it is
-presented. It is then handled over three cycles, and a redirect of its thread accepted in any of
+A snoop is used only when its FSN is in flight at the start of the cycle in which it acts. It is then handled over three cycles, and a redirect of its thread accepted in any of
 them drops it as the architecture document states. A start or a context change drops every
 snoop of the thread in those cycles. Only doubleword loads (``i_snoop_size`` = 3) train or launch
 anything, and only an 8-byte aligned one can be a consumer. A snoop changes nothing that you can
@@ -373,7 +380,7 @@ Retire and redirect of one thread                               The retire recor
 Start redirect and a block-end record of the same thread        The record frees its block first, then the start squashes the remaining blocks and the next FSN is the new head
 Two retire records of one thread                                Lane 0 is applied first, and lane 1 is checked against the state after lane 0
 Redirect and a fetch transfer of a squashed block               The transfer counts and the core drops it (see fetch requests)
-Redirect and a snoop that it squashes                           The snoop is dropped in the cycle of the redirect, also when the snoop was presented one or two cycles before. What the snoop did in earlier cycles stays done
+Redirect and a snoop that it squashes                           The snoop is dropped in the cycle of the redirect, also when the snoop acted first one or two cycles before. What the snoop did in earlier cycles stays done
 Redirect and a pre-computation response for an aborted chain    The response frees its tag and its data is discarded. An abort in the cycle that handles the response wins over its completion
 Redirect and a pre-computation request of the aborted chain     A transfer in the cycle of the redirect counts, and the response is discarded. Otherwise the request is withdrawn from the next cycle
 Pre-computation response in the cycle of its own transfer       The tag is not yet outstanding, so the response is dropped with ``pcl_tag``
@@ -435,9 +442,11 @@ Pre-computation response           No tag is outstanding, so it is dropped with 
 ``i_fetch_ready``, stall hints     No effect, because no request is presented
 =================================  ==========================================================================================
 
-The first prediction slot can be granted in cycle 2048. A thread started by a start redirect in
-any cycle up to 2046 predicts its first block in cycle 2048, and that block is presented on the
-fetch port from cycle 2052. A start redirect in cycle 2047 delays that by one cycle.
+The first prediction slot can be granted in cycle 2048. A thread started by a start redirect
+presented in any cycle up to 2045 predicts its first block in cycle 2048, and that block is
+presented on the fetch port from cycle 2052. A start redirect presented in cycle 2046 delays that
+by one cycle. A redirect, retire record or snoop presented while ``rst_n`` is low is discarded,
+because the reset clears the input registers.
 
 Errors
 ------
