@@ -353,6 +353,8 @@ module chj_ftq
       .o_lane_redirected(lane_redirected),
       .o_lane_end_slot  (lane_end_slot),
       .o_lane_push      (lane_push),
+      .i_choose         (choose),
+      .i_choose_entry   (issue_entry),
       .i_pres_entry     (pres_entry),
       .o_pres_redirected(pres_redirected),
       .o_pres_end_slot  (pres_end_slot),

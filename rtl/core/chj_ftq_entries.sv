@@ -38,7 +38,9 @@ module chj_ftq_entries
     output slot_t    [RETIRE_LANES-1:0] o_lane_end_slot,
     output logic     [RETIRE_LANES-1:0] o_lane_push,
 
-    // Presented block
+    // Cache-slot choice and the presented block
+    input  logic       i_choose,
+    input  ftq_idx_t   i_choose_entry,
     input  ftq_idx_t   i_pres_entry,
     output logic       o_pres_redirected,
     output slot_t      o_pres_end_slot,
@@ -50,7 +52,12 @@ module chj_ftq_entries
     output logic     [SNOOP_LANES-1:0] o_snoop_stale
 );
 
-  localparam int HALF_ROWS = FTQ_DEPTH / 2;
+  localparam int HALVES = 2;
+  localparam int HALF_ROWS = FTQ_DEPTH / HALVES;
+  localparam int HALF_ROW_W = FTQ_IDX_W - 1;
+  localparam int TRUNC_W = $bits(ftq_trunc_t);
+
+  typedef logic [HALF_ROW_W-1:0] half_row_t;
 
   // Pending truncations that target entry, one bit per thread
   function automatic logic [NUM_THREADS-1:0] pending_hit(
@@ -70,7 +77,6 @@ module chj_ftq_entries
   slot_t      [  FTQ_DEPTH-1:0]                entry_start_slot_r;
   slot_t      [  FTQ_DEPTH-1:0]                entry_end_slot_r;
   logic       [  FTQ_DEPTH-1:0]                entry_redirected_r;
-  ftq_trunc_t [  FTQ_DEPTH-1:0]                entry_trunc_r;
   logic       [  FTQ_DEPTH-1:0]                entry_push_r;
   ctx_t       [  FTQ_DEPTH-1:0]                entry_ctx_r;
   logic       [  FTQ_DEPTH-1:0]                entry_stale_r;
@@ -84,6 +90,17 @@ module chj_ftq_entries
   ftq_idx_t   [NUM_THREADS-1:0]                trunc_pend_entry_r;
   slot_t      [NUM_THREADS-1:0]                trunc_pend_slot_r;
   ftq_trunc_t [NUM_THREADS-1:0]                trunc_pend_end_r;
+
+  logic       [     HALVES-1:0]                trunc_we;
+  half_row_t  [     HALVES-1:0]                trunc_waddr;
+  ftq_trunc_t [     HALVES-1:0]                trunc_wdata;
+  logic       [     HALVES-1:0]                trunc_re;
+  ftq_trunc_t [     HALVES-1:0]                trunc_rdata;
+  logic                                        choose_half;
+  half_row_t                                   choose_row;
+  logic                                        pres_half_r;
+  logic                                        pres_forward_r;
+  ftq_trunc_t                                  pres_forward_end_r;
 
   // Keep each thread's tail row decoded in flops, loaded from the next tail
   // The s2 write index also drives the address pins of every FTQ macro, and a decode from that
@@ -173,11 +190,61 @@ module chj_ftq_entries
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (trunc_pend_r[t]) begin
-        entry_trunc_r[trunc_pend_entry_r[t]] <= trunc_pend_end_r[t];
+  // Write each held truncation into the truncated-end array of its FTQ half
+  // Thread 1 truncates only in the upper half, and in single-thread mode it never truncates, so
+  // each half takes at most one write per cycle.
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      trunc_we[half]    = 1'b0;
+      trunc_waddr[half] = '0;
+      trunc_wdata[half] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (trunc_pend_r[t] && trunc_pend_entry_r[t][FTQ_IDX_W-1] == 1'(half)) begin
+          trunc_we[half]    = 1'b1;
+          trunc_waddr[half] = half_row_t'(trunc_pend_entry_r[t]);
+          trunc_wdata[half] = trunc_pend_end_r[t];
+        end
       end
+    end
+  end
+
+  // Read the chosen block's half with the request array
+  assign choose_half = i_choose_entry[FTQ_IDX_W-1];
+  assign choose_row  = half_row_t'(i_choose_entry);
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_trunc
+    assign trunc_re[half] = i_choose && choose_half == 1'(half);
+
+    chj_ram_1r1w #(
+        .DEPTH(HALF_ROWS),
+        .WIDTH(TRUNC_W)
+    ) u_trunc_ram (
+        .clk    (clk),
+        .i_re   (trunc_re[half]),
+        .i_raddr(choose_row),
+        .o_rdata(trunc_rdata[half]),
+        .i_we   (trunc_we[half]),
+        .i_waddr(trunc_waddr[half]),
+        .i_wdata(trunc_wdata[half])
+    );
+  end
+
+  // Forward a truncation written in the choice cycle
+  // The array returns the old row for a read of the row being written, while the presented
+  // block must carry every truncation accepted before its choice.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pres_half_r    <= 1'b0;
+      pres_forward_r <= 1'b0;
+    end else if (i_choose) begin
+      pres_half_r    <= choose_half;
+      pres_forward_r <= trunc_we[choose_half] && trunc_waddr[choose_half] == choose_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_choose) begin
+      pres_forward_end_r <= trunc_wdata[choose_half];
     end
   end
 
@@ -259,12 +326,12 @@ module chj_ftq_entries
   end
 
   // Read the truncated end of the presented block
-  // The presented request is built only in the cycle after the choice. The entry flops then hold
-  // every truncation accepted before the choice, and a truncation of the choice cycle itself
-  // must not apply, so the held truncation is not bypassed here.
+  // The presented request is built only in the cycle after the choice. The entry flops and the
+  // array then hold every truncation accepted before the choice, and a truncation of the choice
+  // cycle itself must not apply, so the held truncation is not bypassed here.
   assign o_pres_redirected = entry_redirected_r[i_pres_entry];
   assign o_pres_end_slot   = entry_end_slot_r[i_pres_entry];
-  assign o_pres_trunc      = entry_trunc_r[i_pres_entry];
+  assign o_pres_trunc      = pres_forward_r ? pres_forward_end_r : trunc_rdata[pres_half_r];
 
   // Read the context and stale bit of each snoop's block
   always_comb begin
@@ -306,9 +373,10 @@ module chj_ftq_entries
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_select == (i_wr_valid ? FTQ_DEPTH'(1) << i_wr_entry : '0));
 
-  // Two threads never hold a truncation for one entry
+  // Two threads never hold a truncation for one FTQ half
   a_pending_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trunc_pend_r == '1 && trunc_pend_entry_r[0] == trunc_pend_entry_r[1]));
+      !(trunc_pend_r == '1
+      && trunc_pend_entry_r[0][FTQ_IDX_W-1] == trunc_pend_entry_r[1][FTQ_IDX_W-1]));
 
 endmodule
