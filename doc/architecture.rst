@@ -144,7 +144,7 @@ in one cycle. The arrays of 32 rows or more are held as follows.
    * - ITTAGE control and targets (``chj_ittage``)
      - 4 x 256 x 20, 4 x 256 x 38
      - ``chj_ram_1p`` macros, as the BTB
-   * - FTQ request, checkpoint and metadata arrays (``chj_ftq``)
+   * - FTQ request, checkpoint, metadata and truncated-end arrays (``chj_ftq``)
      - See the FTQ storage table
      - ``chj_ram_1r1w`` macros
    * - PBT targets (``chj_corr_pbt``)
@@ -183,9 +183,10 @@ in one cycle. The arrays of 32 rows or more are held as follows.
      - Flops. Both snoop lanes read it in P1 and P2 and update it in P2, and a flop clear tests
        every context
    * - FTQ per-entry fields (``chj_ftq_entries``)
-     - 64 x 60
-     - Flops. The redirect range checks, both retire lanes, both snoop lanes and the presented
-       block read them in one cycle
+     - 64 x 17
+     - Flops. The range checks read the slots, and the snoop checks the context, in the cycle
+       in which the FSN arrives. Both retire lanes and the presented block read the end slot and
+       the flags in one cycle, and a selective walk sets every stale bit in one cycle
    * - Use-alternate counters (``chj_tage``)
      - 64 x 4
      - Flops. A flop clear resets the counters of every covered context
@@ -728,15 +729,20 @@ Storage
    * - Metadata
      - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (402 bits), by FTQ half and FSN bit 0
      - Two retire lanes
+   * - Truncated ends
+     - Two ``chj_ram_1r1w`` of 32 x ``ftq_trunc_t`` (43 bits: end rvc, end type, taken and
+       next PC of the redirect), one per FTQ half
+     - Instruction cache issue
    * - Per-entry flops
-     - Start slot, end slot, redirected flag, redirect slot, truncated end (end slot, end rvc,
-       end type, taken, next PC), push flag (end type call or indirect call after any
-       truncation), the block's context and a stale bit (specified, for snoops)
+     - Start slot, end slot (the redirect slot after a truncation), redirected flag, push flag
+       (end type call or indirect call after any truncation), the block's context and a stale
+       bit (specified, for snoops)
      - Range checks, retire, issue
 
-s2 writes every array once per cycle. The checkpoints are banked by FTQ half so that both
-threads' redirects can read in one cycle, and the metadata by half and FSN bit 0 so that the two
-retire lanes can read two consecutive blocks. In single-thread mode the half is FSN bit 5.
+s2 writes the request, checkpoint and metadata arrays once per cycle. The checkpoints are banked
+by FTQ half so that both threads' redirects can read in one cycle, and the metadata by half and
+FSN bit 0 so that the two retire lanes can read two consecutive blocks. In single-thread mode the
+half is FSN bit 5.
 
 In every mode the checkpoint row of a block is the low five bits of its FSN and the metadata row
 is bits 4 to 1. Each checkpoint and metadata RAM takes its write row from its own copy of those
@@ -745,15 +751,32 @@ and selected by the s2 thread. No net then carries the row to more than the nine
 RAM, and the copies are kept apart in synthesis. The half, the metadata bank and the request
 array's index come from the tail registers.
 
+A mispredict truncates its block one cycle after it is accepted, from a registered copy of the
+redirect, and so writes the truncated-end array of the block's half. Both threads can truncate in
+one cycle, but in shared and partitioned mode each thread owns one half, and thread 1 never
+truncates in single-thread mode, so each array takes at most one write per cycle. The s2 write
+leaves the truncated end alone, because the redirected flag, which it clears, selects between the
+stored and the truncated end. The array of the chosen block's half is read at the cache-slot
+choice, from the same index as the request array, and the block is presented in the next cycle.
+A truncation written in the choice cycle was accepted in the cycle before, so the presented block
+must carry it. It is forwarded from a register, because the array returns the old row.
+
+The other per-entry fields stay in flops. The range checks read the start and end slots, and the
+snoop checks the context, in the cycle in which the redirect's or the load's FSN arrives, so an
+array read would come one cycle too late. The end slot, the redirected flag and the push flag are
+also read by both retire lanes and the presented block in one cycle, and a selective walk sets the
+stale bits of every entry of its thread in one cycle.
+
 The metadata is 402 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
 to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
-directly and needs no folds. Together with the request array the FTQ holds about 52 Kbit.
+directly and needs no folds. Together with the request and truncated-end arrays the FTQ holds
+about 55 Kbit in arrays.
 
 ``chj_ftq`` holds the redirect and checkpoint logic and the snoop checks, and places four
 modules: ``chj_ftq_ptrs`` (one per thread: head, issue, tail, range checks and the pending
-replay), ``chj_ftq_entries`` (the per-entry flops and the truncation that waits one cycle for
-them), ``chj_ftq_issue`` (the request array and the fetch output stages) and
+replay), ``chj_ftq_entries`` (the per-entry flops, the truncated-end arrays and the truncation that
+waits one cycle for them), ``chj_ftq_issue`` (the request array and the fetch output stages) and
 ``chj_ftq_retire`` (the metadata arrays and the training records).
 
 

@@ -128,7 +128,7 @@ after their call was predicted) and wait-limit misses (27 to 394). Of those four
 | The redirect paths fail at the top (`make sta-top`, -1,308.6 ps, 19,735 endpoints): the checked redirect reaches the pipeline, the dependence predictor, the engine and the correspondence unit in the cycle of the check, and the worst chain passes five units. The FTQ tail pointers through the arbiter, s0 and the L0 lookup into s1 reach -224.6 ps. The figure was taken on unit netlists of the RTL before this release's FTQ, engine, training and dependence-table changes | the snoop check and the redirect broadcast are combinational by the interface, and no unit registers them; cutting them changes the cycle rules of aborts, squashes and the s2 check |
 | `chj_dep_pred` synthesized whole keeps -210.2 ps from `i_l2j_rec` into its learning queues, and has -1,067.1 ps on its input-output paths | the load-to-jalr lookup of the producer window and the queue push are made in one cycle from the retire input; not restructured |
 | `vcall_list_sorted` loses 3.1% of its learning requests with pre-computation on (531 of 16,895) and 1.8% with it off, above the 1% of design review row 26; the previous build lost 28 | since the link table moved into arrays, a lane 1 request whose producer is lane 0's load of the same cycle is never filtered, which is the likely cause; not measured apart |
-| The FTQ's truncated ends (2,752 flop bits) stay in flops | they fit two 1R1W arrays, one per FTQ half, without a cycle change; not moved yet |
+| The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | No unit has been routed to the end, and the top has not been assembled. The `chj_tage` layout (`make pnr UNIT=chj_tage`) missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The first `chj_hist` layout stopped in clock-tree synthesis: the port clock was still fixed at 650 ps, its outputs broke hold by up to 505.7 ps, and detailed placement failed on the hold buffers | the TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (989.4 ps at unit level) but not placed again. The port clock now takes the unit's own tree latency after clock-tree synthesis (`syn/cts_latency.tcl`), which no layout has run with yet |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
