@@ -475,7 +475,8 @@ test also fails when one of its cover points is not reached. ``make test-ftq`` r
      - 10, 11, 12
    * - ``corners``
      - A replay of a block not yet sent, a mispredict after a pending replay, a block chosen
-       in the cycle of its truncation, a start over an out-of-range predecode redirect, retire of
+       in the cycle of its truncation, a block chosen in the next cycle (while the truncated end
+       is written into its array), a start over an out-of-range predecode redirect, retire of
        blocks never sent, and four dropped inputs in one cycle, each with a cover point. A
        mispredict at (f, k) below a pending replay (f, k') from both sources: with issue at f,
        also when the arbiter chooses f in the same cycle (the choice is cancelled, nothing is

@@ -307,6 +307,7 @@ struct Covers {
   uint64_t skip_stepped = 0;
   uint64_t skip_replaced = 0;
   uint64_t choice_truncated = 0;
+  uint64_t choice_after_truncation = 0;
   uint64_t start_bad_pd = 0;
   uint64_t retire_unsent = 0;
   uint64_t retire_unsent_redirect = 0;

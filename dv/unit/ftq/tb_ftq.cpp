@@ -1762,6 +1762,44 @@ bool corner_choice_truncated(Bench& b, int t, int variant) {
   return release_and_drain(b, t, f);
 }
 
+// A block chosen in the cycle after its truncation goes out with the truncated end
+bool corner_choice_after_truncation(Bench& b, int t, int variant) {
+  if (!fill_unsent(b, t, 1 + variant / 2 % 2, 4)) return false;
+  const ThreadState& s = b.model.th[t];
+  uint16_t f = s.issue;
+  const Block& blk = s.blocks.at(f);
+  uint32_t k = b.uniform(blk.start_slot, blk.end_slot);
+  bool predecode = variant % 2 == 1;
+  b.hook = [&b, t, f, k, predecode](Inputs& in) {
+    clear_inputs(in);
+    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, k);
+    if (predecode) {
+      in.pd = r;
+    } else {
+      in.ex = r;
+    }
+  };
+  if (!b.step()) return false;
+  if (b.model.stage.valid) return b.fail("testbench: block chosen in the cycle of its truncation");
+
+  // Offer the cache slot in the next cycle
+  b.hook = [t](Inputs& in) {
+    clear_inputs(in);
+    in.stall[t] = false;
+  };
+  if (!b.step()) return false;
+  const FetchReq& req = b.model.stage.req;
+  if (!b.model.stage.valid || req.fsn != f || req.end_slot != k) {
+    return b.fail("testbench: block not chosen in the cycle after its truncation");
+  }
+  b.model.cov.choice_after_truncation++;
+  b.every = nullptr;
+  b.cfg = quiet_config();
+  b.cfg.p_ready = 1;
+  if (!b.run_until([&] { return !b.model.stage.valid; }, 10, "transfer")) return false;
+  return b.drain();
+}
+
 // A start beats a predecode redirect of its thread that is out of range, which still raises its error
 bool corner_start_bad_pd(Bench& b, int t, int variant) {
   b.cfg = quiet_config();
@@ -1860,6 +1898,10 @@ bool test_corners(Bench& b) {
       for (int v = 0; v < 4; v++) {
         if (!corner_choice_truncated(b, t, v)) return false;
       }
+      b.progress("choice of a block in the cycle after its truncation");
+      for (int v = 0; v < 4; v++) {
+        if (!corner_choice_after_truncation(b, t, v)) return false;
+      }
       b.progress("start with an out-of-range predecode redirect");
       for (int v = 0; v < 6; v++) {
         if (!corner_start_bad_pd(b, t, v)) return false;
@@ -1910,6 +1952,7 @@ bool test_corners(Bench& b) {
          require(b, "replay at or after a pending replay", c.replay_younger_kept) &&
          require(b, "replay in the cycle that chooses its pending block", c.replay_choice_cancelled) &&
          require(b, "block chosen in the cycle of its truncation", c.choice_truncated) &&
+         require(b, "block chosen in the cycle after its truncation", c.choice_after_truncation) &&
          require(b, "truncated block sent again", c.truncated_sent) &&
          require(b, "start beats an out-of-range predecode redirect", c.start_bad_pd) &&
          require(b, "block retired before it was sent", c.retire_unsent) &&
@@ -2266,15 +2309,16 @@ int main(int argc, char** argv) {
            " squashed %" PRIu64 " redirects %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
            " (pd, ex, replay, start) errors %" PRIu64 "/%" PRIu64 "/%" PRIu64
            " withdrawn %" PRIu64 " cancelled %" PRIu64 " FSN wraps %" PRIu64 "/%" PRIu64
-           " corners %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
-           " (replay ahead, replay cancelled, truncated choice, start over bad predecode, retire unsent, four drops)"
+           " corners %" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64 "/%" PRIu64
+           " (replay ahead, replay cancelled, truncated choice, choice after truncation, start over bad predecode,"
+           " retire unsent, four drops)"
            " either-valued train records %" PRIu64 "\n",
            entry.name, seed, bench.cycle, c.writes, c.transfers, c.retired_blocks, c.squashed_blocks,
            c.redirects[KIND_MISPREDICT][SRC_PREDECODE], c.redirects[KIND_MISPREDICT][SRC_EXECUTE],
            c.redirects[KIND_REPLAY][SRC_EXECUTE], c.redirects[KIND_START][SRC_EXECUTE], c.redirect_range,
            c.retire_range, c.retire_order, c.withdrawn, c.cancelled, c.wraps[0], c.wraps[1], c.replay_ahead,
-           c.replay_cancel_same + c.replay_cancel_younger, c.choice_truncated, c.start_bad_pd, c.retire_unsent,
-           c.errors_saturated + c.dropped_saturated, c.ambiguous_train);
+           c.replay_cancel_same + c.replay_cancel_younger, c.choice_truncated, c.choice_after_truncation,
+           c.start_bad_pd, c.retire_unsent, c.errors_saturated + c.dropped_saturated, c.ambiguous_train);
     return ok;
   };
   auto dump = [](Bench& bench) {
