@@ -1809,6 +1809,27 @@ above. In their netlists no net on a macro address or enable pin reaches more th
 ``chj_pred_pipe`` as the PC register of the granted thread and reaches the macros only through the
 index hashes and those muxes, so those units need no copies.
 
+The truncated ends of the FTQ blocks were then moved from the entry flops into two arrays, one
+per FTQ half, as the architecture guide describes under the FTQ storage. ``make synth-units
+SYNTH_UNITS_JOBS=1 UNITS=chj_ftq`` gave these WC figures before placement, on the commit before
+the move and on the commit with it.
+
+============  ===========  ======  =========  ======  ========  =============  ===============================================  ===============
+Unit          Commit       Cells   Flop bits  Macros  Area um2  Registered ps  Worst registered path                            Input-output ps
+============  ===========  ======  =========  ======  ========  =============  ===============================================  ===============
+``chj_ftq``   ``3522639``  47,436      4,627      52  10,125.8          289.6  ``i_retire`` to a checkpoint macro read address           -461.3
+``chj_ftq``   ``8492657``  28,715      1,920      54   7,884.9          259.5  ``i_mode`` to a checkpoint macro read address             -489.2
+============  ===========  ======  =========  ======  ========  =============  ===============================================  ===============
+
+The unit lost 2,707 flop bits, the 2,752 of the truncated ends less the 45 of the register that
+forwards a truncation written in the choice cycle and the read half. The two new macros are
+``fakeregfile_32x46``. In the netlist each write-address bit of the two arrays reaches one macro
+pin, and each bit of the issue index reaches four (the two request macros and the two new ones).
+The worst registered paths are 1,108.1 ps from register to register, 259.5 ps from input to
+register and 440.8 ps from register to output, none of them through the new arrays. The worst
+input-output path is ``i_mode`` to ``o_fetch_req`` on both commits, through the presented entry's
+flops and the request length (``len``).
+
 In ``chj_train`` these registered endpoints stay below 250 ps: ``u_queue.queue_r`` (102.8 ps,
 5,260 endpoints), ``accum_r`` (151.6 ps), ``u_queue.queue_tail_r`` (154.0 ps), ``filter_r``
 (159.6 ps) and ``u_queue.queue_count_r`` (190.4 ps). Each runs from ``i_rec`` through lane 0 and
