@@ -191,8 +191,8 @@ module chj_ftq_entries
   end
 
   // Write each held truncation into the truncated-end array of its FTQ half
-  // Thread 1 truncates only in the upper half, and in single-thread mode it never truncates, so
-  // each half takes at most one write per cycle.
+  // In the SMT modes thread 1 truncates only in the upper half, and in single-thread mode it never
+  // truncates, so each half takes at most one write per cycle.
   always_comb begin
     for (int half = 0; half < HALVES; half++) begin
       trunc_we[half]    = 1'b0;
