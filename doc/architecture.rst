@@ -1347,12 +1347,13 @@ two FSNs on the same side of head compare as their offsets do. The stride table 
 decoded indices, and every compare that the P2 confidence check needs is made in P1 against each
 source of the entry, so P2 only selects flop bits. A launch slot takes the free entry whose rank
 among the free entries of its pool equals the slot's rank among the valid slots of that pool. The
-address generators are granted under both ownership rules and the mode picks one grant. A
-candidate is granted when it is among the first two candidates that fit in their thread's queue,
-and each of these tests is a flat OR over the earlier candidates, so no grant waits for the one
-before it. The response's address adds only the 12 offset bits behind the pick by response
-index, because the upper bits of the value are incremented and decremented beforehand. The
-presented request is not a copy: the port registers only the thread whose queue head it presents.
+address generators take the mode from the engine's copy, so in partitioned mode the candidates of
+the other thread are removed ahead of the grant. A candidate is granted when it is among the
+first two candidates that fit in their thread's queue, and each of these tests is a flat OR over
+the earlier candidates, so no grant waits for the one before it. The response's address adds
+only the 12 offset bits behind the pick by response index, because the upper bits of the value
+are incremented and decremented beforehand. The presented request is not a copy: the port
+registers only the thread whose queue head it presents.
 Every target that can complete is checked for a valid address before the completion is chosen.
 
 The engine keeps its own copies of the cycle parity register and of the mode, and assertions

@@ -87,8 +87,8 @@ module chj_pce_port
   // A candidate is granted when it is among the first two of the candidates that fit in their
   // thread's queue, and it fits when fewer earlier candidates of its thread want a load than the
   // queue has free entries. Every test is a flat OR over the earlier candidates, so the grant
-  // does not ripple through the candidates. The grants are formed for both ownership rules, and
-  // the mode picks one of them at the end.
+  // does not ripple through the candidates. In partitioned mode only the candidates of the
+  // cycle's owner want a generator.
   function automatic cand_vec_t gen_pick(cand_vec_t want, cand_vec_t [NUM_THREADS-1:0] thread,
                                          pcl_cnt_t [NUM_THREADS-1:0] queue_cnt, int gen);
     cand_vec_t fits;
@@ -114,7 +114,7 @@ module chj_pce_port
   endfunction
 
   always_comb begin
-    cand_vec_t want_own;
+    cand_vec_t want_mode;
     gen_want[0]   = i_rsp_step;
     cand_abort[0] = i_abort_hit[i_rsp_idx];
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -127,10 +127,9 @@ module chj_pce_port
         cand_thread[t][i+1] = i_chain[i].tid == tid_t'(t);
       end
     end
-    want_own = gen_want & cand_thread[i_cycle_tid];
+    want_mode = i_part ? gen_want & cand_thread[i_cycle_tid] : gen_want;
     for (int g = 0; g < ADDR_GENS; g++) begin
-      gen_sel[g] = i_part ? gen_pick(want_own, cand_thread, queue_cnt_r, g) :
-          gen_pick(gen_want, cand_thread, queue_cnt_r, g);
+      gen_sel[g] = gen_pick(want_mode, cand_thread, queue_cnt_r, g);
     end
     o_gen_grant = gen_sel[0] | gen_sel[1];
   end
