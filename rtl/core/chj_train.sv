@@ -126,15 +126,18 @@ module chj_train
     end
   end
 
+  // Form each record's BTB set for the way masks and the lanes
+  always_comb begin
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      lane_set[l] = btb_set(lane_rec[l].meta.start_pc, lane_rec[l].meta.ctx.tid, i_mode);
+    end
+  end
+
   // Find the ways that the filter entries of both threads name for each record's set
   // Lane 1 sees the filters as lane 0 leaves them. Its mask is formed beside lane 0 apart from
   // the oldest entry of lane 0's thread, which lane 0's allocation shifts out, and lane 0's
   // allocation then adds its own way.
   always_comb begin
-    for (int l = 0; l < RETIRE_LANES; l++) begin
-      lane_set[l] = btb_set(lane_rec[l].meta.start_pc, lane_rec[l].meta.ctx.tid, i_mode);
-    end
-
     named_lane0 = '0;
     named_kept = '0;
     named_shifted = '0;
@@ -175,7 +178,7 @@ module chj_train
   end
 
   chj_train_lane u_lane0 (
-      .i_mode  (i_mode),
+      .i_set   (lane_set[0]),
       .i_state (lane0_in),
       .i_held  (held[0]),
       .i_named (named_lane0),
@@ -193,7 +196,7 @@ module chj_train
   end
 
   chj_train_lane u_lane1 (
-      .i_mode  (i_mode),
+      .i_set   (lane_set[1]),
       .i_state (lane1_in),
       .i_held  (held[1]),
       .i_named (named_lane1),

@@ -4,16 +4,16 @@ module chj_train_lane
   import chj_bpu_pkg::*;
   import chj_train_pkg::*;
 (
-    input  mode_e                       i_mode,
-    input  lane_state_t                 i_state,
-    input  logic                        i_held,
-    input  logic         [BTB_WAYS-1:0] i_named,
+    input  logic         [BTB_SET_W-1:0] i_set,
+    input  lane_state_t                  i_state,
+    input  logic                         i_held,
+    input  logic         [ BTB_WAYS-1:0] i_named,
     // The queue fills in record fields that training does not read (the return-stack push flag,
     // the pre-computation lookahead flag).
     /* verilator lint_off UNUSEDSIGNAL */
-    input  train_rec_t                  i_rec,
+    input  train_rec_t                   i_rec,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lane_result_t                o_result
+    output lane_result_t                 o_result
 );
 
   // Saturating 2-bit counter step
@@ -127,8 +127,9 @@ module chj_train_lane
   // A record that must not train (not valid, stale epoch, walk) arrives here
   // with valid clear and leaves the state untouched.
   // The filter checks arrive as held and named, and state.filter only takes the allocated branch.
-  function automatic lane_result_t train_lane(
-      lane_state_t state, logic held, logic [BTB_WAYS-1:0] named, train_rec_t rec, mode_e mode);
+  function automatic lane_result_t train_lane(lane_state_t state, logic held,
+                                              logic [BTB_WAYS-1:0] named, train_rec_t rec,
+                                              logic [BTB_SET_W-1:0] set);
     lane_result_t                    result;
     accum_t                          accum;
     // Of the pre-computation fields only the use, the ITTAGE agreement and the miss cause are read.
@@ -145,7 +146,6 @@ module chj_train_lane
     logic            [BTB_WAY_W-1:0] free_way;
     logic            [BTB_WAY_W-1:0] alloc_way;
     pc_t                             branch_pc;
-    logic            [BTB_SET_W-1:0] set;
     way_write_t                      way_write;
     logic            [ BTB_WAYS-1:0] invalidate;
     slot_t                           way_slot;
@@ -162,7 +162,6 @@ module chj_train_lane
     br_type = rec.rec.br_type;
     mispredict = rec.redirected && rec.redirect_slot == slot;
     branch_pc = {pc_window(meta.start_pc), slot};
-    set = btb_set(meta.start_pc, meta.ctx.tid, mode);
     way_write = '{slot: slot, rvc: rec.rec.rvc, br_type: br_type, target: rec.rec.target};
 
     // Open the block on its first record
@@ -354,6 +353,6 @@ module chj_train_lane
     return result;
   endfunction
 
-  assign o_result = train_lane(i_state, i_held, i_named, i_rec, i_mode);
+  assign o_result = train_lane(i_state, i_held, i_named, i_rec, i_set);
 
 endmodule
