@@ -348,6 +348,11 @@ module chj_tage
     return ctr == '0 ? ctr : ctr - 1'b1;
   endfunction
 
+  // The step selection below is written out for two retire lanes
+  if (RETIRE_LANES != 2) begin : g_lane_check
+    $error("chj_tage steps the use-alternate counters for two retire lanes");
+  end
+
   // Step the use-alternate counters, lane 0 first, then reset the contexts a flush covers
   // The results of one and two steps are formed from the counter, and the lane inputs, which
   // arrive late in the cycle, only select one of them.
