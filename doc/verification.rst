@@ -1742,6 +1742,20 @@ port now runs from ``i_rsp_idx`` into ``queue_r``. ``chj_pce_launch`` holds no f
 ``chj_pce_port`` leave the chain table and the response register of ``chj_pce``, so its input rows
 overstate what the engine sees.
 
+The generator grant was formed under both ownership rules, with the mode picking one grant at the
+end. It is now formed once, on the candidates that remain after the mode has removed the other
+thread's in partitioned mode, because the mode comes from the engine's own copy. The port was
+synthesized alone on the commit before that change and on the change itself, with the flow steps
+of ``make synth-units`` (``CHJ_UNIT=chj_pce_port``, WC, before placement). Both commits map with
+the area script of ``syn/config.mk``, which the ``31d5d72`` row above predates.
+
+================  ===========  ======  =========  ========  =============  ============================  ===============
+Unit              Commit       Cells   Flop bits  Area um2  Registered ps  Worst registered path         Input-output ps
+================  ===========  ======  =========  ========  =============  ============================  ===============
+``chj_pce_port``  ``3522639``  12,538        342     1,306          536.2  ``i_rsp_idx`` to ``queue_r``           -253.7
+``chj_pce_port``  ``845ed23``  12,964        342     1,342          525.5  ``i_chain`` to ``queue_r``             -215.8
+================  ===========  ======  =========  ========  =============  ============================  ===============
+
 Before the change ``chj_pce`` had ten groups of registered paths below 250 ps, the worst at 49.5 ps
 from the chain table to the ``chain_completed`` event output and at 79.7 ps from the mode input
 into the chain table (305 endpoints). The engine now takes the mode from its own copy and checks
@@ -1848,6 +1862,26 @@ counter now forms its results of one and two steps from its own register, and th
 and directions only select one of them. The path has about 0.5 ns of logic left, with 989.4 ps
 of slack in a report of the paths to ``use_alt_r`` on the ``make synth-units`` netlist, at a cost
 of 1,724 cells. No training cycle moves, so the model is unchanged.
+
+Each record's BTB set is now formed once in ``chj_train`` and passed to its lane, which formed it
+again for the update, and ``chj_tage`` checks at elaboration that ``RETIRE_LANES`` is 2, the lane
+count that its use-alternate step is written for. Both units were synthesized alone on the commit
+before these changes and on each change, with the flow steps of ``make synth-units`` (WC, before
+placement). These commits map with the area script of ``syn/config.mk``, which the rows of the
+table above predate. The ``use_alt_r`` column gives the worst setup slack of the paths to those
+registers on the same netlist.
+
+=============  ===========  ======  =========  ========  =============  ================================  ===============  ================
+Unit           Commit       Cells   Flop bits  Area um2  Registered ps  Worst registered path             Input-output ps  ``use_alt_r`` ps
+=============  ===========  ======  =========  ========  =============  ================================  ===============  ================
+``chj_train``  ``3522639``  58,639      6,850     7,212          349.4  ``i_rec`` to ``u_queue.queue_r``           -531.7              none
+``chj_train``  ``f174473``  59,274      6,850     7,380          319.6  ``i_rec`` to ``u_queue.queue_r``           -563.2              none
+``chj_tage``   ``3522639``  12,492        476    21,140          774.7  macro data to ``o_tage_resp``                none           1,016.8
+``chj_tage``   ``4ef8044``  12,492        476    21,140          774.7  macro data to ``o_tage_resp``                none           1,016.8
+=============  ===========  ======  =========  ========  =============  ================================  ===============  ================
+
+No registered endpoint of either unit is below 250 ps. With the shared set, ``chj_train`` has 635
+more cells and 29.8 ps less registered slack.
 
 The input-output paths of these units are the parts of longer paths between units at the top:
 ``i_snoop`` and the redirects to ``o_snoop_chk`` of ``chj_ftq`` (the snoop check is combinational
