@@ -40,30 +40,30 @@ module chj_corr
     output events_t       [ NUM_THREADS-1:0]      o_events
 );
 
-  corr_squash_t [ NUM_THREADS-1:0] squash;
-  logic         [ NUM_THREADS-1:0] red_sets_pc;
-  corr_scrub_t                     scrub;
-  logic                            walk_clear;
+  corr_squash_t [NUM_THREADS-1:0] squash;
+  logic         [NUM_THREADS-1:0] red_sets_pc;
+  corr_scrub_t  [NUM_THREADS-1:0] scrub;
+  logic                           walk_clear;
 
   // POT
-  pot_lookup_t  [     RESULTS-1:0] pot_lookup;
-  logic                            comp_pot_hit;
-  pot_inst_t                       comp_pot_head0;
-  pot_inst_t                       comp_pot_head1;
-  logic         [ POT_ENTRIES-1:0] pot_valid;
-  pc_t          [ POT_ENTRIES-1:0] pot_opc;
-  ctx_t         [ POT_ENTRIES-1:0] pot_ctx;
-  pot_list_t    [ POT_ENTRIES-1:0] pot_list;
+  pot_lookup_t  [    RESULTS-1:0] pot_lookup;
+  logic                           comp_pot_hit;
+  pot_inst_t                      comp_pot_head0;
+  pot_inst_t                      comp_pot_head1;
+  logic         [POT_ENTRIES-1:0] pot_valid;
+  pc_t          [POT_ENTRIES-1:0] pot_opc;
+  ctx_t         [POT_ENTRIES-1:0] pot_ctx;
+  pot_list_t    [POT_ENTRIES-1:0] pot_list;
 
   // PBT
-  pbt_idx_t                        s1_idx;
-  logic                            s1_hit;
-  logic         [      CONF_W-1:0] s1_conf;
-  pbt_result_t  [     RESULTS-1:0] s1_res;
-  logic         [     RESULTS-1:0] s1_comp;
-  pc_t          [     RESULTS-1:0] s2_target;
-  pc_t          [     RESULTS-1:0] s1_opc;
-  pbt_entry_t   [ PBT_ENTRIES-1:0] pbt_entries;
+  pbt_idx_t                       s1_idx;
+  logic                           s1_hit;
+  logic         [     CONF_W-1:0] s1_conf;
+  pbt_result_t  [    RESULTS-1:0] s1_res;
+  logic         [    RESULTS-1:0] s1_comp;
+  pc_t          [    RESULTS-1:0] s2_target;
+  pc_t          [    RESULTS-1:0] s1_opc;
+  pbt_entry_t   [PBT_ENTRIES-1:0] pbt_entries;
 
   // Candidate squash bases
   localparam int SQUASH_BASES = 3;
@@ -106,15 +106,15 @@ module chj_corr
     end
   end
 
-  // Scrub the quarter that the tail enters
-  assign scrub.valid = i_s2_push.valid && i_s2_push.fsn[FSN_W-3:0] == FSN_QUARTER_LAST;
-  assign scrub.tid = i_s2_push.tid;
-  assign scrub.quarter = i_s2_push.fsn[FSN_W-1:FSN_W-2] + 2'd1;
-
+  // Scrub the next quarter while the tail sits on the last FSN of a quarter
+  // The trigger is taken from the tail register rather than from the s2 write, so that the
+  // pipeline's squash logic does not reach the engine's aborts through it.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_scrub_valid[t]   = scrub.valid && scrub.tid == tid_t'(t);
-      o_scrub_quarter[t] = scrub.quarter;
+      scrub[t].valid = i_tail_fsn[t][FSN_W-3:0] == FSN_QUARTER_LAST;
+      scrub[t].quarter = i_tail_fsn[t][FSN_W-1:FSN_W-2] + 2'd1;
+      o_scrub_valid[t] = scrub[t].valid;
+      o_scrub_quarter[t] = scrub[t].quarter;
     end
   end
 

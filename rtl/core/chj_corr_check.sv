@@ -4,46 +4,46 @@ module chj_corr_check
   import chj_bpu_pkg::*;
   import chj_corr_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the pre-computation fields of CTRL are read here.
-    input  ctrl_t                                   i_ctrl,
+    input  ctrl_t                          i_ctrl,
     // Write slots do not touch the marks.
-    input  slot_grant_t                             i_grant,
+    input  slot_grant_t                    i_grant,
     // verilator lint_on UNUSEDSIGNAL
-    input  fsn_t          [ NUM_THREADS-1:0]        i_tail_fsn,
-    input  logic                                    i_walk_clear,
-    input  corr_scrub_t                             i_scrub,
-    input  logic          [ NUM_THREADS-1:0]        i_red_sets_pc,
-    input  pce_s1_req_t                             i_s1_req,
-    input  pbt_idx_t                                i_s1_idx,
-    input  logic                                    i_s1_hit,
-    input  logic          [      CONF_W-1:0]        i_s1_conf,
-    input  pbt_result_t   [     RESULTS-1:0]        i_s1_res,
-    input  logic          [     RESULTS-1:0]        i_s1_comp,
-    input  pc_t           [     RESULTS-1:0]        i_s2_target,
-    input  pot_lookup_t   [     RESULTS-1:0]        i_pot_lookup,
-    input  logic                                    i_comp_pot_hit,
-    input  pot_inst_t                               i_comp_head0,
-    input  pot_inst_t                               i_comp_head1,
-    output pce_s2_resp_t                            o_s2_resp,
-    output pc_t           [     RESULTS-1:0]        o_s2_targets,
-    input  pce_s2_push_t                            i_s2_push,
-    input  logic                                    i_s2_wait,
-    output logic          [ NUM_THREADS-1:0]        o_nowait,
-    output logic          [ NUM_THREADS-1:0]        o_waiting,
-    input  chain_info_t   [      CHAINS-1:0]        i_chain_info,
-    input  logic          [      CHAINS-1:0]        i_chain_end,
-    output events_t       [ NUM_THREADS-1:0]        o_events,
+    input  fsn_t         [NUM_THREADS-1:0] i_tail_fsn,
+    input  logic                           i_walk_clear,
+    input  corr_scrub_t  [NUM_THREADS-1:0] i_scrub,
+    input  logic         [NUM_THREADS-1:0] i_red_sets_pc,
+    input  pce_s1_req_t                    i_s1_req,
+    input  pbt_idx_t                       i_s1_idx,
+    input  logic                           i_s1_hit,
+    input  logic         [     CONF_W-1:0] i_s1_conf,
+    input  pbt_result_t  [    RESULTS-1:0] i_s1_res,
+    input  logic         [    RESULTS-1:0] i_s1_comp,
+    input  pc_t          [    RESULTS-1:0] i_s2_target,
+    input  pot_lookup_t  [    RESULTS-1:0] i_pot_lookup,
+    input  logic                           i_comp_pot_hit,
+    input  pot_inst_t                      i_comp_head0,
+    input  pot_inst_t                      i_comp_head1,
+    output pce_s2_resp_t                   o_s2_resp,
+    output pc_t          [    RESULTS-1:0] o_s2_targets,
+    input  pce_s2_push_t                   i_s2_push,
+    input  logic                           i_s2_wait,
+    output logic         [NUM_THREADS-1:0] o_nowait,
+    output logic         [NUM_THREADS-1:0] o_waiting,
+    input  chain_info_t  [     CHAINS-1:0] i_chain_info,
+    input  logic         [     CHAINS-1:0] i_chain_end,
+    output events_t      [NUM_THREADS-1:0] o_events,
     // verilator lint_off UNUSEDSIGNAL
     // The tables as they stand at the start of the cycle are read by the assertions only.
-    input  mode_e                                   i_mode,
-    input  pbt_entry_t    [ PBT_ENTRIES-1:0]        i_pbt_entries,
-    input  logic          [ POT_ENTRIES-1:0]        i_pot_valid,
-    input  pc_t           [ POT_ENTRIES-1:0]        i_pot_opc,
-    input  ctx_t          [ POT_ENTRIES-1:0]        i_pot_ctx,
-    input  pot_list_t     [ POT_ENTRIES-1:0]        i_pot_list
+    input  mode_e                          i_mode,
+    input  pbt_entry_t   [PBT_ENTRIES-1:0] i_pbt_entries,
+    input  logic         [POT_ENTRIES-1:0] i_pot_valid,
+    input  pc_t          [POT_ENTRIES-1:0] i_pot_opc,
+    input  ctx_t         [POT_ENTRIES-1:0] i_pot_ctx,
+    input  pot_list_t    [POT_ENTRIES-1:0] i_pot_list
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -74,9 +74,8 @@ module chj_corr_check
   slot_t                                          push_start_slot_r;
   slot_t                                          push_end_slot_r;
   fsn_t                                           push_fsn_r;
-  logic                                           scrub_valid_r;
-  tid_t                                           scrub_tid_r;
-  logic       [            1:0]                   scrub_quarter_r;
+  logic       [NUM_THREADS-1:0]                   scrub_valid_r;
+  logic       [NUM_THREADS-1:0][             1:0] scrub_quarter_r;
 
   // Stage s1
   s2_result_t [    RESULTS-1:0]                   s1_res;
@@ -132,12 +131,14 @@ module chj_corr_check
       s2_valid_r <= 1'b0;
       s2_entry_hit_r <= 1'b0;
       push_valid_r <= 1'b0;
-      scrub_valid_r <= 1'b0;
+      scrub_valid_r <= '0;
     end else begin
       s2_valid_r <= i_s1_req.valid;
       s2_entry_hit_r <= i_s1_req.valid && i_s1_hit && !i_walk_clear;
       push_valid_r <= i_s2_push.valid && !i_walk_clear;
-      scrub_valid_r <= i_scrub.valid;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        scrub_valid_r[t] <= i_scrub[t].valid;
+      end
     end
   end
 
@@ -154,8 +155,9 @@ module chj_corr_check
     push_start_slot_r <= pc_slot(i_s2_push.start_pc);
     push_end_slot_r <= i_s2_push.end_slot;
     push_fsn_r <= i_s2_push.fsn;
-    scrub_tid_r <= i_scrub.tid;
-    scrub_quarter_r <= i_scrub.quarter;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      scrub_quarter_r[t] <= i_scrub[t].quarter;
+    end
   end
 
   // Stage s2: correct the lists for the writes of the s1 cycle and the block's own O loads
@@ -170,11 +172,11 @@ module chj_corr_check
       opc = s2_res_r[r].res.opc;
       l0  = s2_res_r[r].list0;
       l1  = s2_res_r[r].list1;
-      if (scrub_valid_r && scrub_tid_r == s2_tid_r) begin
-        if (l0.fsn[FSN_W-1:FSN_W-2] == scrub_quarter_r) begin
+      if (scrub_valid_r[s2_tid_r]) begin
+        if (l0.fsn[FSN_W-1:FSN_W-2] == scrub_quarter_r[s2_tid_r]) begin
           l0.valid = 1'b0;
         end
-        if (l1.fsn[FSN_W-1:FSN_W-2] == scrub_quarter_r) begin
+        if (l1.fsn[FSN_W-1:FSN_W-2] == scrub_quarter_r[s2_tid_r]) begin
           l1.valid = 1'b0;
         end
       end
@@ -272,8 +274,7 @@ module chj_corr_check
     for (int t = 0; t < NUM_THREADS; t++) begin
       wait_start[t] = s2_valid_r && i_s2_wait && s2_tid_r == tid_t'(t);
       wait_mask_end[t] = wait_mask_r[t] == '0 || |(wait_mask_r[t] & i_chain_end);
-      wait_end[t] = waiting_r[t] && (wait_mask_end[t] || wait_count_r[t] == '0
-          || i_red_sets_pc[t]);
+      wait_end[t] = waiting_r[t] && (wait_mask_end[t] || wait_count_r[t] == '0 || i_red_sets_pc[t]);
       wait_at_limit[t] = waiting_r[t] && wait_count_r[t] == '0 && !wait_mask_end[t]
           && !i_red_sets_pc[t];
     end
@@ -344,18 +345,18 @@ module chj_corr_check
 
 `ifndef SYNTHESIS
   // Independent check of the s2 block from the tables as they stand at the start of s2
-  logic [RESULTS-1:0] ref_ok;
-  logic               ref_used;
-  pc_t                ref_target;
-  pc_t  [RESULTS-1:0] ref_targets;
-  logic               ref_simple;
-  logic               ref_lookahead;
-  ind_cause_e         ref_cause;
-  logic               s2_live;
-  logic               mark_s1_r;
-  tid_t               mark_s1_tid_r;
-  logic               mark_s2_r;
-  tid_t               mark_s2_tid_r;
+  logic       [RESULTS-1:0] ref_ok;
+  logic                     ref_used;
+  pc_t                      ref_target;
+  pc_t        [RESULTS-1:0] ref_targets;
+  logic                     ref_simple;
+  logic                     ref_lookahead;
+  ind_cause_e               ref_cause;
+  logic                     s2_live;
+  logic                     mark_s1_r;
+  tid_t                     mark_s1_tid_r;
+  logic                     mark_s2_r;
+  tid_t                     mark_s2_tid_r;
 
   always_comb begin
     pbt_entry_t entry;

@@ -4,23 +4,23 @@ module chj_corr_pbt
   import chj_bpu_pkg::*;
   import chj_corr_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  mode_e                                       i_mode,
-    input  corr_squash_t  [ NUM_THREADS-1:0]            i_squash,
-    input  corr_scrub_t                                 i_scrub,
-    input  logic                                        i_walk_clear,
-    input  flop_clear_t   [ NUM_THREADS-1:0]            i_flop_clear,
-    input  pce_complete_t                               i_complete,
-    input  pbt_conf_upd_t [RETIRE_LANES-1:0]            i_conf_upd,
-    input  pce_s1_req_t                                 i_s1_req,
-    output pbt_idx_t                                    o_s1_idx,
-    output logic                                        o_s1_hit,
-    output logic          [      CONF_W-1:0]            o_s1_conf,
-    output pbt_result_t   [     RESULTS-1:0]            o_s1_res,
-    output logic          [     RESULTS-1:0]            o_s1_comp,
-    output pc_t           [     RESULTS-1:0]            o_s2_target,
-    output pbt_entry_t    [ PBT_ENTRIES-1:0]            o_entries
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  mode_e                            i_mode,
+    input  corr_squash_t  [ NUM_THREADS-1:0] i_squash,
+    input  corr_scrub_t   [ NUM_THREADS-1:0] i_scrub,
+    input  logic                             i_walk_clear,
+    input  flop_clear_t   [ NUM_THREADS-1:0] i_flop_clear,
+    input  pce_complete_t                    i_complete,
+    input  pbt_conf_upd_t [RETIRE_LANES-1:0] i_conf_upd,
+    input  pce_s1_req_t                      i_s1_req,
+    output pbt_idx_t                         o_s1_idx,
+    output logic                             o_s1_hit,
+    output logic          [      CONF_W-1:0] o_s1_conf,
+    output pbt_result_t   [     RESULTS-1:0] o_s1_res,
+    output logic          [     RESULTS-1:0] o_s1_comp,
+    output pc_t           [     RESULTS-1:0] o_s2_target,
+    output pbt_entry_t    [ PBT_ENTRIES-1:0] o_entries
 );
 
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
@@ -119,13 +119,22 @@ module chj_corr_pbt
         res_valid = (r == RES_SIMPLE) ? pbt_r[e].simple.valid : pbt_r[e].lookahead.valid;
         res_opc = (r == RES_SIMPLE) ? pbt_r[e].simple.opc : pbt_r[e].lookahead.opc;
         res_fsn = (r == RES_SIMPLE) ? pbt_r[e].simple.ofsn : pbt_r[e].lookahead.ofsn;
-        at_base = slot_squashed(pc_slot(res_opc), i_squash[owner].start, i_squash[owner].replay,
-                                i_squash[owner].slot, i_squash[owner].span);
-        kill = (i_squash[owner].valid && fsn_squashed(res_fsn, i_squash[owner].base,
-                                                      i_squash[owner].base_hi_next,
-                                                      i_squash[owner].span[FSN_LOW_W-1:0],
-                                                      at_base)) ||
-            (i_scrub.valid && i_scrub.tid == owner && res_fsn[FSN_W-1:FSN_W-2] == i_scrub.quarter);
+        at_base = slot_squashed(
+          pc_slot(
+            res_opc
+          ),
+          i_squash[owner].start,
+          i_squash[owner].replay,
+          i_squash[owner].slot,
+          i_squash[owner].span
+        );
+        kill = (i_squash[owner].valid && fsn_squashed(
+          res_fsn,
+          i_squash[owner].base,
+          i_squash[owner].base_hi_next,
+          i_squash[owner].span[FSN_LOW_W-1:0],
+          at_base
+        )) || (i_scrub[owner].valid && res_fsn[FSN_W-1:FSN_W-2] == i_scrub[owner].quarter);
         pbt_mid_valid[e][r] = res_valid && !kill;
       end
       entry.simple.valid = pbt_mid_valid[e][RES_SIMPLE];

@@ -30,10 +30,9 @@ package chj_corr_pkg;
     fsn_hi_t base_hi_next;
   } corr_squash_t;
 
-  // Quarter of the FSN range that a thread's tail enters in this cycle
+  // Quarter of the FSN range scrubbed for one thread
   typedef struct packed {
     logic       valid;
-    tid_t       tid;
     logic [1:0] quarter;
   } corr_scrub_t;
 

@@ -4,30 +4,30 @@ module chj_corr_pot
   import chj_bpu_pkg::*;
   import chj_corr_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  mode_e                                           i_mode,
-    input  corr_squash_t  [ NUM_THREADS-1:0]                i_squash,
-    input  corr_scrub_t                                     i_scrub,
-    input  logic                                            i_walk_clear,
-    input  flop_clear_t   [ NUM_THREADS-1:0]                i_flop_clear,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  mode_e                           i_mode,
+    input  corr_squash_t  [NUM_THREADS-1:0] i_squash,
+    input  corr_scrub_t   [NUM_THREADS-1:0] i_scrub,
+    input  logic                            i_walk_clear,
+    input  flop_clear_t   [NUM_THREADS-1:0] i_flop_clear,
     // verilator lint_off UNUSEDSIGNAL
     // Only the key of a completion is read here, and the tail only by the assertions.
-    input  pce_complete_t                                   i_complete,
-    input  fsn_t          [ NUM_THREADS-1:0]                i_tail_fsn,
+    input  pce_complete_t                   i_complete,
+    input  fsn_t          [NUM_THREADS-1:0] i_tail_fsn,
     // The thread of a push is read from its context.
-    input  pce_s2_push_t                                    i_s2_push,
+    input  pce_s2_push_t                    i_s2_push,
     // verilator lint_on UNUSEDSIGNAL
-    input  ctx_t                                            i_lookup_ctx,
-    input  pc_t           [     RESULTS-1:0]                i_lookup_opc,
-    output pot_lookup_t   [     RESULTS-1:0]                o_lookup,
-    output logic                                            o_comp_hit,
-    output pot_inst_t                                       o_comp_head0,
-    output pot_inst_t                                       o_comp_head1,
-    output logic          [ POT_ENTRIES-1:0]                o_valid,
-    output pc_t           [ POT_ENTRIES-1:0]                o_opc,
-    output ctx_t          [ POT_ENTRIES-1:0]                o_ctx,
-    output pot_list_t     [ POT_ENTRIES-1:0]                o_list
+    input  ctx_t                            i_lookup_ctx,
+    input  pc_t           [    RESULTS-1:0] i_lookup_opc,
+    output pot_lookup_t   [    RESULTS-1:0] o_lookup,
+    output logic                            o_comp_hit,
+    output pot_inst_t                       o_comp_head0,
+    output pot_inst_t                       o_comp_head1,
+    output logic          [POT_ENTRIES-1:0] o_valid,
+    output pc_t           [POT_ENTRIES-1:0] o_opc,
+    output ctx_t          [POT_ENTRIES-1:0] o_ctx,
+    output pot_list_t     [POT_ENTRIES-1:0] o_list
 );
 
   localparam int POT_HALF = POT_ENTRIES / NUM_THREADS;
@@ -145,8 +145,15 @@ module chj_corr_pot
       pot_ptr_t  push_ptr;
 
       owner = pot_ctx_r[p].tid;
-      at_base = slot_squashed(pc_slot(pot_opc_r[p]), i_squash[owner].start, 1'b0,
-                              i_squash[owner].slot, i_squash[owner].span);
+      at_base = slot_squashed(
+        pc_slot(
+          pot_opc_r[p]
+        ),
+        i_squash[owner].start,
+        1'b0,
+        i_squash[owner].slot,
+        i_squash[owner].span
+      );
       for (int j = 0; j < POT_INSTANCES; j++) begin
         pot_drop[p][j] = i_squash[owner].pot && pot_slot_r[p][j].valid && fsn_squashed(
           pot_slot_r[p][j].fsn,
@@ -170,8 +177,8 @@ module chj_corr_pot
       // Drop and scrub
       slots = pot_slot_r[p];
       for (int j = 0; j < POT_INSTANCES; j++) begin
-        slots[j].valid = slots[j].valid && !pot_drop[p][j] && !(i_scrub.valid
-            && i_scrub.tid == owner && slots[j].fsn[FSN_W-1:FSN_W-2] == i_scrub.quarter);
+        slots[j].valid = slots[j].valid && !pot_drop[p][j] && !(i_scrub[owner].valid
+            && slots[j].fsn[FSN_W-1:FSN_W-2] == i_scrub[owner].quarter);
       end
 
       // Push into the slot before the pointer
@@ -200,8 +207,8 @@ module chj_corr_pot
       pot_rr_part_r <= '0;
     end else begin
       pot_valid_r <= pot_valid_r & ~pot_clear;
-      pot_slot_r <= pot_slot_nxt;
-      pot_ptr_r <= pot_ptr_nxt;
+      pot_slot_r  <= pot_slot_nxt;
+      pot_ptr_r   <= pot_ptr_nxt;
       if (pot_alloc) begin
         pot_valid_r[pot_alloc_idx] <= 1'b1;
         pot_slot_r[pot_alloc_idx]  <= '0;

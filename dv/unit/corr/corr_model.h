@@ -412,10 +412,10 @@ class CorrModel {
       }
     }
 
-    // Scrub of the quarter that the tail enters
-    if (in.push.valid && (in.push.fsn & 0x3FFF) == 0x3FFF) {
-      int q = (uint16_t(in.push.fsn + 1) >> 14) & 3;
-      int t = in.push.tid;
+    // Scrub of the next quarter while a tail sits on the last FSN of a quarter
+    for (int t = 0; t < kThreads; t++) {
+      if ((in.tail[t] & 0x3FFF) != 0x3FFF) continue;
+      int q = (uint16_t(in.tail[t] + 1) >> 14) & 3;
       for (auto& e : pbt_next) {
         if (!e.valid || ctx_tid(e.ctx) != t) continue;
         for (Result* res : {&e.simple, &e.lookahead}) {

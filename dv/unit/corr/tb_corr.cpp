@@ -1085,11 +1085,11 @@ class Bench {
         return fail("o_waiting[" + std::to_string(t) + "] expected " + std::to_string(ref.waiting[t]));
       }
       bool sv = (top_->o_scrub_valid >> t) & 1;
-      bool want = push.valid && push.tid == t && (push.fsn & 0x3FFF) == 0x3FFF;
+      bool want = (tail0[t] & 0x3FFF) == 0x3FFF;
       if (sv != want) return fail("o_scrub_valid[" + std::to_string(t) + "] expected " + std::to_string(want));
       if (want) {
         int q = (top_->o_scrub_quarter >> (2 * t)) & 3;
-        int wq = (uint16_t(push.fsn + 1) >> 14) & 3;
+        int wq = (uint16_t(tail0[t] + 1) >> 14) & 3;
         if (q != wq) return fail("o_scrub_quarter[" + std::to_string(t) + "] expected " + std::to_string(wq));
         cov.scrubs++;
       }
