@@ -88,10 +88,23 @@ module chj_bpu_top
     output logic                    o_pslverr
 );
 
-  // Port bundles
+  // Port bundles and their registers
+  redirect_in_t                                           pd_redirect_port;
+  redirect_in_t                                           ex_redirect_port;
+  retire_t       [ RETIRE_LANES-1:0]                      retire_port;
+  snoop_t        [  SNOOP_LANES-1:0]                      snoop_port;
   redirect_in_t                                           pd_redirect_in;
   redirect_in_t                                           ex_redirect_in;
   retire_t       [ RETIRE_LANES-1:0]                      retire_in;
+  snoop_t        [  SNOOP_LANES-1:0]                      snoop_in;
+  logic                                                   pd_redirect_valid_r;
+  logic                                                   ex_redirect_valid_r;
+  logic          [ RETIRE_LANES-1:0]                      retire_valid_r;
+  logic          [  SNOOP_LANES-1:0]                      snoop_valid_r;
+  redirect_in_t                                           pd_redirect_r;
+  redirect_in_t                                           ex_redirect_r;
+  retire_t       [ RETIRE_LANES-1:0]                      retire_r;
+  snoop_t        [  SNOOP_LANES-1:0]                      snoop_r;
   fetch_req_t                                             fetch_req;
 
   // Unit connections
@@ -181,7 +194,6 @@ module chj_bpu_top
   events_t       [  NUM_THREADS-1:0]                      events;
 
   // Pre-computation path
-  snoop_t        [  SNOOP_LANES-1:0]                      snoop_in;
   pcl_rsp_t                                               pcl_rsp_in;
   logic                                                   pcl_req_valid;
   pcl_req_t                                               pcl_req;
@@ -216,56 +228,96 @@ module chj_bpu_top
 
   // Bundle port signals
   always_comb begin
-    pd_redirect_in = '0;
-    pd_redirect_in.valid = i_pd_redirect_valid;
-    pd_redirect_in.tid = i_pd_redirect_tid;
-    pd_redirect_in.kind = REDIR_MISPREDICT;
-    pd_redirect_in.fsn = i_pd_redirect_fsn;
-    pd_redirect_in.slot = i_pd_redirect_slot;
-    pd_redirect_in.br_type = i_pd_redirect_type;
-    pd_redirect_in.rvc = i_pd_redirect_rvc;
-    pd_redirect_in.taken = i_pd_redirect_taken;
-    pd_redirect_in.new_pc = i_pd_redirect_pc;
+    pd_redirect_port = '0;
+    pd_redirect_port.valid = i_pd_redirect_valid;
+    pd_redirect_port.tid = i_pd_redirect_tid;
+    pd_redirect_port.kind = REDIR_MISPREDICT;
+    pd_redirect_port.fsn = i_pd_redirect_fsn;
+    pd_redirect_port.slot = i_pd_redirect_slot;
+    pd_redirect_port.br_type = i_pd_redirect_type;
+    pd_redirect_port.rvc = i_pd_redirect_rvc;
+    pd_redirect_port.taken = i_pd_redirect_taken;
+    pd_redirect_port.new_pc = i_pd_redirect_pc;
 
-    ex_redirect_in.valid = i_ex_redirect_valid;
-    ex_redirect_in.tid = i_ex_redirect_tid;
-    ex_redirect_in.kind = i_ex_redirect_kind;
-    ex_redirect_in.fsn = i_ex_redirect_fsn;
-    ex_redirect_in.slot = i_ex_redirect_slot;
-    ex_redirect_in.br_type = i_ex_redirect_type;
-    ex_redirect_in.rvc = i_ex_redirect_rvc;
-    ex_redirect_in.taken = i_ex_redirect_taken;
-    ex_redirect_in.new_pc = i_ex_redirect_pc;
-    ex_redirect_in.priv = i_ex_redirect_priv;
-    ex_redirect_in.asid = i_ex_redirect_asid;
+    ex_redirect_port.valid = i_ex_redirect_valid;
+    ex_redirect_port.tid = i_ex_redirect_tid;
+    ex_redirect_port.kind = i_ex_redirect_kind;
+    ex_redirect_port.fsn = i_ex_redirect_fsn;
+    ex_redirect_port.slot = i_ex_redirect_slot;
+    ex_redirect_port.br_type = i_ex_redirect_type;
+    ex_redirect_port.rvc = i_ex_redirect_rvc;
+    ex_redirect_port.taken = i_ex_redirect_taken;
+    ex_redirect_port.new_pc = i_ex_redirect_pc;
+    ex_redirect_port.priv = i_ex_redirect_priv;
+    ex_redirect_port.asid = i_ex_redirect_asid;
 
     for (int lane = 0; lane < RETIRE_LANES; lane++) begin
-      retire_in[lane].valid = i_retire_valid[lane];
-      retire_in[lane].tid = i_retire_tid[lane];
-      retire_in[lane].fsn = i_retire_fsn[lane];
-      retire_in[lane].slot = i_retire_slot[lane];
-      retire_in[lane].br_type = i_retire_type[lane];
-      retire_in[lane].rvc = i_retire_rvc[lane];
-      retire_in[lane].taken = i_retire_taken[lane];
-      retire_in[lane].target = i_retire_target[lane];
-      retire_in[lane].block_end = i_retire_block_end[lane];
+      retire_port[lane].valid = i_retire_valid[lane];
+      retire_port[lane].tid = i_retire_tid[lane];
+      retire_port[lane].fsn = i_retire_fsn[lane];
+      retire_port[lane].slot = i_retire_slot[lane];
+      retire_port[lane].br_type = i_retire_type[lane];
+      retire_port[lane].rvc = i_retire_rvc[lane];
+      retire_port[lane].taken = i_retire_taken[lane];
+      retire_port[lane].target = i_retire_target[lane];
+      retire_port[lane].block_end = i_retire_block_end[lane];
     end
 
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      snoop_in[lane].valid = i_snoop_valid[lane];
-      snoop_in[lane].tid = i_snoop_tid[lane];
-      snoop_in[lane].fsn = i_snoop_fsn[lane];
-      snoop_in[lane].pc = i_snoop_pc[lane];
-      snoop_in[lane].addr = i_snoop_addr[lane];
-      snoop_in[lane].imm = i_snoop_imm[lane];
-      snoop_in[lane].size = i_snoop_size[lane];
-      snoop_in[lane].value = i_snoop_value[lane];
+      snoop_port[lane].valid = i_snoop_valid[lane];
+      snoop_port[lane].tid = i_snoop_tid[lane];
+      snoop_port[lane].fsn = i_snoop_fsn[lane];
+      snoop_port[lane].pc = i_snoop_pc[lane];
+      snoop_port[lane].addr = i_snoop_addr[lane];
+      snoop_port[lane].imm = i_snoop_imm[lane];
+      snoop_port[lane].size = i_snoop_size[lane];
+      snoop_port[lane].value = i_snoop_value[lane];
     end
 
     pcl_rsp_in.valid = i_pcl_rsp_valid;
     pcl_rsp_in.tag = i_pcl_rsp_tag;
     pcl_rsp_in.status = i_pcl_rsp_status;
     pcl_rsp_in.data = i_pcl_rsp_data;
+  end
+
+  // Register the redirect, retire and snoop ports
+  // The range checks of these inputs reach the FTQ pointers and every unit that squashes in the
+  // same cycle, which leaves no room for the boundary's input budget, so every unit sees them one
+  // cycle after the port. Only the valid bits are reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pd_redirect_valid_r <= 1'b0;
+      ex_redirect_valid_r <= 1'b0;
+      retire_valid_r <= '0;
+      snoop_valid_r <= '0;
+    end else begin
+      pd_redirect_valid_r <= i_pd_redirect_valid;
+      ex_redirect_valid_r <= i_ex_redirect_valid;
+      retire_valid_r <= i_retire_valid;
+      snoop_valid_r <= i_snoop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pd_redirect_r <= pd_redirect_port;
+    ex_redirect_r <= ex_redirect_port;
+    retire_r <= retire_port;
+    snoop_r <= snoop_port;
+  end
+
+  always_comb begin
+    pd_redirect_in = pd_redirect_r;
+    pd_redirect_in.valid = pd_redirect_valid_r;
+    ex_redirect_in = ex_redirect_r;
+    ex_redirect_in.valid = ex_redirect_valid_r;
+    retire_in = retire_r;
+    snoop_in = snoop_r;
+    for (int lane = 0; lane < RETIRE_LANES; lane++) begin
+      retire_in[lane].valid = retire_valid_r[lane];
+    end
+    for (int lane = 0; lane < SNOOP_LANES; lane++) begin
+      snoop_in[lane].valid = snoop_valid_r[lane];
+    end
   end
 
   // Isolation, modes and walker
