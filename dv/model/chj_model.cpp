@@ -13,6 +13,7 @@ bool BpuModel::train_idle() const {
 
 void BpuModel::Reset() {
   cycle_ = 0;
+  input_regs_ = InputRegs{};
   iso_.Reset();
   arb_.Reset();
   pipe_.Reset();
@@ -51,15 +52,26 @@ void BpuModel::Commit() {
   apb_.Commit();
 }
 
-PortsOut BpuModel::step(const PortsIn& in) {
+PortsOut BpuModel::step(const PortsIn& port) {
   PortsOut out;
   events_.clear();
 
-  // Hold everything in reset
-  if (!in.rst_n) {
+  // Hold everything in reset, which also discards the inputs presented meanwhile
+  if (!port.rst_n) {
     Reset();
     return out;
   }
+
+  // Act on the redirect, retire and snoop inputs of the previous cycle
+  PortsIn in = port;
+  in.pd_redirect = input_regs_.pd_redirect;
+  in.ex_redirect = input_regs_.ex_redirect;
+  in.retire = input_regs_.retire;
+  in.snoop = input_regs_.snoop;
+  input_regs_.pd_redirect = port.pd_redirect;
+  input_regs_.ex_redirect = port.ex_redirect;
+  input_regs_.retire = port.retire;
+  input_regs_.snoop = port.snoop;
 
   // Drive the registered fetch stage of the cycle, the pre-computation request and the APB
   // response

@@ -1,6 +1,7 @@
 // Chojnice-BPU reference model
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <vector>
@@ -88,10 +89,19 @@ class BpuModel {
   void set_event_callback(EventCallback callback) { callback_ = std::move(callback); }
 
  private:
+  // Redirect, retire and snoop inputs held for one cycle at the port
+  struct InputRegs {
+    RedirectIn pd_redirect;
+    RedirectIn ex_redirect;
+    std::array<RetireIn, kRetireLanes> retire{};
+    std::array<SnoopIn, kSnoopLanes> snoop{};
+  };
+
   void Reset();
   void Commit();
 
   uint64_t cycle_ = 0;
+  InputRegs input_regs_;
   std::vector<Event> events_;
   EventCallback callback_;
 

@@ -57,6 +57,11 @@ class Bench {
     return out;
   }
   PortsOut Step() { return Step(idle_); }
+  // Present redirect, retire or snoop inputs and run the next cycle, in which they act
+  void Act(const PortsIn& in) {
+    Step(in);
+    Step();
+  }
   void RunTo(uint64_t cycle) {
     while (model_.cycle() < cycle) Step();
   }
@@ -161,7 +166,7 @@ void TestResetAndStream() {
   bench.Reset();
   const uint64_t start_pc = 0x1002;  // window 0x100, slot 2
   CHECK(bench.model_.cycle() == 0, "cycle after reset");
-  bench.Step(bench.Start(0, start_pc));
+  bench.Act(bench.Start(0, start_pc));
   CHECK(bench.model_.started(0) && bench.model_.pc(0) == start_pc, "start applied");
 
   // Check status during the walk
@@ -226,7 +231,7 @@ void TestRedirectPairs() {
     in.pd_redirect.slot = pd_slot;
     in.pd_redirect.pc = 0xD000;
     bench.RunTo(bench.model_.cycle() + 6);
-    bench.Step(in);
+    bench.Act(in);
   };
 
   // Older predecode wins over a younger execute
@@ -280,12 +285,12 @@ void TestMispredictAndReplay() {
   const uint64_t target = 0x9003;
   bench.Step(bench.Start(0, start_pc));
   const uint64_t redirect_cycle = kWalkEnd + 12;
-  bench.RunTo(redirect_cycle);
+  bench.RunTo(redirect_cycle - 1);
+  const size_t fetched_before = bench.fetch_.size();
+  bench.Step(bench.Mispredict(0, 2, 5, chj::kBrCond, true, target));
   const uint16_t tail_before = bench.model_.tail(0);
   CHECK(tail_before == 10, "tail before %u", tail_before);
-  const size_t fetched_before = bench.fetch_.size();
-
-  bench.Step(bench.Mispredict(0, 2, 5, chj::kBrCond, true, target));
+  bench.Step();
   CHECK(bench.model_.tail(0) == 3, "tail after mispredict %u", bench.model_.tail(0));
   CHECK(bench.model_.issue(0) == 3, "issue after mispredict %u", bench.model_.issue(0));
   CHECK(bench.model_.recovering(0) && bench.model_.pc(0) == target, "restart pc");
@@ -319,8 +324,9 @@ void TestMispredictAndReplay() {
   CHECK(found, "restart fetch at redirect + 6");
 
   // Replay block 2 from slot 3 with its truncated end
-  const uint64_t replay_cycle = bench.model_.cycle();
   bench.Step(bench.Replay(0, 2, 3));
+  const uint64_t replay_cycle = bench.model_.cycle();
+  bench.Step();
   CHECK(bench.model_.issue(0) == 2 && bench.model_.tail(0) > 3, "replay pointers");
   bench.RunTo(replay_cycle + 4);
   const Bench::Fetched* replayed = nullptr;
@@ -348,11 +354,11 @@ void TestAllocationAndLoop() {
   const uint64_t loop_pc = 0x2000;  // jal at slot 4 back to itself
   bench.Step(bench.Start(0, loop_pc));
   const uint64_t first = kWalkEnd + 8;
-  bench.RunTo(first);
+  bench.RunTo(first - 1);
 
   // Redirect block 0 at the jal, retire it in the next cycle
   bench.Step(bench.Mispredict(0, 0, 4, chj::kBrJal, true, loop_pc));
-  bench.Step(bench.Retire(0, 0, 4, chj::kBrJal, true, loop_pc, true));
+  bench.Act(bench.Retire(0, 0, 4, chj::kBrJal, true, loop_pc, true));
   CHECK(bench.model_.head(0) == 1, "block 0 retired");
   bench.Step();
   CHECK(bench.model_.update_queue_size(0) == 1, "update queued at retire + 1");
@@ -369,7 +375,7 @@ void TestAllocationAndLoop() {
 
   // Block 1 was predicted before the write; redirect it at the jal too
   const uint64_t second = bench.model_.cycle() + 2;
-  bench.RunTo(second);
+  bench.RunTo(second - 1);
   bench.Step(bench.Mispredict(0, 1, 4, chj::kBrJal, true, loop_pc));
   bench.Step(bench.Retire(0, 1, 4, chj::kBrJal, true, loop_pc, true));
   bench.RunTo(second + 60);
@@ -404,8 +410,8 @@ void TestAllocationAndLoop() {
 
   // A block end that passes the jal without retiring it invalidates the way
   CHECK(bench.model_.head(0) == 2, "head at the override block");
-  const uint64_t stale = bench.model_.cycle();
   bench.Step(bench.Retire(0, 2, 15, chj::kBrNone, false, 0, true));
+  const uint64_t stale = bench.model_.cycle();
   bench.RunTo(stale + 4);
   const auto invalidations = bench.Events(EventKind::kTrainingWrite, stale);
   CHECK(invalidations.size() == 1 && invalidations[0].event.way_mask == 1 &&
@@ -422,8 +428,8 @@ void TestAllocationAndLoop() {
   cond.Step(cond.Mispredict(0, 0, 6, chj::kBrCond, true, cond_pc));
   cond.Step(cond.Retire(0, 0, 6, chj::kBrCond, true, cond_pc, true));
   cond.RunTo(cond.model_.cycle() + 4);
-  const uint64_t again = cond.model_.cycle();
   cond.Step(cond.Mispredict(0, 1, 6, chj::kBrCond, true, cond_pc));
+  const uint64_t again = cond.model_.cycle();
   cond.Step(cond.Retire(0, 1, 6, chj::kBrCond, true, cond_pc, true));
   cond.RunTo(again + 12);
   const auto taken_blocks = cond.Events(EventKind::kBlockPredicted, again);
@@ -441,8 +447,8 @@ void TestAllocationAndLoop() {
   // Retire FSN 2 not taken; its metadata saw the conditional as counter 0
   const uint16_t head = cond.model_.head(0);
   CHECK(head == 2, "head before the not-taken retire %u", head);
-  const uint64_t not_taken = cond.model_.cycle();
   cond.Step(cond.Retire(0, 2, 6, chj::kBrCond, false, 0, false));
+  const uint64_t not_taken = cond.model_.cycle();
   cond.Step(cond.Retire(0, 2, 15, chj::kBrNone, false, 0, true));
 
   // The miss also allocates in TAGE, so the write takes a two-cycle slot
@@ -466,8 +472,8 @@ void TestAllocationAndLoop() {
   CHECK(cond.Read(CounterAddr(0, chj::kCntCondMispredict)) == 2, "cond_mispredict");
 
   // FSN 3 read the row before the decrement; its taken retire writes 3 from that row
-  const uint64_t taken_again = cond.model_.cycle();
   cond.Step(cond.Retire(0, 3, 6, chj::kBrCond, true, cond_pc, true));
+  const uint64_t taken_again = cond.model_.cycle();
   cond.RunTo(taken_again + 4);
   CHECK(cond.model_.bim_row(cond_row).ctr[0] == 3, "counter from the metadata row %u",
         cond.model_.bim_row(cond_row).ctr[0]);
@@ -798,7 +804,7 @@ void TestModeChangeAndShared() {
   in.retire[0].tid = 0;
   in.retire[0].fsn = 0;
   in.retire[0].block_end = true;
-  bench.Step(in);
+  bench.Act(in);
   CHECK(bench.model_.head(0) == 1 && bench.model_.tail(0) == 1 && bench.model_.issue(0) == 1,
         "start squash");
   const uint64_t restart = bench.model_.cycle();
@@ -835,8 +841,8 @@ void TestVictimInFlight() {
   CHECK(EmptySummary(bench, 0, 0) && EmptySummary(bench, 0, 1), "both summaries empty");
 
   // Retire a taken jal at slot 8 of block 1; way 0 is named by the filter, so way 1 is taken
-  const uint64_t second = bench.model_.cycle();
   bench.Step(bench.Mispredict(0, 1, 8, chj::kBrJal, true, pc));
+  const uint64_t second = bench.model_.cycle();
   bench.Step(bench.Retire(0, 1, 8, chj::kBrJal, true, pc, true));
   bench.RunTo(second + 6);
   const auto writes = bench.Events(EventKind::kTrainingWrite, second);
@@ -941,8 +947,8 @@ void TestTageAllocation() {
   // FSN 2 is taken as predicted: bimodal 2 -> 3, no allocation, a one-cycle slot
   const uint16_t first = bench.model_.head(0);
   CHECK(first == 2 && bench.model_.ftq_entry(0, 2).ckpt.hist.ptr == 2, "FSN 2 after two bits");
-  const uint64_t taken_retire = bench.model_.cycle();
   bench.Step(bench.Retire(0, 2, 6, chj::kBrCond, true, loop_pc, true));
+  const uint64_t taken_retire = bench.model_.cycle();
   bench.RunTo(taken_retire + 4);
   const uint16_t row = chj::BimIndex(loop_pc, bench.model_.context(0), chj::kModeSingle);
   CHECK(bench.model_.bim_row(row).valid && bench.model_.bim_row(row).ctr[0] == 3, "bimodal 3");
@@ -962,8 +968,8 @@ void TestTageAllocation() {
           "fold of table %d over %d ones", j + 1, ones);
   }
   const uint16_t credits_before = static_cast<uint16_t>(bench.model_.counter(0, chj::kCntWriteStolen));
-  const uint64_t h1_retire = bench.model_.cycle();
   bench.Step(bench.Retire(0, h1, 6, chj::kBrCond, false, 0, true));
+  const uint64_t h1_retire = bench.model_.cycle();
   bench.RunTo(h1_retire + 6);
 
   // Two-cycle slot: read in retire + 2, write in retire + 3, both charged, no block predicted
@@ -997,8 +1003,9 @@ void TestTageAllocation() {
 
   // H2 not taken: use-alternate 7 at the end of retire + 1, so the block in s1 at retire + 2
   // takes the weak T1 provider's own direction and falls through
-  const uint64_t h2_retire = bench.model_.cycle();
   bench.Step(bench.Retire(0, h2, 6, chj::kBrCond, false, 0, true));
+  const uint64_t h2_retire = bench.model_.cycle();
+  bench.Step();
   bench.Step();
   CHECK(bench.model_.use_alt(ctx) == 7, "use-alternate counter 7 at retire + 2");
   chj::Context other = ctx;
@@ -1043,8 +1050,8 @@ void TestIttage() {
   bench.Step(bench.Start(0, pc));
   bench.RunTo(kWalkEnd + 8);
   bench.Step(bench.Mispredict(0, 0, 3, chj::kBrJalr, true, pc));
-  const uint64_t retire = bench.model_.cycle();
   bench.Step(bench.Retire(0, 0, 3, chj::kBrJalr, true, pc, true));
+  const uint64_t retire = bench.model_.cycle();
   bench.RunTo(retire + 5);
 
   // Path history 0: idx = p[7:0] ^ p[15:8] = 0x63, tag = p[16:8] = 0x60
@@ -1071,8 +1078,8 @@ void TestIttage() {
   CHECK(entry.taken && entry.end_type == chj::kBrJalr && entry.next_pc == pc, "loop prediction");
 
   // A correct retire raises conf and sets u in a one-cycle slot
-  const uint64_t correct = bench.model_.cycle();
   bench.Step(bench.Retire(0, head, 3, chj::kBrJalr, true, pc, true));
+  const uint64_t correct = bench.model_.cycle();
   bench.RunTo(correct + 4);
   const chj::IttageCtrl& trained = bench.model_.ittage_ctrl(0, 0x63);
   CHECK(trained.valid && trained.conf == 1 && trained.u, "conf %u u %d", trained.conf, trained.u);
@@ -1161,6 +1168,7 @@ void TestCallReturn() {
 
   // Mispredict FSN 0 at a call in slot 5: the repair pushes 0x100 * 16 + 5 + 2 at c + 1
   bench.Step(bench.Mispredict(0, 0, 5, chj::kBrCall, true, callee));
+  bench.Step();
   const chj::Context ctx = bench.model_.context(0);
   bench.Step();
   const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
@@ -1172,7 +1180,7 @@ void TestCallReturn() {
   CHECK(bench.model_.hist(0).state.ptr == 0, "no conditional bits from a call");
 
   // Retire the call: committed entry 0, cdepth 1, cvalid 1, bottom 1, top no longer live
-  bench.Step(bench.Retire(0, 0, 5, chj::kBrCall, true, callee, true));
+  bench.Act(bench.Retire(0, 0, 5, chj::kBrCall, true, callee, true));
   bench.Step();
   CHECK(ras.stack[0].valid && ras.stack[0].addr == 0x1007 && ras.cdepth == 1 && ras.cvalid == 1 &&
             ras.bottom == 1 && !ras.ptr.top_valid,
@@ -1182,7 +1190,7 @@ void TestCallReturn() {
   bench.RunTo(bench.model_.cycle() + 4);
   CHECK(bench.model_.tail(0) > 1, "callee block in flight");
   bench.Step(bench.Mispredict(0, 1, 2, chj::kBrRet, true, btb_return_target));
-  bench.Step(bench.Retire(0, 1, 2, chj::kBrRet, true, btb_return_target, true));
+  bench.Act(bench.Retire(0, 1, 2, chj::kBrRet, true, btb_return_target, true));
   CHECK(ras.ptr.depth == 0 && ras.ptr.alloc == 1, "repair pop, depth %u", ras.ptr.depth);
   bench.Step();
   CHECK(ras.cdepth == 0 && ras.cvalid == 0, "committed return");
@@ -1192,8 +1200,8 @@ void TestCallReturn() {
   const uint16_t head = bench.model_.head(0);
   CHECK(head != bench.model_.tail(0), "blocks in flight before the start");
   const chj::Ckpt restored = bench.model_.ftq_entry(0, head).ckpt;
-  const uint64_t start = bench.model_.cycle();
   bench.Step(bench.Start(0, caller));
+  const uint64_t start = bench.model_.cycle();
   bench.Step();
   CHECK(bench.model_.hist(0).state == restored.hist, "history restored from the head checkpoint");
   CHECK(ras.ptr.alloc == restored.ras.alloc && ras.ptr.depth == restored.ras.depth, "pointers");
@@ -1237,8 +1245,9 @@ void TestReturnStackLimits() {
         "no prediction at the limit");
 
   // Retire the calls: every one advances the bottom and prediction resumes
+  const uint16_t oldest = bench.model_.head(0);
   for (int i = 0; i < 4; ++i) {
-    bench.Step(bench.Retire(0, bench.model_.head(0), 0, chj::kBrCall, true, pc, true));
+    bench.Step(bench.Retire(0, static_cast<uint16_t>(oldest + i), 0, chj::kBrCall, true, pc, true));
   }
   bench.RunTo(bench.model_.cycle() + 10);
   CHECK(ras.cdepth == 6 && ras.cvalid == 6, "cdepth %u", ras.cdepth);
@@ -1280,10 +1289,11 @@ void TestReplayBelowMispredict() {
   bench.Step(bench.Start(0, 0x4000));
   bench.RunTo(kWalkEnd + 14);
   CHECK(bench.model_.issue(0) > 4, "block 3 already sent, issue %u", bench.model_.issue(0));
-  const uint64_t replay = bench.model_.cycle();
   bench.Step(bench.Replay(0, 3, 9));
-  CHECK(bench.model_.issue(0) == 3 && bench.model_.ftq().thread(0).replay_valid, "pending (3, 9)");
+  const uint64_t replay = bench.model_.cycle();
   bench.Step(bench.Mispredict(0, 3, 4, chj::kBrCond, true, 0x9000));
+  CHECK(bench.model_.issue(0) == 3 && bench.model_.ftq().thread(0).replay_valid, "pending (3, 9)");
+  bench.Step();
   CHECK(bench.model_.issue(0) == 4 && bench.model_.tail(0) == 4 &&
             !bench.model_.ftq().thread(0).replay_valid,
         "replay cancelled, issue %u", bench.model_.issue(0));
@@ -1485,11 +1495,12 @@ void TestTwoCycleHold() {
   SetUpIdleLoops(bench, 1);
 
   // Start thread 1 in s: it predicts alone in s + 2 to s + 17, so 16 credits in r + 1
-  const uint64_t s = bench.model_.cycle();
   bench.Step(bench.Start(1, 0x20000));
+  const uint64_t s = bench.model_.cycle();
   const uint64_t r = s + 17;
+  bench.Step();
   std::vector<int> owners;
-  while (bench.model_.cycle() < r) owners.push_back(StepOwner(bench, bench.idle_));
+  while (bench.model_.cycle() < r - 1) owners.push_back(StepOwner(bench, bench.idle_));
 
   // Retire FSN 2 not taken and FSN 3 taken in r, so that an allocating update and a bimodal
   // update are queued from r + 2 and thread 0 has a free entry left, and stall thread 0 from
@@ -1497,6 +1508,7 @@ void TestTwoCycleHold() {
   PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
   retire.retire[1] = bench.Retire(0, 3, 6, chj::kBrCond, true, kLoopPc[0], true).retire[0];
   owners.push_back(StepOwner(bench, retire));
+  owners.push_back(StepOwner(bench, bench.idle_));
   bench.idle_.icache_stall[0] = true;
   std::vector<std::array<int, 2>> credits_at;
   bool pred_ok_held = false;
@@ -1566,10 +1578,11 @@ void TestMutualTwoCycleHold() {
 
   // Retire FSN 2 of both threads not taken in q, so that both queue an allocating update from
   // q + 2, and stall thread 1 from q + 1 (seen by the arbiter from q + 2)
-  const uint64_t q = bench.model_.cycle();
   PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
   retire.retire[1] = bench.Retire(1, 2, 6, chj::kBrCond, false, 0, true).retire[0];
-  std::vector<int> owners{StepOwner(bench, retire)};
+  bench.Step(retire);
+  const uint64_t q = bench.model_.cycle();
+  std::vector<int> owners{StepOwner(bench, bench.idle_)};
   bench.idle_.icache_stall[1] = true;
   bool mutual_seen = false;
   bool held_flags = true;
@@ -1637,10 +1650,11 @@ void TestRepairPushContext() {
   PortsIn mispredict = bench.Mispredict(0, 0, 5, chj::kBrCall, true, 0x2000);
   mispredict.ex_redirect.asid = 3;
   bench.Step(mispredict);
-  CHECK(bench.model_.context(0).cid == 1, "context ID 1 after the mispredict");
   PortsIn replay = bench.Replay(0, 0, 3);
   replay.ex_redirect.asid = 9;
   bench.Step(replay);
+  CHECK(bench.model_.context(0).cid == 1, "context ID 1 after the mispredict");
+  bench.Step();
   const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
   CHECK(bench.model_.context(0).cid == 2, "context ID 2 after the replay");
   CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.queue[0].valid &&
@@ -1779,6 +1793,7 @@ void TestFlushThread() {
   bench.Step(bench.Retire(0, 2, 4, chj::kBrCall, true, 0x2000, true));
   for (uint16_t fsn = 3; fsn <= 40; ++fsn) bench.Step(bench.Retire(0, fsn, 4, chj::kBrJal, true, 0x2000, true));
   bench.Step();
+  bench.Step();
   const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
   CHECK(ras.cdepth == ((cdepth + 1) & 63) && !ras.stack[cdepth % 32].valid,
         "committed entry of a held call written invalid");
@@ -1860,10 +1875,11 @@ void TestAsidReuse() {
     bench.RunTo(bench.model_.cycle() + 6);
   }
   CHECK(bench.model_.context(0).cid == 7 && !bench.model_.thread_walk(0), "eight ASIDs mapped");
-  const uint64_t a = bench.model_.cycle();
   bench.Step(bench.Start(0, 0x2000, 8));
+  const uint64_t a = bench.model_.cycle();
   const uint64_t w = a + 3;
   const uint64_t z = w + 4095;
+  bench.Step();
   CHECK(bench.model_.context(0).cid == 0 && bench.model_.iso().state().cid_asid[0][0] == 8 &&
             bench.model_.iso().state().victim[0] == 1,
         "ASID 8 takes context ID 0");
@@ -1897,6 +1913,8 @@ void SetUpPartitionedLoops(Bench& bench) {
   bench.RunTo(a + 1 + 2048 + 1);
   CHECK(bench.model_.mode() == chj::kModePart && bench.Read(kAddrStatus) == 0x12, "partitioned");
   for (uint8_t t = 0; t < 2; ++t) {
+    // Idle one cycle first, so that both starts act in cycles of the parity these loops are tuned to
+    if (t == 0) bench.Step();
     bench.Step(bench.Start(t, kLoopPc[t]));
     bench.RunTo(bench.model_.cycle() + 8);
     bench.Step(bench.Mispredict(t, 0, 6, chj::kBrCond, true, kLoopPc[t]));
@@ -1934,13 +1952,14 @@ void TestPartitioned() {
         "each loop in its own L0 half");
 
   // Retire in an even cycle r: thread 0 not taken (allocating), thread 1 taken (one cycle)
-  if ((bench.model_.cycle() & 1) != 0) bench.Step();
-  const uint64_t r = bench.model_.cycle();
-  const uint32_t stolen0 = bench.model_.counter(0, chj::kCntWriteStolen);
-  const uint32_t stolen1 = bench.model_.counter(1, chj::kCntWriteStolen);
+  if ((bench.model_.cycle() & 1) == 0) bench.Step();
   PortsIn retire = bench.Retire(0, 2, 6, chj::kBrCond, false, 0, true);
   retire.retire[1] = bench.Retire(1, 2, 6, chj::kBrCond, true, kLoopPc[1], true).retire[0];
   bench.Step(retire);
+  const uint64_t r = bench.model_.cycle();
+  const uint32_t stolen0 = bench.model_.counter(0, chj::kCntWriteStolen);
+  const uint32_t stolen1 = bench.model_.counter(1, chj::kCntWriteStolen);
+  bench.Step();
   const chj::Context ctx0{0, chj::kPrivUser, 0};
   const chj::Context ctx1{1, chj::kPrivUser, 0};
   const uint16_t row0 = chj::BimIndex(kLoopPc[0], ctx0, chj::kModePart);
@@ -1959,7 +1978,8 @@ void TestPartitioned() {
   const auto writes0 = EventCycles(bench, EventKind::kTrainingWrite, 0, r, r + 12);
   const auto writes1 = EventCycles(bench, EventKind::kTrainingWrite, 1, r, r + 12);
   CHECK(writes0.size() == 1 && writes0[0] == r + 4, "thread 0 write in r + 4");
-  CHECK(writes1.size() == 1 && writes1[0] == r + 3, "thread 1 write in r + 3");
+  CHECK(writes1.size() == 1 && writes1[0] == r + 3, "thread 1 write in r + 3, %zu writes from r + %lld",
+        writes1.size(), writes1.empty() ? -1ll : static_cast<long long>(writes1[0] - r));
   const auto blocks0 = EventCycles(bench, EventKind::kBlockPredicted, 0, r, r + 12);
   const auto blocks1 = EventCycles(bench, EventKind::kBlockPredicted, 1, r, r + 12);
   CHECK(blocks0.size() == 1 && blocks0[0] == r + 8, "thread 0 predicts in r + 6");
@@ -2127,10 +2147,11 @@ void TestReuseRestart() {
   bench.RunTo(kWalkEnd + 4);
   for (uint16_t asid = 1; asid <= 7; ++asid) bench.Step(bench.Start(0, 0x8000, asid));
   const uint8_t epoch = bench.model_.epoch(0);
-  const uint64_t a = bench.model_.cycle();
   bench.Step(bench.Start(0, 0x2000, 8));
+  const uint64_t a = bench.model_.cycle();
   bench.Step();
   bench.Step(bench.Start(0, 0x3000, 9));
+  bench.Step();
   CHECK(bench.model_.context(0).cid == 1 && bench.model_.iso().state().cid_asid[0][1] == 9,
         "ASID 9 takes context ID 1");
   const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, a);
