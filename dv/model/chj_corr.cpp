@@ -216,17 +216,18 @@ void Correspondence::Evaluate(CycleWires& wires, const Ftq& ftq, const PceCtrl& 
     }
   }
 
-  // Scrub the quarter of the FSN range that the tail enters
-  if (write.valid && (write.fsn & 0x3FFF) == 0x3FFF) {
-    const int quarter = (static_cast<uint16_t>(write.fsn + 1) >> 14) & 3;
+  // Scrub the next quarter of the FSN range of every thread whose tail ends a quarter
+  for (int t = 0; t < kThreads; ++t) {
+    const int quarter = ScrubQuarter(ftq.thread(t).tail);
+    if (quarter < 0) continue;
     const auto scrubbed = [quarter](uint16_t fsn) { return ((fsn >> 14) & 3) == quarter; };
     for (PbtEntry& entry : pbt_next_) {
-      if (!entry.valid || entry.ctx.tid != write.tid) continue;
+      if (!entry.valid || entry.ctx.tid != t) continue;
       if (entry.simple.valid && scrubbed(entry.simple.ofsn)) entry.simple.valid = false;
       if (entry.lookahead.valid && scrubbed(entry.lookahead.ofsn)) entry.lookahead.valid = false;
     }
     for (PotEntry& entry : pot_next_) {
-      if (entry.valid && entry.ctx.tid == write.tid) DropInstances(entry, scrubbed);
+      if (entry.valid && entry.ctx.tid == t) DropInstances(entry, scrubbed);
     }
   }
 

@@ -3,17 +3,6 @@
 
 namespace chj {
 
-namespace {
-
-// Quarter of the FSN range that the s2 write of this cycle scrubs, or -1
-int ScrubQuarter(const CycleWires& wires, uint8_t tid) {
-  const FtqWrite& write = wires.ftq_write;
-  if (!write.valid || (write.tid & 1) != tid || (write.fsn & 0x3FFF) != 0x3FFF) return -1;
-  return (static_cast<uint16_t>(write.fsn + 1) >> 14) & 3;
-}
-
-}  // namespace
-
 void PrecomputeEngine::Reset() {
   chains_.fill(Chain{});
   chains_next_ = chains_;
@@ -118,7 +107,7 @@ void PrecomputeEngine::Evaluate(const PortsIn& in, CycleWires& wires,
     const Chain& chain = chains_[i];
     if (!chain.Valid() || chain.aborted) continue;
     const Ftq::ThreadState& thread = ftq.thread(chain.tid);
-    const int quarter = ScrubQuarter(wires, chain.tid);
+    const int quarter = ScrubQuarter(thread.tail);
     abort[i] = RedirectDrops(wires.redirect[chain.tid], chain.ofsn, PcSlot(chain.opc), thread.head,
                              thread.tail, true) ||
                (quarter >= 0 && ((chain.ofsn >> 14) & 3) == quarter) || wires.hold[chain.tid];

@@ -180,6 +180,12 @@ struct PceCtrl {
   uint8_t wait_limit = 4;
 };
 
+// Quarter of the FSN range that a thread scrubs in a cycle starting with this tail, or -1
+inline int ScrubQuarter(uint16_t tail) {
+  if ((tail & 0x3FFF) != 0x3FFF) return -1;
+  return (static_cast<uint16_t>(tail + 1) >> 14) & 3;
+}
+
 // Redirect drop rule for a position (FSN, slot) of the redirect's thread
 bool RedirectDrops(const Redirect& redirect, uint16_t fsn, uint8_t slot, uint16_t head,
                    uint16_t tail, bool context_change_drops_all);
