@@ -106,7 +106,7 @@ class Core {
     uint64_t data = 0;
   };
   struct SnoopRecord {
-    uint64_t cycle = 0;
+    uint64_t cycle = 0;  // the cycle in which the snoop acts, one after it is presented
     uint16_t fsn = 0;
     uint64_t pc = 0;
     int iteration = 0;
@@ -163,7 +163,11 @@ class Core {
       inject_rsp_valid_ = false;
     }
     in.pcl_req_ready = pcl_ready_;
+
+    // Drop the block written in the cycle that presents a redirect, which squashes it a cycle later
+    squashing_ = in.pd_redirect.valid;
     const PortsOut out = model_.step(in);
+    squashing_ = false;
     if (out.pcl_req.valid && in.pcl_req_ready) {
       transfers_.push_back({cycle, out.pcl_req});
       Pending pending;
@@ -273,7 +277,7 @@ class Core {
 
  private:
   void OnEvent(const Event& event) {
-    if (event.kind != EventKind::kBlockPredicted || event.tid != 0) return;
+    if (event.kind != EventKind::kBlockPredicted || event.tid != 0 || squashing_) return;
     Block block;
     block.fsn = event.fsn;
     block.pc = event.pc;
@@ -352,7 +356,7 @@ class Core {
         snoop.imm = load.imm;
         snoop.size = 3;
         snoop.value = load.value;
-        snooped_.push_back({cycle, block.fsn, snoop.pc, block.iteration});
+        snooped_.push_back({cycle + 1, block.fsn, snoop.pc, block.iteration});
       }
       if (block.loads_done < due.size()) break;
       block.snooped = true;
@@ -397,6 +401,7 @@ class Core {
 
   uint64_t resume_pc_ = 0;
   int last_iteration_ = -1;
+  bool squashing_ = false;
 };
 
 // Virtual-dispatch loop: O loads arr[i], then the vtable and the function pointer, and the jalr
@@ -664,9 +669,10 @@ void TestRedirectAbort() {
   const uint64_t object = Object(LoopShape{}, o.iteration);
 
   // Squash from the F block before O in c+4, when O's first load is transferred
-  RunTo(core, c + 4);
+  RunTo(core, c + 3);
   const uint32_t aborted = core.Counter(kAborted);
   core.Mispredict(static_cast<uint16_t>(o.fsn - 1), 0, chj::kBrJal, o_pc);
+  core.Step();
   core.Step();
   CHECK(core.Counted(c + 4, kAborted) == 3, "three chains aborted, %u", core.Counted(c + 4, kAborted));
   CHECK(!core.transfers_.empty() && core.transfers_.back().cycle == c + 4 &&
@@ -687,19 +693,20 @@ void TestRedirectAbort() {
   CHECK(core.Counter(kAborted) == aborted + 3 && later == 0,
         "nothing else counted for the aborted chains");
   for (const Core::Transfer& seen : core.presented_) {
-    CHECK(!(seen.cycle > c + 4 && seen.cycle < c + 13), "nothing presented in c+%lld",
+    CHECK(!(seen.cycle > c + 4 && seen.cycle < c + 14), "nothing presented in c+%lld",
           static_cast<long long>(seen.cycle - c));
   }
 
-  // O is fetched again in c+8, snooped in c+9, and its new chain takes entry 1
+  // O is fetched again in c+8, its snoop presented in c+9 acts in c+10, and its new chain takes
+  // entry 1
   bool found = false;
   for (const Core::Transfer& seen : core.presented_) {
-    if (seen.cycle != c + 13) continue;
+    if (seen.cycle != c + 14) continue;
     found = true;
     CHECK(seen.req.tag == 1 && seen.req.addr == object >> 3, "new O chain tag %u addr %#llx",
           seen.req.tag, static_cast<ull>(seen.req.addr << 3));
   }
-  CHECK(found, "new O chain presented in c+13");
+  CHECK(found, "new O chain presented in c+14");
 }
 
 // No translation ends a chain; unknown tags set the error and count on thread 0
@@ -837,7 +844,7 @@ void TestLookahead() {
 
   // Loads of 5 cycles make every simple chain late for its jalr, 7 blocks on
   core.pcl_latency_ = 5;
-  core.Run(600);
+  core.Run(700);
   const uint64_t o_pc = Pc(shape.o_window, 0);
   const uint16_t ho = Hash(o_pc);
   const chj::PrecomputeEngine::StrideEntry& stride = core.model_.pce().stride(ho & 31);
@@ -1182,7 +1189,7 @@ constexpr uint64_t kSecondValue = 0x84000;
 constexpr uint64_t kThirdValue = 0x85000;
 
 // Teach producer to first (offset 8), producer to second (16) and first to third (24) to conf 2
-void TeachChainLinks(Hand& hand) {
+void TeachChainLinks(Hand& hand, int last_idle = 12) {
   const Hand::Snoop producer{kProducerPc, 0x81000, 0, kProducerValue};
   const Hand::Snoop first{kFirstPc, kProducerValue + 8, 8, kFirstValue};
   const Hand::Snoop second{kSecondPc, kProducerValue + 16, 16, kSecondValue};
@@ -1191,7 +1198,7 @@ void TeachChainLinks(Hand& hand) {
     hand.Step({producer});
     hand.Step({first, second});
     hand.Step({third});
-    hand.Idle(12);
+    hand.Idle(round == 0 ? 12 : last_idle);
   }
   CHECK(hand.Conf(kProducerPc, kFirstPc, 8) == 2 && hand.Conf(kProducerPc, kSecondPc, 16) == 2 &&
             hand.Conf(kFirstPc, kThirdPc, 24) == 2,
@@ -1203,14 +1210,15 @@ void TeachChainLinks(Hand& hand) {
 void TestReadAhead() {
   std::printf("shared-port read granted in g, decided at the end of g+1\n");
   Hand hand(kCtrlReset & ~0x8u, false);
-  TeachChainLinks(hand);
+  TeachChainLinks(hand, 11);
   for (int i = 0; i < chj::kChains; ++i) CHECK(!hand.Chain(i).Valid(), "no chain before the launch");
 
-  // Launch in L from the producer snooped in L-2: chain 0 on the first link, chain 1 on the second
-  const uint64_t s = hand.Cycle();
+  // Launch in L from the producer snooped in L-2, presented in L-3: chain 0 on the first link,
+  // chain 1 on the second
+  const uint64_t s = hand.Cycle() + 1;
   const uint64_t L = s + 2;
   hand.Step({{kProducerPc, 0x81000, 0, kProducerValue}});
-  hand.Idle(2);
+  hand.Idle(3);
   CHECK(hand.core.Counted(L, kLaunched) == 2, "two launches in L, %u", hand.core.Counted(L, kLaunched));
   CHECK(hand.Chain(0).need_read && hand.Chain(0).read_hash == Hash(kFirstPc) && hand.Chain(1).need_read &&
             hand.Chain(1).read_hash == Hash(kSecondPc),
@@ -1278,11 +1286,13 @@ void TestLearnVisible() {
   const uint64_t consumer = 0x052;
   const Hand::Snoop load{producer, 0x81800, 0, 0x88000};
 
-  // Two equal requests from the same cycle are granted in t+3 and t+4
-  const uint64_t t = hand.Cycle();
+  // Two equal requests from the same cycle are granted in t+3 and t+4. Each snoop is presented a
+  // cycle before the one named.
   hand.Step({load});
+  const uint64_t t = hand.Cycle();
   hand.Step({{consumer, 0x88008, 8, 0x89000}, {consumer, 0x88008, 8, 0x89100}});
   hand.Step();
+  hand.Step({load});
   CHECK(hand.core.model_.dependence().learn_queue(0).count == 2, "two requests queued after t+2, %d",
         hand.core.model_.dependence().learn_queue(0).count);
   int ways = 0;
@@ -1291,7 +1301,7 @@ void TestLearnVisible() {
         hand.Conf(producer, consumer, 8), ways);
 
   // The second request sees the first one's link and raises it; a launch read in t+4 sees conf 1
-  hand.Step({load});
+  hand.Step();
   CHECK(hand.Conf(producer, consumer, 8, &ways) == 2 && ways == 1, "after t+4: conf %d in %d ways",
         hand.Conf(producer, consumer, 8), ways);
 
@@ -1319,16 +1329,17 @@ void TestWindowFlags() {
   CHECK(hand.Conf(producer, consumer, 16) == 3, "link saturated, conf %d", hand.Conf(producer, consumer, 16));
 
   // The consumer's lookup in the producer's P2 takes the flags of the producer's launch read
-  uint64_t u = hand.Cycle();
   hand.Step({load});
+  uint64_t u = hand.Cycle();
   hand.Step({use});
-  hand.Idle(3);
+  hand.Idle(4);
   CHECK(hand.core.Counted(u + 2, kFiltered) == 1 && hand.core.model_.dependence().learn_queue(0).count == 0,
         "request in the producer's P2 filtered, %u", hand.core.Counted(u + 2, kFiltered));
 
   // On lane 1 beside the producer the flags are not there yet, so the request is pushed
-  u = hand.Cycle();
   hand.Step({load, use});
+  u = hand.Cycle();
+  hand.Step();
   hand.Step();
   CHECK(hand.core.Counted(u + 1, kFiltered) == 0 && hand.core.model_.dependence().learn_queue(0).count == 1,
         "lane 1 request of the producer's own cycle pushed: filtered %u, queued %d",
@@ -1348,9 +1359,10 @@ void TestWindowFlags() {
   CHECK(hand.Conf(producer, other, 24) == 2, "second link at conf 2, %d", hand.Conf(producer, other, 24));
 
   // u: producer and consumer; u+1: the request of u is granted in the producer's P1; u+2: lookup
-  u = hand.Cycle();
   hand.Step({load, use_other});
+  u = hand.Cycle();
   hand.Step({use_other});
+  hand.Step();
   hand.Step();
   CHECK(hand.Conf(producer, other, 24) == 3, "saturated in u+1");
   CHECK(hand.core.Counted(u + 2, kFiltered) == 0, "request against a snapshot of conf 2 not filtered");
@@ -1372,8 +1384,8 @@ void TestReadBehindLearning() {
   CHECK(hand.Conf(kProducerPc, kFirstPc, 8) == 2 && hand.Conf(kFirstPc, kThirdPc, 24) == 2, "links at conf 2");
 
   // Flood pairs in sets 16 to 23 and 48 to 55, each lane based on the load before it; the
-  // producer replaces the lane 0 load of f+3
-  const uint64_t f = hand.Cycle();
+  // producer replaces the lane 0 load of f+3. Each pair is presented a cycle before the one named.
+  const uint64_t f = hand.Cycle() + 1;
   uint64_t previous = 0x9F000;
   for (int k = 0; k < 8; ++k) {
     const uint64_t lane0 = 0x90000 + 0x100 * static_cast<uint64_t>(k);
@@ -1385,12 +1397,15 @@ void TestReadBehindLearning() {
       hand.Step({{0x110 + static_cast<uint64_t>(k), previous + 8, 8, lane0}, second});
     }
     previous = lane1;
-    if (k == 5) {
+    if (k == 6) {
       CHECK(hand.core.model_.dependence().learn_queue(0).count == 4 && hand.Chain(0).need_read,
             "queue of 4 and a chain wanting the port at the start of L+1, %d",
             hand.core.model_.dependence().learn_queue(0).count);
     }
-    if (k == 7) hand.Step({}, 0, kFirstValue);  // f+8: answer the load of f+7
+    if (k == 7) {
+      hand.Step();
+      hand.Step({}, 0, kFirstValue);  // f+8: answer the load of f+7
+    }
   }
   const chj::PrecomputeEngine& pce = hand.core.model_.pce();
   CHECK(hand.Cycle() == f + 9, "flood ends in f+8");
@@ -1441,16 +1456,18 @@ void TestReadAfterAbort() {
   CHECK(hand.Conf(late, late_use, 8) == 2 && hand.Conf(early, early_use, 16) == 2, "both links at conf 2");
 
   // L-2: the late producer; L: the early one, whose P1 meets the redirect of L+1
-  const uint64_t L = hand.Cycle() + 2;
+  const uint64_t L = hand.Cycle() + 3;
   hand.Step({late_load});
   hand.Step();
   hand.Step({early_load});
+  hand.core.Mispredict(hand.core.model_.head(0), 5, chj::kBrJal, Pc(kHeadWindow, 0));
+  hand.Step();
   CHECK(hand.core.Counted(L, kLaunched) == 1 && hand.Chain(0).Valid() && hand.Chain(0).opc == late &&
             hand.Chain(0).need_read,
         "late chain in entry 0 after L");
 
-  // L+1: chain 0 is granted the port and aborted by a mispredict at slot 5 of its block
-  hand.core.Mispredict(hand.core.model_.head(0), 5, chj::kBrJal, Pc(kHeadWindow, 0));
+  // L+1: chain 0 is granted the port and aborted by a mispredict at slot 5 of its block,
+  // presented in L
   hand.Step();
   const chj::PrecomputeEngine& pce = hand.core.model_.pce();
   CHECK(hand.core.Counted(L + 1, kAborted) == 1 && !hand.Chain(0).Valid() && !pce.link_read().valid,
@@ -1473,13 +1490,14 @@ void TestPartitionedReadAhead() {
   std::printf("partitioned grant in an own cycle, decided in the other thread's cycle\n");
   Hand hand(kCtrlReset & ~0x8u, true);
   CHECK(hand.core.model_.mode() == chj::kModePart, "partitioned mode");
-  TeachChainLinks(hand);
+  TeachChainLinks(hand, 11);
   const chj::PrecomputeEngine& pce = hand.core.model_.pce();
 
-  // Launch in L, then the first even cycle g from L+1 grants chain 0
-  const uint64_t L = hand.Cycle() + 2;
+  // Launch in L from the producer presented in L-3, then the first even cycle g from L+1 grants
+  // chain 0
+  const uint64_t L = hand.Cycle() + 3;
   hand.Step({{kProducerPc, 0x81000, 0, kProducerValue}});
-  hand.Idle(2);
+  hand.Idle(3);
   CHECK(hand.core.Counted(L, kLaunched) == 2, "two launches, %u", hand.core.Counted(L, kLaunched));
   const uint64_t g = (L + 1) % 2 == 0 ? L + 1 : L + 2;
   while (hand.Cycle() < g) {
