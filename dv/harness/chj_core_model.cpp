@@ -928,15 +928,17 @@ void CoreModel::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) 
     squashed[plan_.pd_thread] = true;
   }
 
-  // Take the fetch transfer; one of a thread squashed in this cycle is dropped
+  // Take the fetch transfer. A redirect acts in the cycle after the one that presents it, so a
+  // transfer of its thread in either cycle is of a squashed request and is dropped.
   if (out.fetch.valid && in.fetch_ready) {
     const int tid = out.fetch.tid & 1;
-    if (squashed[tid]) {
+    if (squashed[tid] || threads_[tid].squash_pending) {
       ++threads_[tid].stats.squashed_transfers;
     } else {
       AcceptBlock(tid, out.fetch);
     }
   }
+  for (int t = 0; t < kThreads; ++t) threads_[t].squash_pending = squashed[t];
 
   // Complete the APB phase
   if (!apb_.empty()) {

@@ -207,6 +207,7 @@ class CoreModel : public Stimulus {
     uint16_t head_fsn = 0;
     bool wrong_path = false;
     uint16_t diverged_fsn = 0;
+    bool squash_pending = false;  // a redirect presented last cycle, which acts in this one
     std::deque<Item> queue;
     std::vector<PendingRedirect> pending;
     std::unordered_map<uint16_t, uint8_t> latest_start;

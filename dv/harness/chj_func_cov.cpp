@@ -93,7 +93,7 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
             ModeName(mode));
         redirect_kind_[tid] = e.source == kSourcePredecode ? kRedirMispredict : e.redirect_kind;
         if (e.source == kSourcePredecode || e.redirect_kind == kRedirMispredict) {
-          const RedirectIn& r = e.source == kSourcePredecode ? in.pd_redirect : in.ex_redirect;
+          const RedirectIn& r = e.source == kSourcePredecode ? pd_presented_ : ex_presented_;
           Bin("mispredict.slot" + std::to_string(e.slot & 15));
           Bin("mispredict.type" + std::to_string(r.type & 7));
         }
@@ -236,6 +236,8 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
   quiesce_before_ = quiesce_;
   quiesce_ = model.quiesce();
   walk_busy_ = model.walk_busy();
+  pd_presented_ = in.pd_redirect;
+  ex_presented_ = in.ex_redirect;
 }
 
 void FuncCoverage::CountFloor(int tid, uint64_t windows_at_15) { Bin("credit.floor15.t" + std::to_string(tid), windows_at_15); }

@@ -44,6 +44,9 @@ class FuncCoverage {
   std::array<uint8_t, kThreads> cdepth_{};
   std::array<uint8_t, kThreads> cvalid_{};
   uint16_t outstanding_ = 0;
+  // Redirects presented in the cycle before, which act in this one
+  RedirectIn pd_presented_;
+  RedirectIn ex_presented_;
 };
 
 }  // namespace chj

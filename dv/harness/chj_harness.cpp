@@ -115,10 +115,19 @@ class PortChecker {
     }
     if (error.empty()) ObserveApb(in, out);
     if (error.empty()) error = CheckTransfer(in, out);
-    if (error.empty()) error = ApplyRetire(in);
+
+    // Apply the retire records and redirects presented in the cycle before, which act in this one
+    PortsIn acting = in;
+    acting.pd_redirect = registered_.pd_redirect;
+    acting.ex_redirect = registered_.ex_redirect;
+    acting.retire = registered_.retire;
+    registered_.pd_redirect = in.pd_redirect;
+    registered_.ex_redirect = in.ex_redirect;
+    registered_.retire = in.retire;
+    if (error.empty()) error = ApplyRetire(acting);
     bool squashed = false;
     for (int tid = 0; tid < chj::kThreads && error.empty(); ++tid) {
-      error = ApplyRedirects(tid, in, out, squashed, owner);
+      error = ApplyRedirects(tid, acting, out, squashed, owner);
     }
     presented_ = !part && out.fetch.valid && !in.fetch_ready;
     presented_fetch_ = out.fetch;
@@ -455,6 +464,7 @@ class PortChecker {
 
   ThreadCheck threads_[chj::kThreads];
   Held held_[chj::kThreads];
+  PortsIn registered_;
   bool part_ = false;
   uint64_t since_reset_ = 0;
   bool presented_ = false;

@@ -492,6 +492,9 @@ void RandomStimulus::ResetViews() {
   for (auto& thread_plans : planned_) {
     for (auto& plan : thread_plans) plan = PlannedRedirect();
   }
+  for (auto& thread_plans : squashing_) {
+    for (auto& plan : thread_plans) plan = PlannedRedirect();
+  }
   mode_ = 0;
   ctrl_mode_req_ = 0;
   mode_pending_ = false;
@@ -1446,7 +1449,18 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
 void RandomStimulus::ObserveTransfer(const PortsIn& in, const PortsOut& out) {
   if (!(out.fetch.valid && in.fetch_ready)) return;
   ++transfers_;
-  ThreadView& v = threads_[out.fetch.tid & 1U];
+  const int tid = out.fetch.tid & 1U;
+  ThreadView& v = threads_[tid];
+
+  // Drop a request squashed by a redirect of the cycle before, which acts in this cycle
+  for (const PlannedRedirect& plan : squashing_[tid]) {
+    if (!plan.valid || !plan.accepted) continue;
+    const uint16_t distance = Dist(plan.in.fsn, out.fetch.fsn);
+    if (plan.in.kind == kRedirStart || (plan.in.kind == kRedirMispredict && distance != 0 && distance < 0x8000) ||
+        (plan.in.kind == kRedirReplay && distance < 0x8000)) {
+      return;
+    }
+  }
   const uint16_t index = Dist(v.head, out.fetch.fsn);
   if (index == v.blocks.size()) {
     Block b;
@@ -1529,6 +1543,8 @@ void RandomStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& 
     for (const PlannedRedirect& plan : planned_[tid]) {
       if (plan.valid && plan.accepted) ApplyRedirect(plan.in, plan.execute);
     }
+    squashing_[tid][0] = planned_[tid][0];
+    squashing_[tid][1] = planned_[tid][1];
   }
   ++since_reset_;
 }

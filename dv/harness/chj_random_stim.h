@@ -200,6 +200,8 @@ class RandomStimulus : public Stimulus {
 
   ThreadView threads_[kThreads];
   PlannedRedirect planned_[kThreads][2];  // per thread: predecode, execute
+  // Redirects applied in the cycle before, which act in this one and squash its transfers
+  PlannedRedirect squashing_[kThreads][2];
   std::vector<std::pair<int, bool>> sent_records_;  // (tid, block end) of this cycle
   int retiring_[kThreads] = {0, 0};                 // block ends sent this cycle
 
