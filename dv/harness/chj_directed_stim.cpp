@@ -207,6 +207,8 @@ class Core {
     std::deque<Record> records;
     bool head_partly_retired = false;
     bool hold_retire = false;
+    bool stop_valid = false;  // retire nothing of the block stop_fsn or later
+    uint16_t stop_fsn = 0;
     bool straddle_waiting = false;
     uint64_t straddle_halfword = 0;
     Record straddle_record;
@@ -242,6 +244,7 @@ class Core {
     std::array<int, kRetireLanes> lane_tid{{-1, -1}};
     RedirectIn pd;
     RedirectIn ex;
+    bool dropped = false;  // the redirects are out of range, so the core keeps its path
   };
 
   bool fetch_ready = true;
@@ -281,6 +284,7 @@ class Core {
 
   void Drive(uint64_t now, PortsIn& in) {
     now_ = now;
+    squash_before_ = squash_;
     squash_.fill(Squash());
     in.fetch_ready = fetch_ready;
     in.icache_stall = stall;
@@ -295,12 +299,12 @@ class Core {
       }
       if (injection_.pd.valid) {
         in.pd_redirect = injection_.pd;
-        ApplyMispredict(injection_.pd.tid & 1, injection_.pd, false);
+        if (!injection_.dropped) ApplyMispredict(injection_.pd.tid & 1, injection_.pd, false);
         Log(injection_.pd.tid & 1, false, kRedirMispredict);
       }
       if (injection_.ex.valid) {
         in.ex_redirect = injection_.ex;
-        ApplyMispredict(injection_.ex.tid & 1, injection_.ex, true);
+        if (!injection_.dropped) ApplyMispredict(injection_.ex.tid & 1, injection_.ex, true);
         Log(injection_.ex.tid & 1, true, injection_.ex.kind);
       }
       injection_ = Injection();
@@ -396,8 +400,10 @@ class Core {
     Thread& t = threads_[tid];
     ++t.transfers;
     t.last_transfer_cycle = now;
-    const Squash& squash = squash_[tid];
-    if (squash.valid) {
+    // Drop a squashed request transferred in the cycle of its redirect or in the next, in which
+    // the redirect acts
+    for (const Squash& squash : {squash_[tid], squash_before_[tid]}) {
+      if (!squash.valid) continue;
       const bool dropped = squash.kind == kRedirStart ||
                            (squash.kind == kRedirMispredict && After(squash.fsn, f.fsn)) ||
                            (squash.kind == kRedirReplay && AtOrAfter(squash.fsn, f.fsn));
@@ -488,6 +494,7 @@ class Core {
         const int tid = lane == 0 ? (first + k) % kThreads : (first + 1 + k) % kThreads;
         const Thread& t = threads_[tid];
         if (t.hold_retire || t.records.empty() || t.records.front().ready > now_ || sent[tid] >= limit[tid]) continue;
+        if (t.stop_valid && AtOrAfter(t.stop_fsn, t.records.front().rec.fsn)) continue;
         choice = tid;
       }
       if (choice < 0) break;
@@ -675,6 +682,7 @@ class Core {
   std::array<Thread, kThreads> threads_;
   std::array<StartRequest, kThreads> starts_;
   std::array<Squash, kThreads> squash_{};
+  std::array<Squash, kThreads> squash_before_{};
   std::vector<SentRedirect> sent_;
   Injection injection_;
   RetireIn extra_;
@@ -713,6 +721,9 @@ class DirectedStimulus::Scenario {
     OnCycle(in, out);
   }
 
+  // Inputs of a reset cycle, which the block must discard
+  void DriveReset(uint64_t cycle, PortsIn& in) { OnReset(cycle, in); }
+
   bool finished() const { return finished_; }
   const std::string& name() const { return name_; }
 
@@ -747,6 +758,7 @@ class DirectedStimulus::Scenario {
   };
 
   virtual void Step() = 0;
+  virtual void OnReset(uint64_t, PortsIn&) {}
   virtual void OnDrive(PortsIn&) {}
   virtual void OnTransfer(const FetchOut&) {}
   virtual void OnCycle(const PortsIn&, const PortsOut&) {}
@@ -1562,8 +1574,10 @@ class TwoThreadScenario : public Scenario {
       Check(injected_, where.str() + ": the two redirects were never sent");
       auto sent = [&](int tid, bool execute) {
         uint32_t count = 0;
+        // A redirect is counted in the cycle after the one that presents it, when it acts
         for (const SentRedirect& r : core_.redirects()) {
-          if (r.tid == tid && r.execute == execute && r.kind == kRedirMispredict && r.cycle > m.from && r.cycle <= m.to) {
+          if (r.tid == tid && r.execute == execute && r.kind == kRedirMispredict && r.cycle + 1 > m.from &&
+              r.cycle + 1 <= m.to) {
             ++count;
           }
         }
@@ -2639,6 +2653,9 @@ class ScrubAbortScenario : public Scenario {
  protected:
   void Step() override {
     if (now_ == 0) core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
+    tail_older_ = tail_before_;
+    tail_before_ = tail_start_;
+    tail_start_ = model_.tail(0);
     const uint32_t launched = model_.counter(0, kCntChainLaunched);
     const uint32_t aborted = model_.counter(0, kCntChainAborted);
     switch (step_) {
@@ -2776,13 +2793,14 @@ class ScrubAbortScenario : public Scenario {
   }
 
  private:
-  // The abort comes in the cycle that writes FSN 0xFFFF, and no redirect of the thread is near
+  // The abort, seen in the cycle after it, comes in the first cycle that starts with the tail at
+  // 0xFFFF, and no redirect of the thread is near
   void OnAbort() {
     abort_cycle_ = now_;
-    const uint16_t tail = model_.tail(0);
-    Check(ofsn_ >> 14 == 0 && tail == 0,
-          "chain of FSN " + std::to_string(ofsn_) + " aborted with tail " + std::to_string(tail) +
-              ", expected the write of FSN 65535 that enters quarter 0");
+    Check(ofsn_ >> 14 == 0 && tail_before_ == 0xFFFF && tail_older_ != 0xFFFF,
+          "chain of FSN " + std::to_string(ofsn_) + " aborted in a cycle that starts with tail " +
+              std::to_string(tail_before_) + " after tail " + std::to_string(tail_older_) +
+              ", expected the first cycle with tail 65535, whose next block ends quarter 3");
     for (const SentRedirect& r : core_.redirects()) {
       Check(r.tid != 0 || r.cycle + 8 < now_, "a redirect of thread 0 in cycle " + std::to_string(r.cycle) + " is near the abort");
     }
@@ -2820,6 +2838,9 @@ class ScrubAbortScenario : public Scenario {
   uint64_t transfer_cycle_ = 0;
   uint8_t tag_ = 0;
   uint64_t abort_cycle_ = 0;
+  uint16_t tail_start_ = 0;
+  uint16_t tail_before_ = 0;
+  uint16_t tail_older_ = 0;
 };
 
 // A chain whose load returns while urgent learning holds the shared dependence port. The port
@@ -3040,6 +3061,403 @@ class ReadaheadUrgentScenario : public Scenario {
   int timed_steps_ = 0;
 };
 
+// Start redirects presented in the last cycles before the first prediction slot, after a redirect,
+// a retire record and a snoop presented in the last reset cycle, which the input registers discard
+class PortRegisterResetScenario : public Scenario {
+ public:
+  PortRegisterResetScenario(uint64_t seed, const BpuModel& model) : Scenario("port_register_reset", seed, model) {
+    start_cycle_ = kWalkCycles - 3 + (seed & 1);
+    region_ = 0x85000 + (rng_() % 0x40) * 0x40;
+    const uint64_t region = region_;
+    core_.thread(0).program.rule = [region](uint64_t pc, Branch& branch) {
+      const uint64_t window = PcWindow(pc);
+      if (window < region || window >= region + kWindows || PcSlot(pc) != 4 + 2 * (window % 5)) return false;
+      branch.type = kBrJal;
+      branch.target = Pc(window + 1 == region + kWindows ? region : window + 1, 0);
+      return true;
+    };
+    core_.retire_latency = 6;
+  }
+
+ protected:
+  static constexpr uint64_t kWindows = 48;
+  static constexpr uint64_t kRetireTarget = 400;
+
+  void OnReset(uint64_t cycle, PortsIn& in) override {
+    if (cycle + 1 != kResetCycles) return;
+
+    // Present a start, a mispredict, a block-end record and a snoop of thread 0 in the last reset cycle
+    in.ex_redirect.valid = true;
+    in.ex_redirect.kind = kRedirStart;
+    in.ex_redirect.pc = Pc(region_ + 0x400, 0);
+    in.ex_redirect.asid = kAsidA;
+    in.pd_redirect.valid = true;
+    in.pd_redirect.fsn = 0;
+    in.pd_redirect.slot = 3;
+    in.pd_redirect.taken = true;
+    in.pd_redirect.type = kBrJal;
+    in.pd_redirect.pc = Pc(region_ + 0x500, 0);
+    in.retire[0].valid = true;
+    in.retire[0].fsn = 0;
+    in.retire[0].slot = 14;
+    in.retire[0].block_end = true;
+    in.snoop[0].valid = true;
+    in.snoop[0].fsn = 0;
+    in.snoop[0].pc = Pc(region_, 2);
+    in.snoop[0].addr = 0x80100000ULL;
+    in.snoop[0].size = 3;
+    in.snoop[0].value = 0x80200000ULL;
+  }
+
+  void Step() override {
+    // Start thread 0 in one of cycles 2045 and 2046 and thread 1, which single-thread mode drops, in the other
+    if (now_ == start_cycle_) core_.Start(0, Pc(region_, 0), kUser, kAsidA);
+    if (now_ == 2 * kWalkCycles - 5 - start_cycle_) core_.Start(1, Pc(region_ + 0x200, 0), kUser, kAsidB);
+    if (step_ == 0 && core_.thread(0).retired_blocks >= kRetireTarget) {
+      core_.thread(0).hold_retire = true;
+      ReadRegisters({kRegErr, CounterAddress(0, kCntErrors), CounterAddress(0, kCntSnoopsDropped),
+                     CounterAddress(1, kCntInputsDropped), CounterAddress(0, kCntRedirStart),
+                     CounterAddress(0, kCntRedirExecute)},
+                    [this](const std::vector<uint32_t>& v) {
+                      Check(v[0] == 0 && v[1] == 0, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
+                                                        ": an input of the last reset cycle acted");
+                      Check(v[2] == 0, "snoops_dropped " + std::to_string(v[2]) + ": the reset cycle's snoop acted");
+                      Check(v[3] == 1, "inputs_dropped of thread 1 " + std::to_string(v[3]) +
+                                           ", expected its one start in single-thread mode");
+                      Check(v[4] == 1, "redir_start " + std::to_string(v[4]) + ", expected the one start after reset");
+                      Check(v[5] > 0, "no mispredict accepted");
+                      finished_ = true;
+                    });
+      Next(1);
+    }
+  }
+
+  void OnCycle(const PortsIn&, const PortsOut& out) override {
+    if (first_fetch_ != 0 || !out.fetch.valid) return;
+    first_fetch_ = now_;
+    const uint64_t expected = start_cycle_ + 7;
+    Check(now_ == expected && out.fetch.tid == 0 && out.fetch.fsn == 0 && out.fetch.pc == Pc(region_, 0),
+          "first fetch request " + Describe(out.fetch) + " in cycle " + std::to_string(now_) + ", expected FSN 0 at " +
+              Hex(Pc(region_, 0)) + " in cycle " + std::to_string(expected) + " for the start presented in cycle " +
+              std::to_string(start_cycle_));
+  }
+
+  std::string Details() const override {
+    return "start in cycle " + std::to_string(start_cycle_) + ", first request in cycle " + std::to_string(first_fetch_);
+  }
+
+ private:
+  uint64_t start_cycle_ = 0;
+  uint64_t region_ = 0;
+  uint64_t first_fetch_ = 0;
+};
+
+// Every block of a straight stream ends in a taken jump that the empty BTB misses, so each one is
+// truncated by a mispredict, and the core retires the new end in the very next cycle. Then a
+// block-end record and a mispredict of that same block go out in one cycle.
+class RetireAfterRedirectScenario : public Scenario {
+ public:
+  RetireAfterRedirectScenario(uint64_t seed, const BpuModel& model) : Scenario("retire_after_redirect", seed, model) {
+    region_ = 0x100000 + (rng_() % 0x40) * 0x1000;
+    const uint64_t region = region_;
+    core_.thread(0).program.rule = [region](uint64_t pc, Branch& branch) {
+      const uint64_t window = PcWindow(pc);
+      if (window < region || PcSlot(pc) != 2 * (1 + window % 6)) return false;
+      branch.type = kBrJal;
+      branch.target = Pc(window + 1 + window % 2, 0);
+      return true;
+    };
+    core_.retire_latency = 1;
+    core_.redirect_latency = 2 + rng_() % 3;
+  }
+
+ protected:
+  static constexpr uint64_t kTarget = 60;
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(region_, 0), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        if (next_to_end_ >= kTarget) {
+          ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+            Check(v[0] == 0 && v[1] == 0, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
+                                              " after records sent right behind their mispredicts");
+            Next(2);
+          });
+          Next(1);
+        }
+        Check(now_ < kWalkCycles + 20000, "only " + std::to_string(next_to_end_) +
+                                              " block ends retired in the cycle after their mispredict");
+        break;
+      case 2:
+        TryInject();
+        break;
+      case 3:
+        if (now_ == inject_cycle_ + 8) {
+          ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+            Check(v[0] == 0x1 && v[1] == 1, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
+                                                ": a mispredict of a block freed in its own cycle must be dropped "
+                                                "with redirect_range alone");
+            finished_ = true;
+          });
+          Next(4);
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut&) override {
+    // Count a block-end record presented in the cycle after a mispredict at the same position
+    for (const RetireIn& rec : in.retire) {
+      for (const RedirectIn& r : last_) {
+        if (rec.valid && rec.block_end && r.valid && r.kind == kRedirMispredict && rec.tid == r.tid &&
+            rec.fsn == r.fsn && rec.slot == r.slot) {
+          ++next_to_end_;
+        }
+      }
+    }
+    last_ = {in.pd_redirect, in.ex_redirect};
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "block ends after their mispredict " << next_to_end_;
+    if (inject_cycle_ != 0) s << ", injection in cycle " << inject_cycle_;
+    return s.str();
+  }
+
+ private:
+  // Send the head's block-end record and a mispredict of its block in one cycle
+  void TryInject() {
+    const Core::Thread& t = core_.thread(0);
+    if (t.records.empty() || t.head_partly_retired || !t.records.front().rec.block_end ||
+        t.records.front().ready > now_) {
+      return;
+    }
+    const RetireIn& rec = t.records.front().rec;
+    Core::Injection injection;
+    injection.valid = true;
+    injection.dropped = true;
+    injection.lane_tid = {0, -1};
+    injection.ex.valid = true;
+    injection.ex.kind = kRedirMispredict;
+    injection.ex.tid = 0;
+    injection.ex.fsn = rec.fsn;
+    injection.ex.slot = rec.slot;
+    injection.ex.type = kBrJal;
+    injection.ex.taken = true;
+    injection.ex.pc = Pc(region_ + 0x800, 0);
+    injection.ex.priv = t.priv;
+    injection.ex.asid = t.asid;
+    core_.Inject(injection);
+    inject_cycle_ = now_;
+    Next(3);
+  }
+
+  uint64_t region_ = 0;
+  uint64_t next_to_end_ = 0;
+  std::array<RedirectIn, 2> last_{};
+  uint64_t inject_cycle_ = 0;
+};
+
+// Thread 0's tail parks at 0xFFFF with a chain of quarter 0 in flight, whose scrub must come in
+// the first parked cycle, before the block 0xFFFF is written. Later both threads park at 0x3FFF
+// and scrub in the same cycles.
+class ScrubTailParkedScenario : public Scenario {
+ public:
+  ScrubTailParkedScenario(uint64_t seed, const BpuModel& model) : Scenario("scrub_tail_parked", seed, model) {
+    for (int tid = 0; tid < kThreads; ++tid) {
+      loop_[tid] = 0x63000 + (rng_() % 0x100) * 4 + 0x1000 * static_cast<uint64_t>(tid);
+      core_.thread(tid).program.Add(Pc(loop_[tid], 4), kBrJal, Pc(loop_[tid], 0));
+    }
+    core_.retire_latency = 8 + rng_() % 6;
+    object_ = 0x80200000ULL + (rng_() % 0x100) * 0x40;
+    offset_ = static_cast<uint16_t>(8 * (1 + rng_() % 6));
+    producer_addr_ = 0x80300000ULL + (rng_() % 0x100) * 8;
+  }
+
+ protected:
+  static constexpr uint16_t kShare = 32;
+  static constexpr uint64_t kParkCycles = 400;
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_[0], 0), kUser, kAsidA);
+    if (now_ == 1) RequestMode(kModeShared);
+    PollStatus();
+    CheckModeBound();
+    std::array<uint16_t, kThreads> tail{};
+    for (int tid = 0; tid < kThreads; ++tid) tail[tid] = model_.tail(tid);
+    const uint32_t aborted = model_.counter(0, kCntChainAborted);
+    switch (step_) {
+      case 0:
+        // Teach the producer-to-consumer link in two rounds, then launch from the producer
+        if (rounds_ == 3 && snoops_.empty()) {
+          launch_wait_ = now_ + 20;
+          Next(1);
+        }
+        break;
+      case 1:
+        if (model_.counter(0, kCntChainLaunched) == 1) {
+          Check(ofsn_ >> 14 == 0, "chain launched from FSN " + std::to_string(ofsn_) + ", outside quarter 0");
+          ready_ = true;
+          Next(2);
+        } else if (now_ > launch_wait_) {
+          Fail("no chain launched after the third producer load");
+        }
+        break;
+      case 2:
+        // Hold the chain's response and stop retiring 32 blocks short of 0xFFFF
+        if (transferred_ && Dist(core_.thread(0).head, 0xFFFF - kShare) < 0x8000) {
+          core_.thread(0).stop_valid = true;
+          core_.thread(0).stop_fsn = 0xFFFF - kShare;
+          Next(3);
+        }
+        break;
+      case 3:
+        if (tail[0] == 0xFFFF) {
+          park_cycle_ = now_;
+          aborted_before_ = aborted;
+          Next(4);
+        }
+        Check(aborted == 0, "the chain of FSN " + std::to_string(ofsn_) + " was aborted with tail " +
+                                std::to_string(tail[0]) + ", before the tail reached 0xFFFF");
+        break;
+      case 4:
+        // The scrub of quarter 0 aborts the chain at the end of the first parked cycle
+        Check(tail[0] == 0xFFFF, "thread 0's tail left 0xFFFF while parked");
+        if (now_ == park_cycle_ + 1) {
+          Check(aborted == aborted_before_ + 1, "chain of FSN " + std::to_string(ofsn_) +
+                                                    " not aborted in the first cycle that starts with tail 0xFFFF");
+          const PrecomputeEngine::Chain& chain = model_.pce().chain(tag_);
+          Check(chain.Valid() && chain.aborted && chain.outstanding, "the aborted chain does not hold its tag");
+        }
+        if (now_ == park_cycle_ + kParkCycles) {
+          ReadRegisters({CounterAddress(0, kCntChainLaunched), CounterAddress(0, kCntChainAborted), kRegErr},
+                        [this](const std::vector<uint32_t>& v) {
+                          Check(model_.tail(0) == 0xFFFF, "thread 0 no longer parked at the counter read");
+                          Check(v[0] == 1 && v[1] == 1 && v[2] == 0,
+                                "launched " + std::to_string(v[0]) + " aborted " + std::to_string(v[1]) + " ERR " +
+                                    Hex(v[2]) + " while parked at 0xFFFF, expected 1, 1 and 0");
+                          response_ = true;
+                          Next(6);
+                        });
+          Next(5);
+        }
+        break;
+      case 6:
+        // Release thread 0, start thread 1 and park both at 0x3FFF
+        for (int tid = 0; tid < kThreads; ++tid) {
+          core_.thread(tid).stop_valid = true;
+          core_.thread(tid).stop_fsn = 0x3FFF - kShare;
+        }
+        core_.Start(1, Pc(loop_[1], 0), kUser, kAsidB);
+        Next(7);
+        break;
+      case 7:
+        if (tail[0] == 0x3FFF && tail[1] == 0x3FFF) {
+          both_cycle_ = now_;
+          Next(8);
+        }
+        break;
+      case 8:
+        Check(tail[0] == 0x3FFF && tail[1] == 0x3FFF, "a thread left 0x3FFF while both were parked");
+        if (now_ == both_cycle_ + kParkCycles) {
+          ReadRegisters({CounterAddress(0, kCntChainAborted), CounterAddress(1, kCntChainAborted), kRegErr,
+                         CounterAddress(0, kCntErrors), CounterAddress(1, kCntErrors)},
+                        [this](const std::vector<uint32_t>& v) {
+                          Check(v[0] == 1 && v[1] == 0 && v[2] == 0 && v[3] == 0 && v[4] == 0,
+                                "aborted " + std::to_string(v[0]) + " and " + std::to_string(v[1]) + ", ERR " + Hex(v[2]) +
+                                    ", errors " + std::to_string(v[3]) + " and " + std::to_string(v[4]) +
+                                    " with both threads parked");
+                          finished_ = true;
+                        });
+          Next(9);
+        }
+        break;
+      default:
+        break;
+    }
+    Check(core_.thread(0).transfers < 0x18000, "thread 0 ran past 98,304 blocks");
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    // Snoop the producer, and in the first two rounds the consumer, from this in-flight block
+    if (f.tid != 0 || rounds_ >= 3 || !mode_.completed || core_.thread(0).transfers < 24 || now_ < next_round_) return;
+    SnoopIn producer;
+    producer.valid = true;
+    producer.tid = 0;
+    producer.fsn = f.fsn;
+    producer.pc = Pc(loop_[0], 0);
+    producer.addr = producer_addr_;
+    producer.size = 3;
+    producer.value = object_;
+    snoops_.push_back({now_ + 1, producer});
+    if (rounds_ < 2) {
+      SnoopIn consumer = producer;
+      consumer.pc = Pc(loop_[0], 2);
+      consumer.addr = object_ + offset_;
+      consumer.imm = offset_;
+      consumer.value = 0x80400000ULL;
+      snoops_.push_back({now_ + 2, consumer});
+    }
+    ofsn_ = f.fsn;
+    ++rounds_;
+    next_round_ = now_ + 40;
+  }
+
+  void OnDrive(PortsIn& in) override {
+    while (!snoops_.empty() && snoops_.front().first <= now_) {
+      in.snoop[0] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = ready_;
+    if (response_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = tag_;
+      in.pcl_rsp_data = 0x80500000ULL;
+      response_ = false;
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (in.pcl_req_ready && out.pcl_req.valid) {
+      tag_ = out.pcl_req.tag;
+      transferred_ = true;
+      ready_ = false;
+    }
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "chain O FSN " << ofsn_ << ", tails " << model_.tail(0) << " and " << model_.tail(1);
+    if (park_cycle_ != 0) s << ", parked at 0xFFFF from cycle " << park_cycle_;
+    if (both_cycle_ != 0) s << ", both parked at 0x3FFF from cycle " << both_cycle_;
+    return s.str();
+  }
+
+ private:
+  static uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
+
+  std::array<uint64_t, kThreads> loop_{};
+  uint64_t object_ = 0;
+  uint16_t offset_ = 0;
+  uint64_t producer_addr_ = 0;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  int rounds_ = 0;
+  uint64_t next_round_ = 0;
+  uint64_t launch_wait_ = 0;
+  uint16_t ofsn_ = 0;
+  bool ready_ = false;
+  bool response_ = false;
+  bool transferred_ = false;
+  uint8_t tag_ = 0;
+  uint64_t park_cycle_ = 0;
+  uint32_t aborted_before_ = 0;
+  uint64_t both_cycle_ = 0;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -3059,6 +3477,9 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "chain_scrub_abort") return std::unique_ptr<Scenario>(new ScrubAbortScenario(seed, model));
   if (test == "btb_victim_in_flight") return std::unique_ptr<Scenario>(new VictimInFlightScenario(seed, model));
   if (test == "readahead_urgent") return std::unique_ptr<Scenario>(new ReadaheadUrgentScenario(seed, model));
+  if (test == "port_register_reset") return std::unique_ptr<Scenario>(new PortRegisterResetScenario(seed, model));
+  if (test == "retire_after_redirect") return std::unique_ptr<Scenario>(new RetireAfterRedirectScenario(seed, model));
+  if (test == "scrub_tail_parked") return std::unique_ptr<Scenario>(new ScrubTailParkedScenario(seed, model));
   return nullptr;
 }
 
@@ -3068,7 +3489,7 @@ std::vector<std::string> DirectedTestNames() {
   return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
-          "readahead_urgent"};
+          "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked"};
 }
 
 bool IsDirectedTest(const std::string& test) {
@@ -3087,8 +3508,11 @@ void DirectedStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) 
   (void)prev;
   in = PortsIn();
   in.rst_n = cycle >= kResetCycles;
-  if (!in.rst_n) return;
   try {
+    if (!in.rst_n) {
+      scenario_->DriveReset(cycle, in);
+      return;
+    }
     scenario_->Drive(cycle - kResetCycles, in);
   } catch (const std::exception& error) {
     throw std::runtime_error(scenario_->name() + ": " + error.what());
