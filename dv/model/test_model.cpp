@@ -2202,8 +2202,70 @@ void TestFlushPrivilege() {
   CHECK(!bench.model_.btb_entry(0x200, 0).valid, "BTB entry removed");
 }
 
+// Inputs of the last reset cycle are discarded, and a redirect, retire record or snoop acts in
+// the cycle after the one that presents it
+void TestInputRegisters() {
+  std::printf("input registers on the redirect, retire and snoop ports\n");
+  for (const uint64_t presented : {kWalkEnd - 3, kWalkEnd - 2}) {
+    Bench bench;
+    bench.Reset();
+
+    // Present a start, a mispredict, a block-end record and a snoop in the last reset cycle
+    PortsIn in = bench.Start(0, 0x7000);
+    in.rst_n = false;
+    in.pd_redirect = bench.Mispredict(0, 0, 3, chj::kBrJal, true, 0x7100).ex_redirect;
+    in.retire = bench.Retire(0, 0, 14, chj::kBrNone, false, 0, true).retire;
+    in.snoop[0].valid = true;
+    in.snoop[0].pc = 0x7002;
+    in.snoop[0].size = 3;
+    bench.model_.step(in);
+    bench.Step();
+    bench.Step();
+    CHECK(!bench.model_.started(0), "start of the reset cycle discarded");
+
+    // A start presented in cycle 2045 predicts in 2048 and is fetched from 2052, one in 2046 a cycle later
+    bench.RunTo(presented);
+    bench.Step(bench.Start(0, 0x5000));
+    CHECK(!bench.model_.started(0), "start not applied in the cycle that presents it");
+    bench.Step();
+    CHECK(bench.model_.started(0) && bench.model_.pc(0) == 0x5000, "start applied in the next cycle");
+    const uint64_t first = presented == kWalkEnd - 3 ? kWalkEnd : kWalkEnd + 1;
+    bench.RunTo(first + 8);
+    const auto blocks = bench.Events(EventKind::kBlockPredicted);
+    CHECK(!blocks.empty() && blocks[0].cycle == first + 2, "start in %llu: first block in s2 in %llu",
+          static_cast<unsigned long long>(presented),
+          blocks.empty() ? 0ull : static_cast<unsigned long long>(blocks[0].cycle));
+    CHECK(!bench.fetch_.empty() && bench.fetch_[0].cycle == first + 4, "start in %llu: first fetch in %llu",
+          static_cast<unsigned long long>(presented),
+          bench.fetch_.empty() ? 0ull : static_cast<unsigned long long>(bench.fetch_[0].cycle));
+    CHECK(bench.Read(kAddrErr) == 0 && bench.Read(CounterAddr(0, chj::kCntSnoopsDropped)) == 0 &&
+              bench.Read(CounterAddr(0, chj::kCntRedirStart)) == 1,
+          "no input of the reset cycle acted");
+
+    // A mispredict moves the tail at the end of the next cycle, a block-end record the head
+    bench.Step(bench.Mispredict(0, 2, 5, chj::kBrJal, true, 0x5800));
+    CHECK(bench.model_.tail(0) > 3, "tail kept in the cycle that presents the mispredict");
+    bench.Step(bench.Retire(0, 0, 14, chj::kBrNone, false, 0, true));
+    CHECK(bench.model_.tail(0) == 3 && bench.model_.head(0) == 0, "tail moved a cycle later, head kept");
+    bench.Step();
+    CHECK(bench.model_.head(0) == 1, "head moved a cycle after the record");
+
+    // A snoop outside the queue is counted as dropped in the cycle after it is presented
+    PortsIn snoop = bench.idle_;
+    snoop.snoop[0].valid = true;
+    snoop.snoop[0].fsn = 900;
+    snoop.snoop[0].pc = 0x5002;
+    snoop.snoop[0].size = 3;
+    bench.Step(snoop);
+    CHECK(bench.model_.counter(0, chj::kCntSnoopsDropped) == 0, "snoop not counted in its own cycle");
+    bench.Step();
+    CHECK(bench.model_.counter(0, chj::kCntSnoopsDropped) == 1, "snoop dropped in the next cycle");
+  }
+}
+
 int main() {
   TestResetAndStream();
+  TestInputRegisters();
   TestMispredictAndReplay();
   TestRedirectPairs();
   TestStartDuringModeChange();

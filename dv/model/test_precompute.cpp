@@ -959,16 +959,21 @@ void TestWraparound() {
   }
   CHECK(pot >= 0 && corr.pot(pot).inst[0].valid, "O instances before the wrap");
 
-  // Stream to FSN 0xFFFF; the quarters 1 to 3 scrubbed on the way leave quarter 0 alone
+  // Stream to FSN 0xFFFF and stop retiring at block 0xFFBF, so that the full queue parks the tail
+  // there; the quarters 1 to 3 scrubbed on the way leave quarter 0 alone
   const uint32_t aborted = core.Counter(kAborted);
-  core.RunUntil([&] { return core.model_.tail(0) == 0xFFFF; }, 70000);
-  CHECK(core.model_.tail(0) == 0xFFFF, "tail at 0xFFFF");
+  core.RunUntil([&] { return !core.blocks_.empty() && core.blocks_.front().fsn == 0xFFBF; }, 70000);
+  core.retire_delay_ = 1000000;
+  core.RunUntil([&] { return core.model_.tail(0) == 0xFFFF; }, 200);
+  CHECK(core.model_.tail(0) == 0xFFFF && core.model_.head(0) == 0xFFBF, "tail parked at 0xFFFF, head %#x",
+        core.model_.head(0));
   CHECK(corr.pbt(hj & 31).simple.valid && pot >= 0 && corr.pot(pot).inst[0].valid &&
             core.Counter(kAborted) == aborted,
         "quarter 0 kept through the other scrubs");
 
-  // Writing FSN 0xFFFF enters quarter 0
-  core.RunUntil([&] { return core.model_.tail(0) == 0; }, 100);
+  // The first cycle that starts with the tail at 0xFFFF scrubs quarter 0, with no block written
+  core.Step();
+  CHECK(core.model_.tail(0) == 0xFFFF, "tail still parked");
   CHECK(!corr.pbt(hj & 31).simple.valid && !corr.pbt(hj & 31).lookahead.valid,
         "results of quarter 0 invalidated");
   bool none = true;
@@ -978,6 +983,11 @@ void TestWraparound() {
   CHECK(none, "instances of quarter 0 dropped");
   CHECK(core.Counter(kAborted) == aborted + 1 && pce.chain(0).Valid() && pce.chain(0).aborted,
         "O chain aborted and holding its tag");
+
+  // The scrub repeats while the tail stays, and the chain is counted once
+  core.Run(20);
+  CHECK(core.model_.tail(0) == 0xFFFF && core.Counter(kAborted) == aborted + 1, "parked scrubs count no abort again");
+  core.retire_delay_ = 24;
 
   // Its response frees the entry and counts nothing
   const uint32_t completed = core.Counter(kCompleted);
