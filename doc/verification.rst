@@ -27,7 +27,9 @@ Reference model
 
 The model lives in ``dv/model`` and is written in C++. You step it once per clock with the input
 values of that cycle (``PortsIn`` in ``chj_ports.h``), and it returns the outputs it expects in
-that cycle. Inside, it keeps one object per unit of the architecture document (mode control,
+that cycle. Like the block, it holds the redirect, retire and snoop inputs in a register that
+reset clears, so its units see each of them in the cycle after the one in which you present it.
+Every other input acts in the cycle in which you present it. Inside, it keeps one object per unit of the architecture document (mode control,
 arbiter, pipeline, L0 BTB, main BTB, bimodal table, FTQ, training and registers) and steps them in
 the order of the cycle rules. The dependence predictor, the pre-computation engine and the
 correspondence unit are modelled in ``chj_dep_pred.cpp``, ``chj_pce.cpp`` and ``chj_corr.cpp``,
@@ -39,10 +41,15 @@ test read its tables, epochs and counters.
 ``make test-model`` builds and runs the model's own self-tests (``dv/model/test_model.cpp``, and
 ``dv/model/test_precompute.cpp`` for the pre-computation path). The first
 drives the model alone through directed cases and checks its outputs, events and state against
-values worked out by hand from the specification:
+values worked out by hand from the specification. Where a case names the cycle of a redirect,
+record or snoop, the test presents it one cycle earlier:
 
 * reset, the initialization walk and a fall-through stream, with the first block written into
   the FTQ in cycle 2050 and presented in cycle 2052,
+* the input registers: a start, a mispredict, a block-end record and a snoop presented in the
+  last reset cycle are discarded, a start presented in cycle 2045 is fetched from cycle 2052 and
+  one presented in 2046 from 2053, and a mispredict, a block-end record and a snoop change the
+  tail, the head and the ``snoops_dropped`` counter only in the cycle after they are presented,
 * two redirects of one thread in one cycle,
 * a start redirect during a mode change,
 * mispredict and replay redirects,
@@ -81,6 +88,11 @@ flight and drives the snoops and responses by hand, cycle by cycle:
 * partitioned mode, with thread 0's grants only in even cycles and each decision in the odd
   cycle after its grant.
 
+The wraparound case stops retiring at block 0xFFBF, so the full queue parks the tail at 0xFFFF.
+The first cycle that starts with the tail there must invalidate the PBT results and POT instances
+of quarter 0 and abort the waiting chain of quarter 0 before block 0xFFFF is written, and the
+scrubs that repeat while the tail stays must count no second abort.
+
 After every repair the model also compares its repaired history and return stack with a replay
 of what the surviving blocks contributed since the restored checkpoint
 (``dv/model/chj_repair_check.h``), so every top-level and program test checks that each redirect
@@ -109,7 +121,9 @@ test when a thread transfers a block out of FSN order, when a new block does not
 previous block or the last redirect leads, when a block sent again after a replay differs from
 the stored block (with the replay start slot applied to the first one), when a presented request
 changes before its transfer, when a squashed request is followed by another of its thread, or
-when a request length fits no end. This is the outside check that the FTQ loses, duplicates and
+when a request length fits no end. The checker applies a redirect or a retire record in the
+cycle after the one in which it is driven, so a transfer in either cycle is of the request that
+the redirect squashes. This is the outside check that the FTQ loses, duplicates and
 reorders no block. In partitioned mode the checker holds one presented request per thread and
 compares it in the thread's next own cycle. It fails a request shown in a cycle of the other
 thread, and a request that follows a squash of its thread in the other thread's cycle. The mode
@@ -273,6 +287,9 @@ The core model stands for the instruction cache, the core and the load pipeline:
 * Where the log leaves the block's prediction, it holds the instruction and sends a redirect after
   the test's latency: a predecode redirect for a direct jump or a block end on a non-branch, an
   execute redirect of kind mispredict otherwise (with random jitter when the test asks).
+* It drops a transfer of a thread in the cycle in which it presents that thread's redirect and
+  in the next, in which the redirect acts. The random stimulus and the directed scenarios drop
+  such transfers of the blocks that their redirect squashes.
 * On the wrong path it reads the requested halfwords from the ELF image and, with ``wrong_pd``,
   predecodes them and sends predecode redirects for the direct jumps it finds there.
 * At random points it sends a replay from an unretired instruction of a block on the committed
@@ -886,6 +903,31 @@ every line.
        presented three cycles after the grant. A design that uses the link in its grant cycle
        presents the step load one cycle early, which the comparison fails
      - 401
+   * - ``port_register_reset``
+     - A start, a mispredict, a block-end record and a snoop of thread 0 are presented in the
+       last reset cycle. Thread 0's start is presented in cycle 2046 (seed 421) or 2045 (seed
+       422), and thread 1's, which single-thread mode drops, in the other cycle. The first fetch
+       request must be FSN 0 at the start PC in cycle 2053 or 2052. Thread 0 then runs 400 blocks
+       through 48 windows of taken jumps, and ERR, ``errors``, ``snoops_dropped`` and
+       ``redir_start`` must read 0, 0, 0 and 1, and thread 1's ``inputs_dropped`` 1
+     - 421, 422
+   * - ``retire_after_redirect``
+     - Every block of a straight stream ends in a taken jump that the BTB misses, so each block is
+       truncated by a mispredict, and the core presents the block-end record of the new end in
+       the cycle right after the mispredict (at least 60 times, with ERR and ``errors`` 0 after
+       them). Then the head block's block-end record and a mispredict of that block are presented
+       in one cycle. The record frees the block first, so the mispredict must be dropped with
+       ``redirect_range`` alone (ERR 0x1, ``errors`` 1)
+     - 431
+   * - ``scrub_tail_parked``
+     - Shared mode. Thread 0 loops on one block, a producer and a consumer load teach a link, and
+       a chain launched from a block of quarter 0 is left waiting for its load. Retire stops 32
+       blocks short of 0xFFFF, so thread 0's tail parks there for 400 cycles. The chain must be
+       aborted at the end of the first parked cycle, before block 0xFFFF is written, and the
+       counters read while parked must show one launch and one abort. Then retire stops at
+       0x3FDF for both threads, thread 1 is started, and both tails park at 0x3FFF, so both
+       threads scrub in the same cycles for 400 cycles with no further abort and no error
+     - 441
    * - ``learn_counters``
      - Flood loads, load sites, stale snoops and chains answered one cycle after each transfer in
        single-thread mode, with eight sweeps of every counter under traffic. The learning queue
@@ -919,8 +961,8 @@ every line.
    * - ``chain_scrub_abort``
      - Thread 0 loops on one block while a producer and a consumer load, snooped twice, teach a
        load-to-load link. A third producer load launches a chain, and its request is transferred
-       and left unanswered. The chain must be aborted in the cycle that writes FSN 65535, with no
-       redirect of the thread near it, and keep its entry until its response. The late response
+       and left unanswered. The chain must be aborted in the first cycle that starts with the
+       thread's tail at 65535, with no redirect of the thread near it, and keep its entry until its response. The late response
        is discarded (no completion, no ``pcl_tag``). A fourth producer load then launches a chain
        into the freed entry, which ends without a result. The chain counters and ERR are read
        before and after
