@@ -1251,8 +1251,9 @@ class EpochScenario : public Scenario {
           Check(model_.epoch(0) == static_cast<uint8_t>(epoch_before_ + 1),
                 "model epoch of thread 0 went from " + std::to_string(epoch_before_) + " to " +
                     std::to_string(model_.epoch(0)) + " over one mode-change walk");
+          // The record goes out in this cycle and acts in the next
           core_.ExtraRecord(stale_.back());
-          stale_cycle_ = now_;
+          stale_cycle_ = now_ + 1;
           stale_checked_ = false;
           ++stale_sent_;
           stale_next_ = now_ + 100;
