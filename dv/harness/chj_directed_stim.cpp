@@ -1690,8 +1690,8 @@ class PathRepairScenario : public Scenario {
       it = pending_.erase(it);
     }
 
-    // Redirects of this cycle that the model accepted
-    for (const RedirectIn* r : {&in.pd_redirect, &in.ex_redirect}) {
+    // Redirects presented in the cycle before, which the model accepted in this one
+    for (const RedirectIn* r : {&presented_[0], &presented_[1]}) {
       if (!r->valid || (r->tid & 1) != 0 || r->kind != kRedirMispredict) continue;
       const Ftq::Entry& e = model_.ftq_entry(0, r->fsn);
       if (!e.redirected || e.redirect_slot != r->slot) continue;
@@ -1712,6 +1712,7 @@ class PathRepairScenario : public Scenario {
       if (r->taken) check.expect.phr = (check.expect.phr << 2) | ((r->slot ^ r->pc) & 3U);
       if (r->taken && r->type < kTypes) pending_.push_back(check);
     }
+    presented_ = {in.pd_redirect, in.ex_redirect};
   }
 
   std::string Details() const override {
@@ -1784,6 +1785,7 @@ class PathRepairScenario : public Scenario {
   uint64_t cond_count_ = 0;
   std::vector<Pending> pending_;
   std::array<uint64_t, 8> checked_{};
+  std::array<RedirectIn, 2> presented_{};
 };
 
 // Scenario as a list of steps, each run every cycle until it reports done
