@@ -175,7 +175,7 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.replay_rate = 0.02;
     k.out_of_range = 0.1;
     k.both_ports = 0.05;
-    k.both_threads = 0.05;
+    k.both_threads = 0.08;
     k.context_change = 0.1;
     k.any_type = 0.6;
     k.dense_burst = 0.01;
