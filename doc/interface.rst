@@ -239,9 +239,9 @@ Redirects
 ~~~~~~~~~
 
 Redirects have no backpressure. A redirect is presented for one cycle and is accepted or dropped
-in the next cycle, the cycle in which it acts. A thread predicts nothing until an execute redirect of kind start gives it a PC and
-a context, and you must send an execute redirect (start or mispredict) whenever a thread's
-privilege level or ASID changes.
+in the next cycle, the cycle in which it acts. A thread predicts nothing until an execute
+redirect of kind start gives it a PC and a context, and you must send an execute redirect (start
+or mispredict) whenever a thread's privilege level or ASID changes.
 
 =============  ===============================================================================================
 Kind           Effect when accepted at (thread T, FSN f, slot k)
