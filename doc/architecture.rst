@@ -985,9 +985,10 @@ Stage  Work
 =====  ==================================================================================================
 P0     The FTQ checks the snoop against the pointers at the start of c and reads the context of its
        block from the per-entry flops. The base ``addr - sext(imm)`` and ``H(pc)`` are computed.
-P1     Producer window lookup and insert, load-to-load learning request and its filter, launch read
-       of the dependence table, stride subtraction
-P2     Stride table update and chain launch (see the pre-computation engine)
+P1     Producer window lookup and insert, load-to-load learning request, launch read of the
+       dependence table, stride subtraction
+P2     Learning filter and push of the P1 request, stride table update and chain launch (see the
+       pre-computation engine)
 =====  ==================================================================================================
 
 A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped``
@@ -1031,7 +1032,8 @@ when way w holds a valid link of the load's context and producer tag with conf 3
 written into the entry at the end of the load's P2, and a lookup in the load's P2 that selects
 the entry takes them from the launch data of that cycle, so every lookup after the insert sees
 the flags of the launch read. Only lane 1's lookup in the load's own P1 comes before the data,
-and a request that it gives is not filtered (see the dependence table). The flags are not
+and a request that it gives is filtered in the next cycle with that data (see the learning
+queues). The flags are not
 changed after that, so they show the table as the launch read saw it. An entry inserted at the
 end of P1 keeps its flags whatever happens to its snoop in P2.
 
@@ -1044,8 +1046,8 @@ Load-to-jalr link
   A retire record of type jalr or indirect call that trains (see training) looks up its target
   as a 64-bit byte address, ``{{25{t[37]}}, t, 1'b0}``, among the window values of its thread
   with the block's context, in the training stage of the record (c+1 for a record accepted in
-  c). The newest match gives a learning request from that producer to the jump, with offset 0.
-  The jump's PC is ``window*16 + slot`` with the window of the block's start PC.
+  c). The newest match gives a learning request from that producer to the jump, with offset 0,
+  which is taken in c+2. The jump's PC is ``window*16 + slot`` with the window of the block's start PC.
 
 Both lookups see the window as it is at the start of their cycle, with the lane 0 insert
 forwarded to lane 1 in P1.
@@ -1122,19 +1124,27 @@ Implementation
   registers and the shared-port address from the chain table and the learning queues.
 
 Each thread has a learning queue of 8 entries {kind, ctx, producer hash, consumer hash, offset}
-in flops. In one cycle the requests are taken in this order: P1 lane 0, P1 lane 1, training lane
-0, training lane 1. Each request is then handled by the first of these rules that applies:
+in flops. A learning request is registered with its producer's flags at the end of the cycle of
+its lookup and is taken in the next cycle, so a load-to-load request is taken in P2 of its load
+and a load-to-jalr request in c+2 for a record accepted in c. In one cycle the requests are taken
+in this order: lane 0, lane 1, training lane 0, training lane 1. Each request is then handled by
+the first of these rules that applies:
 
 #. A request is filtered when the window entry of its producer (the newest match that gave the
-   request) has a saturated link with the request's kind, consumer hash and offset. It is not
-   pushed and counts ``learn_filtered``. A lane 1 request whose producer is lane 0's load of the
-   same cycle is never filtered, because that load's launch data arrives only in its P2.
+   request) has a saturated link with the request's kind, consumer hash and offset. The flags
+   are those that the lookup saw. A lane 1 request whose producer is lane 0's load of the same
+   cycle takes them from that load's launch data, which arrives in the cycle in which the
+   request is taken. A filtered request is not pushed and counts ``learn_filtered``.
 #. A request that finds its thread's queue full, after the pushes of the earlier requests of
    this cycle, is dropped and counts ``learn_dropped``. A pop in the same cycle does not make
    room.
 #. Otherwise the request is pushed behind the earlier ones.
 
-Both events are counted on the request's thread in the cycle in which the request is taken.
+Both events are counted on the request's thread in the cycle in which the request is taken. A
+request of a thread that has a selective walk pending or running in that cycle is not taken and
+counts nothing, and neither is a request whose lookup was made in the first cycle of a clean
+walk. What happens to the load or the record in the taking cycle does not change its request,
+as with the window insert.
 
 The window entry has the request's context and producer hash, so a filtered request would only
 have raised a link at conf 3. The flags are a snapshot, so a request is filtered also when its

@@ -329,9 +329,27 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        written in its grant cycle, its write is made one cycle later and forwarded to the reads
        in flight. Visible changes: a chain acts on a shared-port read one cycle after the grant
        instead of in it, and a lane 1 learning request whose producer is lane 0's load of the
-       same cycle is never filtered. Chain count, queue depths, ways, sets and the other rules
-       stay.
+       same cycle is never filtered (replaced by row 32). Chain count, queue depths, ways, sets
+       and the other rules stay.
      - built
      - ``make test-top`` (``readahead_urgent``, which fails on the build before, and
        ``readahead_contention``, ``learn_counters``, ``chains_redirect`` and the other
        pre-computation tests), the ``vcall_*`` program tests and ``make synth-units``.
+   * - 32
+     - ``vcall_list_sorted`` dropped 531 of its 16,895 learning requests with pre-computation on
+       and 296 with it off, against 28 before row 31. The load of an object's vtable pointer
+       often comes in lane 1 of the cycle in which lane 0 loads the object's pointer, and since
+       row 31 such a request was never filtered, so every one reached the queue. With these
+       requests filtered by the producer's launch read, the model dropped 24 and 2. Separately,
+       ``chj_dep_pred`` kept -210.2 ps from the training records through the jump lookup, the
+       filter and the push into the queues in one cycle.
+     - medium
+     - Every learning request is registered with its producer's flags after the lookup and is
+       filtered and pushed in the next cycle (P2 for a load, c+2 for a record accepted in c). A
+       lane 1 request whose producer is lane 0's load of the same cycle is filtered with that
+       load's launch data, which arrives in that cycle. The table rules of row 31, the queue
+       depths, ways, sets and the filter snapshot stay.
+     - built
+     - The program test ``learn_lane1_filter``, which fails on the build before, the learning
+       rows of ``make perf``, which fail when a dispatch program drops more than 1% of its
+       learning requests, and ``make synth-units``.

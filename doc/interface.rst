@@ -377,7 +377,7 @@ Redirect and a snoop that it squashes                           The snoop is dro
 Redirect and a pre-computation response for an aborted chain    The response frees its tag and its data is discarded. An abort in the cycle that handles the response wins over its completion
 Redirect and a pre-computation request of the aborted chain     A transfer in the cycle of the redirect counts, and the response is discarded. Otherwise the request is withdrawn from the next cycle
 Pre-computation response in the cycle of its own transfer       The tag is not yet outstanding, so the response is dropped with ``pcl_tag``
-Two snoops that learn or launch in one cycle                    Lane 0 is applied first. Lane 1 sees lane 0's window insert and stride update, and lane 0's chains take the lower free entries. A lane 1 learning request whose producer is lane 0's load is never filtered
+Two snoops that learn or launch in one cycle                    Lane 0 is applied first. Lane 1 sees lane 0's window insert and stride update, and lane 0's chains take the lower free entries. Every learning request is filtered and pushed in the next cycle, and a lane 1 request whose producer is lane 0's load is filtered with that load's launch data
 Snoop launch, chain read-ahead and learning on the shared port  Learning goes first when a thread's learning queue holds 4 or more requests, and otherwise read-ahead goes first, lowest chain index. Learning alternates between threads when both queues hold a request. The port is granted on the state at the start of a cycle, and a chain acts on its read at the end of the next cycle
 Response completion and a chain waiting to complete             The response completes first, and the waiting chain completes in a later cycle, lowest index first
 Completion and a PBT confidence update of one entry             Both apply when the entry keeps its jalr and context. When the completion resets the entry for another jalr or context, the reset wins

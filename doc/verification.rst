@@ -355,7 +355,8 @@ and those dropped (``learn_dropped``), and the dropped share of the requests. Th
 learning requests has no counter, so it is counted on the model by the cover watch, and the
 filtered and dropped counts are the APB reads, which the harness compares with the model. Then it
 prints the cut per program and over the four programs together. A run in which the causes do not
-add up to ``ind_mispredict``, or a line is missing, fails.
+add up to ``ind_mispredict``, or a line is missing, fails, and so does a program that drops more
+than 1% of its learning requests with either value of ``pce_en``.
 
 The script then prints ``ret_mispredict`` of every dispatch program (the nine ``vcall_*``
 programs) with ``pce_en=0`` and ``pce_en=1``. Pre-computation changes no return prediction
