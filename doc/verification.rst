@@ -158,6 +158,8 @@ Count                    Counted when
                          holds the tag that differs only in hash bit 4
 ``learn_requests``       A learning request of the model, also split into ``learn_pushed``,
                          ``learn_filtered`` and ``learn_dropped``
+``lane1_filtered``       A filtered lane 1 request whose producer is lane 0's load of the same P1, so
+                         its flags came from that load's launch data
 ``read_*``               An APB read of ``snoops_dropped``, ``learn_dropped``, ``launch_dropped`` or
                          ``learn_filtered`` returns a value other than 0 (which the comparison
                          checks against the model)
@@ -1040,6 +1042,11 @@ line.
        results. At least 100 launch reads, stride updates and jalr blocks that meet the other
        site's entry, and 50 used results, are required
      - 69
+   * - ``learn_lane1_filter``
+     - Design-review row 32: ``vcall_list_sorted``, whose vtable-pointer loads often sit in lane
+       1 behind the object-pointer load of lane 0 in the same cycle. At least 500 such requests
+       must be filtered with lane 0's launch data (``cover_lane1_filtered=500``)
+     - 70
    * - ``mix_shuffled_pair``
      - The two reshuffled programs as a two-thread mix with pre-computation on
      - 66

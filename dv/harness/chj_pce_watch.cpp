@@ -12,7 +12,7 @@ namespace {
 
 const char* const kCoverNames[] = {"wait",         "wait_empty",     "dep_alias",     "stride_alias",
                                    "pbt_alias",    "learn_requests", "learn_pushed",  "learn_filtered",
-                                   "learn_dropped", "read_snoops_dropped", "read_learn_dropped",
+                                   "lane1_filtered", "learn_dropped", "read_snoops_dropped", "read_learn_dropped",
                                    "read_launch_dropped", "read_learn_filtered"};
 
 // Counters whose reads are counted when they return a value other than 0
@@ -66,6 +66,7 @@ void PceWatch::After(const BpuModel& model, const PortsIn& in, const PortsOut& o
     ++counts_["learn_requests"];
     if (event.reason == DropReason::kFiltered) {
       ++counts_["learn_filtered"];
+      if (event.forwarded) ++counts_["lane1_filtered"];
     } else if (event.reason == DropReason::kQueueFull) {
       ++counts_["learn_dropped"];
     } else {

@@ -264,6 +264,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     event.kind = EventKind::kLearnRequest;
     event.tid = tid;
     event.lane = static_cast<uint8_t>(i);
+    event.forwarded = pushes[i].unfiltered;
     if (!pushes[i].unfiltered && Filtered(pushes[i].producer, pushes[i].request)) {
       wires.Count(tid, kCntLearnFiltered);
       event.reason = DropReason::kFiltered;

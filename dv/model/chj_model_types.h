@@ -600,6 +600,7 @@ struct Event {
   BlockPred s0_pred;
   bool l0_hit = false;
   bool block_end = false;
+  bool forwarded = false;  // learning request whose producer is lane 0's load of its P1
   uint16_t btb_set = 0;
   uint8_t way_mask = 0;
   bool bim_we = false;

@@ -20,6 +20,7 @@ dispatch=${PCE_RET_PROGRAMS:-vcall_array_sorted vcall_array_random vcall_array_i
 vcall_list_sorted vcall_list_random vcall_list_interleaved vcall_list_shuffled vcall_list_long}
 target=33.3
 ret_bound=10
+lost_bound=1
 causes="jump unpredicted no_entry no_result fsn wait_limit low_conf wrong"
 
 [ -x "$harness" ] || { echo "run_pce_perf: harness $harness not found" >&2; exit 1; }
@@ -56,6 +57,7 @@ run_one() {
 
 # Split by cause and learning for every run, then the cut per program
 status=0
+lost_failed=0
 declare -A result
 printf '%-22s %3s %7s' program pce ind_miss
 for cause in $causes; do printf ' %11s' "$cause"; done
@@ -70,6 +72,11 @@ for program in $all_programs; do
     lost=$(awk -v d="$dropped" -v r="$requests" 'BEGIN { if (r > 0) printf "%.1f%%", 100 * d / r; else print "-" }')
     printf '%-22s %3s %7s %11s %11s %11s %11s %11s %11s %11s %11s %9s %9s %8s %6s\n' "$program" "$enable" "$miss" \
       "$c1" "$c2" "$c3" "$c4" "$c5" "$c6" "$c7" "$c8" "$requests" "$filtered" "$dropped" "$lost"
+    # Fail a program that loses more than the allowed share of its learning requests
+    if [ "$requests" -eq 0 ] || [ $((dropped * 100)) -gt $((requests * lost_bound)) ]; then
+      echo "run_pce_perf: $program with pce_en=$enable dropped $dropped of $requests learning requests, above $lost_bound%" >&2
+      lost_failed=1
+    fi
   done
 done
 
@@ -117,6 +124,11 @@ if [ $ret_failed -eq 0 ]; then
 else
   echo "perf: pce return mispredictions within $ret_bound of pce_en=0 in every dispatch program FAIL"
 fi
-if [ $status -ne 0 ] || [[ $verdict == *FAIL ]] || [ $ret_failed -ne 0 ]; then
+if [ $lost_failed -eq 0 ]; then
+  echo "perf: learning requests dropped at most $lost_bound% in every program PASS"
+else
+  echo "perf: learning requests dropped at most $lost_bound% in every program FAIL"
+fi
+if [ $status -ne 0 ] || [[ $verdict == *FAIL ]] || [ $ret_failed -ne 0 ] || [ $lost_failed -ne 0 ]; then
   exit 1
 fi
