@@ -31,6 +31,8 @@ void DependencePredictor::Reset() {
   last_learn_next_ = 1;
   p1_.fill(SnoopRec{});
   p1_next_ = p1_;
+  pending_ = PendingRequests{};
+  pending_next_ = pending_;
   launch_.fill(SnoopRec{});
   clear_ = false;
 }
@@ -60,7 +62,7 @@ void DependencePredictor::Insert(Window& window, const SnoopRec& snoop, const De
 
   // Keep the saturated links of the load's own launch read. Storing them at the insert gives
   // every later lookup what the P2 write and its bypass give, and the one lookup before the data
-  // (lane 1 of the same cycle) is never filtered.
+  // (lane 1 of the same cycle) is filtered in P2, when the data arrive.
   for (int w = 0; w < kDepWays; ++w) {
     const DepLink& link = row[w];
     SaturatedLink& saturated = entry.saturated[w];
@@ -183,15 +185,35 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     rec.value = snoop.value;
   }
 
-  // Gather the learning requests in push order, each with its producer's window entry
-  struct Push {
-    uint8_t tid;
-    LearnReq request;
-    WindowEntry producer;
-    bool unfiltered;  // the producer is lane 0's load of this cycle, whose flags come in its P2
-  };
-  std::array<Push, kSnoopLanes + kRetireLanes> pushes{};
-  int push_count = 0;
+  // Take last cycle's learning requests in push order: filter, drop at a full queue (a pop of
+  // this cycle making no room) or push. A held thread takes nothing. A lane 1 request of lane
+  // 0's load has the flags of that load's launch read, whose data arrive in this cycle.
+  std::array<int, kThreads> pushed{};
+  std::array<bool, kSnoopLanes + kRetireLanes> accepted{};
+  for (int i = 0; i < pending_.count; ++i) {
+    const PendingRequest& pending = pending_.entry[i];
+    const uint8_t tid = pending.tid;
+    if (wires.hold[tid]) continue;
+    Event event;
+    event.kind = EventKind::kLearnRequest;
+    event.tid = tid;
+    event.lane = static_cast<uint8_t>(i);
+    event.forwarded = pending.forwarded;
+    if (Filtered(pending.producer, pending.request)) {
+      wires.Count(tid, kCntLearnFiltered);
+      event.reason = DropReason::kFiltered;
+    } else if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
+      wires.Count(tid, kCntLearnDropped);
+      event.reason = DropReason::kQueueFull;
+    } else {
+      ++pushed[tid];
+      accepted[i] = true;
+    }
+    wires.Log(event);
+  }
+
+  // Gather this cycle's learning requests in push order, each with its producer's window entry
+  pending_next_ = PendingRequests{};
 
   // P1: launch read, window lookup and insert
   std::array<int, kThreads> inserted{-1, -1};
@@ -216,7 +238,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     if ((snoop.addr & 7) == 0) {
       const int producer = FindProducer(window, snoop.ctx, snoop.base);
       if (producer >= 0) {
-        Push& push = pushes[push_count++];
+        PendingRequest& push = pending_next_.entry[pending_next_.count++];
         push.tid = snoop.tid;
         push.producer = window.entry[producer];
         push.request.kind = kDepL2L;
@@ -224,7 +246,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
         push.request.phash = window.entry[producer].hash;
         push.request.chash = snoop.hash;
         push.request.offset = snoop.imm;
-        push.unfiltered = producer == inserted[snoop.tid];
+        push.forwarded = producer == inserted[snoop.tid];
       }
     }
     inserted[snoop.tid] = window.next;
@@ -237,11 +259,12 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
       const TrainRecord& record = ftq.train_out()[lane];
       if (!record.valid || !wires.pce->trains[lane] || !IsIndirectJump(record.rec.type)) continue;
       const uint8_t tid = record.rec.tid & 1;
+      if (wires.hold[tid]) continue;
       const Context& ctx = record.meta.ctx;
       const int producer = FindProducer(windows_[tid], ctx, PcToVa(record.rec.target));
       if (producer < 0) continue;
       const uint64_t jalr_pc = WindowPc(PcWindow(record.meta.start_pc), record.rec.slot);
-      Push& push = pushes[push_count++];
+      PendingRequest& push = pending_next_.entry[pending_next_.count++];
       push.tid = tid;
       push.producer = windows_[tid].entry[producer];
       push.request.kind = kDepL2J;
@@ -249,33 +272,7 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
       push.request.phash = windows_[tid].entry[producer].hash;
       push.request.chash = DepHash(jalr_pc);
       push.request.offset = 0;
-      push.unfiltered = false;
     }
-  }
-
-  // Filter, drop at a full queue (a pop of this cycle making no room) or push. A held thread
-  // pushes nothing.
-  std::array<int, kThreads> pushed{};
-  std::array<bool, kSnoopLanes + kRetireLanes> accepted{};
-  for (int i = 0; i < push_count; ++i) {
-    const uint8_t tid = pushes[i].tid;
-    if (wires.hold[tid]) continue;
-    Event event;
-    event.kind = EventKind::kLearnRequest;
-    event.tid = tid;
-    event.lane = static_cast<uint8_t>(i);
-    event.forwarded = pushes[i].unfiltered;
-    if (!pushes[i].unfiltered && Filtered(pushes[i].producer, pushes[i].request)) {
-      wires.Count(tid, kCntLearnFiltered);
-      event.reason = DropReason::kFiltered;
-    } else if (queues_[tid].count + pushed[tid] >= kLearnQueueDepth) {
-      wires.Count(tid, kCntLearnDropped);
-      event.reason = DropReason::kQueueFull;
-    } else {
-      ++pushed[tid];
-      accepted[i] = true;
-    }
-    wires.Log(event);
   }
 
   // Learn on the shared port when it is urgent or no chain reads
@@ -303,10 +300,10 @@ void DependencePredictor::Evaluate(const PortsIn& in, CycleWires& wires, const F
     --queue.count;
     last_learn_next_ = static_cast<uint8_t>(learner);
   }
-  for (int i = 0; i < push_count; ++i) {
+  for (int i = 0; i < pending_.count; ++i) {
     if (!accepted[i]) continue;
-    LearnQueue& queue = queues_next_[pushes[i].tid];
-    queue.entry[queue.count++] = pushes[i].request;
+    LearnQueue& queue = queues_next_[pending_.entry[i].tid];
+    queue.entry[queue.count++] = pending_.entry[i].request;
   }
 }
 
@@ -327,6 +324,7 @@ void DependencePredictor::Commit() {
   queues_ = queues_next_;
   last_learn_ = last_learn_next_;
   p1_ = p1_next_;
+  pending_ = pending_next_;
   if (table_write_) table_[table_write_set_] = table_write_row_;
 
   // Keep a removed link out unless this cycle's learning allocated its way anew
@@ -356,6 +354,7 @@ void DependencePredictor::Commit() {
     windows_.fill(Window{});
     for (DepRow& row : table_) row.fill(DepLink{});
     queues_.fill(LearnQueue{});
+    pending_ = PendingRequests{};
   }
   clear_ = false;
 }

@@ -209,6 +209,17 @@ class DependencePredictor {
     std::array<LearnReq, kLearnQueueDepth> entry{};
     int count = 0;
   };
+  // Learning request with its producer's window entry, taken in the cycle after its lookup
+  struct PendingRequest {
+    uint8_t tid = 0;
+    LearnReq request;
+    WindowEntry producer;
+    bool forwarded = false;  // the producer is lane 0's load of the same P1
+  };
+  struct PendingRequests {
+    std::array<PendingRequest, kSnoopLanes + kRetireLanes> entry{};
+    int count = 0;
+  };
 
   void Reset();
   bool Idle() const;
@@ -247,6 +258,8 @@ class DependencePredictor {
   uint8_t last_learn_next_ = 1;
   std::array<SnoopRec, kSnoopLanes> p1_{};
   std::array<SnoopRec, kSnoopLanes> p1_next_{};
+  PendingRequests pending_{};
+  PendingRequests pending_next_{};
   std::array<SnoopRec, kSnoopLanes> launch_{};
   bool clear_ = false;
 };

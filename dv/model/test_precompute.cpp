@@ -1278,32 +1278,36 @@ void TestLearnVisible() {
   const uint64_t consumer = 0x052;
   const Hand::Snoop load{producer, 0x81800, 0, 0x88000};
 
-  // Two equal requests from the same cycle are granted in t+3 and t+4
+  // Two equal requests looked up in t+2 are pushed in t+3 and granted in t+4 and t+5
   const uint64_t t = hand.Cycle();
   hand.Step({load});
   hand.Step({{consumer, 0x88008, 8, 0x89000}, {consumer, 0x88008, 8, 0x89100}});
   hand.Step();
-  CHECK(hand.core.model_.dependence().learn_queue(0).count == 2, "two requests queued after t+2, %d",
+  CHECK(hand.core.model_.dependence().learn_queue(0).count == 0, "nothing queued after t+2, %d",
+        hand.core.model_.dependence().learn_queue(0).count);
+  hand.Step();
+  CHECK(hand.core.model_.dependence().learn_queue(0).count == 2, "two requests queued after t+3, %d",
         hand.core.model_.dependence().learn_queue(0).count);
   int ways = 0;
   hand.Step({load});
-  CHECK(hand.Conf(producer, consumer, 8, &ways) == 1 && ways == 1, "after t+3: conf %d in %d ways",
+  CHECK(hand.Conf(producer, consumer, 8, &ways) == 1 && ways == 1, "after t+4: conf %d in %d ways",
         hand.Conf(producer, consumer, 8), ways);
 
-  // The second request sees the first one's link and raises it; a launch read in t+4 sees conf 1
+  // The second request sees the first one's link and raises it; a launch read in t+5 sees conf 1
   hand.Step({load});
-  CHECK(hand.Conf(producer, consumer, 8, &ways) == 2 && ways == 1, "after t+4: conf %d in %d ways",
+  CHECK(hand.Conf(producer, consumer, 8, &ways) == 2 && ways == 1, "after t+5: conf %d in %d ways",
         hand.Conf(producer, consumer, 8), ways);
 
-  // The launch read of t+5, one after the grant of t+4, sees conf 2 and launches in t+6
+  // The launch read of t+6, one after the grant of t+5, sees conf 2 and launches in t+7
   hand.Idle(4);
-  CHECK(hand.core.Counted(t + 5, kLaunched) == 0, "no launch from the read of t+4, %u",
-        hand.core.Counted(t + 5, kLaunched));
-  CHECK(hand.core.Counted(t + 6, kLaunched) == 1, "launch from the read of t+5, %u",
+  CHECK(hand.core.Counted(t + 6, kLaunched) == 0, "no launch from the read of t+5, %u",
         hand.core.Counted(t + 6, kLaunched));
+  CHECK(hand.core.Counted(t + 7, kLaunched) == 1, "launch from the read of t+6, %u",
+        hand.core.Counted(t + 7, kLaunched));
 }
 
-// The saturated-link flags: taken from the launch data in the producer's P2, never in its P1
+// The saturated-link flags: taken from the launch data in the producer's P2, never in its P1,
+// and the requests filtered one cycle after their lookup
 void TestWindowFlags() {
   std::printf("window flags in P2 and lane 1 of the producer's own cycle\n");
   Hand hand(kCtrlReset & ~0xCu, false);  // no launches, learning only
@@ -1318,24 +1322,28 @@ void TestWindowFlags() {
   }
   CHECK(hand.Conf(producer, consumer, 16) == 3, "link saturated, conf %d", hand.Conf(producer, consumer, 16));
 
-  // The consumer's lookup in the producer's P2 takes the flags of the producer's launch read
+  // The consumer's lookup in the producer's P2 takes the flags of the producer's launch read,
+  // and its request is filtered in the next cycle
   uint64_t u = hand.Cycle();
   hand.Step({load});
   hand.Step({use});
   hand.Idle(3);
-  CHECK(hand.core.Counted(u + 2, kFiltered) == 1 && hand.core.model_.dependence().learn_queue(0).count == 0,
-        "request in the producer's P2 filtered, %u", hand.core.Counted(u + 2, kFiltered));
+  CHECK(hand.core.Counted(u + 2, kFiltered) == 0 && hand.core.Counted(u + 3, kFiltered) == 1 &&
+            hand.core.model_.dependence().learn_queue(0).count == 0,
+        "request looked up in the producer's P2 filtered in P3, %u", hand.core.Counted(u + 3, kFiltered));
 
-  // On lane 1 beside the producer the flags are not there yet, so the request is pushed
+  // On lane 1 beside the producer the lookup comes before the flags, and the request is filtered
+  // in P2 with the producer's launch data
   u = hand.Cycle();
   hand.Step({load, use});
   hand.Step();
-  CHECK(hand.core.Counted(u + 1, kFiltered) == 0 && hand.core.model_.dependence().learn_queue(0).count == 1,
-        "lane 1 request of the producer's own cycle pushed: filtered %u, queued %d",
-        hand.core.Counted(u + 1, kFiltered), hand.core.model_.dependence().learn_queue(0).count);
+  hand.Step();
+  CHECK(hand.core.Counted(u + 1, kFiltered) == 0 && hand.core.Counted(u + 2, kFiltered) == 1 &&
+            hand.core.model_.dependence().learn_queue(0).count == 0,
+        "lane 1 request of the producer's own cycle filtered in P2: filtered %u, queued %d",
+        hand.core.Counted(u + 2, kFiltered), hand.core.model_.dependence().learn_queue(0).count);
   hand.Idle(2);
-  CHECK(hand.Conf(producer, consumer, 16) == 3 && hand.core.model_.dependence().learn_queue(0).count == 0,
-        "the pushed request is learned, conf stays 3");
+  CHECK(hand.Conf(producer, consumer, 16) == 3, "conf stays 3");
 
   // A link saturated by learning granted in the producer's P1 is not in its flags
   const uint64_t other = 0x063;
@@ -1347,13 +1355,17 @@ void TestWindowFlags() {
   }
   CHECK(hand.Conf(producer, other, 24) == 2, "second link at conf 2, %d", hand.Conf(producer, other, 24));
 
-  // u: producer and consumer; u+1: the request of u is granted in the producer's P1; u+2: lookup
+  // u: producer and consumer on lane 1, whose request is pushed in u+2 and granted in u+3; the
+  // consumer again in u+2, looked up in u+3 and taken in u+4
   u = hand.Cycle();
   hand.Step({load, use_other});
+  hand.Step();
   hand.Step({use_other});
   hand.Step();
-  CHECK(hand.Conf(producer, other, 24) == 3, "saturated in u+1");
-  CHECK(hand.core.Counted(u + 2, kFiltered) == 0, "request against a snapshot of conf 2 not filtered");
+  CHECK(hand.core.Counted(u + 2, kFiltered) == 0, "lane 1 request against a launch read of conf 2 pushed");
+  CHECK(hand.Conf(producer, other, 24) == 3, "saturated in u+3");
+  hand.Step();
+  CHECK(hand.core.Counted(u + 4, kFiltered) == 0, "request against a snapshot of conf 2 not filtered");
   hand.Idle(4);
 }
 
@@ -1372,48 +1384,51 @@ void TestReadBehindLearning() {
   CHECK(hand.Conf(kProducerPc, kFirstPc, 8) == 2 && hand.Conf(kFirstPc, kThirdPc, 24) == 2, "links at conf 2");
 
   // Flood pairs in sets 16 to 23 and 48 to 55, each lane based on the load before it; the
-  // producer replaces the lane 0 load of f+3
+  // producer replaces the lane 0 load of f+4
   const uint64_t f = hand.Cycle();
   uint64_t previous = 0x9F000;
   for (int k = 0; k < 8; ++k) {
     const uint64_t lane0 = 0x90000 + 0x100 * static_cast<uint64_t>(k);
     const uint64_t lane1 = 0xA0000 + 0x100 * static_cast<uint64_t>(k);
-    const Hand::Snoop second{0x130 + static_cast<uint64_t>(k), (k == 3 ? previous : lane0) + 8, 8, lane1};
-    if (k == 3) {
+    const Hand::Snoop second{0x130 + static_cast<uint64_t>(k), (k == 4 ? previous : lane0) + 8, 8, lane1};
+    if (k == 4) {
       hand.Step({producer, second});
     } else {
       hand.Step({{0x110 + static_cast<uint64_t>(k), previous + 8, 8, lane0}, second});
     }
     previous = lane1;
-    if (k == 5) {
+    if (k == 6) {
       CHECK(hand.core.model_.dependence().learn_queue(0).count == 4 && hand.Chain(0).need_read,
             "queue of 4 and a chain wanting the port at the start of L+1, %d",
             hand.core.model_.dependence().learn_queue(0).count);
     }
-    if (k == 7) hand.Step({}, 0, kFirstValue);  // f+8: answer the load of f+7
+    if (k == 7) {
+      hand.Step();
+      hand.Step({}, 0, kFirstValue);  // f+9: answer the load of f+8
+    }
   }
   const chj::PrecomputeEngine& pce = hand.core.model_.pce();
-  CHECK(hand.Cycle() == f + 9, "flood ends in f+8");
+  CHECK(hand.Cycle() == f + 10, "flood ends in f+9");
   hand.Step();
   CHECK(hand.Chain(0).phase == chj::PrecomputeEngine::Phase::kHoldValue && hand.Chain(0).need_read,
-        "value held from f+9 without a link");
+        "value held from f+10 without a link");
 
-  // The queue drains from 7 to 3 by the start of f+13
+  // The queue drains from 7 to 3 by the start of f+14
   hand.Idle(3);
-  CHECK(hand.Chain(0).need_read && !pce.link_read().valid, "no grant through f+12");
+  CHECK(hand.Chain(0).need_read && !pce.link_read().valid, "no grant through f+13");
   hand.Step();
   CHECK(!hand.Chain(0).need_read && pce.link_read().valid && pce.link_read().chain == 0 &&
             hand.core.model_.dependence().learn_queue(0).count == 3,
-        "granted in f+13, the queue of 3 left waiting");
+        "granted in f+14, the queue of 3 left waiting");
   hand.Step();
   CHECK(hand.Chain(0).phase == chj::PrecomputeEngine::Phase::kWantLoad && hand.Chain(0).next_known,
-        "decided at the end of f+14");
+        "decided at the end of f+15");
   hand.Idle(4);
   int presented = 0;
-  for (uint64_t cycle = f; cycle < f + 19; ++cycle) {
+  for (uint64_t cycle = f; cycle < f + 20; ++cycle) {
     for (const chj::PclReqOut& req : hand.Presented(cycle)) {
-      const bool first = cycle == f + 7 && req.addr == (kProducerValue + 8) >> 3;
-      const bool step = cycle == f + 16 && req.addr == (kFirstValue + 24) >> 3;
+      const bool first = cycle == f + 8 && req.addr == (kProducerValue + 8) >> 3;
+      const bool step = cycle == f + 17 && req.addr == (kFirstValue + 24) >> 3;
       CHECK(req.tag == 0 && (first || step), "request in f+%lld addr %#llx", static_cast<long long>(cycle - f),
             static_cast<ull>(req.addr << 3));
       ++presented;
