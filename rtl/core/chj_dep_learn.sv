@@ -4,32 +4,25 @@ module chj_dep_learn
   import chj_bpu_pkg::*;
   import chj_dep_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
-    input  walk_t                          i_walk,
+    input  walk_t                            i_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [ NUM_THREADS-1:0] i_walk_hold,
+    input  logic         [  NUM_THREADS-1:0] i_walk_hold,
     // verilator lint_off UNUSEDSIGNAL
     // A flop clear empties the whole queue of its thread.
-    input  flop_clear_t [ NUM_THREADS-1:0] i_flop_clear,
-    // The FSN, PC, address, base and value of a P1 snoop do not matter here.
-    input  p1_snoop_t   [ SNOOP_LANES-1:0] i_p1,
+    input  flop_clear_t  [  NUM_THREADS-1:0] i_flop_clear,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [ SNOOP_LANES-1:0] i_p1_live,
-    input  dep_source_t [ SNOOP_LANES-1:0] i_lane_src,
-    // verilator lint_off UNUSEDSIGNAL
-    // The target was used by the window lookup.
-    input  l2j_rec_t    [RETIRE_LANES-1:0] i_l2j_rec,
-    // verilator lint_on UNUSEDSIGNAL
-    input  dep_source_t [RETIRE_LANES-1:0] i_jump_src,
-    input  logic        [ NUM_THREADS-1:0] i_pop,
-    output learn_req_t  [ NUM_THREADS-1:0] o_head,
-    output logic        [ NUM_THREADS-1:0] o_busy,
-    output logic        [ NUM_THREADS-1:0] o_urgent,
-    output dep_count_t  [ NUM_THREADS-1:0] o_dropped,
-    output dep_count_t  [ NUM_THREADS-1:0] o_filtered
+    input  dep_request_t [LEARN_SOURCES-1:0] i_request,
+    input  dep_link_t    [     DEP_WAYS-1:0] i_lane0_links,
+    input  logic         [  NUM_THREADS-1:0] i_pop,
+    output learn_req_t   [  NUM_THREADS-1:0] o_head,
+    output logic         [  NUM_THREADS-1:0] o_busy,
+    output logic         [  NUM_THREADS-1:0] o_urgent,
+    output dep_count_t   [  NUM_THREADS-1:0] o_dropped,
+    output dep_count_t   [  NUM_THREADS-1:0] o_filtered
 );
 
   localparam int LEARN_CNT_W = $clog2(LEARN_QUEUE_DEPTH + 1);
@@ -50,57 +43,32 @@ module chj_dep_learn
   endfunction
 
   // Learning queues, entry 0 oldest
-  learn_req_t [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_r;
+  learn_req_t     [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_r;
 
-  logic                                                                    clear;
-  learn_req_t [LEARN_SOURCES-1:0]                                          request;
-  tid_t       [LEARN_SOURCES-1:0]                                          request_tid;
-  logic       [LEARN_SOURCES-1:0]                                          filtered;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   push;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   drop;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   filter;
-  logic       [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0][LEARN_SLOT_W-1:0] push_slot;
-  learn_req_t [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_nxt;
+  logic                                                                        clear;
+  saturated_set_t                                                              lane0_saturated;
+  logic           [LEARN_SOURCES-1:0]                                          taken;
+  logic           [LEARN_SOURCES-1:0]                                          filtered;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   push;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   drop;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0]                   filter;
+  logic           [  NUM_THREADS-1:0][    LEARN_SOURCES-1:0][LEARN_SLOT_W-1:0] push_slot;
+  learn_req_t     [  NUM_THREADS-1:0][LEARN_QUEUE_DEPTH-1:0]                   queue_nxt;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
 
-  // Build the learning requests in push order
-  always_comb begin
-    for (int l = 0; l < SNOOP_LANES; l++) begin
-      request[l].valid = i_p1_live[l] && i_p1[l].aligned && i_lane_src[l].found;
-      request[l].kind = DEP_L2L;
-      request[l].ctx = i_p1[l].ctx;
-      request[l].phash = i_lane_src[l].phash;
-      request[l].chash = i_p1[l].hash;
-      request[l].offset = i_p1[l].imm;
-      request_tid[l] = i_p1[l].tid;
-    end
-    for (int l = 0; l < RETIRE_LANES; l++) begin
-      request[SNOOP_LANES+l].valid = i_l2j_rec[l].valid && i_jump_src[l].found
-          && !i_walk_hold[i_l2j_rec[l].tid];
-      request[SNOOP_LANES+l].kind = DEP_L2J;
-      request[SNOOP_LANES+l].ctx = i_l2j_rec[l].ctx;
-      request[SNOOP_LANES+l].phash = i_jump_src[l].phash;
-      request[SNOOP_LANES+l].chash = dep_hash(i_l2j_rec[l].pc);
-      request[SNOOP_LANES+l].offset = '0;
-      request_tid[SNOOP_LANES+l] = i_l2j_rec[l].tid;
-    end
-  end
+  // Take the registered requests and filter those that would only raise a link at full confidence
+  // A held thread takes nothing.
+  assign lane0_saturated = saturated_of(i_lane0_links);
 
-  // Filter the requests that would only raise a link at full confidence
   always_comb begin
-    for (int l = 0; l < SNOOP_LANES; l++) begin
-      filtered[l] = request[l].valid && request_saturated(i_lane_src[l].saturated, request[l].kind,
-                                                          request[l].chash, request[l].offset);
-    end
-    for (int l = 0; l < RETIRE_LANES; l++) begin
-      filtered[SNOOP_LANES+l] = request[SNOOP_LANES+l].valid && request_saturated(
-        i_jump_src[l].saturated,
-        request[SNOOP_LANES+l].kind,
-        request[SNOOP_LANES+l].chash,
-        request[SNOOP_LANES+l].offset
-      );
+    for (int k = 0; k < LEARN_SOURCES; k++) begin
+      saturated_set_t flags;
+      flags = i_request[k].launch_flags ? lane0_saturated : i_request[k].saturated;
+      taken[k] = i_request[k].req.valid && !i_walk_hold[i_request[k].tid];
+      filtered[k] = taken[k] && request_saturated(flags, i_request[k].req.kind,
+                                                  i_request[k].req.chash, i_request[k].req.offset);
     end
   end
 
@@ -116,8 +84,8 @@ module chj_dep_learn
       end
       for (int k = 0; k < LEARN_SOURCES; k++) begin
         logic mine;
-        mine = request[k].valid && !filtered[k] && request_tid[k] == tid_t'(t);
-        filter[t][k] = request[k].valid && filtered[k] && request_tid[k] == tid_t'(t);
+        mine = taken[k] && !filtered[k] && i_request[k].tid == tid_t'(t);
+        filter[t][k] = filtered[k] && i_request[k].tid == tid_t'(t);
         push[t][k] = mine && used < learn_cnt_t'(LEARN_QUEUE_DEPTH);
         drop[t][k] = mine && !push[t][k];
         push_slot[t][k] = used[LEARN_SLOT_W-1:0];
@@ -134,7 +102,7 @@ module chj_dep_learn
       filled = queue_r[t];
       for (int k = 0; k < LEARN_SOURCES; k++) begin
         if (push[t][k]) begin
-          filled[push_slot[t][k]] = request[k];
+          filled[push_slot[t][k]] = i_request[k].req;
         end
       end
       queue_nxt[t] = filled;
@@ -218,6 +186,13 @@ module chj_dep_learn
   end
 
   // Assertions
+  for (genvar k = 0; k < LEARN_SOURCES; k++) begin : g_request_checks
+    if (k != 1) begin : g_own_flags
+      a_launch_flags_lane1 :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(i_request[k].req.valid && i_request[k].launch_flags));
+    end
+  end
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_queue_checks
     for (genvar e = 1; e < LEARN_QUEUE_DEPTH; e++) begin : g_compact
       a_queue_compact :

@@ -47,12 +47,14 @@ package chj_dep_pkg;
     xlen_t                   value;
   } p1_snoop_t;
 
-  // Producer that a window lookup found for one learning source
+  // Learning request registered after its window lookup, with the flags of its producer
+  // A lane 1 request of lane 0's load takes the flags from that load's launch data instead.
   typedef struct packed {
-    logic           found;
-    dep_hash_t      phash;
+    learn_req_t     req;
+    tid_t           tid;
+    logic           launch_flags;
     saturated_set_t saturated;
-  } dep_source_t;
+  } dep_request_t;
 
   // Record the links at full confidence of one launch read
   function automatic saturated_set_t saturated_of(dep_link_t [DEP_WAYS-1:0] links);
@@ -68,7 +70,8 @@ package chj_dep_pkg;
 
   // Join a link body from the arrays with its context from the flops
   function automatic dep_link_t link_of(dep_body_t body, ctx_t ctx);
-    return '{
+    return
+    '{
         valid: 1'b1,
         kind: body.kind,
         ctx: ctx,
@@ -76,7 +79,8 @@ package chj_dep_pkg;
         chash: body.chash,
         offset: body.offset,
         conf: body.conf
-    };
+    }
+    ;
   endfunction
 
   // Set of a producer or consumer hash, split by thread in partitioned mode

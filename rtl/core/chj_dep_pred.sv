@@ -31,19 +31,18 @@ module chj_dep_pred
     output events_t     [ NUM_THREADS-1:0]               o_events
 );
 
-  logic        [ SNOOP_LANES-1:0]               p1_valid;
-  p1_snoop_t   [ SNOOP_LANES-1:0]               p1;
-  logic        [ SNOOP_LANES-1:0]               p1_live;
-  dep_source_t [ SNOOP_LANES-1:0]               lane_src;
-  dep_source_t [RETIRE_LANES-1:0]               jump_src;
-  dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] launch_links;
-  learn_req_t  [ NUM_THREADS-1:0]               head;
-  logic        [ NUM_THREADS-1:0]               busy;
-  logic        [ NUM_THREADS-1:0]               urgent;
-  logic        [ NUM_THREADS-1:0]               pop;
-  dep_count_t  [ NUM_THREADS-1:0]               snoops_dropped;
-  dep_count_t  [ NUM_THREADS-1:0]               learn_dropped;
-  dep_count_t  [ NUM_THREADS-1:0]               learn_filtered;
+  logic         [  SNOOP_LANES-1:0]               p1_valid;
+  p1_snoop_t    [  SNOOP_LANES-1:0]               p1;
+  logic         [  SNOOP_LANES-1:0]               p1_live;
+  dep_request_t [LEARN_SOURCES-1:0]               request;
+  dep_link_t    [  SNOOP_LANES-1:0][DEP_WAYS-1:0] launch_links;
+  learn_req_t   [  NUM_THREADS-1:0]               head;
+  logic         [  NUM_THREADS-1:0]               busy;
+  logic         [  NUM_THREADS-1:0]               urgent;
+  logic         [  NUM_THREADS-1:0]               pop;
+  dep_count_t   [  NUM_THREADS-1:0]               snoops_dropped;
+  dep_count_t   [  NUM_THREADS-1:0]               learn_dropped;
+  dep_count_t   [  NUM_THREADS-1:0]               learn_filtered;
 
   // Snoop stage and producer windows
   chj_dep_window u_window (
@@ -63,30 +62,26 @@ module chj_dep_pred
       .o_p1_valid      (p1_valid),
       .o_p1            (p1),
       .o_p1_live       (p1_live),
-      .o_lane_src      (lane_src),
-      .o_jump_src      (jump_src),
+      .o_request       (request),
       .o_snoops_dropped(snoops_dropped),
       .o_idle          (o_idle)
   );
 
   // Learning requests and queues
   chj_dep_learn u_learn (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_walk      (i_walk),
-      .i_walk_hold (i_walk_hold),
-      .i_flop_clear(i_flop_clear),
-      .i_p1        (p1),
-      .i_p1_live   (p1_live),
-      .i_lane_src  (lane_src),
-      .i_l2j_rec   (i_l2j_rec),
-      .i_jump_src  (jump_src),
-      .i_pop       (pop),
-      .o_head      (head),
-      .o_busy      (busy),
-      .o_urgent    (urgent),
-      .o_dropped   (learn_dropped),
-      .o_filtered  (learn_filtered)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_walk       (i_walk),
+      .i_walk_hold  (i_walk_hold),
+      .i_flop_clear (i_flop_clear),
+      .i_request    (request),
+      .i_lane0_links(launch_links[0]),
+      .i_pop        (pop),
+      .o_head       (head),
+      .o_busy       (busy),
+      .o_urgent     (urgent),
+      .o_dropped    (learn_dropped),
+      .o_filtered   (learn_filtered)
   );
 
   // Link table, launch reads and the shared port

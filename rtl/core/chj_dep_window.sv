@@ -4,29 +4,28 @@ module chj_dep_window
   import chj_bpu_pkg::*;
   import chj_dep_pkg::*;
 (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  redirect_t                                    i_redirect_pd,
-    input  redirect_t                                    i_redirect_ex,
-    input  fsn_t        [ NUM_THREADS-1:0]               i_head_fsn,
-    input  fsn_t        [ NUM_THREADS-1:0]               i_tail_fsn,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  redirect_t                                      i_redirect_pd,
+    input  redirect_t                                      i_redirect_ex,
+    input  fsn_t         [  NUM_THREADS-1:0]               i_head_fsn,
+    input  fsn_t         [  NUM_THREADS-1:0]               i_tail_fsn,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
-    input  walk_t                                        i_walk,
+    input  walk_t                                          i_walk,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [ NUM_THREADS-1:0]               i_walk_hold,
-    input  flop_clear_t [ NUM_THREADS-1:0]               i_flop_clear,
-    input  snoop_t      [ SNOOP_LANES-1:0]               i_snoop,
-    input  snoop_chk_t  [ SNOOP_LANES-1:0]               i_snoop_chk,
-    input  l2j_rec_t    [RETIRE_LANES-1:0]               i_l2j_rec,
-    input  dep_link_t   [ SNOOP_LANES-1:0][DEP_WAYS-1:0] i_launch_links,
-    output logic        [ SNOOP_LANES-1:0]               o_p1_valid,
-    output p1_snoop_t   [ SNOOP_LANES-1:0]               o_p1,
-    output logic        [ SNOOP_LANES-1:0]               o_p1_live,
-    output dep_source_t [ SNOOP_LANES-1:0]               o_lane_src,
-    output dep_source_t [RETIRE_LANES-1:0]               o_jump_src,
-    output dep_count_t  [ NUM_THREADS-1:0]               o_snoops_dropped,
-    output logic                                         o_idle
+    input  logic         [  NUM_THREADS-1:0]               i_walk_hold,
+    input  flop_clear_t  [  NUM_THREADS-1:0]               i_flop_clear,
+    input  snoop_t       [  SNOOP_LANES-1:0]               i_snoop,
+    input  snoop_chk_t   [  SNOOP_LANES-1:0]               i_snoop_chk,
+    input  l2j_rec_t     [ RETIRE_LANES-1:0]               i_l2j_rec,
+    input  dep_link_t    [  SNOOP_LANES-1:0][DEP_WAYS-1:0] i_launch_links,
+    output logic         [  SNOOP_LANES-1:0]               o_p1_valid,
+    output p1_snoop_t    [  SNOOP_LANES-1:0]               o_p1,
+    output logic         [  SNOOP_LANES-1:0]               o_p1_live,
+    output dep_request_t [LEARN_SOURCES-1:0]               o_request,
+    output dep_count_t   [  NUM_THREADS-1:0]               o_snoops_dropped,
+    output logic                                           o_idle
 );
 
   localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
@@ -80,34 +79,40 @@ module chj_dep_window
   // verilator lint_on UNUSEDSIGNAL
 
   // P1 registers
-  logic           [ SNOOP_LANES-1:0]                      p1_valid_r;
-  p1_snoop_t      [ SNOOP_LANES-1:0]                      p1_r;
+  logic           [  SNOOP_LANES-1:0]                      p1_valid_r;
+  p1_snoop_t      [  SNOOP_LANES-1:0]                      p1_r;
 
   // Producer windows, index 0 newest
-  window_vec_t    [ NUM_THREADS-1:0]                      window_valid_r;
-  producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_r;
+  window_vec_t    [  NUM_THREADS-1:0]                      window_valid_r;
+  producer_t      [  NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_r;
 
   // Entries 0 and 1 inserted in the previous cycle, whose flags come from this cycle's launch data
-  logic           [ NUM_THREADS-1:0][                1:0] pend_r;
-  logic           [ NUM_THREADS-1:0][                1:0] pend_lane_r;
+  logic           [  NUM_THREADS-1:0][                1:0] pend_r;
+  logic           [  NUM_THREADS-1:0][                1:0] pend_lane_r;
 
-  logic                                                   clear;
-  logic           [ SNOOP_LANES-1:0]                      p0_valid;
-  p1_snoop_t      [ SNOOP_LANES-1:0]                      p0_snoop;
-  logic           [ SNOOP_LANES-1:0]                      p1_live;
-  logic                                                   forward;
-  window_vec_t    [ SNOOP_LANES-1:0]                      lane_match;
-  logic                                                   forward_match;
-  dep_hash_t      [ SNOOP_LANES-1:0]                      lane_producer;
-  saturated_set_t [ SNOOP_LANES-1:0]                      lane_saturated;
-  window_vec_t    [RETIRE_LANES-1:0]                      jump_match;
-  dep_hash_t      [RETIRE_LANES-1:0]                      jump_producer;
-  saturated_set_t [RETIRE_LANES-1:0]                      jump_saturated;
-  logic           [ NUM_THREADS-1:0][    SNOOP_LANES-1:0] window_insert;
-  window_vec_t    [ NUM_THREADS-1:0]                      window_valid_nxt;
-  window_vec_t    [ NUM_THREADS-1:0]                      window_kept;
-  producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_nxt;
-  producer_t      [ NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_now;
+  // Learning requests of the lookups, taken in the next cycle
+  dep_request_t   [LEARN_SOURCES-1:0]                      request_r;
+
+  logic                                                    clear;
+  logic           [  SNOOP_LANES-1:0]                      p0_valid;
+  p1_snoop_t      [  SNOOP_LANES-1:0]                      p0_snoop;
+  logic           [  SNOOP_LANES-1:0]                      p1_live;
+  logic                                                    forward;
+  window_vec_t    [  SNOOP_LANES-1:0]                      lane_match;
+  logic                                                    forward_match;
+  dep_hash_t      [  SNOOP_LANES-1:0]                      lane_producer;
+  saturated_set_t [  SNOOP_LANES-1:0]                      lane_saturated;
+  window_vec_t    [ RETIRE_LANES-1:0]                      jump_match;
+  dep_hash_t      [ RETIRE_LANES-1:0]                      jump_producer;
+  saturated_set_t [ RETIRE_LANES-1:0]                      jump_saturated;
+  logic           [  NUM_THREADS-1:0][    SNOOP_LANES-1:0] window_insert;
+  logic           [  SNOOP_LANES-1:0]                      lane_found;
+  logic           [ RETIRE_LANES-1:0]                      jump_found;
+  dep_request_t   [LEARN_SOURCES-1:0]                      request_nxt;
+  window_vec_t    [  NUM_THREADS-1:0]                      window_valid_nxt;
+  window_vec_t    [  NUM_THREADS-1:0]                      window_kept;
+  producer_t      [  NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_nxt;
+  producer_t      [  NUM_THREADS-1:0][PRODUCER_WINDOW-1:0] window_now;
 
   // Detect the first cycle of a clean walk
   assign clear = i_walk.active && i_walk.clean && i_walk.row == '0;
@@ -231,7 +236,7 @@ module chj_dep_window
             ({$bits(saturated_set_t) {newest[i]}} & window_now[p1_r[l].tid][i].saturated);
       end
     end
-    // Lane 0's launch data arrives only in its P2, so a request from it to lane 1 is not filtered.
+    // Lane 0's launch data arrives only in its P2, so the request of lane 1 takes it from there.
     if (forward_match) begin
       lane_producer[1]  = p1_r[0].hash;
       lane_saturated[1] = '0;
@@ -240,9 +245,7 @@ module chj_dep_window
 
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
-      o_lane_src[l].found = lane_match[l] != '0 || (l == 1 && forward_match);
-      o_lane_src[l].phash = lane_producer[l];
-      o_lane_src[l].saturated = lane_saturated[l];
+      lane_found[l] = lane_match[l] != '0 || (l == 1 && forward_match);
     end
   end
 
@@ -265,11 +268,61 @@ module chj_dep_window
         jump_saturated[l] = jump_saturated[l] |
             ({$bits(saturated_set_t) {newest[i]}} & window_now[i_l2j_rec[l].tid][i].saturated);
       end
-      o_jump_src[l].found = jump_match[l] != '0;
-      o_jump_src[l].phash = jump_producer[l];
-      o_jump_src[l].saturated = jump_saturated[l];
+      jump_found[l] = jump_match[l] != '0;
     end
   end
+
+  // Form the learning requests in push order
+  always_comb begin
+    for (int l = 0; l < SNOOP_LANES; l++) begin
+      request_nxt[l].req.valid = p1_live[l] && p1_r[l].aligned && lane_found[l];
+      request_nxt[l].req.kind = DEP_L2L;
+      request_nxt[l].req.ctx = p1_r[l].ctx;
+      request_nxt[l].req.phash = lane_producer[l];
+      request_nxt[l].req.chash = p1_r[l].hash;
+      request_nxt[l].req.offset = p1_r[l].imm;
+      request_nxt[l].tid = p1_r[l].tid;
+      request_nxt[l].launch_flags = l == 1 && forward_match;
+      request_nxt[l].saturated = lane_saturated[l];
+    end
+    for (int l = 0; l < RETIRE_LANES; l++) begin
+      request_nxt[SNOOP_LANES+l].req.valid = i_l2j_rec[l].valid && jump_found[l]
+          && !i_walk_hold[i_l2j_rec[l].tid];
+      request_nxt[SNOOP_LANES+l].req.kind = DEP_L2J;
+      request_nxt[SNOOP_LANES+l].req.ctx = i_l2j_rec[l].ctx;
+      request_nxt[SNOOP_LANES+l].req.phash = jump_producer[l];
+      request_nxt[SNOOP_LANES+l].req.chash = dep_hash(i_l2j_rec[l].pc);
+      request_nxt[SNOOP_LANES+l].req.offset = '0;
+      request_nxt[SNOOP_LANES+l].tid = i_l2j_rec[l].tid;
+      request_nxt[SNOOP_LANES+l].launch_flags = 1'b0;
+      request_nxt[SNOOP_LANES+l].saturated = jump_saturated[l];
+    end
+  end
+
+  // Register the requests, dropping those of the first cycle of a clean walk
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < LEARN_SOURCES; k++) begin
+        request_r[k].req.valid <= 1'b0;
+      end
+    end else begin
+      for (int k = 0; k < LEARN_SOURCES; k++) begin
+        request_r[k].req.valid <= request_nxt[k].req.valid && !clear;
+      end
+    end
+    for (int k = 0; k < LEARN_SOURCES; k++) begin
+      request_r[k].req.kind     <= request_nxt[k].req.kind;
+      request_r[k].req.ctx      <= request_nxt[k].req.ctx;
+      request_r[k].req.phash    <= request_nxt[k].req.phash;
+      request_r[k].req.chash    <= request_nxt[k].req.chash;
+      request_r[k].req.offset   <= request_nxt[k].req.offset;
+      request_r[k].tid          <= request_nxt[k].tid;
+      request_r[k].launch_flags <= request_nxt[k].launch_flags;
+      request_r[k].saturated    <= request_nxt[k].saturated;
+    end
+  end
+
+  assign o_request = request_r;
 
   // Insert the P1 snoops into their windows, lane 0 first
   always_comb begin
