@@ -2856,7 +2856,7 @@ class ReadaheadUrgentScenario : public Scenario {
         if (now_ >= next_round_) Next(2);
         break;
       case 2:
-        // Flood learning on both lanes, with the producer on lane 0 in the fourth cycle
+        // Flood learning on both lanes, with the producer on lane 0 in the fifth cycle
         ScheduleRound(now_ + 1, 10 + 2 * rounds_);
         round_start_ = now_;
         Next(3);
@@ -2989,7 +2989,7 @@ class ReadaheadUrgentScenario : public Scenario {
       Planned planned;
       planned.cycle = cycle + static_cast<uint64_t>(i);
       planned.valid = {true, true};
-      planned.snoop[0] = i == 3 ? Producer() : Flood();
+      planned.snoop[0] = i == 4 ? Producer() : Flood();
       planned.snoop[1] = Flood();
       schedule_.push_back(planned);
     }
