@@ -348,7 +348,8 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        filtered and pushed in the next cycle (P2 for a load, c+2 for a record accepted in c). A
        lane 1 request whose producer is lane 0's load of the same cycle is filtered with that
        load's launch data, which arrives in that cycle. The table rules of row 31, the queue
-       depths, ways, sets and the filter snapshot stay.
+       depths, ways, sets and the filter snapshot stay. ``vcall_list_sorted`` now drops 28 of
+       16,889 requests with pre-computation on and 3 with it off.
      - built
      - The program test ``learn_lane1_filter``, which fails on the build before, the learning
        rows of ``make perf``, which fail when a dispatch program drops more than 1% of its

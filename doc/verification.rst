@@ -68,14 +68,15 @@ flight and drives the snoops and responses by hand, cycle by cycle:
 * two equal learning requests of one cycle. The first allocates the link at conf 1 and the
   second raises the same way to conf 2 in the next cycle. A launch read addressed in the cycle of
   the second grant does not launch, and one addressed in the cycle after it does,
-* a consumer looked up in its producer's P2, which is filtered by the flags of the producer's
-  launch read, and the same consumer on lane 1 beside its producer, which is pushed,
-* a link saturated by learning granted in the producer's P1, which is missing from the
+* a consumer looked up in its producer's P2, which is filtered in the next cycle by the flags of
+  the producer's launch read, and the same consumer on lane 1 beside its producer, which is
+  filtered in the producer's P2 with its launch data,
+* a link saturated by learning granted after the producer's P1, which is missing from the
   producer's flags, so a request against it is not filtered,
 * a chain whose value returns while urgent learning holds the port. Flood loads on both lanes
-  fill the learning queue from the cycle f, so the chain launched in f+5 holds its value from
-  f+9, is granted the port in f+13 when the queue is down to 3, decides at the end of f+14 and
-  presents its step load in f+16,
+  fill the learning queue from the cycle f, so the chain launched in f+6 holds its value from
+  f+10, is granted the port in f+14 when the queue is down to 3, decides at the end of f+15 and
+  presents its step load in f+17,
 * a chain aborted by a mispredict in the cycle of its grant, whose read is dropped, and the
   chain launched into its entry in the next cycle, which keeps wanting its own read,
 * partitioned mode, with thread 0's grants only in even cycles and each decision in the odd
@@ -1903,6 +1904,31 @@ unit the learning paths from the training records are the worst: ``i_l2j_rec`` t
 lookup, the filter and the push to the queue entries (-210.2 ps, 560 endpoints) and to
 ``o_events`` (-1,067.1 ps), and the P1 register through the lookup and the filter to
 ``o_events`` (-180.5 ps). Register-to-register paths keep 660.1 ps.
+
+Design review row 32 registers every learning request in ``chj_dep_window`` after its lookup,
+and ``chj_dep_learn`` filters and pushes it in the next cycle. The units were synthesized again
+one at a time, with ``make synth-units UNITS=NAME SYNTH_UNITS_JOBS=1`` and the area script of
+``syn/config.mk``, on the RTL of commit a9e6c6c, while the machine ran other flows and builds.
+The worst path of each kind at WC before placement, in ps:
+
+==================  =======  =========  ======  ========  ==========  =========  ==========  =========
+Unit                Cells    Flop bits  Macros  Area um2  Reg to reg  In to reg  Reg to out  In to out
+==================  =======  =========  ======  ========  ==========  =========  ==========  =========
+``chj_dep_window``   84,894      6,779       0     9,934     1,247.5      356.1       528.2     -256.9
+``chj_dep_learn``    13,276        640       0     1,466     1,377.0      480.1       541.0     -358.6
+``chj_dep_pred``    110,921      9,402       6    14,607     1,102.8      265.1       262.8     -300.7
+==================  =======  =========  ======  ========  ==========  =========  ==========  =========
+
+In the whole unit every registered path keeps at least 250 ps. The worst input-to-register path
+runs from ``i_l2j_rec`` through the jump lookup into the registered requests, and the worst
+register-to-output path from lane 0's launch array through the lane 1 filter and the counts to
+``o_events``. The request registers add 521 flop bits to the window. The input-output paths
+that remain below 250 ps are the P1 redirect drop, from ``i_head_fsn`` to the valid bits of
+``o_launch`` (-300.7 ps), and the walk hold of the taking cycle, from ``i_walk_hold`` through
+the filter and the counts to ``o_events`` (-276.3 ps, four bits below 0 ps). Alone, the window
+keeps the same redirect path to ``o_p1_live`` (-256.9 ps), and the learning unit has its
+requests at its inputs, so its input-output paths run from ``i_request`` through the filter
+and the counts to ``o_dropped`` and ``o_filtered``.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
