@@ -106,19 +106,22 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 |---|---|---|
 | at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
 | at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
-| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 42.5% over the four dispatch programs with randomly ordered types together (4,337 to 2,494): `vcall_array_random` 201 to 132 (34.3%), `vcall_list_random` 220 to 144 (34.5%), `vcall_array_shuffled` 1,961 to 1,144 (41.7%), `vcall_list_shuffled` 1,955 to 1,074 (45.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
-| return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal or lower in all nine (`vcall_array_sorted` 19 off, 17 on; `vcall_list_sorted` 19 and 18; the other seven equal, 15 to 17) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 43.6% over the four dispatch programs with randomly ordered types together (4,337 to 2,447): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 138 (37.3%), `vcall_array_shuffled` 1,961 to 1,127 (42.5%), `vcall_list_shuffled` 1,955 to 1,058 (45.9%) | `dv/scripts/run_pce_perf.sh` with `HARNESS_ARGS=--model-only` on the model-only harness, the script that `make perf` runs |
+| return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal or lower in all nine (`vcall_array_sorted` 19 off, 18 on; the other eight equal, 15 to 19) | `dv/scripts/run_pce_perf.sh` on the model-only harness, as above |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 184,336 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| about 400 MHz on ASAP7 | not met before placement. Timed whole from its unit netlists, the block has a worst setup slack of -1,308.6 ps at 2.5 ns WC, from the execute redirect through the FTQ range check, the prediction pipeline, the correspondence unit and the pre-computation engine, with 19,735 endpoints failing, all on paths between units (taken on the RTL before this release's unit changes). Timed alone, every unit keeps at least 250 ps on its registered paths except `chj_dep_pred` as a whole (-210.2 ps, `i_l2j_rec` to the learning queues), whose three units alone keep 297.2 ps or more (tables in `doc/verification.rst`) | `make sta-top`, `make synth-units` |
+| about 400 MHz on ASAP7 | not met before placement. Timed whole from its unit netlists, the block has a worst setup slack of -1,308.6 ps at 2.5 ns WC, from the execute redirect through the FTQ range check, the prediction pipeline, the correspondence unit and the pre-computation engine, with 19,735 endpoints failing, all on paths between units (taken on the RTL before this release's unit changes). Timed alone, every unit keeps at least 250 ps on its registered paths, `chj_dep_pred` as a whole 262.8 ps since design review row 32 (tables in `doc/verification.rst`) | `make sta-top`, `make synth-units` |
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
 learning requests filtered and dropped. With pre-computation on, the remaining indirect misses of
-the four random-order programs are mostly FSN mismatches (97 to 743 a program, results that come
-after their call was predicted) and wait-limit misses (27 to 394). Of those four programs only
-`vcall_list_random` lost learning requests (53, 0.3%). `vcall_list_sorted` lost 531 of 16,895
-(3.1%) with pre-computation on and 296 (1.8%) with it off, which the known issues list.
+the four random-order programs are mostly FSN mismatches (82 to 771 a program, results that come
+after their call was predicted) and wait-limit misses (30 to 370). The run fails when a dispatch
+program drops more than 1% of its learning requests. The most that any of the nine dropped is 28
+of 16,889 (`vcall_list_sorted` with pre-computation on, 0.2%), against 531 of 16,895 before
+design review row 32, and the other eight dropped none. `vcall_list_long` is not one of the four,
+and its indirect misses with pre-computation on swing with the seed: 117, 310 and 283 for seeds 47
+to 49 before row 32, and 284, 112 and 115 after it (model-only runs).
 
 ## Known issues
 
@@ -126,8 +129,7 @@ after their call was predicted) and wait-limit misses (27 to 394). Of those four
 |---|---|
 | The whole design has not been synthesized to the end (`make synth`): a run with the area script was stopped after 24 minutes, with three of its sixteen modules mapped | the hierarchical run maps every unit in turn, and alone `chj_dep_pred` took 25 to 40 minutes and `chj_corr` 21 minutes on the loaded machine, so `make sta-top` times the block from the unit netlists instead |
 | The redirect paths fail at the top (`make sta-top`, -1,308.6 ps, 19,735 endpoints): the checked redirect reaches the pipeline, the dependence predictor, the engine and the correspondence unit in the cycle of the check, and the worst chain passes five units. The FTQ tail pointers through the arbiter, s0 and the L0 lookup into s1 reach -224.6 ps. The figure was taken on unit netlists of the RTL before this release's FTQ, engine, training and dependence-table changes | the snoop check and the redirect broadcast are combinational by the interface, and no unit registers them; cutting them changes the cycle rules of aborts, squashes and the s2 check |
-| `chj_dep_pred` synthesized whole keeps -210.2 ps from `i_l2j_rec` into its learning queues, and has -1,067.1 ps on its input-output paths | the load-to-jalr lookup of the producer window and the queue push are made in one cycle from the retire input; not restructured |
-| `vcall_list_sorted` loses 3.1% of its learning requests with pre-computation on (531 of 16,895) and 1.8% with it off, above the 1% of design review row 26; the previous build lost 28 | since the link table moved into arrays, a lane 1 request whose producer is lane 0's load of the same cycle is never filtered, which is the likely cause; not measured apart |
+| `chj_dep_pred` synthesized whole has two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | the P1 drop is combinational by the interface, as for the other redirect paths above, and a hold that begins in the cycle that takes a request must clear its thread's counts; neither was restructured |
 | The FTQ's truncated ends (2,752 flop bits) stay in flops | they fit two 1R1W arrays, one per FTQ half, without a cycle change; not moved yet |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | No unit has been routed to the end, and the top has not been assembled. The `chj_tage` layout (`make pnr UNIT=chj_tage`) missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The first `chj_hist` layout stopped in clock-tree synthesis: the port clock was still fixed at 650 ps, its outputs broke hold by up to 505.7 ps, and detailed placement failed on the hold buffers | the TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (989.4 ps at unit level) but not placed again. The port clock now takes the unit's own tree latency after clock-tree synthesis (`syn/cts_latency.tcl`), which no layout has run with yet |
