@@ -1906,18 +1906,21 @@ lookup, the filter and the push to the queue entries (-210.2 ps, 560 endpoints) 
 ``o_events`` (-180.5 ps). Register-to-register paths keep 660.1 ps.
 
 Design review row 32 registers every learning request in ``chj_dep_window`` after its lookup,
-and ``chj_dep_learn`` filters and pushes it in the next cycle. The units were synthesized again
-one at a time, with ``make synth-units UNITS=NAME SYNTH_UNITS_JOBS=1`` and the area script of
-``syn/config.mk``, on the RTL of commit a9e6c6c, while the machine ran other flows and builds.
-The worst path of each kind at WC before placement, in ps:
+and ``chj_dep_learn`` filters and pushes it in the next cycle. The units were synthesized one at a
+time, with ``make synth-units UNITS=NAME SYNTH_UNITS_JOBS=1`` and the area script of
+``syn/config.mk``, on the RTL of commit 3522639 (before the change) and of commit a9e6c6c (after
+it), while the machine ran other flows and builds. The worst path of each kind at WC before
+placement, in ps:
 
-==================  =======  =========  ======  ========  ==========  =========  ==========  =========
-Unit                Cells    Flop bits  Macros  Area um2  Reg to reg  In to reg  Reg to out  In to out
-==================  =======  =========  ======  ========  ==========  =========  ==========  =========
-``chj_dep_window``   84,894      6,779       0     9,934     1,247.5      356.1       528.2     -256.9
-``chj_dep_learn``    13,276        640       0     1,466     1,377.0      480.1       541.0     -358.6
-``chj_dep_pred``    110,921      9,402       6    14,607     1,102.8      265.1       262.8     -300.7
-==================  =======  =========  ======  ========  ==========  =========  ==========  =========
+==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
+Unit                RTL      Cells    Flop bits  Macros  Area um2  Reg to reg  In to reg  Reg to out  In to out
+==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
+``chj_dep_window``  3522639   84,151      6,258       0     9,750     1,319.8      481.3       333.7     -556.1
+``chj_dep_window``  a9e6c6c   84,894      6,779       0     9,934     1,247.5      356.1       528.2     -256.9
+``chj_dep_learn``   3522639   10,670        640       0     1,244     1,429.2      533.5       531.9     -339.2
+``chj_dep_learn``   a9e6c6c   13,276        640       0     1,466     1,377.0      480.1       541.0     -358.6
+``chj_dep_pred``    a9e6c6c  110,921      9,402       6    14,607     1,102.8      265.1       262.8     -300.7
+==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
 
 In the whole unit every registered path keeps at least 250 ps. The worst input-to-register path
 runs from ``i_l2j_rec`` through the jump lookup into the registered requests, and the worst
@@ -1926,7 +1929,9 @@ register-to-output path from lane 0's launch array through the lane 1 filter and
 that remain below 250 ps are the P1 redirect drop, from ``i_head_fsn`` to the valid bits of
 ``o_launch`` (-300.7 ps), and the walk hold of the taking cycle, from ``i_walk_hold`` through
 the filter and the counts to ``o_events`` (-276.3 ps, four bits below 0 ps). Alone, the window
-keeps the same redirect path to ``o_p1_live`` (-256.9 ps), and the learning unit has its
+keeps the same redirect path to ``o_p1_live`` (-256.9 ps), where it had the jump and lane
+lookups at its outputs before (``i_l2j_rec`` to ``o_jump_src``, -556.1 ps at 214 endpoints, and
+``i_head_fsn`` to ``o_lane_src``, -421.6 ps). The learning unit now has its
 requests at its inputs, so its input-output paths run from ``i_request`` through the filter
 and the counts to ``o_dropped`` and ``o_filtered``.
 
