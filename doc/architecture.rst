@@ -1033,9 +1033,8 @@ written into the entry at the end of the load's P2, and a lookup in the load's P
 the entry takes them from the launch data of that cycle, so every lookup after the insert sees
 the flags of the launch read. Only lane 1's lookup in the load's own P1 comes before the data,
 and a request that it gives is filtered in the next cycle with that data (see the learning
-queues). The flags are not
-changed after that, so they show the table as the launch read saw it. An entry inserted at the
-end of P1 keeps its flags whatever happens to its snoop in P2.
+queues). The flags are not changed after that, so they show the table as the launch read saw
+it. An entry inserted at the end of P1 keeps its flags whatever happens to its snoop in P2.
 
 Load-to-load link
   In P1 a doubleword snoop at an 8-byte aligned address looks up its base among the window
@@ -1047,7 +1046,8 @@ Load-to-jalr link
   as a 64-bit byte address, ``{{25{t[37]}}, t, 1'b0}``, among the window values of its thread
   with the block's context, in the training stage of the record (c+1 for a record accepted in
   c). The newest match gives a learning request from that producer to the jump, with offset 0,
-  which is taken in c+2. The jump's PC is ``window*16 + slot`` with the window of the block's start PC.
+  which is taken in c+2. The jump's PC is ``window*16 + slot`` with the window of the block's
+  start PC.
 
 Both lookups see the window as it is at the start of their cycle, with the lane 0 insert
 forwarded to lane 1 in P1.
