@@ -108,7 +108,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
 | pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 43.6% over the four dispatch programs with randomly ordered types together (4,337 to 2,447): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 138 (37.3%), `vcall_array_shuffled` 1,961 to 1,127 (42.5%), `vcall_list_shuffled` 1,955 to 1,058 (45.9%) | `dv/scripts/run_pce_perf.sh` on the design harness, the part of `make perf` that measures it |
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal or lower in all nine (`vcall_array_sorted` 19 off, 18 on; the other eight equal, 15 to 19) | `dv/scripts/run_pce_perf.sh`, as above |
-| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 184,336 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
+| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 186,210 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | about 400 MHz on ASAP7 | not met before placement. Timed whole from its unit netlists, the block has a worst setup slack of -1,308.6 ps at 2.5 ns WC, from the execute redirect through the FTQ range check, the prediction pipeline, the correspondence unit and the pre-computation engine, with 19,735 endpoints failing, all on paths between units (taken on the RTL before this release's unit changes). Timed alone, every unit keeps at least 250 ps on its registered paths, `chj_dep_pred` as a whole 262.8 ps since design review row 32 (tables in `doc/verification.rst`) | `make sta-top`, `make synth-units` |
 
