@@ -1919,11 +1919,14 @@ Unit                RTL      Cells    Flop bits  Macros  Area um2  Reg to reg  I
 ``chj_dep_window``  a9e6c6c   84,894      6,779       0     9,934     1,247.5      356.1       528.2     -256.9
 ``chj_dep_learn``   3522639   10,670        640       0     1,244     1,429.2      533.5       531.9     -339.2
 ``chj_dep_learn``   a9e6c6c   13,276        640       0     1,466     1,377.0      480.1       541.0     -358.6
+``chj_dep_pred``    3522639  102,925      8,913       6    13,777       676.1     -205.1      -239.4   -1,090.6
 ``chj_dep_pred``    a9e6c6c  110,921      9,402       6    14,607     1,102.8      265.1       262.8     -300.7
 ==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
 
-In the whole unit every registered path keeps at least 250 ps. The worst input-to-register path
-runs from ``i_l2j_rec`` through the jump lookup into the registered requests, and the worst
+Before the change, 650 endpoints of the whole unit had less than 250 ps, 648 of them on the
+paths from ``i_l2j_rec`` through the jump lookup, the filter and the push count into the queues
+and to ``o_events``, and two on the P1 redirect drop to ``o_launch`` (-316.2 ps). After it, every
+registered path keeps at least 250 ps. The worst input-to-register path runs from ``i_l2j_rec`` through the jump lookup into the registered requests, and the worst
 register-to-output path from lane 0's launch array through the lane 1 filter and the counts to
 ``o_events``. The request registers add 521 flop bits to the window. The input-output paths
 that remain below 250 ps are the P1 redirect drop, from ``i_head_fsn`` to the valid bits of
