@@ -75,14 +75,15 @@ flight and drives the snoops and responses by hand, cycle by cycle:
 * two equal learning requests of one cycle. The first allocates the link at conf 1 and the
   second raises the same way to conf 2 in the next cycle. A launch read addressed in the cycle of
   the second grant does not launch, and one addressed in the cycle after it does,
-* a consumer looked up in its producer's P2, which is filtered by the flags of the producer's
-  launch read, and the same consumer on lane 1 beside its producer, which is pushed,
-* a link saturated by learning granted in the producer's P1, which is missing from the
+* a consumer looked up in its producer's P2, which is filtered in the next cycle by the flags of
+  the producer's launch read, and the same consumer on lane 1 beside its producer, which is
+  filtered in the producer's P2 with its launch data,
+* a link saturated by learning granted after the producer's P1, which is missing from the
   producer's flags, so a request against it is not filtered,
 * a chain whose value returns while urgent learning holds the port. Flood loads on both lanes
-  fill the learning queue from the cycle f, so the chain launched in f+5 holds its value from
-  f+9, is granted the port in f+13 when the queue is down to 3, decides at the end of f+14 and
-  presents its step load in f+16,
+  fill the learning queue from the cycle f, so the chain launched in f+6 holds its value from
+  f+10, is granted the port in f+14 when the queue is down to 3, decides at the end of f+15 and
+  presents its step load in f+17,
 * a chain aborted by a mispredict in the cycle of its grant, whose read is dropped, and the
   chain launched into its entry in the next cycle, which keeps wanting its own read,
 * partitioned mode, with thread 0's grants only in even cycles and each decision in the odd
@@ -172,6 +173,8 @@ Count                    Counted when
                          holds the tag that differs only in hash bit 4
 ``learn_requests``       A learning request of the model, also split into ``learn_pushed``,
                          ``learn_filtered`` and ``learn_dropped``
+``lane1_filtered``       A filtered lane 1 request whose producer is lane 0's load of the same P1, so
+                         its flags came from that load's launch data
 ``read_*``               An APB read of ``snoops_dropped``, ``learn_dropped``, ``launch_dropped`` or
                          ``learn_filtered`` returns a value other than 0 (which the comparison
                          checks against the model)
@@ -372,7 +375,8 @@ and those dropped (``learn_dropped``), and the dropped share of the requests. Th
 learning requests has no counter, so it is counted on the model by the cover watch, and the
 filtered and dropped counts are the APB reads, which the harness compares with the model. Then it
 prints the cut per program and over the four programs together. A run in which the causes do not
-add up to ``ind_mispredict``, or a line is missing, fails.
+add up to ``ind_mispredict``, or a line is missing, fails, and so does a program that drops more
+than 1% of its learning requests with either value of ``pce_en``.
 
 The script then prints ``ret_mispredict`` of every dispatch program (the nine ``vcall_*``
 programs) with ``pce_en=0`` and ``pce_en=1``. Pre-computation changes no return prediction
@@ -1082,6 +1086,11 @@ line.
        results. At least 100 launch reads, stride updates and jalr blocks that meet the other
        site's entry, and 50 used results, are required
      - 69
+   * - ``learn_lane1_filter``
+     - Design-review row 32: ``vcall_list_sorted``, whose vtable-pointer loads often sit in lane
+       1 behind the object-pointer load of lane 0 in the same cycle. At least 500 such requests
+       must be filtered with lane 0's launch data (``cover_lane1_filtered=500``)
+     - 70
    * - ``mix_shuffled_pair``
      - The two reshuffled programs as a two-thread mix with pre-computation on
      - 66
@@ -1993,6 +2002,39 @@ unit the learning paths from the training records are the worst: ``i_l2j_rec`` t
 lookup, the filter and the push to the queue entries (-210.2 ps, 560 endpoints) and to
 ``o_events`` (-1,067.1 ps), and the P1 register through the lookup and the filter to
 ``o_events`` (-180.5 ps). Register-to-register paths keep 660.1 ps.
+
+Design review row 32 registers every learning request in ``chj_dep_window`` after its lookup,
+and ``chj_dep_learn`` filters and pushes it in the next cycle. The units were synthesized one at a
+time, with ``make synth-units UNITS=NAME SYNTH_UNITS_JOBS=1`` and the area script of
+``syn/config.mk``, on the RTL of commit 3522639 (before the change) and of commit a9e6c6c (after
+it), while the machine ran other flows and builds. The worst path of each kind at WC before
+placement, in ps:
+
+==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
+Unit                RTL      Cells    Flop bits  Macros  Area um2  Reg to reg  In to reg  Reg to out  In to out
+==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
+``chj_dep_window``  3522639   84,151      6,258       0     9,750     1,319.8      481.3       333.7     -556.1
+``chj_dep_window``  a9e6c6c   84,894      6,779       0     9,934     1,247.5      356.1       528.2     -256.9
+``chj_dep_learn``   3522639   10,670        640       0     1,244     1,429.2      533.5       531.9     -339.2
+``chj_dep_learn``   a9e6c6c   13,276        640       0     1,466     1,377.0      480.1       541.0     -358.6
+``chj_dep_pred``    3522639  102,925      8,913       6    13,777       676.1     -205.1      -239.4   -1,090.6
+``chj_dep_pred``    a9e6c6c  110,921      9,402       6    14,607     1,102.8      265.1       262.8     -300.7
+==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
+
+Before the change, 650 endpoints of the whole unit had less than 250 ps, 648 of them on the
+paths from ``i_l2j_rec`` through the jump lookup, the filter and the push count into the queues
+and to ``o_events``, and two on the P1 redirect drop to ``o_launch`` (-316.2 ps). After it, every
+registered path keeps at least 250 ps. The worst input-to-register path runs from ``i_l2j_rec`` through the jump lookup into the registered requests, and the worst
+register-to-output path from lane 0's launch array through the lane 1 filter and the counts to
+``o_events``. The request registers add 521 flop bits to the window. The input-output paths
+that remain below 250 ps are the P1 redirect drop, from ``i_head_fsn`` to the valid bits of
+``o_launch`` (-300.7 ps), and the walk hold of the taking cycle, from ``i_walk_hold`` through
+the filter and the counts to ``o_events`` (-276.3 ps, four bits below 0 ps). Alone, the window
+keeps the same redirect path to ``o_p1_live`` (-256.9 ps), where it had the jump and lane
+lookups at its outputs before (``i_l2j_rec`` to ``o_jump_src``, -556.1 ps at 214 endpoints, and
+``i_head_fsn`` to ``o_lane_src``, -421.6 ps). The learning unit now has its
+requests at its inputs, so its input-output paths run from ``i_request`` through the filter
+and the counts to ``o_dropped`` and ``o_filtered``.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
