@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported only faults that they could show. A second review of the plan
 added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
 isolation designs were worked through against the specification, and were reviewed the same way.
-Cases 25 to 28 were found in a read of the feature-complete RTL, its known issues and its
+Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its
 measured figures. Each fix below is part of the specification. The state column says whether
 the fix is in the RTL that exists today. The last column names the test or run that covers it,
 from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
@@ -354,3 +354,20 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - The program test ``learn_lane1_filter``, which fails on the build before, the learning
        rows of ``make perf``, which fail when a dispatch program drops more than 1% of its
        learning requests, and ``make synth-units``.
+   * - 33
+     - The block timed whole from its unit netlists (``make sta-top``) failed by 1,308.6 ps on
+       19,735 endpoints. An execute redirect arrived with the boundary's 40% input budget spent,
+       passed the FTQ range check and reached the pipeline's squash, the correspondence unit's
+       scrub (taken from the s2 write), the engine's aborts and completion, and the
+       correspondence s2 register, all in one cycle.
+     - high
+     - The redirect, retire and snoop ports are registered at the top, so every rule that names
+       the cycle of such an input means the cycle after it is presented, and their relative
+       order is kept. The FSN wraparound scrub is decided from each thread's tail register in
+       every cycle that starts with the tail on the last FSN of a quarter, so the s2 squash no
+       longer reaches the engine through it. A squashed fetch request can be transferred in the
+       cycle that presents the redirect and in the next, and the core drops both.
+     - built
+     - The top-level tests ``port_register_reset``, ``retire_after_redirect`` and
+       ``scrub_tail_parked``, every other top-level and program test against the model, and
+       ``make sta-top``.
