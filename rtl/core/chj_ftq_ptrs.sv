@@ -94,6 +94,8 @@ module chj_ftq_ptrs
   fsn_t                        pending_fsn_nxt;
   slot_t                       pending_slot_nxt;
   logic                        pending_skip_nxt;
+  ftq_cnt_t                    occupancy_r;
+  ftq_cnt_t                    occupancy_nxt;
 
   ftq_cnt_t                    occupancy;
   ftq_cnt_t                    issue_offset;
@@ -172,7 +174,9 @@ module chj_ftq_ptrs
   ftq_cnt_t                    pres_offset;
 
   // Offsets from the head, all below 2^FTQ_CNT_W
-  assign occupancy    = ftq_cnt_t'(tail_r - head_r);
+  // The occupancy is kept in its own register, because the arbiter compares it with the share in
+  // the cycle that its grant picks the L0 lookup.
+  assign occupancy    = occupancy_r;
   assign issue_offset = ftq_cnt_t'(issue_r - head_r);
   assign head_plus1   = head_r + fsn_t'(1);
   assign head_plus2   = head_r + fsn_t'(2);
@@ -363,6 +367,18 @@ module chj_ftq_ptrs
     end
   end
 
+  // Follow tail minus head
+  // A winning mispredict lies in flight and past the freed blocks, so its offset from the old head
+  // is at least the freed count.
+  always_comb begin
+    occupancy_nxt = occupancy + ftq_cnt_t'(i_wr) - ftq_cnt_t'(freed);
+    if (o_start) begin
+      occupancy_nxt = '0;
+    end else if (o_mispredict) begin
+      occupancy_nxt = (pd_wins ? pd_offset : ex_offset) + ftq_cnt_t'(1) - ftq_cnt_t'(freed);
+    end
+  end
+
   // Track the pending replay block and its start slot
   // A replay of a block not chosen yet leaves the issue pointer alone, so the pending block can
   // lie past the issue pointer until the pointer reaches it.
@@ -410,6 +426,7 @@ module chj_ftq_ptrs
       head_r          <= '0;
       issue_r         <= '0;
       tail_r          <= '0;
+      occupancy_r     <= '0;
       retired_valid_r <= 1'b0;
       retired_slot_r  <= '0;
       pending_r       <= 1'b0;
@@ -420,6 +437,7 @@ module chj_ftq_ptrs
       head_r          <= head_nxt;
       issue_r         <= issue_nxt;
       tail_r          <= tail_nxt;
+      occupancy_r     <= occupancy_nxt;
       retired_valid_r <= retired_valid_nxt;
       retired_slot_r  <= retired_slot_nxt;
       pending_r       <= pending_nxt;
@@ -440,6 +458,9 @@ module chj_ftq_ptrs
   assign o_cache_ready    = issue_r != tail_r && !skip_at_issue;
 
   // Assertions
+  a_occupancy_register :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_r == ftq_cnt_t'(tail_r - head_r));
+
   a_occupancy_within_share :
   assert property (@(posedge clk) disable iff (!rst_n) tail_r - head_r <= fsn_t'(i_share));
 
