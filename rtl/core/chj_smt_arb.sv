@@ -48,15 +48,22 @@ module chj_smt_arb
   reserve_t      [NUM_THREADS-1:0]                    reserved;
   reserve_t      [NUM_THREADS-1:0]                    share;
   logic          [NUM_THREADS-1:0]                    below_share;
+  logic          [NUM_THREADS-1:0][              3:0] ras_room_by_count;
   logic          [NUM_THREADS-1:0]                    ras_room;
   logic          [NUM_THREADS-1:0]                    ready_but_share;
   logic          [NUM_THREADS-1:0]                    pred_ok;
   logic          [NUM_THREADS-1:0]                    write_ok;
   logic          [NUM_THREADS-1:0]                    walk_ok;
   logic          [NUM_THREADS-1:0]                    want;
-  logic          [NUM_THREADS-1:0]                    urgent;
+  logic          [NUM_THREADS-1:0]                    low_count;
+  logic          [NUM_THREADS-1:0]                    close_ready;
+  logic          [NUM_THREADS-1:0]                    other_busy;
+  logic          [NUM_THREADS-1:0]                    may_hold;
+  logic          [NUM_THREADS-1:0]                    pred_hold;
   logic                                               contested;
+  tid_t                                               tie_winner;
   tid_t                                               winner;
+  tid_t                                               lookup_tid;
   logic                                               slot_used;
   logic          [NUM_THREADS-1:0]                    charged;
   logic          [NUM_THREADS-1:0][CREDIT_WINDOW-1:0] owner_history_r;
@@ -104,8 +111,11 @@ module chj_smt_arb
       share[t] = i_mode == MODE_SINGLE ? reserve_t'(FTQ_DEPTH) : reserve_t'(FTQ_SHARE_SMT);
       reserved[t] = reserve_t'(i_ftq_occupancy[t]) + reserve_t'(i_pipe_inflight[t]);
       below_share[t] = reserved[t] < share[t];
-      ras_room[t] = ras_sum_t'(i_ras_live[t]) + ras_sum_t'(i_pipe_inflight[t])
-          <= ras_sum_t'(RAS_PUSH_LIMIT);
+      // Compare the live count with each bound first, so the blocks in flight only select
+      for (int k = 0; k < 4; k++) begin
+        ras_room_by_count[t][k] = ras_sum_t'(i_ras_live[t]) <= ras_sum_t'(RAS_PUSH_LIMIT - k);
+      end
+      ras_room[t] = ras_room_by_count[t][i_pipe_inflight[t]];
       ready_but_share[t] = considered[t] && i_started[t] && i_pred_enable[t] && !i_recovering[t]
           && !i_waiting[t] && ras_room[t];
       pred_free[t] = ready_but_share[t] && below_share[t] && !walking;
@@ -126,27 +136,66 @@ module chj_smt_arb
     released = ~last_winner_r;
     for (int t = 0; t < NUM_THREADS; t++) begin
       held[t] = holds[t] && !(mutual && released == tid_t'(t));
-      pred_ok[t] = pred_free[t] && !held[t];
+    end
+  end
+
+  // Form pred_ok with the pred_free flags last
+  // The flags wait for the FTQ occupancy and the blocks in flight, and pred_ok picks the L0
+  // lookup in the same cycle. With its own flag set, a thread closes exactly when its count
+  // allows, so only the partner's flag is left inside the hold term.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      close_ready[t] = considered[t] && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
+      other_busy[t] = i_queue_busy[t] || i_walk_request[t];
+      may_hold[t] = considered[t] && two[t] && !partitioned;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      pred_hold[t] = may_hold[t] && close_ready[1-t]
+          && !(may_hold[1-t] && close_ready[t] && last_winner_r != tid_t'(t));
+      pred_ok[t] = pred_free[t] && !(pred_hold[t] && (pred_free[1-t] || other_busy[1-t]));
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       write_ok[t] = considered[t] && i_write_request[t] && !walking && !held[t];
       walk_ok[t] = considered[t] && i_walk_request[t] && !walking && !held[t];
       want[t] = pred_ok[t] || write_ok[t] || walk_ok[t];
-      urgent[t] = want[t] && 32'(credit_count_r[t]) <= CREDIT_MIN;
     end
   end
 
   // Pick the slot owner in the single and shared modes
-  // The second cycle of a two-cycle slot is not arbitrated.
+  // The second cycle of a two-cycle slot is not arbitrated. Both threads want in a contested
+  // cycle, so a thread is urgent there exactly when its count is low, and the tie needs no
+  // request.
   assign contested = want[0] && want[1] && !second_r && !partitioned;
 
   always_comb begin
-    if (!contested) begin
-      winner = want[1] ? T1 : T0;
-    end else if (urgent[0] != urgent[1]) begin
-      winner = urgent[1] ? T1 : T0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      low_count[t] = 32'(credit_count_r[t]) <= CREDIT_MIN;
+    end
+    if (low_count[0] != low_count[1]) begin
+      tie_winner = low_count[1] ? T1 : T0;
     end else if (stall_r[0] != stall_r[1]) begin
-      winner = stall_r[0] ? T1 : T0;
+      tie_winner = stall_r[0] ? T1 : T0;
     end else begin
-      winner = ~last_winner_r;
+      tie_winner = ~last_winner_r;
+    end
+  end
+
+  assign winner = contested ? tie_winner : (want[1] ? T1 : T0);
+
+  // Name the predicting thread from pred_ok and the tie alone
+  // A thread that predicts has pred_ok, and it wins over a partner with pred_ok only on the tie.
+  // The pipeline selects its lookup PC with this thread, so pred_tid leaves out the slot type and
+  // the valid, and it is left unqualified in a cycle without a prediction.
+  always_comb begin
+    if (partitioned) begin
+      lookup_tid = owner;
+    end else if (pred_ok[1] && (!pred_ok[0] || tie_winner == T1)) begin
+      lookup_tid = T1;
+    end else begin
+      lookup_tid = T0;
     end
   end
 
@@ -242,9 +291,7 @@ module chj_smt_arb
 
   always_comb begin
     o_grant = partitioned ? own_grant : shared_grant;
-    if (!o_grant.pred_valid) begin
-      o_grant.pred_tid = T0;
-    end
+    o_grant.pred_tid = lookup_tid;
     if (!o_grant.write_valid) begin
       o_grant.write_tid = T0;
     end
@@ -356,6 +403,18 @@ module chj_smt_arb
   a_walk_write_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(o_grant.walk_valid && o_grant.write_valid));
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_room
+    a_ras_room_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ras_room[t] == (ras_sum_t'(i_ras_live[t]) + ras_sum_t'(i_pipe_inflight[t])
+        <= ras_sum_t'(RAS_PUSH_LIMIT)));
+  end
+  a_pred_ok_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_ok == (pred_free & ~held));
+  a_lookup_tid_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_grant.pred_valid || o_grant.pred_tid == (partitioned ? own_grant.pred_tid
+      : shared_grant.pred_tid));
   a_pred_grant_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_grant.pred_valid || pred_ok[o_grant.pred_tid]);
