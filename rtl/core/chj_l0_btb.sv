@@ -58,7 +58,6 @@ module chj_l0_btb
   tid_t                                          write_tid;
   l0_tag_t                                       lookup_tag;
   l0_vec_t                                       match;
-  l0_vec_t                                       lowest_match;
   logic                                          clear;
   logic                                          table_full;
   l0_vec_t                                       free_select;
@@ -85,15 +84,15 @@ module chj_l0_btb
     end
   end
 
-  // Select the lowest hitting entry
-  assign lowest_match = lowest_set(match);
-
+  // Select the hitting entry
+  // At most one entry matches a lookup (checked below), so the hit vector selects the entry
+  // without a priority chain.
   always_comb begin
     o_resp.hit  = |match;
     o_resp.idx  = '0;
     o_resp.pred = '0;
     for (int i = 0; i < L0_ENTRIES; i++) begin
-      if (lowest_match[i]) begin
+      if (match[i]) begin
         o_resp.idx  = o_resp.idx | l0_idx_t'(i);
         o_resp.pred = o_resp.pred | pred_r[i];
       end
@@ -170,6 +169,11 @@ module chj_l0_btb
   end
 
   // Assertions
+  // An entry is allocated only for a block whose own lookup missed. Until its write, the
+  // thread's later blocks are squashed by the override and the other thread looks up another
+  // context, so no second entry of the same context and tag can be allocated meanwhile.
+  a_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
   a_write_select_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (write_select & (write_select - l0_vec_t'(1))) == '0);
