@@ -67,6 +67,10 @@ module chj_pred_pipe
   logic          [NUM_THREADS-1:0] recovering_r;
   pc_t           [NUM_THREADS-1:0] pc_r;
 
+  // Valid s1 and s2 blocks of each thread
+  logic          [NUM_THREADS-1:0] s1_thread_r;
+  logic          [NUM_THREADS-1:0] s2_thread_r;
+
   // Stage s1
   logic                            s1_valid_r;
   tid_t                            s1_tid_r;
@@ -110,6 +114,7 @@ module chj_pred_pipe
   pc_t                             s0_pc;
   ctx_t                            s0_ctx;
   window_t                         s0_window_next;
+  tid_t                            s0_hist_tid;
   block_pred_t                     s0_pred;
 
   // Stage s1 candidate jalr
@@ -168,6 +173,11 @@ module chj_pred_pipe
   assign s0_ctx = i_thread_ctx[s0_tid];
   assign s0_window_next = pc_window(s0_pc) + window_t'(1);
 
+  // Select the history with the thread qualified by the valid
+  // The 240-bit history select would otherwise share one buffer tree with the lookup PC select,
+  // and the history is used only with a valid block.
+  assign s0_hist_tid = s0_valid ? s0_tid : tid_t'(0);
+
   assign o_l0_lookup_pc = s0_pc;
   assign o_l0_lookup_ctx = s0_ctx;
 
@@ -193,7 +203,7 @@ module chj_pred_pipe
     o_pred_req.ctx = s0_ctx;
     o_pred_req.pc = s0_pc;
     o_pred_req.mode = i_mode;
-    o_pred_req.hist = i_hist[s0_tid];
+    o_pred_req.hist = i_hist[s0_hist_tid];
   end
 
   // Find the jalr that can end the s1 block
@@ -506,6 +516,21 @@ module chj_pred_pipe
     end
   end
 
+  // Keep each thread's valid stages apart
+  // The arbiter adds these to the occupancy in the cycle of its grant, so they come from flops
+  // rather than from a compare of the stage threads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_thread_r <= '0;
+      s2_thread_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        s1_thread_r[t] <= s0_valid && s0_tid == tid_t'(t) && !squash[t];
+        s2_thread_r[t] <= s1_thread_r[t] && !squash[t];
+      end
+    end
+  end
+
   // Stage payloads
   always_ff @(posedge clk) begin
     if (s0_valid) begin
@@ -514,7 +539,7 @@ module chj_pred_pipe
       s1_pred_r <= s0_pred;
       s1_l0_hit_r <= i_l0_resp.hit;
       s1_l0_idx_r <= i_l0_resp.idx;
-      s1_hist_r <= i_hist[s0_tid];
+      s1_hist_r <= i_hist[s0_hist_tid];
       s1_nowait_r <= i_nowait[s0_tid];
     end
     if (s1_valid_r) begin
@@ -542,8 +567,7 @@ module chj_pred_pipe
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_inflight[t] = 2'(s1_valid_r && s1_tid_r == tid_t'(t))
-          + 2'(s2_valid_r && s2_tid_r == tid_t'(t));
+      o_inflight[t] = 2'(s1_thread_r[t]) + 2'(s2_thread_r[t]);
       o_events[t] = '0;
       o_events[t].blocks = 2'(s2_write && s2_tid_r == tid_t'(t));
       o_events[t].l0_hits = 2'(s2_write && s2_l0_hit_r && s2_tid_r == tid_t'(t));
@@ -603,6 +627,10 @@ module chj_pred_pipe
       !o_l0_wr.valid || (o_ftq_wr.valid && o_ftq_wr.req.pred != s2_pred_r));
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
+    a_stage_threads :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s1_thread_r[t] == (s1_valid_r && s1_tid_r == tid_t'(t))
+        && s2_thread_r[t] == (s2_valid_r && s2_tid_r == tid_t'(t)));
     a_override_not_with_redirect :
     assert property (@(posedge clk) disable iff (!rst_n) !(override_hit[t] && redirect_hit[t]));
     a_squash_empties_stages :
