@@ -319,6 +319,19 @@ is granted, and every clean walk cycle is charged to both threads through ``i_wa
 whose two bits are set together in every clean walk cycle. ``pred_ok[T]`` is also false
 while T waits for a chain (see the wait rule).
 
+The prediction slot decides the L0 lookup of the same cycle, so the decision is arranged for a
+short path from the start of the cycle to ``pred_tid``:
+
+* The FTQ keeps each thread's occupancy in a register of its own, loaded with the next tail
+  minus the next head, so the share compare starts at a flop.
+* ``pred_ok[T]`` is formed with the two ``pred_free`` flags last. With its own flag set, a thread
+  is close exactly when its count allows, so only the partner's flag is left inside the hold term.
+* ``pred_tid`` is the thread with ``pred_ok`` that the tie would pick when both have it. A
+  contested cycle has both threads wanting, so the tie (urgent, stall hint, alternation) reads
+  only registers. In partitioned mode it is the owner of the cycle. The pipeline selects ``pc_r``
+  and ``ctx_r`` for the lookup with this thread. ``pred_tid`` equals the predicting thread
+  whenever ``pred_valid`` is set, and it has no meaning otherwise.
+
 Partitioned mode
   Even cycles belong to thread 0 and odd cycles to thread 1, counted from cycle 0 after reset (a
   one-bit register that resets to 0 and toggles every cycle). Nothing is contested and no credit,
@@ -370,6 +383,13 @@ l0_tag(start pc)``::
 A lookup hits when the entry is valid, its context equals the lookup context and its tag equals
 ``l0_tag(pc)``. The lowest hitting index wins. The tag is a 16-bit hash of the whole PC rather than a
 full tag, because s2 checks every block and a false L0 hit costs only an override.
+
+No two valid entries ever hold the same context and tag, so at most one entry hits and the RTL
+selects the hitting entry without a priority chain (``a_one_match`` checks this in every
+simulation). An entry is allocated only for a block whose own lookup missed. The writes that land
+between that lookup and the block's override in s2 come from the other thread, whose context
+differs, because an override squashes the thread's younger blocks. A rewrite of a hit entry keeps
+its context and tag, and every mode change clears the L0.
 
 The L0 is written from s2 in cycle c only when a block that is not squashed overrides. If the
 block's s0 lookup hit, the entry it hit (index recorded at s0) is overwritten with {1, ctx,
