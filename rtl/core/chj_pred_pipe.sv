@@ -114,7 +114,6 @@ module chj_pred_pipe
   pc_t                             s0_pc;
   ctx_t                            s0_ctx;
   window_t                         s0_window_next;
-  tid_t                            s0_hist_tid;
   block_pred_t                     s0_pred;
 
   // Stage s1 candidate jalr
@@ -173,11 +172,6 @@ module chj_pred_pipe
   assign s0_ctx = i_thread_ctx[s0_tid];
   assign s0_window_next = pc_window(s0_pc) + window_t'(1);
 
-  // Select the history with the thread qualified by the valid
-  // The 240-bit history select would otherwise share one buffer tree with the lookup PC select,
-  // and the history is used only with a valid block.
-  assign s0_hist_tid = s0_valid ? s0_tid : tid_t'(0);
-
   assign o_l0_lookup_pc = s0_pc;
   assign o_l0_lookup_ctx = s0_ctx;
 
@@ -203,7 +197,7 @@ module chj_pred_pipe
     o_pred_req.ctx = s0_ctx;
     o_pred_req.pc = s0_pc;
     o_pred_req.mode = i_mode;
-    o_pred_req.hist = i_hist[s0_hist_tid];
+    o_pred_req.hist = i_hist[s0_tid];
   end
 
   // Find the jalr that can end the s1 block
@@ -539,7 +533,7 @@ module chj_pred_pipe
       s1_pred_r <= s0_pred;
       s1_l0_hit_r <= i_l0_resp.hit;
       s1_l0_idx_r <= i_l0_resp.idx;
-      s1_hist_r <= i_hist[s0_hist_tid];
+      s1_hist_r <= i_hist[s0_tid];
       s1_nowait_r <= i_nowait[s0_tid];
     end
     if (s1_valid_r) begin
