@@ -2115,6 +2115,57 @@ pipeline's s0 stage and the L0 lookup into the s1 registers of the pipeline and 
 than 1 ns, and the snoop check into the dependence stage and the s1 macro reads keep more than
 300 ps.
 
+Prediction slot path
+~~~~~~~~~~~~~~~~~~~~
+
+The chain from the FTQ pointers through the arbiter, s0 and the L0 lookup was shortened inside the
+units, as the architecture guide describes under slot arbitration and the L0 BTB. Each changed unit
+was synthesized and timed alone with the commands of ``make synth-units`` (``make synth-units
+SYNTH_UNITS_JOBS=1 UNITS=<unit>``), before the change on commit ``766371c`` and after it on the
+commit that changed the unit. ``chj_ftq_ptrs`` stands for the FTQ, whose other parts did not
+change. The ``chj_pred_pipe`` run after the change was taken on commit ``930e83b``, whose qualified
+history select the next commit takes out again.
+
+================  =================  ===============  ==================  ==================  ===================
+Unit              Cells              Flop bits        Area um2            Registered ps       Input-output ps
+================  =================  ===============  ==================  ==================  ===================
+``chj_ftq_ptrs``  2,255 to 2,442     75 to 82         246.1 to 269.1      354.2 to 501.3      -487.9 to -363.1
+``chj_smt_arb``   703 to 721         87 to 87         85.6 to 86.4        796.5 to 836.6      -77.9 to 9.6
+``chj_pred_pipe`` 11,403 to 10,711   1,317 to 1,321   1,381.2 to 1,332.6  602.4 to 574.6      -156.3 to -252.0
+``chj_l0_btb``    29,843 to 34,056   4,752 to 4,752   4,209.7 to 4,740.8  632.8 to 879.8      -327.0 to -86.9
+================  =================  ===============  ==================  ==================  ===================
+
+The worst input-output path of ``chj_pred_pipe`` starts at ``i_pce_s2_resp`` in both runs. After
+the change it ends at ``o_hist_s0_valid``, which had -147.5 ps before, through the squash logic,
+which the change only loads with the two new flops of each thread. The L0 gained 4,213 cells when
+its response select lost the priority chain.
+
+The chain has not been timed whole since the change. The table below adds up, segment by segment,
+the port-to-port delays of the unit reports (the arrival of an output after the clock edge for
+the start, and the setup time at the end), which leaves out the loads and wires between the
+units. On the RTL before the change this estimate gives -306.1 ps into the histories where
+``make sta-top`` gave -224.6 ps, and 23.4 ps into ``pc_r`` where it gave 55.8 ps.
+
+====================================================================  =========  ========
+Segment                                                               Before ps  After ps
+====================================================================  =========  ========
+FTQ occupancy, register to ``o_occupancy`` of ``chj_ftq_ptrs``        374.2      110.6
+Blocks in flight, register to ``o_inflight`` of ``chj_pred_pipe``     284.0      141.0
+Arbiter, ``i_ftq_occupancy`` to ``pred_tid``                          569.4      331.6
+Arbiter, ``i_pipe_inflight`` to ``pred_tid``                          571.8      326.1
+Latest ``pred_tid``                                                   943.6      467.1
+Pipeline, ``pred_tid`` to ``o_l0_lookup_ctx``                         405.3      408.6
+L0, lookup to ``o_resp``                                              827.0      586.9
+Pipeline, ``i_l0_resp`` to ``o_hist_s0_pred``                         173.1      186.7
+Histories, ``i_s0_pred`` to a register with setup                     457.1      457.1
+Estimated slack into the histories                                    -306.1     393.6
+Pipeline, ``i_l0_resp`` to ``pc_r`` with setup                        300.7      336.7
+Estimated slack into ``pc_r``                                         23.4       700.7
+====================================================================  =========  ========
+
+The return-stack live count (``o_live`` of ``chj_ras``) was not timed. It reaches ``pred_tid``
+in 306.4 ps, so it starts the chain if it leaves ``chj_ras`` more than 160 ps after the clock edge.
+
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
