@@ -2126,14 +2126,14 @@ commit that changed the unit. ``chj_ftq_ptrs`` stands for the FTQ, whose other p
 change. The ``chj_pred_pipe`` run after the change was taken on commit ``930e83b``, whose qualified
 history select the next commit takes out again.
 
-================  =================  ===============  ==================  ==================  ===================
-Unit              Cells              Flop bits        Area um2            Registered ps       Input-output ps
-================  =================  ===============  ==================  ==================  ===================
-``chj_ftq_ptrs``  2,255 to 2,442     75 to 82         246.1 to 269.1      354.2 to 501.3      -487.9 to -363.1
-``chj_smt_arb``   703 to 721         87 to 87         85.6 to 86.4        796.5 to 836.6      -77.9 to 9.6
-``chj_pred_pipe`` 11,403 to 10,711   1,317 to 1,321   1,381.2 to 1,332.6  602.4 to 574.6      -156.3 to -252.0
-``chj_l0_btb``    29,843 to 34,056   4,752 to 4,752   4,209.7 to 4,740.8  632.8 to 879.8      -327.0 to -86.9
-================  =================  ===============  ==================  ==================  ===================
+=================  =================  ===============  ==================  ==================  ===================
+Unit               Cells              Flop bits        Area um2            Registered ps       Input-output ps
+=================  =================  ===============  ==================  ==================  ===================
+``chj_ftq_ptrs``   2,255 to 2,442     75 to 82         246.1 to 269.1      354.2 to 501.3      -487.9 to -363.1
+``chj_smt_arb``    703 to 721         87 to 87         85.6 to 86.4        796.5 to 836.6      -77.9 to 9.6
+``chj_pred_pipe``  11,403 to 10,711   1,317 to 1,321   1,381.2 to 1,332.6  602.4 to 574.6      -156.3 to -252.0
+``chj_l0_btb``     29,843 to 34,056   4,752 to 4,752   4,209.7 to 4,740.8  632.8 to 879.8      -327.0 to -86.9
+=================  =================  ===============  ==================  ==================  ===================
 
 The worst input-output path of ``chj_pred_pipe`` starts at ``i_pce_s2_resp`` in both runs. After
 the change it ends at ``o_hist_s0_valid``, which had -147.5 ps before, through the squash logic,
