@@ -67,6 +67,10 @@ module chj_pred_pipe
   logic          [NUM_THREADS-1:0] recovering_r;
   pc_t           [NUM_THREADS-1:0] pc_r;
 
+  // Valid s1 and s2 blocks of each thread
+  logic          [NUM_THREADS-1:0] s1_thread_r;
+  logic          [NUM_THREADS-1:0] s2_thread_r;
+
   // Stage s1
   logic                            s1_valid_r;
   tid_t                            s1_tid_r;
@@ -506,6 +510,21 @@ module chj_pred_pipe
     end
   end
 
+  // Keep each thread's valid stages apart
+  // The arbiter adds these to the occupancy in the cycle of its grant, so they come from flops
+  // rather than from a compare of the stage threads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_thread_r <= '0;
+      s2_thread_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        s1_thread_r[t] <= s0_valid && s0_tid == tid_t'(t) && !squash[t];
+        s2_thread_r[t] <= s1_thread_r[t] && !squash[t];
+      end
+    end
+  end
+
   // Stage payloads
   always_ff @(posedge clk) begin
     if (s0_valid) begin
@@ -542,8 +561,7 @@ module chj_pred_pipe
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_inflight[t] = 2'(s1_valid_r && s1_tid_r == tid_t'(t))
-          + 2'(s2_valid_r && s2_tid_r == tid_t'(t));
+      o_inflight[t] = 2'(s1_thread_r[t]) + 2'(s2_thread_r[t]);
       o_events[t] = '0;
       o_events[t].blocks = 2'(s2_write && s2_tid_r == tid_t'(t));
       o_events[t].l0_hits = 2'(s2_write && s2_l0_hit_r && s2_tid_r == tid_t'(t));
@@ -603,6 +621,10 @@ module chj_pred_pipe
       !o_l0_wr.valid || (o_ftq_wr.valid && o_ftq_wr.req.pred != s2_pred_r));
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
+    a_stage_threads :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s1_thread_r[t] == (s1_valid_r && s1_tid_r == tid_t'(t))
+        && s2_thread_r[t] == (s2_valid_r && s2_tid_r == tid_t'(t)));
     a_override_not_with_redirect :
     assert property (@(posedge clk) disable iff (!rst_n) !(override_hit[t] && redirect_hit[t]));
     a_squash_empties_stages :
