@@ -6,7 +6,8 @@ of up to 32 bytes for it and writes the block into a 64-entry fetch target queue
 blocks go to the instruction cache. The queue keeps each block until the core retires it, so that a
 redirect can restore the block's history and return stack and retire can train the tables with
 what the prediction saw. A dependence-based pre-computation engine runs the load chains that end
-in indirect calls ahead of the calls and supplies their targets.
+in indirect calls ahead of the calls and supplies their targets. The redirect, retire and snoop
+ports are registered, so each such input acts in the cycle after the core presents it.
 
 ```
               APB ──► chj_apb_regs ◄── events
