@@ -101,7 +101,11 @@ proc worst_path {section args} {
 }
 
 # Report redirects through the FTQ range checks into the FTQ and into every squash
-set redirects [get_ports {i_pd_redirect_* i_ex_redirect_*}]
+# The top registers the redirect ports, so these paths start at the port registers.
+set redirects [get_pins -quiet {*redirect*_r*/Q}]
+if {[llength $redirects] == 0} {
+  error "sta-top: no redirect port register in the glue"
+}
 worst_path redirect:u_ftq -from $redirects -to [dict get $endpoints u_ftq]
 foreach {instance ports} {
   u_iso_ctrl i_redirect_ex u_pred_pipe {i_redirect_pd i_redirect_ex} u_train i_redirect_ex
@@ -120,7 +124,11 @@ foreach instance {u_hist u_ras} {
 }
 
 # Report the snoop check into the dependence stage
-worst_path snoop:u_dep_pred -from [get_ports i_snoop_*] -through [get_pins u_ftq/o_snoop_chk*] \
+set snoops [get_pins -quiet {snoop*_r*/Q}]
+if {[llength $snoops] == 0} {
+  error "sta-top: no snoop port register in the glue"
+}
+worst_path snoop:u_dep_pred -from $snoops -through [get_pins u_ftq/o_snoop_chk*] \
   -through [get_pins u_dep_pred/i_snoop_chk*] -to [dict get $endpoints u_dep_pred]
 
 # Report the s1 read data of the predictor macros into the pipeline
