@@ -128,7 +128,7 @@ to 49 before row 32, and 284, 112 and 115 after it (model-only runs).
 
 | issue | reason |
 |---|---|
-| The whole design has not been synthesized to the end (`make synth`): a run with the area script was stopped after 24 minutes, with three of its sixteen modules mapped | the hierarchical run maps every unit in turn, and alone `chj_dep_pred` took 25 to 40 minutes and `chj_corr` 21 minutes on the loaded machine, so `make sta-top` times the block from the unit netlists instead |
+| `make synth` of the whole design took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC), above the hour that the specification allows, and it ran on the RTL before this release's port registers, FTQ arrays, learning stage and slot-path changes: 578,734 cells, 54,277 flip-flops, 133 macros, 122,011 µm² (per unit in `doc/verification.rst`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make sta-top` times the block from unit netlists that `make synth-units` maps side by side |
 | The redirect paths fail at the top (`make sta-top`, -1,308.6 ps, 19,735 endpoints): the checked redirect reaches the pipeline, the dependence predictor, the engine and the correspondence unit in the cycle of the check, and the worst chain passes five units. The FTQ tail pointers through the arbiter, s0 and the L0 lookup into s1 reach -224.6 ps. The figure was taken on unit netlists of the RTL before this release's FTQ, engine, training and dependence-table changes | the snoop check and the redirect broadcast are combinational by the interface, and no unit registers them; cutting them changes the cycle rules of aborts, squashes and the s2 check |
 | `chj_dep_pred` synthesized whole has two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | the P1 drop is combinational by the interface, as for the other redirect paths above, and a hold that begins in the cycle that takes a request must clear its thread's counts; neither was restructured |
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
@@ -138,7 +138,7 @@ to 49 before row 32, and 284, 112 and 115 after it (model-only runs).
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document, `chj_pce_port` on its RTL before this release. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros cannot be | the replay has no simulation models of the macros; no unit has been routed |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from the RTL before this release, partly merged from a separate run of two tests; no `make coverage` run has been made on this RTL, whose dependence-table units are new | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
-| The FTQ payload proof (`ftq.sby`) is bounded at depth 7 at full size (abc bmc3, 28 minutes; a longer run reached depth 8), and its reduced-size induction fails, so `make formal-long` fails on it | the induction step starts from states in which the entry flops and arrays disagree with the tracked block; the lemmas that tie them and both threads' pointers to the block are not written. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| The FTQ payload proof (`ftq.sby`) is bounded at depth 7 at full size (abc bmc3, 28 minutes; a longer run reached depth 8), and its reduced-size induction fails, so `make formal-long` fails on it | the induction step starts from states in which the entry flops and arrays disagree with the tracked block. A version with lemmas that tie them and both threads' pointers to the block gave no answer in 20 to 30 minutes at depth 2 and is not part of this release. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | The correspondence FSN proof (`corr.sby`) is undecided at its reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out), so `make formal-long` fails on it. At full size it is bounded at depth 4, the first at which a result can be used | the induction step gave no answer with yices in 19 minutes at depth 2, nor with boolector or abc pdr in shorter runs; it spans the PBT and POT flops and their s1 correction. The SVA form runs in every harness test |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
