@@ -2103,6 +2103,40 @@ script gave ``chj_iso_ctrl`` 47% more cells, and its input-output path gained 84
 ``chj_corr`` area run holds 10,303 flop bits and 2 macros, and its registered paths keep more than
 250 ps.
 
+Whole-design synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` maps the whole design in one Yosys run of the flow, with the units of
+``CHJ_TOP_UNITS`` kept as modules and mapped one after another. A run on the RTL of commit
+``766371c`` (the RTL of ``3522639``, before the port registers, the FTQ truncated-end arrays, the
+learning stage of design review row 32 and the prediction-slot path changes) completed in 1 h 47
+min of wall time: 16 min to read and canonicalize, 1 h 30 min of synthesis (29 min of it in ABC)
+and 1 min to write the database, with 42 min of CPU time in all. The machine ran other builds at a
+load of 13 to 40 throughout. It gave these figures before placement (area in µm², macros
+included):
+
+=================  =========  ==========  ======  ========
+Module             Cells      Flip-flops  Macros  Area
+=================  =========  ==========  ======  ========
+``chj_apb_regs``   23,327     2,770       0       3,038
+``chj_bpu_top``    808        0           0       101
+``chj_btb``        5,582      54          16      22,577
+``chj_corr``       138,783    10,303      2       16,219
+``chj_dep_pred``   102,626    8,913       6       13,740
+``chj_ftq``        47,847     4,627       52      10,167
+``chj_hist``       24,859     1,530       0       2,836
+``chj_iso_ctrl``   4,720      415         0       563
+``chj_ittage``     1,692      96          8       4,317
+``chj_l0_btb``     30,140     4,752       0       4,266
+``chj_pce``        64,640     5,715       0       7,878
+``chj_pred_pipe``  11,149     1,317       0       1,371
+``chj_ras``        51,324     6,372       0       6,413
+``chj_smt_arb``    699        87          0       85
+``chj_tage``       12,388     476         49      21,126
+``chj_train``      58,150     6,850       0       7,314
+Total              578,734    54,277      133     122,011
+=================  =========  ==========  ======  ========
+
 Top-level timing
 ~~~~~~~~~~~~~~~~
 
