@@ -2289,6 +2289,44 @@ pipeline's s0 stage and the L0 lookup into the s1 registers of the pipeline and 
 than 1 ns, and the snoop check into the dependence stage and the s1 macro reads keep more than
 300 ps.
 
+Design review row 33 registered the redirect, retire and snoop ports and took the wraparound
+scrub from the tail registers, and the prediction slot path below was restructured. ``make
+synth-units`` for the 15 units of ``CHJ_TOP_UNITS`` (``SYNTH_UNITS_JOBS=4``) and ``make sta-top``
+on the RTL of commit ``36dc9dc`` linked 577,358 cells and gave these sections at the WC corner
+before placement. The redirect and snoop sections now start at the port registers.
+
+========================  ========  ===================================================================  ===================================
+Section                   Slack ps  End                                                                  Units passed
+========================  ========  ===================================================================  ===================================
+``redirect:u_ftq``        1078.9    ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``     top > ftq > pred_pipe > ftq
+``redirect:u_iso_ctrl``   1693.8    ``u_iso_ctrl/o_flop_clear[1]/D``                                     top > ftq > iso_ctrl
+``redirect:u_pred_pipe``  1580.2    ``u_pred_pipe/pc_r[17]/D``                                           top > ftq > pred_pipe
+``redirect:u_train``      2017.0    ``u_train/start_clear_r[1]/D``                                       top > ftq > train
+``redirect:u_dep_pred``   1551.0    ``u_dep_pred/u_window.window_now[2932]/D``                           top > ftq > dep_pred
+``redirect:u_pce``        1179.4    ``u_pce/chain_r[826]/D``                                             top > ftq > pce
+``redirect:u_corr``       1066.1    ``u_corr/u_pot.pot_ptr_r[35]/D``                                     top > ftq > corr
+``repair:u_hist``         1474.8    ``u_hist/o_hist[415]/D``                                             ftq > hist
+``repair:u_ras``          1191.3    ``u_ras/pred_r[41]/D``                                               ftq > ras
+``snoop:u_dep_pred``      2121.2    ``u_dep_pred/u_window.o_p1_valid[1]/D``                              top > ftq > dep_pred
+``s1:u_btb``              237.5     ``u_corr/u_check.s2_res_r[154]/D``                                   btb > pred_pipe > corr
+``s1:u_tage``             1695.5    ``u_pred_pipe/s2_tage_r[153]/D``                                     tage > pred_pipe
+``s1:u_ittage``           1871.7    ``u_pred_pipe/s2_ittage_r[109]/D``                                   ittage > pred_pipe
+========================  ========  ===================================================================  ===================================
+
+No endpoint has negative slack. The worst path has 163.1 ps and runs from ``walk_active_r`` of
+``chj_iso_ctrl`` through the training unit's write request, the arbiter, the pipeline's s0 stage
+and the L0 lookup into the history registers. 1,095 endpoints lie below 250 ps, all on paths
+between units, in three groups:
+
+========  ===============================================================  ======================================================  =========
+Slack ps  Path                                                             Units passed                                            Endpoints
+========  ===============================================================  ======================================================  =========
+163.1     ``u_iso_ctrl/walk_active_r`` to ``u_hist/o_hist[*]``             iso_ctrl > train > smt_arb > pred_pipe > l0_btb >       191
+                                                                           pred_pipe > hist
+173.1     ``u_iso_ctrl/walk_active_r`` to ``u_hist/ghr_r[*]``              the same                                                857
+237.5     BTB macro read data to ``u_corr/u_check.s2_res_r[*]``            btb > pred_pipe > corr                                  47
+========  ===============================================================  ======================================================  =========
+
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -111,7 +111,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal or lower in all nine (`vcall_array_sorted` 19 off, 18 on; the other eight equal, 15 to 19) | `dv/scripts/run_pce_perf.sh`, as above |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 186,210 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| about 400 MHz on ASAP7 | not met before placement. Timed whole from its unit netlists, the block has a worst setup slack of -1,308.6 ps at 2.5 ns WC, from the execute redirect through the FTQ range check, the prediction pipeline, the correspondence unit and the pre-computation engine, with 19,735 endpoints failing, all on paths between units (taken on the RTL before this release's unit changes). Timed alone, every unit keeps at least 250 ps on its registered paths, `chj_dep_pred` as a whole 262.8 ps since design review row 32 (tables in `doc/verification.rst`) | `make sta-top`, `make synth-units` |
+| about 400 MHz on ASAP7 | no negative setup slack before placement at 2.5 ns WC, but not the 250 ps margin that the specification asks for. Timed whole from its unit netlists, the block's worst path has 163.1 ps (from `walk_active_r` of the isolation unit through the training write request, the arbiter, s0 and the L0 lookup into the history registers), and 1,095 endpoints lie below 250 ps, all between units; before design review row 33 and the slot-path changes the worst was -1,308.6 ps with 19,735 failing endpoints. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`) | `make synth-units`, then `make sta-top` |
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
@@ -129,8 +129,8 @@ to 49 before row 32, and 284, 112 and 115 after it (model-only runs).
 | issue | reason |
 |---|---|
 | `make synth` of the whole design took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC), above the hour that the specification allows, and it ran on the RTL before this release's port registers, FTQ arrays, learning stage and slot-path changes: 578,734 cells, 54,277 flip-flops, 133 macros, 122,011 µm² (per unit in `doc/verification.rst`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make sta-top` times the block from unit netlists that `make synth-units` maps side by side |
-| The redirect paths fail at the top (`make sta-top`, -1,308.6 ps, 19,735 endpoints): the checked redirect reaches the pipeline, the dependence predictor, the engine and the correspondence unit in the cycle of the check, and the worst chain passes five units. The FTQ tail pointers through the arbiter, s0 and the L0 lookup into s1 reach -224.6 ps. The figure was taken on unit netlists of the RTL before this release's FTQ, engine, training and dependence-table changes | the snoop check and the redirect broadcast are combinational by the interface, and no unit registers them; cutting them changes the cycle rules of aborts, squashes and the s2 check |
-| `chj_dep_pred` synthesized whole has two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | the P1 drop is combinational by the interface, as for the other redirect paths above, and a hold that begins in the cycle that takes a request must clear its thread's counts; neither was restructured |
+| The block misses the 250 ps margin at the top (`make sta-top`): 163.1 ps on the walk-state path through training, the arbiter, s0 and the L0 lookup into the histories (1,048 endpoints), and 237.5 ps from the BTB read data through the pipeline into the correspondence s2 register (47 endpoints). No path has negative slack before placement, and wires carry no parasitics there | the walk state reaches the prediction slot through the training unit's combinational write request, and the L0 lookup still takes the granted thread's PC; looking up both threads' PCs in parallel or registering the write request were not done |
+| `chj_dep_pred` synthesized whole has two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | both paths pass the unit in one cycle, so alone they meet the 40% budget at both ports. At the top their inputs come from registers of the FTQ and the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | No unit has been routed to the end, and the top has not been assembled. The `chj_tage` layout (`make pnr UNIT=chj_tage`) missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The first `chj_hist` layout stopped in clock-tree synthesis: the port clock was still fixed at 650 ps, its outputs broke hold by up to 505.7 ps, and detailed placement failed on the hold buffers | the TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (989.4 ps at unit level) but not placed again. The port clock now takes the unit's own tree latency after clock-tree synthesis (`syn/cts_latency.tcl`), which no layout has run with yet |
