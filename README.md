@@ -106,23 +106,23 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | target | figure | measured by |
 |---|---|---|
 | at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
-| at least 45% of fetch slots for each ready thread | 50.9% (`loop_kernel`) and 49.1% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
-| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 43.6% over the four dispatch programs with randomly ordered types together (4,337 to 2,447): `vcall_array_random` 201 to 124 (38.3%), `vcall_list_random` 220 to 138 (37.3%), `vcall_array_shuffled` 1,961 to 1,127 (42.5%), `vcall_list_shuffled` 1,955 to 1,058 (45.9%) | `dv/scripts/run_pce_perf.sh` on the design harness, the part of `make perf` that measures it |
-| return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal or lower in all nine (`vcall_array_sorted` 19 off, 18 on; the other eight equal, 15 to 19) | `dv/scripts/run_pce_perf.sh`, as above |
-| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 186,210 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` |
+| at least 45% of fetch slots for each ready thread | 51.1% (`loop_kernel`) and 48.9% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
+| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,336 to 2,540): `vcall_array_random` 202 to 126 (37.6%), `vcall_list_random` 220 to 137 (37.7%), `vcall_array_shuffled` 1,960 to 1,184 (39.6%), `vcall_list_shuffled` 1,954 to 1,093 (44.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | about 400 MHz on ASAP7 | no negative setup slack before placement at 2.5 ns WC, but not the 250 ps margin that the specification asks for. Timed whole from its unit netlists, the block's worst path has 163.1 ps (from `walk_active_r` of the isolation unit through the training write request, the arbiter, s0 and the L0 lookup into the history registers), and 1,095 endpoints lie below 250 ps, all between units; before design review row 33 and the slot-path changes the worst was -1,308.6 ps with 19,735 failing endpoints. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`) | `make synth-units`, then `make sta-top` |
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
 learning requests filtered and dropped. With pre-computation on, the remaining indirect misses of
-the four random-order programs are mostly FSN mismatches (82 to 771 a program, results that come
-after their call was predicted) and wait-limit misses (30 to 370). The run fails when a dispatch
-program drops more than 1% of its learning requests. The most that any of the nine dropped is 28
-of 16,889 (`vcall_list_sorted` with pre-computation on, 0.2%), against 531 of 16,895 before
-design review row 32, and the other eight dropped none. `vcall_list_long` is not one of the four,
-and its indirect misses with pre-computation on swing with the seed: 117, 310 and 283 for seeds 47
-to 49 before row 32, and 284, 112 and 115 after it (model-only runs).
+the four random-order programs are mostly FSN mismatches (88 to 901 a program, results that come
+after their call was predicted) and wait-limit misses (29 to 273). The run fails when a dispatch program drops
+more than 1% of its learning requests. The most that any of the nine dropped is 19 of 16,894
+(`vcall_list_sorted` with pre-computation on, 0.1%), against 531 of 16,895 before design review
+row 32, and the other eight dropped none. `vcall_list_long` is not one of the four, and its
+indirect misses with pre-computation on swing with the seed (117, 310 and 283 for seeds 47 to 49
+before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47 in `make perf`).
 
 ## Known issues
 
