@@ -1539,6 +1539,16 @@ RedirectIn redirect_at(Bench& b, int t, uint32_t kind, uint16_t fsn, uint32_t sl
   return r;
 }
 
+// Present a mispredict at (fsn, slot) on the predecode or the execute port
+void drive_mispredict(Bench& b, Inputs& in, int t, uint16_t fsn, uint32_t slot, bool predecode) {
+  RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, fsn, slot);
+  if (predecode) {
+    in.pd = r;
+  } else {
+    in.ex = r;
+  }
+}
+
 // Send the first blocks of thread t, then hold t away from the cache while more are written
 bool fill_unsent(Bench& b, int t, uint16_t sent, uint16_t unsent) {
   b.cfg = quiet_config();
@@ -1629,12 +1639,7 @@ bool corner_mispredict_after_replay(Bench& b, int t, int variant) {
   bool predecode = variant / 4 % 2 == 1;
   b.hook = [&b, t, mf, mk, predecode](Inputs& in) {
     clear_inputs(in);
-    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, mf, mk);
-    if (predecode) {
-      in.pd = r;
-    } else {
-      in.ex = r;
-    }
+    drive_mispredict(b, in, t, mf, mk, predecode);
   };
   if (!b.step()) return false;
   return release_and_drain(b, t, mf);
@@ -1667,12 +1672,7 @@ bool corner_mispredict_below_replay(Bench& b, int t, int variant) {
   b.hook = [&b, t, f, k, predecode, choose](Inputs& in) {
     clear_inputs(in);
     if (choose) in.stall[t] = false;
-    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, k);
-    if (predecode) {
-      in.pd = r;
-    } else {
-      in.ex = r;
-    }
+    drive_mispredict(b, in, t, f, k, predecode);
   };
   uint64_t chosen_before = b.model.cov.replay_cancel_chosen;
   if (!b.step()) return false;
@@ -1738,12 +1738,7 @@ bool corner_choice_truncated(Bench& b, int t, int variant) {
   b.hook = [&b, t, f, k, predecode](Inputs& in) {
     clear_inputs(in);
     in.stall[t] = false;
-    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, k);
-    if (predecode) {
-      in.pd = r;
-    } else {
-      in.ex = r;
-    }
+    drive_mispredict(b, in, t, f, k, predecode);
   };
   if (!b.step()) return false;
   if (!b.model.stage.valid || b.model.stage.req.fsn != f) return b.fail("testbench: block not chosen with its truncation");
@@ -1772,12 +1767,7 @@ bool corner_choice_after_truncation(Bench& b, int t, int variant) {
   bool predecode = variant % 2 == 1;
   b.hook = [&b, t, f, k, predecode](Inputs& in) {
     clear_inputs(in);
-    RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, f, k);
-    if (predecode) {
-      in.pd = r;
-    } else {
-      in.ex = r;
-    }
+    drive_mispredict(b, in, t, f, k, predecode);
   };
   if (!b.step()) return false;
   if (b.model.stage.valid) return b.fail("testbench: block chosen in the cycle of its truncation");
