@@ -66,6 +66,30 @@ FuncCoverage::FuncCoverage() {
   for (int table = 1; table <= kIttageTables; ++table) bins_["ittage.provider.T" + std::to_string(table)] = 0;
   bins_["ittage.no_provider"] = 0;
   for (int tid = 0; tid < kThreads; ++tid) bins_["credit.floor15.t" + std::to_string(tid)] = 0;
+  NameControlBins();
+}
+
+void FuncCoverage::NameControlBins() {
+  for (const char* kind : {"pd_mispredict", "ex_mispredict", "ex_replay"}) {
+    for (const char* cause : {"fsn", "slot"}) bins_[std::string("redirect.range.") + kind + "." + cause] = 0;
+  }
+  for (const char* winner : {"pd", "ex", "ex_start"}) bins_[std::string("redirect.two.") + winner + "_wins"] = 0;
+  bins_["replay.past_presented"] = 0;
+  bins_["retire.two_block_ends.one_thread"] = bins_["retire.two_block_ends.two_threads"] = 0;
+  for (int tid = 0; tid < kThreads; ++tid) bins_["ftq.full_stalled.t" + std::to_string(tid)] = 0;
+  for (const char* way : {"urgent", "stall", "turn"}) bins_[std::string("arb.contest.") + way] = 0;
+  bins_["cache.contest"] = 0;
+  for (const char* kind : {"one_cycle", "two_cycle", "two_cycle_part", "btb", "btb_invalidate", "bim", "tage",
+                           "ittage"}) {
+    bins_[std::string("train.write.") + kind] = 0;
+  }
+  bins_["train.queue_full"] = bins_["train.update_dropped"] = 0;
+  for (const char* state : {"clean_walk", "selective_walk", "quiesce"}) bins_[std::string("start.during_") + state] = 0;
+  for (const char* cause : {"unaligned", "unmapped", "counter_write", "read_only", "ctrl_mode3", "ctrl_quiesce",
+                            "flush_kind", "flush_quiesce", "flush_init", "flush_thread1_single", "flush_walking",
+                            "flush_priv2"}) {
+    bins_[std::string("pslverr.") + cause] = 0;
+  }
 }
 
 void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode) {
@@ -78,6 +102,7 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
     return;
   }
   was_reset_ = false;
+  ObserveControl(in, out, model, mode);
   if (in.pcl_rsp_valid && ((outstanding_ >> (in.pcl_rsp_tag & 15)) & 1)) {
     outstanding_ = static_cast<uint16_t>(outstanding_ & ~(1u << (in.pcl_rsp_tag & 15)));
   }
@@ -238,6 +263,170 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
   walk_busy_ = model.walk_busy();
   pd_presented_ = in.pd_redirect;
   ex_presented_ = in.ex_redirect;
+}
+
+void FuncCoverage::ObserveControl(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode) {
+  auto offset = [](uint16_t fsn, uint16_t head) { return static_cast<uint16_t>(fsn - head); };
+
+  // Redirects out of range, contests of two redirects, replays past the presented block, starts,
+  // block ends, training writes and dropped updates
+  int block_ends = 0;
+  int block_end_tid = -1;
+  bool two_threads = false;
+  std::array<int, kThreads> accepted_kind{{-1, -1}};
+  for (const Event& e : model.events()) {
+    if (e.kind == EventKind::kRedirectAccepted) accepted_kind[e.tid & 1] = e.redirect_kind;
+  }
+  for (const Event& e : model.events()) {
+    const int tid = e.tid & 1;
+    const ThreadStart& start = start_[tid];
+    switch (e.kind) {
+      case EventKind::kRedirectDropped:
+        if (e.reason == DropReason::kRange) {
+          const uint16_t head = model.head(tid);
+          const bool in_flight = offset(e.fsn, head) < offset(start.tail, head);
+          Bin(std::string("redirect.range.") + KindName(e.source, e.redirect_kind) + (in_flight ? ".slot" : ".fsn"));
+        } else if (e.reason == DropReason::kOtherSourceWon) {
+          if (e.source == kSourceExecute) {
+            Bin("redirect.two.pd_wins");
+          } else {
+            Bin(accepted_kind[tid] == kRedirStart ? "redirect.two.ex_start_wins" : "redirect.two.ex_wins");
+          }
+        }
+        break;
+      case EventKind::kRedirectAccepted:
+        if (e.redirect_kind == kRedirReplay) {
+          const FetchOut& stage = stage_start_[mode == kModePart ? tid : 0];
+          if (stage.valid && (stage.tid & 1) == tid &&
+              offset(stage.fsn, start.head) >= offset(e.fsn, start.head)) {
+            Bin("replay.past_presented");
+          }
+        } else if (e.redirect_kind == kRedirStart && e.source == kSourceExecute) {
+          if (clean_walk_) Bin("start.during_clean_walk");
+          if (start.walk) Bin("start.during_selective_walk");
+          if (quiesce_) Bin("start.during_quiesce");
+        }
+        break;
+      case EventKind::kRetireAccepted:
+        if (e.block_end) {
+          two_threads = two_threads || (block_end_tid >= 0 && block_end_tid != tid);
+          block_end_tid = tid;
+          ++block_ends;
+        }
+        break;
+      case EventKind::kTrainingWrite:
+        if (start.queue_count > 0) {
+          const UpdateEntry& entry = start.queue_head;
+          if (entry.TwoCycle()) {
+            Bin(mode == kModePart ? "train.write.two_cycle_part" : "train.write.two_cycle");
+          } else {
+            Bin("train.write.one_cycle");
+          }
+          if (entry.btb.way_mask != 0) Bin("train.write.btb");
+          for (int way = 0; way < kBtbWays; ++way) {
+            if (((entry.btb.way_mask >> way) & 1) && !entry.btb.data[way].valid) {
+              Bin("train.write.btb_invalidate");
+              break;
+            }
+          }
+          if (entry.bim.we) Bin("train.write.bim");
+          if (entry.tage.Any() || entry.tage_alloc[0].valid || entry.tage_alloc[1].valid) Bin("train.write.tage");
+          if (entry.ittage.Any() || entry.ittage_alloc.valid) Bin("train.write.ittage");
+        }
+        break;
+      case EventKind::kUpdateDropped:
+        Bin("train.update_dropped");
+        break;
+      default:
+        break;
+    }
+  }
+  if (block_ends == 2) Bin(two_threads ? "retire.two_block_ends.two_threads" : "retire.two_block_ends.one_thread");
+
+  // Full share with the thread's stall hint registered
+  for (int t = 0; t < kThreads; ++t) {
+    const ThreadStart& start = start_[t];
+    const int share = mode == kModeSingle ? (t == 0 ? kFtqDepth : 0) : kFtqShareSmt;
+    if (share != 0 && offset(start.tail, start.head) == share && start.stall) Bin("ftq.full_stalled.t" + std::to_string(t));
+    if (model.update_queue_size(t) == kUpdateQueueDepth) Bin("train.queue_full");
+  }
+
+  // Contested prediction slots by the rule that decided them, contested cache slots
+  const SmtArb& arb = model.arbiter();
+  if (mode != kModePart && mode != kModeSingle && !clean_walk_ && !second_due_ && arb.wanted(0) && arb.wanted(1)) {
+    const bool urgent0 = start_[0].credits <= kUrgentBound;
+    const bool urgent1 = start_[1].credits <= kUrgentBound;
+    if (urgent0 != urgent1) {
+      Bin("arb.contest.urgent");
+    } else if (start_[0].stall != start_[1].stall) {
+      Bin("arb.contest.stall");
+    } else {
+      Bin("arb.contest.turn");
+    }
+  }
+  if (mode == kModeShared) {
+    const FetchOut& stage = stage_start_[0];
+    bool both_ready = !stage.valid || in.fetch_ready;
+    for (const ThreadStart& start : start_) both_ready = both_ready && start.issue != start.tail && !start.stall;
+    bool chosen = false;
+    for (const Event& e : model.events()) chosen = chosen || e.kind == EventKind::kFetchChosen;
+    if (both_ready && chosen) Bin("cache.contest");
+  }
+
+  // PSLVERR by cause, decided in the first access cycle and seen in the next
+  if (out.pready && out.pslverr && apb_cause_ != nullptr) Bin(std::string("pslverr.") + apb_cause_);
+  const bool access = in.psel && in.penable;
+  const bool first = access && !apb_first_;
+  apb_cause_ = first ? PslverrCause(in, mode) : nullptr;
+  apb_first_ = first;
+
+  // Keep the state at the start of the next cycle
+  for (int t = 0; t < kThreads; ++t) {
+    ThreadStart& start = start_[t];
+    start.head = model.head(t);
+    start.issue = model.issue(t);
+    start.tail = model.tail(t);
+    start.stall = arb.stall_hint(t);
+    start.credits = model.credits(t);
+    start.walk = model.thread_walk(t);
+    start.queue_count = model.update_queue_size(t);
+    if (start.queue_count > 0) start.queue_head = model.train().thread(t).queue[0];
+    stage_start_[t] = model.ftq().stage(t);
+  }
+  second_due_ = arb.second_pending();
+  clean_walk_ = model.walk_busy();
+  init_done_ = model.init_done();
+  mode_req_ = model.registers().state().mode_req;
+}
+
+// Cause of a refused access, in the order of the interface document's tables
+const char* FuncCoverage::PslverrCause(const PortsIn& in, uint8_t mode) const {
+  const uint16_t addr = in.paddr & 0xFFF;
+  if ((addr & 3) != 0) return "unaligned";
+  const bool counter = addr >= 0x200 && addr < 0x400;
+  if (addr > 0x014 && !counter) return "unmapped";
+  if (!in.pwrite) return nullptr;
+  if (counter) return "counter_write";
+  if (addr == 0x000 || addr == 0x008) return "read_only";
+  if (addr == 0x004) {
+    const uint8_t mode_req = (in.pstrb & 1) ? static_cast<uint8_t>(in.pwdata & 3) : mode_req_;
+    if (mode_req == 3) return "ctrl_mode3";
+    if (quiesce_ && mode_req != mode_req_) return "ctrl_quiesce";
+    return nullptr;
+  }
+  if (addr != 0x00C) return nullptr;
+  const uint32_t data = (in.pstrb & 1) ? in.pwdata : 0;
+  const uint32_t kind = data & 7;
+  const int tid = (data >> 3) & 1;
+  const uint32_t priv = (data >> 4) & 3;
+  if (kind == 0 || kind > 4) return "flush_kind";
+  if (quiesce_) return "flush_quiesce";
+  if (kind == 1) return nullptr;
+  if (!init_done_) return "flush_init";
+  if (tid == 1 && mode == kModeSingle) return "flush_thread1_single";
+  if (start_[tid].walk) return "flush_walking";
+  if (kind == 3 && priv == 2) return "flush_priv2";
+  return nullptr;
 }
 
 void FuncCoverage::CountFloor(int tid, uint64_t windows_at_15) { Bin("credit.floor15.t" + std::to_string(tid), windows_at_15); }

@@ -6,6 +6,7 @@
 #include <map>
 #include <string>
 
+#include "chj_model_types.h"
 #include "chj_ports.h"
 
 namespace chj {
@@ -25,6 +26,9 @@ class FuncCoverage {
 
  private:
   void Bin(const std::string& name, uint64_t count = 1) { bins_[name] += count; }
+  void NameControlBins();
+  void ObserveControl(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode);
+  const char* PslverrCause(const PortsIn& in, uint8_t mode) const;
 
   std::map<std::string, uint64_t> bins_;
 
@@ -47,6 +51,27 @@ class FuncCoverage {
   // Redirects presented in the cycle before, which act in this one
   RedirectIn pd_presented_;
   RedirectIn ex_presented_;
+
+  // Control state at the start of the cycle, for the redirect, queue, arbiter, training and
+  // register bins
+  struct ThreadStart {
+    uint16_t head = 0;
+    uint16_t issue = 0;
+    uint16_t tail = 0;
+    bool stall = false;
+    int credits = 0;
+    bool walk = false;
+    int queue_count = 0;
+    UpdateEntry queue_head;
+  };
+  std::array<ThreadStart, kThreads> start_{};
+  std::array<FetchOut, kThreads> stage_start_{};
+  bool second_due_ = false;
+  bool clean_walk_ = false;
+  bool init_done_ = false;
+  uint8_t mode_req_ = 0;
+  bool apb_first_ = false;
+  const char* apb_cause_ = nullptr;
 };
 
 }  // namespace chj
