@@ -3461,6 +3461,246 @@ class ScrubTailParkedScenario : public Scenario {
   uint64_t both_cycle_ = 0;
 };
 
+// Design review row 11: a list walk whose next-pointer load links to itself. Every PBT result
+// is checked when it is written, against the call that follows its O instance (one call later
+// for a lookahead result), and every used result on the correct path against the target of its
+// own call. The vtables are spaced as a Golomb ruler, no two neighbours share a type and no two
+// neighbouring strides of the list are equal, so no stride is ever confirmed and every
+// lookahead chain comes from the self-link.
+class SelfLinkListScenario : public Scenario {
+ public:
+  SelfLinkListScenario(uint64_t seed, const BpuModel& model) : Scenario("selflink_list", seed, model) {
+    loop_ = 0x66000 + (rng_() % 0x100) * 4;
+    for (int type = 0; type < kTypes; ++type) {
+      function_[type] = 0x6A000 + static_cast<uint64_t>(type) * 0x40 + rng_() % 0x20;
+      vtable_[type] = 0x80400000ULL + kRuler[type] * 0x1000;
+      for (uint64_t hop = 0; hop + 1 < kBody; ++hop) {
+        core_.thread(0).program.Add(Pc(function_[type] + hop, 0), kBrJal, Pc(function_[type] + hop + 1, 0));
+      }
+      core_.thread(0).program.Add(Pc(function_[type] + kBody - 1, 0), kBrRet, Pc(loop_, kSlotO));
+    }
+    core_.thread(0).program.Add(Pc(loop_, kSlotJal), kBrJal, Pc(loop_, kSlotV));
+    core_.thread(0).program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
+    core_.retire_latency = 12 + rng_() % 6;
+
+    // Nodes at distinct random addresses, the types of neighbours different
+    for (bool done = false; !done;) {
+      std::map<uint64_t, bool> taken;
+      for (int i = 0; i < kNodes; ++i) {
+        uint64_t addr = 0;
+        do {
+          addr = 0x80800000ULL + (rng_() % 0x8000) * 0x20;
+        } while (taken.count(addr) != 0);
+        taken[addr] = true;
+        node_[i] = addr;
+      }
+      done = true;
+      for (int i = 0; i < kNodes; ++i) {
+        const uint64_t first = node_[(i + 1) % kNodes] - node_[i];
+        const uint64_t second = node_[(i + 2) % kNodes] - node_[(i + 1) % kNodes];
+        done = done && first != second;
+      }
+    }
+    for (int i = 0; i < kNodes; ++i) {
+      do {
+        type_[i] = static_cast<int>(rng_() % kTypes);
+      } while ((i > 0 && type_[i] == type_[i - 1]) || (i == kNodes - 1 && type_[i] == type_[0]));
+    }
+    for (int i = 0; i < kNodes; ++i) {
+      memory_[node_[i]] = vtable_[type_[i]];
+      memory_[node_[i] + kNextOffset] = node_[(i + 1) % kNodes];
+    }
+    for (int type = 0; type < kTypes; ++type) memory_[vtable_[type] + kFunctionOffset] = Pc(function_[type], 0) << 1;
+  }
+
+ protected:
+  static constexpr int kTypes = 4;
+  static constexpr int kNodes = 61;
+  static constexpr int kLaps = 12;
+  static constexpr unsigned kSlotV = 0;
+  static constexpr unsigned kSlotF = 2;
+  static constexpr unsigned kSlotCall = 4;
+  static constexpr unsigned kSlotO = 6;
+  static constexpr unsigned kSlotJal = 8;
+  static constexpr uint16_t kNextOffset = 16;
+  static constexpr uint16_t kFunctionOffset = 8;
+  static constexpr uint64_t kBody = 12;  // blocks per called function, so that a lookahead chain ends in time
+  static constexpr std::array<uint64_t, kTypes> kRuler{{0, 1, 3, 7}};
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_, kSlotV), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        // Let waits run long enough for a simple chain of three loads
+        if (now_ == 16) {
+          apb_.Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), [this](uint32_t, bool error, uint64_t) {
+            Check(!error, "CTRL write returned PSLVERR");
+          });
+          Next(1);
+        }
+        break;
+      case 1:
+        if (iteration_ >= static_cast<uint64_t>(kNodes) * kLaps) Next(2);
+        break;
+      case 2:
+        if (model_.pce().Idle() && snoops_.empty()) {
+          Check(results_[0] >= 100 && results_[1] >= 100,
+                "too few results written: " + std::to_string(results_[0]) + " simple, " +
+                    std::to_string(results_[1]) + " lookahead");
+          Check(used_[1] >= 100, "too few lookahead results used: " + std::to_string(used_[1]));
+          Check(self_link_loads_ >= 100, "too few next-pointer loads sent: " + std::to_string(self_link_loads_));
+          finished_ = true;
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  // Execute one instruction of the walk on the correct path
+  bool Run(uint64_t pc, Branch& branch) {
+    const int node = static_cast<int>(iteration_ % kNodes);
+    const uint64_t object = node_[node];
+    if (pc == Pc(loop_, kSlotV)) {
+      pending_.push_back({Load(pc, object, 0, vtable_[type_[node]]), node});
+    } else if (pc == Pc(loop_, kSlotF)) {
+      const uint64_t table = vtable_[type_[node]];
+      pending_.push_back({Load(pc, table + kFunctionOffset, kFunctionOffset, Pc(function_[type_[node]], 0) << 1), node});
+    } else if (pc == Pc(loop_, kSlotCall)) {
+      branch.type = kBrIcall;
+      branch.target = Pc(function_[type_[node]], 0);
+      call_pending_ = true;
+      call_target_ = branch.target;
+      return true;
+    } else if (pc == Pc(loop_, kSlotO)) {
+      pending_.push_back({Load(pc, object + kNextOffset, kNextOffset, node_[(node + 1) % kNodes]), node});
+      ++iteration_;
+    }
+    return false;
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    for (auto& [snoop, node] : pending_) {
+      snoop.fsn = f.fsn;
+      snoops_.push_back({now_ + 2, snoop});
+      node_of_load_[{snoop.pc, f.fsn}] = node;
+    }
+    pending_.clear();
+
+    // A used result must carry the target of this block's own call
+    if (call_pending_) {
+      call_pending_ = false;
+      const PceMeta& pce = model_.ftq_entry(0, f.fsn).meta.pce;
+      if (pce.used) {
+        Check(pce.target == call_target_, "block " + Describe(f) + " used a " + (pce.lookahead ? "lookahead" : "simple") +
+                                              " result with target " + Hex(pce.target) + ", its call goes to " +
+                                              Hex(call_target_));
+        ++used_[pce.lookahead ? 1 : 0];
+      }
+    }
+  }
+
+  void OnDrive(PortsIn& in) override {
+    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
+      in.snoop[lane] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.begin()->first <= now_) {
+      const Response& response = responses_.begin()->second;
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = response.tag;
+      in.pcl_rsp_status = response.found ? 0 : 1;
+      in.pcl_rsp_data = response.data;
+      responses_.erase(responses_.begin());
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    // Answer each load from the list after one or two cycles, one response per cycle
+    if (in.pcl_req_ready && out.pcl_req.valid) {
+      const uint64_t addr = out.pcl_req.addr << 3;
+      Response response;
+      response.tag = out.pcl_req.tag;
+      const auto it = memory_.find(addr);
+      response.found = it != memory_.end();
+      response.data = response.found ? it->second : 0;
+      for (int i = 0; i < kNodes; ++i) self_link_loads_ += addr == node_[i] + kNextOffset ? 1 : 0;
+      uint64_t due = now_ + 1 + rng_() % 2;
+      while (responses_.count(due) != 0) ++due;
+      responses_[due] = response;
+    }
+
+    // Check every result written in this cycle against the node of its O instance
+    for (int i = 0; i < kPbtEntries; ++i) {
+      const PbtEntry& entry = model_.correspondence().pbt(i);
+      for (int kind = 0; kind < 2; ++kind) {
+        const PbtResult& result = kind == 0 ? entry.simple : entry.lookahead;
+        PbtResult& seen = seen_[i][kind];
+        const bool written = result.valid && (!seen.valid || seen.target != result.target || seen.ofsn != result.ofsn ||
+                                              seen.opc != result.opc);
+        seen = result;
+        if (!written) continue;
+        const auto it = node_of_load_.find({result.opc, result.ofsn});
+        Check(it != node_of_load_.end(), "PBT entry " + std::to_string(i) + " holds a result of O " + Hex(result.opc) +
+                                             " in FSN " + std::to_string(result.ofsn) +
+                                             ", which is no load of the walk on the correct path");
+        const int call = result.opc == Pc(loop_, kSlotO) ? it->second + 1 : it->second;
+        const int node = (call + kind) % kNodes;
+        const uint64_t expected = Pc(function_[type_[node]], 0);
+        Check(result.target == expected,
+              std::string(kind == 0 ? "simple" : "lookahead") + " result of O " + Hex(result.opc) + " FSN " + std::to_string(result.ofsn) +
+                  " has target " + Hex(result.target) + ", the call " + (kind == 0 ? "after it" : "one instance later") +
+                  " goes to " + Hex(expected));
+        ++results_[kind];
+      }
+    }
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "iterations " << iteration_ << ", results " << results_[0] << " simple " << results_[1] << " lookahead, used "
+      << used_[0] << " simple " << used_[1] << " lookahead, self-link loads " << self_link_loads_;
+    return s.str();
+  }
+
+ private:
+  struct Response {
+    uint8_t tag = 0;
+    bool found = false;
+    uint64_t data = 0;
+  };
+
+  static SnoopIn Load(uint64_t pc, uint64_t addr, uint16_t imm, uint64_t value) {
+    SnoopIn snoop;
+    snoop.valid = true;
+    snoop.pc = pc;
+    snoop.addr = addr;
+    snoop.imm = imm;
+    snoop.size = 3;
+    snoop.value = value;
+    return snoop;
+  }
+
+  uint64_t loop_ = 0;
+  std::array<uint64_t, kTypes> function_{};
+  std::array<uint64_t, kTypes> vtable_{};
+  std::array<uint64_t, kNodes> node_{};
+  std::array<int, kNodes> type_{};
+  std::map<uint64_t, uint64_t> memory_;
+  uint64_t iteration_ = 0;
+  std::vector<std::pair<SnoopIn, int>> pending_;
+  bool call_pending_ = false;
+  uint64_t call_target_ = 0;
+  std::map<std::pair<uint64_t, uint16_t>, int> node_of_load_;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  std::map<uint64_t, Response> responses_;
+  std::array<std::array<PbtResult, 2>, kPbtEntries> seen_{};
+  std::array<uint64_t, 2> results_{};
+  std::array<uint64_t, 2> used_{};
+  uint64_t self_link_loads_ = 0;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -3483,6 +3723,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "port_register_reset") return std::unique_ptr<Scenario>(new PortRegisterResetScenario(seed, model));
   if (test == "retire_after_redirect") return std::unique_ptr<Scenario>(new RetireAfterRedirectScenario(seed, model));
   if (test == "scrub_tail_parked") return std::unique_ptr<Scenario>(new ScrubTailParkedScenario(seed, model));
+  if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   return nullptr;
 }
 
@@ -3492,7 +3733,8 @@ std::vector<std::string> DirectedTestNames() {
   return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
-          "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked"};
+          "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
+          "selflink_list"};
 }
 
 bool IsDirectedTest(const std::string& test) {
