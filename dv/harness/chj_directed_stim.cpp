@@ -3701,6 +3701,166 @@ class SelfLinkListScenario : public Scenario {
   uint64_t self_link_loads_ = 0;
 };
 
+// Selective walks in each mode against the row table of the specification. Thread 0 trains
+// probes in ASIDs A and B, and thread 1 (shared and partitioned mode) in ASID C, in the windows of
+// the first and last BTB set and the two sets around the middle (the first and last set of each
+// thread's half in partitioned mode). FLUSH kind 4 of A, kind 2 of thread 0 and kind 2 of thread 1
+// must remove exactly the selected entries: the selected probes are predicted as fall-through
+// blocks afterwards, the others are still predicted, the model holds no selected entry in any
+// table and every other entry as before, and the walk lasts at least its 2,048 or 1,024 two-cycle
+// steps.
+class WalkRowsScenario : public SequenceScenario {
+ public:
+  WalkRowsScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("walk_rows", seed, model) {
+    const uint64_t base = 0x40000 + (rng_() % 8) * 0x400;
+    for (uint64_t set : {0x000, 0x1FF, 0x200, 0x3FF}) probes_.push_back(base + set);
+    loop_[0] = base + 0x1080 + rng_() % 0x40;
+    loop_[1] = base + 0x1280 + rng_() % 0x40;
+    for (int tid = 0; tid < kThreads; ++tid) {
+      Program& p = core_.thread(tid).program;
+      for (size_t i = 0; i < probes_.size(); ++i) {
+        p.Add(Pc(probes_[i], kSlot), Conditional(i) ? kBrCond : kBrJal, Pc(loop_[tid], 0));
+      }
+      p.Add(Pc(loop_[tid], 0), kBrJal, Pc(loop_[tid], 0));
+    }
+    core_.retire_latency = 8 + rng_() % 8;
+
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    for (uint8_t mode : {kModeSingle, kModeShared, kModePart}) {
+      if (mode != kModeSingle) Mode(mode);
+      Train(0, kAsidA);
+      Train(0, kAsidB);
+      if (mode != kModeSingle) Train(1, kAsidC);
+
+      // Remove ASID A of thread 0, then the whole thread
+      FlushAndCheck(mode, 0, 4, kAsidA, [](const Context& ctx) { return ctx.tid == 0 && ctx.cid == 0; });
+      Probe(0, kAsidA, false, "ASID A after its flush");
+      Probe(0, kAsidB, true, "ASID B after the flush of ASID A");
+      if (mode != kModeSingle) Probe(1, kAsidC, true, "thread 1 after the flush of ASID A");
+      FlushAndCheck(mode, 0, 2, 0, [](const Context& ctx) { return ctx.tid == 0; });
+      Probe(0, kAsidB, false, "ASID B after the flush of thread 0");
+      if (mode == kModeSingle) continue;
+      Probe(1, kAsidC, true, "thread 1 after the flush of thread 0");
+
+      // Then thread 1, whose rows lie in the upper halves
+      Train(0, kAsidB);
+      FlushAndCheck(mode, 1, 2, 0, [](const Context& ctx) { return ctx.tid == 1; });
+      Probe(1, kAsidC, false, "thread 1 after its flush");
+      Probe(0, kAsidB, true, "thread 0 after the flush of thread 1");
+    }
+  }
+
+ private:
+  static constexpr unsigned kSlot = 4;
+  static constexpr uint16_t kAsidC = 3;
+
+  static bool Conditional(size_t probe) { return (probe & 1) != 0; }
+
+  // Visit every probe until it is predicted, then check it once more from a start
+  void Train(int tid, uint16_t asid) {
+    for (int round = 0; round < 2; ++round) {
+      for (size_t i = 0; i < probes_.size(); ++i) {
+        Start(tid, Pc(probes_[i], 0), asid);
+        Wait(60);
+      }
+    }
+    Probe(tid, asid, true, "trained");
+  }
+
+  void Probe(int tid, uint16_t asid, bool trained, const std::string& why) {
+    for (size_t i = 0; i < probes_.size(); ++i) {
+      const uint64_t pc = Pc(probes_[i], 0);
+      Start(tid, pc, asid);
+      const std::string what = "thread " + std::to_string(tid) + " ASID " + std::to_string(asid) + " probe " +
+                               std::to_string(i) + " " + why;
+      if (trained) {
+        Expect(tid, pc, kSlot, Conditional(i) ? kBrCond : kBrJal, true, Pc(loop_[tid], 0), what);
+      } else {
+        Expect(tid, pc, 15, kBrNone, false, Pc(probes_[i] + 1, 0), what);
+      }
+      Wait(60);
+    }
+  }
+
+  // Snapshot of the model's entries outside the selection
+  struct Kept {
+    std::vector<std::pair<int, BtbEntry>> btb;
+    int bim = 0, tage = 0, ittage = 0;
+  };
+
+  Kept Keep(const std::function<bool(const Context&)>& selected) const {
+    Kept kept;
+    for (int s = 0; s < kBtbSets; ++s) {
+      for (int w = 0; w < kBtbWays; ++w) {
+        const BtbEntry& e = model_.btb_entry(s, w);
+        if (e.valid && !selected(e.ctx)) kept.btb.push_back({s * kBtbWays + w, e});
+      }
+    }
+    const Census other = Count([&selected](const Context& ctx) { return !selected(ctx); });
+    kept.bim = other.bim;
+    kept.tage = other.tage;
+    kept.ittage = other.ittage;
+    return kept;
+  }
+
+  void FlushAndCheck(uint8_t mode, int tid, uint32_t kind, uint16_t asid, std::function<bool(const Context&)> selected) {
+    const std::string what = "FLUSH kind " + std::to_string(kind) + " of thread " + std::to_string(tid) + " in mode " +
+                             std::to_string(mode);
+    auto state = std::make_shared<int>(0);
+    Then(what, [this, state, tid, kind, asid, selected, what]() {
+      if (*state == 0) {
+        *state = 1;
+        const Census before = Count(selected);
+        // ASID B's bimodal rows replace A's, because the row index holds no context ID
+        Check(before.btb >= 4 && (kind == 4 || before.bim >= 2), what + " found too few selected entries: " + before.text());
+        selected_total_ += before.total();
+        kept_ = Keep(selected);
+        apb_.Write(kRegFlush, FlushWord(kind, tid, 0, asid), [this, state, what](uint32_t, bool error, uint64_t cycle) {
+          Check(!error, what + " returned PSLVERR");
+          accepted_ = cycle;
+          *state = 2;
+        });
+      }
+      return *state == 2;
+    });
+    WaitStatus((tid == 0 ? kStatusWalk0 : kStatusWalk1) | kStatusFlushBusy, 0, what + " done", 20000);
+    Then(what + ": duration and tables", [this, mode, selected, what]() {
+      const uint64_t steps = mode == kModeSingle ? 2048 : 1024;
+      const uint64_t cycles = mode == kModePart ? 4 * steps : 2 * steps;
+      Check(now_ >= accepted_ + cycles, what + " ended after " + std::to_string(now_ - accepted_) +
+                                            " cycles, below the " + std::to_string(cycles) + " of its steps");
+      const Census left = Count(selected);
+      Check(left.total() == 0, what + " left selected entries: " + left.text());
+      const Kept kept = Keep(selected);
+      Check(kept.btb.size() == kept_.btb.size() && kept.bim == kept_.bim && kept.tage == kept_.tage &&
+                kept.ittage == kept_.ittage,
+            what + " changed the other entries: BTB " + std::to_string(kept_.btb.size()) + " to " +
+                std::to_string(kept.btb.size()) + ", bimodal " + std::to_string(kept_.bim) + " to " +
+                std::to_string(kept.bim) + ", TAGE " + std::to_string(kept_.tage) + " to " + std::to_string(kept.tage) +
+                ", ITTAGE " + std::to_string(kept_.ittage) + " to " + std::to_string(kept.ittage));
+      for (size_t i = 0; i < kept.btb.size(); ++i) {
+        const BtbEntry& a = kept_.btb[i].second;
+        const BtbEntry& b = kept.btb[i].second;
+        Check(kept.btb[i].first == kept_.btb[i].first && a.tag == b.tag && a.ctx == b.ctx && a.slot == b.slot &&
+                  a.type == b.type && a.target == b.target,
+              what + " changed the BTB entry at set " + std::to_string(kept_.btb[i].first / kBtbWays));
+      }
+      ++checks_;
+      return true;
+    });
+  }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", selected entries removed " + std::to_string(selected_total_);
+  }
+
+  std::vector<uint64_t> probes_;
+  std::array<uint64_t, kThreads> loop_{};
+  uint64_t selected_total_ = 0;
+  Kept kept_;
+  uint64_t accepted_ = 0;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -3723,6 +3883,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "port_register_reset") return std::unique_ptr<Scenario>(new PortRegisterResetScenario(seed, model));
   if (test == "retire_after_redirect") return std::unique_ptr<Scenario>(new RetireAfterRedirectScenario(seed, model));
   if (test == "scrub_tail_parked") return std::unique_ptr<Scenario>(new ScrubTailParkedScenario(seed, model));
+  if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   return nullptr;
 }
@@ -3734,7 +3895,7 @@ std::vector<std::string> DirectedTestNames() {
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
-          "selflink_list"};
+          "selflink_list", "walk_rows"};
 }
 
 bool IsDirectedTest(const std::string& test) {
