@@ -130,6 +130,15 @@ compares it in the thread's next own cycle. It fails a request shown in a cycle 
 thread, and a request that follows a squash of its thread in the other thread's cycle. The mode
 of a cycle is not visible at the ports, so the checker takes it from the reference model.
 
+The rule that a pre-computation is used only when its FSN matches the most recent launching
+instance, or the one before it for a lookahead result, has no check of its own at the ports.
+``o_fetch_next_pc`` does not show whether a target came from a pre-computation, the BTB or
+ITTAGE, and a pre-computation request carries its chain's tag and address but not the FSN of the
+load that launched the chain, so the ports cannot tie a used target to an instance. The harness
+compares every next PC and every request with the model, which applies the rule, the
+correspondence testbench checks the rule against its own scoreboard, and ``selflink_list`` checks
+every result that the model writes or uses against the list that the test walks.
+
 Two more checks run in every top-level and program test:
 
 * The stall hint check follows the fetch port alone. A request that is first presented in cycle d
@@ -993,6 +1002,40 @@ every line.
        walk end, is known within one transfer. Every counter of both threads is read after each
        window, and no mode change is written before those reads
      - 411
+   * - ``selflink_list``
+     - Design-review row 11. Thread 0 walks a circular list of 61 nodes of four types. Each
+       iteration loads the node's vtable pointer, loads the function pointer, makes the indirect
+       call (a function of 12 blocks) and loads the next pointer (O). The loads are snooped with
+       the FSN of their block, and the load port is answered from the list one or two cycles after
+       each transfer. The next pointer links to itself, so chains that follow the self-link compute
+       the target of the call after next. Every PBT result is checked in the cycle in which the
+       model writes it: a simple result must carry the target of the call that follows its O
+       instance, and a lookahead result the target of the call after that. Every used result of a
+       correct-path block must carry the target of that block's own call. The vtables are spaced as
+       a Golomb ruler, neighbouring nodes differ in type and no two neighbouring list strides are
+       equal, so no stride is confirmed and every lookahead result comes from the self-link. The
+       run needs 100 results of each kind, 100 used lookahead results and 100 next-pointer loads.
+       With the model changed to tag self-link chains simple, the run fails on the first result
+     - 451
+   * - ``walk_rows``
+     - Selective walks against the row table of the architecture document, in single-thread,
+       shared and partitioned mode in turn. Thread 0 trains a jump or a conditional in the
+       windows of BTB sets 0, 511, 512 and 1023 (the first and last set of each thread's half in
+       partitioned mode) in ASIDs A and B, and outside single-thread mode thread 1 does the same in
+       ASID C. Each context also runs a loop with an alternating conditional and an indirect jump
+       with alternating targets, so that TAGE and ITTAGE allocate. Then FLUSH kind 4 of A, kind 2
+       of thread 0 and, outside single-thread mode, kind 2 of thread 1 are written. Each kind 2
+       flush must find selected BTB, bimodal, TAGE and ITTAGE entries. After each
+       walk the flushed probes must be fetched as fall-through blocks and the others still
+       predicted. The model must hold no selected entry in any table and every other BTB entry
+       unchanged, with the same number of other bimodal, TAGE and ITTAGE entries, and the walk
+       must have lasted at least its 2,048 two-cycle steps (1,024 in shared mode, 1,024 four-cycle
+       steps in partitioned mode) from the FLUSH write. With the model's walk missing the last row
+       of a half, walking the bimodal rows of shared mode without the thread bit, or walking the
+       TAGE or ITTAGE rows of thread 0's half for thread 1 in partitioned mode, the run fails. Only
+       the BTB probes are seen at the ports. The other tables are checked in the model, and the
+       design is held to the model by the comparison
+     - 461
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1419,6 +1462,46 @@ can hit lists it, and on a row of that table whose bin was hit.
      - All hit
    * - 15-of-32 credit floor reached by each thread
      - Both hit
+   * - Redirects out of range by kind (predecode mispredict, execute mispredict, replay), each
+       with an FSN not in flight and with a slot outside its block (``redirect.range.*``)
+     - All hit in the runs below
+   * - Two in-range redirects of one thread in one cycle won by the predecode redirect, by the
+       execute redirect, and by an execute start (``redirect.two.*``)
+     - All hit in the runs below
+   * - A replay accepted while its thread's request presented at the start of the cycle is at or
+       after the replay's FSN (``replay.past_presented``)
+     - Hit in the runs below
+   * - Two block-end records accepted in one cycle, of one thread and of both threads
+       (``retire.two_block_ends.*``)
+     - Both hit in the runs below
+   * - A thread's FTQ share full at the start of a cycle while its registered stall hint is high,
+       per thread (``ftq.full_stalled.*``)
+     - Both hit in the runs below
+   * - Contested prediction slots decided by urgency, by the stall hints and by alternation, and
+       contested cache slots (``arb.contest.*``, ``cache.contest``)
+     - All hit in the runs below
+   * - Training writes in one-cycle slots, in two-cycle slots and in partitioned two-cycle slots,
+       writes holding a BTB write, a BTB invalidation, a bimodal row, TAGE and ITTAGE, an update
+       queue at its 4 entries and a dropped update (``train.*``)
+     - All hit in the runs below
+   * - Start redirects accepted during a clean walk, during a selective walk of the thread and
+       during a quiesce (``start.during_*``)
+     - All hit in the runs below
+   * - PSLVERR by cause: unaligned offset, unmapped offset, counter write, write to ID or STATUS,
+       CTRL with ``mode_req`` 3, CTRL mode change during a quiesce, FLUSH of a reserved kind,
+       during a quiesce, in the reset walk, of thread 1 in single-thread mode, of a walking thread,
+       and kind 3 with privilege 2 (``pslverr.*``)
+     - All hit in the runs below
+
+The rows from the redirects out of range on were added after that run and are not in its figures.
+They come from ``ObserveControl`` in ``chj_func_cov.cpp``, which reads the inputs, the outputs, the
+model's events and the model's state at the start of the cycle (pointers, presented requests,
+credits, registered stall hints, the head of each update queue). The rule that decided a contest
+is taken from the credits and hints at the start of the cycle in the order of the arbitration
+rules, and the cause of a PSLVERR from the inputs of the first access cycle and the state at its
+start, in the order of the interface document's tables. Every one of them was hit in one run of
+the 61 lines of ``dv/tests/top_tests.txt`` against the design, all passing, and again in one run
+of the list against the model alone. The program tests were not run with them.
 
 The RTL figures below come from one whole ``make coverage`` run on this RTL: the 15 primitive and
 RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and 13 correspondence
@@ -2528,26 +2611,13 @@ under the same conditions, and the same rows took 180 to 197 s after.
 Planned
 -------
 
-These parts are planned and do not exist yet:
+This part is planned and does not exist yet:
 
 * Cover points for the L0 hit kinds, every override field and end type, each redirect kind and
   source accepted and out of range, both winners of two redirects in one cycle, a replay past the
   presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
   contest is decided, each training write kind and a full update queue, starts during a walk and
   a quiesce, and PSLVERR for each cause.
-* Functional bins not counted yet: redirects out of range by kind, both winners of two redirects
-  in one cycle, a replay past the presented block, two block ends in one cycle, a full FTQ with
-  the cache stalled, each way a contest is decided, each training write kind and a full update
-  queue, starts during a walk and a quiesce, and PSLVERR for each cause.
-* A check at the top level, outside the model, that a pre-computation is used only with a
-  matching FSN. The correspondence testbench checks it against its own scoreboard, and the
-  top-level tests compare every target with the model.
-* A directed list test in which a self-link result never predicts the current instance
-  (design-review row 11), checked result by result. ``pce_list_selflink`` checks it only as a
-  share of correct targets over the whole run.
-* A directed check that a selective walk reaches exactly the rows of the specification's row
-  table in each mode. The tests above see the walk only through the entries it leaves and the
-  model comparison.
 
 Apart from the flow runs, the gate-level runs, the proofs, the coverage figures and the mutant run
 above, this document describes the tests and records no results. The README gives the measured

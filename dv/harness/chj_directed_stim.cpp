@@ -3722,6 +3722,23 @@ class WalkRowsScenario : public SequenceScenario {
         p.Add(Pc(probes_[i], kSlot), Conditional(i) ? kBrCond : kBrJal, Pc(loop_[tid], 0));
       }
       p.Add(Pc(loop_[tid], 0), kBrJal, Pc(loop_[tid], 0));
+
+      // A conditional and an indirect jump that alternate, so that TAGE and ITTAGE allocate
+      const uint64_t trainer = trainer_[tid] = base + 0x1100 + 0x200 * static_cast<uint64_t>(tid) + rng_() % 0x40;
+      p.Add(Pc(trainer + 1, 0), kBrJal, Pc(trainer, 0));
+      p.Add(Pc(trainer + 2, 0), kBrJal, Pc(trainer, 0));
+      p.rule = [this, tid, trainer](uint64_t pc, Branch& branch) {
+        if (pc == Pc(trainer, kSlotCond)) {
+          branch.type = kBrCond;
+          branch.target = Pc(trainer, kSlotJump);
+          branch.taken = (visits_[tid] & 1) != 0;
+          return true;
+        }
+        if (pc != Pc(trainer, kSlotJump)) return false;
+        branch.type = kBrJalr;
+        branch.target = Pc(trainer + 1 + (visits_[tid]++ & 1), 0);
+        return true;
+      };
     }
     core_.retire_latency = 8 + rng_() % 8;
 
@@ -3752,6 +3769,8 @@ class WalkRowsScenario : public SequenceScenario {
 
  private:
   static constexpr unsigned kSlot = 4;
+  static constexpr unsigned kSlotCond = 2;
+  static constexpr unsigned kSlotJump = 8;
   static constexpr uint16_t kAsidC = 3;
 
   static bool Conditional(size_t probe) { return (probe & 1) != 0; }
@@ -3764,6 +3783,8 @@ class WalkRowsScenario : public SequenceScenario {
         Wait(60);
       }
     }
+    Start(tid, Pc(trainer_[tid], 0), asid);
+    Wait(1500);
     Probe(tid, asid, true, "trained");
   }
 
@@ -3812,7 +3833,8 @@ class WalkRowsScenario : public SequenceScenario {
         *state = 1;
         const Census before = Count(selected);
         // ASID B's bimodal rows replace A's, because the row index holds no context ID
-        Check(before.btb >= 4 && (kind == 4 || before.bim >= 2), what + " found too few selected entries: " + before.text());
+        Check(before.btb >= 4 && (kind == 4 || (before.bim >= 2 && before.tage >= 1 && before.ittage >= 1)),
+              what + " found too few selected entries: " + before.text());
         selected_total_ += before.total();
         kept_ = Keep(selected);
         apb_.Write(kRegFlush, FlushWord(kind, tid, 0, asid), [this, state, what](uint32_t, bool error, uint64_t cycle) {
@@ -3856,6 +3878,8 @@ class WalkRowsScenario : public SequenceScenario {
 
   std::vector<uint64_t> probes_;
   std::array<uint64_t, kThreads> loop_{};
+  std::array<uint64_t, kThreads> trainer_{};
+  std::array<uint64_t, kThreads> visits_{};
   uint64_t selected_total_ = 0;
   Kept kept_;
   uint64_t accepted_ = 0;
