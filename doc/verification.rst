@@ -1501,8 +1501,9 @@ is taken from the credits and hints at the start of the cycle in the order of th
 rules, and the cause of a PSLVERR from the inputs of the first access cycle and the state at its
 start, in the order of the interface document's tables. Every one of them was hit in one run of
 the 61 lines of ``dv/tests/top_tests.txt`` against the design and in one run of the same list
-against the model alone, all passing. The unit testbenches, the program tests and ``make
-coverage`` were not run with them.
+against the model alone, all passing. Of the program tests only ``loop_kernel``,
+``mix_vcall_call_return``, ``pce_list_selflink`` and ``part_list_random_hostile`` were run with
+them (against the design, passing), and ``make coverage`` was not run with them.
 
 The RTL figures below come from one whole ``make coverage`` run on this RTL: the 15 primitive and
 RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and 13 correspondence
