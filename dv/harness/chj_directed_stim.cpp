@@ -3461,6 +3461,430 @@ class ScrubTailParkedScenario : public Scenario {
   uint64_t both_cycle_ = 0;
 };
 
+// Design review row 11: a list walk whose next-pointer load links to itself. Every PBT result
+// is checked when it is written, against the call that follows its O instance (one call later
+// for a lookahead result), and every used result on the correct path against the target of its
+// own call. The vtables are spaced as a Golomb ruler, no two neighbours share a type and no two
+// neighbouring strides of the list are equal, so no stride is ever confirmed and every
+// lookahead chain comes from the self-link.
+class SelfLinkListScenario : public Scenario {
+ public:
+  SelfLinkListScenario(uint64_t seed, const BpuModel& model) : Scenario("selflink_list", seed, model) {
+    loop_ = 0x66000 + (rng_() % 0x100) * 4;
+    for (int type = 0; type < kTypes; ++type) {
+      function_[type] = 0x6A000 + static_cast<uint64_t>(type) * 0x40 + rng_() % 0x20;
+      vtable_[type] = 0x80400000ULL + kRuler[type] * 0x1000;
+      for (uint64_t hop = 0; hop + 1 < kBody; ++hop) {
+        core_.thread(0).program.Add(Pc(function_[type] + hop, 0), kBrJal, Pc(function_[type] + hop + 1, 0));
+      }
+      core_.thread(0).program.Add(Pc(function_[type] + kBody - 1, 0), kBrRet, Pc(loop_, kSlotO));
+    }
+    core_.thread(0).program.Add(Pc(loop_, kSlotJal), kBrJal, Pc(loop_, kSlotV));
+    core_.thread(0).program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
+    core_.retire_latency = 12 + rng_() % 6;
+
+    // Nodes at distinct random addresses, the types of neighbours different
+    for (bool done = false; !done;) {
+      std::map<uint64_t, bool> taken;
+      for (int i = 0; i < kNodes; ++i) {
+        uint64_t addr = 0;
+        do {
+          addr = 0x80800000ULL + (rng_() % 0x8000) * 0x20;
+        } while (taken.count(addr) != 0);
+        taken[addr] = true;
+        node_[i] = addr;
+      }
+      done = true;
+      for (int i = 0; i < kNodes; ++i) {
+        const uint64_t first = node_[(i + 1) % kNodes] - node_[i];
+        const uint64_t second = node_[(i + 2) % kNodes] - node_[(i + 1) % kNodes];
+        done = done && first != second;
+      }
+    }
+    for (int i = 0; i < kNodes; ++i) {
+      do {
+        type_[i] = static_cast<int>(rng_() % kTypes);
+      } while ((i > 0 && type_[i] == type_[i - 1]) || (i == kNodes - 1 && type_[i] == type_[0]));
+    }
+    for (int i = 0; i < kNodes; ++i) {
+      memory_[node_[i]] = vtable_[type_[i]];
+      memory_[node_[i] + kNextOffset] = node_[(i + 1) % kNodes];
+    }
+    for (int type = 0; type < kTypes; ++type) memory_[vtable_[type] + kFunctionOffset] = Pc(function_[type], 0) << 1;
+  }
+
+ protected:
+  static constexpr int kTypes = 4;
+  static constexpr int kNodes = 61;
+  static constexpr int kLaps = 12;
+  static constexpr unsigned kSlotV = 0;
+  static constexpr unsigned kSlotF = 2;
+  static constexpr unsigned kSlotCall = 4;
+  static constexpr unsigned kSlotO = 6;
+  static constexpr unsigned kSlotJal = 8;
+  static constexpr uint16_t kNextOffset = 16;
+  static constexpr uint16_t kFunctionOffset = 8;
+  static constexpr uint64_t kBody = 12;  // blocks per called function, so that a lookahead chain ends in time
+  static constexpr std::array<uint64_t, kTypes> kRuler{{0, 1, 3, 7}};
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_, kSlotV), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        // Let waits run long enough for a simple chain of three loads
+        if (now_ == 16) {
+          apb_.Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), [this](uint32_t, bool error, uint64_t) {
+            Check(!error, "CTRL write returned PSLVERR");
+          });
+          Next(1);
+        }
+        break;
+      case 1:
+        if (iteration_ >= static_cast<uint64_t>(kNodes) * kLaps) Next(2);
+        break;
+      case 2:
+        if (model_.pce().Idle() && snoops_.empty()) {
+          Check(results_[0] >= 100 && results_[1] >= 100,
+                "too few results written: " + std::to_string(results_[0]) + " simple, " +
+                    std::to_string(results_[1]) + " lookahead");
+          Check(used_[1] >= 100, "too few lookahead results used: " + std::to_string(used_[1]));
+          Check(self_link_loads_ >= 100, "too few next-pointer loads sent: " + std::to_string(self_link_loads_));
+          finished_ = true;
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  // Execute one instruction of the walk on the correct path
+  bool Run(uint64_t pc, Branch& branch) {
+    const int node = static_cast<int>(iteration_ % kNodes);
+    const uint64_t object = node_[node];
+    if (pc == Pc(loop_, kSlotV)) {
+      pending_.push_back({Load(pc, object, 0, vtable_[type_[node]]), node});
+    } else if (pc == Pc(loop_, kSlotF)) {
+      const uint64_t table = vtable_[type_[node]];
+      pending_.push_back({Load(pc, table + kFunctionOffset, kFunctionOffset, Pc(function_[type_[node]], 0) << 1), node});
+    } else if (pc == Pc(loop_, kSlotCall)) {
+      branch.type = kBrIcall;
+      branch.target = Pc(function_[type_[node]], 0);
+      call_pending_ = true;
+      call_target_ = branch.target;
+      return true;
+    } else if (pc == Pc(loop_, kSlotO)) {
+      pending_.push_back({Load(pc, object + kNextOffset, kNextOffset, node_[(node + 1) % kNodes]), node});
+      ++iteration_;
+    }
+    return false;
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    for (auto& [snoop, node] : pending_) {
+      snoop.fsn = f.fsn;
+      snoops_.push_back({now_ + 2, snoop});
+      node_of_load_[{snoop.pc, f.fsn}] = node;
+    }
+    pending_.clear();
+
+    // A used result must carry the target of this block's own call
+    if (call_pending_) {
+      call_pending_ = false;
+      const PceMeta& pce = model_.ftq_entry(0, f.fsn).meta.pce;
+      if (pce.used) {
+        Check(pce.target == call_target_, "block " + Describe(f) + " used a " + (pce.lookahead ? "lookahead" : "simple") +
+                                              " result with target " + Hex(pce.target) + ", its call goes to " +
+                                              Hex(call_target_));
+        ++used_[pce.lookahead ? 1 : 0];
+      }
+    }
+  }
+
+  void OnDrive(PortsIn& in) override {
+    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
+      in.snoop[lane] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.begin()->first <= now_) {
+      const Response& response = responses_.begin()->second;
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = response.tag;
+      in.pcl_rsp_status = response.found ? 0 : 1;
+      in.pcl_rsp_data = response.data;
+      responses_.erase(responses_.begin());
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    // Answer each load from the list after one or two cycles, one response per cycle
+    if (in.pcl_req_ready && out.pcl_req.valid) {
+      const uint64_t addr = out.pcl_req.addr << 3;
+      Response response;
+      response.tag = out.pcl_req.tag;
+      const auto it = memory_.find(addr);
+      response.found = it != memory_.end();
+      response.data = response.found ? it->second : 0;
+      for (int i = 0; i < kNodes; ++i) self_link_loads_ += addr == node_[i] + kNextOffset ? 1 : 0;
+      uint64_t due = now_ + 1 + rng_() % 2;
+      while (responses_.count(due) != 0) ++due;
+      responses_[due] = response;
+    }
+
+    // Check every result written in this cycle against the node of its O instance
+    for (int i = 0; i < kPbtEntries; ++i) {
+      const PbtEntry& entry = model_.correspondence().pbt(i);
+      for (int kind = 0; kind < 2; ++kind) {
+        const PbtResult& result = kind == 0 ? entry.simple : entry.lookahead;
+        PbtResult& seen = seen_[i][kind];
+        const bool written = result.valid && (!seen.valid || seen.target != result.target || seen.ofsn != result.ofsn ||
+                                              seen.opc != result.opc);
+        seen = result;
+        if (!written) continue;
+        const auto it = node_of_load_.find({result.opc, result.ofsn});
+        Check(it != node_of_load_.end(), "PBT entry " + std::to_string(i) + " holds a result of O " + Hex(result.opc) +
+                                             " in FSN " + std::to_string(result.ofsn) +
+                                             ", which is no load of the walk on the correct path");
+        const int call = result.opc == Pc(loop_, kSlotO) ? it->second + 1 : it->second;
+        const int node = (call + kind) % kNodes;
+        const uint64_t expected = Pc(function_[type_[node]], 0);
+        Check(result.target == expected,
+              std::string(kind == 0 ? "simple" : "lookahead") + " result of O " + Hex(result.opc) + " FSN " + std::to_string(result.ofsn) +
+                  " has target " + Hex(result.target) + ", the call " + (kind == 0 ? "after it" : "one instance later") +
+                  " goes to " + Hex(expected));
+        ++results_[kind];
+      }
+    }
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "iterations " << iteration_ << ", results " << results_[0] << " simple " << results_[1] << " lookahead, used "
+      << used_[0] << " simple " << used_[1] << " lookahead, self-link loads " << self_link_loads_;
+    return s.str();
+  }
+
+ private:
+  struct Response {
+    uint8_t tag = 0;
+    bool found = false;
+    uint64_t data = 0;
+  };
+
+  static SnoopIn Load(uint64_t pc, uint64_t addr, uint16_t imm, uint64_t value) {
+    SnoopIn snoop;
+    snoop.valid = true;
+    snoop.pc = pc;
+    snoop.addr = addr;
+    snoop.imm = imm;
+    snoop.size = 3;
+    snoop.value = value;
+    return snoop;
+  }
+
+  uint64_t loop_ = 0;
+  std::array<uint64_t, kTypes> function_{};
+  std::array<uint64_t, kTypes> vtable_{};
+  std::array<uint64_t, kNodes> node_{};
+  std::array<int, kNodes> type_{};
+  std::map<uint64_t, uint64_t> memory_;
+  uint64_t iteration_ = 0;
+  std::vector<std::pair<SnoopIn, int>> pending_;
+  bool call_pending_ = false;
+  uint64_t call_target_ = 0;
+  std::map<std::pair<uint64_t, uint16_t>, int> node_of_load_;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  std::map<uint64_t, Response> responses_;
+  std::array<std::array<PbtResult, 2>, kPbtEntries> seen_{};
+  std::array<uint64_t, 2> results_{};
+  std::array<uint64_t, 2> used_{};
+  uint64_t self_link_loads_ = 0;
+};
+
+// Selective walks in each mode against the row table of the specification. Thread 0 trains
+// probes in ASIDs A and B, and thread 1 (shared and partitioned mode) in ASID C, in the windows of
+// the first and last BTB set and the two sets around the middle (the first and last set of each
+// thread's half in partitioned mode). FLUSH kind 4 of A, kind 2 of thread 0 and kind 2 of thread 1
+// must remove exactly the selected entries: the selected probes are predicted as fall-through
+// blocks afterwards, the others are still predicted, the model holds no selected entry in any
+// table and every other entry as before, and the walk lasts at least its 2,048 or 1,024 two-cycle
+// steps.
+class WalkRowsScenario : public SequenceScenario {
+ public:
+  WalkRowsScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("walk_rows", seed, model) {
+    const uint64_t base = 0x40000 + (rng_() % 8) * 0x400;
+    for (uint64_t set : {0x000, 0x1FF, 0x200, 0x3FF}) probes_.push_back(base + set);
+    loop_[0] = base + 0x1080 + rng_() % 0x40;
+    loop_[1] = base + 0x1280 + rng_() % 0x40;
+    for (int tid = 0; tid < kThreads; ++tid) {
+      Program& p = core_.thread(tid).program;
+      for (size_t i = 0; i < probes_.size(); ++i) {
+        p.Add(Pc(probes_[i], kSlot), Conditional(i) ? kBrCond : kBrJal, Pc(loop_[tid], 0));
+      }
+      p.Add(Pc(loop_[tid], 0), kBrJal, Pc(loop_[tid], 0));
+
+      // A conditional and an indirect jump that alternate, so that TAGE and ITTAGE allocate
+      const uint64_t trainer = trainer_[tid] = base + 0x1100 + 0x200 * static_cast<uint64_t>(tid) + rng_() % 0x40;
+      p.Add(Pc(trainer + 1, 0), kBrJal, Pc(trainer, 0));
+      p.Add(Pc(trainer + 2, 0), kBrJal, Pc(trainer, 0));
+      p.rule = [this, tid, trainer](uint64_t pc, Branch& branch) {
+        if (pc == Pc(trainer, kSlotCond)) {
+          branch.type = kBrCond;
+          branch.target = Pc(trainer, kSlotJump);
+          branch.taken = (visits_[tid] & 1) != 0;
+          return true;
+        }
+        if (pc != Pc(trainer, kSlotJump)) return false;
+        branch.type = kBrJalr;
+        branch.target = Pc(trainer + 1 + (visits_[tid]++ & 1), 0);
+        return true;
+      };
+    }
+    core_.retire_latency = 8 + rng_() % 8;
+
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    for (uint8_t mode : {kModeSingle, kModeShared, kModePart}) {
+      if (mode != kModeSingle) Mode(mode);
+      Train(0, kAsidA);
+      Train(0, kAsidB);
+      if (mode != kModeSingle) Train(1, kAsidC);
+
+      // Remove ASID A of thread 0, then the whole thread
+      FlushAndCheck(mode, 0, 4, kAsidA, [](const Context& ctx) { return ctx.tid == 0 && ctx.cid == 0; });
+      Probe(0, kAsidA, false, "ASID A after its flush");
+      Probe(0, kAsidB, true, "ASID B after the flush of ASID A");
+      if (mode != kModeSingle) Probe(1, kAsidC, true, "thread 1 after the flush of ASID A");
+      FlushAndCheck(mode, 0, 2, 0, [](const Context& ctx) { return ctx.tid == 0; });
+      Probe(0, kAsidB, false, "ASID B after the flush of thread 0");
+      if (mode == kModeSingle) continue;
+      Probe(1, kAsidC, true, "thread 1 after the flush of thread 0");
+
+      // Then thread 1, whose rows lie in the upper halves
+      Train(0, kAsidB);
+      FlushAndCheck(mode, 1, 2, 0, [](const Context& ctx) { return ctx.tid == 1; });
+      Probe(1, kAsidC, false, "thread 1 after its flush");
+      Probe(0, kAsidB, true, "thread 0 after the flush of thread 1");
+    }
+  }
+
+ private:
+  static constexpr unsigned kSlot = 4;
+  static constexpr unsigned kSlotCond = 2;
+  static constexpr unsigned kSlotJump = 8;
+  static constexpr uint16_t kAsidC = 3;
+
+  static bool Conditional(size_t probe) { return (probe & 1) != 0; }
+
+  // Visit every probe until it is predicted, then check it once more from a start
+  void Train(int tid, uint16_t asid) {
+    for (int round = 0; round < 2; ++round) {
+      for (size_t i = 0; i < probes_.size(); ++i) {
+        Start(tid, Pc(probes_[i], 0), asid);
+        Wait(60);
+      }
+    }
+    Start(tid, Pc(trainer_[tid], 0), asid);
+    Wait(1500);
+    Probe(tid, asid, true, "trained");
+  }
+
+  void Probe(int tid, uint16_t asid, bool trained, const std::string& why) {
+    for (size_t i = 0; i < probes_.size(); ++i) {
+      const uint64_t pc = Pc(probes_[i], 0);
+      Start(tid, pc, asid);
+      const std::string what = "thread " + std::to_string(tid) + " ASID " + std::to_string(asid) + " probe " +
+                               std::to_string(i) + " " + why;
+      if (trained) {
+        Expect(tid, pc, kSlot, Conditional(i) ? kBrCond : kBrJal, true, Pc(loop_[tid], 0), what);
+      } else {
+        Expect(tid, pc, 15, kBrNone, false, Pc(probes_[i] + 1, 0), what);
+      }
+      Wait(60);
+    }
+  }
+
+  // Snapshot of the model's entries outside the selection
+  struct Kept {
+    std::vector<std::pair<int, BtbEntry>> btb;
+    int bim = 0, tage = 0, ittage = 0;
+  };
+
+  Kept Keep(const std::function<bool(const Context&)>& selected) const {
+    Kept kept;
+    for (int s = 0; s < kBtbSets; ++s) {
+      for (int w = 0; w < kBtbWays; ++w) {
+        const BtbEntry& e = model_.btb_entry(s, w);
+        if (e.valid && !selected(e.ctx)) kept.btb.push_back({s * kBtbWays + w, e});
+      }
+    }
+    const Census other = Count([&selected](const Context& ctx) { return !selected(ctx); });
+    kept.bim = other.bim;
+    kept.tage = other.tage;
+    kept.ittage = other.ittage;
+    return kept;
+  }
+
+  void FlushAndCheck(uint8_t mode, int tid, uint32_t kind, uint16_t asid, std::function<bool(const Context&)> selected) {
+    const std::string what = "FLUSH kind " + std::to_string(kind) + " of thread " + std::to_string(tid) + " in mode " +
+                             std::to_string(mode);
+    auto state = std::make_shared<int>(0);
+    Then(what, [this, state, tid, kind, asid, selected, what]() {
+      if (*state == 0) {
+        *state = 1;
+        const Census before = Count(selected);
+        // ASID B's bimodal rows replace A's, because the row index holds no context ID
+        Check(before.btb >= 4 && (kind == 4 || (before.bim >= 2 && before.tage >= 1 && before.ittage >= 1)),
+              what + " found too few selected entries: " + before.text());
+        selected_total_ += before.total();
+        kept_ = Keep(selected);
+        apb_.Write(kRegFlush, FlushWord(kind, tid, 0, asid), [this, state, what](uint32_t, bool error, uint64_t cycle) {
+          Check(!error, what + " returned PSLVERR");
+          accepted_ = cycle;
+          *state = 2;
+        });
+      }
+      return *state == 2;
+    });
+    WaitStatus((tid == 0 ? kStatusWalk0 : kStatusWalk1) | kStatusFlushBusy, 0, what + " done", 20000);
+    Then(what + ": duration and tables", [this, mode, selected, what]() {
+      const uint64_t steps = mode == kModeSingle ? 2048 : 1024;
+      const uint64_t cycles = mode == kModePart ? 4 * steps : 2 * steps;
+      Check(now_ >= accepted_ + cycles, what + " ended after " + std::to_string(now_ - accepted_) +
+                                            " cycles, below the " + std::to_string(cycles) + " of its steps");
+      const Census left = Count(selected);
+      Check(left.total() == 0, what + " left selected entries: " + left.text());
+      const Kept kept = Keep(selected);
+      Check(kept.btb.size() == kept_.btb.size() && kept.bim == kept_.bim && kept.tage == kept_.tage &&
+                kept.ittage == kept_.ittage,
+            what + " changed the other entries: BTB " + std::to_string(kept_.btb.size()) + " to " +
+                std::to_string(kept.btb.size()) + ", bimodal " + std::to_string(kept_.bim) + " to " +
+                std::to_string(kept.bim) + ", TAGE " + std::to_string(kept_.tage) + " to " + std::to_string(kept.tage) +
+                ", ITTAGE " + std::to_string(kept_.ittage) + " to " + std::to_string(kept.ittage));
+      for (size_t i = 0; i < kept.btb.size(); ++i) {
+        const BtbEntry& a = kept_.btb[i].second;
+        const BtbEntry& b = kept.btb[i].second;
+        Check(kept.btb[i].first == kept_.btb[i].first && a.tag == b.tag && a.ctx == b.ctx && a.slot == b.slot &&
+                  a.type == b.type && a.target == b.target,
+              what + " changed the BTB entry at set " + std::to_string(kept_.btb[i].first / kBtbWays));
+      }
+      ++checks_;
+      return true;
+    });
+  }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", selected entries removed " + std::to_string(selected_total_);
+  }
+
+  std::vector<uint64_t> probes_;
+  std::array<uint64_t, kThreads> loop_{};
+  std::array<uint64_t, kThreads> trainer_{};
+  std::array<uint64_t, kThreads> visits_{};
+  uint64_t selected_total_ = 0;
+  Kept kept_;
+  uint64_t accepted_ = 0;
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -3483,6 +3907,8 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "port_register_reset") return std::unique_ptr<Scenario>(new PortRegisterResetScenario(seed, model));
   if (test == "retire_after_redirect") return std::unique_ptr<Scenario>(new RetireAfterRedirectScenario(seed, model));
   if (test == "scrub_tail_parked") return std::unique_ptr<Scenario>(new ScrubTailParkedScenario(seed, model));
+  if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
+  if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   return nullptr;
 }
 
@@ -3492,7 +3918,8 @@ std::vector<std::string> DirectedTestNames() {
   return {"stall_hint_register", "hold_mutual", "part_alias_16k", "straddle_mode_change", "bimodal_tenant", "replay_keeps_tail", "epoch_drop", "start_same_cycle_block_end",
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
-          "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked"};
+          "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
+          "selflink_list", "walk_rows"};
 }
 
 bool IsDirectedTest(const std::string& test) {
