@@ -131,7 +131,8 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
        up to ``wait_limit``, and a self-link step makes the chain lookahead (at most one).
      - built
      - ``pce_late_completion`` (waits that end on the chain), ``pce_list_selflink`` (a list's
-       self-link results are used only for the next instance) and the pre-computation runs of
+       self-link results are used only for the next instance), ``selflink_list`` (each result
+       checked against the list as it is written and used) and the pre-computation runs of
        ``make perf``.
    * - 12
      - A thread 1 flush walk takes every slot for over 2,048 cycles, and heavy training writes
