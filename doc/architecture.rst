@@ -911,9 +911,11 @@ The two lanes are handled in order. A record of thread T is accepted when its FS
 accepted record of the same block (the first record of a block is always in order). An FSN that is
 not in flight gives ``retire_range``, and an in-flight FSN that is not the head, or a slot that does
 not increase, gives ``retire_order``. Both are dropped and counted in ``errors``. A block-end record
-frees its entry, and head advances at the end of the cycle. When the core retires a block that it
-was never sent, issue advances with head, so head never passes issue. Retire records are applied
-before the redirects of the same cycle.
+frees its entry, and head advances at the end of the cycle. The interface allows a block-end record
+only once the block has nothing more to send and its request was transferred, which
+``a_retire_after_fetch`` checks. Should a core retire a block that it was never sent, issue still
+advances with head, so head never passes issue. Retire records are applied before the redirects of
+the same cycle.
 
 For each accepted record, the metadata is read and handed to ``chj_train`` in c+1 as
 ``train_rec_t``, with the start slot, redirected flag and redirect slot from the flops. A

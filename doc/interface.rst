@@ -270,6 +270,16 @@ last instruction. The block-end record's slot is the slot of the block's last re
 instruction (slot 0 for a block that holds no instruction), and a block is freed by its block-end
 record.
 
+A block is retired only after it was fetched. You present a block-end record of block f only after
+a request of f was transferred in an earlier cycle, and only in a cycle in which the block has
+nothing more of f to send. It has more to send while a request of f is presented, and from the
+cycle in which a replay at f or at an older block of the thread acts until f is presented again, or
+until a mispredict below a pending replay of f means that f is not sent again. A transfer that you
+drop (see fetch requests) does not count. Note that this rule names the cycle in which you present
+the record, not the one in which it acts. The block does not detect a record that breaks the rule.
+Such a record can free a block whose request is still presented, and after the FSN wraps, that
+request carries the FSN of a new block in flight.
+
 Snooped loads
 ~~~~~~~~~~~~~
 

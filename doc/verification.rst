@@ -451,6 +451,11 @@ scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks
 drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both
 threads and the ``ras_push`` flag of every training record, and compares them in every cycle. Each
 test also fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
+The testbench drives retire records into the FTQ without the port register of the top, in the cycle
+after their block's transfer at the earliest, and its ``corners`` test also retires blocks that were
+never sent, which the interface does not allow but the FTQ still handles. It therefore builds
+``chj_ftq`` with ``CHJ_FTQ_FREE_RETIRE`` defined, which leaves out ``a_retire_after_fetch``, and that
+assertion is checked in the top-level tests only.
 
 .. list-table::
    :header-rows: 1

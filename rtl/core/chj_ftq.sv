@@ -646,6 +646,23 @@ module chj_ftq
     repair_entry_r <= repair_entry;
   end
 
+  // Presented block of each thread in the previous cycle
+  // The FTQ testbench defines CHJ_FTQ_FREE_RETIRE to leave out the retire check, because it drives
+  // retire without the port register of the top and also retires blocks that were never sent.
+`ifndef CHJ_FTQ_FREE_RETIRE
+  logic [NUM_THREADS-1:0] pres_valid_past_r;
+  fsn_t [NUM_THREADS-1:0] pres_fsn_past_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pres_valid_past_r <= '0;
+    end else begin
+      pres_valid_past_r <= pres_of_thread;
+    end
+    pres_fsn_past_r <= pres_fsn_of_thread;
+  end
+`endif
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
     logic chosen;
     logic truncate_ok;
@@ -678,6 +695,26 @@ module chj_ftq
     a_apply_restores :
     assert property (@(posedge clk) disable iff (!rst_n)
         !repair_apply_r[t] || (repair_valid_r[t] && repair_restore_r[t]));
+
+    // The top registers the retire port, so a record that acts here was presented at the top in the
+    // cycle before. A block-end record frees only a block that was chosen since the last rewind, or
+    // skipped, and that was presented in neither cycle, so that every request of it was transferred
+    // before the record was presented.
+`ifndef CHJ_FTQ_FREE_RETIRE
+    for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane
+      logic sent;
+      logic presented;
+
+      assign sent = fsn_t'(i_retire[lane].fsn - head[t]) < fsn_t'(issue[t] - head[t])
+          || (issue_skip[t] && i_retire[lane].fsn == issue[t]);
+      assign presented = (pres_of_thread[t] && pres_fsn_of_thread[t] == i_retire[lane].fsn)
+          || (pres_valid_past_r[t] && pres_fsn_past_r[t] == i_retire[lane].fsn);
+
+      a_retire_after_fetch :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !retire_free[t][lane] || (sent && !presented));
+    end
+`endif
   end
 
 `ifndef SYNTHESIS

@@ -149,7 +149,6 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| The interface lets the core retire a block whose fetch request is still presented and not yet transferred, and the FTQ keeps presenting it. After a wrap of the 16-bit FSN, such a request can carry the FSN of a new block in flight | it needs about 65,536 retired blocks that were never fetched while the port stalls. The interface does not require a block-end record to follow the block's transfer, so a payload proof with free retire inputs cannot tell such a block from the new one by its FSN |
 | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | `.ci/run` has no measured time on an idle machine for this release: on a clean clone with an empty HOME it passed with its make command at 2,899 s (30 of 30 mutant rows killed in 1,069 s) while the synthesis, layout and `make perf` runs of this release shared the machine. The previous release's run on the CI machine took 1,373 s | the unit testbenches and the harness build from scratch and the mutant rows take most of the rest; this release adds three top-level tests and one program test |
