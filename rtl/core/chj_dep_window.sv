@@ -273,6 +273,8 @@ module chj_dep_window
   end
 
   // Form the learning requests in push order
+  // Training hands over no jump of a held thread, and the learning stage drops the requests of a
+  // thread held in the next cycle, so the hold is not applied to the jumps here.
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
       request_nxt[l].req.valid = p1_live[l] && p1_r[l].aligned && lane_found[l];
@@ -286,8 +288,7 @@ module chj_dep_window
       request_nxt[l].saturated = lane_saturated[l];
     end
     for (int l = 0; l < RETIRE_LANES; l++) begin
-      request_nxt[SNOOP_LANES+l].req.valid = i_l2j_rec[l].valid && jump_found[l]
-          && !i_walk_hold[i_l2j_rec[l].tid];
+      request_nxt[SNOOP_LANES+l].req.valid = i_l2j_rec[l].valid && jump_found[l];
       request_nxt[SNOOP_LANES+l].req.kind = DEP_L2J;
       request_nxt[SNOOP_LANES+l].req.ctx = i_l2j_rec[l].ctx;
       request_nxt[SNOOP_LANES+l].req.phash = jump_producer[l];
@@ -444,6 +445,13 @@ module chj_dep_window
         p1_r[1].value
     ));
   end
+
+  for (genvar l = 0; l < RETIRE_LANES; l++) begin : g_jump_checks
+    a_jump_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_l2j_rec[l].valid && i_walk_hold[i_l2j_rec[l].tid]));
+  end
+
   a_p1_dword :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
