@@ -187,8 +187,8 @@ module chj_dep_learn
 
   // Assertions
   for (genvar k = 0; k < LEARN_SOURCES; k++) begin : g_request_checks
-    if (k != 1) begin : g_own_flags
-      a_launch_flags_lane1 :
+    if (k != FORWARD_LANE) begin : g_own_flags
+      a_launch_flags_forward_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(i_request[k].req.valid && i_request[k].launch_flags));
     end

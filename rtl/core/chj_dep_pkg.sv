@@ -7,6 +7,9 @@ package chj_dep_pkg;
   localparam int DEP_COUNT_W = 3;
   localparam logic [CONF_W-1:0] CONF_MAX = '1;
 
+  // Snoop lane whose request can take the flags of lane 0's launch data
+  localparam int FORWARD_LANE = 1;
+
   typedef logic [DEP_SET_W-1:0] dep_set_t;
   typedef logic [DEP_WAYS-1:0] way_vec_t;
   typedef logic [DEP_COUNT_W-1:0] dep_count_t;

@@ -284,7 +284,7 @@ module chj_dep_window
       request_nxt[l].req.chash = p1_r[l].hash;
       request_nxt[l].req.offset = p1_r[l].imm;
       request_nxt[l].tid = p1_r[l].tid;
-      request_nxt[l].launch_flags = l == 1 && forward_match;
+      request_nxt[l].launch_flags = l == FORWARD_LANE && forward_match;
       request_nxt[l].saturated = lane_saturated[l];
     end
     for (int l = 0; l < RETIRE_LANES; l++) begin
