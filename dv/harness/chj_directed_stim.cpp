@@ -2640,129 +2640,45 @@ class VictimInFlightScenario : public SequenceScenario {
   uint64_t mispredicts1_ = 0;
 };
 
-// A chain whose load is never answered lives until its thread's tail enters the quarter of the FSN
-// range that holds its O FSN, and the wraparound scrub aborts it with no redirect around
-class ScrubAbortScenario : public Scenario {
+// Snoops of thread 0 that teach a producer-to-consumer link in two rounds and launch a chain from
+// the producer in the third, and the load port of that chain, whose one load waits for an answer
+class ProducerChain {
  public:
-  ScrubAbortScenario(uint64_t seed, const BpuModel& model) : Scenario("chain_scrub_abort", seed, model) {
-    loop_ = 0x61000 + (rng_() % 0x100) * 4;
-    core_.thread(0).program.Add(Pc(loop_, 4), kBrJal, Pc(loop_, 0));
-    core_.retire_latency = 8 + rng_() % 6;
-    object_ = 0x80200000ULL + (rng_() % 0x100) * 0x40;
-    offset_ = static_cast<uint16_t>(8 * (1 + rng_() % 6));
-    producer_addr_ = 0x80300000ULL + (rng_() % 0x100) * 8;
+  // Draw the consumer's object and offset and the producer's address
+  void Draw(std::mt19937_64& rng) {
+    object_ = 0x80200000ULL + (rng() % 0x100) * 0x40;
+    offset_ = static_cast<uint16_t>(8 * (1 + rng() % 6));
+    producer_addr_ = 0x80300000ULL + (rng() % 0x100) * 8;
   }
 
- protected:
-  void Step() override {
-    if (now_ == 0) core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
-    tail_older_ = tail_before_;
-    tail_before_ = tail_start_;
-    tail_start_ = model_.tail(0);
-    const uint32_t launched = model_.counter(0, kCntChainLaunched);
-    const uint32_t aborted = model_.counter(0, kCntChainAborted);
-    switch (step_) {
-      case 0:
-        // Teach the producer-to-consumer link in two rounds, then launch from the producer
-        if (rounds_ == 3 && snoops_.empty()) {
-          launch_wait_ = now_ + 20;
-          Next(1);
-        }
-        break;
-      case 1:
-        if (launched == 1) {
-          Check(model_.pce().chain(0).Valid() && model_.pce().chain(0).ofsn == ofsn_,
-                "the launched chain is not the producer's of FSN " + std::to_string(ofsn_));
-          ready_ = true;
-          Next(2);
-        } else if (now_ > launch_wait_) {
-          Fail("no chain launched after the third producer load (launched " + std::to_string(launched) + ")");
-        }
-        break;
-      case 2:
-        // Hold the response while thread 0 runs until the scrub of the chain's quarter
-        if (transferred_) Next(3);
-        break;
-      case 3:
-        if (aborted > 0) {
-          OnAbort();
-          Next(4);
-        } else if (core_.thread(0).transfers > 0x10000 + 4096) {
-          Fail("the chain of FSN " + std::to_string(ofsn_) + " was not aborted after " +
-               std::to_string(core_.thread(0).transfers) + " blocks");
-        }
-        break;
-      case 4:
-        // Answer the aborted chain's load late, then read the counters back
-        if (now_ == abort_cycle_ + 6) {
-          response_ = true;
-        } else if (now_ == abort_cycle_ + 10) {
-          Check(!model_.pce().chain(tag_).Valid(), "the aborted chain kept its entry after its response");
-          ReadCounters(1, 0, 1, [this]() { Next(5); });
-          Next(40);
-        }
-        break;
-      case 5:
-        // Launch again from the producer: the freed entry takes the chain, which ends without a result
-        rounds_ = 2;
-        transferred_ = false;
-        Next(6);
-        break;
-      case 6:
-        if (rounds_ == 3 && snoops_.empty()) {
-          launch_wait_ = now_ + 20;
-          Next(7);
-        }
-        break;
-      case 7:
-        if (launched == 2) {
-          ready_ = true;
-          Next(8);
-        } else if (now_ > launch_wait_) {
-          Fail("no chain launched by the producer load after the scrub");
-        }
-        break;
-      case 8:
-        if (transferred_ && now_ == transfer_cycle_ + 3) response_ = true;
-        if (transferred_ && now_ == transfer_cycle_ + 20) {
-          Check(model_.pce().Idle(), "the engine is not idle after the second chain's response");
-          ReadCounters(2, 0, 1, [this]() { finished_ = true; });
-          Next(40);
-        }
-        break;
-      default:
-        break;
-    }
-  }
-
-  void OnTransfer(const FetchOut& f) override {
-    // Snoop the producer, and in the first two rounds the consumer, from this in-flight block
-    if (rounds_ >= 3 || core_.thread(0).transfers < 24 || now_ < next_round_) return;
+  // Snoop the producer, and in the first two rounds the consumer, from this in-flight block
+  void OnTransfer(uint64_t now, const FetchOut& f, uint64_t loop, uint64_t transfers) {
+    if (rounds_ >= 3 || transfers < 24 || now < next_round_) return;
     SnoopIn producer;
     producer.valid = true;
     producer.tid = 0;
     producer.fsn = f.fsn;
-    producer.pc = Pc(loop_, 0);
+    producer.pc = Pc(loop, 0);
     producer.addr = producer_addr_;
     producer.imm = 0;
     producer.size = 3;
     producer.value = object_;
-    snoops_.push_back({now_ + 1, producer});
+    snoops_.push_back({now + 1, producer});
     if (rounds_ < 2) {
       SnoopIn consumer = producer;
-      consumer.pc = Pc(loop_, 2);
-      consumer.addr = object_ + offset_;
+      consumer.pc = Pc(loop, 2);
+      consumer.addr = ConsumerAddress();
       consumer.imm = offset_;
       consumer.value = 0x80400000ULL;
-      snoops_.push_back({now_ + 2, consumer});
+      snoops_.push_back({now + 2, consumer});
     }
     ofsn_ = f.fsn;
     ++rounds_;
-    next_round_ = now_ + 40;
+    next_round_ = now + 40;
   }
 
-  void OnDrive(PortsIn& in) override {
-    while (!snoops_.empty() && snoops_.front().first <= now_) {
+  void Drive(uint64_t now, PortsIn& in) {
+    while (!snoops_.empty() && snoops_.front().first <= now) {
       in.snoop[0] = snoops_.front().second;
       snoops_.pop_front();
     }
@@ -2776,21 +2692,152 @@ class ScrubAbortScenario : public Scenario {
     }
   }
 
-  void OnCycle(const PortsIn& in, const PortsOut& out) override {
-    if (in.pcl_req_ready && out.pcl_req.valid) {
-      Check(out.pcl_req.tid == 0 && out.pcl_req.addr == ((object_ + offset_) >> 3),
-            "pre-computation request of thread " + std::to_string(out.pcl_req.tid) + " at " + Hex(out.pcl_req.addr << 3) +
-                ", expected the consumer's address " + Hex(object_ + offset_));
-      tag_ = out.pcl_req.tag;
-      transferred_ = true;
-      transfer_cycle_ = now_;
-      ready_ = false;
+  // Take the chain's load and hold the port low again, true in the cycle of the transfer
+  bool Observe(const PortsIn& in, const PortsOut& out) {
+    if (!(in.pcl_req_ready && out.pcl_req.valid)) return false;
+    tag_ = out.pcl_req.tag;
+    transferred_ = true;
+    ready_ = false;
+    return true;
+  }
+
+  // All three rounds of snoops sent
+  bool Taught() const { return rounds_ == 3 && snoops_.empty(); }
+
+  // Launch once more from the producer
+  void Relaunch() {
+    rounds_ = 2;
+    transferred_ = false;
+  }
+
+  void Accept() { ready_ = true; }
+  void Answer() { response_ = true; }
+  bool transferred() const { return transferred_; }
+  uint16_t ofsn() const { return ofsn_; }
+  uint8_t tag() const { return tag_; }
+  uint64_t ConsumerAddress() const { return object_ + offset_; }
+
+ private:
+  uint64_t object_ = 0;
+  uint16_t offset_ = 0;
+  uint64_t producer_addr_ = 0;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  int rounds_ = 0;
+  uint64_t next_round_ = 0;
+  uint16_t ofsn_ = 0;
+  bool ready_ = false;
+  bool response_ = false;
+  bool transferred_ = false;
+  uint8_t tag_ = 0;
+};
+
+// A chain whose load is never answered lives until its thread's tail enters the quarter of the FSN
+// range that holds its O FSN, and the wraparound scrub aborts it with no redirect around
+class ScrubAbortScenario : public Scenario {
+ public:
+  ScrubAbortScenario(uint64_t seed, const BpuModel& model) : Scenario("chain_scrub_abort", seed, model) {
+    loop_ = 0x61000 + (rng_() % 0x100) * 4;
+    core_.thread(0).program.Add(Pc(loop_, 4), kBrJal, Pc(loop_, 0));
+    core_.retire_latency = 8 + rng_() % 6;
+    chain_.Draw(rng_);
+  }
+
+ protected:
+  void Step() override {
+    if (now_ == 0) core_.Start(0, Pc(loop_, 0), kUser, kAsidA);
+    tail_older_ = tail_before_;
+    tail_before_ = tail_start_;
+    tail_start_ = model_.tail(0);
+    const uint32_t launched = model_.counter(0, kCntChainLaunched);
+    const uint32_t aborted = model_.counter(0, kCntChainAborted);
+    switch (step_) {
+      case 0:
+        // Teach the producer-to-consumer link in two rounds, then launch from the producer
+        if (chain_.Taught()) {
+          launch_wait_ = now_ + 20;
+          Next(1);
+        }
+        break;
+      case 1:
+        if (launched == 1) {
+          Check(model_.pce().chain(0).Valid() && model_.pce().chain(0).ofsn == chain_.ofsn(),
+                "the launched chain is not the producer's of FSN " + std::to_string(chain_.ofsn()));
+          chain_.Accept();
+          Next(2);
+        } else if (now_ > launch_wait_) {
+          Fail("no chain launched after the third producer load (launched " + std::to_string(launched) + ")");
+        }
+        break;
+      case 2:
+        // Hold the response while thread 0 runs until the scrub of the chain's quarter
+        if (chain_.transferred()) Next(3);
+        break;
+      case 3:
+        if (aborted > 0) {
+          OnAbort();
+          Next(4);
+        } else if (core_.thread(0).transfers > 0x10000 + 4096) {
+          Fail("the chain of FSN " + std::to_string(chain_.ofsn()) + " was not aborted after " +
+               std::to_string(core_.thread(0).transfers) + " blocks");
+        }
+        break;
+      case 4:
+        // Answer the aborted chain's load late, then read the counters back
+        if (now_ == abort_cycle_ + 6) {
+          chain_.Answer();
+        } else if (now_ == abort_cycle_ + 10) {
+          Check(!model_.pce().chain(chain_.tag()).Valid(), "the aborted chain kept its entry after its response");
+          ReadCounters(1, 0, 1, [this]() { Next(5); });
+          Next(40);
+        }
+        break;
+      case 5:
+        // Launch again from the producer: the freed entry takes the chain, which ends without a result
+        chain_.Relaunch();
+        Next(6);
+        break;
+      case 6:
+        if (chain_.Taught()) {
+          launch_wait_ = now_ + 20;
+          Next(7);
+        }
+        break;
+      case 7:
+        if (launched == 2) {
+          chain_.Accept();
+          Next(8);
+        } else if (now_ > launch_wait_) {
+          Fail("no chain launched by the producer load after the scrub");
+        }
+        break;
+      case 8:
+        if (chain_.transferred() && now_ == transfer_cycle_ + 3) chain_.Answer();
+        if (chain_.transferred() && now_ == transfer_cycle_ + 20) {
+          Check(model_.pce().Idle(), "the engine is not idle after the second chain's response");
+          ReadCounters(2, 0, 1, [this]() { finished_ = true; });
+          Next(40);
+        }
+        break;
+      default:
+        break;
     }
+  }
+
+  void OnTransfer(const FetchOut& f) override { chain_.OnTransfer(now_, f, loop_, core_.thread(0).transfers); }
+
+  void OnDrive(PortsIn& in) override { chain_.Drive(now_, in); }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (!chain_.Observe(in, out)) return;
+    Check(out.pcl_req.tid == 0 && out.pcl_req.addr == (chain_.ConsumerAddress() >> 3),
+          "pre-computation request of thread " + std::to_string(out.pcl_req.tid) + " at " + Hex(out.pcl_req.addr << 3) +
+              ", expected the consumer's address " + Hex(chain_.ConsumerAddress()));
+    transfer_cycle_ = now_;
   }
 
   std::string Details() const override {
     std::ostringstream s;
-    s << "chain O FSN " << ofsn_ << " tag " << int(tag_);
+    s << "chain O FSN " << chain_.ofsn() << " tag " << int(chain_.tag());
     if (abort_cycle_ != 0) s << ", aborted in cycle " << abort_cycle_;
     return s.str();
   }
@@ -2800,14 +2847,14 @@ class ScrubAbortScenario : public Scenario {
   // 0xFFFF, and no redirect of the thread is near
   void OnAbort() {
     abort_cycle_ = now_;
-    Check(ofsn_ >> 14 == 0 && tail_before_ == 0xFFFF && tail_older_ != 0xFFFF,
-          "chain of FSN " + std::to_string(ofsn_) + " aborted in a cycle that starts with tail " +
+    Check(chain_.ofsn() >> 14 == 0 && tail_before_ == 0xFFFF && tail_older_ != 0xFFFF,
+          "chain of FSN " + std::to_string(chain_.ofsn()) + " aborted in a cycle that starts with tail " +
               std::to_string(tail_before_) + " after tail " + std::to_string(tail_older_) +
               ", expected the first cycle with tail 65535, whose next block ends quarter 3");
     for (const SentRedirect& r : core_.redirects()) {
       Check(r.tid != 0 || r.cycle + 8 < now_, "a redirect of thread 0 in cycle " + std::to_string(r.cycle) + " is near the abort");
     }
-    const PrecomputeEngine::Chain& chain = model_.pce().chain(tag_);
+    const PrecomputeEngine::Chain& chain = model_.pce().chain(chain_.tag());
     Check(chain.Valid() && chain.aborted && chain.outstanding,
           "the aborted chain with its load outstanding does not keep its entry until the response");
   }
@@ -2827,19 +2874,9 @@ class ScrubAbortScenario : public Scenario {
   }
 
   uint64_t loop_ = 0;
-  uint64_t object_ = 0;
-  uint16_t offset_ = 0;
-  uint64_t producer_addr_ = 0;
-  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
-  int rounds_ = 0;
-  uint64_t next_round_ = 0;
+  ProducerChain chain_;
   uint64_t launch_wait_ = 0;
-  uint16_t ofsn_ = 0;
-  bool ready_ = false;
-  bool response_ = false;
-  bool transferred_ = false;
   uint64_t transfer_cycle_ = 0;
-  uint8_t tag_ = 0;
   uint64_t abort_cycle_ = 0;
   uint16_t tail_start_ = 0;
   uint16_t tail_before_ = 0;
@@ -3276,9 +3313,7 @@ class ScrubTailParkedScenario : public Scenario {
       core_.thread(tid).program.Add(Pc(loop_[tid], 4), kBrJal, Pc(loop_[tid], 0));
     }
     core_.retire_latency = 8 + rng_() % 6;
-    object_ = 0x80200000ULL + (rng_() % 0x100) * 0x40;
-    offset_ = static_cast<uint16_t>(8 * (1 + rng_() % 6));
-    producer_addr_ = 0x80300000ULL + (rng_() % 0x100) * 8;
+    chain_.Draw(rng_);
   }
 
  protected:
@@ -3296,15 +3331,16 @@ class ScrubTailParkedScenario : public Scenario {
     switch (step_) {
       case 0:
         // Teach the producer-to-consumer link in two rounds, then launch from the producer
-        if (rounds_ == 3 && snoops_.empty()) {
+        if (chain_.Taught()) {
           launch_wait_ = now_ + 20;
           Next(1);
         }
         break;
       case 1:
         if (model_.counter(0, kCntChainLaunched) == 1) {
-          Check(ofsn_ >> 14 == 0, "chain launched from FSN " + std::to_string(ofsn_) + ", outside quarter 0");
-          ready_ = true;
+          Check(chain_.ofsn() >> 14 == 0,
+                "chain launched from FSN " + std::to_string(chain_.ofsn()) + ", outside quarter 0");
+          chain_.Accept();
           Next(2);
         } else if (now_ > launch_wait_) {
           Fail("no chain launched after the third producer load");
@@ -3312,7 +3348,7 @@ class ScrubTailParkedScenario : public Scenario {
         break;
       case 2:
         // Hold the chain's response and stop retiring 32 blocks short of 0xFFFF
-        if (transferred_ && Dist(core_.thread(0).head, 0xFFFF - kShare) < 0x8000) {
+        if (chain_.transferred() && Dist(core_.thread(0).head, 0xFFFF - kShare) < 0x8000) {
           core_.thread(0).stop_valid = true;
           core_.thread(0).stop_fsn = 0xFFFF - kShare;
           Next(3);
@@ -3324,16 +3360,16 @@ class ScrubTailParkedScenario : public Scenario {
           aborted_before_ = aborted;
           Next(4);
         }
-        Check(aborted == 0, "the chain of FSN " + std::to_string(ofsn_) + " was aborted with tail " +
+        Check(aborted == 0, "the chain of FSN " + std::to_string(chain_.ofsn()) + " was aborted with tail " +
                                 std::to_string(tail[0]) + ", before the tail reached 0xFFFF");
         break;
       case 4:
         // The scrub of quarter 0 aborts the chain at the end of the first parked cycle
         Check(tail[0] == 0xFFFF, "thread 0's tail left 0xFFFF while parked");
         if (now_ == park_cycle_ + 1) {
-          Check(aborted == aborted_before_ + 1, "chain of FSN " + std::to_string(ofsn_) +
+          Check(aborted == aborted_before_ + 1, "chain of FSN " + std::to_string(chain_.ofsn()) +
                                                     " not aborted in the first cycle that starts with tail 0xFFFF");
-          const PrecomputeEngine::Chain& chain = model_.pce().chain(tag_);
+          const PrecomputeEngine::Chain& chain = model_.pce().chain(chain_.tag());
           Check(chain.Valid() && chain.aborted && chain.outstanding, "the aborted chain does not hold its tag");
         }
         if (now_ == park_cycle_ + kParkCycles) {
@@ -3343,7 +3379,7 @@ class ScrubTailParkedScenario : public Scenario {
                           Check(v[0] == 1 && v[1] == 1 && v[2] == 0,
                                 "launched " + std::to_string(v[0]) + " aborted " + std::to_string(v[1]) + " ERR " +
                                     Hex(v[2]) + " while parked at 0xFFFF, expected 1, 1 and 0");
-                          response_ = true;
+                          chain_.Answer();
                           Next(6);
                         });
           Next(5);
@@ -3386,55 +3422,18 @@ class ScrubTailParkedScenario : public Scenario {
   }
 
   void OnTransfer(const FetchOut& f) override {
-    // Snoop the producer, and in the first two rounds the consumer, from this in-flight block
-    if (f.tid != 0 || rounds_ >= 3 || !mode_.completed || core_.thread(0).transfers < 24 || now_ < next_round_) return;
-    SnoopIn producer;
-    producer.valid = true;
-    producer.tid = 0;
-    producer.fsn = f.fsn;
-    producer.pc = Pc(loop_[0], 0);
-    producer.addr = producer_addr_;
-    producer.size = 3;
-    producer.value = object_;
-    snoops_.push_back({now_ + 1, producer});
-    if (rounds_ < 2) {
-      SnoopIn consumer = producer;
-      consumer.pc = Pc(loop_[0], 2);
-      consumer.addr = object_ + offset_;
-      consumer.imm = offset_;
-      consumer.value = 0x80400000ULL;
-      snoops_.push_back({now_ + 2, consumer});
-    }
-    ofsn_ = f.fsn;
-    ++rounds_;
-    next_round_ = now_ + 40;
+    // Teach from thread 0's blocks once the thread runs in shared mode
+    if (f.tid != 0 || !mode_.completed) return;
+    chain_.OnTransfer(now_, f, loop_[0], core_.thread(0).transfers);
   }
 
-  void OnDrive(PortsIn& in) override {
-    while (!snoops_.empty() && snoops_.front().first <= now_) {
-      in.snoop[0] = snoops_.front().second;
-      snoops_.pop_front();
-    }
-    in.pcl_req_ready = ready_;
-    if (response_) {
-      in.pcl_rsp_valid = true;
-      in.pcl_rsp_tag = tag_;
-      in.pcl_rsp_data = 0x80500000ULL;
-      response_ = false;
-    }
-  }
+  void OnDrive(PortsIn& in) override { chain_.Drive(now_, in); }
 
-  void OnCycle(const PortsIn& in, const PortsOut& out) override {
-    if (in.pcl_req_ready && out.pcl_req.valid) {
-      tag_ = out.pcl_req.tag;
-      transferred_ = true;
-      ready_ = false;
-    }
-  }
+  void OnCycle(const PortsIn& in, const PortsOut& out) override { chain_.Observe(in, out); }
 
   std::string Details() const override {
     std::ostringstream s;
-    s << "chain O FSN " << ofsn_ << ", tails " << model_.tail(0) << " and " << model_.tail(1);
+    s << "chain O FSN " << chain_.ofsn() << ", tails " << model_.tail(0) << " and " << model_.tail(1);
     if (park_cycle_ != 0) s << ", parked at 0xFFFF from cycle " << park_cycle_;
     if (both_cycle_ != 0) s << ", both parked at 0x3FFF from cycle " << both_cycle_;
     return s.str();
@@ -3444,18 +3443,8 @@ class ScrubTailParkedScenario : public Scenario {
   static uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
 
   std::array<uint64_t, kThreads> loop_{};
-  uint64_t object_ = 0;
-  uint16_t offset_ = 0;
-  uint64_t producer_addr_ = 0;
-  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
-  int rounds_ = 0;
-  uint64_t next_round_ = 0;
+  ProducerChain chain_;
   uint64_t launch_wait_ = 0;
-  uint16_t ofsn_ = 0;
-  bool ready_ = false;
-  bool response_ = false;
-  bool transferred_ = false;
-  uint8_t tag_ = 0;
   uint64_t park_cycle_ = 0;
   uint32_t aborted_before_ = 0;
   uint64_t both_cycle_ = 0;
