@@ -7,6 +7,9 @@ SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
+# Jobs of each Verilator build, lower on a shared machine
+VERILATOR_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
 RTL_F := $(ROOT)/rtl/chj_bpu.f
 TOP := chj_bpu_top
 MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
@@ -71,7 +74,7 @@ PRIMS_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 test-prims:
 	@$(MAKE) --no-print-directory -j $(PRIMS_JOBS) -Otarget -C $(ROOT)/dv/unit/prims \
-	  BUILD_DIR=$(BUILD)/prims test
+	  BUILD_DIR=$(BUILD)/prims VERILATOR_JOBS=$(VERILATOR_JOBS) test
 
 test-trace:
 	@$(ROOT)/dv/unit/trace/run_tests.sh $(BUILD)/trace
@@ -198,8 +201,8 @@ $(GLS_BIND): $(GLS_GEN) $(GLS_CORE)
 $(GLS_HARNESS): $(HARNESS_RTL_F) $(HARNESS_RTL) $(GLS_RECORD) $(HARNESS_SRCS) \
     $(HARNESS_DIR)/chj_dut.cpp $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS)
 	@echo "gls: verilating the harness with a port recorder in every unit"
-	@cd $(ROOT) && $(VERILATOR) $(subst -j 0,-j 2,$(HARNESS_VFLAGS)) --Mdir $(GLS_BUILD)/obj \
-	  -f rtl/chj_bpu.f $(GLS_RECORD) -CFLAGS "$(HARNESS_VCFLAGS)" -o $(GLS_HARNESS) \
+	@cd $(ROOT) && $(VERILATOR) $(subst -j $(VERILATOR_JOBS),-j 2,$(HARNESS_VFLAGS)) \
+	  --Mdir $(GLS_BUILD)/obj -f rtl/chj_bpu.f $(GLS_RECORD) -CFLAGS "$(HARNESS_VCFLAGS)" -o $(GLS_HARNESS) \
 	  $(HARNESS_SRCS) $(HARNESS_DIR)/chj_dut.cpp $(HARNESS_MODEL_SRCS) \
 	  > $(GLS_BUILD)/verilate.log 2>&1 || { tail -n 40 $(GLS_BUILD)/verilate.log; exit 1; }
 	@touch $@

@@ -2,6 +2,7 @@
 HARNESS_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 HARNESS_BUILD ?= $(HARNESS_ROOT)/build/harness
 VERILATOR ?= verilator
+VERILATOR_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 HARNESS_CXX ?= g++
 HARNESS_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
 
@@ -19,7 +20,7 @@ HARNESS_RTL := $(addprefix $(HARNESS_ROOT)/,$(shell cat $(HARNESS_RTL_F)))
 
 HARNESS_BIN := $(HARNESS_BUILD)/chj_harness
 HARNESS_MODEL_BIN := $(HARNESS_BUILD)/chj_harness_model
-HARNESS_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+HARNESS_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
   --trace-fst -Wno-fatal --top-module chj_bpu_top
 HARNESS_VFLAGS += -f dv/formal/binds.f
 HARNESS_VCFLAGS := -std=c++17 -O2 -I$(HARNESS_DIR) -I$(HARNESS_DIR)/trace -I$(HARNESS_MODEL_DIR)

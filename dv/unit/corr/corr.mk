@@ -9,7 +9,7 @@ CORR_RTL := $(ROOT)/rtl/chj_bpu_pkg.sv $(sort $(wildcard $(ROOT)/rtl/common/*.sv
   $(ROOT)/rtl/core/chj_corr_check.sv $(ROOT)/rtl/core/chj_corr.sv
 CORR_TB := $(CORR_TB_DIR)/tb_corr.sv $(CORR_TB_DIR)/tb_corr.cpp $(CORR_TB_DIR)/corr_model.h \
   $(ROOT)/dv/unit/hist/tb_bits.h
-CORR_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+CORR_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module tb_corr -CFLAGS "-std=c++17 -O2 -Wall" -CFLAGS -I$(CORR_TB_DIR) \
   -CFLAGS -I$(ROOT)/dv/unit/hist
 CORR_TB += $(ROOT)/dv/unit/common/tb_main.h

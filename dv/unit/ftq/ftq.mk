@@ -7,7 +7,7 @@ FTQ_RTL := $(ROOT)/rtl/chj_bpu_pkg.sv $(sort $(wildcard $(ROOT)/rtl/common/*.sv)
   $(ROOT)/rtl/mem/chj_ram_pkg.sv $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv \
   $(sort $(wildcard $(ROOT)/rtl/core/chj_ftq_*.sv)) $(ROOT)/rtl/core/chj_ftq.sv
 FTQ_TB := $(FTQ_TB_DIR)/tb_ftq.sv $(FTQ_TB_DIR)/tb_ftq.cpp $(FTQ_TB_DIR)/ftq_model.h
-FTQ_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+FTQ_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module tb_ftq -CFLAGS "-std=c++17 -O2 -Wall" -CFLAGS -I$(FTQ_TB_DIR)
 # Leave out the retire check of the interface, which this testbench does not keep to
 FTQ_VFLAGS += -DCHJ_FTQ_FREE_RETIRE

@@ -7,7 +7,7 @@ HIST_RTL := $(ROOT)/rtl/chj_bpu_pkg.sv $(sort $(wildcard $(ROOT)/rtl/common/*.sv
   $(ROOT)/rtl/core/chj_hist.sv
 HIST_TB := $(HIST_TB_DIR)/tb_hist.sv $(HIST_TB_DIR)/tb_hist.cpp $(HIST_TB_DIR)/hist_model.h \
   $(HIST_TB_DIR)/tb_types.h $(HIST_TB_DIR)/tb_bits.h
-HIST_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+HIST_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module tb_hist -CFLAGS "-std=c++17 -O2 -Wall" -CFLAGS -I$(HIST_TB_DIR)
 HIST_TB += $(ROOT)/dv/unit/common/tb_main.h
 HIST_VFLAGS += -CFLAGS -I$(ROOT)/dv/unit/common

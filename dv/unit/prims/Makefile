@@ -4,7 +4,8 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/prims
 SEED ?= 1
 VERILATOR ?= verilator
-VFLAGS := --binary --timing --assert -j 0 -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+VERILATOR_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
   -Wno-fatal --x-assign unique --x-initial unique
 
 PRIMS := $(ROOT)/rtl/common/chj_fifo.sv $(ROOT)/rtl/common/chj_prio_enc.sv \

@@ -7,7 +7,7 @@ RAS_RTL := $(ROOT)/rtl/chj_bpu_pkg.sv $(sort $(wildcard $(ROOT)/rtl/common/*.sv)
   $(ROOT)/rtl/core/chj_ras.sv
 RAS_TB := $(RAS_TB_DIR)/tb_ras.sv $(RAS_TB_DIR)/tb_ras.cpp $(RAS_TB_DIR)/ras_model.h \
   $(ROOT)/dv/unit/hist/tb_types.h $(ROOT)/dv/unit/hist/tb_bits.h
-RAS_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+RAS_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module tb_ras -CFLAGS "-std=c++17 -O2 -Wall" -CFLAGS -I$(RAS_TB_DIR) \
   -CFLAGS -I$(ROOT)/dv/unit/hist
 RAS_TB += $(ROOT)/dv/unit/common/tb_main.h

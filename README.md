@@ -65,7 +65,8 @@ make gls GLS_UNIT=chj_hist       # gate-level replay of one unit in Icarus (outs
 ```
 
 `.ci/run` installs the tools with `dv/scripts/setup_tools.sh` into `$CHJ_TOOLS` (default
-`/tmp/chj-tools`) and runs the test command above.
+`/tmp/chj-tools`) and runs the test command above. Each Verilator build runs `VERILATOR_JOBS` jobs,
+the number of cores unless you set it (`make test VERILATOR_JOBS=2` on a shared machine).
 
 `make lint` runs Verilator `-Wall` and slang on the simulation build and on the synthesis build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. `make elab` reads the design into
