@@ -649,6 +649,7 @@ module chj_ftq
   // Presented block of each thread in the previous cycle
   // The FTQ testbench defines CHJ_FTQ_FREE_RETIRE to leave out the retire check, because it drives
   // retire without the port register of the top and also retires blocks that were never sent.
+`ifndef SYNTHESIS
 `ifndef CHJ_FTQ_FREE_RETIRE
   logic [NUM_THREADS-1:0] pres_valid_past_r;
   fsn_t [NUM_THREADS-1:0] pres_fsn_past_r;
@@ -661,6 +662,7 @@ module chj_ftq
     end
     pres_fsn_past_r <= pres_fsn_of_thread;
   end
+`endif
 `endif
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_assert
@@ -700,6 +702,7 @@ module chj_ftq
     // cycle before. A block-end record frees only a block that was chosen since the last rewind, or
     // skipped, and that was presented in neither cycle, so that every request of it was transferred
     // before the record was presented.
+`ifndef SYNTHESIS
 `ifndef CHJ_FTQ_FREE_RETIRE
     for (genvar lane = 0; lane < RETIRE_LANES; lane++) begin : g_lane
       logic sent;
@@ -714,6 +717,7 @@ module chj_ftq
       assert property (@(posedge clk) disable iff (!rst_n)
           !retire_free[t][lane] || (sent && !presented));
     end
+`endif
 `endif
   end
 
