@@ -34,6 +34,7 @@ PROGRAMS=(
   vcall_list_shuffled
   device_fifo
   pce_part_alias
+  list_pairs
 )
 MEMORY_BASE=0x80000000
 MEMORY_BYTES=0x400000
