@@ -277,6 +277,7 @@ Program                        Content
 ``vcall_list_long``            ``vcall_list_random`` for 110 rounds, over 65,536 blocks of one thread
 ``pce_part_alias``             Three dispatch sites 32 and 64 bytes apart over arrays of objects of four types, run alone in turn and then together. The hashes of the second site's loads and call differ from the first site's in bit 4 alone and the third site's loads in bit 5 alone, the bits that the partitioned indices give up
 ``device_fifo``                Four driver objects hold the address of a device FIFO data register in the last page of RAM, outside the loaded image. The program pushes an entry, then a driver loads the register through its pointer and calls its handler with the value
+``list_pairs``                 A linked list walked two nodes a step with a call through the second node of each pair, so each of the two next-pointer loads produces the other's address
 =============================  =================================================================
 
 The core model stands for the instruction cache, the core and the load pipeline:
@@ -1094,6 +1095,11 @@ line.
    * - ``mix_shuffled_pair``
      - The two reshuffled programs as a two-thread mix with pre-computation on
      - 66
+   * - ``list_pairs``
+     - ``list_pairs`` with traffic: a chain launched over the link to the other next-pointer load
+       reads that load's link back to its origin load and becomes a lookahead chain on the shared
+       read port. At least one chain must complete
+     - 71
    * - ``walk_share_loop_hostile``
      - Design-review row 12: ``loop_kernel`` with ``hostile_alias`` in shared mode, thread 1
        flushing itself again and again. Thread 0's ``pred_slots`` plus ``write_stolen`` over
@@ -1380,9 +1386,11 @@ abort causes are inferred from the redirect or walk of the thread in the abort c
 before, and the wait outcomes from the wait's length and the redirects around its end, because
 neither cause is visible at the ports.
 
-The functional bins below were counted over the 89 harness runs of the whole ``make coverage``
-run described below (design against model) and the two closure tests run after it, 91 runs. ``func_coverage.py`` fails on a bin that no run hit unless the table of bins that no test
-can hit lists it, and on a row of that table whose bin was hit.
+The functional bins below were counted over the 100 harness runs of the whole ``make coverage``
+run described below (59 top-level lines and 41 program lines, design against model) and the
+closure test ``list_pairs`` run after it, 101 runs. ``func_coverage.py`` fails on a bin that no
+run hit unless the table of bins that no test can hit lists it, and on a row of that table whose
+bin was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1405,9 +1413,8 @@ can hit lists it, and on a row of that table whose bin was hit.
    * - Chain launch, completion, no translation, unknown tag, reset with loads outstanding, abort
        by mispredict, replay, start, walk and the FSN scrub
      - All hit. The abort by the scrub (no redirect or walk of the thread around it,
-       ``chain.abort.other``) was unhit in the whole coverage run; ``chain_scrub_abort`` (a
-       directed chain whose request is never answered) and ``chain_scrub`` (random traffic with
-       the load port never ready), each run apart, hit it
+       ``chain.abort.other``) is hit only by ``chain_scrub_abort``, ``chain_scrub`` and
+       ``scrub_tail_parked``
    * - Waits in s2 ended by a result, by the limit, and by a redirect
      - All hit
    * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread
@@ -1420,21 +1427,22 @@ can hit lists it, and on a row of that table whose bin was hit.
    * - 15-of-32 credit floor reached by each thread
      - Both hit
 
-The RTL figures below come from one whole ``make coverage`` run on this RTL: the 15 primitive and
-RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and 13 correspondence
-runs), the 49 lines of ``dv/tests/top_tests.txt`` that came before the closure tests and the 40
-lines of ``dv/tests/program_tests.txt``, 156 coverage files in all, every test passing. That run
-reached every point but one that the table of unreachable points does not list: the ``else`` arm
-of the walk's test for a taken type in ``chj_pred_pipe.sv``, a BTB hit of type 7. The closure
-tests ``chain_scrub`` and ``btb_type7`` were then run in a second coverage build of the same RTL
-and harness, with the C++ compiled without optimization to shorten the build, and their two
-coverage files were merged into the run's file. The figures below are that merge. They leave
-out the points of assertion code and the unreachable points of the table below ("Left out"
-counts both). Every file meets the target, and no missed point is left without a row. A whole
-``make coverage`` run with the closure tests in the list has not been made. The rows of
-``chj_ftq.sv`` and ``chj_ftq_retire.sv`` were taken before the copies of the tail rows were added
-and the two flags that only assertions read moved under ```ifndef SYNTHESIS``, and have not been
-measured again.
+The RTL figures below come from one whole ``make coverage`` run on the RTL of commit ``c9f75b2``:
+the 15 primitive and RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and
+13 correspondence runs), the 59 lines of ``dv/tests/top_tests.txt`` and the 41 lines of
+``dv/tests/program_tests.txt`` that came before ``list_pairs``, 167 coverage files in all, every
+test passing. The run missed nine points that the table of unreachable points did not list. Eight of
+them are now listed: the ``return`` arm of the use-alternate step in ``chj_tage.sv`` and the seven
+points of the RAM macro choice in ``chj_ram_pkg.sv``, which runs only at elaboration. The ninth is
+the switch of a chain to a lookahead chain on a link read of the shared port in ``chj_pce.sv`` (a
+chain that reads a link back to its origin's consumer hash after its first load), which no test of
+the run reached. The program test ``list_pairs`` was added for it and run alone with the same
+coverage harness binary, because a program test needs no new harness build, and its coverage file
+was merged with the 167 files of the run (``verilator_coverage --write``, then
+``coverage_report.py``). The figures below are that merge. They leave out the points of assertion
+code and the unreachable points of the table below ("Left out" counts both). Every file meets the
+target, and no missed point is left without a row. A whole ``make coverage`` run with ``list_pairs``
+in the list has not been made.
 
 .. list-table::
    :header-rows: 1
@@ -1446,10 +1454,15 @@ measured again.
      - Toggles
      - Left out
    * - ``rtl/chj_bpu_top.sv``
-     - 5 of 5 (100.0%)
-     - none
-     - 9,511 of 11,912 (79.8%)
+     - 10 of 10 (100.0%)
+     - 2 of 2 (100.0%)
+     - 10,715 of 13,132 (81.6%)
      - 0
+   * - ``rtl/common/chj_clear_check.sv``
+     - none
+     - none
+     - 686 of 688 (99.7%)
+     - 11
    * - ``rtl/common/chj_fifo.sv``
      - 3 of 3 (100.0%)
      - 10 of 10 (100.0%)
@@ -1463,7 +1476,7 @@ measured again.
    * - ``rtl/common/chj_prio_enc.sv``
      - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
-     - 28 of 28 (100.0%)
+     - 40 of 40 (100.0%)
      - 0
    * - ``rtl/common/chj_rr_arb.sv``
      - 2 of 2 (100.0%)
@@ -1473,7 +1486,7 @@ measured again.
    * - ``rtl/core/chj_apb_regs.sv``
      - 19 of 19 (100.0%)
      - 34 of 34 (100.0%)
-     - 1,156 of 1,388 (83.3%)
+     - 1,164 of 1,388 (83.9%)
      - 0
    * - ``rtl/core/chj_btb.sv``
      - 27 of 27 (100.0%)
@@ -1481,39 +1494,54 @@ measured again.
      - 1,256 of 1,300 (96.6%)
      - 0
    * - ``rtl/core/chj_corr.sv``
-     - 6 of 6 (100.0%)
-     - 8 of 8 (100.0%)
-     - 2,793 of 3,140 (88.9%)
+     - 7 of 7 (100.0%)
+     - 16 of 16 (100.0%)
+     - 3,085 of 3,596 (85.8%)
      - 0
    * - ``rtl/core/chj_corr_check.sv``
      - 29 of 29 (100.0%)
      - 42 of 42 (100.0%)
-     - 2,675 of 3,022 (88.5%)
+     - 2,677 of 3,182 (84.1%)
      - 20
    * - ``rtl/core/chj_corr_pbt.sv``
      - 19 of 19 (100.0%)
-     - 36 of 36 (100.0%)
-     - 2,265 of 2,266 (100.0%)
-     - 0
+     - 38 of 38 (100.0%)
+     - 2,704 of 2,878 (94.0%)
+     - 12
    * - ``rtl/core/chj_corr_pot.sv``
-     - 27 of 27 (100.0%)
+     - 22 of 22 (100.0%)
      - 28 of 28 (100.0%)
-     - 3,240 of 3,318 (97.6%)
+     - 3,262 of 3,346 (97.5%)
+     - 0
+   * - ``rtl/core/chj_dep_learn.sv``
+     - 27 of 27 (100.0%)
+     - 16 of 16 (100.0%)
+     - 754 of 936 (80.6%)
      - 0
    * - ``rtl/core/chj_dep_pred.sv``
-     - 105 of 105 (100.0%)
-     - 46 of 46 (100.0%)
-     - 4,804 of 5,612 (85.6%)
+     - 4 of 4 (100.0%)
+     - none
+     - 1,393 of 1,786 (78.0%)
+     - 0
+   * - ``rtl/core/chj_dep_table.sv``
+     - 49 of 49 (100.0%)
+     - 32 of 32 (100.0%)
+     - 3,831 of 4,018 (95.3%)
+     - 0
+   * - ``rtl/core/chj_dep_window.sv``
+     - 55 of 55 (100.0%)
+     - 20 of 20 (100.0%)
+     - 1,881 of 2,250 (83.6%)
      - 0
    * - ``rtl/core/chj_ftq.sv``
+     - 35 of 35 (100.0%)
      - 30 of 30 (100.0%)
-     - 29 of 29 (100.0%)
-     - 2,903 of 3,292 (88.2%)
-     - 3
+     - 3,209 of 3,560 (90.1%)
+     - 6
    * - ``rtl/core/chj_ftq_entries.sv``
-     - 24 of 24 (100.0%)
-     - 28 of 28 (100.0%)
-     - 2,602 of 2,602 (100.0%)
+     - 38 of 38 (100.0%)
+     - 40 of 40 (100.0%)
+     - 3,384 of 3,384 (100.0%)
      - 0
    * - ``rtl/core/chj_ftq_issue.sv``
      - 15 of 15 (100.0%)
@@ -1521,15 +1549,15 @@ measured again.
      - 2,198 of 2,204 (99.7%)
      - 0
    * - ``rtl/core/chj_ftq_ptrs.sv``
-     - 17 of 17 (100.0%)
-     - 32 of 32 (100.0%)
-     - 1,600 of 1,656 (96.6%)
+     - 19 of 19 (100.0%)
+     - 34 of 34 (100.0%)
+     - 1,694 of 1,716 (98.7%)
      - 0
    * - ``rtl/core/chj_ftq_retire.sv``
-     - 16 of 16 (100.0%)
-     - 13 of 13 (100.0%)
-     - 1,058 of 1,064 (99.4%)
-     - 1
+     - 14 of 14 (100.0%)
+     - 12 of 12 (100.0%)
+     - 1,090 of 1,096 (99.5%)
+     - 4
    * - ``rtl/core/chj_hist.sv``
      - 34 of 34 (100.0%)
      - 33 of 33 (100.0%)
@@ -1538,42 +1566,42 @@ measured again.
    * - ``rtl/core/chj_iso_ctrl.sv``
      - 45 of 45 (100.0%)
      - 52 of 52 (100.0%)
-     - 2,102 of 2,180 (96.4%)
+     - 2,098 of 2,180 (96.2%)
      - 1
    * - ``rtl/core/chj_ittage.sv``
      - 21 of 21 (100.0%)
      - 12 of 12 (100.0%)
-     - 2,572 of 2,690 (95.6%)
+     - 2,554 of 2,690 (94.9%)
      - 0
    * - ``rtl/core/chj_l0_btb.sv``
-     - 23 of 23 (100.0%)
-     - 19 of 19 (100.0%)
-     - 2,008 of 2,012 (99.8%)
-     - 1
+     - 20 of 20 (100.0%)
+     - 18 of 18 (100.0%)
+     - 1,880 of 1,884 (99.8%)
+     - 5
    * - ``rtl/core/chj_pce.sv``
-     - 49 of 49 (100.0%)
-     - 44 of 44 (100.0%)
-     - 2,858 of 3,314 (86.2%)
+     - 60 of 60 (100.0%)
+     - 50 of 50 (100.0%)
+     - 2,988 of 3,454 (86.5%)
      - 0
    * - ``rtl/core/chj_pce_launch.sv``
-     - 20 of 20 (100.0%)
-     - 12 of 12 (100.0%)
-     - 894 of 1,070 (83.6%)
+     - 32 of 32 (100.0%)
+     - 16 of 16 (100.0%)
+     - 1,049 of 1,282 (81.8%)
      - 0
    * - ``rtl/core/chj_pce_port.sv``
-     - 23 of 23 (100.0%)
-     - 20 of 20 (100.0%)
-     - 1,750 of 1,764 (99.2%)
+     - 37 of 37 (100.0%)
+     - 30 of 30 (100.0%)
+     - 1,500 of 1,548 (96.9%)
      - 0
    * - ``rtl/core/chj_pce_stride.sv``
-     - 38 of 38 (100.0%)
-     - 17 of 17 (100.0%)
-     - 1,290 of 1,314 (98.2%)
-     - 1
+     - 48 of 48 (100.0%)
+     - 21 of 21 (100.0%)
+     - 2,689 of 2,764 (97.3%)
+     - 4
    * - ``rtl/core/chj_pred_pipe.sv``
-     - 38 of 38 (100.0%)
-     - 46 of 46 (100.0%)
-     - 7,296 of 7,848 (93.0%)
+     - 40 of 40 (100.0%)
+     - 48 of 48 (100.0%)
+     - 7,312 of 7,856 (93.1%)
      - 0
    * - ``rtl/core/chj_ras.sv``
      - 52 of 52 (100.0%)
@@ -1581,55 +1609,60 @@ measured again.
      - 4,289 of 4,292 (99.9%)
      - 0
    * - ``rtl/core/chj_smt_arb.sv``
-     - 34 of 34 (100.0%)
+     - 44 of 44 (100.0%)
      - 50 of 50 (100.0%)
-     - 679 of 1,026 (66.2%)
+     - 715 of 1,062 (67.3%)
      - 9
    * - ``rtl/core/chj_tage.sv``
-     - 42 of 42 (100.0%)
-     - 32 of 32 (100.0%)
-     - 2,888 of 3,060 (94.4%)
-     - 0
+     - 47 of 47 (100.0%)
+     - 37 of 37 (100.0%)
+     - 2,890 of 3,060 (94.4%)
+     - 1
    * - ``rtl/core/chj_train.sv``
-     - 24 of 24 (100.0%)
-     - 28 of 28 (100.0%)
-     - 1,601 of 1,852 (86.4%)
+     - 44 of 44 (100.0%)
+     - 46 of 46 (100.0%)
+     - 1,903 of 2,154 (88.3%)
      - 0
    * - ``rtl/core/chj_train_lane.sv``
-     - 23 of 23 (100.0%)
-     - 62 of 62 (100.0%)
-     - 4 of 4 (100.0%)
+     - 22 of 22 (100.0%)
+     - 60 of 60 (100.0%)
+     - 30 of 30 (100.0%)
      - 4
    * - ``rtl/core/chj_train_queue.sv``
-     - 9 of 9 (100.0%)
-     - 8 of 8 (100.0%)
-     - 114 of 114 (100.0%)
+     - 19 of 19 (100.0%)
+     - 16 of 16 (100.0%)
+     - 234 of 234 (100.0%)
      - 0
    * - ``rtl/core/chj_train_write.sv``
      - 22 of 22 (100.0%)
      - 18 of 18 (100.0%)
-     - 1,391 of 1,460 (95.3%)
+     - 1,389 of 1,460 (95.1%)
      - 0
    * - ``rtl/core/chj_walk_step.sv``
      - 7 of 7 (100.0%)
      - 10 of 10 (100.0%)
-     - 226 of 248 (91.1%)
+     - 230 of 248 (92.7%)
      - 0
    * - ``rtl/mem/chj_ram_1p.sv``
      - 3 of 3 (100.0%)
      - 8 of 8 (100.0%)
      - 4,444 of 4,484 (99.1%)
-     - 5
+     - 0
    * - ``rtl/mem/chj_ram_1r1w.sv``
      - 3 of 3 (100.0%)
      - 8 of 8 (100.0%)
-     - 4,078 of 4,198 (97.1%)
-     - 5
+     - 4,258 of 4,378 (97.3%)
+     - 0
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - none
+     - none
+     - none
+     - 7
    * - All files
-     - 860 of 860 (100.0%)
-     - 887 of 887 (100.0%)
-     - 80,662 of 87,830 (91.8%)
-     - 95
+     - 1,000 of 1,000 (100.0%)
+     - 989 of 989 (100.0%)
+     - 89,564 of 97,656 (91.7%)
+     - 129
 
 The table below lists each point that no test can reach, with its reason. An arm that holds only
 a ``return`` is listed because Verilator never counts it, although the tests take it.
@@ -1667,6 +1700,10 @@ a ``return`` is listed because Verilator never counts it, although the tests tak
      - branch if
      - ``if (mode == MODE_PART) begin``
      - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
+   * - ``rtl/core/chj_tage.sv``
+     - branch if
+     - ``if (up) begin``
+     - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm. The function is called with ``up`` tied to 1 in every evaluation of the use-alternate step, and the other arm of the same ``if`` is hit
    * - ``rtl/core/chj_train_lane.sv``
      - branch if
      - ``if (taken) begin``
@@ -1679,6 +1716,34 @@ a ``return`` is listed because Verilator never counts it, although the tests tak
      - branch if
      - ``if (!rec.valid) begin``
      - The arm holds only a ``return``, and Verilator 5.052 never counts such an arm: in a small module whose function takes it in half of its calls, the arm reads 0. The arm is taken in the tests, and the other arm of the same ``if`` is hit
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - line block
+     - ``function automatic int macro_tiles(int depth, int width, int macro_depth, int macro_width);``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - line block
+     - ``function automatic ram_choice_t ram_choice(ram_kind_e kind, int depth, int width);``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - line block
+     - ``for (int shape = 0; shape < shapes; shape++) begin``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - branch if
+     - ``if (kind == RAM_1P) begin``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - branch else
+     - ``if (kind == RAM_1P) begin``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - branch if
+     - ``if (shape == 0 || shape_area < best_area``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
+   * - ``rtl/mem/chj_ram_pkg.sv``
+     - branch else
+     - ``if (shape == 0 || shape_area < best_area``
+     - Constant function of the RAM wrappers' parameters (the flop or macro choice and the macro shape). It is evaluated at elaboration and never runs in simulation, so its points are never counted
 
 .. list-table:: Functional bins that no test can hit
    :name: functional-exclusions
