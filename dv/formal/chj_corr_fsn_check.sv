@@ -15,7 +15,17 @@ module chj_corr_fsn_check
     input logic         [POT_ENTRIES-1:0]    i_pot_valid,
     input pc_t          [POT_ENTRIES-1:0]    i_pot_opc,
     input ctx_t         [POT_ENTRIES-1:0]    i_pot_ctx,
-    input pot_list_t    [POT_ENTRIES-1:0]    i_pot_list
+    input pot_list_t    [POT_ENTRIES-1:0]    i_pot_list,
+    input logic                              i_s2_valid,
+    input tid_t                              i_s2_tid,
+    input ctx_t                              i_s2_ctx,
+    input pc_t                               i_s2_pc,
+    input slot_t                             i_s2_jalr_slot,
+    input logic                              i_s2_hit,
+    input logic         [CONF_W-1:0]         i_s2_conf,
+    input s2_result_t   [RESULTS-1:0]        i_s2_res,
+    input pot_inst_t    [RESULTS-1:0]        i_s2_list_l0,
+    input pot_inst_t    [RESULTS-1:0]        i_s2_list_l1
 );
 
   pce_s1_req_t s1_req_r;
@@ -106,7 +116,70 @@ module chj_corr_fsn_check
     end
   end
 
+  // Compare the s2 registers, corrected for the writes of the s1 cycle, with the tables at the
+  // start of s2
+  function automatic logic inst_equal(pot_inst_t a, pot_inst_t b);
+    return a.valid == b.valid && (!a.valid || a.fsn == b.fsn);
+  endfunction
+
+  pbt_result_t [RESULTS-1:0] ref_res;
+  logic        [RESULTS-1:0] ref_found;
+  pot_list_t   [RESULTS-1:0] ref_list;
+  always_comb begin
+    ref_res[RES_SIMPLE] = entry.simple;
+    ref_res[RES_LOOKAHEAD] = entry.lookahead;
+    for (int r = 0; r < RESULTS; r++) begin
+      ref_found[r] = 1'b0;
+      ref_list[r]  = '0;
+      for (int i = 0; i < POT_ENTRIES; i++) begin
+        if (i_pot_valid[i] && i_pot_opc[i] == ref_res[r].opc && i_pot_ctx[i] == s1_req_r.ctx) begin
+          ref_found[r] = 1'b1;
+          ref_list[r]  = i_pot_list[i];
+        end
+      end
+    end
+  end
+
+  logic s2_req_ok;
+  logic s2_hit_ok;
+  logic s2_conf_ok;
+  logic s2_result_ok;
+  logic s2_pot_ok;
+  logic s2_list_ok;
+  assign s2_req_ok = i_s2_valid == s1_req_r.valid && (!s1_req_r.valid || (i_s2_tid == s1_req_r.tid
+      && i_s2_ctx == s1_req_r.ctx && i_s2_pc == s1_req_r.start_pc
+      && i_s2_jalr_slot == s1_req_r.jalr_slot));
+  assign s2_hit_ok = !checked || i_s2_hit == entry_hit;
+  assign s2_conf_ok = !(checked && entry_hit) || i_s2_conf == entry.conf;
+  always_comb begin
+    s2_result_ok = 1'b1;
+    s2_pot_ok = 1'b1;
+    s2_list_ok = 1'b1;
+    for (int r = 0; r < RESULTS; r++) begin
+      if (checked && entry_hit) begin
+        if (i_s2_res[r].res.valid != ref_res[r].valid || (ref_res[r].valid
+            && (i_s2_res[r].res.opc != ref_res[r].opc
+            || i_s2_res[r].res.ofsn != ref_res[r].ofsn))) begin
+          s2_result_ok = 1'b0;
+        end
+        if (ref_res[r].valid && i_s2_res[r].pot_hit != ref_found[r]) begin
+          s2_pot_ok = 1'b0;
+        end
+        if (ref_res[r].valid && ref_found[r] && !(inst_equal(i_s2_list_l0[r], ref_list[r][0])
+            && inst_equal(i_s2_list_l1[r], ref_list[r][1]))) begin
+          s2_list_ok = 1'b0;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
+  ap_s2_req: assert property (@(posedge clk) !rst_n || s2_req_ok);
+  ap_s2_hit: assert property (@(posedge clk) !rst_n || s2_hit_ok);
+  ap_s2_conf: assert property (@(posedge clk) !rst_n || s2_conf_ok);
+  ap_s2_result: assert property (@(posedge clk) !rst_n || s2_result_ok);
+  ap_s2_pot: assert property (@(posedge clk) !rst_n || s2_pot_ok);
+  ap_s2_list: assert property (@(posedge clk) !rst_n || s2_list_ok);
   ap_pot_unique: assert property (@(posedge clk) !rst_n || pot_ok);
   ap_use: assert property (@(posedge clk) !rst_n || use_ok);
   // A proof that cuts out the PBT target arrays leaves the targets free
@@ -114,6 +187,12 @@ module chj_corr_fsn_check
   ap_target: assert property (@(posedge clk) !rst_n || target_ok);
 `endif
 `else
+  ap_s2_req: assert property (@(posedge clk) disable iff (!rst_n) s2_req_ok);
+  ap_s2_hit: assert property (@(posedge clk) disable iff (!rst_n) s2_hit_ok);
+  ap_s2_conf: assert property (@(posedge clk) disable iff (!rst_n) s2_conf_ok);
+  ap_s2_result: assert property (@(posedge clk) disable iff (!rst_n) s2_result_ok);
+  ap_s2_pot: assert property (@(posedge clk) disable iff (!rst_n) s2_pot_ok);
+  ap_s2_list: assert property (@(posedge clk) disable iff (!rst_n) s2_list_ok);
   ap_pot_unique: assert property (@(posedge clk) disable iff (!rst_n) pot_ok);
   ap_use: assert property (@(posedge clk) disable iff (!rst_n) use_ok);
   ap_target: assert property (@(posedge clk) disable iff (!rst_n) target_ok);
