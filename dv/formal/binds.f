@@ -13,6 +13,7 @@ rtl/core/chj_corr_pkg.sv
 dv/formal/chj_binds_common.sv
 dv/formal/chj_corr_fsn_check.sv
 dv/formal/chj_corr_list_check.sv
+dv/formal/chj_corr_recent_check.sv
 dv/formal/chj_binds.sv
 dv/formal/chj_smt_arb_binds.sv
 dv/formal/chj_ftq_ptrs_binds.sv
