@@ -61,6 +61,8 @@ for proof in "$@"; do
     PASS)
       if grep -q '^mode bmc' "work/$name/config.sby"; then
         echo "formal: $name bounded at depth ${depth:-20}, no counterexample ($engine, ${seconds} s)"
+      elif grep -q '^mode cover' "work/$name/config.sby"; then
+        echo "formal: $name reached every cover within depth ${depth:-20} ($engine, ${seconds} s)"
       elif [[ $engine == smtbmc* ]]; then
         echo "formal: $name proved by induction at depth ${depth:-20} ($engine, ${seconds} s)"
       else
@@ -70,7 +72,8 @@ for proof in "$@"; do
     FAIL)
       status=1
       echo "formal: $name FAIL ($engine, ${seconds} s)"
-      grep -E 'failed assertion|counterexample trace' "work/$name/logfile.txt" | sed 's/^.*summary: */formal:   /'
+      grep -E 'failed assertion|counterexample trace|unreached cover' "work/$name/logfile.txt" \
+        | sed 's/^.*summary: */formal:   /'
       ;;
     *)
       status=1
