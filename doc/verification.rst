@@ -1146,7 +1146,7 @@ SVA forms run in every top-level harness test and the primitive checkers in the 
 tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` took 254 s for its twelve proofs.
+their own assertions are proved as well. ``make formal`` took 178 s for its 18 proofs.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
@@ -1165,16 +1165,35 @@ checker. The correspondence proof works this way. Its checker is bound to ``chj_
 whose ports carry the PBT and the POT as they stand at the start of the cycle, and the proof
 runs on the whole of ``chj_corr``. The PBT drives those ports only outside synthesis, so this
 proof reads the RTL with ``-U SYNTHESIS`` (``read_slang`` defines ``SYNTHESIS`` by default, and
-the checker would otherwise see an empty PBT).
+the checker would otherwise see an empty PBT). A second checker, ``chj_corr_recent_check``, is
+bound to ``chj_corr`` itself. It reads the redirects, the FSNs and the s2 block at the unit's
+ports, the tables on the wires between its submodules, and the POT allocation inside
+``chj_corr_pot`` through hierarchical names in its bind.
 
 Induction needs more than the properties. Where the checker's own registers must agree with
 registers of the unit, the checker also takes those registers through extra ports, and a bind
 file of its own (``chj_smt_arb_binds.sv``, ``chj_ftq_ptrs_binds.sv``) connects them: the
 arbiter's charge history, credit counts, second-cycle and tie registers, and the pointers' open
 head block and pending replay. These proofs read the unit with the checker bound into it, so
-the unit is the top module. A lemma on a submodule's ports gets a checker of its own
-(``chj_corr_list_check.sv`` on ``chj_corr_pot``). Every lemma is asserted and proved like a
-property and runs as concurrent SVA in the harness.
+the unit is the top module. The correspondence checker takes the s2 registers of
+``chj_corr_check`` in the same way (``chj_corr_binds.sv``): the block, the hit and confidence of
+its PBT entry, its two results and their POT lists as corrected for the writes of the s1 cycle.
+A lemma on a submodule's ports gets a checker of its own (``chj_corr_list_check.sv`` on
+``chj_corr_pot``). Every lemma is asserted and proved like a property and runs as concurrent SVA
+in the harness.
+
+The correspondence proof is split into five induction tasks, each of which assumes only
+properties that an earlier task proves. ``prove_tables`` proves the list lemma and the unique
+POT keys. ``prove_stage`` (the s2 registers against the tables) and ``prove_shadow`` (the tracked
+POT entry against the checker's own list) assume those two. ``prove_use`` assumes the table and
+stage lemmas, and ``prove_recent`` assumes the table lemmas, ``ap_use`` and ``ap_shadow``. The
+script of each task turns the properties that it assumes into assumptions
+(``chformal -assert2assume``) and removes the ones that it neither proves nor needs, so that each
+task asserts only its own. The order has no cycle, and every assumed property is proved to hold
+in every reachable state, so together the tasks prove every property. ``cover_small`` checks
+that the assumptions leave the cases of interest reachable: within 10 cycles of reset it reaches
+a used simple result, a used lookahead result and a use whose O lies in the block itself, each
+of the tracked O, and a tracked list whose every instance is valid.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -1192,9 +1211,9 @@ Define                         Shipped  Reduced  Proofs
 ``CHJ_FORMAL_CREDIT_WINDOW``   32       20       ``smt_arb.sby:prove_small``
 ``CHJ_FORMAL_FTQ_DEPTH``       64       8, 4     ``ftq_ptrs`` and ``ftq`` (8), ``corr`` (4)
 ``CHJ_FORMAL_FSN_W``           16       5        ``ftq_ptrs``, ``ftq``, ``corr``
-``CHJ_FORMAL_POT_ENTRIES``     32       4        ``corr.sby:prove_small``
-``CHJ_FORMAL_POT_INSTANCES``   8        2        ``corr.sby:prove_small``
-``CHJ_FORMAL_PBT_ENTRIES``     32       4        ``corr.sby:prove_small``
+``CHJ_FORMAL_POT_ENTRIES``     32       4        ``corr.sby``, all but ``bmc``
+``CHJ_FORMAL_POT_INSTANCES``   8        2        ``corr.sby``, all but ``bmc``
+``CHJ_FORMAL_PBT_ENTRIES``     32       4        ``corr.sby``, all but ``bmc``
 =============================  =======  =======  ==============================================
 
 ``CREDIT_MIN`` is the 45% share of the window rounded up, ``(45 * CREDIT_WINDOW + 99) / 100``,
@@ -1320,32 +1339,52 @@ Input                  Bits  How the checker reads it
        ``bmc``: full size, bounded at depth 7 with no counterexample (abc bmc3), 28 minutes on
        the shared machine, ``make formal-long``. A longer run reached depth 8 in 41 minutes
    * - ``corr.sby``
-     - ``chj_corr``: the s2 check uses a result only when the PBT entry of the block's jalr hits
-       with the block's context and a confidence at or above the threshold, ``pce_en`` is set,
-       and its FSN equals ``L[0]`` of the POT list of its O in the block's context (simple) or
-       ``L[1]`` with ``lookahead_en`` set and the simple result not usable (lookahead), the list
-       taken after the block's own push (``ap_use``), and the result's target is the one given
-       (``ap_target``). The PBT and POT are those of the start of the cycle, read at the ports of
-       ``chj_corr_check``. The POT keys stay unique, so that each O has one list. Lemma
-       (``chj_corr_list_check`` on ``chj_corr_pot``): in every list of a valid entry the valid
-       instances come first, newest first, each before the tail of the entry's thread and
-       outside the part of the tail's quarter that the tail has not reached yet
+     - ``chj_corr``: a result that the s2 check uses has its PBT entry in the block's context and
+       thread, and the FSN of the newest fetched instance of its O in that context, or of the
+       one before it for lookahead (``ap_recent``). The instances are those of a list that the
+       checker keeps for one POT entry, chosen freely in reset, from the entry's allocation on.
+       A block written into the FTQ whose window holds O between its start and end slots enters
+       at the front, a mispredict or start of the entry's thread removes the instances that the
+       redirect table of the architecture document names (the FSN distances formed in full),
+       the older ones moving up, and the scrub clears instances in place. The block's own FSN
+       goes in front when O lies in the block before its jalr. Because the entry is chosen
+       freely and a used result always has a POT entry for its O (``ap_use``), this covers every
+       use. Lemmas: every valid instance of
+       the tracked entry equals the checker's instance at its place (``ap_shadow``). The check
+       uses a result only when the PBT entry of the block's jalr hits with the block's context
+       and a confidence at or above the threshold, ``pce_en`` is set, and its FSN equals
+       ``L[0]`` of the POT list of its O in the block's context (simple) or ``L[1]`` with
+       ``lookahead_en`` set and the simple result not usable (lookahead), the list taken after
+       the block's own push (``ap_use``), and the result's target is the one given
+       (``ap_target``), with the PBT and POT of the start of the cycle. The s2 registers of a
+       block that is written into the FTQ, corrected for the writes of its s1 cycle, equal its
+       PBT entry's hit, confidence and results and the first two instances of each result's POT
+       list at the start of s2 (``ap_s2_*``). The POT keys stay unique, so that each O has one
+       list. In every list of a valid entry the valid instances come first, newest first, each
+       before the tail of the entry's thread and outside the part of the tail's quarter that
+       the tail has not reached yet (``chj_corr_list_check`` on ``chj_corr_pot``)
      - The mode is one of three and held, a context carries its thread, the pushed block takes
        the tail FSN and is the block that was in s1, a clean walk and a thread's flop clear meet
        no block of the thread in s1 or s2, a mispredict or replay is at an in-flight FSN, a
        mispredict or start discards the thread's pipeline, the tail moves as the FTQ moves it,
        the head moves by at most two and never past the tail, a thread holds at most the whole
        queue, and only thread 0 predicts in single-thread mode
-     - ``prove_small``: FTQ of 4, FSN of 5 bits, POT of 4 entries of 2 instances, PBT of 4
-       entries, target arrays cut out. Undecided: smtbmc passes the base case, and the
-       induction step gave no answer with yices in 19 minutes at depth 2 or 10 minutes at depth
-       3, nor with boolector in 5 minutes at depth 2, and abc pdr had reached frame 6 after 7
-       minutes, so ``make formal-long`` fails on it. Without the list lemma and the rule that
-       the head never passes the tail, the step failed at once from unreachable states (a list
-       instance in the part of the tail's quarter that the scrub clears). ``bmc``: full size,
-       bounded at depth 4 with no counterexample (abc bmc3), 573 s, ``make formal-long``. Depth
-       4 is the first at which a result can be used (reset, a completion, the block in s1, its
-       check in s2). The same run gave no answer for depth 5 in the next 8 minutes
+     - FTQ of 4, FSN of 5 bits, POT of 4 entries of 2 instances, PBT of 4 entries, target arrays
+       cut out. Proved by induction at depth 2 (smtbmc bitwuzla) in five tasks: ``prove_tables``
+       16 s, ``prove_stage`` 16 s, ``prove_shadow`` 13 s, ``prove_use`` 8 s and ``prove_recent``
+       9 s. ``cover_small`` reached every cover within depth 10 in 12 s. All six run in ``make
+       formal``. Before the split, the step of the whole proof with yices gave no answer in 19
+       minutes. The proofs show that a used result is right. They do not show that a result is
+       used whenever it should be, because a list that loses an instance still passes them, so
+       that is left to the testbenches and the harness. ``bmc``: full size, bounded at depth 4
+       with no counterexample (abc bmc3), 374 s, ``make formal-long``. Depth 4 is the first at
+       which a result can be used (reset, a completion, the block in s1, its check in s2). The
+       same tasks were also run at full size by induction at depth 2 outside the make targets.
+       With the table and stage lemmas assumed and ``ap_target`` left out, ``ap_use`` was proved
+       (563 s). The steps of ``prove_stage``, ``prove_shadow`` and ``prove_recent`` gave no answer
+       in 20 minutes and that of ``prove_tables`` in 25 minutes. ``ap_target`` at full size would
+       also need lemmas that tie the target arrays to the PBT's copy of the targets, which are
+       not written
 
 Coverage
 --------
@@ -1713,8 +1752,8 @@ Target                  What it runs
 ``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth``, ``sta-top`` and ``pnr`` run in the build folder, failing on a missing report or section or a line it cannot read
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
-``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
-``make formal-long``    The long proofs above: ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
+``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby``, ``ras.sby``, the reduced-size tasks of ``smt_arb.sby`` and ``ftq_ptrs.sby``, and every task of ``corr.sby`` but ``bmc``
+``make formal-long``    The long proofs above: the ``bmc`` tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``corr.sby``, and both tasks of ``ftq.sby``
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
 ``make coverage``       Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================
