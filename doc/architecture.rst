@@ -97,7 +97,7 @@ Struct                                From and to               Content
 ====================================  ========================  ==================================================
 ``slot_grant_t``                      arbiter to pipe, train    Prediction slot and write slot of the cycle
 ``pred_req_t``                        pipe to RAM tables        s0 read request (thread, context, PC, mode)
-``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result, s2 training write
+``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result per thread, s2 training write
 ``btb_resp_t``                        BTB to pipe               s1 hits sorted by slot and per-way summaries
 ``bim_resp_t``                        bimodal to pipe           s1 row, its index and per-slot tag match
 ``ftq_wr_t``                          pipe to FTQ               s2 block with request fields, checkpoint, metadata
@@ -320,8 +320,8 @@ is granted, and every clean walk cycle is charged to both threads through ``i_wa
 whose two bits are set together in every clean walk cycle. ``pred_ok[T]`` is also false
 while T waits for a chain (see the wait rule).
 
-The prediction slot decides the L0 lookup of the same cycle, so the decision is arranged for a
-short path from the start of the cycle to ``pred_tid``:
+The prediction slot decides which L0 result of the same cycle is used, so the decision is
+arranged for a short path from the start of the cycle to ``pred_tid``:
 
 * The FTQ keeps each thread's occupancy in a register of its own, loaded with the next tail
   minus the next head, so the share compare starts at a flop.
@@ -329,9 +329,11 @@ short path from the start of the cycle to ``pred_tid``:
   is close exactly when its count allows, so only the partner's flag is left inside the hold term.
 * ``pred_tid`` is the thread with ``pred_ok`` that the tie would pick when both have it. A
   contested cycle has both threads wanting, so the tie (urgent, stall hint, alternation) reads
-  only registers. In partitioned mode it is the owner of the cycle. The pipeline selects ``pc_r``
-  and ``ctx_r`` for the lookup with this thread. ``pred_tid`` equals the predicting thread
-  whenever ``pred_valid`` is set, and it has no meaning otherwise.
+  only registers. In partitioned mode it is the owner of the cycle. ``pred_tid`` equals the
+  predicting thread whenever ``pred_valid`` is set, and it has no meaning otherwise.
+* The L0 is looked up with the ``pc_r`` and ``ctx_r`` of both threads in every cycle, and
+  ``pred_tid`` selects the finished s0 prediction for the histories and the s1 registers. Each
+  ``pc_r[T]`` takes its own thread's s0 prediction, so there ``pred_tid`` only enables the load.
 
 Partitioned mode
   Even cycles belong to thread 0 and odd cycles to thread 1, counted from cycle 0 after reset (a
@@ -386,8 +388,9 @@ A lookup hits when the entry is valid, its context equals the lookup context and
 full tag, because s2 checks every block and a false L0 hit costs only an override.
 
 No two valid entries ever hold the same context and tag, so at most one entry hits and the RTL
-selects the hitting entry without a priority chain (``a_one_match`` checks this in every
-simulation). An entry is allocated only for a block whose own lookup missed. The writes that land
+selects the hitting entry without a priority chain (``a_one_match`` checks this for the lookup of
+each thread in every simulation). The L0 looks up the PC of each thread in every cycle. A lookup
+changes no state, so only the result of the granted thread matters. An entry is allocated only for a block whose own lookup missed. The writes that land
 between that lookup and the block's override in s2 come from the other thread, whose context
 differs, because an override squashes the thread's younger blocks. A rewrite of a hit entry keeps
 its context and tag, and every mode change clears the L0.

@@ -148,9 +148,8 @@ module chj_bpu_top
   logic                                                   train_idle;
   logic          [ RETIRE_LANES-1:0]                      rec_trains;
   pred_req_t                                              pred_req;
-  pc_t                                                    l0_lookup_pc;
-  ctx_t                                                   l0_lookup_ctx;
-  l0_resp_t                                               l0_resp;
+  pc_t           [  NUM_THREADS-1:0]                      l0_lookup_pc;
+  l0_resp_t      [  NUM_THREADS-1:0]                      l0_resp;
   l0_wr_t                                                 l0_wr;
   btb_resp_t                                              btb_resp;
   btb_wr_t                                                btb_wr;
@@ -395,7 +394,6 @@ module chj_bpu_top
       .i_walk               (walk),
       .i_tail_fsn           (ftq_tail_fsn),
       .o_l0_lookup_pc       (l0_lookup_pc),
-      .o_l0_lookup_ctx      (l0_lookup_ctx),
       .i_l0_resp            (l0_resp),
       .o_l0_wr              (l0_wr),
       .o_pred_req           (pred_req),
@@ -437,7 +435,7 @@ module chj_bpu_top
       .rst_n       (rst_n),
       .i_mode      (mode),
       .i_lookup_pc (l0_lookup_pc),
-      .i_lookup_ctx(l0_lookup_ctx),
+      .i_lookup_ctx(thread_ctx),
       .o_resp      (l0_resp),
       .i_wr        (l0_wr),
       .i_walk      (walk),

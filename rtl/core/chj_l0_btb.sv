@@ -6,9 +6,9 @@ module chj_l0_btb
     input  logic                          clk,
     input  logic                          rst_n,
     input  mode_e                         i_mode,
-    input  pc_t                           i_lookup_pc,
-    input  ctx_t                          i_lookup_ctx,
-    output l0_resp_t                      o_resp,
+    input  pc_t         [NUM_THREADS-1:0] i_lookup_pc,
+    input  ctx_t        [NUM_THREADS-1:0] i_lookup_ctx,
+    output l0_resp_t    [NUM_THREADS-1:0] o_resp,
     input  l0_wr_t                        i_wr,
     // verilator lint_off UNUSEDSIGNAL
     // Only active and clean matter, because every flop is cleared in one cycle.
@@ -53,11 +53,11 @@ module chj_l0_btb
   half_idx_t   [NUM_THREADS-1:0]                 half_pointer_r;
 
   logic                                          partitioned;
-  l0_vec_t                                       lookup_mask;
+  l0_vec_t     [NUM_THREADS-1:0]                 lookup_mask;
   l0_vec_t                                       write_mask;
   tid_t                                          write_tid;
-  l0_tag_t                                       lookup_tag;
-  l0_vec_t                                       match;
+  l0_tag_t     [NUM_THREADS-1:0]                 lookup_tag;
+  l0_vec_t     [NUM_THREADS-1:0]                 match;
   logic                                          clear;
   logic                                          table_full;
   l0_vec_t                                       free_select;
@@ -72,15 +72,19 @@ module chj_l0_btb
   // Limit lookup and allocation to the thread's half when partitioned
   assign partitioned = i_mode == MODE_PART;
   assign write_tid   = i_wr.ctx.tid;
-  assign lookup_mask = partitioned ? half_mask(i_lookup_ctx.tid) : '1;
   assign write_mask  = partitioned ? half_mask(write_tid) : '1;
 
-  // Compare every entry
-  assign lookup_tag  = l0_tag(i_lookup_pc);
-
+  // Compare every entry with the PC of each thread
+  // Both threads are looked up in every cycle, so the slot arbiter's choice of thread reaches
+  // only the select of a finished result in the pipeline.
   always_comb begin
-    for (int i = 0; i < L0_ENTRIES; i++) begin
-      match[i] = valid_r[i] && lookup_mask[i] && ctx_r[i] == i_lookup_ctx && tag_r[i] == lookup_tag;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      lookup_mask[t] = partitioned ? half_mask(tid_t'(t)) : '1;
+      lookup_tag[t]  = l0_tag(i_lookup_pc[t]);
+      for (int i = 0; i < L0_ENTRIES; i++) begin
+        match[t][i] = valid_r[i] && lookup_mask[t][i] && ctx_r[i] == i_lookup_ctx[t]
+            && tag_r[i] == lookup_tag[t];
+      end
     end
   end
 
@@ -88,13 +92,15 @@ module chj_l0_btb
   // At most one entry matches a lookup (checked below), so the hit vector selects the entry
   // without a priority chain.
   always_comb begin
-    o_resp.hit  = |match;
-    o_resp.idx  = '0;
-    o_resp.pred = '0;
-    for (int i = 0; i < L0_ENTRIES; i++) begin
-      if (match[i]) begin
-        o_resp.idx  = o_resp.idx | l0_idx_t'(i);
-        o_resp.pred = o_resp.pred | pred_r[i];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_resp[t].hit  = |match[t];
+      o_resp[t].idx  = '0;
+      o_resp[t].pred = '0;
+      for (int i = 0; i < L0_ENTRIES; i++) begin
+        if (match[t][i]) begin
+          o_resp[t].idx  = o_resp[t].idx | l0_idx_t'(i);
+          o_resp[t].pred = o_resp[t].pred | pred_r[i];
+        end
       end
     end
   end
@@ -172,8 +178,21 @@ module chj_l0_btb
   // An entry is allocated only for a block whose own lookup missed. Until its write, the
   // thread's later blocks are squashed by the override and the other thread looks up another
   // context, so no second entry of the same context and tag can be allocated meanwhile.
-  a_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_lookup_assert
+    a_one_match :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[t]));
+    // Each thread looks up with its own context, which the partitioned half relies on
+    a_lookup_own_thread :
+    assert property (@(posedge clk) disable iff (!rst_n) i_lookup_ctx[t].tid == tid_t'(t));
+    a_hit_consistent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !o_resp[t].hit || (match[t][o_resp[t].idx] && (match[t] & (decode(
+        o_resp[t].idx
+    ) - l0_vec_t'(1))) == '0));
+    a_part_hit_own_half :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        partitioned && o_resp[t].hit |-> o_resp[t].idx[L0_IDX_W-1] == tid_t'(t));
+  end
   a_write_select_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
       (write_select & (write_select - l0_vec_t'(1))) == '0);
@@ -214,11 +233,6 @@ module chj_l0_btb
   ) || half_pointer_r == $past(
       half_pointer_r
   ));
-  a_hit_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !o_resp.hit || (match[o_resp.idx] && (match & (decode(
-      o_resp.idx
-  ) - l0_vec_t'(1))) == '0));
   a_flop_clear_removes :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       rst_n
@@ -228,9 +242,6 @@ module chj_l0_btb
       flop_clear & ~write_select
   )) == '0);
 
-  a_part_hit_own_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      partitioned && o_resp.hit |-> o_resp.idx[L0_IDX_W-1] == i_lookup_ctx.tid);
   a_part_write_own_half :
   assert property (@(posedge clk) disable iff (!rst_n) partitioned |-> (write_select & ~half_mask(
       write_tid
@@ -262,7 +273,7 @@ module chj_l0_btb
   assert property (@(posedge clk) disable iff (!rst_n) $isunknown(
       {i_lookup_pc, i_lookup_ctx}
   ) || !$isunknown(
-      {o_resp.hit, o_resp.idx}
+      o_resp
   ));
 `endif
 

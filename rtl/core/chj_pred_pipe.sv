@@ -20,9 +20,8 @@ module chj_pred_pipe
     input  walk_t                               i_walk,
     // verilator lint_on UNUSEDSIGNAL
     input  fsn_t         [NUM_THREADS-1:0]      i_tail_fsn,
-    output pc_t                                 o_l0_lookup_pc,
-    output ctx_t                                o_l0_lookup_ctx,
-    input  l0_resp_t                            i_l0_resp,
+    output pc_t          [NUM_THREADS-1:0]      o_l0_lookup_pc,
+    input  l0_resp_t     [NUM_THREADS-1:0]      i_l0_resp,
     output l0_wr_t                              o_l0_wr,
     output pred_req_t                           o_pred_req,
     input  btb_resp_t                           i_btb_resp,
@@ -109,11 +108,14 @@ module chj_pred_pipe
   pc_t           [NUM_THREADS-1:0] redirect_pc;
 
   // Stage s0
+  window_t       [NUM_THREADS-1:0] thread_window_next;
+  block_pred_t   [NUM_THREADS-1:0] thread_pred;
   logic                            s0_valid;
   tid_t                            s0_tid;
   pc_t                             s0_pc;
   ctx_t                            s0_ctx;
-  window_t                         s0_window_next;
+  logic                            s0_l0_hit;
+  logic          [   L0_IDX_W-1:0] s0_l0_idx;
   block_pred_t                     s0_pred;
 
   // Stage s1 candidate jalr
@@ -165,30 +167,35 @@ module chj_pred_pipe
     end
   end
 
-  // Stage s0
+  // Look up the PC of every thread in the L0
+  assign o_l0_lookup_pc = pc_r;
+
+  // Take each thread's L0 entry or fall through to the next window
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_window_next[t] = pc_window(pc_r[t]) + window_t'(1);
+      if (i_l0_resp[t].hit) begin
+        thread_pred[t] = i_l0_resp[t].pred;
+      end else begin
+        thread_pred[t].end_slot = SLOT_LAST;
+        thread_pred[t].end_rvc = 1'b0;
+        thread_pred[t].end_type = BR_NONE;
+        thread_pred[t].taken = 1'b0;
+        thread_pred[t].next_pc = {thread_window_next[t], slot_t'(0)};
+        thread_pred[t].hist_cnt = 2'd0;
+        thread_pred[t].hist_dir = 2'b00;
+      end
+    end
+  end
+
+  // Select the granted thread last
   assign s0_valid = i_grant.pred_valid;
   assign s0_tid = i_grant.pred_tid;
   assign s0_pc = pc_r[s0_tid];
   assign s0_ctx = i_thread_ctx[s0_tid];
-  assign s0_window_next = pc_window(s0_pc) + window_t'(1);
-
-  assign o_l0_lookup_pc = s0_pc;
-  assign o_l0_lookup_ctx = s0_ctx;
-
-  // Take the L0 entry or fall through to the next window
-  always_comb begin
-    if (i_l0_resp.hit) begin
-      s0_pred = i_l0_resp.pred;
-    end else begin
-      s0_pred.end_slot = SLOT_LAST;
-      s0_pred.end_rvc = 1'b0;
-      s0_pred.end_type = BR_NONE;
-      s0_pred.taken = 1'b0;
-      s0_pred.next_pc = {s0_window_next, slot_t'(0)};
-      s0_pred.hist_cnt = 2'd0;
-      s0_pred.hist_dir = 2'b00;
-    end
-  end
+  assign s0_l0_hit = i_l0_resp[s0_tid].hit;
+  assign s0_l0_idx = i_l0_resp[s0_tid].idx;
+  assign s0_pred = thread_pred[s0_tid];
 
   // Read the SRAM tables
   always_comb begin
@@ -489,7 +496,7 @@ module chj_pred_pipe
         end else if (wait_hit[t]) begin
           pc_r[t] <= s2_pc_r;
         end else if (s0_valid && s0_tid == tid_t'(t)) begin
-          pc_r[t] <= s0_pred.next_pc;
+          pc_r[t] <= thread_pred[t].next_pc;
         end
       end
     end
@@ -531,8 +538,8 @@ module chj_pred_pipe
       s1_ctx_r <= s0_ctx;
       s1_pc_r <= s0_pc;
       s1_pred_r <= s0_pred;
-      s1_l0_hit_r <= i_l0_resp.hit;
-      s1_l0_idx_r <= i_l0_resp.idx;
+      s1_l0_hit_r <= s0_l0_hit;
+      s1_l0_idx_r <= s0_l0_idx;
       s1_hist_r <= i_hist[s0_tid];
       s1_nowait_r <= i_nowait[s0_tid];
     end
