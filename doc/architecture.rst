@@ -98,7 +98,7 @@ Struct                                From and to               Content
 ``slot_grant_t``                      arbiter to pipe, train    Prediction slot and write slot of the cycle
 ``pred_req_t``                        pipe to RAM tables        s0 read request (thread, context, PC, mode)
 ``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result per thread, s2 training write
-``btb_resp_t``                        BTB to pipe               s1 hits sorted by slot and per-way summaries
+``btb_resp_t``                        BTB to pipe               s1 sorted hits, way summaries, jalr candidate
 ``bim_resp_t``                        bimodal to pipe           s1 row, its index and per-slot tag match
 ``ftq_wr_t``                          pipe to FTQ               s2 block with request fields, checkpoint, metadata
 ``redirect_in_t``                     ports to FTQ, iso ctrl    Redirect before the range check
@@ -452,7 +452,10 @@ The BTB has 1024 sets of 4 ways, one ``chj_ram_1p`` of 1024 x 70 bits per way. A
 An entry hits when it is valid, its tag matches and its context equals the block's. The s1
 response gives every way's summary {valid, hit (tag and context, any slot), slot, rvc, type}, and
 the hits at slots at or above the start slot, sorted by slot with ties to the lower way, packed to
-the front, with the unused positions invalid.
+the front, with the unused positions invalid. It also gives the jalr candidate, the slot of the
+first unconditional hit of that order when that hit is a jalr or an indirect call. The BTB finds it
+from the pairwise slot compares of the sort rather than from the sorted positions, so the
+correspondence lookups of s1 do not wait for the ranks.
 
 Each way's array is written alone by its write-enable bit. A write in cycle c is visible to a
 read in c+1. Reads happen only in s0 of a prediction slot and writes only in write slots and walk
@@ -1467,8 +1470,8 @@ c-1, and applies B's own POT pushes for O loads before the jalr:
 #. A usable result is used when ``CTRL.pce_en`` is set and the entry's conf is at or above
    ``CTRL.conf_threshold``. A used result gives the target of B ahead of ITTAGE and the BTB.
 
-The PBT and POT lookups are prepared in s1 from the first unconditional hit of the s1 sort, which
-is the only jalr that can end the block, and s2 corrects them for the writes of the s1 cycle, so
+The PBT and POT lookups are prepared in s1 from the BTB's jalr candidate, the first unconditional
+hit of the s1 sort, which is the only jalr that can end the block, and s2 corrects them for the writes of the s1 cycle, so
 the check adds no bubble to the override path.
 
 When B is written into the FTQ, its metadata records usable, used, lookahead (the winning result

@@ -565,9 +565,12 @@ package chj_bpu_pkg;
     br_type_e br_type;
   } btb_way_meta_t;
 
+  // The jalr candidate is the first unconditional hit of the sort, when it is a jalr
   typedef struct packed {
     btb_hit_t [BTB_WAYS-1:0]      hits;
     btb_way_meta_t [BTB_WAYS-1:0] ways;
+    logic                         jalr_valid;
+    slot_t                        jalr_slot;
   } btb_resp_t;
 
   typedef struct packed {

@@ -40,6 +40,8 @@ module chj_btb
   logic       [ BTB_WAYS-1:0][   BTB_WAYS-1:0] same_slot;
   logic       [ BTB_WAYS-1:0][  BTB_WAY_W-1:0] rank;
   logic       [ BTB_WAYS-1:0][   BTB_WAYS-1:0] select;
+  logic       [ BTB_WAYS-1:0]                  ends_block;
+  logic       [ BTB_WAYS-1:0]                  first_end;
   btb_hit_t   [ BTB_WAYS-1:0]                  way_hit_data;
 
   // Issue the s0 read and the write ports
@@ -173,6 +175,23 @@ module chj_btb
     end
   end
 
+  // Find the first kept unconditional hit from the pairwise order, beside the sort
+  // The correspondence unit indexes its buffering table with this slot in the same cycle, so it
+  // does not wait for the ranks and the sorted hits.
+  always_comb begin
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      ends_block[w] = keep[w] && br_is_taken_type(entry[w].br_type);
+    end
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      first_end[w] = ends_block[w];
+      for (int i = 0; i < BTB_WAYS; i++) begin
+        if (i != w && ends_block[i] && precedes[i][w]) begin
+          first_end[w] = 1'b0;
+        end
+      end
+    end
+  end
+
   // Build the response
   always_comb begin
     for (int w = 0; w < BTB_WAYS; w++) begin
@@ -201,6 +220,12 @@ module chj_btb
         end
       end
     end
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      if (first_end[w]) begin
+        o_resp.jalr_valid = entry[w].br_type inside {BR_JALR, BR_ICALL};
+        o_resp.jalr_slot  = entry[w].slot;
+      end
+    end
   end
 
   // Assertions
@@ -218,6 +243,34 @@ module chj_btb
   assert property (@(posedge clk) disable iff (!rst_n) !(read && i_walk.active));
   a_select_matches_keep :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(select) == $countones(keep));
+  a_one_first_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(first_end));
+
+`ifndef SYNTHESIS
+  // Scan the sorted hits for the candidate, as the response describes it
+  logic  scan_valid;
+  slot_t scan_slot;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    scan_valid = 1'b0;
+    scan_slot = '0;
+    for (int position = 0; position < BTB_WAYS; position++) begin
+      if (o_resp.hits[position].valid && br_is_taken_type(
+              o_resp.hits[position].br_type
+          ) && !found) begin
+        found = 1'b1;
+        scan_valid = o_resp.hits[position].br_type inside {BR_JALR, BR_ICALL};
+        scan_slot = o_resp.hits[position].slot;
+      end
+    end
+  end
+
+  a_jalr_first_of_sort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_resp.jalr_valid == scan_valid && o_resp.jalr_slot == scan_slot);
+`endif
 
   for (genvar position = 1; position < BTB_WAYS; position++) begin : g_order
     a_hits_packed :

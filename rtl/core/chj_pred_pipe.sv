@@ -118,10 +118,6 @@ module chj_pred_pipe
   logic          [   L0_IDX_W-1:0] s0_l0_idx;
   block_pred_t                     s0_pred;
 
-  // Stage s1 candidate jalr
-  logic                            s1_cand_valid;
-  slot_t                           s1_cand_slot;
-
   // Stage s2 result
   window_t                         s2_window;
   window_t                         s2_window_next;
@@ -207,28 +203,15 @@ module chj_pred_pipe
     o_pred_req.hist = i_hist[s0_tid];
   end
 
-  // Find the jalr that can end the s1 block
-  // Only the first unconditional hit of the sort can end the block, so it is the one candidate.
+  // Ask for the result of the jalr that can end the s1 block
+  // Only the first unconditional hit of the sort can end the block, so the BTB gives it as the
+  // one candidate.
   always_comb begin
-    logic found;
-    found = 1'b0;
-    s1_cand_valid = 1'b0;
-    s1_cand_slot = '0;
-    for (int i = 0; i < BTB_WAYS; i++) begin
-      if (i_btb_resp.hits[i].valid && br_is_taken_type(i_btb_resp.hits[i].br_type) && !found) begin
-        found = 1'b1;
-        s1_cand_valid = i_btb_resp.hits[i].br_type inside {BR_JALR, BR_ICALL};
-        s1_cand_slot = i_btb_resp.hits[i].slot;
-      end
-    end
-  end
-
-  always_comb begin
-    o_pce_s1_req.valid = s1_valid_r && s1_cand_valid;
+    o_pce_s1_req.valid = s1_valid_r && i_btb_resp.jalr_valid;
     o_pce_s1_req.tid = s1_tid_r;
     o_pce_s1_req.ctx = s1_ctx_r;
     o_pce_s1_req.start_pc = s1_pc_r;
-    o_pce_s1_req.jalr_slot = s1_cand_slot;
+    o_pce_s1_req.jalr_slot = i_btb_resp.jalr_slot;
   end
 
   // Stage s2 address arithmetic
@@ -557,8 +540,8 @@ module chj_pred_pipe
       s2_tage_r <= i_tage_resp;
       s2_ittage_r <= i_ittage_resp;
       s2_nowait_r <= s1_nowait_r;
-      s2_cand_valid_r <= s1_cand_valid;
-      s2_cand_slot_r <= s1_cand_slot;
+      s2_cand_valid_r <= i_btb_resp.jalr_valid;
+      s2_cand_slot_r <= i_btb_resp.jalr_slot;
     end
   end
 
