@@ -2327,6 +2327,52 @@ Slack ps  Path                                                             Units
 237.5     BTB macro read data to ``u_corr/u_check.s2_res_r[*]``            btb > pred_pipe > corr                                  47
 ========  ===============================================================  ======================================================  =========
 
+Both groups were then cut inside the units, with every cycle kept, as the architecture guide
+describes under slot arbitration, the L0 BTB and the main BTB. The L0 compares the PCs of both
+threads in every cycle, so ``pred_tid`` only selects a finished s0 prediction, and the BTB finds
+the jalr candidate from the pairwise slot compares of its sort. ``make synth-units`` for the 15
+units of ``CHJ_TOP_UNITS`` (``SYNTH_UNITS_JOBS=3``) and ``make sta-top`` on the RTL of commit
+``5a0fe46`` linked 583,780 cells. The walk-state path into the histories now keeps 839.2 ps and
+``s1:u_btb`` keeps 635.8 ps. The other sections of the table above moved by less than 40 ps
+(``redirect:u_ftq`` 1117.1 ps, ``redirect:u_pred_pipe`` 1591.6 ps, the rest unchanged).
+
+No endpoint has negative slack, but 576 endpoints still lie below 250 ps. They are the history
+registers of the first two groups, whose next worst path the walk-state path had hidden:
+
+========  ===============================================================  ======================================================  =========
+Slack ps  Path                                                             Units passed                                            Endpoints
+========  ===============================================================  ======================================================  =========
+203.2     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/o_hist[*]``           corr > pred_pipe > hist                                 128
+211.0     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/ghr_r[*]``            the same                                                448
+========  ===============================================================  ======================================================  =========
+
+The path forms the used and wait flags of the s2 check in the correspondence unit, which leave
+the unit 1,051 ps after the clock edge. It passes the pipeline's target choice, override and wait
+into the squash of the thread's s0 block, which gates ``o_hist_s0_valid`` (1,789 ps), and the
+histories' choice of update takes the last 489 ps to the fold registers. The histories already
+give an override or a wait of the same thread priority over the s0 block, so the override and
+wait part of that squash could be left out of ``o_hist_s0_valid``. That would change the
+one-writer rule at the history inputs, its assertions and the history proof, and it has not been
+done or timed.
+
+The changed units alone in the same run, against an earlier run of the same command on the RTL
+of commit ``05d4175``, which has the L0 change but not the BTB change, for ``chj_btb`` and
+``chj_pred_pipe``, and against the figures of the prediction slot path table below for
+``chj_l0_btb``:
+
+=================  =================  ===============  ==================  ==================  ===================
+Unit               Cells              Flop bits        Area um2            Registered ps       Input-output ps
+=================  =================  ===============  ==================  ==================  ===================
+``chj_btb``        5,527 to 5,531     54 to 54         22,577 to 22,575    645.0 to 656.3      none
+``chj_pred_pipe``  11,219 to 11,259   1,321 to 1,321   1,382.1 to 1,382.3  564.5 to 555.0      -172.3 to -227.4
+``chj_l0_btb``     34,056 to 40,193   4,752 to 4,752   4,740.8 to 5,447.8  879.8 to 857.7      -86.9 to -107.1
+=================  =================  ===============  ==================  ==================  ===================
+
+The L0 gained 6,137 cells for the second set of tag compares and hit selects. The worst
+input-output path of ``chj_pred_pipe`` runs from ``i_pce_s2_resp`` to ``o_hist_s0_valid`` in both
+runs. It is the part of the path above that lies in the pipeline, whose logic the BTB change
+leaves as it was, so the two runs differ there by mapping alone.
+
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~
 
