@@ -97,8 +97,8 @@ Struct                                From and to               Content
 ====================================  ========================  ==================================================
 ``slot_grant_t``                      arbiter to pipe, train    Prediction slot and write slot of the cycle
 ``pred_req_t``                        pipe to RAM tables        s0 read request (thread, context, PC, mode)
-``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result, s2 training write
-``btb_resp_t``                        BTB to pipe               s1 hits sorted by slot and per-way summaries
+``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result per thread, s2 training write
+``btb_resp_t``                        BTB to pipe               s1 sorted hits, way summaries, jalr candidate
 ``bim_resp_t``                        bimodal to pipe           s1 row, its index and per-slot tag match
 ``ftq_wr_t``                          pipe to FTQ               s2 block with request fields, checkpoint, metadata
 ``redirect_in_t``                     ports to FTQ, iso ctrl    Redirect before the range check
@@ -320,8 +320,8 @@ is granted, and every clean walk cycle is charged to both threads through ``i_wa
 whose two bits are set together in every clean walk cycle. ``pred_ok[T]`` is also false
 while T waits for a chain (see the wait rule).
 
-The prediction slot decides the L0 lookup of the same cycle, so the decision is arranged for a
-short path from the start of the cycle to ``pred_tid``:
+The prediction slot decides which L0 result of the same cycle is used, so the decision is
+arranged for a short path from the start of the cycle to ``pred_tid``:
 
 * The FTQ keeps each thread's occupancy in a register of its own, loaded with the next tail
   minus the next head, so the share compare starts at a flop.
@@ -329,9 +329,11 @@ short path from the start of the cycle to ``pred_tid``:
   is close exactly when its count allows, so only the partner's flag is left inside the hold term.
 * ``pred_tid`` is the thread with ``pred_ok`` that the tie would pick when both have it. A
   contested cycle has both threads wanting, so the tie (urgent, stall hint, alternation) reads
-  only registers. In partitioned mode it is the owner of the cycle. The pipeline selects ``pc_r``
-  and ``ctx_r`` for the lookup with this thread. ``pred_tid`` equals the predicting thread
-  whenever ``pred_valid`` is set, and it has no meaning otherwise.
+  only registers. In partitioned mode it is the owner of the cycle. ``pred_tid`` equals the
+  predicting thread whenever ``pred_valid`` is set, and it has no meaning otherwise.
+* The L0 is looked up with the ``pc_r`` and ``ctx_r`` of both threads in every cycle, and
+  ``pred_tid`` selects the finished s0 prediction for the histories and the s1 registers. Each
+  ``pc_r[T]`` takes its own thread's s0 prediction, so there ``pred_tid`` only enables the load.
 
 Partitioned mode
   Even cycles belong to thread 0 and odd cycles to thread 1, counted from cycle 0 after reset (a
@@ -386,8 +388,9 @@ A lookup hits when the entry is valid, its context equals the lookup context and
 full tag, because s2 checks every block and a false L0 hit costs only an override.
 
 No two valid entries ever hold the same context and tag, so at most one entry hits and the RTL
-selects the hitting entry without a priority chain (``a_one_match`` checks this in every
-simulation). An entry is allocated only for a block whose own lookup missed. The writes that land
+selects the hitting entry without a priority chain (``a_one_match`` checks this for the lookup of
+each thread in every simulation). The L0 looks up the PC of each thread in every cycle. A lookup
+changes no state, so only the result of the granted thread matters. An entry is allocated only for a block whose own lookup missed. The writes that land
 between that lookup and the block's override in s2 come from the other thread, whose context
 differs, because an override squashes the thread's younger blocks. A rewrite of a hit entry keeps
 its context and tag, and every mode change clears the L0.
@@ -449,7 +452,10 @@ The BTB has 1024 sets of 4 ways, one ``chj_ram_1p`` of 1024 x 70 bits per way. A
 An entry hits when it is valid, its tag matches and its context equals the block's. The s1
 response gives every way's summary {valid, hit (tag and context, any slot), slot, rvc, type}, and
 the hits at slots at or above the start slot, sorted by slot with ties to the lower way, packed to
-the front, with the unused positions invalid.
+the front, with the unused positions invalid. It also gives the jalr candidate, the slot of the
+first unconditional hit of that order when that hit is a jalr or an indirect call. The BTB finds it
+from the pairwise slot compares of the sort rather than from the sorted positions, so the
+correspondence lookups of s1 do not wait for the ranks.
 
 Each way's array is written alone by its write-enable bit. A write in cycle c is visible to a
 read in c+1. Reads happen only in s0 of a prediction slot and writes only in write slots and walk
@@ -1466,8 +1472,8 @@ c-1, and applies B's own POT pushes for O loads before the jalr:
 #. A usable result is used when ``CTRL.pce_en`` is set and the entry's conf is at or above
    ``CTRL.conf_threshold``. A used result gives the target of B ahead of ITTAGE and the BTB.
 
-The PBT and POT lookups are prepared in s1 from the first unconditional hit of the s1 sort, which
-is the only jalr that can end the block, and s2 corrects them for the writes of the s1 cycle, so
+The PBT and POT lookups are prepared in s1 from the BTB's jalr candidate, the first unconditional
+hit of the s1 sort, which is the only jalr that can end the block, and s2 corrects them for the writes of the s1 cycle, so
 the check adds no bubble to the override path.
 
 When B is written into the FTQ, its metadata records usable, used, lookahead (the winning result
