@@ -199,6 +199,10 @@ still be transferred in c and in c+1. Such a transfer counts, and you must drop 
 thread that you accept in the cycle in which you present that thread's own squashing redirect or
 in the next.
 
+While ``o_fetch_valid`` is low, the request fields carry no request, but they are never
+unknown. They are zero from reset until the first request of the cycle's thread is presented in
+partitioned mode, or the first request of either thread in the other modes.
+
 The request asks for ``o_fetch_len`` halfwords from ``o_fetch_pc``. For a block that ends in a
 branch, the length covers the branch with its full size. For a block whose end type is none, the
 length covers two halfwords from the end slot, so a fall-through block (end slot 15) always

@@ -168,10 +168,16 @@ module chj_ftq_issue
   assign o_fetch_req = pres_fresh_r ? pres_built : pres_hold_r[show_stage];
 
   // Hold the shown request in its own stage
+  // The hold is reset so that the request fields are known before the first block is chosen,
+  // also in the stage of a thread that never presents one.
   always_ff @(posedge clk) begin
-    for (int stage = 0; stage < STAGES; stage++) begin
-      if (show_stage == stage_t'(stage)) begin
-        pres_hold_r[stage] <= o_fetch_req;
+    if (!rst_n) begin
+      pres_hold_r <= '0;
+    end else begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (show_stage == stage_t'(stage)) begin
+          pres_hold_r[stage] <= o_fetch_req;
+        end
       end
     end
   end
