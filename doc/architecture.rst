@@ -992,8 +992,9 @@ BTB rules for a retired record at slot s of type t other than none:
   Lane 1 sees both filters as lane 0 leaves them, also when the two lanes belong to different
   threads.
 * At the block end, every way whose summary shows a hit at a slot between the start slot and the
-  block-end record's slot, with no retired record at that slot in this block, is invalidated
-  (written all zero). A way that this block's update already writes is left to that write.
+  block-end record's slot, with no retired record of a type other than none at that slot in this
+  block, is invalidated (written all zero). A way that this block's update already writes is left
+  to that write.
 
 An update entry is {``btb_wr_t`` (set, way mask, four entries), ``bim_wr_t``}. The head entry of
 T's queue is written in a write slot of T, and a write in cycle c is visible in c+1. The first

@@ -65,7 +65,7 @@ module chj_train_lane
   function automatic logic use_alt_trains(logic provider_valid, logic [TAGE_CTR_W-1:0] ctr,
                                           logic [TAGE_U_W-1:0] u, logic alt_dir);
     logic provider_weak;
-    provider_weak = ctr inside {3'd3, 3'd4} && u == '0;
+    provider_weak = ctr inside {TAGE_CTR_W'(3), TAGE_CTR_W'(4)} && u == '0;
     return provider_valid && provider_weak && ctr[TAGE_CTR_W-1] != alt_dir;
   endfunction
 

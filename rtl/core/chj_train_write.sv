@@ -119,7 +119,7 @@ module chj_train_write
               valid: 1'b1,
               tag: write_entry.tage.tag[j],
               ctx: write_entry.ctx,
-              ctr: write_entry.tage.alloc[i].taken ? 3'd4 : 3'd3,
+              ctr: write_entry.tage.alloc[i].taken ? TAGE_CTR_W'(4) : TAGE_CTR_W'(3),
               u: '0
           };
         end else begin
