@@ -30,6 +30,10 @@ module chj_dep_window
 
   localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
 
+  if (SNOOP_LANES != 2) begin : g_lane_check
+    $error("chj_dep_window inserts at most two producers a cycle and is written for two lanes");
+  end
+
   typedef logic [PRODUCER_WINDOW-1:0] window_vec_t;
 
   // Producer window entry without its valid bit
