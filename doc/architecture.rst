@@ -1281,7 +1281,8 @@ Lookahead                   Wants its first load at ``O.addr + sext(stride)`` an
 ==========================  ==================================================================
 
 The request privilege and ASID are O's privilege and the ASID map entry of O's context ID at the
-start of L.
+start of L. A request carries a doubleword address, so a lookahead address that is not 8-byte
+aligned (an O at an unaligned address) loads the doubleword that holds it.
 
 Stride table
 ~~~~~~~~~~~~
@@ -1639,7 +1640,8 @@ accumulators and allocation filters), sets the use-alternate counters to 8 and c
 replacement pointers (the L0 pointers, the BTB victim counters and the POT pointers). The started
 flags, ``pc_r``, ``ctx_r``, the ASID maps and their victim pointers, the FSN counters, the
 histories, the return-stack pointers and depths, the credit windows, ``last_winner``, the cache
-turn and the cycle parity are kept. A thread 1 that was started before a change into
+turn, the cycle parity, the correspondence unit's wait marks and the dependence table's learning
+turn are kept. A thread 1 that was started before a change into
 single-thread mode therefore predicts again from its ``pc_r`` after a later change out of it. The
 FTQ is empty, so its new bases and sizes take effect without moving any block.
 
