@@ -16,4 +16,5 @@ dv/formal/chj_corr_list_check.sv
 dv/formal/chj_binds.sv
 dv/formal/chj_smt_arb_binds.sv
 dv/formal/chj_ftq_ptrs_binds.sv
+dv/formal/chj_ftq_binds.sv
 dv/formal/chj_corr_binds.sv

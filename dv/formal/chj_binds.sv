@@ -20,25 +20,3 @@ bind chj_ras chj_ras_check u_ras_check (
     .i_repair  (i_repair)
 );
 
-bind chj_ftq chj_ftq_check u_ftq_check (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .i_mode             (i_mode),
-    .i_cycle_tid        (i_cycle_tid),
-    .i_wr               (i_wr),
-    .o_tail_fsn         (o_tail_fsn),
-    .o_head_fsn         (o_head_fsn),
-    .o_occupancy        (o_occupancy),
-    .i_ex_redirect      (i_ex_redirect),
-    .o_redirect_pd      (o_redirect_pd),
-    .o_redirect_ex      (o_redirect_ex),
-    .o_train_rec        (o_train_rec),
-    .i_cache_grant_valid(i_cache_grant_valid),
-    .i_cache_grant_tid  (i_cache_grant_tid),
-    .o_cache_ready      (o_cache_ready),
-    .o_fetch_slot_free  (o_fetch_slot_free),
-    .o_stage_free       (o_stage_free),
-    .o_fetch_valid      (o_fetch_valid),
-    .i_fetch_ready      (i_fetch_ready),
-    .o_fetch_req        (o_fetch_req)
-);
