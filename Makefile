@@ -51,13 +51,13 @@ elab:
 	@echo "elab: PASS"
 
 # SymbiYosys proofs of dv/formal, the short ones in CI and the long ones outside it
-FORMAL_PROOFS := fifo.sby:depth4 fifo.sby:depth1 prims.sby:rr_arb_2 prims.sby:rr_arb_5 \
-  prims.sby:prio_enc_8 prims.sby:prio_enc_5 prims.sby:popcount_8 prims.sby:popcount_5 \
-  hist.sby:prove ras.sby:prove smt_arb.sby:prove_small ftq_ptrs.sby:prove_small
 FTQ_STEPS := $(addprefix ftq.sby:step_,fetch order retire self pointers stages life entries shown \
   issue)
-FORMAL_LONG_PROOFS := smt_arb.sby:bmc ftq_ptrs.sby:bmc $(FTQ_STEPS) ftq.sby:cover ftq.sby:bmc \
-  corr.sby:prove_small corr.sby:bmc
+FORMAL_PROOFS := fifo.sby:depth4 fifo.sby:depth1 prims.sby:rr_arb_2 prims.sby:rr_arb_5 \
+  prims.sby:prio_enc_8 prims.sby:prio_enc_5 prims.sby:popcount_8 prims.sby:popcount_5 \
+  hist.sby:prove ras.sby:prove smt_arb.sby:prove_small ftq_ptrs.sby:prove_small $(FTQ_STEPS) \
+  ftq.sby:cover
+FORMAL_LONG_PROOFS := smt_arb.sby:bmc ftq_ptrs.sby:bmc ftq.sby:bmc corr.sby:prove_small corr.sby:bmc
 
 formal:
 	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)

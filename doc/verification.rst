@@ -1146,7 +1146,8 @@ SVA forms run in every top-level harness test and the primitive checkers in the 
 tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` took 254 s for its twelve proofs.
+their own assertions are proved as well. ``make formal`` took 254 s for its twelve proofs before
+the eleven FTQ payload tasks joined it, and those took 174 s on their own.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
@@ -1169,10 +1170,12 @@ the checker would otherwise see an empty PBT).
 
 Induction needs more than the properties. Where the checker's own registers must agree with
 registers of the unit, the checker also takes those registers through extra ports, and a bind
-file of its own (``chj_smt_arb_binds.sv``, ``chj_ftq_ptrs_binds.sv``) connects them: the
-arbiter's charge history, credit counts, second-cycle and tie registers, and the pointers' open
-head block and pending replay. These proofs read the unit with the checker bound into it, so
-the unit is the top module. A lemma on a submodule's ports gets a checker of its own
+file of its own (``chj_smt_arb_binds.sv``, ``chj_ftq_ptrs_binds.sv``, ``chj_ftq_binds.sv``)
+connects them: the arbiter's charge history, credit counts, second-cycle and tie registers, the
+pointers' open head block and pending replay, and for the FTQ payload the issue pointers, pending
+replays, tail-row copies, entry flops, held truncations, output stages and the rows of the
+request, truncated-end and metadata arrays (the arrays of the behavioural RAM model). These
+proofs read the unit with the checker bound into it, so the unit is the top module. A lemma on a submodule's ports gets a checker of its own
 (``chj_corr_list_check.sv`` on ``chj_corr_pot``). Every lemma is asserted and proved like a
 property and runs as concurrent SVA in the harness.
 
@@ -1307,18 +1310,37 @@ Input                  Bits  How the checker reads it
        one block end. No block of its thread that is older is transferred after it, and it is
        not transferred again, unless a replay at or before that block came after its transfer.
        No younger block of its thread is transferred before it was sent once, unless a redirect
-       or retire removed it. A mispredict before it or a start of its thread releases it
+       or retire removed it. A mispredict before it or a start of its thread releases it.
+       Lemmas: both threads' pointers, pending replays and tail-row copies agree as in
+       ``ftq_ptrs.sby``, a held truncation lies in its thread's half, and every output stage
+       holds a block of its own thread that lies before the issue pointer, at its entry, with a
+       held request of the same FSN. While the tracked block is in flight, and in the cycle of
+       its block-end training record, its entry flops, held truncation and the rows of its
+       entry in the three arrays hold its start slot, end and payload. A stage that holds it
+       presents it as first shown, a pending replay of it is at or after its start slot, and
+       the thread's issue pointer and presented block agree with the checker's sent, rewound,
+       replayed and redirected flags
      - The mode is held, a block is written only below the share and never in the cycle of its
        thread's mispredict or start, its end slot is not below its start slot, only thread 0
        predicts in single-thread mode, the kind is one of three, the cycle owner toggles, and
-       the cache-slot choice follows "Issue to the instruction cache"
-     - ``prove_small``: FTQ of 8, FSN of 5 bits. Not proved: the induction step fails at depth 4
-       (smtbmc yices, 22 s) from an unreachable state in which a retire record of the tracked
-       block disagrees with the checker's copy of it. The lemmas that would exclude such states
-       tie the entry flops, the request and metadata arrays and both threads' pointers
-       to the tracked block, and they are not written, so ``make formal-long`` fails on it.
-       ``bmc``: full size, bounded at depth 7 with no counterexample (abc bmc3), 28 minutes on
-       the shared machine, ``make formal-long``. A longer run reached depth 8 in 41 minutes
+       the cache-slot choice follows "Issue to the instruction cache". A block-end record of an
+       in-flight block arrives only when the block has nothing more to send (the interface
+       rule that a block is retired only after it was fetched): it lies before the issue
+       pointer, no stage holds it, and no replay of it is pending unless a mispredict below the
+       replay slot dropped the rest of it. The rule is stated on these registers of the FTQ,
+       which follow the transfers and replays at the ports
+     - FTQ of 8, FSN of 5 bits. Proved by induction (smtbmc bitwuzla) in ten step tasks,
+       ``step_fetch`` to ``step_issue``, ``make formal``. Each task checks one of the ten
+       properties and lemmas in a cycle whose previous cycle satisfied all ten, so the ten
+       together are the induction step of their conjunction at depth 1, and the first cycle is
+       in reset, where every property holds. The checker states them as immediate assertions
+       under ``FORMAL`` for this. The ten took 161 s together on the shared machine, 10 s to
+       21 s each. With yices they took 687 s, and the whole conjunction in one run gave no
+       answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 13 s, ``make
+       formal``): the tracked block's transfer, its transfer after a truncation and after a
+       replay, and its block-end record are reached under the assumptions by depth 5.
+       ``bmc``: full size, bounded at depth 7 with no counterexample (abc bmc3), 28 minutes,
+       ``make formal-long``, measured before the lemmas were added and not run again with them
    * - ``corr.sby``
      - ``chj_corr``: the s2 check uses a result only when the PBT entry of the block's jalr hits
        with the block's context and a confidence at or above the threshold, ``pce_en`` is set,
@@ -1713,8 +1735,8 @@ Target                  What it runs
 ``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth``, ``sta-top`` and ``pnr`` run in the build folder, failing on a missing report or section or a line it cannot read
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
-``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby`` and ``ras.sby``
-``make formal-long``    The long proofs above: ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
+``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby``, ``ras.sby``, and the reduced-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``
+``make formal-long``    The long proofs above: the full-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``, and ``corr.sby``
 ``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
 ``make coverage``       Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================

@@ -275,6 +275,7 @@ module chj_ftq_check
   // Induction needs the queue's own copies of the tracked block tied to the checker's: the
   // pointers of both threads, the tail-row copies, the entry flops, the request, truncated-end
   // and metadata arrays at the block's entry, and the fetch output stages.
+
   // Entry of a block in its thread's partition
   function automatic ftq_idx_t entry_of(mode_e mode, tid_t tid, fsn_t fsn);
     if (mode == MODE_SINGLE) begin

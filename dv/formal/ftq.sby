@@ -21,7 +21,7 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-step: smtbmc yices
+step: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 

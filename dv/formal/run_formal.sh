@@ -59,7 +59,9 @@ for proof in "$@"; do
   depth=$(awk '$1 == "depth" {print $2}' "work/$name/config.sby" 2>/dev/null)
   case "$result" in
     PASS)
-      if grep -q '^mode bmc' "work/$name/config.sby"; then
+      if grep -q '^mode cover' "work/$name/config.sby"; then
+        echo "formal: $name reached every cover point within depth ${depth:-20} ($engine, ${seconds} s)"
+      elif grep -q '^mode bmc' "work/$name/config.sby"; then
         echo "formal: $name bounded at depth ${depth:-20}, no counterexample ($engine, ${seconds} s)"
       elif [[ $engine == smtbmc* ]]; then
         echo "formal: $name proved by induction at depth ${depth:-20} ($engine, ${seconds} s)"

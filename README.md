@@ -82,12 +82,12 @@ written from the specification without reading the RTL. Assertions are on in eve
 `make formal` runs the SymbiYosys proofs that finish within a few minutes: the FIFO, round-robin
 arbiter, priority encoder and population count, the exact repair of the histories and the
 return stacks on every redirect, and, at reduced sizes, the arbiter's credit floor and the FTQ
-pointers, each by induction. `make formal-long` runs the rest: bounded runs of the arbiter and the
-FTQ pointers at their shipped sizes, the FTQ payload of a tracked block from its write to its
-fetch request and retire record, and the correspondence unit's FSN rule. The same properties
-run as concurrent SVA in every harness test. `make coverage` builds every testbench with Verilator
-coverage and reports line and branch figures per RTL file beside the harness's functional bins.
-It leaves out assertion code and the points that the verification document lists as
+pointers, and the FTQ payload of a tracked block from its write to its fetch request and retire
+record, each by induction. `make formal-long` runs the rest: bounded runs of the arbiter and the
+FTQ pointers and payload at their shipped sizes, and the correspondence unit's FSN rule. The same
+properties run as concurrent SVA in every harness test. `make coverage` builds every testbench
+with Verilator coverage and reports line and branch figures per RTL file beside the harness's
+functional bins. It leaves out assertion code and the points that the verification document lists as
 unreachable, each with its reason, and fails on any other point or bin that no run reached.
 
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
@@ -138,7 +138,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document, `chj_pce_port` on its RTL before this release. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros cannot be | the replay has no simulation models of the macros; no unit has been routed |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from the RTL before this release, partly merged from a separate run of two tests; no `make coverage` run has been made on this RTL, whose dependence-table units are new | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
-| The FTQ payload proof (`ftq.sby`) is bounded at depth 7 at full size (abc bmc3, 28 minutes; a longer run reached depth 8), and its reduced-size induction fails, so `make formal-long` fails on it | the induction step starts from states in which the entry flops and arrays disagree with the tracked block. A version with lemmas that tie them and both threads' pointers to the block gave no answer in 20 to 30 minutes at depth 2 and is not part of this release. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it is bounded at depth 7 (abc bmc3, 28 minutes), a figure measured before its lemmas were added and not measured again. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | The correspondence FSN proof (`corr.sby`) is undecided at its reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out), so `make formal-long` fails on it. At full size it is bounded at depth 4, the first at which a result can be used | the induction step gave no answer with yices in 19 minutes at depth 2, nor with boolector or abc pdr in shorter runs; it spans the PBT and POT flops and their s1 correction. The SVA form runs in every harness test |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
