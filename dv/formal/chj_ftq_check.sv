@@ -362,6 +362,7 @@ module chj_ftq_check
     for (int t = 0; t < NUM_THREADS; t++) begin
       fsn_t     used;
       ftq_cnt_t share;
+      tid_t     owner;
       used = o_tail_fsn[t] - o_head_fsn[t];
       if (i_mode == MODE_SINGLE) begin
         share = (t == 0) ? ftq_cnt_t'(FTQ_DEPTH) : '0;
@@ -384,14 +385,20 @@ module chj_ftq_check
           pointers_ok = 1'b0;
         end
       end
-      if (i_pres_valid[t] && (i_pres_entry[t] != entry_of(i_mode, i_pres_tid[t], i_pres_fsn[t])
-          || fsn_t'(i_pres_fsn[t] - o_head_fsn[i_pres_tid[t]])
-          >= fsn_t'(i_issue[i_pres_tid[t]] - o_head_fsn[i_pres_tid[t]])
-          || (i_mode == MODE_PART && i_pres_tid[t] != tid_t'(t))
-          || (!(i_pres_fresh && tid_t'(t) == show_tid) && (i_pres_hold[t].tid != i_pres_tid[t]
-              || i_pres_hold[t].fsn != i_pres_fsn[t]))
-          || (i_mode != MODE_PART && t != 0))) begin
-        stages_ok = 1'b0;
+      owner = i_pres_tid[t];
+      if (i_pres_valid[t]) begin
+        if (i_pres_entry[t] != entry_of(i_mode, owner, i_pres_fsn[t])
+            || fsn_t'(i_pres_fsn[t] - o_head_fsn[owner])
+            >= fsn_t'(i_issue[owner] - o_head_fsn[owner])) begin
+          stages_ok = 1'b0;
+        end
+        if ((i_mode == MODE_PART) ? owner != tid_t'(t) : t != 0) begin
+          stages_ok = 1'b0;
+        end
+        if (!(i_pres_fresh && tid_t'(t) == show_tid)
+            && (i_pres_hold[t].tid != owner || i_pres_hold[t].fsn != i_pres_fsn[t])) begin
+          stages_ok = 1'b0;
+        end
       end
     end
     if (i_pres_fresh && !i_pres_valid[show_tid]) begin
