@@ -1147,7 +1147,7 @@ tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker i
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
 their own assertions are proved as well. ``make formal`` took 254 s for its twelve proofs before
-the eleven FTQ payload tasks joined it, and those took 174 s on their own.
+the eleven FTQ payload tasks joined it, and those took 192 s on their own.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
@@ -1334,13 +1334,15 @@ Input                  Bits  How the checker reads it
        properties and lemmas in a cycle whose previous cycle satisfied all ten, so the ten
        together are the induction step of their conjunction at depth 1, and the first cycle is
        in reset, where every property holds. The checker states them as immediate assertions
-       under ``FORMAL`` for this. The ten took 161 s together on the shared machine, 10 s to
-       21 s each. With yices they took 687 s, and the whole conjunction in one run gave no
-       answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 13 s, ``make
+       under ``FORMAL`` for this. The ten took 177 s together on the shared machine, 9 s to
+       34 s each. With yices they took 687 s, and the whole conjunction in one run gave no
+       answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 15 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
        replay, and its block-end record are reached under the assumptions by depth 5.
-       ``bmc``: full size, bounded at depth 7 with no counterexample (abc bmc3), 28 minutes,
-       ``make formal-long``, measured before the lemmas were added and not run again with them
+       ``bmc``: full size (abc bmc3), ``make formal-long``. Before the lemmas were added it was
+       bounded at depth 7 with no counterexample in 28 minutes. With them, a run found no
+       counterexample in its first five cycles (1,112 s) and was stopped there, so at full size
+       the lemmas are checked to that depth only
    * - ``corr.sby``
      - ``chj_corr``: the s2 check uses a result only when the PBT entry of the block's jalr hits
        with the block's context and a confidence at or above the threshold, ``pce_en`` is set,

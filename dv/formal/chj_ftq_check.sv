@@ -348,12 +348,14 @@ module chj_ftq_check
   end
 
   // Check the checker's own copies of the block end
+  // A retired block of thread 1 can stay tracked across a change to single-thread mode, which
+  // needs the queue empty, so the thread rule holds only until the block retires.
   logic self_ok;
   assign self_ok = !track_r || (end_r.valid && end_q.valid && (!redirected_q || redirected_r)
       && (redirected_r ? redirect_slot_r == end_r.end_slot : end_r == request_end(req_r))
       && (redirected_q ? redirect_slot_q == end_q.end_slot : end_q == request_end(req_r))
       && (!shown_r || shown_end_r.valid) && (!rewound_r || sent_r)
-      && (i_mode != MODE_SINGLE || tid_r == '0));
+      && (i_mode != MODE_SINGLE || tid_r == '0 || retired_r));
 
   // Check the pointers, the tail-row copies and the output stages of both threads
   always_comb begin

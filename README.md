@@ -138,7 +138,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document, `chj_pce_port` on its RTL before this release. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros cannot be | the replay has no simulation models of the macros; no unit has been routed |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from the RTL before this release, partly merged from a separate run of two tests; no `make coverage` run has been made on this RTL, whose dependence-table units are new | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
-| The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it is bounded at depth 7 (abc bmc3, 28 minutes), a figure measured before its lemmas were added and not measured again. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | The correspondence FSN proof (`corr.sby`) is undecided at its reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out), so `make formal-long` fails on it. At full size it is bounded at depth 4, the first at which a result can be used | the induction step gave no answer with yices in 19 minutes at depth 2, nor with boolector or abc pdr in shorter runs; it spans the PBT and POT flops and their s1 correction. The SVA form runs in every harness test |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
