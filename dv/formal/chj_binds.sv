@@ -19,4 +19,3 @@ bind chj_ras chj_ras_check u_ras_check (
     .o_ckpt    (o_ckpt),
     .i_repair  (i_repair)
 );
-
