@@ -1342,7 +1342,8 @@ Input                  Bits  How the checker reads it
        ``bmc``: full size (abc bmc3), ``make formal-long``. Before the lemmas were added it was
        bounded at depth 7 with no counterexample in 28 minutes. With them, a run found no
        counterexample in its first five cycles (1,112 s) and was stopped there, so at full size
-       the lemmas are checked to that depth only
+       the lemmas are checked to that depth only. Their SVA forms passed the 59 top-level tests
+       and the 41 program tests of the harness
    * - ``corr.sby``
      - ``chj_corr``: the s2 check uses a result only when the PBT entry of the block's jalr hits
        with the block's context and a confidence at or above the threshold, ``pce_en`` is set,
