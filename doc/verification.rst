@@ -1335,8 +1335,8 @@ Input                  Bits  How the checker reads it
        together are the induction step of their conjunction at depth 1, and the first cycle is
        in reset, where every property holds. The checker states them as immediate assertions
        under ``FORMAL`` for this. The ten took 177 s together on the shared machine, 9 s to
-       34 s each. With yices they took 687 s, and the whole conjunction in one run gave no
-       answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 15 s, ``make
+       34 s each. On an earlier form of the lemmas they took 687 s with yices, and the whole
+       conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 15 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
        replay, and its block-end record are reached under the assumptions by depth 5.
        ``bmc``: full size (abc bmc3), ``make formal-long``. Before the lemmas were added it was
