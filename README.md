@@ -141,8 +141,8 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document, `chj_pce_port` on its RTL before this release. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros cannot be | the replay has no simulation models of the macros; no unit has been routed |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), before its parallel L0 lookup, BTB jalr candidate, learning-hold change and reset of the FTQ's held request merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed; a whole run with `list_pairs` in the list has not been made | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
-| The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
-| The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
+| The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
 | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
 | `launch_dropped` is large under the dispatch programs (5,570 to 12,029 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
@@ -152,6 +152,8 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | Mutant row 25's test exercises the newest-producer choice of load-to-load links only, not of load-to-jalr links | the random jump targets are code addresses and never equal a window value |
 | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
 | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
+| Left from the last read of the dependence, engine and correspondence units: the FSN age rule of a squash is written in four forms (FTQ, producer window, engine package, correspondence package), the launch read's context and producer-tag compares are repeated in `chj_pce_launch`, `chj_dep_pred` keeps an `i_ctrl` input that nothing reads (behind a lint waiver), and three `unique case` statements keep a `default` arm | none of them changes behaviour; one shared package function per form of the age rule was not written |
+| `walk_rows` sees only the BTB rows of a selective walk at the ports; the bimodal, TAGE and ITTAGE rows are checked in the model, which the design is held to by the comparison. In `selflink_list` simple results are never used, because they finish after their call is predicted, so a self-link fault is caught when its result is written. The cache-slot contest bin is inferred without the replay-skip state | the ports show no other table's rows, and the bins are counted from the ports and the model |
 | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | `.ci/run` has no measured time on an idle machine for this release: on a clean clone with an empty HOME it passed with its make command at 2,899 s (30 of 30 mutant rows killed in 1,069 s) while the synthesis, layout and `make perf` runs of this release shared the machine. The previous release's run on the CI machine took 1,373 s | the unit testbenches and the harness build from scratch and the mutant rows take most of the rest; this release adds three top-level tests and one program test |
