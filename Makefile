@@ -171,7 +171,8 @@ pnr-report:
 # Record the ports of one unit of rtl/core in a top-level test on the RTL, then replay them on the
 # unit's synthesized netlist in Icarus from unknown flops, comparing every output in every cycle
 # after reset. One harness build records any unit, because every clocked unit carries a recorder
-# that stays idle unless +gls_unit names it.
+# that stays idle unless +gls_unit names it. GLS_NETLIST replays another netlist of the unit, such
+# as a routed one, in place of synthesis. The RAM macros run on the models of dv/gls.
 GLS_UNIT ?= chj_iso_ctrl
 GLS_TEST ?= straddle_mode_change
 GLS_SEED ?= 111
@@ -186,9 +187,11 @@ GLS_CORE := $(filter-out %_pkg.sv,$(wildcard $(ROOT)/rtl/core/*.sv))
 GLS_BIND := $(GLS_BUILD)/chj_gls_bind.sv
 GLS_TRACE := $(GLS_UNIT_BUILD)/$(GLS_TEST).$(GLS_SEED).trace
 GLS_WRAPPER := $(GLS_UNIT_BUILD)/chj_gls_unit.v
-GLS_NETLIST := $(BUILD)/synth-units/$(GLS_UNIT)/results/asap7/$(GLS_UNIT)/base/1_2_yosys.v
+GLS_SYNTH_NETLIST := $(BUILD)/synth-units/$(GLS_UNIT)/results/asap7/$(GLS_UNIT)/base/1_2_yosys.v
+GLS_NETLIST ?= $(GLS_SYNTH_NETLIST)
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_MACROS := $(ROOT)/dv/gls/chj_gls_macros.v
 GLS_RECORD := $(ROOT)/dv/gls/chj_gls_pkg.sv $(ROOT)/dv/gls/chj_gls_record.sv $(GLS_BIND)
 
 $(GLS_BIND): $(GLS_GEN) $(GLS_CORE)
@@ -214,13 +217,18 @@ gls: flow-check $(GLS_HARNESS)
 	  || { tail -n 5 $(GLS_UNIT_BUILD)/record.log; echo "gls: FAIL, the RTL test failed"; exit 1; }
 	@tail -n 1 $(GLS_UNIT_BUILD)/record.log
 	@test -s $(GLS_TRACE) || { echo "gls: FAIL, $(GLS_UNIT) wrote no trace"; exit 1; }
+ifeq ($(GLS_NETLIST),$(GLS_SYNTH_NETLIST))
 	@echo "gls: synthesizing $(GLS_UNIT)"
 	@$(ORFS_MAKE) WORK_HOME=$(BUILD)/synth-units/$(GLS_UNIT) CHJ_UNIT=$(GLS_UNIT) synth \
 	  > $(GLS_UNIT_BUILD)/synth.log 2>&1 || { echo "gls: FAIL, see $(GLS_UNIT_BUILD)/synth.log"; exit 1; }
+else
+	@test -s $(GLS_NETLIST) || { echo "gls: FAIL, no netlist $(GLS_NETLIST)"; exit 1; }
+	@echo "gls: replaying on $(GLS_NETLIST)"
+endif
 	@python3 $(GLS_GEN) replay $(GLS_WRAPPER) $(ROOT)/rtl/core/$(GLS_UNIT).sv $(GLS_NETLIST)
 	@echo "gls: compiling the netlist with the ASAP7 cell models"
 	@iverilog -g2012 -o $(GLS_UNIT_BUILD)/tb_gls.vvp -s tb_gls \
-	  $(GLS_WRAPPER) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_CELLS)
+	  $(GLS_WRAPPER) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS)
 	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE)
 
 clean:
