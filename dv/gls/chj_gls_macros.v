@@ -44,19 +44,15 @@ module chj_gls_ram_1p #(
   always @(posedge clk) begin
     rd_out <= {WIDTH{1'bx}};
 
-    // Read
+    // Read, write, or corrupt every row that an unknown control could have written
     if (ce_sampled === 1'b1 && we_sampled === 1'b0) begin
       if (^addr_sampled !== 1'bx && addr_sampled < DEPTH) begin
         rd_out <= memory[addr_sampled];
       end
-
-    // Write
     end else if (ce_sampled === 1'b1 && we_sampled === 1'b1 && ^addr_sampled !== 1'bx) begin
       if (addr_sampled < DEPTH) begin
         memory[addr_sampled] <= wd_sampled;
       end
-
-    // Corrupt every row that an unknown control could have written
     end else if (ce_sampled !== 1'b0 && we_sampled !== 1'b0) begin
       for (row = 0; row < DEPTH; row = row + 1) begin
         memory[row] <= {WIDTH{1'bx}};
@@ -115,15 +111,13 @@ module chj_gls_ram_1r1w #(
     end
   end
 
-  // Write port, masked per bit
+  // Write port, masked per bit, or corrupt every row that an unknown control could have written
   always @(posedge wclk) begin
     if (wen_sampled === 1'b1 && ^waddr_sampled !== 1'bx) begin
       if (waddr_sampled < DEPTH) begin
         memory[waddr_sampled] <= (wdata_sampled & wmask_sampled)
             | (memory[waddr_sampled] & ~wmask_sampled);
       end
-
-    // Corrupt every row that an unknown control could have written
     end else if (wen_sampled !== 1'b0) begin
       for (row = 0; row < DEPTH; row = row + 1) begin
         memory[row] <= {WIDTH{1'bx}};

@@ -31,6 +31,8 @@ module tb_gls;
   integer              port_x                  [0:PORTS-1];
   integer              port_differ             [0:PORTS-1];
   integer              port_first              [0:PORTS-1];
+  reg     [ OUT_W-1:0] port_x_bits             [0:PORTS-1];
+  reg     [ OUT_W-1:0] port_differ_bits        [0:PORTS-1];
   integer              bad_bit;
   reg                  bit_x;
   reg                  bit_differ;
@@ -64,8 +66,10 @@ module tb_gls;
           netlist_value[bit_index]  = out_bits[port_msb-unit.port_width[port]+1+bit_index];
           if (netlist_value[bit_index] !== 1'b0 && netlist_value[bit_index] !== 1'b1) begin
             bit_x = 1'b1;
+            port_x_bits[port][bit_index] = 1'b1;
           end else if (netlist_value[bit_index] !== expected_value[bit_index]) begin
             bit_differ = 1'b1;
+            port_differ_bits[port][bit_index] = 1'b1;
           end
           if (netlist_value[bit_index] !== expected_value[bit_index]) begin
             bad_bit = bit_index;
@@ -75,9 +79,11 @@ module tb_gls;
           if (port_x[port] == 0 && port_differ[port] == 0) begin
             port_first[port] = cycle;
           end
+          // Count X and known differences apart, so that an X cycle cannot hide a difference
           if (bit_x) begin
             port_x[port] = port_x[port] + 1;
-          end else begin
+          end
+          if (bit_differ) begin
             port_differ[port] = port_differ[port] + 1;
           end
           if (errors <= MAX_REPORTS) begin
@@ -101,6 +107,8 @@ module tb_gls;
       port_x[port] = 0;
       port_differ[port] = 0;
       port_first[port] = 0;
+      port_x_bits[port] = {OUT_W{1'b0}};
+      port_differ_bits[port] = {OUT_W{1'b0}};
     end
 
     // Open the trace and check that it belongs to this unit and port layout
@@ -159,8 +167,10 @@ module tb_gls;
     if (errors != 0) begin
       for (port = 0; port < PORTS; port = port + 1) begin
         if (port_x[port] != 0 || port_differ[port] != 0) begin
-          $display("gls: %0s holds X in %0d cycles and differs in %0d cycles, first in cycle %0d",
-                   unit.port_name[port], port_x[port], port_differ[port], port_first[port]);
+          $display({"gls: %0s holds X in %0d cycles (bit mask %0h) and differs in %0d cycles",
+                    " (bit mask %0h), first in cycle %0d"}, unit.port_name[port], port_x[port],
+                     port_x_bits[port], port_differ[port], port_differ_bits[port],
+                     port_first[port]);
         end
       end
       $display("gls: FAIL, %0d of %0d cycles after reset differ or hold X", errors, compared);
