@@ -179,6 +179,7 @@ GLS_SEED ?= 111
 GLS_CYCLES ?= $(or $(shell awk '$$1 == "$(GLS_TEST)" && $$2 == "$(GLS_SEED)" {print $$3}' \
   $(HARNESS_TESTS)),20000)
 GLS_ARGS ?=
+GLS_REPLAY_CYCLES ?= 0
 GLS_BUILD := $(BUILD)/gls
 GLS_UNIT_BUILD := $(GLS_BUILD)/$(GLS_UNIT)
 GLS_HARNESS := $(GLS_BUILD)/chj_harness_record
@@ -229,7 +230,7 @@ endif
 	@echo "gls: compiling the netlist with the ASAP7 cell models"
 	@iverilog -g2012 -o $(GLS_UNIT_BUILD)/tb_gls.vvp -s tb_gls \
 	  $(GLS_WRAPPER) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS)
-	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE)
+	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE) +max_cycles=$(GLS_REPLAY_CYCLES)
 
 clean:
 	rm -rf $(BUILD)

@@ -47,6 +47,7 @@ module tb_gls;
   integer              trace_in_w;
   integer              trace_out_w;
   integer              cycle;
+  integer              max_cycles;
   integer              compared;
   integer              errors;
   reg                  seen_reset;
@@ -130,10 +131,18 @@ module tb_gls;
     end
     $display("gls: replaying %0s on the %0s netlist", path, `GLS_UNIT);
 
+    // Stop after the first max_cycles lines of a long trace when asked
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = 0;
+    end
+    if (max_cycles > 0) begin
+      $display("gls: replaying the first %0d cycles of the trace", max_cycles);
+    end
+
     // Apply each cycle's inputs, compare the outputs before the edge, then clock
     while (!$feof(
         file
-    )) begin
+    ) && (max_cycles == 0 || cycle < max_cycles)) begin
       code = $fscanf(file, "%h %h\n", trace_in, trace_out);
       if (code != 2) begin
         $display("gls: FAIL, cannot parse trace line %0d", cycle + 2);
