@@ -2431,6 +2431,8 @@ Variable                        Meaning                                         
 ``GLS_TEST``, ``GLS_SEED``      Top-level test and its seed                           ``straddle_mode_change``, 111
 ``GLS_CYCLES``                  Cycle watchdog of the recording run                   The test's line of ``dv/tests/top_tests.txt``, else 20,000
 ``GLS_ARGS``                    Further harness options, such as ``--program``        None
+``GLS_NETLIST``                 Netlist to replay in place of the unit's synthesis    The unit's netlist from synthesis
+``GLS_REPLAY_CYCLES``           Cycles replayed from the start of the trace           0, the whole trace
 ==============================  ====================================================  =========================================================
 
 Every clocked unit of the recording harness carries the port recorder ``chj_gls_record``, so one
@@ -2441,47 +2443,136 @@ saw in the cycle that the edge ends. A unit with more than one instance (``chj_w
 the recording run, and ``chj_train_lane`` has no clock and no recorder.
 
 The unit is then synthesized with the flow settings of ``make synth-units``, without the timing
-step. ``gen_gls.py`` wraps the netlist for the testbench ``dv/gls/tb_gls.v``, taking the port
-order from the RTL header and the port widths from the netlist, and it fails when the two port
-lists differ. The testbench runs in Icarus with the ASAP7 cell models, and every flop of the
-netlist starts unknown. From the first cycle after reset, every output bit must be known and equal
-to the recorded value in every cycle. The first failing cycles are printed port by port with the
-expected value, the netlist value and the highest bad bit, and the run ends with a count of X and
-mismatch cycles per port.
+step. When ``GLS_NETLIST`` names a netlist, such as a routed one, synthesis is skipped and that
+netlist is replayed. ``gen_gls.py`` wraps the netlist for the testbench ``dv/gls/tb_gls.v``,
+taking the port order from the RTL header and the port widths from the netlist, and it fails when
+the two port lists differ. The testbench runs in Icarus with the ASAP7 cell models, and every flop
+of the netlist starts unknown. From the first cycle after reset, every output bit must be known and
+equal to the recorded value in every cycle. The first failing cycles are printed port by port with
+the expected value, the netlist value and the highest bad bit. The run ends with two counts for
+each failing port, the cycles in which a bit was unknown and the cycles in which a known bit
+differed, each with the mask of the bits concerned.
+
+The RAM macros that the wrappers of ``rtl/mem`` instantiate under synthesis run on the models of
+``dv/gls/chj_gls_macros.v``, which only the replay compiles. The flow's own macro files cannot be
+used, because some shapes are empty stubs and the others OR the write data into the stored word. A
+model samples its inputs 1 ns before the rising edge, because the flops of the netlist have no
+delay and their new values would otherwise race the macro's own sampling. It returns the addressed
+word after the edge. A cycle without a read leaves X on the data output, which is what the
+wrappers' poisoned output stands for in RTL simulation. The array starts unknown, so a read of a
+word that was never written returns X. An enable or a write address that is unknown at an edge
+makes the whole array unknown, and the model prints a line when that happens. It happens at the
+first edge of every replay, before reset has reached the macro controls, and is harmless there. A
+read of the row that a 1R1W macro writes at the same edge returns the old word, as in the wrappers'
+behavioural memory.
 
 The runs are listed below. "Compared" counts the cycles after the first reset in which reset was
-not asserted, and a run passes when every output is known and equal in every compared cycle. The
-traffic column gives what the recorded ports carried, counted from the trace. The program rows were
-recorded with ``GLS_TEST=program``, the seed of their line and ``GLS_ARGS`` holding its
-``--program`` and ``--core`` options, after ``dv/scripts/build_cases.sh`` had built the programs
-and their commit logs. The ``vcall_list_random`` row takes its line from
+not asserted, and a run passes when every output is known and equal in every compared cycle. For
+the rows of earlier releases, the traffic column gives what the recorded ports carried, counted
+from the trace. For the rows of this release, it gives the recording run's own summary of the
+block's traffic. The program rows were recorded with ``GLS_TEST=program``, the seed of their line
+and ``GLS_ARGS`` holding its ``--program``, ``--core`` and ``--cover`` options, after
+``dv/scripts/build_cases.sh`` had built the programs and their commit logs. The
+``vcall_list_random`` and ``pce_part_alias`` rows take their lines from
 ``dv/tests/program_tests.txt``, and the ``vcall_chains`` rows take theirs from
-``dv/tests/isolation_tests.txt`` (both threads in partitioned mode).
+``dv/tests/isolation_tests.txt`` (both threads in partitioned mode). ``pce_part_alias`` runs in
+partitioned mode from its first cycle and used 366 pre-computed targets from 5,817 chain launches
+in the whole run. Its rows on ``chj_corr``, ``chj_dep_pred`` and ``chj_pce`` replay the first 8,000
+of its 56,247 cycles (``GLS_REPLAY_CYCLES=8000``), because Icarus replays only 10 to 30 cycles a
+second on these netlists.
 
-==================  ==============================  ====  =======  ========  =======  ==================================================================================================
-Unit                Test                            Seed   Cycles  Compared  Result   Traffic at the unit's ports
-==================  ==============================  ====  =======  ========  =======  ==================================================================================================
-``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass     One mode change, shared mode in 57 cycles
-``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass     Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
-``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass     12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
-``chj_hist``        ``path_repair``                  201    4,878     4,874  Pass     16 repairs of thread 0
-``chj_hist``        ``two_redirects``                 41   29,700    29,695  Pass     400 repairs of thread 0 and 399 of thread 1
-``chj_hist``        ``part_alias_16k``               361    6,141     6,137  Pass     Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
-``chj_hist``        ``redirects``                     11  129,465   129,463  Pass     1,362 repairs of thread 0
-``chj_ras``         ``path_repair``                  201    4,878     4,874  Pass     16 repairs of thread 0
-``chj_ras``         ``two_thread_redirect_retire``   161    6,545     6,541  Pass     4 repairs of each thread
-``chj_ras``         ``random_init``                   91    9,261     9,249  Pass     59 repairs of thread 0, a reset in mid-traffic
-``chj_smt_arb``     ``hold_mutual``                  351   18,146    18,142  Pass     Shared mode, walk requests of both threads in 5,795 cycles, cache grants in 1,667
-``chj_pce_launch``  ``chains_redirect``              241   79,073    79,070  Pass     Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
-``chj_corr_check``  ``chains_redirect``              241   79,073    79,070  Pass     Chain ends in 11,812 cycles, no PBT hit
-``chj_corr_check``  ``readahead_contention``         281    9,768     9,765  Pass     Chain ends in 1,358 cycles, no PBT hit
-``chj_corr_check``  ``window_alias``                 271    7,747     7,744  Pass     Chain ends in 817 cycles, no PBT hit
-``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass     PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
-``chj_pce_launch``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, chain launches in 7,529, a chain in flight in 75,389
-``chj_corr_check``  ``vcall_chains`` programs          7   86,376    86,372  Pass     Partitioned mode in 82,275 cycles, PBT hits in 14,394, targets in 18,293, a waiting block in 7,576
-``chj_pce_port``    ``smoke``                          1    5,058     5,055  Pass     No request presented
-``chj_pce_port``    ``pcl_reset``                    231   41,877    41,859  Pass     Requests presented in 4,829 cycles, transfers in 3,399, four resets in mid-traffic
-==================  ==============================  ====  =======  ========  =======  ==================================================================================================
+The rows of ``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and
+``chj_corr_check`` were taken on the RTL of earlier releases and have not been run again on this
+one. Every other row was taken on this release's RTL.
+
+==================  ==============================  ====  =======  ========  =================  =========================================================================================================
+Unit                Test                            Seed   Cycles  Compared  Result             Traffic at the unit's ports
+==================  ==============================  ====  =======  ========  =================  =========================================================================================================
+``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass               One mode change, shared mode in 57 cycles
+``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass               Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
+``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass               12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
+``chj_hist``        ``path_repair``                  201    4,878     4,874  Pass               16 repairs of thread 0
+``chj_hist``        ``two_redirects``                 41   29,700    29,695  Pass               400 repairs of thread 0 and 399 of thread 1
+``chj_hist``        ``part_alias_16k``               361    6,141     6,137  Pass               Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
+``chj_hist``        ``redirects``                     11  129,465   129,463  Pass               1,362 repairs of thread 0
+``chj_ras``         ``path_repair``                  201    4,878     4,874  Pass               16 repairs of thread 0
+``chj_ras``         ``two_thread_redirect_retire``   161    6,545     6,541  Pass               4 repairs of each thread
+``chj_ras``         ``random_init``                   91    9,261     9,249  Pass               59 repairs of thread 0, a reset in mid-traffic
+``chj_smt_arb``     ``hold_mutual``                  351   18,146    18,142  Pass               Shared mode, walk requests of both threads in 5,795 cycles, cache grants in 1,667
+``chj_pce_launch``  ``chains_redirect``              241   79,073    79,070  Pass               Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
+``chj_corr_check``  ``chains_redirect``              241   79,073    79,070  Pass               Chain ends in 11,812 cycles, no PBT hit
+``chj_corr_check``  ``readahead_contention``         281    9,768     9,765  Pass               Chain ends in 1,358 cycles, no PBT hit
+``chj_corr_check``  ``window_alias``                 271    7,747     7,744  Pass               Chain ends in 817 cycles, no PBT hit
+``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass               PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
+``chj_pce_launch``  ``vcall_chains`` programs          7   86,376    86,372  Pass               Partitioned mode in 82,275 cycles, chain launches in 7,529, a chain in flight in 75,389
+``chj_corr_check``  ``vcall_chains`` programs          7   86,376    86,372  Pass               Partitioned mode in 82,275 cycles, PBT hits in 14,394, targets in 18,293, a waiting block in 7,576
+``chj_btb``         ``part_alias_16k``               361    6,139     6,135  Fail, X in 4,120   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_btb``         ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
+``chj_tage``        ``part_alias_16k``               361    6,139     6,135  Fail, X in 4,120   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_tage``        ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
+``chj_ittage``      ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
+``chj_ittage``      ``pce_part_alias`` program        69   56,247    56,243  Fail, X in 33,972  Partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
+``chj_ftq``         ``part_alias_16k``               361    6,139     6,135  Fail, X in 6,135   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_ftq``         ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 6,540   Both threads, 2 mispredicts of each and their start redirects
+``chj_l0_btb``      ``part_alias_16k``               361    6,139     6,135  Pass               Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_l0_btb``      ``two_redirects``                 41   27,103    27,098  Pass               1,181 redirect inputs, 50 two-thread redirects, 341 blocks sent again
+``chj_l0_btb``      ``two_thread_redirect_retire``   161    6,545     6,541  Pass               Both threads, 2 mispredicts of each and their start redirects
+``chj_pred_pipe``   ``part_alias_16k``               361    6,139     6,135  Fail, X in 4,108   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_pred_pipe``   ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,099   Both threads, 2 mispredicts of each and their start redirects
+``chj_train``       ``part_alias_16k``               361    6,139     6,135  Fail, X in 2,038   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_train``       ``two_thread_redirect_retire``   161    6,545     6,541  Pass               Both threads, 2 mispredicts of each and their start redirects
+``chj_apb_regs``    ``straddle_mode_change``         111    4,336     4,332  Pass               One mode change
+``chj_dep_pred``    ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
+``chj_dep_pred``    ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
+``chj_pce``         ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
+``chj_pce``         ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
+``chj_pce_port``    ``pcl_reset``                    231   42,022    41,995  Pass               21,090 transfers, 290 redirect inputs, 4 resets in mid-traffic
+``chj_pce_port``    ``pce_part_alias`` program        69   56,247    56,243  Pass               Partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
+``chj_corr``        ``readahead_contention``         281    9,813     9,810  Fail, X in 9,810   Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
+``chj_corr``        ``pce_part_alias`` program        69    8,000     7,996  Fail, X in 7,916   First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
+==================  ==============================  ====  =======  ========  =================  =========================================================================================================
+
+A failing row fails on unknown bits alone. In none of its compared cycles does a known output bit
+differ from the recorded value. The unknown bits sit in the fields below. In RTL simulation the same bits carry the wrappers' poison pattern
+(``A5`` bytes) or the simulator's initial value of a register without reset, so the recorded
+value there comes from the simulator and not from the design. These are properties of the RTL, not
+faults of the netlist, and the replay cannot pass on these units until the RTL drives known values
+there. The RTL has not been changed for them.
+
+=================  ==================  ========================================  ===============================================================================
+Unit               Port                Unknown fields                            Source
+=================  ==================  ========================================  ===============================================================================
+``chj_btb``        ``o_resp``          ``ways[].slot``, ``rvc`` and ``br_type``  Array read data, passed on for a way whose valid bit is 0
+``chj_tage``       ``o_bim_resp``      ``idx`` and ``row``                       ``s1_bim_idx_r`` (no reset, loaded by a lookup) and the bimodal array read data
+``chj_tage``       ``o_tage_resp``     ``meta.idx`` and ``meta.tag``             ``s1_idx_r`` and ``s1_tag_r`` (no reset), unknown until the first lookup
+``chj_tage``       ``o_tage_rdata``    Every bit                                 Tagged array read data after a cycle without a read
+``chj_ittage``     ``o_resp``          ``meta.idx`` and ``meta.tag``             ``s1_idx_r`` and ``s1_tag_r`` (no reset), unknown until the first lookup
+``chj_ittage``     ``o_rdata``         Every bit                                 Control array read data after a cycle without ``i_rd.re``
+``chj_ftq``        ``o_fetch_req``     Every field                               Request array read data while ``o_fetch_valid`` is 0
+``chj_ftq``        ``o_repair``        ``ckpt``                                  Checkpoint array read data
+``chj_ftq``        ``o_train_rec``     ``meta``                                  Metadata array read data
+``chj_ftq``        ``o_snoop_chk``     ``ctx``                                   ``entry_ctx_r`` (no reset) of an entry that was never written
+``chj_corr``       ``o_s2_targets``    Every bit                                 PBT target array read data, read for every s1 request, also of unwritten rows
+``chj_train``      ``o_tage_wr``       ``data``                                  ``tage_held_r`` (no reset) in partitioned mode before its first load
+``chj_pred_pipe``  Nine payload ports  Every field beside the valid bits         Pipeline registers without reset, unknown until the first prediction
+=================  ==================  ========================================  ===============================================================================
+
+The fields were named by mapping the bit masks of the summary onto the port types. For three runs,
+every failing cycle was also printed and checked field by field. In the ``two_thread_redirect_retire``
+runs of ``chj_btb`` and ``chj_ftq``, the unknown bits lie only in ways or lanes whose valid bit is 0
+(``ok`` for ``o_snoop_chk``, ``restore`` for ``o_repair`` and ``o_fetch_valid`` for
+``o_fetch_req``). The start redirects after reset give ``o_repair`` two valid repairs without a
+restore, and their checkpoints are unknown. In the ``part_alias_16k`` run of ``chj_train``, no
+unknown entry of ``o_tage_wr.data`` has its write enable set. For the other failing rows, the
+valid bits and write enables of the ports are known and equal in every cycle, but the cycles were
+not checked one by one. The registers without reset are unknown only until their first load, which
+for most of them follows the clean walk of about 4,100 cycles after reset, in which nothing is
+looked up. The array read data stays unknown after every cycle without a read. In
+``chj_pred_pipe`` the unknown cycles end one cycle before the first FTQ
+write (``o_ftq_wr.valid``), in cycle 4,103 of ``two_thread_redirect_retire`` and 4,112 of
+``part_alias_16k``. The nine ports of ``chj_pred_pipe`` are ``o_l0_wr``,
+``o_hist_override_ckpt``, ``o_hist_override_pred``, ``o_ras_ctx``, ``o_ras_window``,
+``o_ras_pred``, ``o_pce_s1_req``, ``o_pce_s2_push`` and ``o_ftq_wr``.
 
 The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
 the ASIDs of the map had no reset. They are now reset with their valid bits.
@@ -2489,13 +2580,15 @@ the ASIDs of the map had no reset. They are now reset with their valid bits.
 The first runs on ``chj_pce_port`` found ``o_pcl_req`` (all 84 bits) and ``o_transfer_idx``
 unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because the presented
 request and the request queue carry no reset. An idle port now drives zeros on both, as the
-interface document states, and the two runs above were taken after that change. They were taken
-before the port presented its queue head behind a registered thread, and the port has not been
-replayed since.
+interface document states. The port's rows above were taken on this release's RTL, which presents
+the queue head behind a registered thread.
 
-Only netlists before placement have been replayed, and none of the whole block. Units with RAM
-macros (``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``) cannot be replayed yet, because the
-macros have no simulation models in the replay.
+No routed netlist has been replayed. The ``chj_hist`` layout was still in detailed routing when
+these runs ended, so its ``6_final.v`` was not there to pass as ``GLS_NETLIST``. A routed netlist
+also holds tap, filler and decap cells, whose empty modules come with the cell models in
+``empty.v``. The whole block has not been replayed either, and ``chj_iso_ctrl``, ``chj_hist``,
+``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and ``chj_corr_check`` have not been replayed on
+this release's RTL.
 
 Mutants
 -------

@@ -135,7 +135,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | No unit has been routed to the end, and the top has not been assembled. The `chj_tage` layout (`make pnr UNIT=chj_tage`) missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The first `chj_hist` layout stopped in clock-tree synthesis: the port clock was still fixed at 650 ps, its outputs broke hold by up to 505.7 ps, and detailed placement failed on the hold buffers. The second (`make pnr UNIT=chj_hist`, RTL of commit `3522639`, the port clock taken from the built tree) passed clock-tree synthesis; after global routing its timing repair left +44.0 ps of setup slack and fixed every hold violation on the outputs (up to -112.1 ps, 2,059 hold buffers), and detailed routing was still running, with routing violations left to clear, when this release was made | the TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (1,016.8 ps at unit level with the area script) but not placed again. The port clock now takes the unit's own tree latency after clock-tree synthesis (`syn/cts_latency.tcl`), and the output hold that it leaves is repaired with buffers after global routing |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Gate-level replay (`make gls`) passes for seven units before placement (`chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch`, `chj_pce_port`, `chj_corr_check`) in the runs listed in the verification document, `chj_pce_port` on its RTL before this release. The other units, the routed netlists and the whole block have not been replayed, and units with RAM macros cannot be | the replay has no simulation models of the macros; no unit has been routed |
+| Gate-level replay (`make gls`, netlists before placement) fails on unknown output bits for `chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`, `chj_pred_pipe`, `chj_corr` and, in partitioned mode, `chj_train`, with no known bit differing from the RTL in any cycle. It passes for `chj_l0_btb`, `chj_apb_regs`, `chj_dep_pred`, `chj_pce` and `chj_pce_port` on this release's RTL and for `chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch` and `chj_corr_check` on earlier RTL, in the runs listed in the verification document. No routed netlist and not the whole block have been replayed | the failing ports carry RAM read data after a cycle without a read, or registers without reset before their first load, in fields that their valid bit or write enable leaves unused, and the RTL drives no known value there; the `chj_hist` layout had not finished routing |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from the RTL before this release, partly merged from a separate run of two tests; no `make coverage` run has been made on this RTL, whose dependence-table units are new | a coverage harness build takes 35 to 50 minutes on the loaded machine, and the whole run about 90 |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
 | The FTQ payload proof (`ftq.sby`) is bounded at depth 7 at full size (abc bmc3, 28 minutes; a longer run reached depth 8), and its reduced-size induction fails, so `make formal-long` fails on it | the induction step starts from states in which the entry flops and arrays disagree with the tracked block. A version with lemmas that tie them and both threads' pointers to the block gave no answer in 20 to 30 minutes at depth 2 and is not part of this release. The SVA form runs in every harness test on the blocks that it picks by start PC |
