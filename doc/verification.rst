@@ -2513,6 +2513,7 @@ Unit                Test                            Seed   Cycles  Compared  Res
 ``chj_ittage``      ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
 ``chj_ittage``      ``pce_part_alias`` program        69   56,247    56,243  Fail, X in 33,972  Partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
 ``chj_ftq``         ``part_alias_16k``               361    6,139     6,135  Fail, X in 6,135   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
+``chj_ftq``         ``two_redirects``                 41   27,103    27,098  Fail, X in 27,028  1,181 redirect inputs, 50 two-thread redirects, 341 blocks sent again
 ``chj_ftq``         ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 6,540   Both threads, 2 mispredicts of each and their start redirects
 ``chj_l0_btb``      ``part_alias_16k``               361    6,139     6,135  Pass               Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
 ``chj_l0_btb``      ``two_redirects``                 41   27,103    27,098  Pass               1,181 redirect inputs, 50 two-thread redirects, 341 blocks sent again
@@ -2521,6 +2522,7 @@ Unit                Test                            Seed   Cycles  Compared  Res
 ``chj_pred_pipe``   ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,099   Both threads, 2 mispredicts of each and their start redirects
 ``chj_train``       ``part_alias_16k``               361    6,139     6,135  Fail, X in 2,038   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
 ``chj_train``       ``two_thread_redirect_retire``   161    6,545     6,541  Pass               Both threads, 2 mispredicts of each and their start redirects
+``chj_apb_regs``    ``mode_transitions``             271   38,876    38,873  Pass               11 mode changes, 215 redirect inputs, 2,226 APB transfers
 ``chj_apb_regs``    ``straddle_mode_change``         111    4,336     4,332  Pass               One mode change
 ``chj_dep_pred``    ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
 ``chj_dep_pred``    ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
