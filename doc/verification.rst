@@ -2478,16 +2478,17 @@ and ``GLS_ARGS`` holding its ``--program``, ``--core`` and ``--cover`` options, 
 ``dv/tests/isolation_tests.txt`` (both threads in partitioned mode). ``pce_part_alias`` runs in
 partitioned mode from its first cycle and used 366 pre-computed targets from 5,817 chain launches
 in the whole run. Its rows on ``chj_corr``, ``chj_dep_pred`` and ``chj_pce`` replay the first 8,000
-of its 56,247 cycles (``GLS_REPLAY_CYCLES=8000``), because Icarus replays only 10 to 30 cycles a
-second on these netlists.
+of its 56,247 cycles (``GLS_REPLAY_CYCLES=8000``), and the ``chains_redirect`` row of ``chj_pce``
+replays the first 15,000 of 70,005 cycles, because Icarus replays only 10 to 30 cycles a second on
+these netlists.
 
 The rows of ``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and
 ``chj_corr_check`` were taken on the RTL of earlier releases and have not been run again on this
 one. Every other row was taken on this release's RTL.
 
-==================  ==============================  ====  =======  ========  =================  =========================================================================================================
+==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
 Unit                Test                            Seed   Cycles  Compared  Result             Traffic at the unit's ports
-==================  ==============================  ====  =======  ========  =================  =========================================================================================================
+==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
 ``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass               One mode change, shared mode in 57 cycles
 ``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass               Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
 ``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass               12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
@@ -2526,13 +2527,14 @@ Unit                Test                            Seed   Cycles  Compared  Res
 ``chj_apb_regs``    ``straddle_mode_change``         111    4,336     4,332  Pass               One mode change
 ``chj_dep_pred``    ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
 ``chj_dep_pred``    ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
+``chj_pce``         ``chains_redirect``              241   15,000    14,997  Pass               First 15,000 of 70,005 cycles, chains with 15,941 PCL requests, 26,568 site snoops and 2,535 redirect inputs in the whole run
 ``chj_pce``         ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
 ``chj_pce``         ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
 ``chj_pce_port``    ``pcl_reset``                    231   42,022    41,995  Pass               21,090 transfers, 290 redirect inputs, 4 resets in mid-traffic
 ``chj_pce_port``    ``pce_part_alias`` program        69   56,247    56,243  Pass               Partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
 ``chj_corr``        ``readahead_contention``         281    9,813     9,810  Fail, X in 9,810   Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
 ``chj_corr``        ``pce_part_alias`` program        69    8,000     7,996  Fail, X in 7,916   First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
-==================  ==============================  ====  =======  ========  =================  =========================================================================================================
+==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
 
 A failing row fails on unknown bits alone. In none of its compared cycles does a known output bit
 differ from the recorded value. The unknown bits sit in the fields below. In RTL simulation the same bits carry the wrappers' poison pattern
