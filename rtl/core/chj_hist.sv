@@ -204,6 +204,7 @@ module chj_hist
   end
 
   // Pick each thread's update
+  // The s0 block of a thread can arrive beside its own override or wait, which must win.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       s0_hit[t] = i_s0_valid && i_s0_tid == tid_t'(t);
@@ -304,9 +305,9 @@ module chj_hist
     end
   end
 
-  a_s0_override_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(i_s0_valid && i_override_valid && i_s0_tid == i_override_tid));
+  c_s0_under_override :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      i_s0_valid && i_override_valid && i_s0_tid == i_override_tid);
   a_s0_two_bits :
   assert property (@(posedge clk) disable iff (!rst_n) !i_s0_valid || i_s0_pred.hist_cnt != 2'd3);
   a_override_two_bits :

@@ -386,8 +386,10 @@ module chj_pred_pipe
   end
 
   // Update the history from s0, or reload it on an override
-  // A waiting block reloads its checkpoint with nothing applied.
-  assign o_hist_s0_valid = s0_valid && !squash[s0_tid];
+  // A waiting block reloads its checkpoint with nothing applied. Only a redirect gates the s0
+  // update, because the histories let an override or a wait of the same thread win over it and
+  // the squash would otherwise wait for the correspondence check.
+  assign o_hist_s0_valid = s0_valid && !redirect_hit[s0_tid];
   assign o_hist_s0_tid = s0_tid;
   assign o_hist_s0_pred = s0_pred;
   assign o_hist_override_valid = override || s2_wait;
@@ -600,9 +602,10 @@ module chj_pred_pipe
       || i_pce_s2_targets[i_pce_s2_resp.lookahead] == i_pce_s2_resp.target);
   a_push_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) o_pce_s2_push.valid == o_ftq_wr.valid);
-  a_hist_one_writer :
+  a_hist_s0_dropped_overridden :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(o_hist_s0_valid && o_hist_override_valid && o_hist_s0_tid == o_hist_override_tid));
+      !(o_hist_s0_valid && squash[s0_tid])
+      || (o_hist_override_valid && o_hist_override_tid == o_hist_s0_tid));
   a_ckpt_conds_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       !o_ftq_wr.valid || s2_final.hist_cnt <= 2'(s2_cond_valid[0]) + 2'(s2_cond_valid[1]));

@@ -29,6 +29,7 @@ struct Config {
   double p_mispredict = 0.02;
   double p_start = 0.003;
   double p_both = 0.0;       // redirects of both threads in one cycle
+  double p_s0_overridden = 0.5;  // s0 of a thread beside its own override, which must win
   bool thread1 = true;
   int share = 32;
 };
@@ -36,6 +37,7 @@ struct Config {
 // Block in the prediction stages
 struct PipeBlock {
   bool valid = false;
+  bool squashed = false;
   int tid = 0;
   uint64_t window = 0;
   int start_slot = 0;
@@ -54,7 +56,7 @@ struct FtqBlock {
 struct Covers {
   uint64_t s0 = 0, overrides = 0, repairs = 0, starts_restore = 0, starts_keep = 0, ptr_wraps = 0;
   uint64_t cond_below = 0, cond_at_or_above = 0, both_repair = 0, s0_with_other_repair = 0;
-  uint64_t override_with_other_repair = 0, resets = 0;
+  uint64_t override_with_other_repair = 0, resets = 0, s0_overridden = 0;
   uint64_t by_type[8] = {};
   uint64_t taken_repairs = 0;
 };
@@ -363,7 +365,9 @@ class Bench {
       for (int i = 0; i < kThreads; i++) {
         int t = (first + i) % kThreads;
         if (!cfg.thread1 && t == 1) continue;
-        if (writer[t] || redirect[t] || recovering_now[t]) continue;
+        bool overridden = override_tid == t && !present[t].valid;
+        if (overridden && !bern(cfg.p_s0_overridden)) continue;
+        if ((writer[t] && !overridden) || redirect[t] || recovering_now[t]) continue;
         int inflight = int(ftq[t].size()) + (s1_[t].valid ? 1 : 0);
         if (inflight >= cfg.share) continue;
         s0.valid = true;
@@ -379,6 +383,11 @@ class Bench {
         cov.s0++;
         if (present[1 - t].valid) cov.s0_with_other_repair++;
         line += " s0." + std::to_string(t);
+        if (overridden) {
+          s0.squashed = true;
+          cov.s0_overridden++;
+          line += "squashed";
+        }
         break;
       }
     }
@@ -423,7 +432,7 @@ class Bench {
         next_slot_[t] = int(s0_pred_override_[t].next_pc & 15);
       }
     }
-    if (s0.valid) {
+    if (s0.valid && !s0.squashed) {
       s1_[s0.tid] = s0;
       if (override_tid != s0.tid) {
         next_window_[s0.tid] = s0.pred.next_pc >> 4;
@@ -555,7 +564,8 @@ bool test_override(Bench& b) {
   b.cfg.p_override = 0.4;
   b.progress("overrides of both threads");
   if (!b.run(20000)) return false;
-  return need(b, b.cov.overrides, "override");
+  return need(b, b.cov.overrides, "override") &&
+         need(b, b.cov.s0_overridden, "s0 update beside an override of its thread");
 }
 
 bool test_repair(Bench& b) {
@@ -687,9 +697,11 @@ int main(int argc, char** argv) {
     const Covers& c = bench.cov;
     printf("hist: %s seed %" PRIu64 " cycles %" PRIu64 " s0 %" PRIu64 " overrides %" PRIu64 " mispredict repairs %" PRIu64
            " (taken %" PRIu64 ") starts %" PRIu64 "/%" PRIu64 " (restore, keep) conditionals below/at k %" PRIu64
-           "/%" PRIu64 " both repairs %" PRIu64 " pointer wraps %" PRIu64 " resets %" PRIu64 "\n",
+           "/%" PRIu64 " both repairs %" PRIu64 " s0 beside own override %" PRIu64 " pointer wraps %" PRIu64
+           " resets %" PRIu64 "\n",
            entry.name, seed, bench.cycle, c.s0, c.overrides, c.repairs, c.taken_repairs, c.starts_restore,
-           c.starts_keep, c.cond_below, c.cond_at_or_above, c.both_repair, c.ptr_wraps, c.resets);
+           c.starts_keep, c.cond_below, c.cond_at_or_above, c.both_repair, c.s0_overridden, c.ptr_wraps,
+           c.resets);
     return ok;
   };
   auto dump = [](Bench& bench) { printf("hist: last cycles\n%s", bench.recent_text().c_str()); };
