@@ -578,6 +578,12 @@ The s0 block of the granted thread updates the history at the end of s0 with its
 An override in s2 sets the thread's history to the block's checkpoint (carried with the block from
 s0) updated with the s2 prediction. A redirect of the thread in the same cycle suppresses both.
 
+An override or a wait in s2 squashes the s0 block of its thread in the same cycle, and the
+override or wait then sets the history alone. The history unit still receives that s0 block's
+update, because only a redirect gates the s0 update at its inputs, and it gives the override or
+wait of the same thread priority. This keeps the correspondence check out of the s0 update path,
+and every history register takes the same value as if the s0 update had been suppressed.
+
 The checkpoint ``ckpt_t`` of a block is written into the FTQ with the block. It holds the
 history and the return-stack pointers before the block, and the block's own window and predicted
 conditionals (``cond_cnt`` = ``hist_cnt``, and ``cond_slot`` and ``cond_dir`` of the first

@@ -539,7 +539,8 @@ History testbench
 scoreboard (``hist_model.h``), which keeps the 512-bit buffer, the pointer, the path history and
 the folds of each thread by the rules of "Histories and repair". The testbench models the
 prediction stages around the unit: one s0 update per cycle, overrides in s2 with the block's s0
-checkpoint, an FTQ list of written blocks with their checkpoints, retire from its head, and
+checkpoint, the s0 block of an overriding thread sent beside its override (the override must
+win, and the block does not enter s1), an FTQ list of written blocks with their checkpoints, retire from its head, and
 mispredict and start repairs in the cycle after their redirect, with the recovering thread kept
 out of s0. Predictions and checkpoints take only the shapes that the s2 walk can form (two
 conditionals end the block at the second). Every input that is not valid carries random bits.
@@ -560,7 +561,8 @@ test-hist`` runs every line of ``dv/unit/hist/tests.txt``.
      - s0 updates alone, thread 0 and then both threads, until the pointer has wrapped
      - 1
    * - ``override``
-     - Overrides of both threads at a high rate
+     - Overrides of both threads at a high rate, and the s0 update of a thread beside its own
+       override
      - 2
    * - ``repair``
      - Dense mispredicts of every branch type at every slot of in-flight blocks, conditionals
@@ -2545,9 +2547,7 @@ the unit 1,051 ps after the clock edge. It passes the pipeline's target choice, 
 into the squash of the thread's s0 block, which gates ``o_hist_s0_valid`` (1,789 ps), and the
 histories' choice of update takes the last 489 ps to the fold registers. The histories already
 give an override or a wait of the same thread priority over the s0 block, so the override and
-wait part of that squash could be left out of ``o_hist_s0_valid``. That would change the
-one-writer rule at the history inputs, its assertions and the history proof, and it has not been
-done or timed.
+wait part of that squash can be left out of ``o_hist_s0_valid``, which the next run below does.
 
 The changed units alone in the same run, against an earlier run of the same command on the RTL
 of commit ``05d4175``, which has the L0 change but not the BTB change, for ``chj_btb`` and
@@ -2566,6 +2566,31 @@ The L0 gained 6,137 cells for the second set of tag compares and hit selects. Th
 input-output path of ``chj_pred_pipe`` runs from ``i_pce_s2_resp`` to ``o_hist_s0_valid`` in both
 runs. It is the part of the path above that lies in the pipeline, whose logic the BTB change
 leaves as it was, so the two runs differ there by mapping alone.
+
+The override and wait part of the squash was then taken out of ``o_hist_s0_valid``, as the
+architecture guide describes under histories and repair, so only a redirect gates the s0 update
+and the histories drop it beside an override or a wait of the same thread. Every history register
+takes the value that it took before. ``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_pred_pipe
+chj_hist"``, with the other 13 unit netlists of the run above, and ``make sta-top`` on the RTL of
+commit ``95c4ecf`` linked 583,657 cells. No endpoint has negative slack, and 302 endpoints lie
+below 250 ps, all history registers on the same path:
+
+========  ===============================================================  ======================================================  =========
+Slack ps  Path                                                             Units passed                                            Endpoints
+========  ===============================================================  ======================================================  =========
+215.7     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/o_hist[*]``           corr > pred_pipe > hist                                 73
+228.1     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/ghr_r[*]``            the same                                                229
+========  ===============================================================  ======================================================  =========
+
+The path now enters the histories through ``o_hist_override_valid``, which picks between the
+override's and the thread's own prepared folds in the late choice of update. A ``report_checks``
+through each history input on the same netlists, run outside the make target, gives 215.7 ps
+through ``i_override_valid`` and 834.4 ps through ``i_s0_valid``. Of the sections, only
+``redirect:u_ftq`` (1131.6 ps) and ``redirect:u_pred_pipe`` (1622.2 ps) moved. Synthesized alone,
+``chj_pred_pipe`` went from 11,259 to 11,136 cells and 1,382.3 to 1,377.0 um2, its registered
+paths keep 575.7 ps, and its worst input-output path (-189.4 ps) runs from ``i_pce_s2_resp`` to
+``o_l0_wr``, followed by ``o_hist_override_valid`` at -183.9 ps. The logic of ``chj_hist`` did
+not change, and its netlist has the same 24,956 cells.
 
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~

@@ -399,7 +399,7 @@ class Bench {
     top_->eval();
     if (context_->gotError()) return fail("design assertion failed");
 
-    // Scoreboard: one writer per thread
+    // Scoreboard: a repair, then an override, then the s0 block
     for (int t = 0; t < kThreads; t++) {
       uint32_t old_ptr = ref[t].reg.ptr;
       if (present[t].valid) {
