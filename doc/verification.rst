@@ -2868,6 +2868,10 @@ write (``o_ftq_wr.valid``), in cycle 4,103 of ``two_thread_redirect_retire`` and
 ``o_hist_override_ckpt``, ``o_hist_override_pred``, ``o_ras_ctx``, ``o_ras_window``,
 ``o_ras_pred``, ``o_pce_s1_req``, ``o_pce_s2_push`` and ``o_ftq_wr``.
 
+After these runs the FTQ's held fetch request was given a reset, so that the fetch fields are zero
+from reset until the first request is presented. ``chj_ftq`` has not been replayed since, and its
+other unknown fields above remain.
+
 The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
 the ASIDs of the map had no reset. They are now reset with their valid bits.
 
