@@ -2774,7 +2774,9 @@ these netlists.
 
 The rows of ``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and
 ``chj_corr_check`` were taken on the RTL of earlier releases and have not been run again on this
-one. Every other row was taken on this release's RTL.
+one. Every other row was taken on the RTL of commit ``c9f75b2``, before this release's parallel L0
+lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held
+request.
 
 ==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
 Unit                Test                            Seed   Cycles  Compared  Result             Traffic at the unit's ports
@@ -2878,15 +2880,15 @@ the ASIDs of the map had no reset. They are now reset with their valid bits.
 The first runs on ``chj_pce_port`` found ``o_pcl_req`` (all 84 bits) and ``o_transfer_idx``
 unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because the presented
 request and the request queue carry no reset. An idle port now drives zeros on both, as the
-interface document states. The port's rows above were taken on this release's RTL, which presents
-the queue head behind a registered thread.
+interface document states. The port's rows above were taken on the RTL of commit ``c9f75b2``,
+which presents the queue head behind a registered thread.
 
 No routed netlist has been replayed. The ``chj_hist`` layout was still in detailed routing when
 these runs ended, so its ``6_final.v`` was not there to pass as ``GLS_NETLIST``. A routed netlist
 also holds tap, filler and decap cells, whose empty modules come with the cell models in
 ``empty.v``. The whole block has not been replayed either, and ``chj_iso_ctrl``, ``chj_hist``,
 ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and ``chj_corr_check`` have not been replayed on
-this release's RTL.
+the RTL of ``c9f75b2`` or later.
 
 Mutants
 -------
