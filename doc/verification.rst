@@ -1202,8 +1202,9 @@ SVA forms run in every top-level harness test and the primitive checkers in the 
 tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` took 246 s for its
-29 proofs.
+their own assertions are proved as well. ``make formal`` runs half as many proofs at a time as
+the machine has cores (``FORMAL_JOBS``) and took 83 s for its 29 proofs on a machine shared with a
+layout run (246 s one at a time).
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.

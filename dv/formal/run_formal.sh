@@ -4,6 +4,7 @@
 # usage: run_formal.sh BUILD_DIR SBY_FILE[:TASK]...
 #
 # FORMAL_TIMEOUT (seconds, default 1800) bounds each proof; a proof cut off there is undecided.
+# FORMAL_JOBS (default half the cores) proofs run at a time.
 #
 # Units whose own assertions use SVA that the Yosys front end does not read are proved through a
 # wrapper: the wrapper and its checker are elaborated against a port-only stub of the unit, and the
@@ -41,15 +42,14 @@ for file in "$ROOT"/rtl/common/*.sv "$ROOT"/rtl/core/*.sv; do
     "${list:+ #($list)}" > "gen/${unit}_formal.sv"
 done
 
-status=0
-begin=$(date +%s)
-for proof in "$@"; do
+# Run one proof and write its report lines to work/NAME.result, ending with its status
+run_proof() {
+  local proof=$1 sby_file task name workdir start seconds result engine depth status=0
   sby_file=${proof%%:*}
   task=""
   [[ $proof == *:* ]] && task=${proof#*:}
   name=$(basename "$sby_file" .sby)${task:+_$task}
   workdir=work/$(basename "$sby_file" .sby)
-  echo "formal: running $name"
   start=$(date +%s)
   timeout "${FORMAL_TIMEOUT:-1800}" sby -f --prefix "$workdir" "$ROOT/dv/formal/$sby_file" $task \
     > "work/$name.log" 2>&1
@@ -57,33 +57,65 @@ for proof in "$@"; do
   result=$(cat "work/$name/status" 2>/dev/null | awk '{print $1}')
   engine=$(sed -n 's/.*summary: engine_0 (\(.*\)) returned.*/\1/p' "work/$name/logfile.txt" 2>/dev/null | head -1)
   depth=$(awk '$1 == "depth" {print $2}' "work/$name/config.sby" 2>/dev/null)
-  case "$result" in
-    PASS)
-      if grep -q '^mode cover' "work/$name/config.sby"; then
-        echo "formal: $name reached every cover point within depth ${depth:-20} ($engine, ${seconds} s)"
-      elif grep -q '^mode bmc' "work/$name/config.sby"; then
-        echo "formal: $name bounded at depth ${depth:-20}, no counterexample ($engine, ${seconds} s)"
-      elif [[ $engine == smtbmc* ]]; then
-        echo "formal: $name proved by induction at depth ${depth:-20} ($engine, ${seconds} s)"
-      else
-        echo "formal: $name proved ($engine, ${seconds} s)"
-      fi
-      ;;
-    FAIL)
-      status=1
-      echo "formal: $name FAIL ($engine, ${seconds} s)"
-      grep -E 'failed assertion|counterexample trace|unreached cover' "work/$name/logfile.txt" \
-        | sed 's/^.*summary: */formal:   /'
-      ;;
-    *)
-      status=1
-      if (( seconds >= ${FORMAL_TIMEOUT:-1800} )); then
-        echo "formal: $name undecided, cut off after ${seconds} s, see $OUT/work/$name.log"
-      else
-        echo "formal: $name ${result:-ERROR}, undecided ($engine, ${seconds} s), see $OUT/work/$name.log"
-      fi
-      ;;
-  esac
+  {
+    case "$result" in
+      PASS)
+        if grep -q '^mode cover' "work/$name/config.sby"; then
+          echo "formal: $name reached every cover point within depth ${depth:-20} ($engine, ${seconds} s)"
+        elif grep -q '^mode bmc' "work/$name/config.sby"; then
+          echo "formal: $name bounded at depth ${depth:-20}, no counterexample ($engine, ${seconds} s)"
+        elif [[ $engine == smtbmc* ]]; then
+          echo "formal: $name proved by induction at depth ${depth:-20} ($engine, ${seconds} s)"
+        else
+          echo "formal: $name proved ($engine, ${seconds} s)"
+        fi
+        ;;
+      FAIL)
+        status=1
+        echo "formal: $name FAIL ($engine, ${seconds} s)"
+        grep -E 'failed assertion|counterexample trace|unreached cover' "work/$name/logfile.txt" \
+          | sed 's/^.*summary: */formal:   /'
+        ;;
+      *)
+        status=1
+        if (( seconds >= ${FORMAL_TIMEOUT:-1800} )); then
+          echo "formal: $name undecided, cut off after ${seconds} s, see $OUT/work/$name.log"
+        else
+          echo "formal: $name ${result:-ERROR}, undecided ($engine, ${seconds} s), see $OUT/work/$name.log"
+        fi
+        ;;
+    esac
+    echo "status $status"
+  } > "work/$name.result"
+}
+
+# Run FORMAL_JOBS proofs at a time and report them in the order given
+status=0
+begin=$(date +%s)
+jobs_max=${FORMAL_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+names=()
+for proof in "$@"; do
+  sby_file=${proof%%:*}
+  task=""
+  [[ $proof == *:* ]] && task=${proof#*:}
+  name=$(basename "$sby_file" .sby)${task:+_$task}
+  names+=("$name")
+  rm -f "work/$name.result"
+  echo "formal: running $name"
+  while (( $(jobs -rp | wc -l) >= jobs_max )); do
+    wait -n
+  done
+  run_proof "$proof" &
+done
+wait
+for name in "${names[@]}"; do
+  if [[ -f work/$name.result ]] && tail -n 1 "work/$name.result" | grep -q '^status [01]$'; then
+    sed '$d' "work/$name.result"
+    tail -n 1 "work/$name.result" | grep -q '^status 0$' || status=1
+  else
+    status=1
+    echo "formal: $name gave no result, see $OUT/work/$name.log"
+  fi
 done
 echo "formal: $# proofs in $(( $(date +%s) - begin )) s, $([[ $status == 0 ]] && echo PASS || echo FAIL)"
 exit $status
