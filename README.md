@@ -37,8 +37,8 @@ ports are registered, so each such input acts in the cycle after the core presen
 | Global and path histories with folded registers, checkpoint and exact repair on every redirect | built, own testbench, top level and proof |
 | ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
 | Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench, top level and proof |
-| Dependence predictor with its link table in 1R1W arrays and filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench and top level |
-| 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench, top level and bounded proofs |
+| Dependence predictor with its link table in 1R1W arrays and filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench, top level and FSN proof (by induction at a reduced size) |
+| 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench, top level and proofs (by induction at a reduced size) |
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
 | SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, tested at the top level |
 | Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
