@@ -2777,7 +2777,9 @@ The rows of ``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_
 ``chj_corr_check`` were taken on the RTL of earlier releases and have not been run again on this
 one. Every other row was taken on the RTL of commit ``c9f75b2``, before this release's parallel L0
 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held
-request.
+request. The ``chj_l0_btb`` rows of ``two_thread_redirect_retire`` and ``part_alias_16k`` and the
+``chj_dep_pred`` row of ``readahead_contention`` were run again on the RTL of commit ``4f9369f``,
+with the parallel L0 lookup and the learning-hold change, and passed with the same cycle counts.
 
 ==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
 Unit                Test                            Seed   Cycles  Compared  Result             Traffic at the unit's ports
