@@ -1202,9 +1202,10 @@ SVA forms run in every top-level harness test and the primitive checkers in the 
 tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
 of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` runs half as many proofs at a time as
-the machine has cores (``FORMAL_JOBS``) and took 83 s for its 29 proofs on a machine shared with a
-layout run (246 s one at a time).
+their own assertions are proved as well. ``make formal`` runs the proofs of as many proof files at
+a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one after another,
+because they share the file's status database. It took 150 s for its 29 proofs on a machine
+shared with a layout run (246 s one at a time).
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.

@@ -4,7 +4,7 @@
 # usage: run_formal.sh BUILD_DIR SBY_FILE[:TASK]...
 #
 # FORMAL_TIMEOUT (seconds, default 1800) bounds each proof; a proof cut off there is undecided.
-# FORMAL_JOBS (default half the cores) proofs run at a time.
+# FORMAL_JOBS (default half the cores) proof files run at a time.
 #
 # Units whose own assertions use SVA that the Yosys front end does not read are proved through a
 # wrapper: the wrapper and its checker are elaborated against a port-only stub of the unit, and the
@@ -89,11 +89,15 @@ run_proof() {
   } > "work/$name.result"
 }
 
-# Run FORMAL_JOBS proofs at a time and report them in the order given
+# Run the proofs of FORMAL_JOBS proof files at a time and report them in the order given
+# The tasks of one proof file share its status database, which sby cannot create from two
+# processes at once, so they run one after another.
 status=0
 begin=$(date +%s)
 jobs_max=${FORMAL_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 names=()
+files=()
+declare -A group
 for proof in "$@"; do
   sby_file=${proof%%:*}
   task=""
@@ -101,11 +105,19 @@ for proof in "$@"; do
   name=$(basename "$sby_file" .sby)${task:+_$task}
   names+=("$name")
   rm -f "work/$name.result"
-  echo "formal: running $name"
+  [[ -v group[$sby_file] ]] || files+=("$sby_file")
+  group[$sby_file]+="$proof "
+done
+for sby_file in "${files[@]}"; do
   while (( $(jobs -rp | wc -l) >= jobs_max )); do
     wait -n
   done
-  run_proof "$proof" &
+  (
+    for proof in ${group[$sby_file]}; do
+      echo "formal: running ${proof/:/ }"
+      run_proof "$proof"
+    done
+  ) &
 done
 wait
 for name in "${names[@]}"; do
