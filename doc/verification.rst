@@ -2289,8 +2289,34 @@ endpoints. The setup repair after clock-tree synthesis closed setup (worst slack
 output registers), and the hold repair then added buffers until it gave up at -330.6 ps with 36%
 more area, and detailed placement failed on 44 of those buffers (DPL-0036). The run stopped there,
 so the unit has no routed figures. The measured port latency of ``syn/cts_latency.tcl`` replaced the
-fixed figure after this run. On the same placed design it gives the outputs 196 ps to 245 ps, but
-no layout has been run with it yet.
+fixed figure after this run. On the same placed design it gives the outputs 196 ps to 245 ps.
+
+The third layout of ``chj_hist`` (``make pnr UNIT=chj_hist`` on the RTL of commit ``c9f75b2``,
+whose history logic is that of this release) took the port clock from the built tree and routed
+to the end in 3 h 32 min on the shared machine, 2 h 36 min of it in detailed routing (8.6 GB at
+its peak, 8,280 routing violations after the first pass and none after the last). A second
+layout of the unit, with the same settings, reached detailed routing but did not finish before
+its release. ``make pnr-report`` gives these figures of the routed design:
+
+=========================  ===========================================================
+Figure                     ``chj_hist``
+=========================  ===========================================================
+Standard cells             31,228 (1,530 flop bits, no macro)
+Area, utilization          3,334.8 um2, 46.9%
+WC setup, worst and total  -41.0 ps, -115.2 ps
+WC hold, worst and total   +79.5 ps, 0 ps
+BC setup, worst and total  +660.4 ps, 0 ps
+BC hold, worst and total   -25.4 ps, -6,017.1 ps
+DRC and antenna            0 and 0
+Wire length                186,002 um
+=========================  ===========================================================
+
+The setup misses lie on 72 endpoints from ``i_repair`` through the repair select into the
+``o_hist`` registers, with the input delay of 1,000 ps taken after the port clock's tree latency
+of 257.8 ps. The register-to-register paths keep 1,095.5 ps and the outputs 926.5 ps. The hold
+repair runs at the WC corner, so hold at the BC corner is left negative on the paths that the
+repair did not buffer. The unit misses the target of no negative slack at either corner by these
+figures, after two layouts that reached routing.
 
 Mapping script
 ~~~~~~~~~~~~~~
@@ -2887,12 +2913,14 @@ request and the request queue carry no reset. An idle port now drives zeros on b
 interface document states. The port's rows above were taken on the RTL of commit ``c9f75b2``,
 which presents the queue head behind a registered thread.
 
-No routed netlist has been replayed. The ``chj_hist`` layout was still in detailed routing when
-these runs ended, so its ``6_final.v`` was not there to pass as ``GLS_NETLIST``. A routed netlist
-also holds tap, filler and decap cells, whose empty modules come with the cell models in
-``empty.v``. The whole block has not been replayed either, and ``chj_iso_ctrl``, ``chj_hist``,
-``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and ``chj_corr_check`` have not been replayed on
-the RTL of ``c9f75b2`` or later.
+The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
+``GLS_NETLIST``) was replayed on the RTL of commit ``16e909f``. It passed
+``path_repair`` (seed 201, 4,785 cycles, 4,781 compared) and ``part_alias_16k`` (seed 361,
+partitioned mode, 6,139 cycles, 6,135 compared), every output known and equal in every compared
+cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. No other routed
+netlist exists. The whole block has not been replayed, and the netlists before placement of
+``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and
+``chj_corr_check`` have not been replayed on the RTL of ``c9f75b2`` or later.
 
 Mutants
 -------
