@@ -67,6 +67,9 @@ make gls GLS_UNIT=chj_hist       # gate-level replay of one unit in Icarus (outs
 `.ci/run` installs the tools with `dv/scripts/setup_tools.sh` into `$CHJ_TOOLS` (default
 `/tmp/chj-tools`) and runs the test command above. Each Verilator build runs `VERILATOR_JOBS` jobs,
 the number of cores unless you set it (`make test VERILATOR_JOBS=2` on a shared machine).
+On a clean clone with an empty HOME, `.ci/run` took 26 min 40 s on the 8-core machine used here
+(its make command 1,581 s, the 30 mutant rows 582 s, `make formal` 111 s), with two gate-level
+replays running beside it.
 
 `make lint` runs Verilator `-Wall` and slang on the simulation build and on the synthesis build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. `make elab` reads the design into
@@ -157,4 +160,3 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | `walk_rows` sees only the BTB rows of a selective walk at the ports; the bimodal, TAGE and ITTAGE rows are checked in the model, which the design is held to by the comparison. In `selflink_list` simple results are never used, because they finish after their call is predicted, so a self-link fault is caught when its result is written. The cache-slot contest bin is inferred without the replay-skip state | the ports show no other table's rows, and the bins are counted from the ports and the model |
 | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
-| `.ci/run` has no measured time on an idle machine for this release: on a clean clone with an empty HOME it passed with its make command at 1,932 s (30 of 30 mutant rows killed in 603 s, the proofs run one at a time in 246 s) while a layout ran beside it, above the 30 minutes that CI may take. The proof files now run several at a time (150 s for `make formal` alone on the same machine). The previous release's run on the CI machine took 1,525 s | the unit testbenches and the harness build from scratch and the mutant rows take most of the rest; this release adds two top-level tests, one program test and 17 proofs |
