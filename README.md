@@ -120,6 +120,10 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | `chj_hist` only: 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup worst/total -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC. No other unit is routed and the top is not assembled | `make pnr UNIT=chj_hist`, then `make pnr-report` |
 | about 400 MHz on ASAP7 | no negative setup slack before placement at 2.5 ns WC, but not the 250 ps margin that the specification asks for. Timed whole from its unit netlists, the block's worst path has 215.7 ps (from the result registers of the correspondence s2 check through the pipeline's override and wait into the histories' choice of update), and 302 endpoints lie below 250 ps, all history registers (203.2 ps and 576 endpoints while the override and wait also gated the s0 history update). The walk-state path through training, the arbiter, s0 and the L0 lookup now keeps 839.2 ps (163.1 ps before both threads were looked up in the L0 at once) and the BTB read path into the correspondence s2 register 635.8 ps (237.5 ps before); before design review row 33 and the slot-path changes the worst was -1,308.6 ps with 19,735 failing endpoints. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`) | `make synth-units`, then `make sta-top` |
 
+The `make perf` figures were measured on the RTL of commit `36dc9dc`. The RTL changes since then
+keep every cycle at the ports (the top-level and program tests compare every request and its
+transfer cycle with the model), and `make perf` has not been run on them.
+
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
 learning requests filtered and dropped. With pre-computation on, the remaining indirect misses of
