@@ -42,13 +42,20 @@ for file in "$ROOT"/rtl/common/*.sv "$ROOT"/rtl/core/*.sv; do
     "${list:+ #($list)}" > "gen/${unit}_formal.sv"
 done
 
+# Name a proof FILE[:TASK] as FILE_TASK
+proof_name() {
+  local sby_file=${1%%:*} task=""
+  [[ $1 == *:* ]] && task=${1#*:}
+  echo "$(basename "$sby_file" .sby)${task:+_$task}"
+}
+
 # Run one proof and write its report lines to work/NAME.result, ending with its status
 run_proof() {
   local proof=$1 sby_file task name workdir start seconds result engine depth status=0
   sby_file=${proof%%:*}
   task=""
   [[ $proof == *:* ]] && task=${proof#*:}
-  name=$(basename "$sby_file" .sby)${task:+_$task}
+  name=$(proof_name "$proof")
   workdir=work/$(basename "$sby_file" .sby)
   start=$(date +%s)
   timeout "${FORMAL_TIMEOUT:-1800}" sby -f --prefix "$workdir" "$ROOT/dv/formal/$sby_file" $task \
@@ -100,9 +107,7 @@ files=()
 declare -A group
 for proof in "$@"; do
   sby_file=${proof%%:*}
-  task=""
-  [[ $proof == *:* ]] && task=${proof#*:}
-  name=$(basename "$sby_file" .sby)${task:+_$task}
+  name=$(proof_name "$proof")
   names+=("$name")
   rm -f "work/$name.result"
   [[ -v group[$sby_file] ]] || files+=("$sby_file")
@@ -114,7 +119,7 @@ for sby_file in "${files[@]}"; do
   done
   (
     for proof in ${group[$sby_file]}; do
-      echo "formal: running ${proof/:/ }"
+      echo "formal: running $(proof_name "$proof")"
       run_proof "$proof"
     done
   ) &
