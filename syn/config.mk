@@ -71,6 +71,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair overfixes by this margin (ps) after clock-tree synthesis and after global routing,
+# because detailed routing adds wire after the last repair. The repair reads both corners of
+# CORNERS; the routed chj_hist without a margin kept -25.4 ps of hold at BC.
+export HOLD_SLACK_MARGIN ?= 30
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
