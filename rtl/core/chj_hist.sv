@@ -127,6 +127,41 @@ module chj_hist
     return ghr_t'(1) << ptr;
   endfunction
 
+  function automatic ghr_t rotate_one(ghr_t select);
+    return {select[GHR_LEN-2:0], select[GHR_LEN-1]};
+  endfunction
+
+  function automatic ghr_t write_mask(ghr_t select, logic enable);
+    return enable ? select : '0;
+  endfunction
+
+  function automatic ghr_t write_bits(ghr_t ghr, ghr_t first, ghr_t second, logic [1:0] dir);
+    return (ghr & ~first & ~second) | (first & {GHR_LEN{dir[0]}}) | (second & {GHR_LEN{dir[1]}});
+  endfunction
+
+  // Take the prepared folds and pointer for the update count, then the new bits
+  function automatic hist_ckpt_t apply_update(hist_ckpt_t base, folds_t one, folds_t two,
+                                              ghr_ptr_t ptr_one, ghr_ptr_t ptr_two, hist_upd_t upd);
+    hist_ckpt_t next;
+    next = base;
+    for (int j = 0; j < TAGE_TABLES; j++) begin
+      if (upd.cnt[1]) begin
+        next.fold[j] = fold_insert(two[j], {upd.dir[0], upd.dir[1]});
+      end else if (upd.cnt[0]) begin
+        next.fold[j] = fold_insert(one[j], {1'b0, upd.dir[0]});
+      end
+    end
+    if (upd.cnt[1]) begin
+      next.ghr_ptr = ptr_two;
+    end else if (upd.cnt[0]) begin
+      next.ghr_ptr = ptr_one;
+    end
+    if (upd.taken) begin
+      next.phr = {base.phr[PHR_W-3:0], upd.path};
+    end
+    return next;
+  endfunction
+
   // State
   ghr_t       [NUM_THREADS-1:0] ghr_r;
   hist_ckpt_t [NUM_THREADS-1:0] hist_r;
@@ -138,8 +173,8 @@ module chj_hist
   ghr_ptr_t   [NUM_THREADS-1:0] base_ptr_one;
   ghr_ptr_t   [NUM_THREADS-1:0] base_ptr_two;
   ghr_t       [NUM_THREADS-1:0] base_select;
-  folds_t                       base_one         [NUM_THREADS];
-  folds_t                       base_two         [NUM_THREADS];
+  folds_t                       base_one              [NUM_THREADS];
+  folds_t                       base_two              [NUM_THREADS];
 
   // Override base, read from the override thread's buffer
   ghr_t                         override_ghr;
@@ -150,14 +185,24 @@ module chj_hist
   folds_t                       override_one;
   folds_t                       override_two;
 
-  // Late choice per thread
+  // Own update of each thread, from a repair or its s0 block
   logic       [NUM_THREADS-1:0] s0_hit;
+  hist_upd_t  [NUM_THREADS-1:0] own_upd;
+  hist_ckpt_t [NUM_THREADS-1:0] own_hist;
+  ghr_t       [NUM_THREADS-1:0] own_write_first;
+  ghr_t       [NUM_THREADS-1:0] own_write_second;
+  ghr_t       [NUM_THREADS-1:0] own_ghr;
+
+  // Override update, applied to the buffer of every thread
+  hist_upd_t                    override_upd;
+  hist_ckpt_t                   override_hist;
+  ghr_t                         override_write_first;
+  ghr_t                         override_write_second;
+  ghr_t       [NUM_THREADS-1:0] override_ghr_nxt;
+
+  // Late choice per thread
   logic       [NUM_THREADS-1:0] override_hit;
-  hist_upd_t  [NUM_THREADS-1:0] upd;
-  folds_t                       fold_nxt         [NUM_THREADS];
   hist_ckpt_t [NUM_THREADS-1:0] hist_nxt;
-  ghr_t       [NUM_THREADS-1:0] write_first;
-  ghr_t       [NUM_THREADS-1:0] write_second;
   ghr_t       [NUM_THREADS-1:0] ghr_nxt;
 
   // Prepare the early base of each thread
@@ -203,74 +248,57 @@ module chj_hist
     end
   end
 
-  // Pick each thread's update
-  // The s0 block of a thread can arrive beside its own override or wait, which must win.
+  // Pick the own update of each thread
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       s0_hit[t] = i_s0_valid && i_s0_tid == tid_t'(t);
-      override_hit[t] = i_override_valid && i_override_tid == tid_t'(t);
-      if (override_hit[t]) begin
-        upd[t] = block_update(i_override_pred);
-      end else if (i_repair[t].valid) begin
-        upd[t] = restore[t] && i_repair[t].apply ? repair_update(i_repair[t]) : '0;
+      if (i_repair[t].valid) begin
+        own_upd[t] = restore[t] && i_repair[t].apply ? repair_update(i_repair[t]) : '0;
       end else if (s0_hit[t]) begin
-        upd[t] = block_update(i_s0_pred);
+        own_upd[t] = block_update(i_s0_pred);
       end else begin
-        upd[t] = '0;
+        own_upd[t] = '0;
       end
     end
   end
 
-  // Apply the late bits to the prepared folds
+  assign override_upd = block_update(i_override_pred);
+
+  // Apply each update to its prepared folds, pointer and path history
   // A count of 3 never arrives and is handled like 2.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int j = 0; j < TAGE_TABLES; j++) begin
-        if (upd[t].cnt[1]) begin
-          fold_nxt[t][j] = fold_insert(override_hit[t] ? override_two[j] : base_two[t][j],
-                                       {upd[t].dir[0], upd[t].dir[1]});
-        end else if (upd[t].cnt[0]) begin
-          fold_nxt[t][j] = fold_insert(override_hit[t] ? override_one[j] : base_one[t][j],
-                                       {1'b0, upd[t].dir[0]});
-        end else begin
-          fold_nxt[t][j] = override_hit[t] ? i_override_ckpt.fold[j] : base[t].fold[j];
-        end
-      end
+      own_hist[t] = apply_update(base[t], base_one[t], base_two[t], base_ptr_one[t],
+                                 base_ptr_two[t], own_upd[t]);
     end
-  end
-
-  // Move pointer and path history
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      hist_nxt[t].fold = fold_nxt[t];
-      if (upd[t].cnt[1]) begin
-        hist_nxt[t].ghr_ptr = override_hit[t] ? override_ptr_two : base_ptr_two[t];
-      end else if (upd[t].cnt[0]) begin
-        hist_nxt[t].ghr_ptr = override_hit[t] ? override_ptr_one : base_ptr_one[t];
-      end else begin
-        hist_nxt[t].ghr_ptr = override_hit[t] ? i_override_ckpt.ghr_ptr : base[t].ghr_ptr;
-      end
-      hist_nxt[t].phr = override_hit[t] ? i_override_ckpt.phr : base[t].phr;
-      if (upd[t].taken) begin
-        hist_nxt[t].phr = {hist_nxt[t].phr[PHR_W-3:0], upd[t].path};
-      end
-    end
+    override_hist = apply_update(i_override_ckpt, override_one, override_two, override_ptr_one,
+                                 override_ptr_two, override_upd);
   end
 
   // Write the new bits into the buffer
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      write_first[t]  = override_hit[t] ? override_select : base_select[t];
-      write_second[t] = {write_first[t][GHR_LEN-2:0], write_first[t][GHR_LEN-1]};
-      if (upd[t].cnt == 2'd0) begin
-        write_first[t] = '0;
-      end
-      if (!upd[t].cnt[1]) begin
-        write_second[t] = '0;
-      end
-      ghr_nxt[t] = (ghr_r[t] & ~write_first[t] & ~write_second[t])
-                 | (write_first[t] & {GHR_LEN{upd[t].dir[0]}})
-                 | (write_second[t] & {GHR_LEN{upd[t].dir[1]}});
+      own_write_first[t] = write_mask(base_select[t], own_upd[t].cnt != 2'd0);
+      own_write_second[t] = write_mask(rotate_one(base_select[t]), own_upd[t].cnt[1]);
+      own_ghr[t] = write_bits(ghr_r[t], own_write_first[t], own_write_second[t], own_upd[t].dir);
+    end
+    override_write_first  = write_mask(override_select, override_upd.cnt != 2'd0);
+    override_write_second = write_mask(rotate_one(override_select), override_upd.cnt[1]);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      override_ghr_nxt[t] =
+          write_bits(ghr_r[t], override_write_first, override_write_second, override_upd.dir);
+    end
+  end
+
+  // Select each thread's next state last
+  // The override valid settles after the correspondence check, so both updates are complete
+  // before it and it only drives a 2:1 select per bit. The s0 block of a thread can arrive beside
+  // its own override or wait, which must win.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      override_hit[t] = i_override_valid && i_override_tid == tid_t'(t);
+      hist_nxt[t] = override_hit[t] ? override_hist : own_hist[t];
+      ghr_nxt[t] = override_hit[t] ? override_ghr_nxt[t] : own_ghr[t];
     end
   end
 
@@ -503,7 +531,33 @@ module chj_hist
     end
   end
 
+  // Check both prepared updates in every cycle, also the one that the late select drops
+  shadow_t [NUM_THREADS-1:0] own_shadow;
+  shadow_t                   override_shadow;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      own_shadow[t] = '{ghr: ghr_r[t], hist: hist_r[t]};
+      if (i_repair[t].valid) begin
+        if (i_repair[t].restore) begin
+          own_shadow[t] = shadow_repair(ghr_r[t], i_repair[t]);
+        end
+      end else if (i_s0_valid && i_s0_tid == tid_t'(t)) begin
+        own_shadow[t] = shadow_block(own_shadow[t], i_s0_pred);
+      end
+    end
+    override_shadow = shadow_block('{ghr: override_ghr, hist: i_override_ckpt}, i_override_pred);
+  end
+
+  a_override_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_override_valid || (override_hist == override_shadow.hist
+          && override_ghr_nxt[i_override_tid] == override_shadow.ghr));
+
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_shadow_assert
+    a_own_update :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own_hist[t] == own_shadow[t].hist && own_ghr[t] == own_shadow[t].ghr);
     a_repair_state :
     assert property (@(posedge clk) disable iff (!rst_n)
         !shadow_repair_r[t] || (hist_r[t] == shadow_r[t].hist && ghr_r[t] == shadow_r[t].ghr));
