@@ -584,6 +584,12 @@ update, because only a redirect gates the s0 update at its inputs, and it gives 
 wait of the same thread priority. This keeps the correspondence check out of the s0 update path,
 and every history register takes the same value as if the s0 update had been suppressed.
 
+The override valid settles only after the correspondence check of the same cycle, so the history
+unit forms both next states of each thread before it arrives. One is the thread's own update (a
+repair, its s0 block or no change) and the other is the override or wait update, applied to the
+checkpoint and to the thread's buffer. The override valid then drives only a 2:1 select in front
+of each history register.
+
 The checkpoint ``ckpt_t`` of a block is written into the FTQ with the block. It holds the
 history and the return-stack pointers before the block, and the block's own window and predicted
 conditionals (``cond_cnt`` = ``hist_cnt``, and ``cond_slot`` and ``cond_dir`` of the first
