@@ -73,6 +73,20 @@ foreach pin [all_registers -data_pins] {
   }
 }
 
+# Collect the pins of one port of a unit, a bus or a single bit
+proc unit_pins {instance group} {
+  set pins {}
+  foreach pin [get_pins -quiet $instance/$group*] {
+    if {[regexp {^[^/]+/([^[]+)} [get_full_name $pin] -> name] && $name eq $group} {
+      lappend pins $pin
+    }
+  }
+  if {[llength $pins] == 0} {
+    error "sta-top: no pin group $instance/$group"
+  }
+  return $pins
+}
+
 # Print each path with its slack, start, end and the units that it passes in order
 proc path_lines {section paths} {
   puts "chj-top: $section"
@@ -100,12 +114,25 @@ proc worst_path {section args} {
   path_lines $section [find_timing_paths -path_delay max -corner WC -group_path_count 1 {*}$args]
 }
 
+# Collect the start points outside the units in the fan-in of some unit pins
+# These are the port registers of the glue, and any port that reaches the pins unregistered.
+proc glue_starts {pins} {
+  set starts {}
+  foreach pin [get_fanin -to $pins -startpoints_only] {
+    if {![regexp {^u_[a-z0-9_]+/} [get_full_name $pin]]} {
+      lappend starts $pin
+    }
+  }
+  if {[llength $starts] == 0} {
+    error "sta-top: no start point in the glue before [get_full_name [lindex $pins 0]]"
+  }
+  return $starts
+}
+
 # Report redirects through the FTQ range checks into the FTQ and into every squash
 # The top registers the redirect ports, so these paths start at the port registers.
-set redirects [get_pins -quiet {*redirect*_r*/Q}]
-if {[llength $redirects] == 0} {
-  error "sta-top: no redirect port register in the glue"
-}
+set redirects [glue_starts [concat [unit_pins u_ftq i_ex_redirect] \
+  [unit_pins u_ftq i_pd_redirect]]]
 worst_path redirect:u_ftq -from $redirects -to [dict get $endpoints u_ftq]
 foreach {instance ports} {
   u_iso_ctrl i_redirect_ex u_pred_pipe {i_redirect_pd i_redirect_ex} u_train i_redirect_ex
@@ -124,10 +151,7 @@ foreach instance {u_hist u_ras} {
 }
 
 # Report the snoop check into the dependence stage
-set snoops [get_pins -quiet {snoop*_r*/Q}]
-if {[llength $snoops] == 0} {
-  error "sta-top: no snoop port register in the glue"
-}
+set snoops [glue_starts [unit_pins u_ftq i_snoop]]
 worst_path snoop:u_dep_pred -from $snoops -through [get_pins u_ftq/o_snoop_chk*] \
   -through [get_pins u_dep_pred/i_snoop_chk*] -to [dict get $endpoints u_dep_pred]
 
