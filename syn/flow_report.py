@@ -19,6 +19,12 @@ LATCH_CELL = re.compile(r"^(DHL|DLL)")
 MACRO_CELL = re.compile(r"^fake")
 SUMMARY_ROW = re.compile(r"^(\S+) \((.+?)\)\s+(\S+) \((.+?)\)\s+(-?\d+(?:\.\d+)?)$")
 TOP_PATH_LINE = re.compile(r"^chj-top-path: (-?\d+(?:\.\d+)?) (\S+) (\S+) (\S+)$")
+TOP_UNIT_LINE = re.compile(r"^chj-top-unit: (u_[a-z0-9_]+) (\d+)$")
+TOP_THROUGH_LINE = re.compile(
+    r"^chj-top-(through|named): (?:(\S+) )?(u_[a-z0-9_]+) (\S+) (\S+) "
+    r"(?:(-?\d+(?:\.\d+)?) (\S+) (\S+) (\S+)|(untimed|unconnected))$"
+)
+NAMED_PATHS = ("repair", "redirect", "snoop")
 STA_TOP_SECTIONS = (
     "redirect:u_ftq",
     "redirect:u_iso_ctrl",
@@ -30,6 +36,7 @@ STA_TOP_SECTIONS = (
     "repair:u_hist",
     "repair:u_ras",
     "snoop:u_dep_pred",
+    "through",
     "s1:u_btb",
     "s1:u_tage",
     "s1:u_ittage",
@@ -198,19 +205,95 @@ def parse_timing(path, with_paths):
     return timing
 
 
+def top_units():
+    """Return the instance of every unit that the top holds, from CHJ_TOP_UNITS of the flow config."""
+    config = os.path.join(os.path.dirname(os.path.abspath(__file__)), "config.mk")
+    text = read(config)
+    for number, line in enumerate(text):
+        if line.startswith("export CHJ_TOP_UNITS ="):
+            value = line.split("=", 1)[1]
+            while value.rstrip().endswith("\\"):
+                number += 1
+                value = value.rstrip()[:-1] + " " + text[number]
+            return ["u_" + unit[len("chj_"):] for unit in value.split()]
+    raise ReportError(f"{config}: no CHJ_TOP_UNITS line")
+
+
+def through_row(match, path):
+    row = {"instance": match.group(3), "input": match.group(4), "output": match.group(5)}
+    if match.group(10):
+        row.update({"slack": None, "status": match.group(10)})
+    else:
+        row.update(
+            {
+                "slack": float(match.group(6)),
+                "status": "timed",
+                "start": match.group(7),
+                "end": match.group(8),
+                "units": match.group(9).split(">"),
+            }
+        )
+    return row
+
+
+def parse_through(lines, path):
+    """Check the through-unit section: one count line per unit, followed by that many rows."""
+    units = {}
+    rows = []
+    named = {}
+    instance = None
+    for text in lines:
+        unit = TOP_UNIT_LINE.match(text)
+        if unit:
+            instance = unit.group(1)
+            if instance in units:
+                raise ReportError(f"{path}: unit {instance} counted twice")
+            units[instance] = int(unit.group(2))
+            continue
+        match = TOP_THROUGH_LINE.match(text)
+        if not match:
+            raise ReportError(f"{path}: cannot parse line '{text}'")
+        row = through_row(match, path)
+        if match.group(1) == "named":
+            if match.group(2) not in NAMED_PATHS or match.group(2) in named:
+                raise ReportError(f"{path}: unexpected named path '{text}'")
+            named[match.group(2)] = row
+            continue
+        if match.group(2) is not None or row["instance"] != instance:
+            raise ReportError(f"{path}: through-unit row outside its unit: '{text}'")
+        rows.append(row)
+    for instance in top_units():
+        if instance not in units:
+            raise ReportError(f"{path}: no through-unit count for {instance}")
+        found = sum(1 for row in rows if row["instance"] == instance)
+        if found != units[instance]:
+            raise ReportError(f"{path}: {instance} has {found} through-unit rows for {units[instance]} pin groups")
+    for name in NAMED_PATHS:
+        if name not in named:
+            raise ReportError(f"{path}: no named path '{name}'")
+        if named[name]["slack"] is None:
+            raise ReportError(f"{path}: named path '{name}' is {named[name]['status']}")
+    return {"units": units, "rows": rows, "named": named}
+
+
 def parse_sta_top(path):
     """Return the path rows of each section of the sta-top log."""
     sections = {}
+    through = []
     current = None
     ended = False
     for line in read(path):
         text = line.strip()
-        if text.startswith("chj-top: "):
+        if current == "through" and text.startswith(("chj-top-unit: ", "chj-top-through: ", "chj-top-named: ")):
+            through.append(text)
+        elif text.startswith("chj-top: "):
             current = text[len("chj-top: "):]
             sections[current] = []
         elif text.startswith("chj-top-none: "):
             if text[len("chj-top-none: "):] != current:
                 raise ReportError(f"{path}: '{text}' outside its section")
+        elif text.startswith("sta-top: "):
+            continue
         elif text == "chj-top-end":
             ended = True
             current = None
@@ -231,8 +314,11 @@ def parse_sta_top(path):
     for name in STA_TOP_SECTIONS:
         if name not in sections:
             raise ReportError(f"{path}: no section '{name}'")
-        if name != "tight" and not sections[name]:
+        if name not in ("tight", "through") and not sections[name]:
             raise ReportError(f"{path}: section '{name}' holds no path")
+    if sections["through"]:
+        raise ReportError(f"{path}: path line in the through-unit section")
+    sections["through"] = parse_through(through, path)
     for row in sections["tight"]:
         if row["slack"] >= TIGHT_SLACK_PS:
             raise ReportError(f"{path}: tight path list holds slack {row['slack']}")
@@ -244,9 +330,12 @@ def print_sta_top(build):
     sections = parse_sta_top(path)
     print(f"Top-level setup paths at WC from the unit netlists ({path})")
     for name in STA_TOP_SECTIONS[:-2]:
+        if name == "through":
+            continue
         row = sections[name][0]
         units = " > ".join(row["units"])
         print(f"  {name:22} {row['slack']:8.1f}  {row['start']} -> {row['end']} ({units})")
+    print_through(sections["through"])
     print("Worst paths of the block")
     for row in sections["worst"]:
         units = " > ".join(row["units"])
@@ -262,6 +351,34 @@ def print_sta_top(build):
     for (start, end, units), (count, worst) in sorted(groups.items(), key=lambda item: item[1][1]):
         noun = "endpoint" if count == 1 else "endpoints"
         print(f"  {worst:8.1f}  {start} -> {end} ({units}, {count} {noun})")
+
+
+def short_name(name):
+    name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
+    return re.sub(r"\.g_macro\.g_bank\[\d+\]\.g_slice\[\d+\]\.g_(fake\w+)\.u_macro", r".\1", name)
+
+
+def print_through(through):
+    rows = through["rows"]
+    named = [(name, through["named"][name]) for name in NAMED_PATHS]
+    timed = sorted((row for row in rows if row["slack"] is not None), key=lambda row: row["slack"])
+    lines = []
+    for name, row in named + [("", row) for row in timed] + [("", row) for row in rows if row["slack"] is None]:
+        group = f"{row['instance']} {row['input']} -> {row['output']}"
+        if row["slack"] is None:
+            lines.append((name, group, row["status"], ""))
+        else:
+            units = " > ".join(row["units"])
+            path = f"{short_name(row['start'])} -> {short_name(row['end'])} ({units})"
+            lines.append((name, group, f"{row['slack']:.1f}", path))
+    width = max(len(line[1]) for line in lines)
+    print(f"Paths through a unit from an input to an output at WC, worst per pin group ({len(rows)} groups)")
+    for name, group, slack, path in lines:
+        print(f"  {name:8} {group:{width}} {slack:>11}  {path}".rstrip())
+    below = [row for row in timed if row["slack"] < TIGHT_SLACK_PS]
+    print(f"Pin groups below {TIGHT_SLACK_PS:.0f} ps: {len(below)}")
+    bare = [instance for instance, count in through["units"].items() if count == 0]
+    print(f"Units with no input-output path: {', '.join(bare) if bare else 'none'}")
 
 
 def read_metrics(log_dir):

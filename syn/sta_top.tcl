@@ -21,6 +21,43 @@ foreach netlist $netlists {
   }
 }
 
+# Find the input-output pin groups of every unit in its own netlist
+# Each unit is linked alone as the top, and the input ports among the start points of each output
+# group's fan-in are the groups that reach it without a register. The reset is left out, as in
+# the constraints below. The reader keeps no module once a design is linked, so each unit netlist
+# is read here and again for the block.
+set through_groups [dict create]
+foreach unit $::env(CHJ_TOP_UNITS) {
+  read_verilog $::env(CHJ_UNITS_HOME)/$unit/results/asap7/$unit/base/1_2_yosys.v
+  link_design $unit
+  set inputs [dict create]
+  foreach port [all_inputs] {
+    if {[get_full_name $port] eq "rst_n"} {
+      continue
+    }
+    dict set inputs [get_full_name $port] [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+  }
+  set outputs [dict create]
+  foreach port [all_outputs] {
+    dict lappend outputs [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+  }
+  set pairs {}
+  dict for {output ports} $outputs {
+    set groups {}
+    foreach pin [get_fanin -to $ports -startpoints_only] {
+      set name [get_full_name $pin]
+      if {[dict exists $inputs $name]} {
+        lappend groups [dict get $inputs $name]
+      }
+    }
+    foreach input [lsort -unique $groups] {
+      lappend pairs [list $input $output]
+    }
+  }
+  dict set through_groups $unit $pairs
+  puts "sta-top: $unit has [llength $pairs] input-output pin groups"
+}
+
 # Drop the parameter lists that the reader writes on the black-box instances
 # OpenSTA cannot read them. The top overrides no unit parameter, so they hold the defaults
 # that the units were synthesized with.
@@ -88,25 +125,29 @@ proc unit_pins {instance group} {
 }
 
 # Print each path with its slack, start, end and the units that it passes in order
+proc path_text {path_end} {
+  set path [$path_end path]
+  set start [get_full_name [[$path start_path] pin]]
+  set names [lmap pin [lreverse [$path pins]] {get_full_name $pin}]
+  set names [lrange $names [lsearch -exact $names $start] end]
+  set units {}
+  foreach name $names {
+    set unit [expr {[regexp {^(u_[a-z0-9_]+)/} $name -> instance] ? $instance : "top"}]
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  return [format "%.1f %s %s %s" [expr {[$path_end slack] * 1e12}] $start [lindex $names end] \
+    [join $units ">"]]
+}
+
 proc path_lines {section paths} {
   puts "chj-top: $section"
   if {[llength $paths] == 0} {
     puts "chj-top-none: $section"
   }
   foreach path_end $paths {
-    set path [$path_end path]
-    set start [get_full_name [[$path start_path] pin]]
-    set names [lmap pin [lreverse [$path pins]] {get_full_name $pin}]
-    set names [lrange $names [lsearch -exact $names $start] end]
-    set units {}
-    foreach name $names {
-      set unit [expr {[regexp {^(u_[a-z0-9_]+)/} $name -> instance] ? $instance : "top"}]
-      if {[lindex $units end] ne $unit} {
-        lappend units $unit
-      }
-    }
-    puts [format "chj-top-path: %.1f %s %s %s" [expr {[$path_end slack] * 1e12}] $start \
-      [lindex $names end] [join $units ">"]]
+    puts "chj-top-path: [path_text $path_end]"
   }
 }
 
@@ -154,6 +195,59 @@ foreach instance {u_hist u_ras} {
 set snoops [glue_starts [unit_pins u_ftq i_snoop]]
 worst_path snoop:u_dep_pred -from $snoops -through [get_pins u_ftq/o_snoop_chk*] \
   -through [get_pins u_dep_pred/i_snoop_chk*] -to [dict get $endpoints u_dep_pred]
+
+# Report the worst path through each input-output pin group of every unit
+# A group with no constrained path at the top is reported as untimed, or as unconnected where
+# not even an unconstrained path passes it.
+proc through_line {kind name args} {
+  set paths [find_timing_paths -path_delay max -corner WC -group_path_count 1 {*}$args]
+  if {[llength $paths] > 0} {
+    puts "$kind: $name [path_text [lindex $paths 0]]"
+  } elseif {[llength [find_timing_paths -path_delay max -corner WC -unconstrained \
+      -group_path_count 1 {*}$args]] > 0} {
+    puts "$kind: $name untimed"
+  } else {
+    puts "$kind: $name unconnected"
+  }
+}
+
+puts "chj-top: through"
+dict for {unit pairs} $through_groups {
+  set instance u_[string range $unit 4 end]
+  puts "chj-top-unit: $instance [llength $pairs]"
+  puts "sta-top: timing [llength $pairs] input-output pin groups of $instance"
+  foreach pair $pairs {
+    lassign $pair input output
+    through_line chj-top-through "$instance $input $output" \
+      -through [unit_pins $instance $input] -through [unit_pins $instance $output]
+  }
+}
+
+# Report the repair bypass, the redirect checks and the snoop check in the same table
+# The histories take the repair checkpoint into the registers behind o_hist in the cycle that it
+# arrives, so that row ends at those registers rather than at the unit output.
+set hist_cells [dict create]
+foreach pin [get_fanin -to [unit_pins u_hist o_hist] -startpoints_only] {
+  dict set hist_cells [get_full_name [get_cells -of_objects $pin]] 1
+}
+set hist_ends {}
+foreach pin [dict get $endpoints u_hist] {
+  if {[dict exists $hist_cells [get_full_name [get_cells -of_objects $pin]]]} {
+    lappend hist_ends $pin
+  }
+}
+if {[llength $hist_ends] == 0} {
+  error "sta-top: no register behind u_hist/o_hist"
+}
+through_line chj-top-named "repair u_hist i_repair o_hist" \
+  -through [unit_pins u_hist i_repair] -to $hist_ends
+set redirect_group "u_ftq i_ex_redirect,i_pd_redirect o_redirect_ex,o_redirect_pd"
+through_line chj-top-named "redirect $redirect_group" \
+  -through [concat [unit_pins u_ftq i_ex_redirect] [unit_pins u_ftq i_pd_redirect]] \
+  -through [concat [unit_pins u_ftq o_redirect_ex] [unit_pins u_ftq o_redirect_pd]]
+through_line chj-top-named "snoop u_ftq i_snoop o_snoop_chk" \
+  -through [unit_pins u_ftq i_snoop] -through [unit_pins u_ftq o_snoop_chk] \
+  -through [unit_pins u_dep_pred i_snoop_chk] -to [dict get $endpoints u_dep_pred]
 
 # Report the s1 read data of the predictor macros into the pipeline
 foreach {instance ports} {u_btb o_resp u_tage {o_bim_resp o_tage_resp} u_ittage o_resp} {
