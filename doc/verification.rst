@@ -2407,7 +2407,9 @@ first, all from the same RTL:
 The target fails when a unit netlist is missing or older than an RTL file, when a unit is not
 linked as a module or a cell has no Liberty view, and when a report section is missing or holds
 no path. ``make pnr-report`` prints the same sections. Each section gives the worst setup path of
-one group at the WC corner with the units it passes through.
+one group at the WC corner with the units it passes through. The redirect and snoop sections
+start at every start point outside the units in the fan-in of the FTQ's redirect or snoop inputs,
+which are the port registers of the glue.
 
 =====================  ==================  =========================================  ===================
 Section                From                Through                                    To
@@ -2416,10 +2418,36 @@ Section                From                Through                              
 ``redirect:<unit>``    Redirect inputs     The unit's redirect inputs                 The unit's registers
 ``repair:<unit>``      Any start point     The repair inputs of the unit              The unit's registers
 ``snoop:u_dep_pred``   Snoop inputs        ``o_snoop_chk`` of the FTQ                 Dependence predictor registers
+``through``            Any start point     One input and one output of a unit         Any endpoint
 ``s1:<unit>``          The unit's macros   The unit's response outputs                Any endpoint
 ``worst``                                                                             The 20 worst endpoints
 ``tight``                                                                             Every endpoint below 250 ps
 =====================  ==================  =========================================  ===================
+
+The ``through`` section has one row for each pin group through which a path passes a unit from an
+input to an output without a register. A pin group is one input port and one output port of the
+unit, each bus counted once. The groups are found in the unit's own netlist, which is linked alone
+for this, and every input port among the start points of an output port's fan-in forms a group
+with that output. The reset is left out, as in the timing. Each group is then timed in the linked
+block through the unit's pins of its two ports, so its row gives the worst path that passes the
+unit there, wherever that path starts and ends. A group with no constrained path at the top is
+listed as untimed, and a group that no path passes at all as unconnected. Three rows are added by
+name:
+
+==============  ==========================================================  ==================================
+Row             Through                                                     To
+==============  ==========================================================  ==================================
+``repair``      ``i_repair`` of the histories                               The registers behind ``o_hist``
+``redirect``    ``i_ex_redirect`` or ``i_pd_redirect`` of the FTQ, then     Any endpoint
+                ``o_redirect_ex`` or ``o_redirect_pd``
+``snoop``       ``i_snoop`` and ``o_snoop_chk`` of the FTQ, then            Dependence predictor registers
+                ``i_snoop_chk`` of the dependence predictor
+==============  ==========================================================  ==================================
+
+The histories take a repair checkpoint into the registers behind ``o_hist`` in the cycle in which
+it arrives, so the ``repair`` row ends at those registers and not at the unit output. The target
+also fails when a unit has no count of its pin groups, when a unit's rows do not match its count,
+and when a named row has no timed path.
 
 ``make sta-top`` on the RTL of commit ``a241631`` linked 653,426 cells and gave these worst paths
 at the WC corner before placement. Register and pin names are shortened by the suffixes that
@@ -2644,6 +2672,81 @@ through ``i_override_valid`` and 834.4 ps through ``i_s0_valid``. Of the section
 paths keep 575.7 ps, and its worst input-output path (-189.4 ps) runs from ``i_pce_s2_resp`` to
 ``o_l0_wr``, followed by ``o_hist_override_valid`` at -183.9 ps. The logic of ``chj_hist`` did
 not change, and its netlist has the same 24,956 cells.
+
+Through-unit paths
+^^^^^^^^^^^^^^^^^^
+
+The redirect and snoop sections above started at the registers that a name pattern picked
+(``*redirect*_r*`` and ``snoop*_r*``), which were only the valid registers of the ports. The
+payload registers (``ex_redirect_in``, ``pd_redirect_in`` and ``snoop_in``) were left out, so
+those sections read too high. The ``worst`` and ``tight`` lists cover every path and were not
+affected. The sections now start at the start points that OpenSTA finds in the fan-in of the FTQ's
+redirect and snoop inputs, and the ``through`` section was added. ``make synth-units
+SYNTH_UNITS_JOBS=2`` for the 15 units of ``CHJ_TOP_UNITS`` on the RTL of commit ``657d008``, and
+``make sta-top`` with the scripts of commit ``4afa5e6``, whose RTL is the same, linked 592,462
+cells and gave these sections at the WC corner before placement:
+
+========================  ========  ================================================================  ===========================
+Section                   Slack ps  End                                                               Units passed
+========================  ========  ================================================================  ===========================
+``redirect:u_ftq``        673.7     ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  top > ftq > pred_pipe > ftq
+``redirect:u_iso_ctrl``   1260.2    ``u_iso_ctrl/o_flop_clear[1]/D``                                  top > ftq > iso_ctrl
+``redirect:u_pred_pipe``  1135.4    ``u_pred_pipe/o_l0_lookup_pc[54]/D``                              top > ftq > pred_pipe
+``redirect:u_train``      1591.4    ``u_train/start_clear_r[1]/D``                                    top > ftq > train
+``redirect:u_dep_pred``   1045.1    ``u_dep_pred/u_window.window_now[426]/D``                         top > ftq > dep_pred
+``redirect:u_pce``        733.1     ``u_pce/chain_r[826]/D``                                          top > ftq > pce
+``redirect:u_corr``       640.6     ``u_corr/u_pot.pot_ptr_r[35]/D``                                  top > ftq > corr
+``repair:u_hist``         1474.8    ``u_hist/o_hist[415]/D``                                          ftq > hist
+``repair:u_ras``          1191.3    ``u_ras/pred_r[41]/D``                                            ftq > ras
+``snoop:u_dep_pred``      1435.4    ``u_dep_pred/u_window.o_p1_valid[0]/D``                           top > ftq > dep_pred
+``s1:u_btb``              635.8     ``u_corr/u_check.s2_res_r[24]/D``                                 btb > pred_pipe > corr
+``s1:u_tage``             1695.5    ``u_pred_pipe/s2_tage_r[153]/D``                                  tage > pred_pipe
+``s1:u_ittage``           1871.7    ``u_pred_pipe/s2_ittage_r[114]/D``                                ittage > pred_pipe
+========================  ========  ================================================================  ===========================
+
+The worst path of the block and the endpoints below 250 ps did not change from the run on commit
+``95c4ecf`` above: 215.7 ps, and 302 endpoints (73 in ``o_hist`` and 229 in ``ghr_r``), all
+behind the correspondence s2 check.
+
+Eleven units have 228 input-output pin groups between them. ``chj_btb``, ``chj_hist``,
+``chj_tage`` and ``chj_ittage`` have none. 226 groups are timed at the top, none is untimed, and
+two are unconnected: ``i_pce_s2_resp`` and ``i_ras_pred`` of the pipeline reach only bits 4 to 41
+of ``o_ras_pred``, which ``chj_ras`` does not read (its netlist has no load on those bits of
+``i_s2_pred``). One group lies below 250 ps. The named rows and every group below 400 ps:
+
+==============  ====================================================  ========  ====================================================
+Row             Pin group                                             Slack ps  Units passed
+==============  ====================================================  ========  ====================================================
+``repair``      ``chj_hist`` ``i_repair`` to ``o_hist``               1474.8    ftq > hist
+``redirect``    ``chj_ftq`` ``i_ex_redirect`` or ``i_pd_redirect``    348.4     top > ftq > pce > corr
+                to ``o_redirect_ex`` or ``o_redirect_pd``
+``snoop``       ``chj_ftq`` ``i_snoop`` to ``o_snoop_chk``            1435.4    top > ftq > dep_pred
+\               ``chj_pred_pipe`` ``i_pce_s2_resp`` to                215.7     corr > pred_pipe > hist
+                ``o_hist_override_valid``
+\               ``chj_ftq`` ``i_mode`` to ``o_redirect_pd``           312.6     iso_ctrl > ftq > pce > corr
+\               ``chj_pce`` ``i_redirect_pd`` to ``o_complete``       312.6     iso_ctrl > ftq > pce > corr
+\               ``chj_iso_ctrl`` ``i_grant`` to ``o_walk``            325.9     iso_ctrl > train > smt_arb > iso_ctrl > corr
+\               ``chj_smt_arb`` ``i_write_request`` to ``o_grant``    325.9     the same
+\               ``chj_train`` ``i_walk`` to ``o_write_request``       325.9     the same
+\               ``chj_smt_arb`` ``i_ras_live`` to ``o_grant``         345.8     ras > smt_arb > iso_ctrl > corr
+\               ``chj_ftq`` ``i_retire`` to ``o_redirect_pd``         346.5     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_pd``    348.4     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_pd``    356.4     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_mode`` to ``o_redirect_ex``           377.2     iso_ctrl > ftq > pce > corr
+\               ``chj_pce`` ``i_redirect_ex`` to ``o_complete``       377.2     iso_ctrl > ftq > pce > corr
+==============  ====================================================  ========  ====================================================
+
+The other 213 timed groups keep at least 406.1 ps, and ``make pnr-report`` lists them all. The
+group below 250 ps is the override path of the histories described above. The other groups of the
+table end in the correspondence s2 registers, either through the engine, whose completion output
+a redirect squashes in the cycle in which it arrives, or through the arbiter's grant and the
+isolation unit. The repair into the histories keeps 1474.8 ps at the top before placement,
+because the checkpoint leaves FTQ registers, whereas the routed ``chj_hist`` alone missed by
+41.0 ps under the 1,000 ps budget of its input.
+
+The groups make ``make sta-top`` much longer. The run took 20 minutes 43 seconds on a machine at
+a load of 15 to 18, and about 16 and a half minutes of it went to the 228 groups, each a search
+of the whole block.
 
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~
