@@ -145,6 +145,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | One unit has been routed and the top has not been assembled. The routed `chj_hist` (`make pnr UNIT=chj_hist`, then `make pnr-report`, RTL of commit `c9f75b2`) has no DRC or antenna violation, 31,228 cells, 3,334.8 µm² at 46.9%, and misses the target of no negative slack: -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`, total -115.2 ps) and -25.4 ps hold at BC (total -6,017.1 ps), after two layouts that reached routing. The `chj_tage` layout missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The other units have not been laid out | the repair path of the histories takes its checkpoint from an input with a 1,000 ps budget, and the hold repair runs at the WC corner only. The TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (1,016.8 ps at unit level with the area script) but not placed again. A unit layout takes three to four hours on the machine used here |
+| Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`, netlists before placement) fails on unknown output bits for `chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`, `chj_pred_pipe`, `chj_corr` and, in partitioned mode, `chj_train`, with no known bit differing from the RTL in any cycle. It passes for `chj_l0_btb`, `chj_apb_regs`, `chj_dep_pred`, `chj_pce` and `chj_pce_port` on the RTL of commit `c9f75b2` (`chj_l0_btb` and `chj_dep_pred` also in one or two runs on this release's RTL) and for `chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch` and `chj_corr_check` on earlier RTL, in the runs listed in the verification document. The routed netlist of `chj_hist` passes `path_repair` and `part_alias_16k` (partitioned mode) on this release's RTL. The whole block has not been replayed | the failing ports carry RAM read data after a cycle without a read, or registers without reset before their first load, in fields that their valid bit or write enable leaves unused, and the RTL drives no known value there; only `chj_hist` has been routed |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed. That RTL came before this release's parallel L0 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held request, and a whole run with `list_pairs` in the list has not been made | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
