@@ -189,6 +189,15 @@ module chj_ittage
   always_ff @(posedge clk) begin
     if (read) begin
       s1_ctx_r <= i_req.ctx;
+    end
+  end
+
+  // Reset the indices and tags, so that the metadata is known before the first lookup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_idx_r <= '0;
+      s1_tag_r <= '0;
+    end else if (read) begin
       s1_idx_r <= read_idx;
       s1_tag_r <= read_tag;
     end

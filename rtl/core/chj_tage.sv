@@ -165,8 +165,11 @@ module chj_tage
       .o_rdata(bim_rdata)
   );
 
+  // Reset the bimodal index, so that the response is known before the first lookup
   always_ff @(posedge clk) begin
-    if (read) begin
+    if (!rst_n) begin
+      s1_bim_idx_r <= '0;
+    end else if (read) begin
       s1_bim_idx_r <= bim_read_idx;
     end
   end
@@ -267,8 +270,12 @@ module chj_tage
   end
 
   // Carry index and tag into s1
+  // Both are reset, so that the metadata is known before the first lookup.
   always_ff @(posedge clk) begin
-    if (read) begin
+    if (!rst_n) begin
+      s1_idx_r <= '0;
+      s1_tag_r <= '0;
+    end else if (read) begin
       s1_idx_r <= read_idx;
       s1_tag_r <= read_tag;
     end
