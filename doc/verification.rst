@@ -2966,7 +2966,7 @@ differ from the recorded value. The unknown bits sit in the fields below. In RTL
 (``A5`` bytes) or the simulator's initial value of a register without reset, so the recorded
 value there comes from the simulator and not from the design. These are properties of the RTL, not
 faults of the netlist, and the replay cannot pass on these units until the RTL drives known values
-there. The RTL has not been changed for them.
+there. The RTL of these runs had not been changed for them.
 
 =================  ==================  ========================================  ===============================================================================
 Unit               Port                Unknown fields                            Source
@@ -3006,6 +3006,18 @@ write (``o_ftq_wr.valid``), in cycle 4,103 of ``two_thread_redirect_retire`` and
 After these runs the FTQ's held fetch request was given a reset, so that the fetch fields are zero
 from reset until the first request is presented. ``chj_ftq`` has not been replayed since, and its
 other unknown fields above remain.
+
+After these runs the s1 registers that carry the lookup's indices and tags into the responses of
+``chj_tage`` (``s1_bim_idx_r``, ``s1_idx_r`` and ``s1_tag_r``) and ``chj_ittage`` (``s1_idx_r``
+and ``s1_tag_r``) were given a reset, so that ``o_bim_resp.idx`` and ``meta.idx`` and ``meta.tag``
+of both responses are zero from reset until the first lookup. On the RTL of commit ``ffc488c``,
+``chj_ittage`` in ``two_thread_redirect_retire`` (seed 161) left unknown bits only in ``o_rdata``
+(4,103 of 6,541 compared cycles), and ``chj_tage`` in ``part_alias_16k`` (seed 361) only in
+``o_bim_resp.row`` and ``o_tage_rdata`` (4,120 of 6,135), with no known bit differing. Both runs
+compared every bit, without the don't-care table. The other fields of the table above in
+``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq`` and ``chj_train`` are array read data after
+a cycle without a read, or the payload of a record whose valid bit, restore flag or write enable is
+0, and were left as they are.
 
 The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
 the ASIDs of the map had no reset. They are now reset with their valid bits.
