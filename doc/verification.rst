@@ -3004,8 +3004,8 @@ write (``o_ftq_wr.valid``), in cycle 4,103 of ``two_thread_redirect_retire`` and
 ``o_ras_pred``, ``o_pce_s1_req``, ``o_pce_s2_push`` and ``o_ftq_wr``.
 
 After these runs the FTQ's held fetch request was given a reset, so that the fetch fields are zero
-from reset until the first request is presented. ``chj_ftq`` has not been replayed since, and its
-other unknown fields above remain.
+from reset until the first request is presented. Its other unknown fields above remain, as the
+replay below shows.
 
 After these runs the s1 registers that carry the lookup's indices and tags into the responses of
 ``chj_tage`` (``s1_bim_idx_r``, ``s1_idx_r`` and ``s1_tag_r``) and ``chj_ittage`` (``s1_idx_r``
@@ -3014,7 +3014,11 @@ of both responses are zero from reset until the first lookup. On the RTL of comm
 ``chj_ittage`` in ``two_thread_redirect_retire`` (seed 161) left unknown bits only in ``o_rdata``
 (4,103 of 6,541 compared cycles), and ``chj_tage`` in ``part_alias_16k`` (seed 361) only in
 ``o_bim_resp.row`` and ``o_tage_rdata`` (4,120 of 6,135), with no known bit differing. Both runs
-compared every bit, without the don't-care table. The other fields of the table above in
+compared every bit, without the don't-care table. The ``chj_ftq`` netlist of ``make synth-units``
+on commit ``657d008``, whose FTQ RTL is that of ``ffc488c``, replayed ``two_thread_redirect_retire``
+(seed 161) with unknown bits only in ``o_repair.ckpt`` (6,540 of 6,541 compared cycles),
+``o_train_rec.meta`` (5,342) and ``o_snoop_chk.ctx`` (4,100), and with ``o_fetch_req`` known in
+every cycle. The other fields of the table above in
 ``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq`` and ``chj_train`` are array read data after
 a cycle without a read, or the payload of a record whose valid bit, restore flag or write enable is
 0, and were left as they are.
