@@ -3018,7 +3018,9 @@ compared every bit, without the don't-care table. The ``chj_ftq`` netlist of ``m
 on commit ``657d008``, whose FTQ RTL is that of ``ffc488c``, replayed ``two_thread_redirect_retire``
 (seed 161) with unknown bits only in ``o_repair.ckpt`` (6,540 of 6,541 compared cycles),
 ``o_train_rec.meta`` (5,342) and ``o_snoop_chk.ctx`` (4,100), and with ``o_fetch_req`` known in
-every cycle. The other fields of the table above in
+every cycle. The ``chj_train`` netlist of that synthesis replayed ``part_alias_16k`` (seed 361)
+with unknown bits only in ``o_tage_wr.data`` (2,038 of 6,135, from the first partitioned cycle
+on). Neither run had a known bit differing. The other fields of the table above in
 ``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq`` and ``chj_train`` are array read data after
 a cycle without a read, or the payload of a record whose valid bit, restore flag or write enable is
 0, and were left as they are.
