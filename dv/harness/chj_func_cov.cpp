@@ -24,6 +24,9 @@ constexpr int kCntCompleted = 14;
 constexpr int kCntAborted = 15;
 constexpr int kCntNoTrans = 16;
 constexpr int kCntRspDropped = 26;
+constexpr int kCntPredSlotsIndex = 27;
+
+constexpr const char* kSquashKinds[] = {"override", "wait"};
 
 }  // namespace
 
@@ -67,6 +70,36 @@ FuncCoverage::FuncCoverage() {
   bins_["ittage.no_provider"] = 0;
   for (int tid = 0; tid < kThreads; ++tid) bins_["credit.floor15.t" + std::to_string(tid)] = 0;
   NameControlBins();
+  NameSquashBins();
+}
+
+// An override or wait of thread T in cycle c, in shared or partitioned mode, and what meets it.
+// The other thread cannot override or wait in c, because s2 holds one block, and in partitioned
+// mode it is never granted in c, because c has the parity of T's own grant in c-2. A wait
+// never leaves T's share full, because it writes nothing and its grant counted it in the share.
+// A wait in the two quiesce cycles after a mode request is too rare to aim at.
+void FuncCoverage::NameSquashBins() {
+  for (const char* kind : kSquashKinds) {
+    const std::string base = std::string("squash.") + kind;
+    for (const char* mode : {"shared", "part"}) {
+      for (const char* with : {"", ".own_s0", ".other_repair"}) bins_[base + "." + mode + with] = 0;
+    }
+    bins_[base + ".shared.other_s0"] = 0;
+    for (const char* source : {"pd", "ex"}) {
+      for (const char* when : {"own_redirect_next", "other_redirect", "other_redirect_next"}) {
+        bins_[base + "." + when + "." + source] = 0;
+      }
+    }
+    for (const char* next : kSquashKinds) bins_[base + ".other_next." + next] = 0;
+    for (const char* with : {"other_share_full", "first_after.shared_to_part", "first_after.part_to_shared"}) {
+      bins_[base + "." + with] = 0;
+    }
+  }
+  bins_["squash.override.own_share_full"] = bins_["squash.override.quiesce"] = 0;
+  for (const char* mode : {"shared", "part"}) {
+    for (const char* with : {"", ".own_s0"}) bins_[std::string("squash.pce_override.") + mode + with] = 0;
+  }
+  bins_["squash.override.two_bits.own_s0"] = 0;
 }
 
 void FuncCoverage::NameControlBins() {
@@ -102,6 +135,7 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
     return;
   }
   was_reset_ = false;
+  ObserveSquash(model, mode);
   ObserveControl(in, out, model, mode);
   if (in.pcl_rsp_valid && ((outstanding_ >> (in.pcl_rsp_tag & 15)) & 1)) {
     outstanding_ = static_cast<uint16_t>(outstanding_ & ~(1u << (in.pcl_rsp_tag & 15)));
@@ -263,6 +297,99 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
   walk_busy_ = model.walk_busy();
   pd_presented_ = in.pd_redirect;
   ex_presented_ = in.ex_redirect;
+}
+
+void FuncCoverage::ObserveSquash(const BpuModel& model, uint8_t mode) {
+  // Find the redirects, the s2 write and the override of the cycle
+  std::array<const char*, kThreads> redirect{};
+  std::array<bool, kThreads> written{};
+  int override_tid = -1;
+  const Event* override_event = nullptr;
+  for (const Event& e : model.events()) {
+    const int tid = e.tid & 1;
+    if (e.kind == EventKind::kRedirectAccepted && (e.source == kSourcePredecode || e.redirect_kind != kRedirReplay)) {
+      redirect[tid] = e.source == kSourcePredecode ? "pd" : "ex";
+    } else if (e.kind == EventKind::kBlockPredicted) {
+      written[tid] = true;
+    } else if (e.kind == EventKind::kOverride) {
+      override_tid = tid;
+      override_event = &e;
+    }
+  }
+
+  // An s2 block that no redirect squashed and that was not written waited, because a wait is
+  // the only other squash of s2
+  SquashSeen now;
+  const SquashStart& start = squash_start_;
+  if (override_tid >= 0) {
+    now.kind = kSquashKinds[0];
+    now.tid = override_tid;
+  } else if (start.s2_valid && !redirect[start.s2_tid] && !written[start.s2_tid]) {
+    now.kind = kSquashKinds[1];
+    now.tid = start.s2_tid;
+  }
+
+  // Count the cycle after a squash
+  if (squash_before_.kind != nullptr) {
+    const std::string base = std::string("squash.") + squash_before_.kind;
+    const int own = squash_before_.tid;
+    if (redirect[own] != nullptr) Bin(base + ".own_redirect_next." + redirect[own]);
+    if (redirect[own ^ 1] != nullptr) Bin(base + ".other_redirect_next." + redirect[own ^ 1]);
+    if (now.kind != nullptr && now.tid != own) Bin(base + ".other_next." + now.kind);
+  }
+  squash_before_ = SquashSeen();
+
+  // Read the grants from the pred_slots counters, so a cycle with the counters frozen shows none
+  std::array<bool, kThreads> granted{};
+  for (int t = 0; t < kThreads; ++t) granted[t] = model.counter(t, kCntPredSlotsIndex) > start.pred_slots[t];
+  auto offset = [](uint16_t fsn, uint16_t head) { return static_cast<uint16_t>(fsn - head); };
+  const bool smt = mode == kModeShared || mode == kModePart;
+  if (now.kind != nullptr && smt) {
+    const int own = now.tid;
+    const int other = own ^ 1;
+    const std::string base = std::string("squash.") + now.kind;
+    const std::string with_mode = base + "." + ModeName(mode);
+    Bin(with_mode);
+    if (granted[own]) Bin(with_mode + ".own_s0");
+    if (granted[other]) Bin(with_mode + ".other_s0");
+    if (start.repair[other]) Bin(with_mode + ".other_repair");
+    if (redirect[other] != nullptr) Bin(base + ".other_redirect." + redirect[other]);
+    if (offset(model.tail(own), model.head(own)) == kFtqShareSmt) Bin(base + ".own_share_full");
+    if (start.share_full[other]) Bin(base + ".other_share_full");
+    if (start.quiesce) Bin(base + ".quiesce");
+    const int index = now.kind == kSquashKinds[0] ? 0 : 1;
+    if (first_after_change_[index] && last_change_ != nullptr) Bin(base + ".first_after." + last_change_);
+    first_after_change_[index] = false;
+    if (override_event != nullptr) {
+      const Ftq::Entry& entry = model.ftq_entry(own, override_event->fsn);
+      if (entry.meta.pce.used && override_event->pred.next_pc != override_event->s0_pred.next_pc) {
+        Bin(std::string("squash.pce_override.") + ModeName(mode));
+        if (granted[own]) Bin(std::string("squash.pce_override.") + ModeName(mode) + ".own_s0");
+      }
+      if (override_event->pred.hist_cnt == 2 && granted[own]) Bin("squash.override.two_bits.own_s0");
+    }
+    squash_before_ = now;
+  }
+
+  // Note a change between shared and partitioned mode for the first squash after it
+  const uint8_t next_mode = model.mode();
+  if (next_mode != mode) {
+    last_change_ = nullptr;
+    if (mode == kModeShared && next_mode == kModePart) last_change_ = "shared_to_part";
+    if (mode == kModePart && next_mode == kModeShared) last_change_ = "part_to_shared";
+    first_after_change_ = {true, true};
+  }
+
+  // Keep the state at the start of the next cycle
+  SquashStart& next = squash_start_;
+  next.s2_valid = model.pipe().s2().valid;
+  next.s2_tid = model.pipe().s2().tid & 1;
+  next.quiesce = model.quiesce();
+  for (int t = 0; t < kThreads; ++t) {
+    next.repair[t] = model.ftq().repair(t).valid;
+    next.share_full[t] = smt && offset(model.tail(t), model.head(t)) == kFtqShareSmt;
+    next.pred_slots[t] = model.counter(t, kCntPredSlotsIndex);
+  }
 }
 
 void FuncCoverage::ObserveControl(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode) {

@@ -27,7 +27,9 @@ class FuncCoverage {
  private:
   void Bin(const std::string& name, uint64_t count = 1) { bins_[name] += count; }
   void NameControlBins();
+  void NameSquashBins();
   void ObserveControl(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode);
+  void ObserveSquash(const BpuModel& model, uint8_t mode);
   const char* PslverrCause(const PortsIn& in, uint8_t mode) const;
 
   std::map<std::string, uint64_t> bins_;
@@ -72,6 +74,26 @@ class FuncCoverage {
   uint8_t mode_req_ = 0;
   bool apb_first_ = false;
   const char* apb_cause_ = nullptr;
+
+  // Overrides and waits in s2 against what meets them in the history unit: the s2 block, the
+  // repairs and the shares at the start of the cycle, and the squash of the cycle before, whose
+  // next-cycle bins are counted one cycle late
+  struct SquashStart {
+    bool s2_valid = false;
+    int s2_tid = 0;
+    bool quiesce = false;
+    std::array<bool, kThreads> repair{};
+    std::array<bool, kThreads> share_full{};
+    std::array<uint32_t, kThreads> pred_slots{};
+  };
+  struct SquashSeen {
+    const char* kind = nullptr;  // "override" or "wait", nullptr for none
+    int tid = 0;
+  };
+  SquashStart squash_start_;
+  SquashSeen squash_before_;
+  std::array<bool, 2> first_after_change_{};
+  const char* last_change_ = nullptr;
 };
 
 }  // namespace chj
