@@ -1044,6 +1044,22 @@ every line.
        the BTB probes are seen at the ports. The other tables are checked in the model, and the
        design is held to the model by the comparison
      - 461
+   * - ``hist_squash_mix``
+     - Overrides and waits in s2 in both threads at a high rate, against everything that meets
+       them in the history unit. Each thread walks a self-linked list of its own as in
+       ``selflink_list``, with two conditionals in every called function whose directions repeat
+       every two and three iterations, so that many overrides carry two history bits. The loads
+       are answered 3 to 20 cycles after their request, so that calls often reach s2 with their
+       chain running. The loops of the two threads use different dependence sets and PBT
+       entries. Stall hints change every one to three cycles, the cache takes a request in three
+       cycles of four and is held off now and then for 60 to 119 cycles until the shares fill,
+       each thread is restarted at its loop about every 200 cycles, and the core sends every other
+       mispredict on the predecode port. The run goes through shared, partitioned, shared,
+       partitioned and shared mode, and each phase lasts until both threads have waited 150 times
+       and overridden 300 times in it. Seed 471 hits every ``squash.*`` bin but
+       ``squash.override.quiesce``, so the list runs seed 472, which hits all of them (model-only
+       runs of seeds 471 to 474)
+     - 472
 
 Program tests
 ~~~~~~~~~~~~~

@@ -251,6 +251,7 @@ class Core {
   std::array<bool, kThreads> stall{};
   uint64_t retire_latency = 10;
   uint64_t redirect_latency = 4;
+  bool alternate_ports = false;  // every other mispredict tries the predecode port first
 
   Thread& thread(int tid) { return threads_[tid]; }
   const Thread& thread(int tid) const { return threads_[tid]; }
@@ -375,7 +376,12 @@ class Core {
       const int tid = (redirect_priority_ + k) % kThreads;
       Thread& t = threads_[tid];
       if (!t.redirect_pending || now < t.redirect_due) continue;
-      if (!ex_used) {
+      const bool predecode_first = alternate_ports && (alternation_++ & 1) != 0;
+      if (predecode_first && !pd_used) {
+        in.pd_redirect = t.redirect;
+        pd_used = true;
+        Log(tid, false, kRedirMispredict);
+      } else if (!ex_used) {
         in.ex_redirect = t.redirect;
         ex_used = true;
         Log(tid, true, kRedirMispredict);
@@ -693,6 +699,7 @@ class Core {
   uint8_t replay_slot_ = 0;
   int retire_priority_ = 0;
   int redirect_priority_ = 0;
+  uint64_t alternation_ = 0;
   uint64_t now_ = 0;
 };
 
@@ -772,11 +779,11 @@ class DirectedStimulus::Scenario {
   }
 
   // Start a mode change with a CTRL write
-  void RequestMode(uint8_t mode) {
+  void RequestMode(uint8_t mode, uint32_t ctrl = kCtrlReset) {
     mode_ = ModeWatch();
     mode_.requested = true;
     mode_.target = mode;
-    apb_.Write(kRegCtrl, kCtrlReset | mode, [this](uint32_t, bool error, uint64_t cycle) {
+    apb_.Write(kRegCtrl, ctrl | mode, [this](uint32_t, bool error, uint64_t cycle) {
       Check(!error, "CTRL write starting a mode change returned PSLVERR");
       mode_.written = true;
       mode_.write_cycle = cycle;
@@ -1904,12 +1911,12 @@ class SequenceScenario : public Scenario {
     Then("wait " + std::to_string(cycles) + " cycles", [this, cycles]() { return now_ >= begin_ + cycles; });
   }
 
-  void Mode(uint8_t mode) {
+  void Mode(uint8_t mode, uint32_t ctrl = kCtrlReset) {
     auto state = std::make_shared<int>(0);
-    Then("mode change to " + std::to_string(mode), [this, state, mode]() {
+    Then("mode change to " + std::to_string(mode), [this, state, mode, ctrl]() {
       if (*state == 0) {
         *state = 1;
-        RequestMode(mode);
+        RequestMode(mode, ctrl);
       }
       return mode_.completed;
     }, 20000);
@@ -3450,35 +3457,62 @@ class ScrubTailParkedScenario : public Scenario {
   uint64_t both_cycle_ = 0;
 };
 
-// Design review row 11: a list walk whose next-pointer load links to itself. Every PBT result
-// is checked when it is written, against the call that follows its O instance (one call later
-// for a lookahead result), and every used result on the correct path against the target of its
-// own call. The vtables are spaced as a Golomb ruler, no two neighbours share a type and no two
-// neighbouring strides of the list are equal, so no stride is ever confirmed and every
-// lookahead chain comes from the self-link.
-class SelfLinkListScenario : public Scenario {
+// List walk of one thread: the loop loads an object's vtable pointer (V) and function pointer (F),
+// calls the function and loads the next pointer (O), whose load links to itself. Every loop
+// instruction runs on the correct path only, and each load is snooped two cycles after the
+// transfer of its block. The walk also holds the memory that the pre-computation loads read.
+class ListWalk {
  public:
-  SelfLinkListScenario(uint64_t seed, const BpuModel& model) : Scenario("selflink_list", seed, model) {
-    loop_ = 0x66000 + (rng_() % 0x100) * 4;
-    for (int type = 0; type < kTypes; ++type) {
-      function_[type] = 0x6A000 + static_cast<uint64_t>(type) * 0x40 + rng_() % 0x20;
-      vtable_[type] = 0x80400000ULL + kRuler[type] * 0x1000;
-      for (uint64_t hop = 0; hop + 1 < kBody; ++hop) {
-        core_.thread(0).program.Add(Pc(function_[type] + hop, 0), kBrJal, Pc(function_[type] + hop + 1, 0));
-      }
-      core_.thread(0).program.Add(Pc(function_[type] + kBody - 1, 0), kBrRet, Pc(loop_, kSlotO));
-    }
-    core_.thread(0).program.Add(Pc(loop_, kSlotJal), kBrJal, Pc(loop_, kSlotV));
-    core_.thread(0).program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
-    core_.retire_latency = 12 + rng_() % 6;
+  static constexpr int kTypes = 4;
+  static constexpr int kNodes = 61;
+  static constexpr unsigned kSlotV = 0;
+  static constexpr unsigned kSlotF = 2;
+  static constexpr unsigned kSlotCall = 4;
+  static constexpr unsigned kSlotO = 6;
+  static constexpr unsigned kSlotJal = 8;
+  static constexpr uint16_t kNextOffset = 16;
+  static constexpr uint16_t kFunctionOffset = 8;
+  static constexpr uint64_t kBody = 12;  // blocks per called function, so that a lookahead chain ends in time
+  static constexpr std::array<uint64_t, kTypes> kRuler{{0, 1, 3, 7}};
+  static constexpr uint64_t kCondHop = 1;
+  static constexpr unsigned kSlotCondJal = 6;
 
-    // Nodes at distinct random addresses, the types of neighbours different
+  // Place the loop, the functions and the vtables of thread tid, and install the program. With
+  // conditionals set, the second block of every function holds two conditionals whose
+  // directions follow the iteration count with periods 2 and 3.
+  // A second walk keeps the loads and the call of its loop off the first walk's dependence sets
+  // and PBT entries in every mode, so that the two never evict each other's links and results.
+  ListWalk(int tid, std::mt19937_64& rng, Program& program, bool conditionals = false,
+           const ListWalk* apart_from = nullptr)
+      : tid_(tid), conditionals_(conditionals) {
+    const uint64_t code = 0x2000 * static_cast<uint64_t>(tid);
+    const uint64_t data = 0x200000ULL * static_cast<uint64_t>(tid);
+    do {
+      loop_ = 0x66000 + code + (rng() % 0x100) * 4;
+    } while (apart_from != nullptr && SharesSets(*apart_from));
+    for (int type = 0; type < kTypes; ++type) {
+      function_[type] = 0x6A000 + code + static_cast<uint64_t>(type) * 0x40 + rng() % 0x20;
+      vtable_[type] = 0x80400000ULL + data + kRuler[type] * 0x1000;
+      for (uint64_t hop = 0; hop + 1 < kBody; ++hop) {
+        const unsigned slot = conditionals && hop == kCondHop ? kSlotCondJal : 0;
+        program.Add(Pc(function_[type] + hop, slot), kBrJal, Pc(function_[type] + hop + 1, 0));
+      }
+      program.Add(Pc(function_[type] + kBody - 1, 0), kBrRet, Pc(loop_, kSlotO));
+    }
+    program.Add(Pc(loop_, kSlotJal), kBrJal, Pc(loop_, kSlotV));
+    program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
+    data_ = data;
+  }
+
+  // Nodes at distinct random addresses, no two neighbouring strides equal, the types of
+  // neighbours different
+  void PlaceNodes(std::mt19937_64& rng) {
     for (bool done = false; !done;) {
       std::map<uint64_t, bool> taken;
       for (int i = 0; i < kNodes; ++i) {
         uint64_t addr = 0;
         do {
-          addr = 0x80800000ULL + (rng_() % 0x8000) * 0x20;
+          addr = 0x80800000ULL + data_ + (rng() % 0x8000) * 0x20;
         } while (taken.count(addr) != 0);
         taken[addr] = true;
         node_[i] = addr;
@@ -3492,7 +3526,7 @@ class SelfLinkListScenario : public Scenario {
     }
     for (int i = 0; i < kNodes; ++i) {
       do {
-        type_[i] = static_cast<int>(rng_() % kTypes);
+        type_[i] = static_cast<int>(rng() % kTypes);
       } while ((i > 0 && type_[i] == type_[i - 1]) || (i == kNodes - 1 && type_[i] == type_[0]));
     }
     for (int i = 0; i < kNodes; ++i) {
@@ -3502,167 +3536,72 @@ class SelfLinkListScenario : public Scenario {
     for (int type = 0; type < kTypes; ++type) memory_[vtable_[type] + kFunctionOffset] = Pc(function_[type], 0) << 1;
   }
 
- protected:
-  static constexpr int kTypes = 4;
-  static constexpr int kNodes = 61;
-  static constexpr int kLaps = 12;
-  static constexpr unsigned kSlotV = 0;
-  static constexpr unsigned kSlotF = 2;
-  static constexpr unsigned kSlotCall = 4;
-  static constexpr unsigned kSlotO = 6;
-  static constexpr unsigned kSlotJal = 8;
-  static constexpr uint16_t kNextOffset = 16;
-  static constexpr uint16_t kFunctionOffset = 8;
-  static constexpr uint64_t kBody = 12;  // blocks per called function, so that a lookahead chain ends in time
-  static constexpr std::array<uint64_t, kTypes> kRuler{{0, 1, 3, 7}};
+  uint64_t entry() const { return Pc(loop_, kSlotV); }
 
-  void Step() override {
-    if (now_ == 0) core_.Start(0, Pc(loop_, kSlotV), kUser, kAsidA);
-    switch (step_) {
-      case 0:
-        // Let waits run long enough for a simple chain of three loads
-        if (now_ == 16) {
-          apb_.Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), [this](uint32_t, bool error, uint64_t) {
-            Check(!error, "CTRL write returned PSLVERR");
-          });
-          Next(1);
-        }
-        break;
-      case 1:
-        if (iteration_ >= static_cast<uint64_t>(kNodes) * kLaps) Next(2);
-        break;
-      case 2:
-        if (model_.pce().Idle() && snoops_.empty()) {
-          Check(results_[0] >= 100 && results_[1] >= 100,
-                "too few results written: " + std::to_string(results_[0]) + " simple, " +
-                    std::to_string(results_[1]) + " lookahead");
-          Check(used_[1] >= 100, "too few lookahead results used: " + std::to_string(used_[1]));
-          Check(self_link_loads_ >= 100, "too few next-pointer loads sent: " + std::to_string(self_link_loads_));
-          finished_ = true;
-        }
-        break;
-      default:
-        break;
+  bool SharesSets(const ListWalk& other) const {
+    for (unsigned mine : {kSlotV, kSlotF, kSlotCall, kSlotO}) {
+      for (unsigned theirs : {kSlotV, kSlotF, kSlotCall, kSlotO}) {
+        if (((DepHash(Pc(loop_, mine)) ^ DepHash(Pc(other.loop_, theirs))) & 0x3F) == 0) return true;
+      }
     }
+    return false;
   }
-
-  // Execute one instruction of the walk on the correct path
-  bool Run(uint64_t pc, Branch& branch) {
-    const int node = static_cast<int>(iteration_ % kNodes);
-    const uint64_t object = node_[node];
-    if (pc == Pc(loop_, kSlotV)) {
-      pending_.push_back({Load(pc, object, 0, vtable_[type_[node]]), node});
-    } else if (pc == Pc(loop_, kSlotF)) {
-      const uint64_t table = vtable_[type_[node]];
-      pending_.push_back({Load(pc, table + kFunctionOffset, kFunctionOffset, Pc(function_[type_[node]], 0) << 1), node});
-    } else if (pc == Pc(loop_, kSlotCall)) {
-      branch.type = kBrIcall;
-      branch.target = Pc(function_[type_[node]], 0);
-      call_pending_ = true;
-      call_target_ = branch.target;
-      return true;
-    } else if (pc == Pc(loop_, kSlotO)) {
-      pending_.push_back({Load(pc, object + kNextOffset, kNextOffset, node_[(node + 1) % kNodes]), node});
-      ++iteration_;
+  uint64_t iterations() const { return iteration_; }
+  uint64_t used(int kind) const { return used_[kind]; }
+  uint64_t results(int kind) const { return results_[kind]; }
+  bool Holds(uint64_t addr) const { return memory_.count(addr) != 0; }
+  uint64_t Read(uint64_t addr) const { return memory_.at(addr); }
+  bool IsNextPointer(uint64_t addr) const {
+    for (int i = 0; i < kNodes; ++i) {
+      if (addr == node_[i] + kNextOffset) return true;
     }
     return false;
   }
 
-  void OnTransfer(const FetchOut& f) override {
+  // Snoop the loads of a transferred correct-path block, and check a used result against the
+  // target of the block's own call
+  void OnTransfer(uint64_t now, const FetchOut& f, const BpuModel& model, bool check_used,
+                  std::deque<std::pair<uint64_t, SnoopIn>>& snoops) {
     for (auto& [snoop, node] : pending_) {
       snoop.fsn = f.fsn;
-      snoops_.push_back({now_ + 2, snoop});
+      snoops.push_back({now + 2, snoop});
       node_of_load_[{snoop.pc, f.fsn}] = node;
     }
     pending_.clear();
-
-    // A used result must carry the target of this block's own call
-    if (call_pending_) {
-      call_pending_ = false;
-      const PceMeta& pce = model_.ftq_entry(0, f.fsn).meta.pce;
-      if (pce.used) {
-        Check(pce.target == call_target_, "block " + Describe(f) + " used a " + (pce.lookahead ? "lookahead" : "simple") +
-                                              " result with target " + Hex(pce.target) + ", its call goes to " +
-                                              Hex(call_target_));
-        ++used_[pce.lookahead ? 1 : 0];
-      }
+    if (!call_pending_) return;
+    call_pending_ = false;
+    const PceMeta& pce = model.ftq_entry(tid_, f.fsn).meta.pce;
+    if (!pce.used) return;
+    if (check_used && pce.target != call_target_) {
+      Fail(now, "block " + Describe(f) + " used a " + (pce.lookahead ? "lookahead" : "simple") + " result with target " +
+                    Hex(pce.target) + ", its call goes to " + Hex(call_target_));
     }
+    ++used_[pce.lookahead ? 1 : 0];
   }
 
-  void OnDrive(PortsIn& in) override {
-    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
-      in.snoop[lane] = snoops_.front().second;
-      snoops_.pop_front();
+  // Check a result written into the PBT against the node of its O instance
+  void CheckResult(uint64_t now, int entry, int kind, const PbtResult& result) {
+    const auto it = node_of_load_.find({result.opc, result.ofsn});
+    if (it == node_of_load_.end()) {
+      Fail(now, "PBT entry " + std::to_string(entry) + " holds a result of O " + Hex(result.opc) + " in FSN " +
+                    std::to_string(result.ofsn) + ", which is no load of the walk on the correct path");
     }
-    in.pcl_req_ready = true;
-    if (!responses_.empty() && responses_.begin()->first <= now_) {
-      const Response& response = responses_.begin()->second;
-      in.pcl_rsp_valid = true;
-      in.pcl_rsp_tag = response.tag;
-      in.pcl_rsp_status = response.found ? 0 : 1;
-      in.pcl_rsp_data = response.data;
-      responses_.erase(responses_.begin());
+    const int call = result.opc == Pc(loop_, kSlotO) ? it->second + 1 : it->second;
+    const int node = (call + kind) % kNodes;
+    const uint64_t expected = Pc(function_[type_[node]], 0);
+    if (result.target != expected) {
+      Fail(now, std::string(kind == 0 ? "simple" : "lookahead") + " result of O " + Hex(result.opc) + " FSN " +
+                    std::to_string(result.ofsn) + " has target " + Hex(result.target) + ", the call " +
+                    (kind == 0 ? "after it" : "one instance later") + " goes to " + Hex(expected));
     }
-  }
-
-  void OnCycle(const PortsIn& in, const PortsOut& out) override {
-    // Answer each load from the list after one or two cycles, one response per cycle
-    if (in.pcl_req_ready && out.pcl_req.valid) {
-      const uint64_t addr = out.pcl_req.addr << 3;
-      Response response;
-      response.tag = out.pcl_req.tag;
-      const auto it = memory_.find(addr);
-      response.found = it != memory_.end();
-      response.data = response.found ? it->second : 0;
-      for (int i = 0; i < kNodes; ++i) self_link_loads_ += addr == node_[i] + kNextOffset ? 1 : 0;
-      uint64_t due = now_ + 1 + rng_() % 2;
-      while (responses_.count(due) != 0) ++due;
-      responses_[due] = response;
-    }
-
-    // Check every result written in this cycle against the node of its O instance
-    for (int i = 0; i < kPbtEntries; ++i) {
-      const PbtEntry& entry = model_.correspondence().pbt(i);
-      for (int kind = 0; kind < 2; ++kind) {
-        const PbtResult& result = kind == 0 ? entry.simple : entry.lookahead;
-        PbtResult& seen = seen_[i][kind];
-        const bool written = result.valid && (!seen.valid || seen.target != result.target || seen.ofsn != result.ofsn ||
-                                              seen.opc != result.opc);
-        seen = result;
-        if (!written) continue;
-        const auto it = node_of_load_.find({result.opc, result.ofsn});
-        Check(it != node_of_load_.end(), "PBT entry " + std::to_string(i) + " holds a result of O " + Hex(result.opc) +
-                                             " in FSN " + std::to_string(result.ofsn) +
-                                             ", which is no load of the walk on the correct path");
-        const int call = result.opc == Pc(loop_, kSlotO) ? it->second + 1 : it->second;
-        const int node = (call + kind) % kNodes;
-        const uint64_t expected = Pc(function_[type_[node]], 0);
-        Check(result.target == expected,
-              std::string(kind == 0 ? "simple" : "lookahead") + " result of O " + Hex(result.opc) + " FSN " + std::to_string(result.ofsn) +
-                  " has target " + Hex(result.target) + ", the call " + (kind == 0 ? "after it" : "one instance later") +
-                  " goes to " + Hex(expected));
-        ++results_[kind];
-      }
-    }
-  }
-
-  std::string Details() const override {
-    std::ostringstream s;
-    s << "iterations " << iteration_ << ", results " << results_[0] << " simple " << results_[1] << " lookahead, used "
-      << used_[0] << " simple " << used_[1] << " lookahead, self-link loads " << self_link_loads_;
-    return s.str();
+    ++results_[kind];
   }
 
  private:
-  struct Response {
-    uint8_t tag = 0;
-    bool found = false;
-    uint64_t data = 0;
-  };
-
-  static SnoopIn Load(uint64_t pc, uint64_t addr, uint16_t imm, uint64_t value) {
+  static SnoopIn Load(int tid, uint64_t pc, uint64_t addr, uint16_t imm, uint64_t value) {
     SnoopIn snoop;
     snoop.valid = true;
+    snoop.tid = static_cast<uint8_t>(tid);
     snoop.pc = pc;
     snoop.addr = addr;
     snoop.imm = imm;
@@ -3671,6 +3610,38 @@ class SelfLinkListScenario : public Scenario {
     return snoop;
   }
 
+  // Execute one instruction of the walk on the correct path
+  bool Run(uint64_t pc, Branch& branch) {
+    const int node = static_cast<int>(iteration_ % kNodes);
+    if (conditionals_ && PcSlot(pc) <= 2 && PcWindow(pc) == function_[type_[node]] + kCondHop) {
+      branch.type = kBrCond;
+      branch.target = Pc(PcWindow(pc), kSlotCondJal);
+      branch.taken = PcSlot(pc) == 0 ? iteration_ % 2 == 0 : iteration_ % 3 == 0;
+      return true;
+    }
+    const uint64_t object = node_[node];
+    if (pc == Pc(loop_, kSlotV)) {
+      pending_.push_back({Load(tid_, pc, object, 0, vtable_[type_[node]]), node});
+    } else if (pc == Pc(loop_, kSlotF)) {
+      const uint64_t table = vtable_[type_[node]];
+      pending_.push_back(
+          {Load(tid_, pc, table + kFunctionOffset, kFunctionOffset, Pc(function_[type_[node]], 0) << 1), node});
+    } else if (pc == Pc(loop_, kSlotCall)) {
+      branch.type = kBrIcall;
+      branch.target = Pc(function_[type_[node]], 0);
+      call_pending_ = true;
+      call_target_ = branch.target;
+      return true;
+    } else if (pc == Pc(loop_, kSlotO)) {
+      pending_.push_back({Load(tid_, pc, object + kNextOffset, kNextOffset, node_[(node + 1) % kNodes]), node});
+      ++iteration_;
+    }
+    return false;
+  }
+
+  int tid_ = 0;
+  bool conditionals_ = false;
+  uint64_t data_ = 0;
   uint64_t loop_ = 0;
   std::array<uint64_t, kTypes> function_{};
   std::array<uint64_t, kTypes> vtable_{};
@@ -3682,12 +3653,288 @@ class SelfLinkListScenario : public Scenario {
   bool call_pending_ = false;
   uint64_t call_target_ = 0;
   std::map<std::pair<uint64_t, uint16_t>, int> node_of_load_;
-  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
-  std::map<uint64_t, Response> responses_;
-  std::array<std::array<PbtResult, 2>, kPbtEntries> seen_{};
   std::array<uint64_t, 2> results_{};
   std::array<uint64_t, 2> used_{};
-  uint64_t self_link_loads_ = 0;
+};
+
+// Snoop lanes and pre-computation load port of the list walks: two snoops a cycle in order, every
+// request taken, and each answered from the walk that holds its address after a random latency,
+// one response a cycle
+class ListLoads {
+ public:
+  explicit ListLoads(uint64_t min_latency = 1, uint64_t spread = 2) : min_latency_(min_latency), spread_(spread) {}
+  void Add(const ListWalk* walk) { walks_.push_back(walk); }
+  std::deque<std::pair<uint64_t, SnoopIn>>& snoops() { return snoops_; }
+  bool idle() const { return snoops_.empty(); }
+  uint64_t next_pointer_loads() const { return next_pointer_loads_; }
+
+  // Drop the queued snoops of a thread, whose loads a start redirect cancels
+  void Cancel(int tid) {
+    snoops_.erase(std::remove_if(snoops_.begin(), snoops_.end(),
+                                 [tid](const std::pair<uint64_t, SnoopIn>& s) { return (s.second.tid & 1) == tid; }),
+                  snoops_.end());
+  }
+
+  void Drive(uint64_t now, PortsIn& in) {
+    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now; ++lane) {
+      in.snoop[lane] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.begin()->first <= now) {
+      const Response& response = responses_.begin()->second;
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = response.tag;
+      in.pcl_rsp_status = response.found ? 0 : 1;
+      in.pcl_rsp_data = response.data;
+      responses_.erase(responses_.begin());
+    }
+  }
+
+  void Observe(uint64_t now, const PortsIn& in, const PortsOut& out, std::mt19937_64& rng) {
+    if (!in.pcl_req_ready || !out.pcl_req.valid) return;
+    const uint64_t addr = out.pcl_req.addr << 3;
+    Response response;
+    response.tag = out.pcl_req.tag;
+    for (const ListWalk* walk : walks_) {
+      if (!walk->Holds(addr)) continue;
+      response.found = true;
+      response.data = walk->Read(addr);
+      next_pointer_loads_ += walk->IsNextPointer(addr) ? 1 : 0;
+    }
+    uint64_t due = now + min_latency_ + rng() % spread_;
+    while (responses_.count(due) != 0) ++due;
+    responses_[due] = response;
+  }
+
+ private:
+  struct Response {
+    uint8_t tag = 0;
+    bool found = false;
+    uint64_t data = 0;
+  };
+
+  uint64_t min_latency_;
+  uint64_t spread_;
+  std::vector<const ListWalk*> walks_;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  std::map<uint64_t, Response> responses_;
+  uint64_t next_pointer_loads_ = 0;
+};
+
+// Design review row 11: a list walk whose next-pointer load links to itself. Every PBT result
+// is checked when it is written, against the call that follows its O instance (one call later
+// for a lookahead result), and every used result on the correct path against the target of its
+// own call. The vtables are spaced as a Golomb ruler, no two neighbours share a type and no two
+// neighbouring strides of the list are equal, so no stride is ever confirmed and every
+// lookahead chain comes from the self-link.
+class SelfLinkListScenario : public Scenario {
+ public:
+  SelfLinkListScenario(uint64_t seed, const BpuModel& model)
+      : Scenario("selflink_list", seed, model), walk_(0, rng_, core_.thread(0).program) {
+    core_.retire_latency = 12 + rng_() % 6;
+    walk_.PlaceNodes(rng_);
+    loads_.Add(&walk_);
+  }
+
+ protected:
+  static constexpr int kLaps = 12;
+
+  void Step() override {
+    if (now_ == 0) core_.Start(0, walk_.entry(), kUser, kAsidA);
+    switch (step_) {
+      case 0:
+        // Let waits run long enough for a simple chain of three loads
+        if (now_ == 16) {
+          apb_.Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), [this](uint32_t, bool error, uint64_t) {
+            Check(!error, "CTRL write returned PSLVERR");
+          });
+          Next(1);
+        }
+        break;
+      case 1:
+        if (walk_.iterations() >= static_cast<uint64_t>(ListWalk::kNodes) * kLaps) Next(2);
+        break;
+      case 2:
+        if (model_.pce().Idle() && loads_.idle()) {
+          Check(walk_.results(0) >= 100 && walk_.results(1) >= 100,
+                "too few results written: " + std::to_string(walk_.results(0)) + " simple, " +
+                    std::to_string(walk_.results(1)) + " lookahead");
+          Check(walk_.used(1) >= 100, "too few lookahead results used: " + std::to_string(walk_.used(1)));
+          Check(loads_.next_pointer_loads() >= 100,
+                "too few next-pointer loads sent: " + std::to_string(loads_.next_pointer_loads()));
+          finished_ = true;
+        }
+        break;
+      default:
+        break;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override { walk_.OnTransfer(now_, f, model_, true, loads_.snoops()); }
+
+  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    loads_.Observe(now_, in, out, rng_);
+
+    // Check every result written in this cycle against the node of its O instance
+    for (int i = 0; i < kPbtEntries; ++i) {
+      const PbtEntry& entry = model_.correspondence().pbt(i);
+      for (int kind = 0; kind < 2; ++kind) {
+        const PbtResult& result = kind == 0 ? entry.simple : entry.lookahead;
+        PbtResult& seen = seen_[i][kind];
+        const bool written = result.valid && (!seen.valid || seen.target != result.target || seen.ofsn != result.ofsn ||
+                                              seen.opc != result.opc);
+        seen = result;
+        if (written) walk_.CheckResult(now_, i, kind, result);
+      }
+    }
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "iterations " << walk_.iterations() << ", results " << walk_.results(0) << " simple " << walk_.results(1)
+      << " lookahead, used " << walk_.used(0) << " simple " << walk_.used(1) << " lookahead, self-link loads "
+      << loads_.next_pointer_loads();
+    return s.str();
+  }
+
+ private:
+  ListWalk walk_;
+  ListLoads loads_;
+  std::array<std::array<PbtResult, 2>, kPbtEntries> seen_{};
+};
+
+// Overrides and waits in s2 at a high rate in both threads, in shared and partitioned mode, with
+// start redirects, the core's own redirects on both ports, stall hints and full FTQ shares. Each
+// thread walks its own self-linked list, so that its calls wait for chains and use their
+// results. The histories that the overrides and waits set are seen at the ports through the
+// TAGE and ITTAGE predictions and the checkpoints of later repairs, which the harness compares
+// with the model. The result checks of selflink_list are left out, because a start redirect
+// gives the FSNs of its squashed blocks to new ones.
+class HistSquashScenario : public SequenceScenario {
+ public:
+  HistSquashScenario(uint64_t seed, const BpuModel& model)
+      : SequenceScenario("hist_squash_mix", seed, model),
+        walk0_(0, rng_, core_.thread(0).program, true),
+        walk1_(1, rng_, core_.thread(1).program, true, &walk0_),
+        loads_(kLoadLatency, kLoadSpread) {
+    core_.retire_latency = 10 + rng_() % 6;
+    core_.alternate_ports = true;
+    walk0_.PlaceNodes(rng_);
+    walk1_.PlaceNodes(rng_);
+    loads_.Add(&walk0_);
+    loads_.Add(&walk1_);
+
+    // Let waits run long enough for a simple chain of three loads in every mode
+    const uint32_t ctrl = (kCtrlReset & ~0xF00u) | (12u << 8);
+    Mode(kModeShared, ctrl);
+    Start(0, walk0_.entry(), kAsidA);
+    Start(1, walk1_.entry(), kAsidB);
+    Do("start the traffic", [this]() { traffic_ = true; });
+    Phase("shared");
+    Mode(kModePart, ctrl);
+    Phase("partitioned");
+    Mode(kModeShared, ctrl);
+    Phase("shared again");
+    Mode(kModePart, ctrl);
+    Phase("partitioned again");
+    Mode(kModeShared, ctrl);
+    Phase("shared at the end");
+  }
+
+ protected:
+  static constexpr uint32_t kCntOverrides = 2;
+  static constexpr uint32_t kCntPceWait = 28;
+  static constexpr uint64_t kPhaseWaits = 150;
+  static constexpr uint64_t kPhaseOverrides = 300;
+  // Slow loads, so that a call often reaches s2 with its chain still running
+  static constexpr uint64_t kLoadLatency = 3;
+  static constexpr uint64_t kLoadSpread = 18;
+  static constexpr uint64_t kStartPeriod = 200;  // mean cycles between start redirects of a thread
+
+  // Run until both threads have waited and overridden often enough in this mode
+  void Phase(const std::string& what) {
+    auto base = std::make_shared<std::array<uint64_t, 4>>();
+    auto begun = std::make_shared<bool>(false);
+    Then(what + ": waits and overrides of both threads", [this, base, begun]() {
+      std::array<uint64_t, 4> now{};
+      for (int t = 0; t < kThreads; ++t) {
+        now[2 * t] = model_.counter(t, kCntPceWait);
+        now[2 * t + 1] = model_.counter(t, kCntOverrides);
+      }
+      if (!*begun) {
+        *begun = true;
+        *base = now;
+      }
+      bool done = true;
+      for (int t = 0; t < kThreads; ++t) {
+        phase_waits_[t] = now[2 * t] - (*base)[2 * t];
+        phase_overrides_[t] = now[2 * t + 1] - (*base)[2 * t + 1];
+        done = done && phase_waits_[t] >= kPhaseWaits && phase_overrides_[t] >= kPhaseOverrides;
+      }
+      return done;
+    }, 120000);
+  }
+
+  void Step() override {
+    if (traffic_) Traffic();
+    SequenceScenario::Step();
+  }
+
+  // Change the hints every one to three cycles and the cache readiness every cycle, hold the
+  // cache off now and then until the shares fill, and restart a thread at its loop now and then
+  void Traffic() {
+    if (hold_ == 0) {
+      for (int t = 0; t < kThreads; ++t) core_.stall[t] = (rng_() % 3) == 0;
+      hold_ = 1 + rng_() % 3;
+    }
+    --hold_;
+    if (blocked_ == 0 && rng_() % 400 == 0) blocked_ = 60 + rng_() % 60;
+    core_.fetch_ready = blocked_ == 0 && (rng_() % 4) != 0;
+    if (blocked_ > 0) --blocked_;
+    for (int t = 0; t < kThreads; ++t) {
+      const Core::StartRequest& pending = core_.start(t);
+      if ((pending.valid && !pending.sent) || rng_() % kStartPeriod != 0) continue;
+      core_.Start(t, t == 0 ? walk0_.entry() : walk1_.entry(), kUser, t == 0 ? kAsidA : kAsidB);
+      loads_.Cancel(t);
+      ++starts_;
+    }
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    if ((f.tid & 1) == 0) {
+      walk0_.OnTransfer(now_, f, model_, false, loads_.snoops());
+    } else {
+      walk1_.OnTransfer(now_, f, model_, false, loads_.snoops());
+    }
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << SequenceScenario::Details() << ", iterations " << walk0_.iterations() << " and " << walk1_.iterations()
+      << ", used results " << walk0_.used(0) + walk0_.used(1) << " and " << walk1_.used(0) + walk1_.used(1)
+      << ", phase waits " << phase_waits_[0] << " and " << phase_waits_[1] << ", phase overrides "
+      << phase_overrides_[0] << " and " << phase_overrides_[1] << ", starts " << starts_;
+    return s.str();
+  }
+
+ private:
+  ListWalk walk0_;
+  ListWalk walk1_;
+  ListLoads loads_;
+  bool traffic_ = false;
+  int hold_ = 0;
+  int blocked_ = 0;
+  uint64_t starts_ = 0;
+  std::array<uint64_t, kThreads> phase_waits_{};
+  std::array<uint64_t, kThreads> phase_overrides_{};
 };
 
 // Selective walks in each mode against the row table of the specification. Thread 0 trains
@@ -3898,6 +4145,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "scrub_tail_parked") return std::unique_ptr<Scenario>(new ScrubTailParkedScenario(seed, model));
   if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
+  if (test == "hist_squash_mix") return std::unique_ptr<Scenario>(new HistSquashScenario(seed, model));
   return nullptr;
 }
 
@@ -3908,7 +4156,7 @@ std::vector<std::string> DirectedTestNames() {
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
-          "selflink_list", "walk_rows"};
+          "selflink_list", "walk_rows", "hist_squash_mix"};
 }
 
 bool IsDirectedTest(const std::string& test) {
