@@ -1057,8 +1057,8 @@ every line.
        mispredict on the predecode port. The run goes through shared, partitioned, shared,
        partitioned and shared mode, and each phase lasts until both threads have waited 150 times
        and overridden 300 times in it. Seed 471 hits every ``squash.*`` bin but
-       ``squash.override.quiesce``, so the list runs seed 472, which hits all of them (model-only
-       runs of seeds 471 to 474)
+       ``squash.override.quiesce``, so the list runs seed 472, which hits all of them (runs of
+       seeds 471 to 474 against the model alone, and of seed 472 against the design)
      - 472
 
 Program tests
