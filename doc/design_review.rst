@@ -6,7 +6,7 @@ cases through it and reported only faults that they could show. A second review 
 added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
 isolation designs were worked through against the specification, and were reviewed the same way.
 Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its
-measured figures. Each fix below is part of the specification. The state column says whether
+measured figures, and case 34 in the block's timing after them. Each fix below is part of the specification. The state column says whether
 the fix is in the RTL that exists today. The last column names the test or run that covers it,
 from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
 list (``make test-programs``) or ``make perf``, all described in the verification document.
@@ -372,3 +372,19 @@ list (``make test-programs``) or ``make perf``, all described in the verificatio
      - The top-level tests ``port_register_reset``, ``retire_after_redirect`` and
        ``scrub_tail_parked``, every other top-level and program test against the model, and
        ``make sta-top``.
+   * - 34
+     - With the s0 history update freed from the override and wait, the block timed whole
+       (``make sta-top``) kept 215.7 ps on 302 history endpoints, under the 250 ps margin. The
+       override valid left the correspondence s2 check about 1,050 ps into the cycle, passed the
+       pipeline and then picked each thread's update inside the histories, in front of the fold,
+       pointer and buffer logic.
+     - medium
+     - The histories prepare both next states of each thread ahead of the override valid: the
+       thread's own update (a repair, its s0 block or none) and the override's update written
+       into that thread's buffer. The override valid only selects between the two. No cycle
+       changes.
+     - built
+     - ``make sta-top`` (no endpoint below 250 ps on commit ``9fe554d``), the assertions
+       ``a_override_update`` and ``a_own_update`` in ``make test-hist`` and every top-level test,
+       and the top-level test ``hist_squash_mix``, whose bins count overrides and waits beside
+       s0 blocks, repairs, redirects and mode changes of both threads.

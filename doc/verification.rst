@@ -2764,6 +2764,52 @@ The groups make ``make sta-top`` much longer. The run took 20 minutes 43 seconds
 a load of 15 to 18, and about 16 and a half minutes of it went to the 228 groups, each a search
 of the whole block.
 
+Late override select of the histories
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The histories now form both next states of each thread before the override valid arrives: the
+thread's own update (a repair, its s0 block or no change) and the override's update written into
+that thread's buffer. The override valid only drives a 2:1 select in front of each history
+register, as the architecture guide describes under histories and repair. A Yosys equivalence
+check of ``chj_hist`` before and after the change (``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` with the registers matched by name, run outside the make targets) proved all
+6,790 equivalence points, and the assertions ``a_override_update`` and ``a_own_update`` check both
+prepared updates against the shadow model in every cycle.
+
+``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_hist chj_tage chj_ittage"`` on the RTL of commit
+``9fe554d``, with the other 12 unit netlists of the ``657d008`` run above (their RTL is the same),
+and ``make sta-top`` on ``9fe554d`` linked 601,886 cells. No endpoint lies below 250 ps and no pin
+group is below 250 ps. The worst path of the block has 312.6 ps and runs from the mode register
+of ``chj_iso_ctrl`` through the FTQ's redirect outputs and the engine's completion into the
+correspondence s2 register (iso_ctrl > ftq > pce > corr). The override path into the histories
+(``chj_pred_pipe`` ``i_pce_s2_resp`` to ``o_hist_override_valid``) keeps 372.7 ps, and the
+sections are:
+
+========================  ========  ===========================
+Section                   Slack ps  Units passed
+========================  ========  ===========================
+``redirect:u_ftq``        673.7     top > ftq > pred_pipe > ftq
+``redirect:u_iso_ctrl``   1260.3    top > ftq > iso_ctrl
+``redirect:u_pred_pipe``  1135.4    top > ftq > pred_pipe
+``redirect:u_train``      1591.4    top > ftq > train
+``redirect:u_dep_pred``   1045.1    top > ftq > dep_pred
+``redirect:u_pce``        733.1     top > ftq > pce
+``redirect:u_corr``       640.6     top > ftq > corr
+``repair:u_hist``         1481.7    ftq > hist
+``repair:u_ras``          1191.3    ftq > ras
+``snoop:u_dep_pred``      1435.4    top > ftq > dep_pred
+``s1:u_btb``              635.8     btb > pred_pipe > corr
+``s1:u_tage``             1666.9    tage > pred_pipe
+``s1:u_ittage``           1894.1    ittage > pred_pipe
+========================  ========  ===========================
+
+The named rows of the through-unit table give 1481.7 ps for ``repair``, 348.4 ps for
+``redirect`` and 1435.4 ps for ``snoop``. Synthesized alone in the same run, ``chj_hist`` grew
+from 24,956 to 34,569 cells and from 2,854.7 to 3,594.2 um2, because each thread now carries both
+candidates, its history buffer included; its worst path keeps 768.5 ps. ``chj_tage`` (12,299
+cells, 749.0 ps) and ``chj_ittage`` (1,710 cells, 966.0 ps) gained the resets of their s1 index
+and tag registers described under gate-level replay. The run took 18 minutes 54 seconds.
+
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~
 

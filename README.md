@@ -118,7 +118,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | `chj_hist` only: 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup worst/total -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC. No other unit is routed and the top is not assembled | `make pnr UNIT=chj_hist`, then `make pnr-report` |
-| about 400 MHz on ASAP7 | no negative setup slack before placement at 2.5 ns WC, but not the 250 ps margin that the specification asks for. Timed whole from its unit netlists, the block's worst path has 215.7 ps (from the result registers of the correspondence s2 check through the pipeline's override and wait into the histories' choice of update), and 302 endpoints lie below 250 ps, all history registers (203.2 ps and 576 endpoints while the override and wait also gated the s0 history update). The walk-state path through training, the arbiter, s0 and the L0 lookup now keeps 839.2 ps (163.1 ps before both threads were looked up in the L0 at once) and the BTB read path into the correspondence s2 register 635.8 ps (237.5 ps before); before design review row 33 and the slot-path changes the worst was -1,308.6 ps with 19,735 failing endpoints. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`) | `make synth-units`, then `make sta-top` |
+| about 400 MHz on ASAP7 | before placement at 2.5 ns WC, the 250 ps margin that the specification asks for is met. Timed whole from its unit netlists on the RTL of commit `9fe554d`, no endpoint and no through-unit pin group lies below 250 ps. The worst path has 312.6 ps, from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The override path into the histories keeps 372.7 ps (215.7 ps with 302 endpoints below 250 ps before the histories prepared both updates ahead of the override's select), the BTB read path into the correspondence s2 register 635.8 ps, and the repair path from the FTQ into the histories 1,481.7 ps. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`). Routed units miss it (layout row above) | `make synth-units`, then `make sta-top` |
 
 The `make perf` figures were measured on the RTL of commit `36dc9dc`. The RTL changes since then
 keep every cycle at the ports (the top-level and program tests compare every request and its
@@ -140,7 +140,6 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | issue | reason |
 |---|---|
 | `make synth` of the whole design took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC), above the hour that the specification allows, and it ran on the RTL before this release's port registers, FTQ arrays, learning stage and slot-path changes: 578,734 cells, 54,277 flip-flops, 133 macros, 122,011 µm² (per unit in `doc/verification.rst`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make sta-top` times the block from unit netlists that `make synth-units` maps side by side |
-| The block misses the 250 ps margin at the top (`make sta-top`): 215.7 ps from the result registers of the correspondence s2 check through the pipeline's override and wait into the history registers (302 endpoints). No path has negative slack before placement, and wires carry no parasitics there | the s0 history update no longer waits for the correspondence check, but the override valid, which does, still picks each thread's update in the histories. Closing the margin needs that choice moved or the check's flags made earlier, and neither was done |
 | `chj_dep_pred` synthesized whole has two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | both paths pass the unit in one cycle, so alone they meet the 40% budget at both ports. At the top their inputs come from registers of the FTQ and the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
