@@ -176,9 +176,11 @@ pnr-report:
 
 # Record the ports of one unit of rtl/core in a top-level test on the RTL, then replay them on the
 # unit's synthesized netlist in Icarus from unknown flops, comparing every output in every cycle
-# after reset. One harness build records any unit, because every clocked unit carries a recorder
-# that stays idle unless +gls_unit names it. GLS_NETLIST replays another netlist of the unit, such
-# as a routed one, in place of synthesis. The RAM macros run on the models of dv/gls.
+# after reset. Only the fields of the don't-care table of doc/interface.rst are masked, and only
+# while their qualifier is known low. One harness build records any unit, because every clocked
+# unit carries a recorder that stays idle unless +gls_unit names it. GLS_NETLIST replays another
+# netlist of the unit, such as a routed one, in place of synthesis. The RAM macros run on the
+# models of dv/gls.
 GLS_UNIT ?= chj_iso_ctrl
 GLS_TEST ?= straddle_mode_change
 GLS_SEED ?= 111
@@ -194,6 +196,7 @@ GLS_CORE := $(filter-out %_pkg.sv,$(wildcard $(ROOT)/rtl/core/*.sv))
 GLS_BIND := $(GLS_BUILD)/chj_gls_bind.sv
 GLS_TRACE := $(GLS_UNIT_BUILD)/$(GLS_TEST).$(GLS_SEED).trace
 GLS_WRAPPER := $(GLS_UNIT_BUILD)/chj_gls_unit.v
+GLS_MASKS := $(GLS_UNIT_BUILD)/chj_gls_masks.v
 GLS_SYNTH_NETLIST := $(BUILD)/synth-units/$(GLS_UNIT)/results/asap7/$(GLS_UNIT)/base/1_2_yosys.v
 GLS_NETLIST ?= $(GLS_SYNTH_NETLIST)
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -201,9 +204,11 @@ GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 GLS_MACROS := $(ROOT)/dv/gls/chj_gls_macros.v
 GLS_RECORD := $(ROOT)/dv/gls/chj_gls_pkg.sv $(ROOT)/dv/gls/chj_gls_record.sv $(GLS_BIND)
 
+# Keep the old bind file when its text is unchanged, so that a change of the replay scripts does
+# not rebuild the harness
 $(GLS_BIND): $(GLS_GEN) $(GLS_CORE)
 	@mkdir -p $(GLS_BUILD)
-	@python3 $(GLS_GEN) bind $@ $(GLS_CORE)
+	@python3 $(GLS_GEN) bind $@.$$$$ $(GLS_CORE) && { cmp -s $@.$$$$ $@ && rm $@.$$$$ || mv $@.$$$$ $@; }
 
 $(GLS_HARNESS): $(HARNESS_RTL_F) $(HARNESS_RTL) $(GLS_RECORD) $(HARNESS_SRCS) \
     $(HARNESS_DIR)/chj_dut.cpp $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS)
@@ -233,9 +238,10 @@ else
 	@echo "gls: replaying on $(GLS_NETLIST)"
 endif
 	@python3 $(GLS_GEN) replay $(GLS_WRAPPER) $(ROOT)/rtl/core/$(GLS_UNIT).sv $(GLS_NETLIST)
+	@python3 $(GLS_GEN) masks $(GLS_MASKS) $(GLS_UNIT) $(ROOT) $(GLS_UNIT_BUILD)/fields
 	@echo "gls: compiling the netlist with the ASAP7 cell models"
 	@iverilog -g2012 -o $(GLS_UNIT_BUILD)/tb_gls.vvp -s tb_gls \
-	  $(GLS_WRAPPER) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS)
+	  $(GLS_WRAPPER) $(GLS_MASKS) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS)
 	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE) +max_cycles=$(GLS_REPLAY_CYCLES)
 
 clean:

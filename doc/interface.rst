@@ -502,6 +502,121 @@ register until you clear them.
        selective walk is pending or running, kind 3 with privilege 2
      - PSLVERR, no effect
 
+Don't-care unit outputs
+-----------------------
+
+The units of ``rtl/core`` pass records to each other, and most fields of a record mean something
+only while the record is there. The table below lists every unit output field that is don't-care
+while its qualifier is 0. Its qualifier is a valid bit of the same port or struct, a write
+enable, or, for RAM read data, the valid bit of the read request issued in the previous cycle
+(cycle "previous"). The gate-level replay (``make gls``) reads the table, so keep its form: one
+row per line, fields and qualifiers as literals, and the cycle "same" or "previous".
+
+A field path starts at the port. ``[*]`` stands for every element of an array, and the n-th
+``[*]`` of a qualifier takes the index of the n-th ``[*]`` of its field. A qualifier of several
+bits, or several qualifiers joined by "or", is asserted when any of its bits is 1. A field is
+don't-care in a cycle in which its qualifier is 0, and also in a cycle in which its qualifier
+is itself don't-care by another row. A qualifier bit is never unknown.
+
+Every other output bit of a unit must be known in every cycle after reset, and so must a listed
+field while its qualifier is asserted. This includes the fields of the top-level ports whose idle
+value is given above, such as the fetch and pre-computation request fields, which are zero while
+their valid bit is low.
+
+=================  ========================  ==================================================  ==========================================================  ========
+Unit               Port                      Field                                               Qualifier                                                   Cycle
+=================  ========================  ==================================================  ==========================================================  ========
+``chj_btb``        ``o_resp``                all bits                                            ``i_req.valid``                                             previous
+``chj_btb``        ``o_resp``                ``hits[*].way``, ``hits[*].slot``, ``hits[*].rvc``  ``o_resp.hits[*].valid``                                    same
+``chj_btb``        ``o_resp``                ``hits[*].br_type``, ``hits[*].target``             ``o_resp.hits[*].valid``                                    same
+``chj_btb``        ``o_resp``                ``ways[*].slot``, ``ways[*].rvc``                   ``o_resp.ways[*].valid``                                    same
+``chj_btb``        ``o_resp``                ``ways[*].br_type``                                 ``o_resp.ways[*].valid``                                    same
+``chj_btb``        ``o_resp``                ``jalr_slot``                                       ``o_resp.jalr_valid``                                       same
+``chj_tage``       ``o_bim_resp``            all bits                                            ``i_req.valid``                                             previous
+``chj_tage``       ``o_bim_resp``            ``row.ctx``, ``row.ctr``                            ``o_bim_resp.row.valid``                                    same
+``chj_tage``       ``o_tage_resp``           all bits                                            ``i_req.valid``                                             previous
+``chj_tage``       ``o_tage_resp``           ``meta.slot[*].provider``                           ``o_tage_resp.meta.slot[*].provider_valid``                 same
+``chj_tage``       ``o_tage_resp``           ``meta.slot[*].provider_ctr``                       ``o_tage_resp.meta.slot[*].provider_valid``                 same
+``chj_tage``       ``o_tage_resp``           ``meta.slot[*].provider_u``                         ``o_tage_resp.meta.slot[*].provider_valid``                 same
+``chj_tage``       ``o_tage_rdata``          ``[*]``                                             ``i_tage_rd.re[*]``                                         previous
+``chj_tage``       ``o_tage_rdata``          ``[*][*].tag``, ``[*][*].ctx``, ``[*][*].ctr``      ``o_tage_rdata[*][*].valid``                                same
+``chj_tage``       ``o_tage_rdata``          ``[*][*].u``                                        ``o_tage_rdata[*][*].valid``                                same
+``chj_ittage``     ``o_resp``                all bits                                            ``i_req.valid``                                             previous
+``chj_ittage``     ``o_resp``                ``target``, ``meta.provider``                       ``o_resp.meta.provider_valid``                              same
+``chj_ittage``     ``o_resp``                ``meta.provider_conf``, ``meta.provider_u``         ``o_resp.meta.provider_valid``                              same
+``chj_ittage``     ``o_rdata``               all bits                                            ``i_rd.re``                                                 previous
+``chj_ittage``     ``o_rdata``               ``[*].tag``, ``[*].ctx``, ``[*].conf``, ``[*].u``   ``o_rdata[*].valid``                                        same
+``chj_ftq``        ``o_redirect_pd``         ``tid``, ``kind``, ``src``, ``fsn``, ``slot``       ``o_redirect_pd.valid``                                     same
+``chj_ftq``        ``o_redirect_pd``         ``br_type``, ``rvc``, ``taken``, ``new_pc``         ``o_redirect_pd.valid``                                     same
+``chj_ftq``        ``o_redirect_pd``         ``ctx_change``, ``ctx``                             ``o_redirect_pd.valid``                                     same
+``chj_ftq``        ``o_redirect_ex``         ``tid``, ``kind``, ``src``, ``fsn``, ``slot``       ``o_redirect_ex.valid``                                     same
+``chj_ftq``        ``o_redirect_ex``         ``br_type``, ``rvc``, ``taken``, ``new_pc``         ``o_redirect_ex.valid``                                     same
+``chj_ftq``        ``o_redirect_ex``         ``ctx_change``, ``ctx``                             ``o_redirect_ex.valid``                                     same
+``chj_ftq``        ``o_repair``              ``[*].restore``, ``[*].apply``, ``[*].slot``        ``o_repair[*].valid``                                       same
+``chj_ftq``        ``o_repair``              ``[*].br_type``, ``[*].rvc``, ``[*].taken``         ``o_repair[*].valid``                                       same
+``chj_ftq``        ``o_repair``              ``[*].new_pc``                                      ``o_repair[*].valid``                                       same
+``chj_ftq``        ``o_repair``              ``[*].ckpt``                                        ``o_repair[*].restore``                                     same
+``chj_ftq``        ``o_train_rec``           ``[*].rec``, ``[*].meta``, ``[*].start_slot``       ``o_train_rec[*].valid``                                    same
+``chj_ftq``        ``o_train_rec``           ``[*].redirected``, ``[*].redirect_slot``           ``o_train_rec[*].valid``                                    same
+``chj_ftq``        ``o_train_rec``           ``[*].ras_push``                                    ``o_train_rec[*].valid``                                    same
+``chj_ftq``        ``o_snoop_chk``           ``[*].stale``, ``[*].ctx``                          ``o_snoop_chk[*].ok``                                       same
+``chj_pred_pipe``  ``o_l0_wr``               ``hit``, ``idx``, ``pc``, ``ctx``, ``pred``         ``o_l0_wr.valid``                                           same
+``chj_pred_pipe``  ``o_pred_req``            ``tid``, ``ctx``, ``pc``, ``mode``, ``hist``        ``o_pred_req.valid``                                        same
+``chj_pred_pipe``  ``o_hist_s0_tid``         all bits                                            ``o_hist_s0_valid``                                         same
+``chj_pred_pipe``  ``o_hist_s0_pred``        all bits                                            ``o_hist_s0_valid``                                         same
+``chj_pred_pipe``  ``o_hist_override_tid``   all bits                                            ``o_hist_override_valid``                                   same
+``chj_pred_pipe``  ``o_hist_override_ckpt``  all bits                                            ``o_hist_override_valid``                                   same
+``chj_pred_pipe``  ``o_hist_override_pred``  all bits                                            ``o_hist_override_valid``                                   same
+``chj_pred_pipe``  ``o_ras_tid``             all bits                                            ``o_ras_valid``                                             same
+``chj_pred_pipe``  ``o_ras_ctx``             all bits                                            ``o_ras_valid``                                             same
+``chj_pred_pipe``  ``o_ras_window``          all bits                                            ``o_ras_valid``                                             same
+``chj_pred_pipe``  ``o_ras_pred``            all bits                                            ``o_ras_valid``                                             same
+``chj_pred_pipe``  ``o_pce_s1_req``          ``tid``, ``ctx``, ``start_pc``, ``jalr_slot``       ``o_pce_s1_req.valid``                                      same
+``chj_pred_pipe``  ``o_pce_s2_push``         ``tid``, ``ctx``, ``fsn``, ``start_pc``             ``o_pce_s2_push.valid``                                     same
+``chj_pred_pipe``  ``o_pce_s2_push``         ``end_slot``                                        ``o_pce_s2_push.valid``                                     same
+``chj_pred_pipe``  ``o_ftq_wr``              ``tid``, ``req``, ``ckpt``, ``meta``                ``o_ftq_wr.valid``                                          same
+``chj_corr``       ``o_s2_targets``          all bits                                            ``i_s1_req.valid``                                          previous
+``chj_corr``       ``o_s2_resp``             ``target``                                          ``o_s2_resp.usable``                                        same
+``chj_train``      ``o_btb_wr``              ``set``                                             ``o_btb_wr.way_we``                                         same
+``chj_train``      ``o_btb_wr``              ``data[*]``                                         ``o_btb_wr.way_we[*]``                                      same
+``chj_train``      ``o_bim_wr``              ``idx``, ``row``                                    ``o_bim_wr.we``                                             same
+``chj_train``      ``o_tage_rd``             ``idx``                                             ``o_tage_rd.re``                                            same
+``chj_train``      ``o_tage_wr``             ``idx[*]``                                          ``o_tage_wr.we[0][*]`` or ``o_tage_wr.we[1][*]``            same
+``chj_train``      ``o_tage_wr``             ``data[*][*]``                                      ``o_tage_wr.we[*][*]``                                      same
+``chj_train``      ``o_use_alt_upd``         ``[*].ctx``, ``[*].up``                             ``o_use_alt_upd[*].valid``                                  same
+``chj_train``      ``o_ittage_rd``           ``idx``                                             ``o_ittage_rd.re``                                          same
+``chj_train``      ``o_ittage_wr``           ``idx[*]``                                          ``o_ittage_wr.ctrl_we[*]`` or ``o_ittage_wr.target_we[*]``  same
+``chj_train``      ``o_ittage_wr``           ``ctrl[*]``                                         ``o_ittage_wr.ctrl_we[*]``                                  same
+``chj_train``      ``o_ittage_wr``           ``target``                                          ``o_ittage_wr.target_we``                                   same
+``chj_train``      ``o_l2j_rec``             ``[*].tid``, ``[*].ctx``, ``[*].pc``                ``o_l2j_rec[*].valid``                                      same
+``chj_train``      ``o_l2j_rec``             ``[*].target``                                      ``o_l2j_rec[*].valid``                                      same
+``chj_train``      ``o_conf_upd``            ``[*].idx``, ``[*].tag``, ``[*].ctx``               ``o_conf_upd[*].valid``                                     same
+``chj_train``      ``o_conf_upd``            ``[*].correct``                                     ``o_conf_upd[*].valid``                                     same
+``chj_l0_btb``     ``o_resp``                ``[*].idx``, ``[*].pred``                           ``o_resp[*].hit``                                           same
+``chj_dep_pred``   ``o_launch``              ``[*].tid``, ``[*].ctx``, ``[*].fsn``, ``[*].pc``   ``o_launch[*].valid``                                       same
+``chj_dep_pred``   ``o_launch``              ``[*].hash``, ``[*].addr``, ``[*].value``           ``o_launch[*].valid``                                       same
+``chj_dep_pred``   ``o_launch_links``        ``[*]``                                             ``o_launch[*].valid``                                       previous
+``chj_dep_pred``   ``o_launch_links``        ``[*][*].kind``, ``[*][*].ctx``, ``[*][*].ptag``    ``o_launch_links[*][*].valid``                              same
+``chj_dep_pred``   ``o_launch_links``        ``[*][*].chash``, ``[*][*].offset``                 ``o_launch_links[*][*].valid``                              same
+``chj_dep_pred``   ``o_launch_links``        ``[*][*].conf``                                     ``o_launch_links[*][*].valid``                              same
+``chj_dep_pred``   ``o_rd_set``              all bits                                            ``o_rd_grant``                                              previous
+``chj_dep_pred``   ``o_rd_set``              ``[*].kind``, ``[*].ctx``, ``[*].ptag``             ``o_rd_set[*].valid``                                       same
+``chj_dep_pred``   ``o_rd_set``              ``[*].chash``, ``[*].offset``, ``[*].conf``         ``o_rd_set[*].valid``                                       same
+``chj_pce``        ``o_rd_req``              ``chash``                                           ``o_rd_req.valid``                                          same
+``chj_pce``        ``o_complete``            ``jalr_hash``, ``ctx``, ``lookahead``, ``result``   ``o_complete.valid``                                        same
+``chj_pce``        ``o_complete``            ``result.target``, ``result.opc``, ``result.ofsn``  ``o_complete.result.valid``                                 same
+``chj_pce``        ``o_chain_info``          ``[*].tid``, ``[*].ctx``, ``[*].opc``               ``o_chain_info[*].valid``                                   same
+``chj_pce``        ``o_chain_info``          ``[*].ofsn``, ``[*].lookahead``                     ``o_chain_info[*].valid``                                   same
+``chj_ras``        ``o_s2_pred``             ``pc``                                              ``o_s2_pred.valid``                                         same
+``chj_smt_arb``    ``o_grant``               ``pred_tid``                                        ``o_grant.pred_valid``                                      same
+``chj_smt_arb``    ``o_grant``               ``write_tid``, ``write_first``                      ``o_grant.write_valid``                                     same
+``chj_smt_arb``    ``o_grant``               ``walk_tid``, ``walk_first``                        ``o_grant.walk_valid``                                      same
+``chj_smt_arb``    ``o_cache_grant_tid``     all bits                                            ``o_cache_grant_valid``                                     same
+``chj_iso_ctrl``   ``o_flop_clear``          ``[*].sel``                                         ``o_flop_clear[*].valid``                                   same
+``chj_apb_regs``   ``o_flush_sel``           all bits                                            ``o_flush_valid``                                           same
+``chj_apb_regs``   ``o_flush_asid``          all bits                                            ``o_flush_valid``                                           same
+=================  ========================  ==================================================  ==========================================================  ========
+
 Registers
 ---------
 

@@ -7,6 +7,7 @@ module tb_gls;
   localparam IN_W = `GLS_IN_W;
   localparam OUT_W = `GLS_OUT_W;
   localparam PORTS = `GLS_PORTS;
+  localparam GROUPS = `GLS_GROUPS;
   localparam MAX_REPORTS = 10;
 
   reg              clk;
@@ -22,22 +23,47 @@ module tb_gls;
       .out_bits(out_bits)
   );
 
+  // Don't-care fields of the unit and their qualifiers
+  chj_gls_masks masks ();
+
   // Reset is the first input after clk
   wire                 rst_n = in_bits[IN_W-1];
 
   integer              port;
   integer              port_msb;
   integer              bit_index;
+  integer              group;
+  integer              pass;
   integer              port_x                  [0:PORTS-1];
+  integer              port_x_qualified        [0:PORTS-1];
   integer              port_differ             [0:PORTS-1];
   integer              port_first              [0:PORTS-1];
   reg     [ OUT_W-1:0] port_x_bits             [0:PORTS-1];
   reg     [ OUT_W-1:0] port_differ_bits        [0:PORTS-1];
+  integer              group_masked            [0:GROUPS];
+  integer              group_unknown           [0:GROUPS];
+  integer              group_first_unknown     [0:GROUPS];
   integer              bad_bit;
   reg                  bit_x;
+  reg                  bit_x_qualified;
   reg                  bit_differ;
   reg     [ OUT_W-1:0] expected_value;
   reg     [ OUT_W-1:0] netlist_value;
+
+  // Care masks of this cycle and the previous one, and the qualifier state of each group
+  reg     [ OUT_W-1:0] care;
+  reg     [ OUT_W-1:0] asserted_fields;
+  reg     [ OUT_W-1:0] previous_care;
+  reg     [ OUT_W-1:0] previous_out;
+  reg     [  IN_W-1:0] previous_in;
+  reg     [ OUT_W-1:0] source_out;
+  reg     [ OUT_W-1:0] source_care;
+  reg     [  IN_W-1:0] source_in;
+  reg     [ OUT_W-1:0] qualifier_out;
+  reg     [  IN_W-1:0] qualifier_in;
+  reg                  group_x                 [0:GROUPS];
+  reg                  changed;
+  reg                  cycle_failed;
 
   reg     [8*1024-1:0] path;
   reg     [8*1024-1:0] line;
@@ -50,14 +76,85 @@ module tb_gls;
   integer              max_cycles;
   integer              compared;
   integer              errors;
+  integer              masked_cycles;
   reg                  seen_reset;
 
-  // Tally each output port of a failing cycle and print its values in the first few
+  // Mask every group whose qualifier is known low or itself don't-care, until nothing changes.
+  // The care mask only shrinks, so a qualifier found asserted early is tested again once its
+  // own bits may have become don't-care.
+  task find_care;
+    begin
+      care = {OUT_W{1'b1}};
+      changed = 1'b1;
+      for (pass = 0; changed && pass <= GROUPS; pass = pass + 1) begin
+        changed = 1'b0;
+        for (group = 0; group < GROUPS; group = group + 1) begin
+          group_x[group] = 1'b0;
+          if ((care & masks.field[group]) != {OUT_W{1'b0}}) begin
+            if (masks.previous[group]) begin
+              source_out = previous_out;
+              source_care = previous_care;
+              source_in = previous_in;
+            end else begin
+              source_out = out_bits;
+              source_care = care;
+              source_in = in_bits;
+            end
+            qualifier_out = masks.qualifier_out[group] & source_care;
+            qualifier_in = masks.qualifier_in[group];
+            if (qualifier_out == {OUT_W{1'b0}} && qualifier_in == {IN_W{1'b0}}) begin
+              care = care & ~masks.field[group];
+              changed = 1'b1;
+            end else if ((^(source_out & qualifier_out)) === 1'bx ||
+                         (^(source_in & qualifier_in)) === 1'bx) begin
+              group_x[group] = 1'b1;
+            end else if ((source_out & qualifier_out) == {OUT_W{1'b0}} &&
+                         (source_in & qualifier_in) == {IN_W{1'b0}}) begin
+              care = care & ~masks.field[group];
+              changed = 1'b1;
+            end
+          end
+        end
+      end
+
+      // Collect the fields whose qualifier is asserted
+      asserted_fields = {OUT_W{1'b0}};
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if ((care & masks.field[group]) != {OUT_W{1'b0}}) begin
+          asserted_fields = asserted_fields | masks.field[group];
+        end
+      end
+    end
+  endtask
+
+  // Tally the groups of a compared cycle: masked, or with an unknown qualifier
+  task check_groups;
+    begin
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if ((care & masks.field[group]) == {OUT_W{1'b0}}) begin
+          group_masked[group] = group_masked[group] + 1;
+        end else if (group_x[group]) begin
+          if (group_unknown[group] == 0) begin
+            group_first_unknown[group] = cycle;
+          end
+          group_unknown[group] = group_unknown[group] + 1;
+          cycle_failed = 1'b1;
+          if (errors < MAX_REPORTS) begin
+            $display("gls: cycle %0d, the qualifier of %0s is unknown", cycle,
+                     masks.name[group]);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Tally each output port of a compared cycle over its cared bits, and print the first few
   task check_ports;
     begin
       port_msb = OUT_W - 1;
       for (port = 0; port < PORTS; port = port + 1) begin
         bit_x = 1'b0;
+        bit_x_qualified = 1'b0;
         bit_differ = 1'b0;
         bad_bit = -1;
         expected_value = {OUT_W{1'b0}};
@@ -65,31 +162,45 @@ module tb_gls;
         for (bit_index = 0; bit_index < unit.port_width[port]; bit_index = bit_index + 1) begin
           expected_value[bit_index] = trace_out[port_msb-unit.port_width[port]+1+bit_index];
           netlist_value[bit_index]  = out_bits[port_msb-unit.port_width[port]+1+bit_index];
-          if (netlist_value[bit_index] !== 1'b0 && netlist_value[bit_index] !== 1'b1) begin
-            bit_x = 1'b1;
-            port_x_bits[port][bit_index] = 1'b1;
-          end else if (netlist_value[bit_index] !== expected_value[bit_index]) begin
-            bit_differ = 1'b1;
-            port_differ_bits[port][bit_index] = 1'b1;
-          end
-          if (netlist_value[bit_index] !== expected_value[bit_index]) begin
-            bad_bit = bit_index;
+          if (care[port_msb-unit.port_width[port]+1+bit_index] === 1'b1) begin
+            if (netlist_value[bit_index] !== 1'b0 && netlist_value[bit_index] !== 1'b1) begin
+              port_x_bits[port][bit_index] = 1'b1;
+              if (asserted_fields[port_msb-unit.port_width[port]+1+bit_index] === 1'b1) begin
+                bit_x_qualified = 1'b1;
+              end else begin
+                bit_x = 1'b1;
+              end
+              bad_bit = bit_index;
+            end else if (netlist_value[bit_index] !== expected_value[bit_index]) begin
+              bit_differ = 1'b1;
+              port_differ_bits[port][bit_index] = 1'b1;
+              bad_bit = bit_index;
+            end
           end
         end
-        if (bit_x || bit_differ) begin
-          if (port_x[port] == 0 && port_differ[port] == 0) begin
+        if (bit_x || bit_x_qualified || bit_differ) begin
+          if (port_x[port] == 0 && port_x_qualified[port] == 0 && port_differ[port] == 0) begin
             port_first[port] = cycle;
           end
-          // Count X and known differences apart, so that an X cycle cannot hide a difference
+
+          // Count unknown and known differences apart, so that an unknown cycle cannot hide a
+          // difference
           if (bit_x) begin
             port_x[port] = port_x[port] + 1;
+          end
+          if (bit_x_qualified) begin
+            port_x_qualified[port] = port_x_qualified[port] + 1;
           end
           if (bit_differ) begin
             port_differ[port] = port_differ[port] + 1;
           end
-          if (errors <= MAX_REPORTS) begin
-            $display("gls: cycle %0d, %0s expected %0h, netlist %0h, highest bad bit %0d", cycle,
-                     unit.port_name[port], expected_value, netlist_value, bad_bit);
+          cycle_failed = 1'b1;
+          if (errors < MAX_REPORTS) begin
+            $display({"gls: cycle %0d, %0s expected %0h, netlist %0h, highest bad bit %0d",
+                      " (%0s)"}, cycle, unit.port_name[port], expected_value, netlist_value,
+                     bad_bit, bit_differ ? "known bit differs" : bit_x ?
+                     "unknown in an unqualified field" :
+                     "unknown in a field whose qualifier is asserted");
           end
         end
         port_msb = port_msb - unit.port_width[port];
@@ -103,14 +214,32 @@ module tb_gls;
     cycle = 0;
     compared = 0;
     errors = 0;
+    masked_cycles = 0;
     seen_reset = 1'b0;
+    previous_care = {OUT_W{1'b1}};
+    previous_out = {OUT_W{1'bx}};
+    previous_in = {IN_W{1'bx}};
     for (port = 0; port < PORTS; port = port + 1) begin
       port_x[port] = 0;
+      port_x_qualified[port] = 0;
       port_differ[port] = 0;
       port_first[port] = 0;
       port_x_bits[port] = {OUT_W{1'b0}};
       port_differ_bits[port] = {OUT_W{1'b0}};
     end
+    for (group = 0; group <= GROUPS; group = group + 1) begin
+      group_masked[group] = 0;
+      group_unknown[group] = 0;
+      group_first_unknown[group] = 0;
+    end
+
+    // Check that the masks were made for this port layout
+    if (`GLS_MASK_IN_W != IN_W || `GLS_MASK_OUT_W != OUT_W) begin
+      $display("gls: FAIL, the don't-care masks are for %0d and %0d bits, the unit has %0d and %0d",
+               `GLS_MASK_IN_W, `GLS_MASK_OUT_W, IN_W, OUT_W);
+      $finish_and_return(1);
+    end
+    $display("gls: %0d don't-care field elements from the interface table", GROUPS);
 
     // Open the trace and check that it belongs to this unit and port layout
     if (!$value$plusargs("trace=%s", path)) begin
@@ -150,16 +279,25 @@ module tb_gls;
       end
       in_bits = trace_in;
       #4;
+      find_care;
       if (seen_reset && rst_n === 1'b1) begin
         compared = compared + 1;
-        if (out_bits !== trace_out) begin
+        cycle_failed = 1'b0;
+        check_groups;
+        check_ports;
+        if (care !== {OUT_W{1'b1}}) begin
+          masked_cycles = masked_cycles + 1;
+        end
+        if (cycle_failed) begin
           errors = errors + 1;
-          check_ports;
         end
       end
       if (rst_n !== 1'b1) begin
         seen_reset = 1'b1;
       end
+      previous_care = care;
+      previous_out = out_bits;
+      previous_in = in_bits;
       #1 clk = 1'b1;
       #5 clk = 1'b0;
       cycle = cycle + 1;
@@ -168,25 +306,38 @@ module tb_gls;
       end
     end
 
-    // Summarize by port
+    // Summarize by port and by don't-care group
     if (compared == 0) begin
       $display("gls: FAIL, no cycle after reset in %0s", path);
       $finish_and_return(1);
     end
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (group_unknown[group] != 0) begin
+        $display("gls: the qualifier of %0s is unknown in %0d cycles, first in cycle %0d",
+                 masks.name[group], group_unknown[group], group_first_unknown[group]);
+      end
+    end
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      $display("gls: %0s masked in %0d of %0d compared cycles", masks.name[group],
+               group_masked[group], compared);
+    end
     if (errors != 0) begin
       for (port = 0; port < PORTS; port = port + 1) begin
-        if (port_x[port] != 0 || port_differ[port] != 0) begin
-          $display({"gls: %0s holds X in %0d cycles (bit mask %0h) and differs in %0d cycles",
-                    " (bit mask %0h), first in cycle %0d"}, unit.port_name[port], port_x[port],
-                     port_x_bits[port], port_differ[port], port_differ_bits[port],
-                     port_first[port]);
+        if (port_x[port] != 0 || port_x_qualified[port] != 0 || port_differ[port] != 0) begin
+          $display({"gls: %0s holds unknown bits in %0d cycles unqualified and %0d cycles",
+                    " qualified (bit mask %0h) and differs in %0d cycles (bit mask %0h),",
+                    " first in cycle %0d"}, unit.port_name[port], port_x[port],
+                   port_x_qualified[port], port_x_bits[port], port_differ[port],
+                   port_differ_bits[port], port_first[port]);
         end
       end
-      $display("gls: FAIL, %0d of %0d cycles after reset differ or hold X", errors, compared);
+      $display("gls: FAIL, %0d of %0d cycles after reset differ, hold unknown bits or an unknown qualifier",
+               errors, compared);
       $finish_and_return(1);
     end
-    $display("gls: PASS, %0d cycles, %0d compared after reset, every output known and equal",
-             cycle, compared);
+    $display({"gls: PASS, %0d cycles, %0d compared after reset, every bit outside a masked field",
+              " known and equal, %0d cycles with a field masked"}, cycle, compared,
+             masked_cycles);
     $finish_and_return(0);
   end
 
