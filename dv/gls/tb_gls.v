@@ -284,7 +284,11 @@ module tb_gls;
         compared = compared + 1;
         cycle_failed = 1'b0;
         check_groups;
-        check_ports;
+
+        // Walk the ports bit by bit only when a cared bit is unknown or differs
+        if ((out_bits & care) !== (trace_out & care)) begin
+          check_ports;
+        end
         if (care !== {OUT_W{1'b1}}) begin
           masked_cycles = masked_cycles + 1;
         end
