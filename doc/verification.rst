@@ -2930,11 +2930,28 @@ step. When ``GLS_NETLIST`` names a netlist, such as a routed one, synthesis is s
 netlist is replayed. ``gen_gls.py`` wraps the netlist for the testbench ``dv/gls/tb_gls.v``,
 taking the port order from the RTL header and the port widths from the netlist, and it fails when
 the two port lists differ. The testbench runs in Icarus with the ASAP7 cell models, and every flop
-of the netlist starts unknown. From the first cycle after reset, every output bit must be known and
-equal to the recorded value in every cycle. The first failing cycles are printed port by port with
-the expected value, the netlist value and the highest bad bit. The run ends with two counts for
-each failing port, the cycles in which a bit was unknown and the cycles in which a known bit
-differed, each with the mask of the bits concerned.
+of the netlist starts unknown.
+
+The don't-care table of the interface document decides which output bits are compared.
+``gen_gls.py`` reads that table, and it fails when a row names a unit, port or qualifier that does
+not exist or a cell that it cannot read. It finds the bits of each field and qualifier by building
+a small Verilator helper from the packages, which sets the field alone in a zero value of the port
+type, so a field that the struct does not have fails the build and the run. The bit masks go into
+``chj_gls_masks.v`` in the unit's build folder. In every cycle the testbench masks a field only
+while its qualifier is known to be 0, or while the qualifier is itself masked. A qualifier of
+cycle "previous" is taken from the inputs of the trace and the outputs of the netlist in the cycle
+before. From the first cycle after reset the run fails on any of these:
+
+* a qualifier bit that is unknown while its field is not otherwise masked,
+* an unknown bit in a listed field while its qualifier is asserted,
+* an unknown bit of a field that the table does not list,
+* a known bit that differs from the recorded value, outside the masked fields.
+
+The first failing cycles are printed port by port with the expected value, the netlist value, the
+highest bad bit and which of the four cases it is. The run ends with counts for each failing port
+(cycles with an unknown bit outside and inside a qualified field, and cycles with a known bit that
+differed, each with its bit mask) and, for every field element of the table, the number of
+compared cycles in which it was masked.
 
 The RAM macros that the wrappers of ``rtl/mem`` instantiate under synthesis run on the models of
 ``dv/gls/chj_gls_macros.v``, which only the replay compiles. The flow's own macro files cannot be
@@ -2949,161 +2966,132 @@ first edge of every replay, before reset has reached the macro controls, and is 
 read of the row that a 1R1W macro writes at the same edge returns the old word, as in the wrappers'
 behavioural memory.
 
-The runs are listed below. "Compared" counts the cycles after the first reset in which reset was
-not asserted, and a run passes when every output is known and equal in every compared cycle. For
-the rows of earlier releases, the traffic column gives what the recorded ports carried, counted
-from the trace. For the rows of this release, it gives the recording run's own summary of the
-block's traffic. The program rows were recorded with ``GLS_TEST=program``, the seed of their line
+The runs below were taken on the RTL of commit ``657d008``, which the replay commits after it
+leave unchanged, with the netlists before placement of a ``make synth-units`` run of that RTL
+passed as ``GLS_NETLIST``. "Compared" counts the cycles after the first reset in which reset was
+not asserted. A run passes when no compared cycle fails in one of the four ways above. A
+"Cycles" entry of the form "n of m" replays the first n cycles of an m-cycle trace
+(``GLS_REPLAY_CYCLES``), because Icarus replays only a few cycles a second on the larger
+netlists of a loaded machine. The commit column names the commit of the replay scripts and of
+the don't-care table.
+
+The tests cover these cases. ``part_alias_16k`` runs both threads in partitioned mode (set by the
+test) with 4 mispredicts of thread 0 and 3 of thread 1. ``readahead_contention`` runs
+pre-computation chains, with 5,616 requests on the pre-computation port and 10,365 snoops of chain
+loads, and also has 2 redirect inputs and a mode change. ``chains_redirect`` runs chains with
+2,535 redirect inputs in its whole run. ``two_thread_redirect_retire`` runs both threads in shared
+mode, with 2 mispredicts of each and their start redirects, and ``two_redirects`` has 1,181
+redirect inputs, 50 cycles with redirects of both threads and 341 blocks sent again.
+``bimodal_tenant`` has 9 mispredicts of thread 0 while it trains the bimodal table.
+``part_flush_training`` runs in partitioned mode with FLUSH commands, ``hold_mutual`` runs 6,144
+walk steps in shared mode, ``path_repair`` checks 15 repairs of thread 0 and
+``straddle_mode_change`` changes the mode once. The program rows were recorded with
+``GLS_TEST=program``, the seed and cycle watchdog of their line of ``dv/tests/program_tests.txt``
 and ``GLS_ARGS`` holding its ``--program``, ``--core`` and ``--cover`` options, after
-``dv/scripts/build_cases.sh`` had built the programs and their commit logs. The
-``vcall_list_random`` and ``pce_part_alias`` rows take their lines from
-``dv/tests/program_tests.txt``, and the ``vcall_chains`` rows take theirs from
-``dv/tests/isolation_tests.txt`` (both threads in partitioned mode). ``pce_part_alias`` runs in
-partitioned mode from its first cycle and used 366 pre-computed targets from 5,817 chain launches
-in the whole run. Its rows on ``chj_corr``, ``chj_dep_pred`` and ``chj_pce`` replay the first 8,000
-of its 56,247 cycles (``GLS_REPLAY_CYCLES=8000``), and the ``chains_redirect`` row of ``chj_pce``
-replays the first 15,000 of 70,005 cycles, because Icarus replays only 10 to 30 cycles a second on
-these netlists.
+``dv/scripts/build_cases.sh`` had built the programs and their commit logs. ``pce_part_alias``
+runs in partitioned mode from its first cycle, with pre-computed targets, chains and redirects.
+In its first 8,000 cycles ``chj_pce`` completes 158 chains, and in its first 12,000 cycles
+``chj_corr`` sees 281 s1 requests. ``vcall_list_random`` makes virtual calls over a randomly
+ordered list with predecode redirects, and ``chj_corr`` sees 1,623 s1 requests in its first
+12,000 cycles.
 
-The rows of ``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and
-``chj_corr_check`` were taken on the RTL of earlier releases and have not been run again on this
-one. Every other row was taken on the RTL of commit ``c9f75b2``, before this release's parallel L0
-lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held
-request. The ``chj_l0_btb`` rows of ``two_thread_redirect_retire`` and ``part_alias_16k`` and the
-``chj_dep_pred`` row of ``readahead_contention`` were run again on the RTL of commit ``4f9369f``,
-with the parallel L0 lookup and the learning-hold change, and passed with the same cycle counts.
+=================  ==============================  ====  ================  ========  ================  ===========
+Unit               Test                            Seed  Cycles            Compared  Result            Commit
+=================  ==============================  ====  ================  ========  ================  ===========
+``chj_btb``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_btb``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
+``chj_btb``        ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
+``chj_tage``       ``bimodal_tenant``               121             4,779     4,775  Pass              ``aaf07a3``
+``chj_tage``       ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_tage``       ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
+``chj_tage``       ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
+``chj_ittage``     ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_ittage``     ``pce_part_alias`` program        69            56,247    56,243  Pass              ``aaf07a3``
+``chj_ittage``     ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
+``chj_ftq``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_ftq``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
+``chj_ftq``        ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
+``chj_ftq``        ``two_redirects``                 41            27,103    27,098  Pass              ``aaf07a3``
+``chj_pred_pipe``  ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_pred_pipe``  ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``aaf07a3``
+``chj_pred_pipe``  ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
+``chj_corr``       ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_corr``       ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Fail, X in 5      ``aaf07a3``
+``chj_corr``       ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
+``chj_corr``       ``vcall_list_random`` program     10  12,000 of 28,088    11,996  Fail, X in 136    ``aaf07a3``
+``chj_train``      ``bimodal_tenant``               121             4,779     4,775  Pass              ``aaf07a3``
+``chj_train``      ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_train``      ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``aaf07a3``
+``chj_train``      ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
+``chj_l0_btb``     ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_apb_regs``   ``straddle_mode_change``         111             4,336     4,332  Pass              ``aaf07a3``
+``chj_dep_pred``   ``chains_redirect``              241  12,000 of 70,005    11,997  Fail, X in 4,703  ``aaf07a3``
+``chj_dep_pred``   ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_dep_pred``   ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Fail, X in 1,596  ``aaf07a3``
+``chj_dep_pred``   ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
+``chj_pce``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
+``chj_pce``        ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Pass              ``aaf07a3``
+``chj_pce``        ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
+``chj_iso_ctrl``   ``part_flush_training``          341            16,862    16,858  Pass              ``aaf07a3``
+``chj_smt_arb``    ``hold_mutual``                  351            18,146    18,142  Pass              ``aaf07a3``
+``chj_hist``       ``path_repair``                  201             4,785     4,781  Pass              ``aaf07a3``
+``chj_ras``        ``path_repair``                  201             4,785     4,781  Pass              ``aaf07a3``
+=================  ==============================  ====  ================  ========  ================  ===========
 
-==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
-Unit                Test                            Seed   Cycles  Compared  Result             Traffic at the unit's ports
-==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
-``chj_iso_ctrl``    ``straddle_mode_change``         111    4,335     4,331  Pass               One mode change, shared mode in 57 cycles
-``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass               Partitioned mode in 12,761 cycles, 3 FLUSH commands, 18 redirects
-``chj_iso_ctrl``    ``mode_transitions``             271   40,955    40,952  Pass               12 mode writes, partitioned mode in 11,282 cycles and shared mode in 12,131, 140 redirects
-``chj_hist``        ``path_repair``                  201    4,878     4,874  Pass               16 repairs of thread 0
-``chj_hist``        ``two_redirects``                 41   29,700    29,695  Pass               400 repairs of thread 0 and 399 of thread 1
-``chj_hist``        ``part_alias_16k``               361    6,141     6,137  Pass               Partitioned mode (set by the test), 5 repairs of thread 0 and 4 of thread 1
-``chj_hist``        ``redirects``                     11  129,465   129,463  Pass               1,362 repairs of thread 0
-``chj_ras``         ``path_repair``                  201    4,878     4,874  Pass               16 repairs of thread 0
-``chj_ras``         ``two_thread_redirect_retire``   161    6,545     6,541  Pass               4 repairs of each thread
-``chj_ras``         ``random_init``                   91    9,261     9,249  Pass               59 repairs of thread 0, a reset in mid-traffic
-``chj_smt_arb``     ``hold_mutual``                  351   18,146    18,142  Pass               Shared mode, walk requests of both threads in 5,795 cycles, cache grants in 1,667
-``chj_pce_launch``  ``chains_redirect``              241   79,073    79,070  Pass               Chain launches in 8,051 cycles, a chain in flight in 49,330, 2,467 redirects at the block's ports
-``chj_corr_check``  ``chains_redirect``              241   79,073    79,070  Pass               Chain ends in 11,812 cycles, no PBT hit
-``chj_corr_check``  ``readahead_contention``         281    9,768     9,765  Pass               Chain ends in 1,358 cycles, no PBT hit
-``chj_corr_check``  ``window_alias``                 271    7,747     7,744  Pass               Chain ends in 817 cycles, no PBT hit
-``chj_corr_check``  ``vcall_list_random`` program     10   28,321    28,317  Pass               PBT hits with their targets in 6,181 cycles, a waiting block in 374, chain ends in 10,651
-``chj_pce_launch``  ``vcall_chains`` programs          7   86,376    86,372  Pass               Partitioned mode in 82,275 cycles, chain launches in 7,529, a chain in flight in 75,389
-``chj_corr_check``  ``vcall_chains`` programs          7   86,376    86,372  Pass               Partitioned mode in 82,275 cycles, PBT hits in 14,394, targets in 18,293, a waiting block in 7,576
-``chj_btb``         ``part_alias_16k``               361    6,139     6,135  Fail, X in 4,120   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
-``chj_btb``         ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
-``chj_tage``        ``part_alias_16k``               361    6,139     6,135  Fail, X in 4,120   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
-``chj_tage``        ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
-``chj_ittage``      ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,103   Both threads, 2 mispredicts of each and their start redirects
-``chj_ittage``      ``pce_part_alias`` program        69   56,247    56,243  Fail, X in 33,972  Partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
-``chj_ftq``         ``part_alias_16k``               361    6,139     6,135  Fail, X in 6,135   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
-``chj_ftq``         ``two_redirects``                 41   27,103    27,098  Fail, X in 27,028  1,181 redirect inputs, 50 two-thread redirects, 341 blocks sent again
-``chj_ftq``         ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 6,540   Both threads, 2 mispredicts of each and their start redirects
-``chj_l0_btb``      ``part_alias_16k``               361    6,139     6,135  Pass               Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
-``chj_l0_btb``      ``two_redirects``                 41   27,103    27,098  Pass               1,181 redirect inputs, 50 two-thread redirects, 341 blocks sent again
-``chj_l0_btb``      ``two_thread_redirect_retire``   161    6,545     6,541  Pass               Both threads, 2 mispredicts of each and their start redirects
-``chj_pred_pipe``   ``part_alias_16k``               361    6,139     6,135  Fail, X in 4,108   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
-``chj_pred_pipe``   ``two_thread_redirect_retire``   161    6,545     6,541  Fail, X in 4,099   Both threads, 2 mispredicts of each and their start redirects
-``chj_train``       ``part_alias_16k``               361    6,139     6,135  Fail, X in 2,038   Partitioned mode (set by the test), 4 mispredicts of thread 0 and 3 of thread 1
-``chj_train``       ``two_thread_redirect_retire``   161    6,545     6,541  Pass               Both threads, 2 mispredicts of each and their start redirects
-``chj_apb_regs``    ``mode_transitions``             271   38,876    38,873  Pass               11 mode changes, 215 redirect inputs, 2,226 APB transfers
-``chj_apb_regs``    ``straddle_mode_change``         111    4,336     4,332  Pass               One mode change
-``chj_dep_pred``    ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
-``chj_dep_pred``    ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
-``chj_pce``         ``chains_redirect``              241   15,000    14,997  Pass               First 15,000 of 70,005 cycles, chains with 15,941 PCL requests, 26,568 site snoops and 2,535 redirect inputs in the whole run
-``chj_pce``         ``readahead_contention``         281    9,813     9,810  Pass               Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
-``chj_pce``         ``pce_part_alias`` program        69    8,000     7,996  Pass               First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
-``chj_pce_port``    ``pcl_reset``                    231   42,022    41,995  Pass               21,090 transfers, 290 redirect inputs, 4 resets in mid-traffic
-``chj_pce_port``    ``pce_part_alias`` program        69   56,247    56,243  Pass               Partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
-``chj_corr``        ``readahead_contention``         281    9,813     9,810  Fail, X in 9,810   Chains at the block: 5,616 PCL requests, 10,365 site snoops, 2 redirect inputs, a mode change
-``chj_corr``        ``pce_part_alias`` program        69    8,000     7,996  Fail, X in 7,916   First 8,000 of 56,247 cycles, partitioned mode, 1,031 redirects and 5,817 chain launches in the whole run
-==================  ==============================  ====  =======  ========  =================  =============================================================================================================================
+No known output bit differs from the recorded value in any compared cycle of these runs. Every
+failing row fails on unknown bits.
 
-A failing row fails on unknown bits alone. In none of its compared cycles does a known output bit
-differ from the recorded value. The unknown bits sit in the fields below. In RTL simulation the same bits carry the wrappers' poison pattern
-(``A5`` bytes) or the simulator's initial value of a register without reset, so the recorded
-value there comes from the simulator and not from the design. These are properties of the RTL, not
-faults of the netlist, and the replay cannot pass on these units until the RTL drives known values
-there. The RTL of these runs had not been changed for them.
+The ``chj_corr`` row fails on ``o_s2_targets`` alone, in 5 of the 281 compared cycles whose
+previous cycle had an s1 request (``i_s1_req.valid``), first in cycle 6,110. Both targets are
+unknown in cycles 6,110 and 6,172, and the lookahead target alone in cycles 6,228, 6,266 and
+6,284. The PBT target arrays are read for every s1 request, also at rows that no completion has
+written since reset, and the specification defines a target only while the valid bit of its
+result is set, which is not a port of ``chj_corr``. The RTL drives no known value there yet. The ``vcall_list_random`` row fails the same way,
+in 136 of the 1,623 compared cycles after an s1 request, first in cycle 3,797.
 
-=================  ==================  ========================================  ===============================================================================
-Unit               Port                Unknown fields                            Source
-=================  ==================  ========================================  ===============================================================================
-``chj_btb``        ``o_resp``          ``ways[].slot``, ``rvc`` and ``br_type``  Array read data, passed on for a way whose valid bit is 0
-``chj_tage``       ``o_bim_resp``      ``idx`` and ``row``                       ``s1_bim_idx_r`` (no reset, loaded by a lookup) and the bimodal array read data
-``chj_tage``       ``o_tage_resp``     ``meta.idx`` and ``meta.tag``             ``s1_idx_r`` and ``s1_tag_r`` (no reset), unknown until the first lookup
-``chj_tage``       ``o_tage_rdata``    Every bit                                 Tagged array read data after a cycle without a read
-``chj_ittage``     ``o_resp``          ``meta.idx`` and ``meta.tag``             ``s1_idx_r`` and ``s1_tag_r`` (no reset), unknown until the first lookup
-``chj_ittage``     ``o_rdata``         Every bit                                 Control array read data after a cycle without ``i_rd.re``
-``chj_ftq``        ``o_fetch_req``     Every field                               Request array read data while ``o_fetch_valid`` is 0
-``chj_ftq``        ``o_repair``        ``ckpt``                                  Checkpoint array read data
-``chj_ftq``        ``o_train_rec``     ``meta``                                  Metadata array read data
-``chj_ftq``        ``o_snoop_chk``     ``ctx``                                   ``entry_ctx_r`` (no reset) of an entry that was never written
-``chj_corr``       ``o_s2_targets``    Every bit                                 PBT target array read data, read for every s1 request, also of unwritten rows
-``chj_train``      ``o_tage_wr``       ``data``                                  ``tage_held_r`` (no reset) in partitioned mode before its first load
-``chj_pred_pipe``  Nine payload ports  Every field beside the valid bits         Pipeline registers without reset, unknown until the first prediction
-=================  ==================  ========================================  ===============================================================================
+The ``pce_part_alias`` row of ``chj_dep_pred`` first shows an unknown confidence bit in a valid link of the launch read
+of lane 0 (``o_launch_links[0][3].conf``, cycle 6,237). The unknown value then spreads. The valid
+bit of that way is unknown from cycle 6,396, the learning write has an unknown enable and address
+at the edge that ends cycle 6,405, so the macro models mark the launch-read link arrays unknown,
+and the shared-port grant ``o_rd_grant`` (794 cycles, first 6,412) and two learning events of
+``o_events`` (174 cycles, first 6,396) are unknown. The ``chains_redirect`` row shows the same
+sequence from cycle 7,240 (``o_launch_links[0][3].conf`` again), with ``o_rd_grant`` unknown in
+4,700 cycles from cycle 7,300. The ``pce_part_alias`` program passed on this unit on the RTL of
+commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. Whether the cause is a real dependence of the learning update on array
+contents that reset does not define, or only the pessimism of unknown values in the netlist, has
+not been decided.
 
-The fields were named by mapping the bit masks of the summary onto the port types. For three runs,
-every failing cycle was also printed and checked field by field. In the ``two_thread_redirect_retire``
-runs of ``chj_btb`` and ``chj_ftq``, the unknown bits lie only in ways or lanes whose valid bit is 0
-(``ok`` for ``o_snoop_chk``, ``restore`` for ``o_repair`` and ``o_fetch_valid`` for
-``o_fetch_req``). The start redirects after reset give ``o_repair`` two valid repairs without a
-restore, and their checkpoints are unknown. In the ``part_alias_16k`` run of ``chj_train``, no
-unknown entry of ``o_tage_wr.data`` has its write enable set. For the other failing rows, the
-valid bits and write enables of the ports are known and equal in every cycle, but the cycles were
-not checked one by one. The registers without reset are unknown only until their first load, which
-for most of them follows the clean walk of about 4,100 cycles after reset, in which nothing is
-looked up. The array read data stays unknown after every cycle without a read. In
-``chj_pred_pipe`` the unknown cycles end one cycle before the first FTQ
-write (``o_ftq_wr.valid``), in cycle 4,103 of ``two_thread_redirect_retire`` and 4,112 of
-``part_alias_16k``. The nine ports of ``chj_pred_pipe`` are ``o_l0_wr``,
-``o_hist_override_ckpt``, ``o_hist_override_pred``, ``o_ras_ctx``, ``o_ras_window``,
-``o_ras_pred``, ``o_pce_s1_req``, ``o_pce_s2_push`` and ``o_ftq_wr``.
+The unknown bits that failed the runs of the previous release (RAM read data after a cycle without
+a read, and registers without reset before their first load, in ``chj_btb``, ``chj_tage``,
+``chj_ittage``, ``chj_ftq``, ``chj_pred_pipe``, ``chj_corr`` and ``chj_train``) lie in fields of
+the don't-care table, and the passing rows above find them unknown only while their qualifier is 0.
+Note that a listed field is checked only in the cycles in which its qualifier is 1, and each replay
+prints these counts. Some qualifiers were never asserted in any run of their unit, so these fields
+were not checked at all: in ``chj_btb`` the fourth sorted hit and the summary of way 3, in
+``chj_tage`` the TAGE provider of branch slot 1 and every training read of slot 1, in ``chj_train``
+the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT
+confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in
+``chj_apb_regs`` the flush command fields and in ``chj_iso_ctrl`` the flop clear of thread 0.
 
-After these runs the FTQ's held fetch request was given a reset, so that the fetch fields are zero
-from reset until the first request is presented. Its other unknown fields above remain, as the
-replay below shows.
+The first run on ``chj_iso_ctrl`` in an earlier release found ``o_asid_map`` unknown in every
+cycle after reset, because the ASIDs of the map had no reset. They are now reset with their valid
+bits.
 
-After these runs the s1 registers that carry the lookup's indices and tags into the responses of
-``chj_tage`` (``s1_bim_idx_r``, ``s1_idx_r`` and ``s1_tag_r``) and ``chj_ittage`` (``s1_idx_r``
-and ``s1_tag_r``) were given a reset, so that ``o_bim_resp.idx`` and ``meta.idx`` and ``meta.tag``
-of both responses are zero from reset until the first lookup. On the RTL of commit ``ffc488c``,
-``chj_ittage`` in ``two_thread_redirect_retire`` (seed 161) left unknown bits only in ``o_rdata``
-(4,103 of 6,541 compared cycles), and ``chj_tage`` in ``part_alias_16k`` (seed 361) only in
-``o_bim_resp.row`` and ``o_tage_rdata`` (4,120 of 6,135), with no known bit differing. Both runs
-compared every bit, without the don't-care table. The ``chj_ftq`` netlist of ``make synth-units``
-on commit ``657d008``, whose FTQ RTL is that of ``ffc488c``, replayed ``two_thread_redirect_retire``
-(seed 161) with unknown bits only in ``o_repair.ckpt`` (6,540 of 6,541 compared cycles),
-``o_train_rec.meta`` (5,342) and ``o_snoop_chk.ctx`` (4,100), and with ``o_fetch_req`` known in
-every cycle. The ``chj_train`` netlist of that synthesis replayed ``part_alias_16k`` (seed 361)
-with unknown bits only in ``o_tage_wr.data`` (2,038 of 6,135, from the first partitioned cycle
-on). Neither run had a known bit differing. The other fields of the table above in
-``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq`` and ``chj_train`` are array read data after
-a cycle without a read, or the payload of a record whose valid bit, restore flag or write enable is
-0, and were left as they are.
-
-The first run on ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset, because
-the ASIDs of the map had no reset. They are now reset with their valid bits.
-
-The first runs on ``chj_pce_port`` found ``o_pcl_req`` (all 84 bits) and ``o_transfer_idx``
-unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because the presented
-request and the request queue carry no reset. An idle port now drives zeros on both, as the
-interface document states. The port's rows above were taken on the RTL of commit ``c9f75b2``,
-which presents the queue head behind a registered thread.
+The first runs on ``chj_pce_port`` in an earlier release found ``o_pcl_req`` (all 84 bits) and
+``o_transfer_idx`` unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because
+the presented request and the request queue carried no reset. An idle port now drives zeros on
+both, as the interface document states. ``chj_pce_port``, ``chj_pce_launch`` and
+``chj_corr_check`` are submodules that ``make synth-units`` does not synthesize alone. Their
+replays passed on the RTL of commit ``c9f75b2`` or earlier, before the don't-care table existed,
+and have not been run again.
 
 The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
 ``GLS_NETLIST``) was replayed on the RTL of commit ``16e909f``. It passed
 ``path_repair`` (seed 201, 4,785 cycles, 4,781 compared) and ``part_alias_16k`` (seed 361,
 partitioned mode, 6,139 cycles, 6,135 compared), every output known and equal in every compared
 cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. No other routed
-netlist exists. The whole block has not been replayed, and the netlists before placement of
-``chj_iso_ctrl``, ``chj_hist``, ``chj_ras``, ``chj_smt_arb``, ``chj_pce_launch`` and
-``chj_corr_check`` have not been replayed on the RTL of ``c9f75b2`` or later.
+netlist exists. That replay compared every output bit, without the don't-care table. The whole
+block has not been replayed.
 
 Mutants
 -------
