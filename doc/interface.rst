@@ -507,16 +507,16 @@ Don't-care unit outputs
 
 The units of ``rtl/core`` pass records to each other, and most fields of a record mean something
 only while the record is there. The table below lists every unit output field that is don't-care
-while its qualifier is 0. Its qualifier is a valid bit of the same port or struct, a write
-enable, or, for RAM read data, the valid bit of the read request issued in the previous cycle
-(cycle "previous"). The gate-level replay (``make gls``) reads the table, so keep its form: one
-row per line, fields and qualifiers as literals, and the cycle "same" or "previous".
+while its qualifier is 0. Its qualifier is a valid bit of the same port, struct or group of ports,
+a write enable, or, for RAM read data, the valid bit of the read request issued in the previous
+cycle (cycle "previous"). The gate-level replay (``make gls``) reads the table, so keep its form:
+one row per line, fields and qualifiers as literals, and the cycle "same" or "previous".
 
-A field path starts at the port. ``[*]`` stands for every element of an array, and the n-th
-``[*]`` of a qualifier takes the index of the n-th ``[*]`` of its field. A qualifier of several
-bits, or several qualifiers joined by "or", is asserted when any of its bits is 1. A field is
-don't-care in a cycle in which its qualifier is 0, and also in a cycle in which its qualifier
-is itself don't-care by another row. A qualifier bit is never unknown.
+A field starts at the port of its row, and a qualifier names its port. ``[*]`` stands for every
+element of an array, and the n-th ``[*]`` of a qualifier takes the index of the n-th ``[*]`` of its
+field. A qualifier of several bits, or several qualifiers joined by "or", is asserted when any of
+its bits is 1. A field is don't-care in a cycle in which its qualifier is 0, and also in a cycle in
+which its qualifier is itself don't-care by another row. A qualifier bit is never unknown.
 
 Every other output bit of a unit must be known in every cycle after reset, and so must a listed
 field while its qualifier is asserted. This includes the fields of the top-level ports whose idle
