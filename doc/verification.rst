@@ -3029,6 +3029,7 @@ Unit               Test                            Seed  Cycles            Compa
 ``chj_dep_pred``   ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
 ``chj_dep_pred``   ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Fail, X in 1,596  ``aaf07a3``
 ``chj_dep_pred``   ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
+``chj_dep_pred``   ``vcall_list_random`` program     10   8,000 of 28,088     7,996  Fail, X in 4,037  ``aaf07a3``
 ``chj_pce``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
 ``chj_pce``        ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Pass              ``aaf07a3``
 ``chj_pce``        ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
@@ -3041,25 +3042,28 @@ Unit               Test                            Seed  Cycles            Compa
 No known output bit differs from the recorded value in any compared cycle of these runs. Every
 failing row fails on unknown bits.
 
-The ``chj_corr`` row fails on ``o_s2_targets`` alone, in 5 of the 281 compared cycles whose
-previous cycle had an s1 request (``i_s1_req.valid``), first in cycle 6,110. Both targets are
-unknown in cycles 6,110 and 6,172, and the lookahead target alone in cycles 6,228, 6,266 and
-6,284. The PBT target arrays are read for every s1 request, also at rows that no completion has
-written since reset, and the specification defines a target only while the valid bit of its
-result is set, which is not a port of ``chj_corr``. The RTL drives no known value there yet. The ``vcall_list_random`` row fails the same way,
-in 136 of the 1,623 compared cycles after an s1 request, first in cycle 3,797.
+The ``pce_part_alias`` row of ``chj_corr`` fails on ``o_s2_targets`` alone, in 5 of the 281
+compared cycles whose previous cycle had an s1 request (``i_s1_req.valid``), first in cycle 6,110.
+Both targets are unknown in cycles 6,110 and 6,172, and the lookahead target alone in cycles 6,228,
+6,266 and 6,284. The PBT target arrays are read for every s1 request, also at rows that no
+completion has written since reset, and the specification defines a target only while the valid bit
+of its result is set, which is not a port of ``chj_corr``. The RTL drives no known value there yet.
+The ``vcall_list_random`` row fails the same way, in 136 of the 1,623 compared cycles after an s1
+request, first in cycle 3,797.
 
-The ``pce_part_alias`` row of ``chj_dep_pred`` first shows an unknown confidence bit in a valid link of the launch read
-of lane 0 (``o_launch_links[0][3].conf``, cycle 6,237). The unknown value then spreads. The valid
-bit of that way is unknown from cycle 6,396, the learning write has an unknown enable and address
-at the edge that ends cycle 6,405, so the macro models mark the launch-read link arrays unknown,
-and the shared-port grant ``o_rd_grant`` (794 cycles, first 6,412) and two learning events of
-``o_events`` (174 cycles, first 6,396) are unknown. The ``chains_redirect`` row shows the same
-sequence from cycle 7,240 (``o_launch_links[0][3].conf`` again), with ``o_rd_grant`` unknown in
-4,700 cycles from cycle 7,300. The ``pce_part_alias`` program passed on this unit on the RTL of
-commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. Whether the cause is a real dependence of the learning update on array
-contents that reset does not define, or only the pessimism of unknown values in the netlist, has
-not been decided.
+The ``pce_part_alias`` row of ``chj_dep_pred`` first shows an unknown confidence bit in a valid
+link of the launch read of lane 0 (``o_launch_links[0][3].conf``, cycle 6,237). The unknown value
+then spreads. The valid bit of that way is unknown from cycle 6,396, the learning write has an
+unknown enable and address at the edge that ends cycle 6,405, so the macro models mark the
+launch-read link arrays unknown, and the shared-port grant ``o_rd_grant`` (794 cycles, first 6,412)
+and two learning events of ``o_events`` (174 cycles, first 6,396) are unknown. The
+``chains_redirect`` row shows the same sequence from cycle 7,240 (``o_launch_links[0][3].conf``
+again), with ``o_rd_grant`` unknown in 4,700 cycles from cycle 7,300, and in the
+``vcall_list_random`` row the valid bits of the launch links of lane 0 are unknown from cycle 3,909
+and ``o_rd_grant`` from cycle 3,967. The ``pce_part_alias`` program passed on this unit on the RTL
+of commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. Whether the cause is a real
+dependence of the learning update on array contents that reset does not define, or only the
+pessimism of unknown values in the netlist, has not been decided.
 
 The unknown bits that failed the runs of the previous release (RAM read data after a cycle without
 a read, and registers without reset before their first load, in ``chj_btb``, ``chj_tage``,
