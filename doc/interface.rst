@@ -509,14 +509,16 @@ The units of ``rtl/core`` pass records to each other, and most fields of a recor
 only while the record is there. The table below lists every unit output field that is don't-care
 while its qualifier is 0. Its qualifier is a valid bit of the same port, struct or group of ports,
 a write enable, or, for RAM read data, the valid bit of the read request issued in the previous
-cycle (cycle "previous"). The gate-level replay (``make gls``) reads the table, so keep its form:
-one row per line, fields and qualifiers as literals, and the cycle "same" or "previous".
+cycle (cycle "previous"), or a combination of such bits. The gate-level replay (``make gls``) reads
+the table, so keep its form: one row per line, fields and qualifiers as literals, and the cycle
+"same" or "previous".
 
 A field starts at the port of its row, and a qualifier names its port. ``[*]`` stands for every
 element of an array, and the n-th ``[*]`` of a qualifier takes the index of the n-th ``[*]`` of its
 field. A qualifier of several bits, or several qualifiers joined by "or", is asserted when any of
-its bits is 1. A field is don't-care in a cycle in which its qualifier is 0, and also in a cycle in
-which its qualifier is itself don't-care by another row. A qualifier bit is never unknown.
+its bits is 1. Qualifiers joined by "and" are asserted when each of them is 1, or 0 where it is
+preceded by "not". A field is don't-care in a cycle in which its qualifier is 0, and also in a
+cycle in which its qualifier is itself don't-care by another row. A qualifier bit is never unknown.
 
 Every other output bit of a unit must be known in every cycle after reset, and so must a listed
 field while its qualifier is asserted. This includes the fields of the top-level ports whose idle
@@ -575,7 +577,8 @@ Unit               Port                      Field                              
 ``chj_pred_pipe``  ``o_pce_s2_push``         ``tid``, ``ctx``, ``fsn``, ``start_pc``             ``o_pce_s2_push.valid``                                     same
 ``chj_pred_pipe``  ``o_pce_s2_push``         ``end_slot``                                        ``o_pce_s2_push.valid``                                     same
 ``chj_pred_pipe``  ``o_ftq_wr``              ``tid``, ``req``, ``ckpt``, ``meta``                ``o_ftq_wr.valid``                                          same
-``chj_corr``       ``o_s2_targets``          all bits                                            ``i_s1_req.valid``                                          previous
+``chj_corr``       ``o_s2_targets``          ``[0]``                                             ``o_s2_resp.usable`` and not ``o_s2_resp.lookahead``        same
+``chj_corr``       ``o_s2_targets``          ``[1]``                                             ``o_s2_resp.usable`` and ``o_s2_resp.lookahead``            same
 ``chj_corr``       ``o_s2_resp``             ``target``                                          ``o_s2_resp.usable``                                        same
 ``chj_train``      ``o_btb_wr``              ``set``                                             ``o_btb_wr.way_we``                                         same
 ``chj_train``      ``o_btb_wr``              ``data[*]``                                         ``o_btb_wr.way_we[*]``                                      same

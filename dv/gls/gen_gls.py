@@ -242,13 +242,21 @@ def dont_care_rows(rst_path):
             suffixes.append(suffix)
         if not suffixes and field != WHOLE_PORT:
             fail(f"the row at {where} names no field")
+        # Read terms joined by "or", or terms joined by "and" with an optional "not"
         qualifiers = []
-        for part in qualifier.split(" or "):
-            path = literal(part.strip())
+        joined = " and " if " and " in qualifier else " or "
+        if joined == " and " and " or " in qualifier:
+            fail(f"the qualifier at {where} mixes 'and' and 'or'")
+        for part in qualifier.split(joined):
+            part = part.strip()
+            kind = "or" if joined == " or " else "and"
+            if kind == "and" and part.startswith("not "):
+                kind, part = "not", part[4:].strip()
+            path = literal(part)
             match = re.match(r"^(\w+)(.*)$", path or "")
             if match is None or not PATH_SUFFIX.match(match.group(2)):
-                fail(f"cannot read the qualifier '{part.strip()}' at {where}")
-            qualifiers.append((match.group(1), match.group(2)))
+                fail(f"cannot read the qualifier '{part}' at {where}")
+            qualifiers.append((match.group(1), match.group(2), kind))
         if cycle not in ("same", "previous"):
             fail(f"the cycle of the row at {where} is '{cycle}', not 'same' or 'previous'")
         rows.append({"unit": literal(unit), "port": literal(port), "fields": suffixes or [""],
@@ -285,11 +293,11 @@ def write_masks(out_path, unit, root, workdir):
         if ports.get(row["port"], ("input",))[0] != "output":
             fail(f"the don't-care row at {row['where']} names {row['port']}, which is not an "
                  f"output of {row['unit']}")
-        for port, _ in row["qualifiers"]:
+        for port, _, _ in row["qualifiers"]:
             if port not in ports:
                 fail(f"the qualifier {port} at {row['where']} is not a port of {row['unit']}")
         if min(f.count("[*]") for f in row["fields"]) < max(q.count("[*]")
-                                                            for _, q in row["qualifiers"]):
+                                                            for _, q, _ in row["qualifiers"]):
             fail(f"the qualifier at {row['where']} has more [*] than its field")
     source = os.path.join(root, "rtl", "core", f"{unit}.sv")
     if not os.path.isfile(source):
@@ -317,7 +325,7 @@ def write_masks(out_path, unit, root, workdir):
             body.append(f'    $display("W {name} %0d", $bits({variable(unit, name)}));\n')
     for number, row in enumerate(rows):
         targets = [("F", row["port"], suffix) for suffix in row["fields"]]
-        targets += [("Q", port, suffix) for port, suffix in row["qualifiers"]]
+        targets += [("Q", port, suffix) for port, suffix, _ in row["qualifiers"]]
         for kind, port, suffix in targets:
             base = variable(row["unit"], port)
             loops = suffix.count("[*]")
@@ -403,22 +411,22 @@ def write_masks(out_path, unit, root, workdir):
         fields = [(suffix, indices, bits) for suffix in row["fields"]
                   for indices, bits in sorted(found[("F", number, row["port"] + suffix)].items())]
         for suffix, indices, bits in fields:
-            qualifier = {"input": 0, "output": 0}
-            for port, path in row["qualifiers"]:
+            qualifier = {(kind, direction): 0 for kind in ("or", "and", "not")
+                         for direction in ("input", "output")}
+            for port, path, kind in row["qualifiers"]:
                 elements = found[("Q", number, port + path)]
                 key = indices[:path.count("[*]")]
                 if key not in elements:
                     fail(f"the qualifier {port}{path} at {row['where']} has no element "
                          f"{list(key)} for its field")
                 direction, position = offsets[port]
-                qualifier[direction] |= elements[key] << position
+                qualifier[(kind, direction)] |= elements[key] << position
             name = row["port"] + suffix
             for index in indices:
                 name = name.replace("[*]", f"[{index}]", 1)
             if len(name) > 64:
                 fail(f"the field name {name} is longer than the 64 characters of tb_gls.v")
-            groups.append((name, bits << offsets[row["port"]][1], qualifier["output"],
-                           qualifier["input"], row["previous"]))
+            groups.append((name, bits << offsets[row["port"]][1], qualifier, row["previous"]))
 
     in_width, out_width = offsets["input"], offsets["output"]
     text = GENERATED.format(source="the don't-care table of doc/interface.rst")
@@ -429,20 +437,27 @@ def write_masks(out_path, unit, root, workdir):
 
 module chj_gls_masks;
 
-  // One group per field element: its output bits, its qualifier bits and the qualifier's cycle
+  // One group per field element: its output bits, its qualifier bits and the qualifier's cycle.
+  // The qualifier is asserted when any bit of qualifier_* is 1 (or it has none), every bit of
+  // all_* is 1 and every bit of none_* is 0.
   reg [{out_width - 1}:0] field [0:{len(groups)}];
   reg [{out_width - 1}:0] qualifier_out [0:{len(groups)}];
   reg [{in_width - 1}:0] qualifier_in [0:{len(groups)}];
+  reg [{out_width - 1}:0] all_out [0:{len(groups)}];
+  reg [{in_width - 1}:0] all_in [0:{len(groups)}];
+  reg [{out_width - 1}:0] none_out [0:{len(groups)}];
+  reg [{in_width - 1}:0] none_in [0:{len(groups)}];
   reg previous [0:{len(groups)}];
   reg [8*64-1:0] name [0:{len(groups)}];
 
   initial begin
 """
-    for index, (name, bits, qual_out, qual_in, previous) in enumerate(groups):
-        text += (f"    field[{index}] = {out_width}'h{bits:x};\n"
-                 f"    qualifier_out[{index}] = {out_width}'h{qual_out:x};\n"
-                 f"    qualifier_in[{index}] = {in_width}'h{qual_in:x};\n"
-                 f"    previous[{index}] = 1'b{int(previous)};\n"
+    for index, (name, bits, qualifier, previous) in enumerate(groups):
+        text += f"    field[{index}] = {out_width}'h{bits:x};\n"
+        for kind, array in (("or", "qualifier"), ("and", "all"), ("not", "none")):
+            text += (f"    {array}_out[{index}] = {out_width}'h{qualifier[(kind, 'output')]:x};\n"
+                     f"    {array}_in[{index}] = {in_width}'h{qualifier[(kind, 'input')]:x};\n")
+        text += (f"    previous[{index}] = 1'b{int(previous)};\n"
                  f"    name[{index}] = \"{name}\";\n")
     text += "  end\n\nendmodule\n"
     with open(out_path, "w", encoding="utf-8") as handle:

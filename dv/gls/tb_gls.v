@@ -61,6 +61,11 @@ module tb_gls;
   reg     [  IN_W-1:0] source_in;
   reg     [ OUT_W-1:0] qualifier_out;
   reg     [  IN_W-1:0] qualifier_in;
+  reg     [ OUT_W-1:0] all_out;
+  reg     [  IN_W-1:0] all_in;
+  reg     [ OUT_W-1:0] none_out;
+  reg     [  IN_W-1:0] none_in;
+  reg                  has_or;
   reg                  group_x                 [0:GROUPS];
   reg                  changed;
   reg                  cycle_failed;
@@ -100,16 +105,28 @@ module tb_gls;
               source_care = care;
               source_in = in_bits;
             end
+            has_or = (masks.qualifier_out[group] != {OUT_W{1'b0}}) ||
+                     (masks.qualifier_in[group] != {IN_W{1'b0}});
             qualifier_out = masks.qualifier_out[group] & source_care;
             qualifier_in = masks.qualifier_in[group];
-            if (qualifier_out == {OUT_W{1'b0}} && qualifier_in == {IN_W{1'b0}}) begin
+            all_out = masks.all_out[group];
+            all_in = masks.all_in[group];
+            none_out = masks.none_out[group];
+            none_in = masks.none_in[group];
+
+            // Mask the field when its qualifier is itself don't-care, or known and not asserted
+            if ((has_or && qualifier_out == {OUT_W{1'b0}} && qualifier_in == {IN_W{1'b0}}) ||
+                ((all_out | none_out) & ~source_care) != {OUT_W{1'b0}}) begin
               care = care & ~masks.field[group];
               changed = 1'b1;
-            end else if ((^(source_out & qualifier_out)) === 1'bx ||
-                         (^(source_in & qualifier_in)) === 1'bx) begin
+            end else if ((^(source_out & (qualifier_out | all_out | none_out))) === 1'bx ||
+                         (^(source_in & (qualifier_in | all_in | none_in))) === 1'bx) begin
               group_x[group] = 1'b1;
-            end else if ((source_out & qualifier_out) == {OUT_W{1'b0}} &&
-                         (source_in & qualifier_in) == {IN_W{1'b0}}) begin
+            end else if ((has_or && (source_out & qualifier_out) == {OUT_W{1'b0}} &&
+                          (source_in & qualifier_in) == {IN_W{1'b0}}) ||
+                         (source_out & all_out) != all_out || (source_in & all_in) != all_in ||
+                         (source_out & none_out) != {OUT_W{1'b0}} ||
+                         (source_in & none_in) != {IN_W{1'b0}}) begin
               care = care & ~masks.field[group];
               changed = 1'b1;
             end
