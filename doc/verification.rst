@@ -3000,7 +3000,7 @@ Unit               Test                            Seed  Cycles            Compa
 =================  ==============================  ====  ================  ========  ================  ===========
 ``chj_btb``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
 ``chj_btb``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
-``chj_btb``        ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
+``chj_btb``        ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``117b7a0``
 ``chj_tage``       ``bimodal_tenant``               121             4,779     4,775  Pass              ``aaf07a3``
 ``chj_tage``       ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
 ``chj_tage``       ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
@@ -3015,10 +3015,10 @@ Unit               Test                            Seed  Cycles            Compa
 ``chj_pred_pipe``  ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
 ``chj_pred_pipe``  ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``aaf07a3``
 ``chj_pred_pipe``  ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
-``chj_corr``       ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_corr``       ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Fail, X in 5      ``aaf07a3``
-``chj_corr``       ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
-``chj_corr``       ``vcall_list_random`` program     10  12,000 of 28,088    11,996  Fail, X in 136    ``aaf07a3``
+``chj_corr``       ``part_alias_16k``               361             6,139     6,135  Pass              ``117b7a0``
+``chj_corr``       ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``117b7a0``
+``chj_corr``       ``readahead_contention``         281             9,813     9,810  Pass              ``117b7a0``
+``chj_corr``       ``vcall_list_random`` program     10  12,000 of 28,088    11,996  Pass              ``117b7a0``
 ``chj_train``      ``bimodal_tenant``               121             4,779     4,775  Pass              ``aaf07a3``
 ``chj_train``      ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
 ``chj_train``      ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``aaf07a3``
@@ -3042,14 +3042,15 @@ Unit               Test                            Seed  Cycles            Compa
 No known output bit differs from the recorded value in any compared cycle of these runs. Every
 failing row fails on unknown bits.
 
-The ``pce_part_alias`` row of ``chj_corr`` fails on ``o_s2_targets`` alone, in 5 of the 281
-compared cycles whose previous cycle had an s1 request (``i_s1_req.valid``), first in cycle 6,110.
-Both targets are unknown in cycles 6,110 and 6,172, and the lookahead target alone in cycles 6,228,
-6,266 and 6,284. The PBT target arrays are read for every s1 request, also at rows that no
-completion has written since reset, and the specification defines a target only while the valid bit
-of its result is set, which is not a port of ``chj_corr``. The RTL drives no known value there yet.
-The ``vcall_list_random`` row fails the same way, in 136 of the 1,623 compared cycles after an s1
-request, first in cycle 3,797.
+The ``chj_corr`` rows were taken again at commit ``117b7a0``, which qualifies each PBT target of
+``o_s2_targets`` by a usable result of its kind. With the earlier qualifier of the table (a read in
+the previous cycle, ``i_s1_req.valid``) the same replays at commit ``aaf07a3`` failed on unknown
+target bits alone, in 5 of 281 cycles after an s1 request for ``pce_part_alias`` (first in cycle
+6,110) and 136 of 1,623 for ``vcall_list_random`` (first in cycle 3,797), because the PBT target
+arrays are read for every s1 request, also at rows that no completion has written since reset. In
+the runs above the simple target is checked in 32 cycles and the lookahead target in 233 cycles.
+The rows of the other units were taken at commit ``aaf07a3``, whose replay differs from ``117b7a0``
+only in those ``chj_corr`` rows and in the "and" qualifiers that only they use.
 
 The ``pce_part_alias`` row of ``chj_dep_pred`` first shows an unknown confidence bit in a valid
 link of the launch read of lane 0 (``o_launch_links[0][3].conf``, cycle 6,237). The unknown value
