@@ -2334,6 +2334,42 @@ repair runs at the WC corner, so hold at the BC corner is left negative on the p
 repair did not buffer. The unit misses the target of no negative slack at either corner by these
 figures, after two layouts that reached routing.
 
+The first layout of ``chj_btb`` (``make pnr UNIT=chj_btb`` on the RTL of commit ``657d008``) ran
+with a hold margin of 30 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), so that the hold repairs
+after clock-tree synthesis and after global routing overfix by that much. Detailed routing was
+killed once by the kernel's out-of-memory handler while other builds shared the machine, and was
+run again from the global route. It took 55 minutes 44 seconds and 15.0 GB at its peak, about
+twice the memory of ``chj_hist`` for less than half its cells, because the 16 macros make the die
+large. ``make pnr-report`` gives these figures of the routed design:
+
+=========================  ===========================================================
+Figure                     ``chj_btb``
+=========================  ===========================================================
+Standard cells             13,352 (54 flop bits, 16 macros)
+Area, utilization          23,516.8 um2, 40.9%
+WC setup, worst and total  -24.6 ps, -165.7 ps
+WC hold, worst and total   +106.9 ps, 0 ps
+BC setup, worst and total  +612.6 ps, 0 ps
+BC hold, worst and total   -71.7 ps, -4,248.3 ps
+DRC and antenna            0 and 0
+Wire length                284,322 um
+=========================  ===========================================================
+
+Both misses lie on ``o_resp``. The setup paths start at the bank select registers of the RAM
+wrappers (``bank_r``) and pass the read-data select, the tag compares and the hit and slot sort.
+After clock-tree synthesis the worst of them had -95.8 ps: the tree reaches the registers at about
+404 ps and the macros at about 488 ps, while the port clock is taken at the tree's earliest arrival
+(228 ps) for capture, and the path kept 656.3 ps before placement. Every one of the 214 hold
+endpoints below 0 ps at BC is an ``o_resp`` bit, from ``bank_r``, ``s1_tag_r``, ``s1_ctx_r`` or
+``s1_start_slot_r``, captured by the port clock at the tree's latest arrival of the WC corner
+(432.7 ps) plus the 50 ps hold of the receiver. The hold repair after clock-tree synthesis read
+both corners and closed every endpoint to its margin (650 endpoints, 14 buffers), and the repair
+after global routing found 226 endpoints again and added 7 buffers. The hold and the setup window
+of these outputs overlap once the BC arrival is held back to the WC latency of the port clock, so
+a hold buffer on them costs WC setup that they do not have. The port clock of the BC corner takes
+the latency measured on the WC tree, because OpenSTA gives a clock one latency for all corners.
+This is the first attempt at the unit.
+
 Mapping script
 ~~~~~~~~~~~~~~
 

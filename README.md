@@ -117,7 +117,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | `chj_hist` only: 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup worst/total -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC. No other unit is routed and the top is not assembled | `make pnr UNIT=chj_hist`, then `make pnr-report` |
+| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | two units routed, neither without negative slack, and the top is not assembled. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup worst/total -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC. `chj_btb` (RTL of `657d008`): 13,352 cells, 54 flop bits and 16 macros, 23,516.8 µm² at 40.9%, 284,322 µm of wire, 0 DRC and 0 antenna violations; setup -24.6/-165.7 ps at WC and +612.6/0 ps at BC, hold +106.9/0 ps at WC and -71.7/-4,248.3 ps at BC | `make pnr UNIT=chj_hist` and `make pnr UNIT=chj_btb`, then `make pnr-report` |
 | about 400 MHz on ASAP7 | before placement at 2.5 ns WC, the 250 ps margin that the specification asks for is met. Timed whole from its unit netlists on the RTL of commit `9fe554d`, no endpoint and no through-unit pin group lies below 250 ps. The worst path has 312.6 ps, from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The override path into the histories keeps 372.7 ps (215.7 ps with 302 endpoints below 250 ps before the histories prepared both updates ahead of the override's select), the BTB read path into the correspondence s2 register 635.8 ps, and the repair path from the FTQ into the histories 1,481.7 ps. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`). Routed units miss it (layout row above) | `make synth-units`, then `make sta-top` |
 
 The `make perf` figures were measured on the RTL of commit `36dc9dc`. The RTL changes since then
@@ -143,7 +143,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | `chj_dep_pred` synthesized whole has two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | both paths pass the unit in one cycle, so alone they meet the 40% budget at both ports. At the top their inputs come from registers of the FTQ and the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| One unit has been routed and the top has not been assembled. The routed `chj_hist` (`make pnr UNIT=chj_hist`, then `make pnr-report`, RTL of commit `c9f75b2`) has no DRC or antenna violation, 31,228 cells, 3,334.8 µm² at 46.9%, and misses the target of no negative slack: -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`, total -115.2 ps) and -25.4 ps hold at BC (total -6,017.1 ps), after two layouts that reached routing. The `chj_tage` layout missed timing in its second attempt: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. The other units have not been laid out | the repair path of the histories takes its checkpoint from an input with a 1,000 ps budget, and the hold repair runs at the WC corner only. The TAGE tree reaches the macros with 428 ps of skew; its use-alternate path has since been restructured (1,016.8 ps at unit level with the area script) but not placed again. A unit layout takes three to four hours on the machine used here |
+| Two units have been routed, and both miss the target of no negative slack; the top has not been assembled. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing. The routed `chj_btb` (`make pnr UNIT=chj_btb`, RTL of `657d008`, first attempt) misses by -24.6 ps setup at WC and -71.7 ps hold at BC, both on `o_resp` only. The `chj_tage` layout missed timing in its second attempt on RTL before its use-alternate change: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. `chj_ittage`, `chj_tage` (on the current RTL) and `chj_ftq` have not been laid out | the repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. The BTB's response leaves the bank select registers of its RAM wrappers through the read-data select, tag compares and sort, and its port clock is taken at the tree's earliest arrival for setup and at the WC tree's latest arrival for hold at BC too, because OpenSTA gives a clock one latency for all corners, so a hold buffer on those outputs costs WC setup that they do not have (`doc/verification.rst`, layout). The TAGE tree reaches the macros with 428 ps of skew. A layout runs for one to four hours here, and `chj_btb`'s detailed routing took 15.0 GB |
 | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`, netlists before placement) fails on unknown output bits for `chj_btb`, `chj_tage`, `chj_ittage`, `chj_ftq`, `chj_pred_pipe`, `chj_corr` and, in partitioned mode, `chj_train`, with no known bit differing from the RTL in any cycle. It passes for `chj_l0_btb`, `chj_apb_regs`, `chj_dep_pred`, `chj_pce` and `chj_pce_port` on the RTL of commit `c9f75b2` (`chj_l0_btb` and `chj_dep_pred` also in one or two runs on this release's RTL) and for `chj_iso_ctrl`, `chj_hist`, `chj_ras`, `chj_smt_arb`, `chj_pce_launch` and `chj_corr_check` on earlier RTL, in the runs listed in the verification document. The routed netlist of `chj_hist` passes `path_repair` and `part_alias_16k` (partitioned mode) on this release's RTL. The whole block has not been replayed | the failing ports carry RAM read data after a cycle without a read, or registers without reset before their first load, in fields that their valid bit or write enable leaves unused, and the RTL drives no known value there; only `chj_hist` has been routed |
