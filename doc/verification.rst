@@ -2483,8 +2483,8 @@ for this, and every input port among the start points of an output port's fan-in
 with that output. The reset is left out, as in the timing. Each group is then timed in the linked
 block through the unit's pins of its two ports, so its row gives the worst path that passes the
 unit there, wherever that path starts and ends. A group with no constrained path at the top is
-listed as untimed, and a group that no path passes at all as unconnected. Three rows are added by
-name:
+listed as untimed and fails ``make pnr-report``, and a group that no path passes at all is listed as
+unconnected. Three rows are added by name:
 
 ==============  ==========================================================  ==================================
 Row             Through                                                     To
@@ -2735,7 +2735,7 @@ those sections read too high. The ``worst`` and ``tight`` lists cover every path
 affected. The sections now start at the start points that OpenSTA finds in the fan-in of the FTQ's
 redirect and snoop inputs, and the ``through`` section was added. ``make synth-units
 SYNTH_UNITS_JOBS=2`` for the 15 units of ``CHJ_TOP_UNITS`` on the RTL of commit ``657d008``, and
-``make sta-top`` with the scripts of commit ``4afa5e6``, whose RTL is the same, linked 592,462
+``make sta-top`` with the scripts of commit ``92029bb``, whose RTL is the same, linked 592,462
 cells and gave these sections at the WC corner before placement:
 
 ========================  ========  ================================================================  ===========================
@@ -2807,10 +2807,10 @@ The histories now form both next states of each thread before the override valid
 thread's own update (a repair, its s0 block or no change) and the override's update written into
 that thread's buffer. The override valid only drives a 2:1 select in front of each history
 register, as the architecture guide describes under histories and repair. A Yosys equivalence
-check of ``chj_hist`` before and after the change (``equiv_make``, ``equiv_simple`` and
-``equiv_induct`` with the registers matched by name, run outside the make targets) proved all
-6,790 equivalence points, and the assertions ``a_override_update`` and ``a_own_update`` check both
-prepared updates against the shadow model in every cycle.
+check of ``chj_hist`` on commits ``657d008`` and ``baeeb1a`` (``equiv_make``, ``equiv_simple``
+and ``equiv_induct`` with the registers matched by name, run by hand outside the make targets) proved all
+6,790 equivalence points, and the assertions ``a_override_update`` (in every cycle with an override) and
+``a_own_update`` (in every cycle) check both prepared updates against the shadow model.
 
 ``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_hist chj_tage chj_ittage"`` on the RTL of commit
 ``9fe554d``, with the other 12 unit netlists of the ``657d008`` run above (their RTL is the same),
@@ -2843,8 +2843,9 @@ The named rows of the through-unit table give 1481.7 ps for ``repair``, 348.4 ps
 ``redirect`` and 1435.4 ps for ``snoop``. Synthesized alone in the same run, ``chj_hist`` grew
 from 24,956 to 34,569 cells and from 2,854.7 to 3,594.2 um2, because each thread now carries both
 candidates, its history buffer included; its worst path keeps 768.5 ps. ``chj_tage`` (12,299
-cells, 749.0 ps) and ``chj_ittage`` (1,710 cells, 966.0 ps) gained the resets of their s1 index
-and tag registers described under gate-level replay. The run took 18 minutes 54 seconds.
+cells, 749.0 ps) and ``chj_ittage`` (1,710 cells, 966.0 ps) gained resets of their s1 index
+and tag registers, so that their responses are known after reset for the gate-level replay. The
+run took 18 minutes 54 seconds.
 
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~
@@ -3034,58 +3035,58 @@ ordered list with predecode redirects, and ``chj_corr`` sees 1,623 s1 requests i
 =================  ==============================  ====  ================  ========  ================  ===========
 Unit               Test                            Seed  Cycles            Compared  Result            Commit
 =================  ==============================  ====  ================  ========  ================  ===========
-``chj_btb``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_btb``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
-``chj_btb``        ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``117b7a0``
-``chj_tage``       ``bimodal_tenant``               121             4,779     4,775  Pass              ``aaf07a3``
-``chj_tage``       ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_tage``       ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
-``chj_tage``       ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
-``chj_ittage``     ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_ittage``     ``pce_part_alias`` program        69            56,247    56,243  Pass              ``aaf07a3``
-``chj_ittage``     ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
-``chj_ftq``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_ftq``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``aaf07a3``
-``chj_ftq``        ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
-``chj_ftq``        ``two_redirects``                 41            27,103    27,098  Pass              ``aaf07a3``
-``chj_pred_pipe``  ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_pred_pipe``  ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``aaf07a3``
-``chj_pred_pipe``  ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
-``chj_corr``       ``part_alias_16k``               361             6,139     6,135  Pass              ``117b7a0``
-``chj_corr``       ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``117b7a0``
-``chj_corr``       ``readahead_contention``         281             9,813     9,810  Pass              ``117b7a0``
-``chj_corr``       ``vcall_list_random`` program     10  12,000 of 28,088    11,996  Pass              ``117b7a0``
-``chj_train``      ``bimodal_tenant``               121             4,779     4,775  Pass              ``aaf07a3``
-``chj_train``      ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_train``      ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``aaf07a3``
-``chj_train``      ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``aaf07a3``
-``chj_l0_btb``     ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_apb_regs``   ``straddle_mode_change``         111             4,336     4,332  Pass              ``aaf07a3``
-``chj_dep_pred``   ``chains_redirect``              241  12,000 of 70,005    11,997  Fail, X in 4,703  ``aaf07a3``
-``chj_dep_pred``   ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_dep_pred``   ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Fail, X in 1,596  ``aaf07a3``
-``chj_dep_pred``   ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
-``chj_dep_pred``   ``vcall_list_random`` program     10   8,000 of 28,088     7,996  Fail, X in 4,037  ``aaf07a3``
-``chj_pce``        ``part_alias_16k``               361             6,139     6,135  Pass              ``aaf07a3``
-``chj_pce``        ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Pass              ``aaf07a3``
-``chj_pce``        ``readahead_contention``         281             9,813     9,810  Pass              ``aaf07a3``
-``chj_iso_ctrl``   ``part_flush_training``          341            16,862    16,858  Pass              ``aaf07a3``
-``chj_smt_arb``    ``hold_mutual``                  351            18,146    18,142  Pass              ``aaf07a3``
-``chj_hist``       ``path_repair``                  201             4,785     4,781  Pass              ``aaf07a3``
-``chj_ras``        ``path_repair``                  201             4,785     4,781  Pass              ``aaf07a3``
+``chj_btb``        ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_btb``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``13a9c8d``
+``chj_btb``        ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``a886bd4``
+``chj_tage``       ``bimodal_tenant``               121             4,779     4,775  Pass              ``13a9c8d``
+``chj_tage``       ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_tage``       ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``13a9c8d``
+``chj_tage``       ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
+``chj_ittage``     ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_ittage``     ``pce_part_alias`` program        69            56,247    56,243  Pass              ``13a9c8d``
+``chj_ittage``     ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
+``chj_ftq``        ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_ftq``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``13a9c8d``
+``chj_ftq``        ``readahead_contention``         281             9,813     9,810  Pass              ``13a9c8d``
+``chj_ftq``        ``two_redirects``                 41            27,103    27,098  Pass              ``13a9c8d``
+``chj_pred_pipe``  ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_pred_pipe``  ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``13a9c8d``
+``chj_pred_pipe``  ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
+``chj_corr``       ``part_alias_16k``               361             6,139     6,135  Pass              ``a886bd4``
+``chj_corr``       ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``a886bd4``
+``chj_corr``       ``readahead_contention``         281             9,813     9,810  Pass              ``a886bd4``
+``chj_corr``       ``vcall_list_random`` program     10  12,000 of 28,088    11,996  Pass              ``a886bd4``
+``chj_train``      ``bimodal_tenant``               121             4,779     4,775  Pass              ``13a9c8d``
+``chj_train``      ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_train``      ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``13a9c8d``
+``chj_train``      ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
+``chj_l0_btb``     ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_apb_regs``   ``straddle_mode_change``         111             4,336     4,332  Pass              ``13a9c8d``
+``chj_dep_pred``   ``chains_redirect``              241  12,000 of 70,005    11,997  Fail, X in 4,703  ``13a9c8d``
+``chj_dep_pred``   ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_dep_pred``   ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Fail, X in 1,596  ``13a9c8d``
+``chj_dep_pred``   ``readahead_contention``         281             9,813     9,810  Pass              ``13a9c8d``
+``chj_dep_pred``   ``vcall_list_random`` program     10   8,000 of 28,088     7,996  Fail, X in 4,037  ``13a9c8d``
+``chj_pce``        ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
+``chj_pce``        ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Pass              ``13a9c8d``
+``chj_pce``        ``readahead_contention``         281             9,813     9,810  Pass              ``13a9c8d``
+``chj_iso_ctrl``   ``part_flush_training``          341            16,862    16,858  Pass              ``13a9c8d``
+``chj_smt_arb``    ``hold_mutual``                  351            18,146    18,142  Pass              ``13a9c8d``
+``chj_hist``       ``path_repair``                  201             4,785     4,781  Pass              ``13a9c8d``
+``chj_ras``        ``path_repair``                  201             4,785     4,781  Pass              ``13a9c8d``
 =================  ==============================  ====  ================  ========  ================  ===========
 
 No known output bit differs from the recorded value in any compared cycle of these runs. Every
 failing row fails on unknown bits.
 
-The ``chj_corr`` rows were taken again at commit ``117b7a0``, which qualifies each PBT target of
+The ``chj_corr`` rows were taken again at commit ``a886bd4``, which qualifies each PBT target of
 ``o_s2_targets`` by a usable result of its kind. With the earlier qualifier of the table (a read in
-the previous cycle, ``i_s1_req.valid``) the same replays at commit ``aaf07a3`` failed on unknown
+the previous cycle, ``i_s1_req.valid``) the same replays at commit ``13a9c8d`` failed on unknown
 target bits alone, in 5 of 281 cycles after an s1 request for ``pce_part_alias`` (first in cycle
 6,110) and 136 of 1,623 for ``vcall_list_random`` (first in cycle 3,797), because the PBT target
 arrays are read for every s1 request, also at rows that no completion has written since reset. In
 the runs above the simple target is checked in 32 cycles and the lookahead target in 233 cycles.
-The rows of the other units were taken at commit ``aaf07a3``, whose replay differs from ``117b7a0``
+The rows of the other units were taken at commit ``13a9c8d``, whose replay differs from ``a886bd4``
 only in those ``chj_corr`` rows and in the "and" qualifiers that only they use.
 
 The ``pce_part_alias`` row of ``chj_dep_pred`` first shows an unknown confidence bit in a valid

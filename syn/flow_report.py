@@ -268,6 +268,9 @@ def parse_through(lines, path):
         found = sum(1 for row in rows if row["instance"] == instance)
         if found != units[instance]:
             raise ReportError(f"{path}: {instance} has {found} through-unit rows for {units[instance]} pin groups")
+    for row in rows:
+        if row["status"] == "untimed":
+            raise ReportError(f"{path}: {row['instance']} has an untimed through-unit pin group")
     for name in NAMED_PATHS:
         if name not in named:
             raise ReportError(f"{path}: no named path '{name}'")
