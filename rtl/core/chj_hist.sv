@@ -140,10 +140,10 @@ module chj_hist
   endfunction
 
   // Take the prepared folds and pointer for the update count, then the new bits
-  function automatic hist_ckpt_t apply_update(hist_ckpt_t base, folds_t one, folds_t two,
+  function automatic hist_ckpt_t apply_update(hist_ckpt_t start, folds_t one, folds_t two,
                                               ghr_ptr_t ptr_one, ghr_ptr_t ptr_two, hist_upd_t upd);
     hist_ckpt_t next;
-    next = base;
+    next = start;
     for (int j = 0; j < TAGE_TABLES; j++) begin
       if (upd.cnt[1]) begin
         next.fold[j] = fold_insert(two[j], {upd.dir[0], upd.dir[1]});
@@ -157,7 +157,7 @@ module chj_hist
       next.ghr_ptr = ptr_one;
     end
     if (upd.taken) begin
-      next.phr = {base.phr[PHR_W-3:0], upd.path};
+      next.phr = {start.phr[PHR_W-3:0], upd.path};
     end
     return next;
   endfunction
@@ -531,7 +531,7 @@ module chj_hist
     end
   end
 
-  // Check both prepared updates in every cycle, also the one that the late select drops
+  // Check both prepared updates, also the one that the late select drops
   shadow_t [NUM_THREADS-1:0] own_shadow;
   shadow_t                   override_shadow;
 
