@@ -177,10 +177,10 @@ pnr-report:
 # Record the ports of one unit of rtl/core in a top-level test on the RTL, then replay them on the
 # unit's synthesized netlist in Icarus from unknown flops, comparing every output in every cycle
 # after reset. Only the fields of the don't-care table of doc/interface.rst are masked, and only
-# while their qualifier is known low. One harness build records any unit, because every clocked
-# unit carries a recorder that stays idle unless +gls_unit names it. GLS_NETLIST replays another
-# netlist of the unit, such as a routed one, in place of synthesis. The RAM macros run on the
-# models of dv/gls.
+# while their qualifier is known low or itself masked. One harness build records any unit, because
+# every clocked unit carries a recorder that stays idle unless +gls_unit names it. GLS_NETLIST
+# replays another netlist of the unit, such as a routed one, in place of synthesis. The RAM macros
+# run on the models of dv/gls.
 GLS_UNIT ?= chj_iso_ctrl
 GLS_TEST ?= straddle_mode_change
 GLS_SEED ?= 111

@@ -5,11 +5,12 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 cases through it and reported only faults that they could show. A second review of the plan
 added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
 isolation designs were worked through against the specification, and were reviewed the same way.
-Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its
-measured figures, and case 34 in the block's timing after them. Each fix below is part of the specification. The state column says whether
-the fix is in the RTL that exists today. The last column names the test or run that covers it,
-from the FTQ testbench (``make test-ftq``), the top-level list (``make test-top``), the program
-list (``make test-programs``) or ``make perf``, all described in the verification document.
+Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its measured
+figures, and case 34 in the block's timing after them. Each fix below is part of the
+specification. The state column says whether the fix is in the RTL that exists today. The last
+column names the test or run that covers it, from the FTQ testbench (``make test-ftq``), the
+top-level list (``make test-top``), the program list (``make test-programs``) or ``make perf``,
+all described in the verification document.
 
 .. list-table::
    :header-rows: 1

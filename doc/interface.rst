@@ -516,8 +516,8 @@ the table, so keep its form: one row per line, fields and qualifiers as literals
 A field starts at the port of its row, and a qualifier names its port. ``[*]`` stands for every
 element of an array, and the n-th ``[*]`` of a qualifier takes the index of the n-th ``[*]`` of its
 field. A qualifier of several bits, or several qualifiers joined by "or", is asserted when any of
-its bits is 1. Qualifiers joined by "and" are asserted when each of them is 1, or 0 where it is
-preceded by "not". A field is don't-care in a cycle in which its qualifier is 0, and also in a
+its bits is 1. Terms joined by "and" are asserted when every bit of each term is 1, or every bit is
+0 where the term is preceded by "not", and an "and" qualifier holds no "or". A field is don't-care in a cycle in which its qualifier is 0, and also in a
 cycle in which its qualifier is itself don't-care by another row. A qualifier bit is never unknown.
 
 Every other output bit of a unit must be known in every cycle after reset, and so must a listed

@@ -40,9 +40,9 @@ module tb_gls;
   integer              port_first              [0:PORTS-1];
   reg     [ OUT_W-1:0] port_x_bits             [0:PORTS-1];
   reg     [ OUT_W-1:0] port_differ_bits        [0:PORTS-1];
-  integer              group_masked            [0:GROUPS];
-  integer              group_unknown           [0:GROUPS];
-  integer              group_first_unknown     [0:GROUPS];
+  integer              group_masked            [ 0:GROUPS];
+  integer              group_unknown           [ 0:GROUPS];
+  integer              group_first_unknown     [ 0:GROUPS];
   integer              bad_bit;
   reg                  bit_x;
   reg                  bit_x_qualified;
@@ -66,7 +66,7 @@ module tb_gls;
   reg     [ OUT_W-1:0] none_out;
   reg     [  IN_W-1:0] none_in;
   reg                  has_or;
-  reg                  group_x                 [0:GROUPS];
+  reg                  group_x                 [ 0:GROUPS];
   reg                  changed;
   reg                  cycle_failed;
 
@@ -97,13 +97,13 @@ module tb_gls;
           group_x[group] = 1'b0;
           if ((care & masks.field[group]) != {OUT_W{1'b0}}) begin
             if (masks.previous[group]) begin
-              source_out = previous_out;
+              source_out  = previous_out;
               source_care = previous_care;
-              source_in = previous_in;
+              source_in   = previous_in;
             end else begin
-              source_out = out_bits;
+              source_out  = out_bits;
               source_care = care;
-              source_in = in_bits;
+              source_in   = in_bits;
             end
             has_or = (masks.qualifier_out[group] != {OUT_W{1'b0}}) ||
                      (masks.qualifier_in[group] != {IN_W{1'b0}});
@@ -157,8 +157,7 @@ module tb_gls;
           group_unknown[group] = group_unknown[group] + 1;
           cycle_failed = 1'b1;
           if (errors < MAX_REPORTS) begin
-            $display("gls: cycle %0d, the qualifier of %0s is unknown", cycle,
-                     masks.name[group]);
+            $display("gls: cycle %0d, the qualifier of %0s is unknown", cycle, masks.name[group]);
           end
         end
       end
@@ -213,11 +212,10 @@ module tb_gls;
           end
           cycle_failed = 1'b1;
           if (errors < MAX_REPORTS) begin
-            $display({"gls: cycle %0d, %0s expected %0h, netlist %0h, highest bad bit %0d",
-                      " (%0s)"}, cycle, unit.port_name[port], expected_value, netlist_value,
-                     bad_bit, bit_differ ? "known bit differs" : bit_x ?
-                     "unknown in an unqualified field" :
-                     "unknown in a field whose qualifier is asserted");
+            $display(
+                {"gls: cycle %0d, %0s expected %0h, netlist %0h, highest bad bit %0d", " (%0s)"},
+                  cycle, unit.port_name[port], expected_value, netlist_value, bad_bit,
+                  bit_differ ? "known bit differs" : bit_x ? "unknown in an unqualified field" : "unknown in a field whose qualifier is asserted");
           end
         end
         port_msb = port_msb - unit.port_width[port];
@@ -317,8 +315,8 @@ module tb_gls;
         seen_reset = 1'b1;
       end
       previous_care = care;
-      previous_out = out_bits;
-      previous_in = in_bits;
+      previous_out  = out_bits;
+      previous_in   = in_bits;
       #1 clk = 1'b1;
       #5 clk = 1'b0;
       cycle = cycle + 1;
@@ -348,17 +346,17 @@ module tb_gls;
           $display({"gls: %0s holds unknown bits in %0d cycles unqualified and %0d cycles",
                     " qualified (bit mask %0h) and differs in %0d cycles (bit mask %0h),",
                     " first in cycle %0d"}, unit.port_name[port], port_x[port],
-                   port_x_qualified[port], port_x_bits[port], port_differ[port],
-                   port_differ_bits[port], port_first[port]);
+                     port_x_qualified[port], port_x_bits[port], port_differ[port],
+                     port_differ_bits[port], port_first[port]);
         end
       end
-      $display("gls: FAIL, %0d of %0d cycles after reset differ, hold unknown bits or an unknown qualifier",
-               errors, compared);
+      $display(
+          "gls: FAIL, %0d of %0d cycles after reset differ, hold unknown bits or an unknown qualifier",
+          errors, compared);
       $finish_and_return(1);
     end
     $display({"gls: PASS, %0d cycles, %0d compared after reset, every bit outside a masked field",
-              " known and equal, %0d cycles with a field masked"}, cycle, compared,
-             masked_cycles);
+              " known and equal, %0d cycles with a field masked"}, cycle, compared, masked_cycles);
     $finish_and_return(0);
   end
 
