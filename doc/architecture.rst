@@ -142,8 +142,9 @@ in one cycle. The arrays of 32 rows or more are held as follows.
      - Rows x bits
      - Storage and reason
    * - Main BTB (``chj_btb``)
-     - 4 x 1,024 x 70
-     - ``chj_ram_1p`` macros. One s0 read or one training or walk write per cycle
+     - 4 x 4 x 256 x 70
+     - ``chj_ram_1p`` macros, four banks per way. One s0 read or one training or walk write per
+       cycle
    * - Bimodal and TAGE tagged tables (``chj_tage``)
      - 2,048 x 11, 2 x 6 x 1,024 x 24
      - ``chj_ram_1p`` macros, as the BTB
@@ -441,7 +442,8 @@ call, jal, conditional        BTB target
 Main BTB
 --------
 
-The BTB has 1024 sets of 4 ways, one ``chj_ram_1p`` of 1024 x 70 bits per way. An entry
+The BTB has 1024 sets of 4 ways. Each way is split into four banks of 256 sets (set bits 9:8
+select the bank), one ``chj_ram_1p`` of 256 x 70 bits each, which is one macro. An entry
 (``btb_entry_t``) holds valid, a 17-bit tag, the context, the slot, rvc, the branch type and the
 38-bit target. With w = pc[37:4] the window::
 
@@ -454,8 +456,16 @@ response gives every way's summary {valid, hit (tag and context, any slot), slot
 the hits at slots at or above the start slot, sorted by slot with ties to the lower way, packed to
 the front, with the unused positions invalid. It also gives the jalr candidate, the slot of the
 first unconditional hit of that order when that hit is a jalr or an indirect call. The BTB finds it
-from the pairwise slot compares of the sort rather than from the sorted positions, so the
-correspondence lookups of s1 do not wait for the ranks.
+from the pairwise slot compares rather than from the sorted positions, so the correspondence
+lookups of s1 do not wait for the sort.
+
+The s1 logic runs on the read data of every bank, and only the payload passes a bank
+multiplexer. A one-hot copy of the read bank, zero in a cycle without a lookup, is part of every
+tag compare, so only the read bank has hits. Each bank then sorts its own hits and the four
+results are merged by an OR. A kept hit's position is the number of distinct hit slots below its
+slot. The BTB tests every group of ways from the slots alone (all below the way's slot, no two the
+same) and ANDs in the hit bits at the end, so the hit bits pass an AND-OR and no adder on their
+way to the output multiplexer.
 
 Each way's array is written alone by its write-enable bit. A write in cycle c is visible to a
 read in c+1. Reads happen only in s0 of a prediction slot and writes only in write slots and walk
