@@ -385,6 +385,11 @@ module chj_btb
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid_r ? $onehot(
       hit_bank_r
   ) : hit_bank_r == '0);
+  a_entry_bank_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read || sel_read |=> entry_bank_r[0] == BANKS'(1) << $past(
+      way_addr[0][BTB_SET_W-1:ROW_W]
+  ));
   a_read_ways_share_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       read || sel_read |-> way_addr[0][BTB_SET_W-1:ROW_W] == lookup_bank);
