@@ -16,7 +16,7 @@ MACRO_STUBS := $(ROOT)/syn/asap7_macros_bb.sv
 SYNTH_DEFINES := -DSYNTHESIS -DCHJ_ASAP7_MACROS
 
 .PHONY: all lint lint-sim lint-synth elab test test-prims test-trace test-model test-ftq \
-  test-hist test-ras test-corr test-top test-programs perf isolation isolation-model clean \
+  test-hist test-ras test-corr test-btb test-top test-programs perf isolation isolation-model clean \
   formal formal-long
 
 all: lint test elab
@@ -70,7 +70,8 @@ formal-long:
 	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal-long $(FORMAL_LONG_PROOFS)
 
 # Self-checking tests
-test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-top test-programs
+test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-btb test-top \
+  test-programs
 
 # Build the primitive cases side by side, each with its output kept together
 PRIMS_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
@@ -87,6 +88,7 @@ include $(ROOT)/dv/unit/ftq/ftq.mk
 include $(ROOT)/dv/unit/hist/hist.mk
 include $(ROOT)/dv/unit/ras/ras.mk
 include $(ROOT)/dv/unit/corr/corr.mk
+include $(ROOT)/dv/unit/btb/btb.mk
 HARNESS_ROOT := $(ROOT)
 HARNESS_BUILD := $(BUILD)/harness
 include $(ROOT)/dv/harness/harness.mk
