@@ -652,6 +652,53 @@ too. ``make test-ras`` runs every line of ``dv/unit/ras/tests.txt``.
      - Resets in mid-traffic, random initial state, and 320,000 cycles of changing traffic
      - 12, 13, 14
 
+Main BTB testbench
+~~~~~~~~~~~~~~~~~~
+
+``dv/unit/btb`` drives ``chj_btb`` alone (``tb_btb.sv``, ``tb_btb.cpp``) with row writes and
+lookups and compares every response with the model's BTB response (``Btb::Respond`` of
+``dv/model/chj_tables.cpp``) on a shadow copy of the rows that the testbench wrote. The jalr
+candidate is taken from the model's sorted hits. Each test first writes every set of its lookup
+keys, so a random initial array is never read. Written entries mostly carry the key's tag and
+context, and slots are drawn from a small range where duplicates are wanted. In a cycle after a
+lookup every field of ``o_resp`` is compared, and in any other cycle no way, position or jalr
+candidate may be valid. Each test fails unless it reaches its cover points (one to four kept
+hits, a hit dropped behind a lower way of the same slot, a jalr candidate, bank changes, resets).
+The walks are not driven, so the bank select of a walk read is covered only at the top level and
+by the unit's assertions. ``make test-btb`` runs every line of ``dv/unit/btb/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Test
+     - What it covers
+     - Seed
+   * - ``random``
+     - Lookups, whole-row and partial writes, start slots at 0 and anywhere
+     - 1, 2
+   * - ``duplicates``
+     - Three slot values, so that hits of one slot in several ways are frequent
+     - 3
+   * - ``full_sets``
+     - Every way valid and mostly hitting, up to four kept hits
+     - 4
+   * - ``bank_switch``
+     - Back-to-back lookups that change bank (set bits 9:8) in nearly every cycle
+     - 5
+   * - ``idle_gaps``
+     - Few lookups, with idle cycles between them
+     - 6
+   * - ``modes``
+     - Keys in single, shared and partitioned mode
+     - 7
+   * - ``reset_mid``
+     - Resets of one to three cycles in mid-traffic, and a lookup in the first cycle after each
+     - 8
+   * - ``random_init``
+     - Verilator random initial state, then reset and traffic
+     - 9
+
 Correspondence testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1943,7 +1990,7 @@ Target                  What it runs
 ======================  ===========================================================================
 ``make lint``           Verilator ``-Wall`` and slang on the simulation build and on the synthesis build (ASAP7 macro stubs), every waiver with a reason in ``rtl/lint_waivers.vlt``
 ``make elab``           Yosys ``read_slang`` of the whole design, failing on a latch, a combinational loop, or an undriven or multiply driven net
-``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs``
+``make test``           ``test-prims``, ``test-trace``, ``test-model``, ``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-btb``, ``test-top`` and ``test-programs``
 ``make perf``           The measured targets above, ``make isolation`` included
 ``make isolation``      The partitioned isolation sets of ``dv/tests/isolation_tests.txt`` against the design (``isolation-model`` against the model alone)
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7, each unit mapped apart, with setup timing of the netlist (outside CI)
