@@ -37,9 +37,10 @@ module chj_btb
   btb_entry_t [    BANKS-1:0][ BTB_WAYS-1:0]               bank_entry;
 
   logic                                                    s1_valid_r;
-  logic       [BTB_TAG_W-1:0]                              s1_tag_r;
-  ctx_t                                                    s1_ctx_r;
-  slot_t                                                   s1_start_slot_r;
+  logic       [   BANK_W-1:0]                              read_bank;
+  logic       [    BANKS-1:0][BTB_TAG_W-1:0]               bank_tag_r;
+  ctx_t       [    BANKS-1:0]                              bank_ctx_r;
+  slot_t      [    BANKS-1:0]                              bank_start_slot_r;
   logic       [   BANK_W-1:0]                              lookup_bank;
   logic       [    BANKS-1:0]                              hit_bank_nxt;
   logic       [    BANKS-1:0]                              hit_bank_r;
@@ -142,11 +143,18 @@ module chj_btb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read) begin
-      s1_tag_r        <= btb_tag(i_req.pc);
-      s1_ctx_r        <= i_req.ctx;
-      s1_start_slot_r <= pc_slot(i_req.pc);
+  // Load the key into the read bank's own registers
+  // Every bank compares against its own copy, placed beside its macros. The copies differ by their
+  // enables, so synthesis keeps them apart.
+  assign read_bank = read_set[BTB_SET_W-1:ROW_W];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_key
+    always_ff @(posedge clk) begin
+      if (read && read_bank == BANK_W'(b)) begin
+        bank_tag_r[b]        <= btb_tag(i_req.pc);
+        bank_ctx_r[b]        <= i_req.ctx;
+        bank_start_slot_r[b] <= pc_slot(i_req.pc);
+      end
     end
   end
 
@@ -158,7 +166,7 @@ module chj_btb
   always_comb begin
     hit_bank_nxt = '0;
     if (read) begin
-      hit_bank_nxt[read_set[BTB_SET_W-1:ROW_W]] = 1'b1;
+      hit_bank_nxt[read_bank] = 1'b1;
     end
   end
 
@@ -212,9 +220,9 @@ module chj_btb
     // Compare tag, context and start slot
     always_comb begin
       for (int w = 0; w < BTB_WAYS; w++) begin
-        match[w] = hit_bank_r[b] && read_entry[w].valid && read_entry[w].tag == s1_tag_r
-            && read_entry[w].ctx == s1_ctx_r;
-        candidate[w] = match[w] && read_entry[w].slot >= s1_start_slot_r;
+        match[w] = hit_bank_r[b] && read_entry[w].valid && read_entry[w].tag == bank_tag_r[b]
+            && read_entry[w].ctx == bank_ctx_r[b];
+        candidate[w] = match[w] && read_entry[w].slot >= bank_start_slot_r[b];
       end
     end
 
@@ -406,6 +414,18 @@ module chj_btb
 
 `ifndef SYNTHESIS
   // Select the bank, compare and sort as the response describes it
+  logic  [BTB_TAG_W-1:0] check_tag;
+  ctx_t                  check_ctx;
+  slot_t                 check_start_slot;
+
+  always_ff @(posedge clk) begin
+    if (read) begin
+      check_tag        <= btb_tag(i_req.pc);
+      check_ctx        <= i_req.ctx;
+      check_start_slot <= pc_slot(i_req.pc);
+    end
+  end
+
   logic       [  BANK_W-1:0]                check_bank;
   btb_entry_t [BTB_WAYS-1:0]                check_entry;
   logic       [BTB_WAYS-1:0]                check_hit;
@@ -423,9 +443,9 @@ module chj_btb
     end
     for (int w = 0; w < BTB_WAYS; w++) begin
       check_entry[w] = bank_entry[check_bank][w];
-      check_hit[w] = s1_valid_r && check_entry[w].valid && check_entry[w].tag == s1_tag_r
-          && check_entry[w].ctx == s1_ctx_r;
-      check_candidate[w] = check_hit[w] && check_entry[w].slot >= s1_start_slot_r;
+      check_hit[w] = s1_valid_r && check_entry[w].valid && check_entry[w].tag == check_tag
+          && check_entry[w].ctx == check_ctx;
+      check_candidate[w] = check_hit[w] && check_entry[w].slot >= check_start_slot;
     end
   end
 
