@@ -460,8 +460,9 @@ from the pairwise slot compares rather than from the sorted positions, so the co
 lookups of s1 do not wait for the sort.
 
 The s1 logic runs on the read data of every bank, and only the payload passes a bank
-multiplexer. A one-hot copy of the read bank, zero in a cycle without a lookup, is part of every
-tag compare, so only the read bank has hits. Each bank then sorts its own hits and the four
+multiplexer. Each bank compares against its own copy of the lookup key (tag, context and start
+slot), which is loaded only by a lookup that reads that bank. A one-hot copy of the read bank,
+zero in a cycle without a lookup, is part of every tag compare, so only the read bank has hits. Each bank then sorts its own hits and the four
 results are merged by an OR. A kept hit's position is the number of distinct hit slots below its
 slot. The BTB tests every group of ways from the slots alone (all below the way's slot, no two the
 same) and ANDs in the hit bits at the end, so the hit bits pass an AND-OR and no adder on their
