@@ -158,9 +158,8 @@ module chj_btb
     end
   end
 
-  // Hold the read bank in one-hot copies
-  // The hit copy is zero in a cycle without a lookup, so it also qualifies the hits. Each way has
-  // its own copy for its payload to keep the fan-out of every select bit to one entry.
+  // Hold the read bank in one-hot form for the hits and for the payload
+  // The hit copy is zero in a cycle without a lookup, so it also qualifies the hits.
   assign lookup_bank = sel_read ? walk_set[BTB_SET_W-1:ROW_W] : read_set[BTB_SET_W-1:ROW_W];
 
   always_comb begin
