@@ -3150,6 +3150,31 @@ of commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. Whether 
 dependence of the learning update on array contents that reset does not define, or only the
 pessimism of unknown values in the netlist, has not been decided.
 
+The histories, TAGE, ITTAGE and BTB changed after commit ``657d008``. Their replays were taken again
+on the RTL of this release, with ``make synth-units`` netlists of that RTL: ``chj_hist``,
+``chj_tage`` and ``chj_ittage`` at commit ``db7b663``, and ``chj_btb`` with its banked read path and
+``chj_hist`` once more at commit ``ab67e11``, whose history logic is that of ``db7b663``. The routed
+netlist of the first ``chj_btb`` layout (RTL of ``657d008``, ``6_final.v``) was replayed at commit
+``db7b663``, whose BTB RTL is still that of ``657d008``. The ``hist_squash_mix`` row replays the
+first 20,000 of its 377,899 cycles.
+
+==================  ==============================  ====  =================  ========  ======  ===========
+Unit                Test                            Seed  Cycles             Compared  Result  Commit
+==================  ==============================  ====  =================  ========  ======  ===========
+``chj_hist``        ``path_repair``                  201              4,785     4,781  Pass    ``db7b663``
+``chj_hist``        ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_hist``        ``hist_squash_mix``              472  20,000 of 377,899    19,996  Pass    ``db7b663``
+``chj_hist``        ``path_repair``                  201              4,785     4,781  Pass    ``ab67e11``
+``chj_tage``        ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_tage``        ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
+``chj_ittage``      ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_ittage``      ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
+``chj_btb``         ``part_alias_16k``               361              6,139     6,135  Pass    ``ab67e11``
+``chj_btb``         ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ab67e11``
+``chj_btb``         ``readahead_contention``         281              9,813     9,810  Pass    ``ab67e11``
+``chj_btb`` routed  ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+==================  ==============================  ====  =================  ========  ======  ===========
+
 The unknown bits that failed the runs of the previous release (RAM read data after a cycle without
 a read, and registers without reset before their first load, in ``chj_btb``, ``chj_tage``,
 ``chj_ittage``, ``chj_ftq``, ``chj_pred_pipe``, ``chj_corr`` and ``chj_train``) lie in fields of
