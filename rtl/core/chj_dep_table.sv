@@ -204,9 +204,20 @@ module chj_dep_table
   end
 
   // Present the set of the shared port in its data cycle
-  assign u_row   = u_fwd_r ? wrow_r : port_rdata;
+  // The confidence of an invalid way is cleared because synthesis builds each new confidence bit
+  // from both polarities of the old one. A way never written since reset would otherwise give its
+  // fresh link an unknown confidence in gate-level simulation, although every value gives 1.
   assign u_valid = link_valid_r[u_set_r];
   assign u_ctx   = link_ctx_r[u_set_r];
+
+  always_comb begin
+    u_row = u_fwd_r ? wrow_r : port_rdata;
+    for (int w = 0; w < DEP_WAYS; w++) begin
+      if (!u_valid[w]) begin
+        u_row[w].conf = '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < DEP_WAYS; w++) begin
