@@ -3146,16 +3146,26 @@ and two learning events of ``o_events`` (174 cycles, first 6,396) are unknown. T
 again), with ``o_rd_grant`` unknown in 4,700 cycles from cycle 7,300, and in the
 ``vcall_list_random`` row the valid bits of the launch links of lane 0 are unknown from cycle 3,909
 and ``o_rd_grant`` from cycle 3,967. The ``pce_part_alias`` program passed on this unit on the RTL
-of commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. Whether the cause is a real
-dependence of the learning update on array contents that reset does not define, or only the
-pessimism of unknown values in the netlist, has not been decided.
+of commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. The cause is the
+pessimism of unknown values in the netlist. Each of the three runs first fails at the learning
+write that makes way 3 of a set valid, and the new link's confidence bit 0 is built by synthesis
+from both polarities of the old confidence of that way, read from a row never written since reset
+(the bit is the complement of an AOI21 of c and not c, so 1 for every value of c, and X in the
+simulation). The RTL does not depend on those contents: the ports of ``chj_dep_pred`` recorded on
+the RTL with zero and with random initial state (``+verilator+rand+reset+2``, two seeds) agree in
+every output bit outside the don't-care table over the whole runs of the three tests, and the
+harness passes them against the model with random initial state. The learning update now clears
+the confidence of every invalid way before it uses it (commit ``44cacfe``), which changes no port.
 
 The histories, TAGE, ITTAGE and BTB changed after commit ``657d008``. Their replays were taken again
 on the RTL of this release, with ``make synth-units`` netlists of that RTL: ``chj_hist``,
 ``chj_tage`` and ``chj_ittage`` at commit ``db7b663``, and ``chj_btb`` with its banked read path and
 ``chj_hist`` once more at commit ``ab67e11``, whose history logic is that of ``db7b663``. The routed
 netlist of the first ``chj_btb`` layout (RTL of ``657d008``, ``6_final.v``) was replayed at commit
-``db7b663``, whose BTB RTL is still that of ``657d008``. The ``hist_squash_mix`` row replays the
+``db7b663``, whose BTB RTL is still that of ``657d008``. The ``chj_dep_pred`` rows replay the netlist of the
+RTL of commit ``44cacfe`` on traces recorded at commit ``db7b663``, whose ports behave the same, and
+they were run with the wrapper and masks of ``gen_gls.py`` in Icarus directly rather than through
+``make gls``. The ``hist_squash_mix`` row replays the
 first 20,000 of its 377,899 cycles.
 
 ==================  ==============================  ====  =================  ========  ======  ===========
@@ -3173,6 +3183,9 @@ Unit                Test                            Seed  Cycles             Com
 ``chj_btb``         ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ab67e11``
 ``chj_btb``         ``readahead_contention``         281              9,813     9,810  Pass    ``ab67e11``
 ``chj_btb`` routed  ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_dep_pred``    ``pce_part_alias`` program        69  12,000 of 56,247     11,997  Pass    ``44cacfe``
+``chj_dep_pred``    ``vcall_list_random`` program     10  12,000 of 28,088     11,996  Pass    ``44cacfe``
+``chj_dep_pred``    ``chains_redirect``              241  12,000 of 70,005     11,997  Pass    ``44cacfe``
 ==================  ==============================  ====  =================  ========  ======  ===========
 
 The unknown bits that failed the runs of the previous release (RAM read data after a cycle without
