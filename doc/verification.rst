@@ -2894,6 +2894,18 @@ cells, 749.0 ps) and ``chj_ittage`` (1,710 cells, 966.0 ps) gained resets of the
 and tag registers, so that their responses are known after reset for the gate-level replay. The
 run took 18 minutes 54 seconds.
 
+The banked BTB read path and the dependence table's confidence clear came next. ``make synth-units
+SYNTH_UNITS_JOBS=2 UNITS="chj_btb chj_hist"`` on commit ``ab67e11``, ``make synth-units
+UNITS=chj_dep_pred`` on the dependence RTL of commit ``44cacfe``, the other netlists of the runs
+above (whose RTL is unchanged), and ``make sta-top`` on ``44cacfe`` linked 593,878 cells. Again no
+endpoint and no pin group lies below 250 ps. The worst path has 315.0 ps on the same path as
+before, ``s1:u_btb`` keeps 744.2 ps (635.8 ps before the banked read path), ``redirect:u_dep_pred``
+1057.5 ps, and the other sections and named rows are as in the table above. Alone, ``chj_btb`` has
+5,461 cells and 756.6 ps on its registered paths (656.3 ps before). ``chj_dep_pred`` has 111,674
+cells, and its worst registered path, from ``u_table.p2_set_r`` to ``o_events`` under the 40%
+output budget, has 214.1 ps (242.5 ps on ``657d008``, below 250 ps there too). At the top that
+path keeps 576.5 ps into the event counters of ``chj_apb_regs``.
+
 Prediction slot path
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -118,7 +118,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | two units routed, neither without negative slack, and the top is not assembled. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup worst/total -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC. `chj_btb` (RTL of `657d008`): 13,352 cells, 54 flop bits and 16 macros, 23,516.8 µm² at 40.9%, 284,322 µm of wire, 0 DRC and 0 antenna violations; setup -24.6/-165.7 ps at WC and +612.6/0 ps at BC, hold +106.9/0 ps at WC and -71.7/-4,248.3 ps at BC | `make pnr UNIT=chj_hist` and `make pnr UNIT=chj_btb`, then `make pnr-report` |
-| about 400 MHz on ASAP7 | before placement at 2.5 ns WC, the 250 ps margin that the specification asks for is met. Timed whole from its unit netlists on the RTL of commit `9fe554d`, no endpoint and no through-unit pin group lies below 250 ps. The worst path has 312.6 ps, from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The override path into the histories keeps 372.7 ps (215.7 ps with 302 endpoints below 250 ps before the histories prepared both updates ahead of the override's select), the BTB read path into the correspondence s2 register 635.8 ps, and the repair path from the FTQ into the histories 1,481.7 ps. Timed alone, every unit keeps at least 250 ps on its registered paths (tables in `doc/verification.rst`). Routed units miss it (layout row above) | `make synth-units`, then `make sta-top` |
+| about 400 MHz on ASAP7 | before placement at 2.5 ns WC, the 250 ps margin that the specification asks for is met at the top. Timed whole from its unit netlists on the RTL of commit `44cacfe`, no endpoint and no through-unit pin group lies below 250 ps. The worst path has 315.0 ps, from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The override path into the histories keeps 372.7 ps (215.7 ps with 302 endpoints below 250 ps before the histories prepared both updates ahead of the override's select), the BTB read path into the correspondence s2 register 744.2 ps, and the repair path from the FTQ into the histories 1,481.7 ps. Timed alone with the 40% port budgets, every unit keeps at least 250 ps on its registered paths but `chj_dep_pred`, whose learning events leave at 214.1 ps (`p2_set_r` to `o_events`; 242.5 ps on `657d008`), a path that keeps 576.5 ps at the top. Routed units miss the target (layout row above) | `make synth-units`, then `make sta-top` |
 
 The `make perf` figures were measured on the RTL of commit `36dc9dc`. The RTL changes since then
 keep every cycle at the ports (the top-level and program tests compare every request and its
