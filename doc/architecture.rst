@@ -459,14 +459,14 @@ first unconditional hit of that order when that hit is a jalr or an indirect cal
 from the pairwise slot compares rather than from the sorted positions, so the correspondence
 lookups of s1 do not wait for the sort.
 
-The s1 logic runs on the read data of every bank, and only the payload passes a bank
-multiplexer. Each bank compares against its own copy of the lookup key (tag, context and start
-slot), which is loaded only by a lookup that reads that bank. A one-hot copy of the read bank,
-zero in a cycle without a lookup, is part of every tag compare, so only the read bank has hits. Each bank then sorts its own hits and the four
-results are merged by an OR. A kept hit's position is the number of distinct hit slots below its
-slot. The BTB tests every group of ways from the slots alone (all below the way's slot, no two the
-same) and ANDs in the hit bits at the end, so the hit bits pass an AND-OR and no adder on their
-way to the output multiplexer.
+The s1 logic runs on the read data of every bank, and only the payload passes a bank multiplexer.
+Each bank compares against its own copy of the lookup key (tag, context and start slot), which is
+loaded only by a lookup that reads that bank. A one-hot copy of the read bank, zero in a cycle
+without a lookup, is part of every tag compare, so only the read bank has hits. Each bank then
+sorts its own hits and the four results are merged by an OR. A kept hit's position is the number of
+distinct hit slots below its slot. The BTB tests every group of ways from the slots alone (all
+below the way's slot, no two the same) and ANDs in the hit bits at the end, so the hit bits pass an
+AND-OR and no adder on their way to the output multiplexer.
 
 Each way's array is written alone by its write-enable bit. A write in cycle c is visible to a
 read in c+1. Reads happen only in s0 of a prediction slot and writes only in write slots and walk

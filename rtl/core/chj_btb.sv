@@ -44,7 +44,7 @@ module chj_btb
   logic       [   BANK_W-1:0]                              lookup_bank;
   logic       [    BANKS-1:0]                              hit_bank_nxt;
   logic       [    BANKS-1:0]                              hit_bank_r;
-  logic       [ BTB_WAYS-1:0][    BANKS-1:0]               entry_bank_r;
+  logic       [    BANKS-1:0]                              entry_bank_r;
 
   logic       [    BANKS-1:0][ BTB_WAYS-1:0]               bank_match;
   logic       [    BANKS-1:0][ BTB_WAYS-1:0]               bank_candidate;
@@ -177,13 +177,11 @@ module chj_btb
     end
   end
 
-  for (genvar w = 0; w < BTB_WAYS; w++) begin : g_entry_bank
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        entry_bank_r[w] <= BANKS'(1);
-      end else if (read || sel_read) begin
-        entry_bank_r[w] <= BANKS'(1) << lookup_bank;
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_bank_r <= BANKS'(1);
+    end else if (read || sel_read) begin
+      entry_bank_r <= BANKS'(1) << lookup_bank;
     end
   end
 
@@ -192,7 +190,7 @@ module chj_btb
     for (int w = 0; w < BTB_WAYS; w++) begin
       entry[w] = '0;
       for (int b = 0; b < BANKS; b++) begin
-        entry[w] = entry[w] | (bank_entry[b][w] & {BTB_ENTRY_W{entry_bank_r[w][b]}});
+        entry[w] = entry[w] | (bank_entry[b][w] & {BTB_ENTRY_W{entry_bank_r[b]}});
       end
       way_valid[w] = s1_valid_r && entry[w].valid;
     end
@@ -394,22 +392,17 @@ module chj_btb
   ) : hit_bank_r == '0);
   a_entry_bank_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read || sel_read |=> entry_bank_r[0] == BANKS'(1) << $past(
+      read || sel_read |=> entry_bank_r == BANKS'(1) << $past(
       way_addr[0][BTB_SET_W-1:ROW_W]
   ));
   a_read_ways_share_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       read || sel_read |-> way_addr[0][BTB_SET_W-1:ROW_W] == lookup_bank);
 
-  for (genvar w = 0; w < BTB_WAYS; w++) begin : g_bank_copy
-    a_entry_bank_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(
-        entry_bank_r[w]
-    ) && entry_bank_r[w] == entry_bank_r[0]);
-    a_hit_bank_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !s1_valid_r || hit_bank_r == entry_bank_r[w]);
-  end
+  a_entry_bank_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(entry_bank_r));
+  a_hit_bank_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) !s1_valid_r || hit_bank_r == entry_bank_r);
 
 `ifndef SYNTHESIS
   // Select the bank, compare and sort as the response describes it
@@ -436,7 +429,7 @@ module chj_btb
   always_comb begin
     check_bank = '0;
     for (int b = 0; b < BANKS; b++) begin
-      if (entry_bank_r[0][b]) begin
+      if (entry_bank_r[b]) begin
         check_bank = BANK_W'(b);
       end
     end
