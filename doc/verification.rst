@@ -2021,8 +2021,16 @@ top-level tree, so a port path is timed against a clock of about the depth of th
 rather than the ideal clock at the port. Until the tree is built, the virtual clock and the core
 clock carry the same ideal latency of 650 ps (``CHJ_CLOCK_LATENCY`` in ``syn/config.mk``), so the
 synthesis and placement figures do not depend on it. Once the tree is built,
-``syn/cts_latency.tcl`` gives the virtual clock the earliest and latest arrival of the clock at the
-unit's own registers and macros, as its minimum and maximum latency. Before placement the reset input is reported apart and left out of the other paths,
+``syn/port_clock.tcl`` (the flow's ``PRE_CTS_TCL`` hook) moves every port delay of the constraint
+file, with its figures unchanged, from the virtual clock to the core clock at a reference pin: the
+clock pin of the unit's register or macro that the tree reaches first for the outputs, and the one
+that it reaches last for the inputs. The timer propagates the tree to that pin at each corner, so
+the WC checks take the far-side register at its WC arrival and the BC checks at its BC arrival.
+Until then the virtual clock carried the earliest and latest arrival measured on the tree as its
+minimum and maximum latency, one figure for both corners, so the BC hold checks at the outputs took
+the capturing register at its WC arrival (the ``chj_btb`` layout below). OpenSTA keeps one
+reference pin for each port and clock, so hold at a port is checked against the same far-side
+register as setup, not against the one that the tree reaches last. Before placement the reset input is reported apart and left out of the other paths,
 because its net is buffered only at placement. A unit synthesized alone has this budget on both
 sides of a combinational path from an input to an output, which leaves that path 500 ps. Such a
 path is a part of a longer path between two units at the top, so its slack at unit level shows
@@ -2333,8 +2341,8 @@ hold by up to 567 ps once the tree delayed the macros.
 
 The second attempt took the port delays from the virtual clock described above. The flow's
 clock-tree step marks every clock propagated, the virtual one too, which dropped its latency from
-the SDC that the later stages read, so ``syn/cts_latency.tcl`` (the flow's ``PRE_CTS_TCL`` hook)
-marks it ideal again after the tree is built. After placement the worst setup slack at the WC
+the SDC that the later stages read, so the flow's ``PRE_CTS_TCL`` hook of that time
+marked it ideal again after the tree was built. After placement the worst setup slack at the WC
 corner was -163.2 ps, from ``i_use_alt_upd`` through about 1.5 ns of logic to ``use_alt_r``. The
 tree reaches the macros between 236 ps and 664 ps after the clock port, a skew of 428 ps. After
 the repair that follows clock-tree synthesis, the worst setup slack was -1.6 ps, and hold on the
@@ -2351,7 +2359,7 @@ started about 450 ps before the virtual clock's edge and broke hold by up to 505
 endpoints. The setup repair after clock-tree synthesis closed setup (worst slack +0.4 ps at the
 output registers), and the hold repair then added buffers until it gave up at -330.6 ps with 36%
 more area, and detailed placement failed on 44 of those buffers (DPL-0036). The run stopped there,
-so the unit has no routed figures. The measured port latency of ``syn/cts_latency.tcl`` replaced the
+so the unit has no routed figures. A port latency measured on the built tree replaced the
 fixed figure after this run. On the same placed design it gives the outputs 196 ps to 245 ps.
 
 The third layout of ``chj_hist`` (``make pnr UNIT=chj_hist`` on the RTL of commit ``c9f75b2``,
