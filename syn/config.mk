@@ -26,9 +26,9 @@ export SDC_FILE = $(CHJ_ROOT)/syn/constraint.sdc
 
 # Clock-tree insertion delay assumed at the far side of every port until the tree is built (ps)
 # The chj_tage clock tree reached its macros about 650 ps after the clock port. Both clocks carry
-# the figure as ideal latency, and syn/port_clock.tcl moves the port delays onto the built tree.
+# the figure as ideal latency, and syn/cts_hook.tcl moves the port delays onto the built tree.
 export CHJ_CLOCK_LATENCY ?= 650
-export PRE_CTS_TCL = $(CHJ_ROOT)/syn/port_clock.tcl
+export PRE_CTS_TCL = $(CHJ_ROOT)/syn/cts_hook.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

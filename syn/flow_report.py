@@ -46,6 +46,7 @@ STA_TOP_SECTIONS = (
 SLACK_LINE = re.compile(
     r"^chj-slack: (WC|BC) (setup|hold) worst (-?\d+(?:\.\d+)?|inf|-inf) total (-?\d+(?:\.\d+)?)$"
 )
+FAR_HOLD_LINE = re.compile(r"^chj-far-hold: (WC|BC) worst (-?\d+(?:\.\d+)?|inf|-inf) total (-?\d+(?:\.\d+)?)$")
 
 
 class ReportError(Exception):
@@ -423,6 +424,7 @@ def print_table(rows):
         ("WC hold", "WC hold ws/tns"),
         ("BC setup", "BC setup ws/tns"),
         ("BC hold", "BC hold ws/tns"),
+        ("far hold", "far-end hold ws WC/BC"),
         ("drc", "DRC"),
         ("antenna", "antenna"),
         ("wire", "wire um"),
@@ -438,6 +440,19 @@ def slack_columns(row, timing):
         for check in CHECKS:
             worst, total = timing["slack"][(corner, check)]
             row[f"{corner} {check}"] = f"{slack_text(worst)}/{slack_text(total)}"
+
+
+def far_hold(path):
+    """Return the hold slack with each port's far register at the other end of the tree."""
+    worst = {}
+    for line in read(path):
+        match = FAR_HOLD_LINE.match(line.strip())
+        if match:
+            worst[match.group(1)] = float(match.group(2))
+    for corner in CORNERS:
+        if corner not in worst:
+            raise ReportError(f"{path}: no far-end hold line for corner {corner}")
+    return "/".join(slack_text(worst[corner]) for corner in CORNERS)
 
 
 def main():
@@ -530,6 +545,7 @@ def main():
             "wire": metric(metrics, "detailedroute__route__wirelength", logs),
         }
         slack_columns(row, timing)
+        row["far hold"] = far_hold(os.path.join(logs, "final_timing.log"))
         rows.append(row)
         paths.append(("pnr", design, timing["paths"]))
         tight.extend(("pnr", design, entry) for entry in timing["tight"])

@@ -8,7 +8,7 @@ if {$stage eq "synth"} {
   load_design 1_2_yosys.v 1_synth.sdc
 } elseif {$stage eq "final"} {
   load_design 6_final.odb 6_final.sdc
-  set_propagated_clock [all_clocks]
+  set_propagated_clock [get_clocks clk]
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
   error "timing: unknown stage $stage"
@@ -69,4 +69,16 @@ if {[dict size $unit_pins] > 0} {
     group_path -name $unit -to $pins
   }
   report_checks -path_delay max -corner WC -group_path_count 1 -format summary
+}
+
+# Check hold at the ports of a routed design with each far register at the other end of the tree
+if {$stage eq "final"} {
+  source [file join [file dirname [file normalize [info script]]] port_clock.tcl]
+  chj_port_clock::opposite_hold
+  foreach corner {WC BC} {
+    set scene [sta::find_scene $corner]
+    set worst [expr {[sta::worst_slack_scene $scene min] * 1e12}]
+    set total [expr {[sta::total_negative_slack_scene_cmd $scene min] * 1e12}]
+    puts [format "chj-far-hold: %s worst %.1f total %.1f" $corner $worst $total]
+  }
 }
