@@ -6,7 +6,7 @@ cases through it and reported only faults that they could show. A second review 
 added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
 isolation designs were worked through against the specification, and were reviewed the same way.
 Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its measured
-figures, and case 34 in the block's timing after them. Each fix below is part of the
+figures, case 34 in the block's timing after them, and case 35 in the first layout of the BTB. Each fix below is part of the
 specification. The state column says whether the fix is in the RTL that exists today. The last
 column names the test or run that covers it, from the FTQ testbench (``make test-ftq``), the
 top-level list (``make test-top``), the program list (``make test-programs``) or ``make perf``,
@@ -389,3 +389,21 @@ all described in the verification document.
        ``a_override_update`` and ``a_own_update`` in ``make test-hist`` and every top-level test,
        and the top-level test ``hist_squash_mix``, whose bins count overrides and waits beside
        s0 blocks, repairs, redirects and mode changes of both threads.
+   * - 35
+     - The routed ``chj_btb`` broke hold at the BC corner by up to 71.7 ps on 214 response
+       outputs, and the hold buffers there cost setup at WC. Its port delays were taken from a
+       virtual clock whose latency was measured on the tree at the slow corner. OpenSTA gives a
+       clock one latency for every corner, so the BC hold checks took the capturing register at
+       its WC arrival, later than the fast tree reaches it.
+     - medium
+     - After the clock tree is built, every port delay of the constraint file, with its figures
+       unchanged, is referenced to the clock pin of one of the unit's own registers or macros,
+       which the timer propagates at each corner: the pin the tree reaches first for the
+       outputs, the one it reaches last for the inputs (``syn/port_clock.tcl``). The final
+       timing checks hold again with each far register at the other end of the tree.
+     - built
+     - The final database of the first ``chj_btb`` layout, timed again with the new reference
+       by the flow's ``run`` target: setup +1.3 ps at WC and hold +50.1 ps at BC, against
+       -24.6 ps and -71.7 ps before, with the buffers that the old reference had placed, and
+       hold +145.5 ps at the outputs and +82.4 ps at the inputs at BC with the far registers at
+       the other end. The layouts that follow it in ``doc/verification.rst`` (``make pnr``).

@@ -2021,16 +2021,25 @@ top-level tree, so a port path is timed against a clock of about the depth of th
 rather than the ideal clock at the port. Until the tree is built, the virtual clock and the core
 clock carry the same ideal latency of 650 ps (``CHJ_CLOCK_LATENCY`` in ``syn/config.mk``), so the
 synthesis and placement figures do not depend on it. Once the tree is built,
-``syn/port_clock.tcl`` (the flow's ``PRE_CTS_TCL`` hook) moves every port delay of the constraint
-file, with its figures unchanged, from the virtual clock to the core clock at a reference pin: the
-clock pin of the unit's register or macro that the tree reaches first for the outputs, and the one
-that it reaches last for the inputs. The timer propagates the tree to that pin at each corner, so
-the WC checks take the far-side register at its WC arrival and the BC checks at its BC arrival.
-Until then the virtual clock carried the earliest and latest arrival measured on the tree as its
-minimum and maximum latency, one figure for both corners, so the BC hold checks at the outputs took
-the capturing register at its WC arrival (the ``chj_btb`` layout below). OpenSTA keeps one
-reference pin for each port and clock, so hold at a port is checked against the same far-side
-register as setup, not against the one that the tree reaches last. Before placement the reset input is reported apart and left out of the other paths,
+``syn/cts_hook.tcl`` (the flow's ``PRE_CTS_TCL`` hook) moves every port delay of the constraint
+file, with its figures unchanged, from the virtual clock to the core clock at a reference pin. For
+the outputs this is the clock pin of the unit's register or macro that the tree reaches first (the
+earliest arrival over both corners, which is at BC), and for the inputs the one that it reaches
+last (the latest arrival, at WC). The pins are picked once, after clock-tree synthesis, and the
+later stages keep them. The timer propagates the tree to each pin at each corner, so the WC checks
+take the far-side register at its WC arrival and the BC checks at its BC arrival. The first
+layouts of ``chj_hist`` and ``chj_btb`` gave the virtual clock the earliest and latest arrival
+measured on the tree as its minimum and maximum latency instead, one figure for both corners, so
+their BC hold checks at the outputs took the capturing register at its WC arrival.
+
+OpenSTA keeps one reference pin for each port and clock, so the hold checks that the flow repairs
+take the same far-side register as setup. A capturing register at the late end of the tree, or a
+launching register at the early end, leaves up to the unit's own clock skew less hold slack. The
+final timing of ``make pnr`` therefore checks hold once more with only the minimum port delays,
+referenced the other way round (``chj_port_clock::opposite_hold`` in ``syn/port_clock.tcl``), and
+``make pnr-report`` gives its worst slack at each corner as the far-end hold column.
+
+Before placement the reset input is reported apart and left out of the other paths,
 because its net is buffered only at placement. A unit synthesized alone has this budget on both
 sides of a combinational path from an input to an output, which leaves that path 500 ps. Such a
 path is a part of a longer path between two units at the top, so its slack at unit level shows
