@@ -3236,10 +3236,69 @@ bits.
 The first runs on ``chj_pce_port`` in an earlier release found ``o_pcl_req`` (all 84 bits) and
 ``o_transfer_idx`` unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because
 the presented request and the request queue carried no reset. An idle port now drives zeros on
-both, as the interface document states. ``chj_pce_port``, ``chj_pce_launch`` and
-``chj_corr_check`` are submodules that ``make synth-units`` does not synthesize alone. Their
-replays passed on the RTL of commit ``c9f75b2`` or earlier, before the don't-care table existed,
-and have not been run again.
+both, as the interface document states.
+
+The sub-units ``chj_pce_port``, ``chj_pce_launch`` and ``chj_corr_check`` were replayed on the RTL
+of commit ``5867711`` with ``make gls``, each on the netlist that the run synthesized from that RTL
+(12,964, 8,513 and 4,185 cells with 342, 0 and 326 flop bits). The don't-care table has no row for
+them, so every output bit is compared in every compared cycle. Every trace was replayed whole.
+``chj_pce_launch`` holds no flop, so its replay checks its mapped logic alone. The program rows
+were recorded as described above, and ``part_list_random_hostile`` runs the programs
+``vcall_list_random`` and ``hostile_alias`` of its line.
+
+==================  ====================================  ====  =======  ========  ======  ===========
+Unit                Test                                  Seed  Cycles   Compared  Result  Commit
+==================  ====================================  ====  =======  ========  ======  ===========
+``chj_pce_port``    ``part_alias_16k``                     361    6,139     6,135  Pass    ``5867711``
+``chj_pce_port``    ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5867711``
+``chj_pce_port``    ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5867711``
+``chj_pce_port``    ``chains_redirect``                    241   70,005    70,002  Pass    ``5867711``
+``chj_pce_port``    ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5867711``
+``chj_pce_port``    ``readahead_contention``               281    9,813     9,810  Pass    ``5867711``
+``chj_pce_port``    ``mode_transitions``                   271   38,876    38,873  Pass    ``5867711``
+``chj_pce_port``    ``fsn_wrap``                           261   92,152    92,150  Pass    ``5867711``
+``chj_pce_port``    ``chain_scrub``                        381   95,359    95,357  Pass    ``5867711``
+``chj_pce_port``    ``pcl_reset``                          231   42,022    41,995  Pass    ``5867711``
+``chj_pce_port``    ``reset_mid``                           81   31,694    31,665  Pass    ``5867711``
+``chj_pce_launch``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5867711``
+``chj_pce_launch``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5867711``
+``chj_pce_launch``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5867711``
+``chj_pce_launch``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5867711``
+``chj_pce_launch``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5867711``
+``chj_pce_launch``  ``readahead_contention``               281    9,813     9,810  Pass    ``5867711``
+``chj_pce_launch``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5867711``
+``chj_pce_launch``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5867711``
+``chj_pce_launch``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5867711``
+``chj_pce_launch``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5867711``
+``chj_pce_launch``  ``reset_mid``                           81   31,694    31,665  Pass    ``5867711``
+``chj_corr_check``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5867711``
+``chj_corr_check``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5867711``
+``chj_corr_check``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5867711``
+``chj_corr_check``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5867711``
+``chj_corr_check``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5867711``
+``chj_corr_check``  ``readahead_contention``               281    9,813     9,810  Pass    ``5867711``
+``chj_corr_check``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5867711``
+``chj_corr_check``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5867711``
+``chj_corr_check``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5867711``
+``chj_corr_check``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5867711``
+``chj_corr_check``  ``reset_mid``                           81   31,694    31,665  Pass    ``5867711``
+==================  ====================================  ====  =======  ========  ======  ===========
+
+The traces, counted at the recorded ports, exercise the sub-units as follows.
+``part_alias_16k`` starts no chain, so it replays the engine idle in partitioned mode.
+``pce_part_alias`` is the partitioned row with chains. The engine's mode copy is partitioned in
+52,145 of its cycles, the port presents 7,819 requests, the launch unit writes a chain in 3,034
+cycles (818 of them with a lookahead chain), and the check returns a usable result in 869 cycles.
+``part_list_random_hostile`` runs two threads in partitioned mode, with 7,825 requests, launches
+in 4,232 cycles, a usable result in 184 cycles and a waiting block of thread 0 in 4,187 cycles.
+``chains_redirect`` aborts chains on redirects in 136 cycles and holds the load port not ready in
+21,078 cycles. ``mode_transitions`` changes the mode under traffic, with the engine partitioned in
+13,653 cycles. ``pcl_reset`` asserts reset 4 times after the first reset and presents 4,855
+requests, and ``reset_mid`` asserts it 5 times with no chain. The cycles in reset are not
+compared. ``fsn_wrap`` and ``chain_scrub`` each scrub a quarter of the FSN range of thread 0 in 4
+cycles. Only the program rows bring PBT hits to ``chj_corr_check``. In the other tests it sees no
+hit and returns no usable result, no wait and no event, so its match, wait and event logic is
+checked by the three program rows alone, and no row has a waiting block of thread 1.
 
 The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
 ``GLS_NETLIST``) was replayed on the RTL of commit ``16e909f``. It passed
