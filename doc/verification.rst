@@ -3239,11 +3239,13 @@ the presented request and the request queue carried no reset. An idle port now d
 both, as the interface document states.
 
 The sub-units ``chj_pce_port``, ``chj_pce_launch`` and ``chj_corr_check`` were replayed on the RTL
-of commit ``5867711`` with ``make gls``, each on the netlist that the run synthesized from that RTL
-(12,964, 8,513 and 4,185 cells with 342, 0 and 326 flop bits). The don't-care table has no row for
+of commit ``5867711`` with ``make gls``, each on its netlist synthesized from that RTL by the flow
+step of ``make gls`` (12,964, 8,513 and 4,185 cells with 342, 0 and 326 flop bits). That step was
+run alone, with the same command, for ``chj_pce_launch`` and ``chj_corr_check`` before their first
+replay, and ``make gls`` then found their netlists current. The don't-care table has no row for
 them, so every output bit is compared in every compared cycle. Every trace was replayed whole.
-``chj_pce_launch`` holds no flop, so its replay checks its mapped logic alone. The program rows
-were recorded as described above, and ``part_list_random_hostile`` runs the programs
+``chj_pce_launch`` holds no flop, so its replay checks its mapped logic alone. The program rows were
+recorded as described above, and ``part_list_random_hostile`` runs the programs
 ``vcall_list_random`` and ``hostile_alias`` of its line.
 
 ==================  ====================================  ====  =======  ========  ======  ===========
