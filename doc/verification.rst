@@ -2434,6 +2434,33 @@ a hold buffer on them costs WC setup that they do not have. The port clock of th
 the latency measured on the WC tree, because OpenSTA gives a clock one latency for all corners.
 This is the first attempt at the unit.
 
+The layout of ``chj_ittage`` (``make pnr UNIT=chj_ittage`` at commit ``ecdd5cc``, whose RTL is
+that of ``5ddf3bc``) was the first with the port delays on the built tree. It took about 19
+minutes, 15 of them in detailed routing at 3.9 GB. The flow stopped once at clock-tree synthesis,
+because the flow erases ``SDC_FILE`` before that step and the hook read it; the hook now finds the
+constraint file beside itself, and the rerun went on from the placed design. ``make pnr-report``
+gives these figures, the far-end hold taken by the final timing of commit ``f22daac`` on the same
+routed design:
+
+=========================  ===========================================================
+Figure                     ``chj_ittage``
+=========================  ===========================================================
+Standard cells             3,489 (96 flop bits, 8 macros)
+Area, utilization          4,492.1 um2, 40.9%
+WC setup, worst and total  +535.7 ps, 0 ps
+WC hold, worst and total   +101.4 ps, 0 ps
+BC setup, worst and total  +888.7 ps, 0 ps
+BC hold, worst and total   +25.1 ps, 0 ps
+Far-end hold, WC and BC    +87.4 ps, +5.5 ps
+DRC and antenna            0 and 0
+Wire length                43,103 um
+=========================  ===========================================================
+
+The unit meets the target at both corners in its first attempt. Its worst setup path leaves a
+table's macro through the response outputs (``o_resp``) with 535.7 ps. The tree reaches the
+registers and macros between 61.3 ps (BC) and 125.7 ps (WC) after the clock port, so the far-end
+hold check costs the outputs about 20 ps at BC.
+
 Mapping script
 ~~~~~~~~~~~~~~
 
@@ -3197,25 +3224,26 @@ they were run with the wrapper and masks of ``gen_gls.py`` in Icarus directly ra
 ``make gls``. The ``hist_squash_mix`` row replays the
 first 20,000 of its 377,899 cycles.
 
-==================  ==============================  ====  =================  ========  ======  ===========
-Unit                Test                            Seed  Cycles             Compared  Result  Commit
-==================  ==============================  ====  =================  ========  ======  ===========
-``chj_hist``        ``path_repair``                  201              4,785     4,781  Pass    ``db7b663``
-``chj_hist``        ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_hist``        ``hist_squash_mix``              472  20,000 of 377,899    19,996  Pass    ``db7b663``
-``chj_hist``        ``path_repair``                  201              4,785     4,781  Pass    ``ab67e11``
-``chj_tage``        ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_tage``        ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
-``chj_ittage``      ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_ittage``      ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
-``chj_btb``         ``part_alias_16k``               361              6,139     6,135  Pass    ``ab67e11``
-``chj_btb``         ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ab67e11``
-``chj_btb``         ``readahead_contention``         281              9,813     9,810  Pass    ``ab67e11``
-``chj_btb`` routed  ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_dep_pred``    ``pce_part_alias`` program        69  12,000 of 56,247     11,997  Pass    ``44cacfe``
-``chj_dep_pred``    ``vcall_list_random`` program     10  12,000 of 28,088     11,996  Pass    ``44cacfe``
-``chj_dep_pred``    ``chains_redirect``              241  12,000 of 70,005     11,997  Pass    ``44cacfe``
-==================  ==============================  ====  =================  ========  ======  ===========
+======================  ==============================  ====  =================  ========  ======  ===========
+Unit                    Test                            Seed  Cycles             Compared  Result  Commit
+======================  ==============================  ====  =================  ========  ======  ===========
+``chj_hist``            ``path_repair``                  201              4,785     4,781  Pass    ``db7b663``
+``chj_hist``            ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_hist``            ``hist_squash_mix``              472  20,000 of 377,899    19,996  Pass    ``db7b663``
+``chj_hist``            ``path_repair``                  201              4,785     4,781  Pass    ``ab67e11``
+``chj_tage``            ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_tage``            ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
+``chj_ittage``          ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_ittage``          ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
+``chj_btb``             ``part_alias_16k``               361              6,139     6,135  Pass    ``ab67e11``
+``chj_btb``             ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ab67e11``
+``chj_btb``             ``readahead_contention``         281              9,813     9,810  Pass    ``ab67e11``
+``chj_btb`` routed      ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
+``chj_ittage`` routed   ``chains_redirect``              241             70,005    70,002  Pass    ``ecdd5cc``
+``chj_dep_pred``        ``pce_part_alias`` program        69  12,000 of 56,247     11,997  Pass    ``44cacfe``
+``chj_dep_pred``        ``vcall_list_random`` program     10  12,000 of 28,088     11,996  Pass    ``44cacfe``
+``chj_dep_pred``        ``chains_redirect``              241  12,000 of 70,005     11,997  Pass    ``44cacfe``
+======================  ==============================  ====  =================  ========  ======  ===========
 
 The unknown bits that failed the runs of the previous release (RAM read data after a cycle without
 a read, and registers without reset before their first load, in ``chj_btb``, ``chj_tage``,
@@ -3239,7 +3267,7 @@ the presented request and the request queue carried no reset. An idle port now d
 both, as the interface document states.
 
 The sub-units ``chj_pce_port``, ``chj_pce_launch`` and ``chj_corr_check`` were replayed on the RTL
-of commit ``5867711`` with ``make gls``, each on its netlist synthesized from that RTL by the flow
+of commit ``5ddf3bc`` with ``make gls``, each on its netlist synthesized from that RTL by the flow
 step of ``make gls`` (12,964, 8,513 and 4,185 cells with 342, 0 and 326 flop bits). That step was
 run alone, with the same command, for ``chj_pce_launch`` and ``chj_corr_check`` before their first
 replay, and ``make gls`` then found their netlists current. The don't-care table has no row for
@@ -3251,39 +3279,39 @@ recorded as described above, and ``part_list_random_hostile`` runs the programs
 ==================  ====================================  ====  =======  ========  ======  ===========
 Unit                Test                                  Seed  Cycles   Compared  Result  Commit
 ==================  ====================================  ====  =======  ========  ======  ===========
-``chj_pce_port``    ``part_alias_16k``                     361    6,139     6,135  Pass    ``5867711``
-``chj_pce_port``    ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5867711``
-``chj_pce_port``    ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5867711``
-``chj_pce_port``    ``chains_redirect``                    241   70,005    70,002  Pass    ``5867711``
-``chj_pce_port``    ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5867711``
-``chj_pce_port``    ``readahead_contention``               281    9,813     9,810  Pass    ``5867711``
-``chj_pce_port``    ``mode_transitions``                   271   38,876    38,873  Pass    ``5867711``
-``chj_pce_port``    ``fsn_wrap``                           261   92,152    92,150  Pass    ``5867711``
-``chj_pce_port``    ``chain_scrub``                        381   95,359    95,357  Pass    ``5867711``
-``chj_pce_port``    ``pcl_reset``                          231   42,022    41,995  Pass    ``5867711``
-``chj_pce_port``    ``reset_mid``                           81   31,694    31,665  Pass    ``5867711``
-``chj_pce_launch``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5867711``
-``chj_pce_launch``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5867711``
-``chj_pce_launch``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5867711``
-``chj_pce_launch``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5867711``
-``chj_pce_launch``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5867711``
-``chj_pce_launch``  ``readahead_contention``               281    9,813     9,810  Pass    ``5867711``
-``chj_pce_launch``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5867711``
-``chj_pce_launch``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5867711``
-``chj_pce_launch``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5867711``
-``chj_pce_launch``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5867711``
-``chj_pce_launch``  ``reset_mid``                           81   31,694    31,665  Pass    ``5867711``
-``chj_corr_check``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5867711``
-``chj_corr_check``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5867711``
-``chj_corr_check``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5867711``
-``chj_corr_check``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5867711``
-``chj_corr_check``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5867711``
-``chj_corr_check``  ``readahead_contention``               281    9,813     9,810  Pass    ``5867711``
-``chj_corr_check``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5867711``
-``chj_corr_check``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5867711``
-``chj_corr_check``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5867711``
-``chj_corr_check``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5867711``
-``chj_corr_check``  ``reset_mid``                           81   31,694    31,665  Pass    ``5867711``
+``chj_pce_port``    ``part_alias_16k``                     361    6,139     6,135  Pass    ``5ddf3bc``
+``chj_pce_port``    ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5ddf3bc``
+``chj_pce_port``    ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5ddf3bc``
+``chj_pce_port``    ``chains_redirect``                    241   70,005    70,002  Pass    ``5ddf3bc``
+``chj_pce_port``    ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5ddf3bc``
+``chj_pce_port``    ``readahead_contention``               281    9,813     9,810  Pass    ``5ddf3bc``
+``chj_pce_port``    ``mode_transitions``                   271   38,876    38,873  Pass    ``5ddf3bc``
+``chj_pce_port``    ``fsn_wrap``                           261   92,152    92,150  Pass    ``5ddf3bc``
+``chj_pce_port``    ``chain_scrub``                        381   95,359    95,357  Pass    ``5ddf3bc``
+``chj_pce_port``    ``pcl_reset``                          231   42,022    41,995  Pass    ``5ddf3bc``
+``chj_pce_port``    ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``readahead_contention``               281    9,813     9,810  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5ddf3bc``
+``chj_pce_launch``  ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
+``chj_corr_check``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5ddf3bc``
+``chj_corr_check``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5ddf3bc``
+``chj_corr_check``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5ddf3bc``
+``chj_corr_check``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5ddf3bc``
+``chj_corr_check``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5ddf3bc``
+``chj_corr_check``  ``readahead_contention``               281    9,813     9,810  Pass    ``5ddf3bc``
+``chj_corr_check``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5ddf3bc``
+``chj_corr_check``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5ddf3bc``
+``chj_corr_check``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5ddf3bc``
+``chj_corr_check``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5ddf3bc``
+``chj_corr_check``  ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
 ==================  ====================================  ====  =======  ========  ======  ===========
 
 The traces, counted at the recorded ports, exercise the sub-units as follows.
@@ -3306,8 +3334,9 @@ The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
 ``GLS_NETLIST``) was replayed on the RTL of commit ``16e909f``. It passed
 ``path_repair`` (seed 201, 4,785 cycles, 4,781 compared) and ``part_alias_16k`` (seed 361,
 partitioned mode, 6,139 cycles, 6,135 compared), every output known and equal in every compared
-cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. No other routed
-netlist exists. That replay compared every output bit, without the don't-care table. The whole
+cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. That replay
+compared every output bit, without the don't-care table. The routed netlists of ``chj_btb`` and
+``chj_ittage`` have rows in the table above, with the table's masks. The whole
 block has not been replayed.
 
 Mutants

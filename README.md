@@ -146,7 +146,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | Two units have been routed, and both miss the target of no negative slack; the top has not been assembled. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing. The routed `chj_btb` (`make pnr UNIT=chj_btb`, RTL of `657d008`, first attempt) misses by -24.6 ps setup at WC and -71.7 ps hold at BC, both on `o_resp` only. The `chj_tage` layout missed timing in its second attempt on RTL before its use-alternate change: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. `chj_ittage`, `chj_tage` (on the current RTL) and `chj_ftq` have not been laid out | the repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. The BTB's response leaves the bank select registers of its RAM wrappers through the read-data select, tag compares and sort, and its port clock is taken at the tree's earliest arrival for setup and at the WC tree's latest arrival for hold at BC too, because OpenSTA gives a clock one latency for all corners, so a hold buffer on those outputs costs WC setup that they do not have (`doc/verification.rst`, layout). The TAGE tree reaches the macros with 428 ps of skew. A layout runs for one to four hours here, and `chj_btb`'s detailed routing took 15.0 GB |
 | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units on this release's RTL (`chj_hist`, `chj_tage`, `chj_ittage`, `chj_btb`, `chj_dep_pred`), the others on the RTL of commit `657d008`, which their RTL still is. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5867711`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`) and `chj_btb` (`part_alias_16k`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
+| Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units on this release's RTL (`chj_hist`, `chj_tage`, `chj_ittage`, `chj_btb`, `chj_dep_pred`), the others on the RTL of commit `657d008`, which their RTL still is. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`) and `chj_btb` (`part_alias_16k`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed. That RTL came before this release's parallel L0 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held request, and before the late override select of the histories, the TAGE and ITTAGE s1 resets, the banked BTB read path and the dependence table's confidence clear. A whole run with `list_pairs` in the list has not been made, and `make coverage` does not yet build the new BTB unit testbench (`make test-btb`) | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
 | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
