@@ -3314,21 +3314,13 @@ Unit                Test                                  Seed  Cycles   Compare
 ``chj_corr_check``  ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
 ==================  ====================================  ====  =======  ========  ======  ===========
 
-The traces, counted at the recorded ports, exercise the sub-units as follows.
 ``part_alias_16k`` starts no chain, so it replays the engine idle in partitioned mode.
-``pce_part_alias`` is the partitioned row with chains. The engine's mode copy is partitioned in
-52,145 of its cycles, the port presents 7,819 requests, the launch unit writes a chain in 3,034
-cycles (818 of them with a lookahead chain), and the check returns a usable result in 869 cycles.
-``part_list_random_hostile`` runs two threads in partitioned mode, with 7,825 requests, launches
-in 4,232 cycles, a usable result in 184 cycles and a waiting block of thread 0 in 4,187 cycles.
-``chains_redirect`` aborts chains on redirects in 136 cycles and holds the load port not ready in
-21,078 cycles. ``mode_transitions`` changes the mode under traffic, with the engine partitioned in
-13,653 cycles. ``pcl_reset`` asserts reset 4 times after the first reset and presents 4,855
-requests, and ``reset_mid`` asserts it 5 times with no chain. The cycles in reset are not
-compared. ``fsn_wrap`` and ``chain_scrub`` each scrub a quarter of the FSN range of thread 0 in 4
-cycles. Only the program rows bring PBT hits to ``chj_corr_check``. In the other tests it sees no
-hit and returns no usable result, no wait and no event, so its match, wait and event logic is
-checked by the three program rows alone, and no row has a waiting block of thread 1.
+``pce_part_alias`` and ``part_list_random_hostile`` are the partitioned rows with chains,
+``chains_redirect`` aborts chains on redirects, ``mode_transitions`` changes the mode under
+traffic, and ``pcl_reset`` and ``reset_mid`` reset the block during the run. The cycles in reset
+are not compared. Only the program rows bring PBT hits to ``chj_corr_check``. In the other tests
+it returns no usable result, no wait and no event, so its match, wait and event logic is checked
+by the three program rows alone, and no row has a waiting block of thread 1.
 
 The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
 ``GLS_NETLIST``) was replayed on the RTL of commit ``16e909f``. It passed
