@@ -40,6 +40,7 @@ module chj_pce_launch
 
   logic       [ SNOOP_LANES-1:0]                      p2_live;
   logic       [ SNOOP_LANES-1:0][       DEP_WAYS-1:0] p2_conf_mask;
+  logic       [ SNOOP_LANES-1:0][       DEP_WAYS-1:0] p2_look_mask;
   cand_cnt_t  [ SNOOP_LANES-1:0]                      p2_links;
   next_link_t [ SNOOP_LANES-1:0]                      p2_look_link;
   logic       [ SNOOP_LANES-1:0]                      p2_look;
@@ -66,6 +67,8 @@ module chj_pce_launch
             && i_p2_links[lane][way].ctx == i_p2[lane].ctx
             && i_p2_links[lane][way].ptag == dep_tag(i_p2[lane].hash) &&
             i_p2_links[lane][way].conf >= CONF_W'(2);
+        p2_look_mask[lane][way] = p2_conf_mask[lane][way] &&
+            i_p2_links[lane][way].chash != i_p2[lane].hash;
       end
       o_update[lane] = p2_live[lane] && p2_conf_mask[lane] != '0;
     end
@@ -78,8 +81,30 @@ module chj_pce_launch
   always_comb begin
     cand_cnt_t listed;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_look_link[lane] = choose_link(i_p2_links[lane], i_p2[lane].ctx, dep_tag(i_p2[lane].hash),
-                                       i_p2[lane].hash, 1'b1);
+      // Choose the lookahead link
+      // It takes the confident links of the launch read that do not lead back to O's own hash. A
+      // load-to-jalr way overrides every load-to-load way, and the lowest way wins within a kind.
+      p2_look_link[lane] = '0;
+      for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+        if (p2_look_mask[lane][way] && i_p2_links[lane][way].kind == DEP_L2L) begin
+          p2_look_link[lane] = '{
+              found: 1'b1,
+              kind: DEP_L2L,
+              chash: i_p2_links[lane][way].chash,
+              offset: i_p2_links[lane][way].offset
+          };
+        end
+      end
+      for (int way = DEP_WAYS - 1; way >= 0; way--) begin
+        if (p2_look_mask[lane][way] && i_p2_links[lane][way].kind == DEP_L2J) begin
+          p2_look_link[lane] = '{
+              found: 1'b1,
+              kind: DEP_L2J,
+              chash: i_p2_links[lane][way].chash,
+              offset: i_p2_links[lane][way].offset
+          };
+        end
+      end
       p2_look[lane] = i_lookahead_en && i_conf_ok[lane] && p2_look_link[lane].found;
 
       p2_cand[lane] = '0;
