@@ -464,7 +464,6 @@ module chj_pce
             chain_done[i] = 1'b1;
           end
         end
-        default: ;
       endcase
 
       // Decide a chain that waited with its value for the link read

@@ -170,7 +170,7 @@ module chj_pce_launch
           slot_chain[slot].read_hash = link.chash;
           slot_chain[slot].lookahead = link.chash == i_p2[lane].hash;
         end
-        default: begin
+        CAND_LOOK: begin
           slot_chain[slot].state = ST_LOAD;
           slot_chain[slot].value = i_p2[lane].addr;
           slot_chain[slot].offset = i_stride[lane];

@@ -311,7 +311,7 @@ module chj_pce_stride
           view[lane].conf = check_r[lane].update_conf[0];
           view[lane].pair_same = pair_r.update_same[0];
         end
-        default: begin
+        SOURCE_TABLE: begin
           view[lane].step = delta_table_r[lane];
           view[lane].match = read_valid[lane] && check_r[lane].table_match;
           view[lane].same = check_r[lane].table_same;
