@@ -953,6 +953,48 @@ package chj_bpu_pkg;
     return count > 4'd3 ? 2'd3 : count[1:0];
   endfunction
 
+  // Bit picks
+  // Every pick works at the widest vector that a unit passes it. The caller zero-extends its
+  // vector to pick_vec_t and cuts the result back to its own width.
+  function automatic int pick_max(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  localparam int PICK_W = pick_max(
+      pick_max(L0_ENTRIES, PRODUCER_WINDOW), pick_max(DEP_WAYS, CHAINS + 1)
+  );
+  localparam int PICK_IDX_W = $clog2(PICK_W);
+
+  typedef logic [PICK_W-1:0] pick_vec_t;
+  typedef logic [PICK_IDX_W-1:0] pick_idx_t;
+
+  // Flag the bits that have a set bit below them, with a log-depth prefix OR
+  function automatic pick_vec_t set_below(pick_vec_t bits);
+    pick_vec_t seen;
+    seen = bits;
+    for (int level = 0; level < PICK_IDX_W; level++) begin
+      seen = seen | (seen << (1 << level));
+    end
+    return seen << 1;
+  endfunction
+
+  // Keep the lowest set bit
+  function automatic pick_vec_t lowest_set(pick_vec_t bits);
+    return bits & ~set_below(bits);
+  endfunction
+
+  // Encode a one-hot or zero vector
+  function automatic pick_idx_t onehot_index(pick_vec_t onehot);
+    pick_idx_t index;
+    index = '0;
+    for (int i = 0; i < PICK_W; i++) begin
+      if (onehot[i]) begin
+        index = index | pick_idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // Helpers
   function automatic window_t pc_window(pc_t pc);
     return pc[PC_W-1:SLOT_W];

@@ -33,15 +33,6 @@ module chj_dep_table
 
   typedef logic [DEP_SETS-1:0] set_vec_t;
 
-  function automatic way_vec_t lowest_way(way_vec_t bits);
-    way_vec_t below;
-    below = '0;
-    for (int w = 1; w < DEP_WAYS; w++) begin
-      below[w] = below[w-1] || bits[w-1];
-    end
-    return bits & ~below;
-  endfunction
-
   // Valid bits and contexts, which the clears test in every row
   way_vec_t    [   DEP_SETS-1:0]                link_valid_r;
   ctx_t        [   DEP_SETS-1:0][ DEP_WAYS-1:0] link_ctx_r;
@@ -250,14 +241,15 @@ module chj_dep_table
     learn_ctx   = u_ctx;
     learn_valid = u_valid;
     if (matching != '0) begin
-      victim = lowest_way(matching);
+      victim = way_vec_t'(lowest_set(pick_vec_t'(matching)));
       for (int w = 0; w < DEP_WAYS; w++) begin
         if (victim[w] && u_row[w].conf != CONF_MAX) begin
           learn_row[w].conf = u_row[w].conf + CONF_W'(1);
         end
       end
     end else if (free_ways != '0 || weak_ways != '0) begin
-      victim = free_ways != '0 ? lowest_way(free_ways) : lowest_way(weak_ways);
+      victim =
+          way_vec_t'(lowest_set(free_ways != '0 ? pick_vec_t'(free_ways) : pick_vec_t'(weak_ways)));
       learn_alloc = victim;
       for (int w = 0; w < DEP_WAYS; w++) begin
         if (victim[w]) begin

@@ -28,8 +28,6 @@ module chj_dep_window
     output logic                                           o_idle
 );
 
-  localparam int WINDOW_IDX_W = $clog2(PRODUCER_WINDOW);
-
   if (SNOOP_LANES != 2) begin : g_lane_check
     $error("chj_dep_window inserts at most two producers a cycle and is written for two lanes");
   end
@@ -44,16 +42,6 @@ module chj_dep_window
     xlen_t          value;
     saturated_set_t saturated;
   } producer_t;
-
-  // Keep the lowest set bit, with a log-depth prefix OR
-  function automatic window_vec_t lowest_set(window_vec_t bits);
-    window_vec_t seen;
-    seen = bits;
-    for (int level = 0; level < WINDOW_IDX_W; level++) begin
-      seen = seen | (seen << (1 << level));
-    end
-    return bits & ~(seen << 1);
-  endfunction
 
   // A value that is a canonical Sv39 byte address of a halfword PC
   function automatic logic value_is_va(logic [XLEN-1:PC_W] upper, logic low);
@@ -230,7 +218,7 @@ module chj_dep_window
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
       window_vec_t newest;
-      newest = lowest_set(lane_match[l]);
+      newest = window_vec_t'(lowest_set(pick_vec_t'(lane_match[l])));
       lane_producer[l] = '0;
       lane_saturated[l] = '0;
       for (int i = 0; i < PRODUCER_WINDOW; i++) begin
@@ -263,7 +251,7 @@ module chj_dep_window
             && window_r[i_l2j_rec[l].tid][i].va_ok
             && window_r[i_l2j_rec[l].tid][i].value[PC_W:1] == i_l2j_rec[l].target;
       end
-      newest = lowest_set(jump_match[l]);
+      newest = window_vec_t'(lowest_set(pick_vec_t'(jump_match[l])));
       jump_producer[l] = '0;
       jump_saturated[l] = '0;
       for (int i = 0; i < PRODUCER_WINDOW; i++) begin

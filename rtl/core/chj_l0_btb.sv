@@ -25,16 +25,6 @@ module chj_l0_btb
   typedef logic [L0_TAG_W-1:0] l0_tag_t;
   typedef logic [L0_ENTRIES-1:0] l0_vec_t;
 
-  // Keep the lowest set bit, with a log-depth prefix OR instead of a ripple chain
-  function automatic l0_vec_t lowest_set(l0_vec_t bits);
-    l0_vec_t seen;
-    seen = bits;
-    for (int level = 0; level < L0_IDX_W; level++) begin
-      seen = seen | (seen << (1 << level));
-    end
-    return bits & ~(seen << 1);
-  endfunction
-
   function automatic l0_vec_t decode(l0_idx_t index);
     return l0_vec_t'(1) << index;
   endfunction
@@ -94,11 +84,10 @@ module chj_l0_btb
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_resp[t].hit  = |match[t];
-      o_resp[t].idx  = '0;
+      o_resp[t].idx  = l0_idx_t'(onehot_index(pick_vec_t'(match[t])));
       o_resp[t].pred = '0;
       for (int i = 0; i < L0_ENTRIES; i++) begin
         if (match[t][i]) begin
-          o_resp[t].idx  = o_resp[t].idx | l0_idx_t'(i);
           o_resp[t].pred = o_resp[t].pred | pred_r[i];
         end
       end
@@ -108,7 +97,7 @@ module chj_l0_btb
   // Choose the entry to write
   assign clear = i_walk.active && i_walk.clean;
   assign table_full = (valid_r & write_mask) == write_mask;
-  assign free_select = lowest_set(~valid_r & write_mask);
+  assign free_select = l0_vec_t'(lowest_set(pick_vec_t'(~valid_r & write_mask)));
   assign pointer_used = i_wr.valid && !i_wr.hit && table_full && !partitioned;
   assign half_pointer_used = i_wr.valid && !i_wr.hit && table_full && partitioned;
   assign victim = partitioned ? {write_tid, half_pointer_r[write_tid]} : pointer_r;

@@ -119,22 +119,12 @@ package chj_pce_pkg;
 
   // Flag the candidates with at least one set bit below them
   function automatic cand_vec_t before_one(cand_vec_t bits);
-    cand_vec_t result;
-    for (int c = 0; c < PCE_CANDIDATES; c++) begin
-      result[c] = (bits & ((cand_vec_t'(1) << c) - cand_vec_t'(1))) != '0;
-    end
-    return result;
+    return cand_vec_t'(set_below(pick_vec_t'(bits)));
   endfunction
 
   // Flag the candidates with at least two set bits below them
   function automatic cand_vec_t before_two(cand_vec_t bits);
-    cand_vec_t one;
-    cand_vec_t result;
-    one = before_one(bits);
-    for (int c = 0; c < PCE_CANDIDATES; c++) begin
-      result[c] = (bits & one & ((cand_vec_t'(1) << c) - cand_vec_t'(1))) != '0;
-    end
-    return result;
+    return before_one(bits & before_one(bits));
   endfunction
 
   // Count the set bits of a chain vector in a balanced tree of adders
