@@ -120,17 +120,23 @@ module chj_smt_arb
           && !i_waiting[t] && ras_room[t];
       pred_free[t] = ready_but_share[t] && below_share[t] && !walking;
       two[t] = i_walk_request[t] || (i_write_request[t] && i_write_two[t]);
-      // A thread held by its own walk keeps its update queue and still counts as close
-      close[t] = considered[t] && (pred_free[t] || i_queue_busy[t] || i_walk_request[t])
-          && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
     end
+  end
 
-    // Hold a two-cycle request, and the thread's predictions, while the other thread is close
-    // to its guarantee. Of two threads that would hold each other, only the one that would win
-    // the next tie is let go, and the other wants nothing until its partner's count passes the
-    // bound. Partitioned mode has no hold.
+  // Hold a two-cycle request, and the thread's predictions, while the other thread is close to
+  // its guarantee. Of two threads that would hold each other, only the one that would win the
+  // next tie is let go, and the other wants nothing until its partner's count passes the bound.
+  // Partitioned mode has no hold.
+  always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      holds[t] = considered[t] && two[t] && close[1-t] && !partitioned;
+      close_ready[t] = considered[t] && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
+      // A thread held by its own walk keeps its update queue and still counts as close
+      other_busy[t] = i_queue_busy[t] || i_walk_request[t];
+      close[t] = close_ready[t] && (pred_free[t] || other_busy[t]);
+      may_hold[t] = considered[t] && two[t] && !partitioned;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      holds[t] = may_hold[t] && close[1-t];
     end
     mutual   = holds[0] && holds[1];
     released = ~last_winner_r;
@@ -143,12 +149,10 @@ module chj_smt_arb
   // The flags wait for the FTQ occupancy and the blocks in flight, and pred_ok picks the L0
   // lookup in the same cycle. With its own flag set, a thread closes exactly when its count
   // allows, so only the partner's flag is left inside the hold term.
+  // The write and walk grants keep held. A thread with a two-cycle write request, an empty queue
+  // and no walk is close only through its own flag. The arbiter does not require a write request
+  // to come with a busy queue, so the form without that flag is exact for pred_ok alone.
   always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      close_ready[t] = considered[t] && 32'(credit_count_r[t]) <= TWO_CYCLE_BOUND;
-      other_busy[t] = i_queue_busy[t] || i_walk_request[t];
-      may_hold[t] = considered[t] && two[t] && !partitioned;
-    end
     for (int t = 0; t < NUM_THREADS; t++) begin
       pred_hold[t] = may_hold[t] && close_ready[1-t]
           && !(may_hold[1-t] && close_ready[t] && last_winner_r != tid_t'(t));
