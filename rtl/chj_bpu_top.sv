@@ -588,7 +588,6 @@ module chj_bpu_top
       .clk           (clk),
       .rst_n         (rst_n),
       .i_mode        (mode),
-      .i_ctrl        (ctrl),
       .i_redirect_pd (redirect_pd),
       .i_redirect_ex (redirect_ex),
       .i_head_fsn    (ftq_head_fsn),

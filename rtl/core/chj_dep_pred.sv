@@ -7,10 +7,6 @@ module chj_dep_pred
     input  logic                                         clk,
     input  logic                                         rst_n,
     input  mode_e                                        i_mode,
-    // verilator lint_off UNUSEDSIGNAL
-    // Learning runs whatever the control fields say.
-    input  ctrl_t                                        i_ctrl,
-    // verilator lint_on UNUSEDSIGNAL
     input  redirect_t                                    i_redirect_pd,
     input  redirect_t                                    i_redirect_ex,
     input  fsn_t        [ NUM_THREADS-1:0]               i_head_fsn,
