@@ -171,6 +171,11 @@ module chj_train
   // partitioned mode, so that one thread's allocations never move the other's victim.
   assign same_thread = lane_tid[1] == lane_tid[0];
 
+  // The lanes, the filter checks and the update queue are written out for two retire lanes
+  if (RETIRE_LANES != 2) begin : g_lane_check
+    $error("chj_train runs two retire lanes in series");
+  end
+
   always_comb begin
     lane0_in.accum = accum_r[lane_tid[0]];
     lane0_in.filter = filter_r[lane_tid[0]];
