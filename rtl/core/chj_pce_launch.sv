@@ -81,30 +81,7 @@ module chj_pce_launch
   always_comb begin
     cand_cnt_t listed;
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      // Choose the lookahead link
-      // It takes the confident links of the launch read that do not lead back to O's own hash. A
-      // load-to-jalr way overrides every load-to-load way, and the lowest way wins within a kind.
-      p2_look_link[lane] = '0;
-      for (int way = DEP_WAYS - 1; way >= 0; way--) begin
-        if (p2_look_mask[lane][way] && i_p2_links[lane][way].kind == DEP_L2L) begin
-          p2_look_link[lane] = '{
-              found: 1'b1,
-              kind: DEP_L2L,
-              chash: i_p2_links[lane][way].chash,
-              offset: i_p2_links[lane][way].offset
-          };
-        end
-      end
-      for (int way = DEP_WAYS - 1; way >= 0; way--) begin
-        if (p2_look_mask[lane][way] && i_p2_links[lane][way].kind == DEP_L2J) begin
-          p2_look_link[lane] = '{
-              found: 1'b1,
-              kind: DEP_L2J,
-              chash: i_p2_links[lane][way].chash,
-              offset: i_p2_links[lane][way].offset
-          };
-        end
-      end
+      p2_look_link[lane] = pick_link(i_p2_links[lane], p2_look_mask[lane]);
       p2_look[lane] = i_lookahead_en && i_conf_ok[lane] && p2_look_link[lane].found;
 
       p2_cand[lane] = '0;

@@ -145,23 +145,35 @@ package chj_pce_pkg;
   function automatic next_link_t choose_link(dep_link_t [DEP_WAYS-1:0] set, ctx_t ctx,
                                              logic [DEP_TAG_W-1:0] ptag, dep_hash_t ohash,
                                              logic lookahead);
-    next_link_t choice;
     logic [DEP_WAYS-1:0] usable;
-    choice = '0;
     for (int way = 0; way < DEP_WAYS; way++) begin
       usable[way] = set[way].valid && set[way].ctx == ctx
           && set[way].ptag == ptag && set[way].conf >= CONF_W'(2)
           && !(lookahead && set[way].chash == ohash);
     end
-    for (int way = DEP_WAYS - 1; way >= 0; way--) begin
-      if (usable[way] && set[way].kind == DEP_L2L) begin
-        choice = '{found: 1'b1, kind: DEP_L2L, chash: set[way].chash, offset: set[way].offset};
-      end
+    return pick_link(set, usable);
+  endfunction
+
+  // Pick among the usable links: a load-to-jalr way before any load-to-load way, the lowest
+  // way within a kind
+  function automatic next_link_t pick_link(dep_link_t [DEP_WAYS-1:0] set,
+                                           logic [DEP_WAYS-1:0] usable);
+    logic [DEP_WAYS-1:0] jalr;
+    logic [DEP_WAYS-1:0] load;
+    logic [DEP_WAYS-1:0] first_kind;
+    logic [DEP_WAYS-1:0] pick;
+    next_link_t choice;
+    for (int way = 0; way < DEP_WAYS; way++) begin
+      jalr[way] = usable[way] && set[way].kind == DEP_L2J;
+      load[way] = usable[way] && set[way].kind == DEP_L2L;
     end
-    for (int way = DEP_WAYS - 1; way >= 0; way--) begin
-      if (usable[way] && set[way].kind == DEP_L2J) begin
-        choice = '{found: 1'b1, kind: DEP_L2J, chash: set[way].chash, offset: set[way].offset};
-      end
+    first_kind = jalr != '0 ? jalr : load;
+    pick = DEP_WAYS'(lowest_set(pick_vec_t'(first_kind)));
+
+    choice = '0;
+    for (int way = 0; way < DEP_WAYS; way++) begin
+      choice = choice | ({$bits(next_link_t){pick[way]}} & next_link_t'{
+          found: 1'b1, kind: set[way].kind, chash: set[way].chash, offset: set[way].offset});
     end
     return choice;
   endfunction
