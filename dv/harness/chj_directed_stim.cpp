@@ -3537,6 +3537,7 @@ class ListWalk {
   }
 
   uint64_t entry() const { return Pc(loop_, kSlotV); }
+  uint64_t resume() const { return Pc(loop_, kSlotO); }
 
   bool SharesSets(const ListWalk& other) const {
     for (unsigned mine : {kSlotV, kSlotF, kSlotCall, kSlotO}) {
@@ -3561,10 +3562,10 @@ class ListWalk {
   // Snoop the loads of a transferred correct-path block, and check a used result against the
   // target of the block's own call
   void OnTransfer(uint64_t now, const FetchOut& f, const BpuModel& model, bool check_used,
-                  std::deque<std::pair<uint64_t, SnoopIn>>& snoops) {
+                  std::deque<std::pair<uint64_t, SnoopIn>>& snoops, uint64_t snoop_delay = 2) {
     for (auto& [snoop, node] : pending_) {
       snoop.fsn = f.fsn;
-      snoops.push_back({now + 2, snoop});
+      snoops.push_back({now + snoop_delay, snoop});
       node_of_load_[{snoop.pc, f.fsn}] = node;
     }
     pending_.clear();
@@ -3937,6 +3938,203 @@ class HistSquashScenario : public SequenceScenario {
   std::array<uint64_t, kThreads> phase_overrides_{};
 };
 
+// Redirects at the FSN wraparound edge in every structure that applies the age rule. Each thread
+// walks its own self-linked list until its head reaches 0xFFFF, where retire is held. Then, round
+// after round, the thread is started again at its O block, so that the O block takes FSN 0xFFFF
+// and the next block, with the V and F loads, takes 0x0000. A replay or a mispredict at 0xFFFF or
+// at 0x0000 follows the transfer of block 0x0000 after a delay that is drawn anew in each round,
+// so that it meets the snoops of the other block in P0, P1 and P2, its chains, its PBT results
+// and its POT instances. A redirect at 0xFFFF must squash what belongs to block 0x0000, and one at
+// 0x0000 must keep what belongs to block 0xFFFF. The harness compares the design with the model
+// throughout, and the functional bins squash_wrap and squash_edge show what each round met.
+class WrapEdgeScenario : public SequenceScenario {
+ public:
+  WrapEdgeScenario(const std::string& name, uint8_t mode, uint64_t seed, const BpuModel& model)
+      : SequenceScenario(name, seed, model),
+        threads_(mode == kModeSingle ? 1 : kThreads),
+        walk0_(0, rng_, core_.thread(0).program),
+        walk1_(1, rng_, core_.thread(1).program, false, &walk0_),
+        loads_(kLoadLatency, kLoadSpread) {
+    core_.retire_latency = 10 + rng_() % 6;
+    walk0_.PlaceNodes(rng_);
+    walk1_.PlaceNodes(rng_);
+    loads_.Add(&walk0_);
+    loads_.Add(&walk1_);
+
+    // Let waits run long enough for a simple chain of three loads
+    const uint32_t ctrl = (kCtrlReset & ~0xF00u) | (12u << 8);
+    if (mode != kModeSingle) Mode(mode, ctrl);
+    if (mode == kModeSingle) {
+      Then("CTRL wait limit", Write(kRegCtrl, ctrl, 0, "CTRL write of the wait limit"));
+    }
+    Start(0, walk0_.entry(), kAsidA);
+    if (threads_ == kThreads) Start(1, walk1_.entry(), kAsidB);
+    Do("run to the edge", [this]() { running_ = true; });
+    Then("redirect rounds at the edge", [this]() {
+      bool done = true;
+      for (int t = 0; t < threads_; ++t) done = done && edge_[t].phase == Phase::kDone;
+      return done;
+    }, 400000);
+    Wait(200);
+  }
+
+ protected:
+  enum class Phase { kRun, kPark, kWaitEdge, kDelay, kSettle, kDone };
+  struct Edge {
+    Phase phase = Phase::kRun;
+    int round = 0;
+    uint64_t since = 0;
+    uint64_t delay = 0;
+    uint64_t fired = 0;
+    uint64_t skipped = 0;
+  };
+
+  static constexpr int kRounds = 96;
+  static constexpr uint64_t kSettle = 24;
+  static constexpr uint64_t kMaxDelay = 64;
+  static constexpr uint64_t kShortDelay = 6;
+  static constexpr uint64_t kSnoopDelay = 3;
+  static constexpr uint64_t kLoadLatency = 1;
+  static constexpr uint64_t kLoadSpread = 8;
+
+  void Step() override {
+    if (running_) {
+      for (int t = 0; t < threads_; ++t) StepEdge(t);
+    }
+    SequenceScenario::Step();
+  }
+
+  // Walk one thread through its rounds
+  void StepEdge(int tid) {
+    Edge& edge = edge_[tid];
+    Core::Thread& thread = core_.thread(tid);
+    ListWalk& walk = tid == 0 ? walk0_ : walk1_;
+    switch (edge.phase) {
+      case Phase::kRun:
+        // Hold retire at 0xFFFF once the head is close to it
+        if (Dist(thread.head, 0xFFFF) < 0x1000) {
+          thread.stop_valid = true;
+          thread.stop_fsn = 0xFFFF;
+          edge.phase = Phase::kPark;
+        }
+        break;
+      case Phase::kPark:
+      case Phase::kSettle:
+        if (thread.head != 0xFFFF || now_ < edge.since + kSettle || StartPending()) break;
+        if (edge.round == kRounds) {
+          thread.stop_valid = false;
+          edge.phase = Phase::kDone;
+          break;
+        }
+        // Start the thread again at its O block, which takes FSN 0xFFFF. The first round goes
+        // without a start, so that chains of loads retired before the park are still running.
+        if (edge.round > 0) {
+          core_.Start(tid, walk.resume(), kUser, tid == 0 ? kAsidA : kAsidB);
+          loads_.Cancel(tid);
+        }
+
+        // Step through the short delays in half of the rounds, to meet the snoops in P0 to P2,
+        // and draw the others
+        edge.delay = edge.round % 8 < 4 ? (edge.round / 8) % kShortDelay : rng_() % kMaxDelay;
+        edge.phase = Phase::kWaitEdge;
+        break;
+      case Phase::kWaitEdge:
+        // Count the delay from the transfer of block 0x0000, which was seen in the cycle before
+        if (thread.blocks.count(0x0000) == 0 || thread.blocks.count(0xFFFF) == 0) break;
+        edge.since = now_ - 1;
+        edge.phase = Phase::kDelay;
+        [[fallthrough]];
+      case Phase::kDelay:
+        if (now_ < edge.since + 1 + edge.delay || now_ < fired_cycle_ + 3 || StartPending()) break;
+        Fire(tid);
+        ++edge.round;
+        edge.since = now_;
+        edge.phase = Phase::kSettle;
+        break;
+      case Phase::kDone:
+        break;
+    }
+  }
+
+  // A start that the core has not sent yet takes the execute port ahead of a replay
+  bool StartPending() const {
+    for (int t = 0; t < kThreads; ++t) {
+      if (core_.start(t).valid && !core_.start(t).sent) return true;
+    }
+    return false;
+  }
+
+  // Send the round's redirect: replay or mispredict, at 0xFFFF or at 0x0000
+  void Fire(int tid) {
+    Edge& edge = edge_[tid];
+    Core::Thread& thread = core_.thread(tid);
+    const int kind = edge.round % 4;
+    const uint16_t fsn = (kind & 1) == 0 ? 0xFFFF : 0x0000;
+    // A replay keeps the path. A mispredict sends the block's own next PC, so the core's pending
+    // mispredict must lie after the block.
+    const auto block = thread.blocks.find(fsn);
+    const bool path_known = !thread.redirect_pending || After(fsn, thread.redirect.fsn);
+    if (block == thread.blocks.end() || (kind >= 2 && !path_known)) {
+      ++edge.skipped;
+      return;
+    }
+    const FetchOut& f = block->second;
+    fired_cycle_ = now_;
+    ++edge.fired;
+    if (kind < 2) {
+      core_.Replay(tid, fsn, static_cast<uint8_t>(PcSlot(f.pc) + rng_() % (f.end_slot - PcSlot(f.pc) + 1)));
+      return;
+    }
+    Core::Injection injection;
+    RedirectIn& r = (edge.round / 4) % 2 == 0 ? injection.ex : injection.pd;
+    r.valid = true;
+    r.kind = kRedirMispredict;
+    r.tid = static_cast<uint8_t>(tid);
+    r.fsn = fsn;
+    r.slot = f.end_slot;
+    r.type = f.end_type;
+    r.taken = f.taken;
+    r.pc = f.next_pc;
+    r.priv = thread.priv;
+    r.asid = thread.asid;
+    core_.Inject(injection);
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    // Snoop one cycle later than the other walks, so that the O load of block 0xFFFF is still
+    // ahead of P0 when block 0x0000 is seen in partitioned mode
+    if ((f.tid & 1) == 0) {
+      walk0_.OnTransfer(now_, f, model_, false, loads_.snoops(), kSnoopDelay);
+    } else {
+      walk1_.OnTransfer(now_, f, model_, false, loads_.snoops(), kSnoopDelay);
+    }
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << SequenceScenario::Details();
+    for (int t = 0; t < threads_; ++t) {
+      s << ", t" << t << " rounds " << edge_[t].round << " fired " << edge_[t].fired << " skipped "
+        << edge_[t].skipped;
+    }
+    return s.str();
+  }
+
+ private:
+  int threads_;
+  ListWalk walk0_;
+  ListWalk walk1_;
+  ListLoads loads_;
+  bool running_ = false;
+  uint64_t fired_cycle_ = 0;
+  std::array<Edge, kThreads> edge_{};
+};
+
 // Selective walks in each mode against the row table of the specification. Thread 0 trains
 // probes in ASIDs A and B, and thread 1 (shared and partitioned mode) in ASID C, in the windows of
 // the first and last BTB set and the two sets around the middle (the first and last set of each
@@ -4146,6 +4344,9 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   if (test == "hist_squash_mix") return std::unique_ptr<Scenario>(new HistSquashScenario(seed, model));
+  if (test == "wrap_edge_single") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeSingle, seed, model));
+  if (test == "wrap_edge_shared") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeShared, seed, model));
+  if (test == "wrap_edge_part") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModePart, seed, model));
   return nullptr;
 }
 
@@ -4156,7 +4357,8 @@ std::vector<std::string> DirectedTestNames() {
           "two_thread_redirect_retire", "path_repair", "flush_errors", "flush_epoch", "asid_flush_tenant",
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
-          "selflink_list", "walk_rows", "hist_squash_mix"};
+          "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
+          "wrap_edge_part"};
 }
 
 bool IsDirectedTest(const std::string& test) {

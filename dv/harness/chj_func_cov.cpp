@@ -1,6 +1,7 @@
 // Functional coverage of the top-level harness
 #include "chj_func_cov.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 
@@ -27,6 +28,10 @@ constexpr int kCntRspDropped = 26;
 constexpr int kCntPredSlotsIndex = 27;
 
 constexpr const char* kSquashKinds[] = {"override", "wait"};
+constexpr const char* kAgeUnits[] = {"ftq", "p0", "p1", "launch", "chain", "pbt", "pot"};
+
+// Positions that can outlive their block's retire, so that a redirect can meet them out of flight
+bool LongLived(const std::string& unit) { return unit == "chain" || unit == "pbt" || unit == "pot"; }
 
 }  // namespace
 
@@ -71,6 +76,7 @@ FuncCoverage::FuncCoverage() {
   for (int tid = 0; tid < kThreads; ++tid) bins_["credit.floor15.t" + std::to_string(tid)] = 0;
   NameControlBins();
   NameSquashBins();
+  NamePathBins();
 }
 
 // An override or wait of thread T in cycle c, in shared or partitioned mode, and what meets it.
@@ -136,6 +142,7 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
   }
   was_reset_ = false;
   ObserveSquash(model, mode);
+  ObservePaths(in, model, mode);
   ObserveControl(in, out, model, mode);
   if (in.pcl_rsp_valid && ((outstanding_ >> (in.pcl_rsp_tag & 15)) & 1)) {
     outstanding_ = static_cast<uint16_t>(outstanding_ & ~(1u << (in.pcl_rsp_tag & 15)));
@@ -554,6 +561,401 @@ const char* FuncCoverage::PslverrCause(const PortsIn& in, uint8_t mode) const {
   if (start_[tid].walk) return "flush_walking";
   if (kind == 3 && priv == 2) return "flush_priv2";
   return nullptr;
+}
+
+// Bins of the paths that are rewritten without a change of behaviour: the FSN age rule of a
+// squash in every structure, the engine's grants, the learning requests of one cycle, the
+// training records of one cycle, the BTB ends, the lowest-index allocations and the hold
+void FuncCoverage::NamePathBins() {
+  for (const char* unit : kAgeUnits) {
+    for (const char* side : {"drop", "keep", "out"}) {
+      if (std::string(side) == "out" && !LongLived(unit)) continue;
+      for (uint8_t mode : {kModeSingle, kModeShared, kModePart}) {
+        bins_[std::string("squash_wrap.") + unit + "." + side + "." + ModeName(mode)] = 0;
+      }
+    }
+    for (const char* side : {"drop", "keep"}) bins_[std::string("squash_edge.") + unit + "." + side] = 0;
+  }
+  for (uint8_t mode : {kModeSingle, kModeShared, kModePart}) {
+    bins_[std::string("pce.grant.two.") + ModeName(mode)] = 0;
+    bins_[std::string("pce.grant.skip.") + ModeName(mode)] = 0;
+    for (const char* set : {"same_set", "diff_set"}) {
+      bins_[std::string("train.two_blocks.") + set + "." + ModeName(mode)] = 0;
+    }
+  }
+  for (const char* grant : {"two_threads", "response_and_chain", "third_waits"}) {
+    bins_[std::string("pce.grant.") + grant] = 0;
+  }
+  for (const char* pair : {"both_sources", "two_snoop", "two_retire"}) {
+    for (const char* set : {"same_set", "diff_set"}) bins_[std::string("learn.") + pair + "." + set] = 0;
+  }
+  for (const char* learn : {"both_sources.two_threads", "mixed.filtered_pushed", "mixed.dropped_pushed"}) {
+    bins_[std::string("learn.") + learn] = 0;
+  }
+  bins_["train.two_blocks.two_threads"] = 0;
+  for (const char* alt : {"same_ctx", "diff_ctx", "opposite", "at_bound"}) {
+    bins_[std::string("tage.use_alt.two_lanes.") + alt] = 0;
+  }
+  for (const char* ends : {"jalr_first.two", "jalr_first.three", "jalr_later", "jalr_after_cond", "jalr_tie",
+                           "jalr_below_start", "jalr_first.pbt_live", "jalr_later.pbt_live"}) {
+    bins_[std::string("btb.ends.") + ends] = 0;
+  }
+  for (const char* alloc : {"l0.last", "l0.last.part_t0", "l0.last.part_t1", "l0.first.part_t1", "chain.last",
+                            "chain.gap", "chain.three", "pot.last", "pot.last.part_t0", "pot.last.part_t1"}) {
+    bins_[std::string("prio.") + alloc] = 0;
+  }
+  for (int tid = 0; tid < kThreads; ++tid) {
+    const std::string hold = "arb.hold.t" + std::to_string(tid);
+    bins_[hold] = 0;
+    for (const char* when : {"start", "end"}) {
+      for (const char* edge : {"stall_rise", "stall_fall"}) bins_[hold + "." + when + "." + edge] = 0;
+    }
+    const std::string two = "arb.two_cycle.t" + std::to_string(tid);
+    for (const char* when : {"first", "second"}) {
+      for (const char* edge : {"stall_rise", "stall_fall"}) {
+        for (const char* whose : {"own", "other"}) bins_[two + "." + when + "." + edge + "." + whose] = 0;
+      }
+    }
+  }
+}
+
+void FuncCoverage::ObservePaths(const PortsIn& in, const BpuModel& model, uint8_t mode) {
+  if (path_.valid) {
+    ObserveWrap(model, mode);
+    ObserveEngine(model, mode);
+    ObserveLearning(model, mode);
+    ObserveTraining(model, mode);
+    ObserveAllocation(model, mode);
+    ObserveHold(model, mode);
+  }
+  ObserveEnds(model, mode);
+  KeepPathState(in, model);
+}
+
+// A redirect of T and a live position of T on the other side of the 16-bit wrap from it, both
+// in flight, so that a compare of the raw FSNs gives the other answer than the offsets from head
+void FuncCoverage::ObserveWrap(const BpuModel& model, uint8_t mode) {
+  for (const Event& e : model.events()) {
+    if (e.kind != EventKind::kRedirectAccepted) continue;
+    const uint8_t kind = e.source == kSourcePredecode ? static_cast<uint8_t>(kRedirMispredict) : e.redirect_kind;
+    if (kind == kRedirStart) continue;
+    const int tid = e.tid & 1;
+    const uint16_t head = path_.head[tid];
+    const uint16_t tail = path_.tail[tid];
+    const uint16_t fsn = e.fsn;
+    if (!FsnInFlight(fsn, head, tail)) continue;
+    const bool context_change = model.pipe().thread(tid).ctx != path_.ctx[tid];
+    const bool wrapped = tail < head;
+    const std::string suffix = std::string(".") + ModeName(mode);
+
+    // Classify one position against the redirect
+    auto position = [&](const char* unit, uint16_t at, uint8_t slot) {
+      if (!FsnInFlight(at, head, tail)) {
+        if (wrapped && LongLived(unit)) Bin(std::string("squash_wrap.") + unit + ".out" + suffix);
+        return;
+      }
+      if ((at < head) == (fsn < head)) return;
+      const uint16_t age = FsnOffset(at, head);
+      const uint16_t redirect_age = FsnOffset(fsn, head);
+      const bool drop = age > redirect_age || (age == redirect_age && (kind == kRedirReplay ? slot >= e.slot : slot > e.slot));
+      Bin(std::string("squash_wrap.") + unit + (drop ? ".drop" : ".keep") + suffix);
+      if (fsn == 0xFFFF && at == 0x0000) Bin(std::string("squash_edge.") + unit + ".drop");
+      if (fsn == 0x0000 && at == 0xFFFF) Bin(std::string("squash_edge.") + unit + ".keep");
+    };
+
+    // Walk the blocks in flight, the snoops, chains, results and instances of the thread
+    if (wrapped && tail != 0 && fsn >= head) Bin("squash_wrap.ftq.drop" + suffix);
+    if (fsn < head) Bin("squash_wrap.ftq.keep" + suffix);
+    if (fsn == 0xFFFF && FsnInFlight(0x0000, head, tail)) Bin("squash_edge.ftq.drop");
+    if (fsn == 0x0000 && FsnInFlight(0xFFFF, head, tail)) Bin("squash_edge.ftq.keep");
+    if (!context_change) {
+      for (const SnoopIn& snoop : path_.p0) {
+        if (snoop.valid && (snoop.tid & 1) == tid && !(mode == kModeSingle && tid == 1)) {
+          position("p0", snoop.fsn, PcSlot(snoop.pc));
+        }
+      }
+      for (const SnoopRec& rec : path_.p1) {
+        if (rec.valid && rec.tid == tid) position("p1", rec.fsn, PcSlot(rec.pc));
+      }
+      for (const SnoopRec& rec : path_.p2) {
+        if (rec.valid && rec.tid == tid) position("launch", rec.fsn, PcSlot(rec.pc));
+      }
+      for (const PrecomputeEngine::Chain& chain : path_.chains) {
+        if (chain.Valid() && !chain.aborted && chain.tid == tid) position("chain", chain.ofsn, PcSlot(chain.opc));
+      }
+    }
+    for (const PbtEntry& entry : path_.pbt) {
+      if (!entry.valid || (entry.ctx.tid & 1) != tid) continue;
+      for (const PbtResult* result : {&entry.simple, &entry.lookahead}) {
+        if (result->valid) position("pbt", result->ofsn, PcSlot(result->opc));
+      }
+    }
+    if (kind == kRedirReplay) continue;
+    for (const PotEntry& entry : path_.pot) {
+      if (!entry.valid || (entry.ctx.tid & 1) != tid) continue;
+      for (const PotInstance& inst : entry.inst) {
+        if (inst.valid) position("pot", inst.fsn, PcSlot(entry.opc));
+      }
+    }
+  }
+}
+
+// Address generator grants, found from the chains that took a load in this cycle
+void FuncCoverage::ObserveEngine(const BpuModel& model, uint8_t mode) {
+  std::array<bool, kChains> granted{};
+  std::array<bool, kChains> wanted{};
+  int grants = 0;
+  int candidates = 0;
+  bool response_step = false;
+  bool chain_step = false;
+  std::array<bool, kThreads> threads{};
+  for (int i = 0; i < kChains; ++i) {
+    const PrecomputeEngine::Chain& before = path_.chains[i];
+    const PrecomputeEngine::Chain& after = model.pce().chain(i);
+    wanted[i] = before.phase == PrecomputeEngine::Phase::kWantLoad && !before.aborted;
+    granted[i] = before.Valid() && after.Valid() && after.ofsn == before.ofsn && after.opc == before.opc &&
+                 after.loads == before.loads + 1;
+    if (wanted[i]) ++candidates;
+    if (!granted[i]) continue;
+    ++grants;
+    threads[before.tid & 1] = true;
+    if (wanted[i]) {
+      chain_step = true;
+    } else {
+      response_step = true;
+      ++candidates;
+    }
+  }
+  if (grants == 2) Bin(std::string("pce.grant.two.") + ModeName(mode));
+  if (threads[0] && threads[1]) Bin("pce.grant.two_threads");
+  if (response_step && chain_step) Bin("pce.grant.response_and_chain");
+  if (grants == 2 && candidates >= 3) Bin("pce.grant.third_waits");
+  for (int i = 0; i < kChains; ++i) {
+    if (!wanted[i] || granted[i]) continue;
+    bool later = false;
+    for (int j = i + 1; j < kChains; ++j) later = later || granted[j];
+    if (later && grants < kAddrGens) {
+      Bin(std::string("pce.grant.skip.") + ModeName(mode));
+      break;
+    }
+  }
+}
+
+// Learning requests of the snoop lanes and the retire lanes taken in one cycle
+void FuncCoverage::ObserveLearning(const BpuModel& model, uint8_t mode) {
+  const DependencePredictor::PendingRequests& pending = path_.pending;
+  auto set_of = [&](int i) {
+    const DependencePredictor::PendingRequest& request = pending.entry[i];
+    return DepSet(request.request.phash, request.tid, mode);
+  };
+  for (int i = 0; i < pending.count; ++i) {
+    for (int j = i + 1; j < pending.count; ++j) {
+      const bool snoop_i = pending.entry[i].request.kind == kDepL2L;
+      const bool snoop_j = pending.entry[j].request.kind == kDepL2L;
+      const char* pair = snoop_i != snoop_j ? "both_sources" : (snoop_i ? "two_snoop" : "two_retire");
+      Bin(std::string("learn.") + pair + (set_of(i) == set_of(j) ? ".same_set" : ".diff_set"));
+      if (snoop_i != snoop_j && pending.entry[i].tid != pending.entry[j].tid) Bin("learn.both_sources.two_threads");
+    }
+  }
+  int pushed = 0;
+  int filtered = 0;
+  int dropped = 0;
+  for (const Event& e : model.events()) {
+    if (e.kind != EventKind::kLearnRequest) continue;
+    if (e.reason == DropReason::kFiltered) {
+      ++filtered;
+    } else if (e.reason == DropReason::kQueueFull) {
+      ++dropped;
+    } else {
+      ++pushed;
+    }
+  }
+  if (pushed > 0 && filtered > 0) Bin("learn.mixed.filtered_pushed");
+  if (pushed > 0 && dropped > 0) Bin("learn.mixed.dropped_pushed");
+}
+
+// Records of two blocks in one training cycle, and two use-alternate steps in one cycle
+void FuncCoverage::ObserveTraining(const BpuModel& model, uint8_t mode) {
+  const std::array<TrainRecord, kRetireLanes>& records = path_.train;
+  if (records[0].valid && records[1].valid) {
+    const TrainRecord& a = records[0];
+    const TrainRecord& b = records[1];
+    const bool other_block = (a.rec.tid & 1) != (b.rec.tid & 1) || a.rec.fsn != b.rec.fsn;
+    if (other_block) {
+      const bool same = BtbSet(a.meta.start_pc, a.rec.tid & 1, mode) == BtbSet(b.meta.start_pc, b.rec.tid & 1, mode);
+      Bin(std::string("train.two_blocks.") + (same ? "same_set." : "diff_set.") + ModeName(mode));
+      if ((a.rec.tid & 1) != (b.rec.tid & 1)) Bin("train.two_blocks.two_threads");
+    }
+  }
+
+  // Find the weak providers that differ from the alternate
+  std::array<int, kRetireLanes> step{};
+  for (int lane = 0; lane < kRetireLanes; ++lane) {
+    const TrainRecord& record = records[lane];
+    if (!record.valid || record.rec.type != kBrCond) continue;
+    for (int i = 0; i < kBranchSlots; ++i) {
+      if (!record.meta.cond_valid[i] || record.meta.cond_slot[i] != record.rec.slot) continue;
+      const TageSlotMeta& slot = record.meta.tage.slot[i];
+      if (!slot.provider_valid) continue;
+      const bool provider_dir = ((slot.provider_ctr >> 2) & 1) != 0;
+      const bool weak = (slot.provider_ctr == 3 || slot.provider_ctr == 4) && slot.provider_u == 0;
+      if (weak && provider_dir != slot.alt_dir) step[lane] = slot.alt_dir == record.rec.taken ? 1 : -1;
+    }
+  }
+  if (step[0] != 0 && step[1] != 0) {
+    const bool same = records[0].meta.ctx == records[1].meta.ctx;
+    Bin(std::string("tage.use_alt.two_lanes.") + (same ? "same_ctx" : "diff_ctx"));
+    if (same && step[0] != step[1]) {
+      Bin("tage.use_alt.two_lanes.opposite");
+      const uint8_t counter = model.use_alt(records[0].meta.ctx);
+      const int first = std::min(15, std::max(0, static_cast<int>(counter) - step[0]));
+      if (first == 0 || first == 15) Bin("tage.use_alt.two_lanes.at_bound");
+    }
+  }
+}
+
+// Several unconditional ends in the block that enters s2, with the jalr candidate
+void FuncCoverage::ObserveEnds(const BpuModel& model, uint8_t mode) {
+  const PredPipe::Stage& stage = model.pipe().s2();
+  if (!stage.valid) return;
+  const uint8_t start = PcSlot(stage.pc);
+  int ends = 0;
+  int first_end = -1;
+  int later_jalr = -1;
+  bool cond_before = false;
+  for (const BtbHit& hit : stage.btb.hits) {
+    if (!hit.valid || hit.type == kBrNone || hit.type == 7) continue;
+    if (!IsUnconditional(hit.type)) {
+      if (first_end < 0) cond_before = true;
+      continue;
+    }
+    if (first_end < 0) {
+      first_end = hit.slot;
+      if (!IsIndirectJump(hit.type)) first_end += 16;
+    } else if (IsIndirectJump(hit.type) && later_jalr < 0) {
+      later_jalr = hit.slot;
+    }
+    ++ends;
+  }
+  auto live = [&](int slot) {
+    const uint16_t hash = DepHash(WindowPc(PcWindow(stage.pc), static_cast<unsigned>(slot)));
+    const PbtEntry& entry = model.correspondence().pbt(PbtIndex(hash, stage.tid & 1, mode));
+    return entry.valid && entry.tag == PbtTag(hash) && entry.ctx == stage.ctx &&
+           (entry.simple.valid || entry.lookahead.valid);
+  };
+  const bool jalr_first = first_end >= 0 && first_end < 16;
+  if (jalr_first && ends >= 2) {
+    Bin(ends >= 3 ? "btb.ends.jalr_first.three" : "btb.ends.jalr_first.two");
+    if (live(first_end)) Bin("btb.ends.jalr_first.pbt_live");
+  }
+  if (jalr_first && cond_before) Bin("btb.ends.jalr_after_cond");
+  if (!jalr_first && later_jalr >= 0) {
+    Bin("btb.ends.jalr_later");
+    if (live(later_jalr)) Bin("btb.ends.jalr_later.pbt_live");
+  }
+  bool jalr_ends = false;
+  for (int a = 0; a < kBtbWays; ++a) {
+    const BtbWayMeta& way = stage.btb.ways[a];
+    if (!way.hit) continue;
+    jalr_ends = jalr_ends || (IsIndirectJump(way.type) && way.slot < start && ends > 0);
+    for (int b = a + 1; b < kBtbWays; ++b) {
+      const BtbWayMeta& other = stage.btb.ways[b];
+      if (other.hit && other.slot == way.slot && way.slot >= start &&
+          (IsIndirectJump(way.type) || IsIndirectJump(other.type))) {
+        Bin("btb.ends.jalr_tie");
+      }
+    }
+  }
+  if (jalr_ends) Bin("btb.ends.jalr_below_start");
+}
+
+// Lowest-index allocations at the last index of a range, launches past a busy entry
+void FuncCoverage::ObserveAllocation(const BpuModel& model, uint8_t mode) {
+  const bool part = mode == kModePart;
+  const int l0_half = kL0Entries / 2;
+  for (int i = 0; i < kL0Entries; ++i) {
+    if (path_.l0_valid[i] || !model.l0_entry(i).valid) continue;
+    const int low = part ? (i / l0_half) * l0_half : 0;
+    const int high = part ? low + l0_half - 1 : kL0Entries - 1;
+    bool others = true;
+    for (int j = low; j < i; ++j) others = others && path_.l0_valid[j];
+    if (!others) continue;
+    if (i == high) Bin(part ? (low == 0 ? "prio.l0.last.part_t0" : "prio.l0.last.part_t1") : "prio.l0.last");
+    if (part && i == l0_half) Bin("prio.l0.first.part_t1");
+  }
+
+  int launched = 0;
+  int lowest = -1;
+  int highest = -1;
+  for (int i = 0; i < kChains; ++i) {
+    if (path_.chains[i].Valid() || !model.pce().chain(i).Valid()) continue;
+    ++launched;
+    if (lowest < 0) lowest = i;
+    highest = i;
+    if (i == kChains - 1) Bin("prio.chain.last");
+  }
+  if (launched >= 3) Bin("prio.chain.three");
+  for (int i = lowest + 1; launched >= 2 && i < highest; ++i) {
+    if (path_.chains[i].Valid()) {
+      Bin("prio.chain.gap");
+      break;
+    }
+  }
+
+  const int pot_half = kPotEntries / 2;
+  for (int i = 0; i < kPotEntries; ++i) {
+    if (path_.pot[i].valid || !model.correspondence().pot(i).valid) continue;
+    const int low = part ? (i / pot_half) * pot_half : 0;
+    const int high = part ? low + pot_half - 1 : kPotEntries - 1;
+    bool others = true;
+    for (int j = low; j < i; ++j) others = others && path_.pot[j].valid;
+    if (others && i == high) Bin(part ? (low == 0 ? "prio.pot.last.part_t0" : "prio.pot.last.part_t1") : "prio.pot.last");
+  }
+}
+
+// Stall hint edges at the start and end of a held stretch, and in both cycles of a two-cycle slot
+void FuncCoverage::ObserveHold(const BpuModel& model, uint8_t mode) {
+  (void)mode;
+  const SmtArb& arb = model.arbiter();
+  for (int t = 0; t < kThreads; ++t) {
+    const std::string hold = "arb.hold.t" + std::to_string(t);
+    const bool held = arb.held(t);
+    if (held) Bin(hold);
+    const char* when = held && !path_.held[t] ? "start" : (!held && path_.held[t] ? "end" : nullptr);
+    const std::string two = "arb.two_cycle.t" + std::to_string(t);
+    const char* cycle = !path_.second[t] && arb.second_due(t) ? "first" : (path_.second[t] && !arb.second_due(t) ? "second" : nullptr);
+    for (int s = 0; s < kThreads; ++s) {
+      if (path_.stall[s] == path_.stall_before[s]) continue;
+      const char* edge = path_.stall[s] ? "stall_rise" : "stall_fall";
+      if (when != nullptr) Bin(hold + "." + when + "." + edge);
+      if (cycle != nullptr) Bin(two + "." + cycle + "." + edge + (s == t ? ".own" : ".other"));
+    }
+  }
+}
+
+void FuncCoverage::KeepPathState(const PortsIn& in, const BpuModel& model) {
+  path_.valid = true;
+  for (int t = 0; t < kThreads; ++t) {
+    path_.head[t] = model.head(t);
+    path_.tail[t] = model.tail(t);
+    path_.ctx[t] = model.pipe().thread(t).ctx;
+  }
+  path_.p0 = in.snoop;
+  path_.p1 = model.dependence().p1();
+  path_.p2 = model.pce().p2();
+  for (int i = 0; i < kChains; ++i) path_.chains[i] = model.pce().chain(i);
+  for (int i = 0; i < kPbtEntries; ++i) path_.pbt[i] = model.correspondence().pbt(i);
+  for (int i = 0; i < kPotEntries; ++i) path_.pot[i] = model.correspondence().pot(i);
+  path_.pending = model.dependence().pending();
+  path_.train = model.ftq().train_out();
+  for (int i = 0; i < kL0Entries; ++i) path_.l0_valid[i] = model.l0_entry(i).valid;
+  const SmtArb& arb = model.arbiter();
+  for (int t = 0; t < kThreads; ++t) {
+    path_.stall_before[t] = path_.stall[t];
+    path_.stall[t] = arb.stall_hint(t);
+    path_.held[t] = arb.held(t);
+    path_.second[t] = arb.second_due(t);
+  }
 }
 
 void FuncCoverage::CountFloor(int tid, uint64_t windows_at_15) { Bin("credit.floor15.t" + std::to_string(tid), windows_at_15); }

@@ -8,6 +8,7 @@
 
 #include "chj_model_types.h"
 #include "chj_ports.h"
+#include "chj_precompute.h"
 
 namespace chj {
 
@@ -28,8 +29,18 @@ class FuncCoverage {
   void Bin(const std::string& name, uint64_t count = 1) { bins_[name] += count; }
   void NameControlBins();
   void NameSquashBins();
+  void NamePathBins();
   void ObserveControl(const PortsIn& in, const PortsOut& out, const BpuModel& model, uint8_t mode);
   void ObserveSquash(const BpuModel& model, uint8_t mode);
+  void ObservePaths(const PortsIn& in, const BpuModel& model, uint8_t mode);
+  void ObserveWrap(const BpuModel& model, uint8_t mode);
+  void ObserveEngine(const BpuModel& model, uint8_t mode);
+  void ObserveLearning(const BpuModel& model, uint8_t mode);
+  void ObserveTraining(const BpuModel& model, uint8_t mode);
+  void ObserveEnds(const BpuModel& model, uint8_t mode);
+  void ObserveAllocation(const BpuModel& model, uint8_t mode);
+  void ObserveHold(const BpuModel& model, uint8_t mode);
+  void KeepPathState(const PortsIn& in, const BpuModel& model);
   const char* PslverrCause(const PortsIn& in, uint8_t mode) const;
 
   std::map<std::string, uint64_t> bins_;
@@ -94,6 +105,30 @@ class FuncCoverage {
   SquashSeen squash_before_;
   std::array<bool, 2> first_after_change_{};
   const char* last_change_ = nullptr;
+
+  // State at the start of the cycle for the bins of the FSN age rule, the engine's grants, the
+  // learning requests, the training records, the BTB ends, the allocations and the hold
+  struct PathStart {
+    bool valid = false;
+    std::array<uint16_t, kThreads> head{};
+    std::array<uint16_t, kThreads> tail{};
+    std::array<Context, kThreads> ctx{};
+    std::array<SnoopIn, kSnoopLanes> p0{};
+    std::array<SnoopRec, kSnoopLanes> p1{};
+    std::array<SnoopRec, kSnoopLanes> p2{};
+    std::array<PrecomputeEngine::Chain, kChains> chains{};
+    std::array<PbtEntry, kPbtEntries> pbt{};
+    std::array<PotEntry, kPotEntries> pot{};
+    DependencePredictor::PendingRequests pending;
+    std::array<TrainRecord, kRetireLanes> train{};
+    std::array<bool, kL0Entries> l0_valid{};
+    std::array<bool, kThreads> stall{};
+    std::array<bool, kThreads> stall_before{};
+    std::array<bool, kThreads> held{};
+    std::array<bool, kThreads> second{};
+    std::array<bool, kThreads> second_first{};
+  };
+  PathStart path_;
 };
 
 }  // namespace chj

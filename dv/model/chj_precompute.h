@@ -242,6 +242,8 @@ class DependencePredictor {
   const Window& window(int tid) const { return windows_[tid & 1]; }
   const DepLink& link(int set, int way) const { return table_[set][way]; }
   const LearnQueue& learn_queue(int tid) const { return queues_[tid & 1]; }
+  const std::array<SnoopRec, kSnoopLanes>& p1() const { return p1_; }
+  const PendingRequests& pending() const { return pending_; }
 
  private:
   static int FindProducer(const Window& window, const Context& ctx, uint64_t value);
@@ -347,6 +349,7 @@ class PrecomputeEngine {
   const Queue& queue(int tid) const { return queues_[tid & 1]; }
   const StrideEntry& stride(int index) const { return stride_[index]; }
   const LinkRead& link_read() const { return read_; }
+  const std::array<SnoopRec, kSnoopLanes>& p2() const { return p2_; }
 
  private:
   int PresentedThread(uint8_t mode, uint8_t cycle_tid) const;

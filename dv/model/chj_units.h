@@ -473,6 +473,7 @@ class SmtArb {
   int credits(int tid) const;
   uint8_t last_pred_winner() const { return last_pred_winner_; }
   bool second_pending() const { return second_[0].valid || second_[1].valid; }
+  bool second_due(int tid) const { return second_[tid & 1].valid; }
   // Hold, want, request before the hold and charge of the cycle evaluated last
   bool held(int tid) const { return held_[tid]; }
   bool wanted(int tid) const { return want_[tid]; }
