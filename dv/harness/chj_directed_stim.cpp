@@ -250,6 +250,7 @@ class Core {
   bool fetch_ready = true;
   std::array<bool, kThreads> stall{};
   uint64_t retire_latency = 10;
+  std::array<uint64_t, kThreads> retire_skew{};  // extra retire latency of each thread
   uint64_t redirect_latency = 4;
   bool alternate_ports = false;  // every other mispredict tries the predecode port first
 
@@ -589,7 +590,7 @@ class Core {
       }
       t.straddle_waiting = false;
       Record late = t.straddle_record;
-      late.ready = now + retire_latency;
+      late.ready = now + retire_latency + retire_skew[tid];
       t.records.push_back(late);
       ++t.straddles_late;
     }
@@ -635,7 +636,7 @@ class Core {
       } else {
         match = match && (b.next_pc == next || (straddles && PcSlot(b.next_pc) == 0 && next == b.next_pc + 1));
       }
-      const uint64_t ready = now + retire_latency;
+      const uint64_t ready = now + retire_latency + retire_skew[tid];
       if (match) {
         for (const RetireIn& r : records) t.records.push_back({r, ready});
         t.expect_fsn = static_cast<uint16_t>(b.fsn + 1);
@@ -1909,6 +1910,25 @@ class SequenceScenario : public Scenario {
 
   void Wait(uint64_t cycles) {
     Then("wait " + std::to_string(cycles) + " cycles", [this, cycles]() { return now_ >= begin_ + cycles; });
+  }
+
+  // Read the first 40 counters of both threads, which the harness compares with the model
+  void ReadCounters(const std::string& why) {
+    auto state = std::make_shared<int>(0);
+    Then("counters " + why, [this, state]() {
+      if (*state == 0) {
+        *state = 1;
+        std::vector<uint16_t> addresses;
+        for (int t = 0; t < kThreads; ++t) {
+          for (int i = 0; i <= kCntIndMissWrong; ++i) addresses.push_back(CounterAddress(t, i));
+        }
+        ReadRegisters(addresses, [this, state](const std::vector<uint32_t>&) {
+          ++checks_;
+          *state = 2;
+        });
+      }
+      return *state == 2;
+    });
   }
 
   void Mode(uint8_t mode, uint32_t ctrl = kCtrlReset) {
@@ -3483,7 +3503,7 @@ class ListWalk {
   // A second walk keeps the loads and the call of its loop off the first walk's dependence sets
   // and PBT entries in every mode, so that the two never evict each other's links and results.
   ListWalk(int tid, std::mt19937_64& rng, Program& program, bool conditionals = false,
-           const ListWalk* apart_from = nullptr)
+           const ListWalk* apart_from = nullptr, uint64_t body = kBody)
       : tid_(tid), conditionals_(conditionals) {
     const uint64_t code = 0x2000 * static_cast<uint64_t>(tid);
     const uint64_t data = 0x200000ULL * static_cast<uint64_t>(tid);
@@ -3493,11 +3513,11 @@ class ListWalk {
     for (int type = 0; type < kTypes; ++type) {
       function_[type] = 0x6A000 + code + static_cast<uint64_t>(type) * 0x40 + rng() % 0x20;
       vtable_[type] = 0x80400000ULL + data + kRuler[type] * 0x1000;
-      for (uint64_t hop = 0; hop + 1 < kBody; ++hop) {
+      for (uint64_t hop = 0; hop + 1 < body; ++hop) {
         const unsigned slot = conditionals && hop == kCondHop ? kSlotCondJal : 0;
         program.Add(Pc(function_[type] + hop, slot), kBrJal, Pc(function_[type] + hop + 1, 0));
       }
-      program.Add(Pc(function_[type] + kBody - 1, 0), kBrRet, Pc(loop_, kSlotO));
+      program.Add(Pc(function_[type] + body - 1, 0), kBrRet, Pc(loop_, kSlotO));
     }
     program.Add(Pc(loop_, kSlotJal), kBrJal, Pc(loop_, kSlotV));
     program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
@@ -3939,7 +3959,9 @@ class HistSquashScenario : public SequenceScenario {
 };
 
 // Redirects at the FSN wraparound edge in every structure that applies the age rule. Each thread
-// walks its own self-linked list until its head reaches 0xFFFF, where retire is held. Then, round
+// walks its own self-linked list until its head reaches 0xFFFF, where retire is held. Thread 1's
+// functions are one block longer and its records retire one cycle later, so that the calls of
+// the two threads drift against each other and now and then retire in one cycle. Then, round
 // after round, the thread is started again at its O block, so that the O block takes FSN 0xFFFF
 // and the next block, with the V and F loads, takes 0x0000. A replay or a mispredict at 0xFFFF or
 // at 0x0000 follows the transfer of block 0x0000 after a delay that is drawn anew in each round,
@@ -3953,9 +3975,10 @@ class WrapEdgeScenario : public SequenceScenario {
       : SequenceScenario(name, seed, model),
         threads_(mode == kModeSingle ? 1 : kThreads),
         walk0_(0, rng_, core_.thread(0).program),
-        walk1_(1, rng_, core_.thread(1).program, false, &walk0_),
+        walk1_(1, rng_, core_.thread(1).program, false, &walk0_, ListWalk::kBody + 1),
         loads_(kLoadLatency, kLoadSpread) {
     core_.retire_latency = 10 + rng_() % 6;
+    core_.retire_skew[1] = 1;
     walk0_.PlaceNodes(rng_);
     walk1_.PlaceNodes(rng_);
     loads_.Add(&walk0_);
@@ -3976,6 +3999,7 @@ class WrapEdgeScenario : public SequenceScenario {
       return done;
     }, 400000);
     Wait(200);
+    ReadCounters("after the rounds");
   }
 
  protected:
@@ -4133,6 +4157,78 @@ class WrapEdgeScenario : public SequenceScenario {
   bool running_ = false;
   uint64_t fired_cycle_ = 0;
   std::array<Edge, kThreads> edge_{};
+};
+
+// Two retire lanes that both step a use-alternate counter in one cycle. Each thread runs a ring
+// of four blocks, each with conditionals at slots 2 and 4 whose outcomes are drawn anew at every
+// execution, so that TAGE keeps allocating weak providers that differ from the alternate. The two
+// conditionals of a block retire in one cycle, and retire is held now and then and released, so
+// that the records of two blocks leave together too. Thread 0 runs alone first (one context in
+// both lanes), then thread 1 joins with its records one cycle later (two contexts in one cycle).
+class UseAltLanesScenario : public SequenceScenario {
+ public:
+  UseAltLanesScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("use_alt_two_lanes", seed, model) {
+    core_.retire_latency = 10;
+    core_.retire_skew[1] = 1;
+    for (int t = 0; t < kThreads; ++t) {
+      const uint64_t base = kBase + kThreadApart * static_cast<uint64_t>(t);
+      Program& program = core_.thread(t).program;
+      for (uint64_t i = 0; i < kRing; ++i) {
+        const uint64_t next = Pc(base + (i + 1) % kRing * kWindowApart, 0);
+        program.Add(Pc(base + i * kWindowApart, kSlotJal), kBrJal, next);
+        conditionals_[Pc(base + i * kWindowApart, kSlotCond)] = next;
+        conditionals_[Pc(base + i * kWindowApart, kSlotCond + 2)] = next;
+      }
+      entry_[t] = Pc(base, 0);
+      program.rule = [this](uint64_t pc, Branch& branch) {
+        const auto it = conditionals_.find(pc);
+        if (it == conditionals_.end()) return false;
+        branch.type = kBrCond;
+        branch.target = it->second;
+        branch.taken = (visits_[pc]++ % kPeriod == 0) != (rng_() % kNoise == 0);
+        return true;
+      };
+    }
+    Mode(kModeShared);
+    Start(0, entry_[0], kAsidA);
+    Do("hold retire now and then", [this]() { traffic_ = true; });
+    for (uint64_t i = 0; i < kPhaseCycles; i += kWaitStep) Wait(kWaitStep);
+    Start(1, entry_[1], kAsidB);
+    for (uint64_t i = 0; i < kPhaseCycles; i += kWaitStep) Wait(kWaitStep);
+    Do("stop", [this]() {
+      traffic_ = false;
+      for (int t = 0; t < kThreads; ++t) core_.thread(t).hold_retire = false;
+    });
+    Wait(200);
+    ReadCounters("at the end");
+  }
+
+ protected:
+  static constexpr uint64_t kBase = 0x71000;
+  static constexpr uint64_t kThreadApart = 0x400;
+  static constexpr uint64_t kWindowApart = 0x25;
+  static constexpr uint64_t kRing = 4;
+  static constexpr unsigned kSlotCond = 2;
+  static constexpr unsigned kSlotJal = 6;
+  static constexpr uint64_t kPhaseCycles = 50000;
+  static constexpr uint64_t kWaitStep = 10000;
+  static constexpr uint64_t kPeriod = 3;
+  static constexpr uint64_t kNoise = 4;
+
+  void Step() override {
+    // Hold retire for 12 of every 40 cycles, so that records queue up and leave two a cycle
+    if (traffic_) {
+      const bool hold = now_ % 40 < 12;
+      for (int t = 0; t < kThreads; ++t) core_.thread(t).hold_retire = hold;
+    }
+    SequenceScenario::Step();
+  }
+
+ private:
+  std::map<uint64_t, uint64_t> conditionals_;
+  std::map<uint64_t, uint64_t> visits_;
+  std::array<uint64_t, kThreads> entry_{};
+  bool traffic_ = false;
 };
 
 // Selective walks in each mode against the row table of the specification. Thread 0 trains
@@ -4344,6 +4440,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   if (test == "hist_squash_mix") return std::unique_ptr<Scenario>(new HistSquashScenario(seed, model));
+  if (test == "use_alt_two_lanes") return std::unique_ptr<Scenario>(new UseAltLanesScenario(seed, model));
   if (test == "wrap_edge_single") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeSingle, seed, model));
   if (test == "wrap_edge_shared") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeShared, seed, model));
   if (test == "wrap_edge_part") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModePart, seed, model));
@@ -4358,7 +4455,7 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part"};
+          "wrap_edge_part", "use_alt_two_lanes"};
 }
 
 bool IsDirectedTest(const std::string& test) {

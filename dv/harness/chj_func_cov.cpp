@@ -589,7 +589,8 @@ void FuncCoverage::NamePathBins() {
   for (const char* pair : {"both_sources", "two_snoop", "two_retire"}) {
     for (const char* set : {"same_set", "diff_set"}) bins_[std::string("learn.") + pair + "." + set] = 0;
   }
-  for (const char* learn : {"both_sources.two_threads", "mixed.filtered_pushed", "mixed.dropped_pushed"}) {
+  for (const char* learn : {"request.snoop", "request.retire", "both_sources.two_threads", "mixed.filtered_pushed",
+                            "mixed.dropped_pushed"}) {
     bins_[std::string("learn.") + learn] = 0;
   }
   bins_["train.two_blocks.two_threads"] = 0;
@@ -749,6 +750,7 @@ void FuncCoverage::ObserveLearning(const BpuModel& model, uint8_t mode) {
     return DepSet(request.request.phash, request.tid, mode);
   };
   for (int i = 0; i < pending.count; ++i) {
+    Bin(pending.entry[i].request.kind == kDepL2L ? "learn.request.snoop" : "learn.request.retire");
     for (int j = i + 1; j < pending.count; ++j) {
       const bool snoop_i = pending.entry[i].request.kind == kDepL2L;
       const bool snoop_j = pending.entry[j].request.kind == kDepL2L;
@@ -805,11 +807,10 @@ void FuncCoverage::ObserveTraining(const BpuModel& model, uint8_t mode) {
   if (step[0] != 0 && step[1] != 0) {
     const bool same = records[0].meta.ctx == records[1].meta.ctx;
     Bin(std::string("tage.use_alt.two_lanes.") + (same ? "same_ctx" : "diff_ctx"));
+    // Opposite steps from 0 or 15 end apart by one when the lanes are taken in the other order
     if (same && step[0] != step[1]) {
       Bin("tage.use_alt.two_lanes.opposite");
-      const uint8_t counter = model.use_alt(records[0].meta.ctx);
-      const int first = std::min(15, std::max(0, static_cast<int>(counter) - step[0]));
-      if (first == 0 || first == 15) Bin("tage.use_alt.two_lanes.at_bound");
+      if (path_.use_alt[0] == 0 || path_.use_alt[0] == 15) Bin("tage.use_alt.two_lanes.at_bound");
     }
   }
 }
@@ -948,6 +949,7 @@ void FuncCoverage::KeepPathState(const PortsIn& in, const BpuModel& model) {
   for (int i = 0; i < kPotEntries; ++i) path_.pot[i] = model.correspondence().pot(i);
   path_.pending = model.dependence().pending();
   path_.train = model.ftq().train_out();
+  for (int lane = 0; lane < kRetireLanes; ++lane) path_.use_alt[lane] = model.use_alt(path_.train[lane].meta.ctx);
   for (int i = 0; i < kL0Entries; ++i) path_.l0_valid[i] = model.l0_entry(i).valid;
   const SmtArb& arb = model.arbiter();
   for (int t = 0; t < kThreads; ++t) {

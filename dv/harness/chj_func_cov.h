@@ -121,6 +121,7 @@ class FuncCoverage {
     std::array<PotEntry, kPotEntries> pot{};
     DependencePredictor::PendingRequests pending;
     std::array<TrainRecord, kRetireLanes> train{};
+    std::array<uint8_t, kRetireLanes> use_alt{};
     std::array<bool, kL0Entries> l0_valid{};
     std::array<bool, kThreads> stall{};
     std::array<bool, kThreads> stall_before{};
