@@ -4231,6 +4231,122 @@ class UseAltLanesScenario : public SequenceScenario {
   bool traffic_ = false;
 };
 
+// Two indirect calls in one window, each fed by a load of its own. Block K loads the two function
+// pointers (P1 at slot 0, P2 at slot 2) and jumps through 12 blocks to window L, where an indirect
+// call at slot 2
+// goes to P1's target and, after its return to slot 4, an indirect call at slot 6 goes to P2's
+// target. The targets and the load addresses are drawn anew in every iteration, so that no stride
+// is confirmed. Both calls learn load-to-jalr links, so both PBT entries hold results. The block from slot 0 of L has both calls as BTB hits and must
+// take its correspondence data from the first, and the block from slot 4 has the first call below
+// its start slot and must take the second. A jalr candidate from the wrong hit uses the other
+// call's result and predicts the other target, which the comparison with the model fails.
+class TwoCallsScenario : public SequenceScenario {
+ public:
+  TwoCallsScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("jalr_two_calls", seed, model) {
+    core_.retire_latency = 10;
+    Program& program = core_.thread(0).program;
+    for (int call = 0; call < 2; ++call) {
+      for (int i = 0; i < kTargets; ++i) {
+        const uint64_t function = kFunctions + 0x40 * static_cast<uint64_t>(2 * i + call);
+        target_[call][i] = Pc(function, 0);
+        for (uint64_t hop = 0; hop + 1 < kBody; ++hop) program.Add(Pc(function + hop, 0), kBrJal, Pc(function + hop + 1, 0));
+        program.Add(Pc(function + kBody - 1, 0), kBrRet, Pc(kCalls, call == 0 ? 4 : 8));
+      }
+    }
+    program.Add(Pc(kLoads, 4), kBrJal, Pc(kHops, 0));
+    for (uint64_t hop = 0; hop < kHopBlocks; ++hop) {
+      program.Add(Pc(kHops + hop, 0), kBrJal, hop + 1 < kHopBlocks ? Pc(kHops + hop + 1, 0) : Pc(kCalls, 0));
+    }
+    program.Add(Pc(kCalls, 8), kBrJal, Pc(kLoads, 0));
+    program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
+
+    // Let waits run long enough for the results of the two loads
+    Then("CTRL wait limit", Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), 0, "CTRL write of the wait limit"));
+    Start(0, Pc(kLoads, 0), kAsidA);
+    Then("iterations", [this]() { return iterations_ >= kIterations; }, 200000);
+    Wait(200);
+    ReadCounters("at the end");
+  }
+
+ protected:
+  static constexpr uint64_t kLoads = 0x74000;
+  static constexpr uint64_t kCalls = 0x74100;
+  static constexpr uint64_t kFunctions = 0x75000;
+  static constexpr uint64_t kHops = 0x74200;
+  static constexpr uint64_t kHopBlocks = 12;  // so that the first call's result is written before it reaches s2
+  static constexpr uint64_t kData = 0x80600000ULL;
+  static constexpr int kTargets = 4;
+  static constexpr uint64_t kBody = 6;
+  static constexpr uint64_t kIterations = 3000;
+
+  // Execute a load or an indirect call of the loop
+  bool Run(uint64_t pc, Branch& branch) {
+    for (int call = 0; call < 2; ++call) {
+      if (pc == Pc(kLoads, call == 0 ? 0 : 2)) {
+        choice_[call] = static_cast<int>(rng_() % kTargets);
+        SnoopIn snoop;
+        snoop.valid = true;
+        snoop.tid = 0;
+        snoop.pc = pc;
+        snoop.addr = kData + 0x10000 * static_cast<uint64_t>(call) + 8 * (rng_() % 0x1000);
+        snoop.size = 3;
+        snoop.value = target_[call][choice_[call]] << 1;
+        pending_.push_back(snoop);
+        return false;
+      }
+      if (pc == Pc(kCalls, call == 0 ? 2 : 6)) {
+        branch.type = kBrIcall;
+        branch.target = target_[call][choice_[call]];
+        if (call == 1) ++iterations_;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    for (SnoopIn& snoop : pending_) {
+      snoop.fsn = f.fsn;
+      snoops_.push_back({now_ + 2, snoop});
+    }
+    pending_.clear();
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override {
+    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
+      in.snoop[lane] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.front().first <= now_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = responses_.front().second;
+      in.pcl_rsp_status = 1;
+      responses_.pop_front();
+    }
+  }
+
+  // Answer a lookahead chain's load, which a stride confirmed by chance, with no translation
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (in.pcl_req_ready && out.pcl_req.valid) responses_.push_back({now_ + 3, out.pcl_req.tag});
+  }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", iterations " + std::to_string(iterations_) + ", results usable " +
+           std::to_string(model_.counter(0, kCntPceUsable)) + " used " + std::to_string(model_.counter(0, kCntPceUsed)) +
+           " correct " + std::to_string(model_.counter(0, kCntPceCorrect));
+  }
+
+ private:
+  std::array<std::array<uint64_t, kTargets>, 2> target_{};
+  std::array<int, 2> choice_{};
+  std::vector<SnoopIn> pending_;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  std::deque<std::pair<uint64_t, uint8_t>> responses_;
+  uint64_t iterations_ = 0;
+};
+
 // Selective walks in each mode against the row table of the specification. Thread 0 trains
 // probes in ASIDs A and B, and thread 1 (shared and partitioned mode) in ASID C, in the windows of
 // the first and last BTB set and the two sets around the middle (the first and last set of each
@@ -4440,6 +4556,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   if (test == "hist_squash_mix") return std::unique_ptr<Scenario>(new HistSquashScenario(seed, model));
+  if (test == "jalr_two_calls") return std::unique_ptr<Scenario>(new TwoCallsScenario(seed, model));
   if (test == "use_alt_two_lanes") return std::unique_ptr<Scenario>(new UseAltLanesScenario(seed, model));
   if (test == "wrap_edge_single") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeSingle, seed, model));
   if (test == "wrap_edge_shared") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeShared, seed, model));
@@ -4455,7 +4572,7 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part", "use_alt_two_lanes"};
+          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls"};
 }
 
 bool IsDirectedTest(const std::string& test) {

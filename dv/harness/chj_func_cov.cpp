@@ -586,11 +586,9 @@ void FuncCoverage::NamePathBins() {
   for (const char* grant : {"two_threads", "response_and_chain", "third_waits"}) {
     bins_[std::string("pce.grant.") + grant] = 0;
   }
-  for (const char* pair : {"both_sources", "two_snoop", "two_retire"}) {
-    for (const char* set : {"same_set", "diff_set"}) bins_[std::string("learn.") + pair + "." + set] = 0;
-  }
-  for (const char* learn : {"request.snoop", "request.retire", "both_sources.two_threads", "mixed.filtered_pushed",
-                            "mixed.dropped_pushed"}) {
+  for (const char* set : {"same_set", "diff_set"}) bins_[std::string("learn.two_snoop.") + set] = 0;
+  for (const char* learn : {"request.snoop", "request.retire", "both_sources", "both_sources.two_threads", "two_retire",
+                            "mixed.filtered_pushed", "mixed.dropped_pushed"}) {
     bins_[std::string("learn.") + learn] = 0;
   }
   bins_["train.two_blocks.two_threads"] = 0;
@@ -598,11 +596,12 @@ void FuncCoverage::NamePathBins() {
     bins_[std::string("tage.use_alt.two_lanes.") + alt] = 0;
   }
   for (const char* ends : {"jalr_first.two", "jalr_first.three", "jalr_later", "jalr_after_cond", "jalr_tie",
-                           "jalr_below_start", "jalr_first.pbt_live", "jalr_later.pbt_live"}) {
+                           "jalr_below_start", "jalr_first.pbt_live", "other_jalr_live.later",
+                           "other_jalr_live.below_start"}) {
     bins_[std::string("btb.ends.") + ends] = 0;
   }
   for (const char* alloc : {"l0.last", "l0.last.part_t0", "l0.last.part_t1", "l0.first.part_t1", "chain.last",
-                            "chain.gap", "chain.three", "pot.last", "pot.last.part_t0", "pot.last.part_t1"}) {
+                            "chain.gap", "chain.three"}) {
     bins_[std::string("prio.") + alloc] = 0;
   }
   for (int tid = 0; tid < kThreads; ++tid) {
@@ -625,7 +624,7 @@ void FuncCoverage::ObservePaths(const PortsIn& in, const BpuModel& model, uint8_
     ObserveWrap(model, mode);
     ObserveEngine(model, mode);
     ObserveLearning(model, mode);
-    ObserveTraining(model, mode);
+    ObserveTraining(mode);
     ObserveAllocation(model, mode);
     ObserveHold(model, mode);
   }
@@ -754,9 +753,14 @@ void FuncCoverage::ObserveLearning(const BpuModel& model, uint8_t mode) {
     for (int j = i + 1; j < pending.count; ++j) {
       const bool snoop_i = pending.entry[i].request.kind == kDepL2L;
       const bool snoop_j = pending.entry[j].request.kind == kDepL2L;
-      const char* pair = snoop_i != snoop_j ? "both_sources" : (snoop_i ? "two_snoop" : "two_retire");
-      Bin(std::string("learn.") + pair + (set_of(i) == set_of(j) ? ".same_set" : ".diff_set"));
-      if (snoop_i != snoop_j && pending.entry[i].tid != pending.entry[j].tid) Bin("learn.both_sources.two_threads");
+      if (snoop_i && snoop_j) {
+        Bin(set_of(i) == set_of(j) ? "learn.two_snoop.same_set" : "learn.two_snoop.diff_set");
+      } else if (snoop_i != snoop_j) {
+        Bin("learn.both_sources");
+        if (pending.entry[i].tid != pending.entry[j].tid) Bin("learn.both_sources.two_threads");
+      } else {
+        Bin("learn.two_retire");
+      }
     }
   }
   int pushed = 0;
@@ -777,7 +781,7 @@ void FuncCoverage::ObserveLearning(const BpuModel& model, uint8_t mode) {
 }
 
 // Records of two blocks in one training cycle, and two use-alternate steps in one cycle
-void FuncCoverage::ObserveTraining(const BpuModel& model, uint8_t mode) {
+void FuncCoverage::ObserveTraining(uint8_t mode) {
   const std::array<TrainRecord, kRetireLanes>& records = path_.train;
   if (records[0].valid && records[1].valid) {
     const TrainRecord& a = records[0];
@@ -850,15 +854,19 @@ void FuncCoverage::ObserveEnds(const BpuModel& model, uint8_t mode) {
     if (live(first_end)) Bin("btb.ends.jalr_first.pbt_live");
   }
   if (jalr_first && cond_before) Bin("btb.ends.jalr_after_cond");
-  if (!jalr_first && later_jalr >= 0) {
-    Bin("btb.ends.jalr_later");
-    if (live(later_jalr)) Bin("btb.ends.jalr_later.pbt_live");
-  }
+  if (!jalr_first && later_jalr >= 0) Bin("btb.ends.jalr_later");
+
+  // A candidate jalr with another jalr hit whose PBT entry holds a result, so that a candidate
+  // taken from the wrong hit would use that result
+  if (jalr_first && later_jalr >= 0 && live(later_jalr)) Bin("btb.ends.other_jalr_live.later");
   bool jalr_ends = false;
   for (int a = 0; a < kBtbWays; ++a) {
     const BtbWayMeta& way = stage.btb.ways[a];
     if (!way.hit) continue;
     jalr_ends = jalr_ends || (IsIndirectJump(way.type) && way.slot < start && ends > 0);
+    if (jalr_first && IsIndirectJump(way.type) && way.slot < start && live(way.slot)) {
+      Bin("btb.ends.other_jalr_live.below_start");
+    }
     for (int b = a + 1; b < kBtbWays; ++b) {
       const BtbWayMeta& other = stage.btb.ways[b];
       if (other.hit && other.slot == way.slot && way.slot >= start &&
@@ -901,16 +909,6 @@ void FuncCoverage::ObserveAllocation(const BpuModel& model, uint8_t mode) {
       Bin("prio.chain.gap");
       break;
     }
-  }
-
-  const int pot_half = kPotEntries / 2;
-  for (int i = 0; i < kPotEntries; ++i) {
-    if (path_.pot[i].valid || !model.correspondence().pot(i).valid) continue;
-    const int low = part ? (i / pot_half) * pot_half : 0;
-    const int high = part ? low + pot_half - 1 : kPotEntries - 1;
-    bool others = true;
-    for (int j = low; j < i; ++j) others = others && path_.pot[j].valid;
-    if (others && i == high) Bin(part ? (low == 0 ? "prio.pot.last.part_t0" : "prio.pot.last.part_t1") : "prio.pot.last");
   }
 }
 

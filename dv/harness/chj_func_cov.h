@@ -36,7 +36,7 @@ class FuncCoverage {
   void ObserveWrap(const BpuModel& model, uint8_t mode);
   void ObserveEngine(const BpuModel& model, uint8_t mode);
   void ObserveLearning(const BpuModel& model, uint8_t mode);
-  void ObserveTraining(const BpuModel& model, uint8_t mode);
+  void ObserveTraining(uint8_t mode);
   void ObserveEnds(const BpuModel& model, uint8_t mode);
   void ObserveAllocation(const BpuModel& model, uint8_t mode);
   void ObserveHold(const BpuModel& model, uint8_t mode);
