@@ -1107,6 +1107,43 @@ every line.
        ``squash.override.quiesce``, so the list runs seed 472, which hits all of them (runs of
        seeds 471 to 474 against the model alone, and of seed 472 against the design)
      - 472
+   * - ``wrap_edge_single``, ``wrap_edge_shared``, ``wrap_edge_part``
+     - Redirects at the FSN wraparound edge in single-thread, shared and partitioned mode. Each
+       thread walks its own self-linked list as in ``selflink_list`` until its head reaches
+       0xFFFF, where retire is held. Then, in each of 96 rounds, the thread is started again at
+       its O block, so that the O load takes FSN 0xFFFF and the V and F loads take 0x0000, and a
+       replay or a mispredict at 0xFFFF or at 0x0000 follows the transfer of block 0x0000 after
+       0 to 5 cycles (half of the rounds) or 0 to 63 cycles. The redirects meet the other
+       block's snoops in P0, P1 and P2, its chains, PBT results and POT instances, which a
+       redirect at 0xFFFF must drop and one at 0x0000 must keep. The first round goes without a
+       start, so that chains of retired loads meet a redirect. Thread 1's functions are one block
+       longer and its records retire one cycle later, so that the calls of both threads retire in
+       one cycle now and then. Every counter of both threads is read after the rounds. With the
+       model's age rule, FTQ replay rewind, chain abort or POT drop changed to compare raw FSNs,
+       the single and partitioned runs fail. With the first two changes, ``fsn_wrap``,
+       ``chain_scrub``, ``chain_scrub_abort`` and ``scrub_tail_parked`` pass. With lane 1's
+       load-to-jalr lookup taking lane 0's record, the shared run fails on a counter read
+     - 501
+   * - ``use_alt_two_lanes``
+     - Shared mode. Each thread runs a ring of four blocks, each with conditionals at slots 2
+       and 4 whose outcomes follow a period of three with one flip in four drawn at random, so
+       that TAGE keeps allocating weak providers that differ from the alternate. The two
+       conditionals of a block retire in one cycle, and retire is held for 12 of every 40 cycles.
+       Thread 0 runs alone for 50,000 cycles, then thread 1 joins with its records one cycle
+       later for 50,000 cycles, and every counter is read at the end. With the model's second
+       use-alternate step of a cycle starting from the counter at the start of the cycle, the
+       run fails, and ``chains_flush``, ``chains_redirect``, ``pcl_backpressure`` and
+       ``reset_mid`` pass
+     - 513
+   * - ``jalr_two_calls``
+     - Two indirect calls in one window (slots 2 and 6), each fed by a load of its own in a
+       block 12 blocks ahead, with targets and load addresses drawn anew in each of 3,000
+       iterations, so that both PBT entries hold results and nearly every call uses one. The
+       block from slot 0 has both calls as BTB hits and must use the first one's result, and the
+       block from slot 4 has the first call below its start slot and must use the second one's.
+       With the model's check taking the jalr from the last or the lowest indirect hit of the set,
+       the run fails on the first used result
+     - 521
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1635,6 +1672,55 @@ bin was hit.
        during a quiesce, in the reset walk, of thread 1 in single-thread mode, of a walking thread,
        and kind 3 with privilege 2 (``pslverr.*``)
      - All hit in the runs below
+   * - A redirect of T that meets a position of T on the other side of the FSN wraparound, with
+       both in flight, by structure (FTQ, snoops in P0, P1 and P2, chains, PBT results, POT
+       instances), by whether the rule drops or keeps it, in each mode, and a chain, PBT result or
+       POT instance out of flight while T's range wraps (``squash_wrap.*``). A redirect at 0xFFFF
+       with a position at 0x0000, or at 0x0000 with one at 0xFFFF (``squash_edge.*``)
+     - All hit by the three ``wrap_edge`` tests and by no other test
+   * - Address generator grants: two in one cycle in each mode, to both threads, a response step
+       beside a chain, a third candidate left waiting, and a wanting chain passed over for a later
+       one (``pce.grant.*``)
+     - All hit by the tests before ``wrap_edge``
+   * - Learning requests taken in one cycle: two of the snoop lanes in one set or in two, a snoop
+       and a retire request (also of two threads), two retire requests, and a filtered or dropped
+       request beside a pushed one (``learn.*``)
+     - All hit. Two retire requests in one cycle come only from ``wrap_edge_shared`` and
+       ``wrap_edge_part``
+   * - Training records of two blocks in one cycle, in one BTB set or in two in each mode, and of
+       both threads (``train.two_blocks.*``)
+     - All hit by the tests before ``wrap_edge``
+   * - Two use-alternate steps in one cycle of one context or of two, opposite steps of one
+       context, and opposite steps from a counter at 0 or 15, where the lane order decides the
+       result (``tage.use_alt.two_lanes.*``)
+     - All hit by ``use_alt_two_lanes``. The earlier tests hit only one context (25 times) and
+       opposite steps (3 times)
+   * - Blocks entering s2 with several BTB ends: a jalr as the first of two or of three
+       unconditional hits, after a conditional, behind another unconditional hit, at the slot of
+       another way, below the start slot, and a first jalr whose PBT entry holds a result, or
+       beside another jalr hit, later or below the start slot, whose entry holds one
+       (``btb.ends.*``)
+     - All hit. The two bins of another jalr with a result come only from ``jalr_two_calls``
+   * - Lowest-index allocations at the top of their range: the last L0 entry, the last of each
+       half and the first of thread 1's half in partitioned mode, chain entry 7, three launches in
+       one cycle, and launches on both sides of a busy entry (``prio.*``)
+     - All hit by the tests before ``wrap_edge``
+   * - The hold of two-cycle requests: held cycles of each thread, registered stall hint edges of
+       either thread in the first held cycle and in the first cycle after a hold, and in the first
+       and second cycle of a two-cycle slot, of the slot's own thread and of the other
+       (``arb.hold.*``, ``arb.two_cycle.*``)
+     - All hit by the tests before ``wrap_edge``
+
+The rows from the FSN wraparound on come from ``ObservePaths`` in ``chj_func_cov.cpp``, which
+keeps the model's state at the start of each cycle (pointers, contexts, the snoops of P0, P1 and
+P2, chains, PBT and POT, pending learning requests, training-stage records, L0 valid bits, hold
+and stall state) and compares it with the state and events at its end. They were counted over one
+run of the 67 lines of ``dv/tests/top_tests.txt`` against the model alone and one against the
+design, all passing, and ``make coverage`` was not run with them. Two cases have no bin because
+no test reaches them: learning requests of both sources, or two retire requests, for one
+dependence set in one cycle (the list walks place their loads in separate sets), and a POT
+allocation at the last entry of its range (the top-level tests complete chains for at most six
+O PCs, fewer than the 16 entries of a partitioned half).
 
 The rows from the redirects out of range on were added after that run and are not in its figures.
 They come from ``ObserveControl`` in ``chj_func_cov.cpp``, which reads the inputs, the outputs, the
