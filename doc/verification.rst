@@ -1122,7 +1122,8 @@ every line.
        model's age rule, FTQ replay rewind, chain abort or POT drop changed to compare raw FSNs,
        the single and partitioned runs fail. With the first two changes, ``fsn_wrap``,
        ``chain_scrub``, ``chain_scrub_abort`` and ``scrub_tail_parked`` pass. With lane 1's
-       load-to-jalr lookup taking lane 0's record, the shared run fails on a counter read
+       load-to-jalr lookup taking lane 0's record, the shared run fails on a counter read and
+       ``hist_squash_mix`` passes
      - 501
    * - ``use_alt_two_lanes``
      - Shared mode. Each thread runs a ring of four blocks, each with conditionals at slots 2
