@@ -1716,8 +1716,9 @@ The rows from the FSN wraparound on come from ``ObservePaths`` in ``chj_func_cov
 keeps the model's state at the start of each cycle (pointers, contexts, the snoops of P0, P1 and
 P2, chains, PBT and POT, pending learning requests, training-stage records, L0 valid bits, hold
 and stall state) and compares it with the state and events at its end. They were counted over one
-run of the 67 lines of ``dv/tests/top_tests.txt`` against the model alone and one against the
-design, all passing, and ``make coverage`` was not run with them. Two cases have no bin because
+``make test-top`` run and one ``make harness-model-test`` run of the 67 lines of
+``dv/tests/top_tests.txt`` on commit ``373e6fe``, all passing, with the same counts in both, and
+``make coverage`` was not run with them. "The tests before ``wrap_edge``" are the first 62 lines. Two cases have no bin because
 no test reaches them: learning requests of both sources, or two retire requests, for one
 dependence set in one cycle (the list walks place their loads in separate sets), and a POT
 allocation at the last entry of its range (the top-level tests complete chains for at most six
