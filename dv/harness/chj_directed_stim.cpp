@@ -3502,14 +3502,20 @@ class ListWalk {
   // directions follow the iteration count with periods 2 and 3.
   // A second walk keeps the loads and the call of its loop off the first walk's dependence sets
   // and PBT entries in every mode, so that the two never evict each other's links and results.
+  // With share_with set instead, the load at share_slot goes to the dependence set of the other
+  // walk's F load.
   ListWalk(int tid, std::mt19937_64& rng, Program& program, bool conditionals = false,
-           const ListWalk* apart_from = nullptr, uint64_t body = kBody)
+           const ListWalk* apart_from = nullptr, uint64_t body = kBody, const ListWalk* share_with = nullptr,
+           unsigned share_slot = kSlotF)
       : tid_(tid), conditionals_(conditionals) {
     const uint64_t code = 0x2000 * static_cast<uint64_t>(tid);
     const uint64_t data = 0x200000ULL * static_cast<uint64_t>(tid);
+    const auto shares_f = [&]() {
+      return ((DepHash(Pc(loop_, share_slot)) ^ DepHash(Pc(share_with->loop_, kSlotF))) & 0x3F) == 0;
+    };
     do {
       loop_ = 0x66000 + code + (rng() % 0x100) * 4;
-    } while (apart_from != nullptr && SharesSets(*apart_from));
+    } while ((apart_from != nullptr && SharesSets(*apart_from)) || (share_with != nullptr && !shares_f()));
     for (int type = 0; type < kTypes; ++type) {
       function_[type] = 0x6A000 + code + static_cast<uint64_t>(type) * 0x40 + rng() % 0x20;
       vtable_[type] = 0x80400000ULL + data + kRuler[type] * 0x1000;
@@ -4347,6 +4353,62 @@ class TwoCallsScenario : public SequenceScenario {
   uint64_t iterations_ = 0;
 };
 
+// Learning requests of both threads for one dependence set in one cycle, in shared mode. Two
+// list walks run as in wrap_edge_shared, with thread 1's loop placed so that its F load (seed
+// 531) or its O load (seed 532) has the set of thread 0's F load. Thread 0's load-to-jalr
+// requests then meet thread 1's load-to-jalr requests, or its load-to-load requests, in one set.
+// Every counter of both threads is read at the end.
+class LearnSameSetScenario : public SequenceScenario {
+ public:
+  LearnSameSetScenario(uint64_t seed, const BpuModel& model)
+      : SequenceScenario("learn_same_set", seed, model),
+        walk0_(0, rng_, core_.thread(0).program),
+        walk1_(1, rng_, core_.thread(1).program, false, nullptr, ListWalk::kBody + 1, &walk0_,
+               seed % 2 == 1 ? ListWalk::kSlotF : ListWalk::kSlotO),
+        loads_(1, 8) {
+    core_.retire_latency = 10 + rng_() % 6;
+    core_.retire_skew[1] = 1;
+    walk0_.PlaceNodes(rng_);
+    walk1_.PlaceNodes(rng_);
+    loads_.Add(&walk0_);
+    loads_.Add(&walk1_);
+    const uint32_t ctrl = (kCtrlReset & ~0xF00u) | (12u << 8);
+    Mode(kModeShared, ctrl);
+    Start(0, walk0_.entry(), kAsidA);
+    Start(1, walk1_.entry(), kAsidB);
+    Then("iterations", [this]() { return walk0_.iterations() >= kIterations && walk1_.iterations() >= kIterations; },
+         200000);
+    Wait(200);
+    ReadCounters("at the end");
+  }
+
+ protected:
+  static constexpr uint64_t kIterations = 900;
+
+  void OnTransfer(const FetchOut& f) override {
+    if ((f.tid & 1) == 0) {
+      walk0_.OnTransfer(now_, f, model_, false, loads_.snoops());
+    } else {
+      walk1_.OnTransfer(now_, f, model_, false, loads_.snoops());
+    }
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", iterations " + std::to_string(walk0_.iterations()) + " and " +
+           std::to_string(walk1_.iterations());
+  }
+
+ private:
+  ListWalk walk0_;
+  ListWalk walk1_;
+  ListLoads loads_;
+};
+
 // Selective walks in each mode against the row table of the specification. Thread 0 trains
 // probes in ASIDs A and B, and thread 1 (shared and partitioned mode) in ASID C, in the windows of
 // the first and last BTB set and the two sets around the middle (the first and last set of each
@@ -4556,6 +4618,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   if (test == "hist_squash_mix") return std::unique_ptr<Scenario>(new HistSquashScenario(seed, model));
+  if (test == "learn_same_set") return std::unique_ptr<Scenario>(new LearnSameSetScenario(seed, model));
   if (test == "jalr_two_calls") return std::unique_ptr<Scenario>(new TwoCallsScenario(seed, model));
   if (test == "use_alt_two_lanes") return std::unique_ptr<Scenario>(new UseAltLanesScenario(seed, model));
   if (test == "wrap_edge_single") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeSingle, seed, model));
@@ -4572,7 +4635,7 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls"};
+          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set"};
 }
 
 bool IsDirectedTest(const std::string& test) {

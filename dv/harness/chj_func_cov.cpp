@@ -586,9 +586,11 @@ void FuncCoverage::NamePathBins() {
   for (const char* grant : {"two_threads", "response_and_chain", "third_waits"}) {
     bins_[std::string("pce.grant.") + grant] = 0;
   }
-  for (const char* set : {"same_set", "diff_set"}) bins_[std::string("learn.two_snoop.") + set] = 0;
-  for (const char* learn : {"request.snoop", "request.retire", "both_sources", "both_sources.two_threads", "two_retire",
-                            "mixed.filtered_pushed", "mixed.dropped_pushed"}) {
+  for (const char* pair : {"two_snoop", "both_sources", "two_retire"}) {
+    for (const char* set : {"same_set", "diff_set"}) bins_[std::string("learn.") + pair + "." + set] = 0;
+  }
+  for (const char* learn : {"request.snoop", "request.retire", "both_sources.two_threads", "mixed.filtered_pushed",
+                            "mixed.dropped_pushed"}) {
     bins_[std::string("learn.") + learn] = 0;
   }
   bins_["train.two_blocks.two_threads"] = 0;
@@ -753,14 +755,9 @@ void FuncCoverage::ObserveLearning(const BpuModel& model, uint8_t mode) {
     for (int j = i + 1; j < pending.count; ++j) {
       const bool snoop_i = pending.entry[i].request.kind == kDepL2L;
       const bool snoop_j = pending.entry[j].request.kind == kDepL2L;
-      if (snoop_i && snoop_j) {
-        Bin(set_of(i) == set_of(j) ? "learn.two_snoop.same_set" : "learn.two_snoop.diff_set");
-      } else if (snoop_i != snoop_j) {
-        Bin("learn.both_sources");
-        if (pending.entry[i].tid != pending.entry[j].tid) Bin("learn.both_sources.two_threads");
-      } else {
-        Bin("learn.two_retire");
-      }
+      const char* pair = snoop_i != snoop_j ? "both_sources" : (snoop_i ? "two_snoop" : "two_retire");
+      Bin(std::string("learn.") + pair + (set_of(i) == set_of(j) ? ".same_set" : ".diff_set"));
+      if (snoop_i != snoop_j && pending.entry[i].tid != pending.entry[j].tid) Bin("learn.both_sources.two_threads");
     }
   }
   int pushed = 0;
