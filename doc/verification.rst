@@ -1145,6 +1145,14 @@ every line.
        With the model's check taking the jalr from the last or the lowest indirect hit of the set,
        the run fails on the first used result
      - 521
+   * - ``learn_same_set``
+     - Shared mode, two list walks as in ``wrap_edge_shared``, with thread 1's loop placed so
+       that its F load (seed 531) or its O load (seed 532) has the dependence set of thread 0's
+       F load. Thread 0's load-to-jalr requests then meet, in one cycle and one set, thread 1's
+       load-to-jalr requests (531) or its load-to-load requests (532). Each thread runs 900
+       iterations, and every counter is read at the end. With lane 1's load-to-jalr lookup
+       taking lane 0's record, seed 531 fails on a counter read
+     - 531, 532
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1683,11 +1691,12 @@ bin was hit.
        beside a chain, a third candidate left waiting, and a wanting chain passed over for a later
        one (``pce.grant.*``)
      - All hit by the tests before ``wrap_edge``
-   * - Learning requests taken in one cycle: two of the snoop lanes in one set or in two, a snoop
-       and a retire request (also of two threads), two retire requests, and a filtered or dropped
-       request beside a pushed one (``learn.*``)
-     - All hit. Two retire requests in one cycle come only from ``wrap_edge_shared`` and
-       ``wrap_edge_part``
+   * - Learning requests taken in one cycle: two of the snoop lanes, a snoop and a retire request
+       (also of two threads) and two retire requests, each in one dependence set or in two, and a
+       filtered or dropped request beside a pushed one (``learn.*``)
+     - All hit. Two retire requests in one cycle come only from ``wrap_edge_shared``,
+       ``wrap_edge_part`` and ``learn_same_set``, and the two bins of one set with a retire
+       request only from ``learn_same_set``
    * - Training records of two blocks in one cycle, in one BTB set or in two in each mode, and of
        both threads (``train.two_blocks.*``)
      - All hit by the tests before ``wrap_edge``
@@ -1716,13 +1725,12 @@ The rows from the FSN wraparound on come from ``ObservePaths`` in ``chj_func_cov
 keeps the model's state at the start of each cycle (pointers, contexts, the snoops of P0, P1 and
 P2, chains, PBT and POT, pending learning requests, training-stage records, L0 valid bits, hold
 and stall state) and compares it with the state and events at its end. They were counted over one
-``make test-top`` run and one ``make harness-model-test`` run of the 67 lines of
-``dv/tests/top_tests.txt`` on commit ``373e6fe``, all passing, with the same counts in both, and
-``make coverage`` was not run with them. "The tests before ``wrap_edge``" are the first 62 lines. Two cases have no bin because
-no test reaches them: learning requests of both sources, or two retire requests, for one
-dependence set in one cycle (the list walks place their loads in separate sets), and a POT
-allocation at the last entry of its range (the top-level tests complete chains for at most six
-O PCs, fewer than the 16 entries of a partitioned half).
+``make test-top`` run and one ``make harness-model-test`` run of the 69 lines of
+``dv/tests/top_tests.txt`` on commit ``affb769``, all passing, with the same counts in both, and
+``make coverage`` was not run with them. "The tests before ``wrap_edge``" are the first 62 lines.
+One case has no bin because no test reaches it: a POT allocation at the last entry of its range
+(the top-level tests complete chains for at most six O PCs, fewer than the 16 entries of a
+partitioned half).
 
 The rows from the redirects out of range on were added after that run and are not in its figures.
 They come from ``ObserveControl`` in ``chj_func_cov.cpp``, which reads the inputs, the outputs, the
