@@ -4409,6 +4409,114 @@ class LearnSameSetScenario : public SequenceScenario {
   ListLoads loads_;
 };
 
+// POT allocations up to the last entry of each range. Each thread loops over 16 blocks of one load
+// each (16 O PCs in 16 dependence sets, at addresses drawn anew so that no stride is confirmed),
+// each load feeding an indirect call of its own further on, so that every load learns a
+// load-to-jalr link and its chains complete. Every completion for a new O PC allocates a POT
+// entry, the lowest invalid one, until the 32 entries (seed 541, shared mode) or the 16 of each
+// thread's half (seed 542, partitioned mode) are taken. Every counter is read at the end.
+class PotFillScenario : public SequenceScenario {
+ public:
+  PotFillScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("pot_fill", seed, model) {
+    core_.retire_latency = 10;
+    for (int t = 0; t < kThreads; ++t) {
+      Program& program = core_.thread(t).program;
+      const uint64_t apart = 0x800 * static_cast<uint64_t>(t);
+      for (uint64_t w = 0; w < kSites; ++w) {
+        const uint64_t next = w + 1 < kSites ? Pc(kLoads + apart + w + 1, 0) : Pc(kCalls + apart, 0);
+        program.Add(Pc(kLoads + apart + w, LoadSlot(w) + 2), kBrJal, next);
+      }
+      for (uint64_t c = 0; c < kSites; ++c) {
+        const uint64_t call = kCalls + apart + c;
+        const uint64_t function = kFunctions + apart + 4 * c;
+        program.Add(Pc(call, 0), kBrIcall, Pc(function, 0));
+        program.Add(Pc(function, 0), kBrRet, Pc(call, 2));
+        program.Add(Pc(call, 2), kBrJal, c + 1 < kSites ? Pc(call + 1, 0) : Pc(kLoads + apart, 0));
+        sites_[Pc(kLoads + apart + c, LoadSlot(c))] = {t, Pc(function, 0), kData + apart * 0x100 + 0x10000 * c};
+      }
+      program.rule = [this](uint64_t pc, Branch&) {
+        const auto it = sites_.find(pc);
+        if (it == sites_.end()) return false;
+        SnoopIn snoop;
+        snoop.valid = true;
+        snoop.tid = static_cast<uint8_t>(it->second.tid);
+        snoop.pc = pc;
+        snoop.addr = it->second.addr + 8 * (rng_() % 0x1000);
+        snoop.size = 3;
+        snoop.value = it->second.target << 1;
+        pending_[it->second.tid].push_back(snoop);
+        if (pc == Pc(kLoads + 0x800 * static_cast<uint64_t>(it->second.tid), LoadSlot(0))) ++iterations_[it->second.tid];
+        return false;
+      };
+    }
+    Mode(seed % 2 == 1 ? kModeShared : kModePart);
+    Start(0, Pc(kLoads, 0), kAsidA);
+    Start(1, Pc(kLoads + 0x800, 0), kAsidB);
+    Then("iterations", [this]() { return iterations_[0] >= kIterations && iterations_[1] >= kIterations; }, 100000);
+    Wait(200);
+    ReadCounters("at the end");
+  }
+
+ protected:
+  struct Site {
+    int tid = 0;
+    uint64_t target = 0;
+    uint64_t addr = 0;
+  };
+
+  static constexpr uint64_t kLoads = 0x76000;
+  static constexpr uint64_t kCalls = 0x76100;
+  static constexpr uint64_t kFunctions = 0x77000;
+  static constexpr uint64_t kData = 0x80700000ULL;
+  static constexpr uint64_t kSites = 16;
+  static constexpr uint64_t kIterations = 40;
+
+  // Slot of load c in its window, so that the 16 loads of a thread have 16 dependence sets
+  static unsigned LoadSlot(uint64_t c) { return static_cast<unsigned>(2 * ((c / 4) % 4)); }
+
+  void OnTransfer(const FetchOut& f) override {
+    for (SnoopIn& snoop : pending_[f.tid & 1]) {
+      snoop.fsn = f.fsn;
+      snoops_.push_back({now_ + 2, snoop});
+    }
+    pending_[f.tid & 1].clear();
+    SequenceScenario::OnTransfer(f);
+  }
+
+  // Answer every load of a chain with no translation, so that no entry waits for a response
+  void OnDrive(PortsIn& in) override {
+    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
+      in.snoop[lane] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.front().first <= now_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = responses_.front().second;
+      in.pcl_rsp_status = 1;
+      responses_.pop_front();
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (in.pcl_req_ready && out.pcl_req.valid) responses_.push_back({now_ + 3, out.pcl_req.tag});
+  }
+
+  std::string Details() const override {
+    int pot = 0;
+    for (int i = 0; i < kPotEntries; ++i) pot += model_.correspondence().pot(i).valid ? 1 : 0;
+    return SequenceScenario::Details() + ", iterations " + std::to_string(iterations_[0]) + " and " +
+           std::to_string(iterations_[1]) + ", valid POT entries " + std::to_string(pot);
+  }
+
+ private:
+  std::map<uint64_t, Site> sites_;
+  std::array<std::vector<SnoopIn>, kThreads> pending_;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  std::deque<std::pair<uint64_t, uint8_t>> responses_;
+  std::array<uint64_t, kThreads> iterations_{};
+};
+
 // Selective walks in each mode against the row table of the specification. Thread 0 trains
 // probes in ASIDs A and B, and thread 1 (shared and partitioned mode) in ASID C, in the windows of
 // the first and last BTB set and the two sets around the middle (the first and last set of each
@@ -4618,6 +4726,7 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "walk_rows") return std::unique_ptr<Scenario>(new WalkRowsScenario(seed, model));
   if (test == "selflink_list") return std::unique_ptr<Scenario>(new SelfLinkListScenario(seed, model));
   if (test == "hist_squash_mix") return std::unique_ptr<Scenario>(new HistSquashScenario(seed, model));
+  if (test == "pot_fill") return std::unique_ptr<Scenario>(new PotFillScenario(seed, model));
   if (test == "learn_same_set") return std::unique_ptr<Scenario>(new LearnSameSetScenario(seed, model));
   if (test == "jalr_two_calls") return std::unique_ptr<Scenario>(new TwoCallsScenario(seed, model));
   if (test == "use_alt_two_lanes") return std::unique_ptr<Scenario>(new UseAltLanesScenario(seed, model));
@@ -4635,7 +4744,7 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set"};
+          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill"};
 }
 
 bool IsDirectedTest(const std::string& test) {

@@ -603,7 +603,7 @@ void FuncCoverage::NamePathBins() {
     bins_[std::string("btb.ends.") + ends] = 0;
   }
   for (const char* alloc : {"l0.last", "l0.last.part_t0", "l0.last.part_t1", "l0.first.part_t1", "chain.last",
-                            "chain.gap", "chain.three"}) {
+                            "chain.gap", "chain.three", "pot.last", "pot.last.part_t0", "pot.last.part_t1"}) {
     bins_[std::string("prio.") + alloc] = 0;
   }
   for (int tid = 0; tid < kThreads; ++tid) {
@@ -906,6 +906,16 @@ void FuncCoverage::ObserveAllocation(const BpuModel& model, uint8_t mode) {
       Bin("prio.chain.gap");
       break;
     }
+  }
+
+  const int pot_half = kPotEntries / 2;
+  for (int i = 0; i < kPotEntries; ++i) {
+    if (path_.pot[i].valid || !model.correspondence().pot(i).valid) continue;
+    const int low = part ? (i / pot_half) * pot_half : 0;
+    const int high = part ? low + pot_half - 1 : kPotEntries - 1;
+    bool others = true;
+    for (int j = low; j < i; ++j) others = others && path_.pot[j].valid;
+    if (others && i == high) Bin(part ? (low == 0 ? "prio.pot.last.part_t0" : "prio.pot.last.part_t1") : "prio.pot.last");
   }
 }
 
