@@ -1153,6 +1153,15 @@ every line.
        iterations, and every counter is read at the end. With lane 1's load-to-jalr lookup
        taking lane 0's record, seed 531 fails on a counter read
      - 531, 532
+   * - ``pot_fill``
+     - Both threads loop over 16 blocks of one load each (16 O PCs in 16 dependence sets, at
+       addresses drawn anew), each load feeding an indirect call of its own further on, so that
+       every load learns a load-to-jalr link and its chains complete. The completions allocate
+       POT entries up to the last one, the 32 entries in shared mode (seed 541) or the 16 of each
+       thread's half in partitioned mode (seed 542). Each thread runs 40 iterations, and every
+       counter is read at the end. With the model's search for an invalid entry stopping before
+       the last entry of the range, seed 541 fails on a counter read and seed 542 passes
+     - 541, 542
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1713,8 +1722,10 @@ bin was hit.
      - All hit. The two bins of another jalr with a result come only from ``jalr_two_calls``
    * - Lowest-index allocations at the top of their range: the last L0 entry, the last of each
        half and the first of thread 1's half in partitioned mode, chain entry 7, three launches in
-       one cycle, and launches on both sides of a busy entry (``prio.*``)
-     - All hit by the tests before ``wrap_edge``
+       one cycle, launches on both sides of a busy entry, and the last POT entry, and the last of
+       each half in partitioned mode (``prio.*``)
+     - All hit. The three POT bins come only from ``pot_fill``, the others from the tests before
+       ``wrap_edge``
    * - The hold of two-cycle requests: held cycles of each thread, registered stall hint edges of
        either thread in the first held cycle and in the first cycle after a hold, and in the first
        and second cycle of a two-cycle slot, of the slot's own thread and of the other
@@ -1725,12 +1736,9 @@ The rows from the FSN wraparound on come from ``ObservePaths`` in ``chj_func_cov
 keeps the model's state at the start of each cycle (pointers, contexts, the snoops of P0, P1 and
 P2, chains, PBT and POT, pending learning requests, training-stage records, L0 valid bits, hold
 and stall state) and compares it with the state and events at its end. They were counted over one
-``make test-top`` run and one ``make harness-model-test`` run of the 69 lines of
-``dv/tests/top_tests.txt`` on commit ``affb769``, all passing, with the same counts in both, and
+``make test-top`` run and one ``make harness-model-test`` run of the 71 lines of
+``dv/tests/top_tests.txt`` on commit ``af89870``, all passing, with the same counts in both, and
 ``make coverage`` was not run with them. "The tests before ``wrap_edge``" are the first 62 lines.
-One case has no bin because no test reaches it: a POT allocation at the last entry of its range
-(the top-level tests complete chains for at most six O PCs, fewer than the 16 entries of a
-partitioned half).
 
 The rows from the redirects out of range on were added after that run and are not in its figures.
 They come from ``ObserveControl`` in ``chj_func_cov.cpp``, which reads the inputs, the outputs, the
