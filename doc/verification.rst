@@ -1737,7 +1737,8 @@ keeps the model's state at the start of each cycle (pointers, contexts, the snoo
 P2, chains, PBT and POT, pending learning requests, training-stage records, L0 valid bits, hold
 and stall state) and compares it with the state and events at its end. They were counted over one
 ``make test-top`` run and one ``make harness-model-test`` run of the 71 lines of
-``dv/tests/top_tests.txt`` on commit ``af89870``, all passing, with the same counts in both, and
+``dv/tests/top_tests.txt`` with the harness of commit ``c26996d`` on the RTL of commit
+``5ddf3bc``, all passing, with the same counts in both, and
 ``make coverage`` was not run with them. "The tests before ``wrap_edge``" are the first 62 lines.
 
 The rows from the redirects out of range on were added after that run and are not in its figures.
