@@ -1432,10 +1432,13 @@ selection, and T's learning queue.
 Timing structure
 ~~~~~~~~~~~~~~~~
 
-The late inputs of the engine (redirects, head and tail FSNs, the mode and the launch records) pass
+The late inputs of the engine (redirects, tail FSNs, the mode and the launch records) pass
 through few gates before a flop. The position checks of aborts and launches never form an offset
-from head. They compare each FSN with head, with tail and with the redirect FSN directly, because
-two FSNs on the same side of head compare as their offsets do. The stride table is read through
+from head. An accepted redirect's FSN f is in flight, so an FSN is in flight and after f exactly
+when it lies after f and before the tail. Each check therefore takes the FSN's distance from f on
+the low FSN bits and compares it with the distance from f to the tail, which is formed once per
+redirect (``fsn_squashed`` in ``chj_bpu_pkg``, which the FTQ, the dependence predictor and the
+correspondence unit use as well). The stride table is read through
 decoded indices, and every compare that the P2 confidence check needs is made in P1 against each
 source of the entry, so P2 only selects flop bits. A launch slot takes the free entry whose rank
 among the free entries of its pool equals the slot's rank among the valid slots of that pool. The

@@ -37,6 +37,7 @@ package chj_bpu_pkg;
   localparam int FTQ_IDX_W = $clog2(FTQ_DEPTH);
   localparam int FTQ_SHARE_SMT = FTQ_DEPTH / NUM_THREADS;
   localparam int FTQ_CNT_W = FTQ_IDX_W + 1;
+  localparam int FSN_LOW_W = FTQ_IDX_W + 1;
   localparam int FTQ_META_BANKS = 4;
   localparam int RETIRE_LANES = 2;
   localparam int SNOOP_LANES = 2;
@@ -163,6 +164,8 @@ package chj_bpu_pkg;
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [FSN_W-1:0] fsn_t;
+  typedef logic [FSN_LOW_W-1:0] fsn_low_t;
+  typedef logic [FSN_W-FSN_LOW_W-1:0] fsn_hi_t;
   typedef logic [PRIV_W-1:0] priv_t;
   typedef logic [ASID_W-1:0] asid_t;
   typedef logic [CID_W-1:0] cid_t;
@@ -1017,6 +1020,34 @@ package chj_bpu_pkg;
     fsn_t diff;
     diff = a - b;
     return diff[FSN_W-1];
+  endfunction
+
+  // Squash of a sequence number by a redirect of its thread at base
+  // The redirect drops every FSN after base and before the tail, and base itself when at_base
+  // holds. Base is in flight, so the span (tail - base) is at most the queue depth and an FSN
+  // squashed lies less than 2^FSN_LOW_W past base. The distance is therefore taken on the low
+  // bits, and the high bits only have to equal those of base, or of base plus one when the low
+  // subtraction borrows. No full-width subtract or compare sits on the path, and neither head
+  // nor the FSN wraparound enter it. The caller forms span and base_hi_next once per redirect.
+  function automatic logic fsn_squashed(fsn_t fsn, fsn_t base, fsn_hi_t base_hi_next,
+                                        fsn_low_t span, logic at_base);
+    logic [FSN_LOW_W:0] low;
+    logic               hi_ok;
+    low = {1'b0, fsn[FSN_LOW_W-1:0]} - {1'b0, base[FSN_LOW_W-1:0]};
+    hi_ok = low[FSN_LOW_W] ? fsn[FSN_W-1:FSN_LOW_W] == base_hi_next
+                           : fsn[FSN_W-1:FSN_LOW_W] == base[FSN_W-1:FSN_LOW_W];
+    if (low[FSN_LOW_W-1:0] == '0) begin
+      return hi_ok && at_base;
+    end
+    return hi_ok && low[FSN_LOW_W-1:0] < span;
+  endfunction
+
+  function automatic fsn_hi_t fsn_hi_next(fsn_t base);
+    return base[FSN_W-1:FSN_LOW_W] + fsn_hi_t'(1);
+  endfunction
+
+  function automatic fsn_low_t fsn_span(fsn_t base, fsn_t tail);
+    return fsn_low_t'(tail - base);
   endfunction
 
   // Request length in halfwords, straddle halfword included for fall-through blocks

@@ -95,7 +95,7 @@ module chj_corr
         cand = b == SQUASH_HEAD ? i_head_fsn[t] : (b == SQUASH_EX ? i_redirect_ex.fsn
             : i_redirect_pd.fsn);
         cand_span[t][b] = i_tail_fsn[t] - cand;
-        cand_hi_next[t][b] = cand[FSN_W-1:FSN_LOW_W] + fsn_hi_t'(1);
+        cand_hi_next[t][b] = fsn_hi_next(cand);
       end
       pick = squash[t].start ? SQUASH_HEAD : (take_ex ? SQUASH_EX : SQUASH_PD);
       squash[t].base = squash[t].start ? i_head_fsn[t]

@@ -6,9 +6,6 @@ package chj_corr_pkg;
   localparam int RESULTS = 2;
   localparam int RES_SIMPLE = 0;
   localparam int RES_LOOKAHEAD = 1;
-  localparam int FSN_LOW_W = $clog2(FTQ_DEPTH) + 1;
-
-  typedef logic [FSN_W-FSN_LOW_W-1:0] fsn_hi_t;
 
   typedef struct packed {
     logic valid;
@@ -54,23 +51,6 @@ package chj_corr_pkg;
     pot_inst_t   list0;
     pot_inst_t   list1;
   } s2_result_t;
-
-  // Position of a sequence number against a squash point. The value counts when it lies past
-  // the base and before the tail, or sits on the base itself and at_base holds. The span is at
-  // most the queue depth, so the distance is formed on the low bits, and the high bits only
-  // have to equal those of the base or of the base plus one when the low subtraction borrows.
-  function automatic logic fsn_squashed(fsn_t value, fsn_t base, fsn_hi_t base_hi_next,
-                                        logic [FSN_LOW_W-1:0] span, logic at_base);
-    logic [FSN_LOW_W:0] low;
-    logic               hi_ok;
-    low = {1'b0, value[FSN_LOW_W-1:0]} - {1'b0, base[FSN_LOW_W-1:0]};
-    hi_ok = low[FSN_LOW_W] ? value[FSN_W-1:FSN_LOW_W] == base_hi_next
-                           : value[FSN_W-1:FSN_LOW_W] == base[FSN_W-1:FSN_LOW_W];
-    if (low[FSN_LOW_W-1:0] == '0) begin
-      return hi_ok && at_base;
-    end
-    return hi_ok && low[FSN_LOW_W-1:0] < span;
-  endfunction
 
   // Slot test at the base block: past the slot for a mispredict, at or past it for a replay,
   // and any in-flight base for a start

@@ -8,7 +8,6 @@ module chj_dep_window
     input  logic                                           rst_n,
     input  redirect_t                                      i_redirect_pd,
     input  redirect_t                                      i_redirect_ex,
-    input  fsn_t         [  NUM_THREADS-1:0]               i_head_fsn,
     input  fsn_t         [  NUM_THREADS-1:0]               i_tail_fsn,
     // verilator lint_off UNUSEDSIGNAL
     // Only the first cycle of a clean walk matters.
@@ -52,21 +51,13 @@ module chj_dep_window
   // verilator lint_off UNUSEDSIGNAL
   // The new PC, branch fields and new context of the redirect do not matter here.
   function automatic logic redirect_drops(redirect_t redirect, tid_t tid, fsn_t fsn, slot_t slot,
-                                          fsn_t head, fsn_t tail);
-    fsn_t position;
-    fsn_t limit;
-    fsn_t redirect_position;
-    logic in_flight;
-    logic after;
-    position = fsn - head;
-    limit = tail - head;
-    redirect_position = redirect.fsn - head;
-    in_flight = position < limit;
-    after = position > redirect_position
-        || (position == redirect_position
-            && (redirect.kind == REDIR_REPLAY ? slot >= redirect.slot : slot > redirect.slot));
-    return redirect.valid && redirect.tid == tid
-        && (redirect.kind == REDIR_START || redirect.ctx_change || (in_flight && after));
+                                          fsn_t tail);
+    logic at_base;
+    at_base = redirect.kind == REDIR_REPLAY ? slot >= redirect.slot : slot > redirect.slot;
+    return redirect.valid && redirect.tid == tid && (redirect.kind == REDIR_START
+        || redirect.ctx_change || fsn_squashed(
+        fsn, redirect.fsn, fsn_hi_next(redirect.fsn), fsn_span(redirect.fsn, tail), at_base
+    ));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -165,15 +156,13 @@ module chj_dep_window
         p1_r[l].tid,
         p1_r[l].fsn,
         p1_r[l].pc[SLOT_W-1:0],
-        i_head_fsn[p1_r[l].tid],
-        i_tail_fsn[p1_r[l].tid]
+        i_tail_fsn[i_redirect_pd.tid]
       ) && !redirect_drops(
         i_redirect_ex,
         p1_r[l].tid,
         p1_r[l].fsn,
         p1_r[l].pc[SLOT_W-1:0],
-        i_head_fsn[p1_r[l].tid],
-        i_tail_fsn[p1_r[l].tid]
+        i_tail_fsn[i_redirect_ex.tid]
       );
     end
   end

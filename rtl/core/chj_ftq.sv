@@ -174,6 +174,10 @@ module chj_ftq
   logic         [ SNOOP_LANES-1:0]                   snoop_enable;
   logic         [ SNOOP_LANES-1:0]                   snoop_inflight;
   logic         [ SNOOP_LANES-1:0]                   snoop_dropped;
+  fsn_hi_t                                           pd_hi_next;
+  fsn_hi_t                                           ex_hi_next;
+  fsn_low_t                                          pd_span;
+  fsn_low_t                                          ex_span;
 
   // Inputs dropped in single mode and errors, up to six and four per cycle
   logic         [             2:0]                   dropped_count;
@@ -371,29 +375,33 @@ module chj_ftq
     end
   end
 
+  // Take each redirect's span to the tail of its own thread
+  assign pd_hi_next = fsn_hi_next(i_pd_redirect.fsn);
+  assign ex_hi_next = fsn_hi_next(i_ex_redirect.fsn);
+  assign pd_span = fsn_span(i_pd_redirect.fsn, tail[i_pd_redirect.tid]);
+  assign ex_span = fsn_span(i_ex_redirect.fsn, tail[i_ex_redirect.tid]);
+
   // Check each snoop against the pointers and this cycle's accepted redirects
-  // The positions are compared with both redirect inputs from the head registers, so only the
-  // final select waits for the range checks. A start or a context change drops every snoop of
-  // its thread, a mispredict those after its slot and a replay those at or after it.
+  // The positions are compared with both redirect inputs, so only the final select waits for the
+  // range checks. A start or a context change drops every snoop of its thread, a mispredict those
+  // after its slot and a replay those at or after it.
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
       tid_t  tid;
       slot_t slot;
       fsn_t  position;
-      fsn_t  pd_position;
-      fsn_t  ex_position;
       logic  pd_after;
       logic  ex_after;
       logic  ex_at_after;
       tid = i_snoop[l].tid;
       slot = pc_slot(i_snoop[l].pc);
       position = i_snoop[l].fsn - head[tid];
-      pd_position = i_pd_redirect.fsn - head[tid];
-      ex_position = i_ex_redirect.fsn - head[tid];
-      pd_after = position > pd_position || (position == pd_position && slot > i_pd_redirect.slot);
-      ex_after = position > ex_position || (position == ex_position && slot > i_ex_redirect.slot);
-      ex_at_after = position > ex_position
-          || (position == ex_position && slot >= i_ex_redirect.slot);
+      pd_after = fsn_squashed(i_snoop[l].fsn, i_pd_redirect.fsn, pd_hi_next, pd_span,
+                              slot > i_pd_redirect.slot);
+      ex_after = fsn_squashed(i_snoop[l].fsn, i_ex_redirect.fsn, ex_hi_next, ex_span,
+                              slot > i_ex_redirect.slot);
+      ex_at_after = fsn_squashed(i_snoop[l].fsn, i_ex_redirect.fsn, ex_hi_next, ex_span,
+                                 slot >= i_ex_redirect.slot);
 
       snoop_enable[l] = i_snoop[l].valid && thread_enable[tid];
       snoop_inflight[l] = position < fsn_t'(tail[tid] - head[tid]);
@@ -750,6 +758,38 @@ module chj_ftq
       assert property (@(posedge clk) disable iff (!rst_n)
           meta_row_r[bank][t] == tail[t][HALF_ROW_W-1:1]);
     end
+  end
+
+  // The snoop drops agree with full-width offsets from the head
+  for (genvar l = 0; l < SNOOP_LANES; l++) begin : g_snoop_assert
+    tid_t  snoop_tid;
+    slot_t snoop_slot;
+    fsn_t  position;
+    fsn_t  pd_position;
+    fsn_t  ex_position;
+    logic  pd_past;
+    logic  ex_past;
+    logic  ex_at_or_past;
+    logic  dropped;
+
+    assign snoop_tid = i_snoop[l].tid;
+    assign snoop_slot = pc_slot(i_snoop[l].pc);
+    assign position = i_snoop[l].fsn - head[snoop_tid];
+    assign pd_position = i_pd_redirect.fsn - head[snoop_tid];
+    assign ex_position = i_ex_redirect.fsn - head[snoop_tid];
+    assign pd_past = position > pd_position
+        || (position == pd_position && snoop_slot > i_pd_redirect.slot);
+    assign ex_past = position > ex_position
+        || (position == ex_position && snoop_slot > i_ex_redirect.slot);
+    assign ex_at_or_past = position > ex_position
+        || (position == ex_position && snoop_slot >= i_ex_redirect.slot);
+    assign dropped = start[snoop_tid] || (ex_accept[snoop_tid] && i_ex_ctx_change)
+        || (mispredict[snoop_tid] && (pd_wins[snoop_tid] ? pd_past : ex_past))
+        || (replay[snoop_tid] && ex_at_or_past);
+
+    a_snoop_drop_split :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !snoop_inflight[l] || snoop_dropped[l] == dropped);
   end
 `endif
 

@@ -150,9 +150,14 @@ module chj_ftq_ptrs
   logic                        ex_behind_issue;
   logic                        ex_at_issue;
   logic                        ex_cancels_pending;
-  logic                        pd_behind_pres;
-  logic                        ex_behind_pres;
-  logic                        ex_at_pres;
+  fsn_hi_t                     pd_hi_next;
+  fsn_hi_t                     ex_hi_next;
+  fsn_low_t                    pd_span;
+  fsn_low_t                    ex_span;
+  logic                        pd_squashes_pres;
+  logic                        ex_squashes_pres;
+  logic                        pd_squashes_pending;
+  logic                        ex_squashes_pending;
   slot_t                       target_slot;
 
   ftq_cnt_t                    pending_offset;
@@ -169,9 +174,6 @@ module chj_ftq_ptrs
   logic                        rewind_mispredict;
   logic                        rewind_replay;
   logic                        issue_lag;
-  fsn_t                        pres_diff;
-  logic                        pres_in_flight;
-  ftq_cnt_t                    pres_offset;
 
   // Offsets from the head, all below 2^FTQ_CNT_W
   // The occupancy is kept in its own register, because the arbiter compares it with the share in
@@ -304,6 +306,12 @@ module chj_ftq_ptrs
   assign o_issue_cancel = o_start || rewind_mispredict || rewind_replay || drop_at_issue;
   assign issue_lag = issue_offset + ftq_cnt_t'(skip_at_issue || i_issue_choose) < ftq_cnt_t'(freed);
 
+  // Take each redirect's span to the tail for the squash tests
+  assign pd_hi_next = fsn_hi_next(i_pd_redirect.fsn);
+  assign ex_hi_next = fsn_hi_next(i_ex_redirect.fsn);
+  assign pd_span = fsn_span(i_pd_redirect.fsn, tail_r);
+  assign ex_span = fsn_span(i_ex_redirect.fsn, tail_r);
+
   // Cancel a pending replay at a younger position than the mispredict
   // A mispredict in the pending block below the replay slot leaves nothing of it to send.
   assign pending_offset = ftq_cnt_t'(pending_fsn_r - head_r);
@@ -312,8 +320,11 @@ module chj_ftq_ptrs
   assign ex_cancels_pending = pending_offset > ex_offset
       || (pending_offset == ex_offset && pending_slot_r > i_ex_redirect.slot);
   // A mispredict in the pending block itself drops the block below instead of cancelling
-  assign pending_cancel = o_mispredict && (pd_wins ? pending_offset > pd_offset
-      : pending_offset > ex_offset);
+  assign pd_squashes_pending = fsn_squashed(pending_fsn_r, i_pd_redirect.fsn, pd_hi_next, pd_span,
+                                            1'b0);
+  assign ex_squashes_pending = fsn_squashed(pending_fsn_r, i_ex_redirect.fsn, ex_hi_next, ex_span,
+                                            1'b0);
+  assign pending_cancel = o_mispredict && (pd_wins ? pd_squashes_pending : ex_squashes_pending);
 
   // Drop the rest of the pending block when the mispredict lies below the replay slot
   // The core already holds that block up to the replay slot, so nothing of it is sent again. At
@@ -334,15 +345,13 @@ module chj_ftq_ptrs
   assign choose_taken = i_issue_choose && !o_issue_cancel;
 
   // Withdraw the presented block when the redirect squashes it
-  assign pres_diff = i_pres_fsn - head_r;
-  assign pres_in_flight = pres_diff < fsn_t'(occupancy);
-  assign pres_offset = ftq_cnt_t'(pres_diff);
-  assign pd_behind_pres = pres_offset > pd_offset;
-  assign ex_behind_pres = pres_offset > ex_offset;
-  assign ex_at_pres = pres_offset == ex_offset;
-  assign o_withdraw     = i_pres_valid && (o_start
-      || (o_mispredict && pres_in_flight && (pd_wins ? pd_behind_pres : ex_behind_pres))
-      || (o_replay && pres_in_flight && (ex_behind_pres || ex_at_pres)));
+  // A mispredict keeps its own block, which it truncates, and a replay sends its block again.
+  assign pd_squashes_pres = fsn_squashed(i_pres_fsn, i_pd_redirect.fsn, pd_hi_next, pd_span,
+                                         1'b0);
+  assign ex_squashes_pres = fsn_squashed(i_pres_fsn, i_ex_redirect.fsn, ex_hi_next, ex_span,
+                                         ex_is_replay);
+  assign o_withdraw = i_pres_valid
+      && (o_start || (pd_wins && pd_squashes_pres) || (ex_wins && ex_squashes_pres));
 
   // Update head, issue and tail
   always_comb begin
@@ -515,6 +524,16 @@ module chj_ftq_ptrs
       (!lane_accept[0] || lane_in_flight[0]) && (!lane_accept[1] || lane_in_flight[1])
       && (!(lane_valid[0] && lane_in_flight[0] && i_retire[0].fsn == head_r
       && lane_in_order[0]) || lane_accept[0]));
+
+  a_withdraw_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_withdraw == (i_pres_valid && (o_start || (fsn_t'(i_pres_fsn - head_r) < fsn_t'(occupancy)
+      && ((o_mispredict && fsn_t'(i_pres_fsn - head_r) > fsn_t'(target_fsn - head_r))
+      || (o_replay && fsn_t'(i_pres_fsn - head_r) >= fsn_t'(target_fsn - head_r)))))));
+  a_pending_cancel_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pending_r || pending_cancel == (o_mispredict
+      && fsn_t'(pending_fsn_r - head_r) > fsn_t'(target_fsn - head_r)));
 
   a_pending_from_issue_to_tail :
   assert property (@(posedge clk) disable iff (!rst_n)

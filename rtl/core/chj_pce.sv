@@ -17,7 +17,6 @@ module chj_pce
     input  tid_t                                                 i_cycle_tid,
     input  logic          [NUM_THREADS-1:0]                      i_walk_hold,
     input  flop_clear_t   [NUM_THREADS-1:0]                      i_flop_clear,
-    input  fsn_t          [NUM_THREADS-1:0]                      i_head_fsn,
     input  fsn_t          [NUM_THREADS-1:0]                      i_tail_fsn,
     input  launch_rec_t   [SNOOP_LANES-1:0]                      i_launch,
     output dep_rd_req_t                                          o_rd_req,
@@ -62,7 +61,6 @@ module chj_pce
   chain_t      [        CHAINS-1:0]               launch_chain;
 
   // Redirects of this cycle
-  fsn_window_t [   NUM_THREADS-1:0]               window;
   redir_pos_t  [               1:0]               redir;
 
   // Aborts, response, generators, completion, read port
@@ -162,11 +160,6 @@ module chj_pce
     /* verilator lint_off UNUSEDSIGNAL */
     redirect_t redirect;
     /* verilator lint_on UNUSEDSIGNAL */
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      window[t].head = i_head_fsn[t];
-      window[t].tail = i_tail_fsn[t];
-      window[t].tail_below_head = i_tail_fsn[t] < i_head_fsn[t];
-    end
     for (int r = 0; r < 2; r++) begin
       redirect = r == 0 ? i_redirect_pd : i_redirect_ex;
       redir[r].valid = redirect.valid;
@@ -175,7 +168,8 @@ module chj_pce
       redir[r].replay = redirect.kind == REDIR_REPLAY;
       redir[r].slot = redirect.slot;
       redir[r].fsn = redirect.fsn;
-      redir[r].below_head = redirect.fsn < i_head_fsn[redirect.tid];
+      redir[r].hi_next = fsn_hi_next(redirect.fsn);
+      redir[r].span = fsn_span(redirect.fsn, i_tail_fsn[redirect.tid]);
     end
   end
 
@@ -196,8 +190,7 @@ module chj_pce
   // Check the snoops of the launch cycle against the redirects
   always_comb begin
     for (int lane = 0; lane < SNOOP_LANES; lane++) begin
-      p2_dropped[lane] = position_dropped(redir, window[p2[lane].tid], p2[lane].tid, p2[lane].fsn,
-                                          pc_slot(p2[lane].pc));
+      p2_dropped[lane] = position_dropped(redir, p2[lane].tid, p2[lane].fsn, pc_slot(p2[lane].pc));
     end
   end
 
@@ -228,8 +221,7 @@ module chj_pce
     for (int i = 0; i < CHAINS; i++) begin
       abort_hit[i] = chain_r[i].valid && !chain_r[i].aborted &&
           (i_walk_hold[chain_r[i].tid] ||
-           position_dropped(redir, window[chain_r[i].tid], chain_r[i].tid, chain_r[i].ofsn,
-                            pc_slot(chain_r[i].opc)) ||
+           position_dropped(redir, chain_r[i].tid, chain_r[i].ofsn, pc_slot(chain_r[i].opc)) ||
           (i_scrub_valid[chain_r[i].tid] &&
            chain_r[i].ofsn[FSN_W-1:FSN_W-2] == i_scrub_quarter[chain_r[i].tid]));
     end

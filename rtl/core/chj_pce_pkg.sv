@@ -52,21 +52,15 @@ package chj_pce_pkg;
 
   // Accepted redirect of the cycle as the position checks see it
   typedef struct packed {
-    logic  valid;
-    tid_t  tid;
-    logic  all;
-    logic  replay;
-    slot_t slot;
-    fsn_t  fsn;
-    logic  below_head;
+    logic     valid;
+    tid_t     tid;
+    logic     all;
+    logic     replay;
+    slot_t    slot;
+    fsn_t     fsn;
+    fsn_hi_t  hi_next;
+    fsn_low_t span;
   } redir_pos_t;
-
-  // In-flight window of one thread
-  typedef struct packed {
-    fsn_t head;
-    fsn_t tail;
-    logic tail_below_head;
-  } fsn_window_t;
 
   // Thread of a chain entry in partitioned mode
   function automatic tid_t entry_tid(int entry);
@@ -88,30 +82,18 @@ package chj_pce_pkg;
 
   // Position (fsn, slot) of thread tid hit by an accepted redirect
   // A start or context change takes every position of its thread. A mispredict takes the
-  // in-flight positions younger than (f, k), a replay those at or after (f, k). Offsets from head
-  // are never formed. Two FSNs on the same side of head compare as their offsets do, and one below
-  // head has the larger offset, so each check is one compare of the FSNs themselves.
-  function automatic logic position_dropped(redir_pos_t [1:0] redir, fsn_window_t window, tid_t tid,
-                                            fsn_t fsn, slot_t slot);
-    logic below;
-    logic in_flight;
-    logic younger;
+  // in-flight positions younger than (f, k), a replay those at or after (f, k).
+  function automatic logic position_dropped(redir_pos_t [1:0] redir, tid_t tid, fsn_t fsn,
+                                            slot_t slot);
     logic hit;
-    below = fsn < window.head;
-    in_flight = below == window.tail_below_head ? fsn < window.tail : window.tail_below_head;
+    logic at_base;
     hit = 1'b0;
     for (int r = 0; r < 2; r++) begin
-      younger = below == redir[r].below_head ? fsn > redir[r].fsn : below;
-      if (redir[r].valid && redir[r].tid == tid) begin
-        if (redir[r].all) begin
-          hit = 1'b1;
-        end else if (in_flight) begin
-          if (younger
-              || (fsn == redir[r].fsn && (slot > redir[r].slot
-              || (redir[r].replay && slot == redir[r].slot)))) begin
-            hit = 1'b1;
-          end
-        end
+      at_base = redir[r].replay ? slot >= redir[r].slot : slot > redir[r].slot;
+      if (redir[r].valid && redir[r].tid == tid && (redir[r].all || fsn_squashed(
+              fsn, redir[r].fsn, redir[r].hi_next, redir[r].span, at_base
+          ))) begin
+        hit = 1'b1;
       end
     end
     return hit;
