@@ -11,10 +11,12 @@
 # pin that it reaches last, where a far register launches latest. The first pin is picked by its
 # earliest arrival over both corners (BC) and the last by its latest (WC).
 #
-# OpenSTA keeps one reference pin for each port and clock, so the hold checks that the flow
-# repairs take the same far register as setup. A far register at the other end of the tree
-# would see up to the unit's own skew less hold slack, so the final timing checks hold that way
-# too (opposite_hold).
+# The pins are picked once, after clock-tree synthesis, and the later stages keep them. OpenSTA
+# keeps one reference pin for each port and clock, so the hold checks that the flow repairs take
+# the same far register as setup. A far register at the other end of the tree would see up to
+# the unit's own skew less hold slack, so the final timing checks hold that way too
+# (opposite_hold). Unsetting a port delay that has a reference pin can crash this OpenSTA, so
+# only that last check does it, at the end of the run.
 
 namespace eval chj_port_clock {
   variable constraint_file [file join [file dirname [file normalize [info script]]] constraint.sdc]
