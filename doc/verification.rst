@@ -2444,6 +2444,10 @@ lookups at its outputs before (``i_l2j_rec`` to ``o_jump_src``, -556.1 ps at 214
 requests at its inputs, so its input-output paths run from ``i_request`` through the filter
 and the counts to ``o_dropped`` and ``o_filtered``.
 
+The shared squash function of commit ``842fe5b`` later removed ``i_head_fsn`` from the window, the
+predictor and the engine, so the redirect paths above no longer start there. These units have not
+been synthesized with ``make synth-units`` since.
+
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
 row. The first run stopped in detailed placement because 54 repair buffers sat in those gaps out
@@ -2565,6 +2569,36 @@ The unit meets the target at both corners in its first attempt. Its worst setup 
 table's macro through the response outputs (``o_resp``) with 535.7 ps. The tree reaches the
 registers and macros between 61.3 ps (BC) and 125.7 ps (WC) after the clock port, so the far-end
 hold check costs the outputs about 20 ps at BC.
+
+The second layout of ``chj_btb`` (``make pnr UNIT=chj_btb`` at commit ``ecdd5cc``) has the banked
+read path of the RTL of ``5ddf3bc`` and the port delays on the built tree. It took 52 minutes, 36
+of them in detailed routing at 16.2 GB. ``make pnr-report`` gives these figures, the far-end hold again from the final timing of commit
+``f22daac`` on the same routed design:
+
+=========================  ===========================================================
+Figure                     ``chj_btb``, second layout
+=========================  ===========================================================
+Standard cells             13,286 (135 flop bits, 16 macros)
+Area, utilization          23,551.2 um2, 40.9%
+WC setup, worst and total  +17.3 ps, 0 ps
+WC hold, worst and total   +98.0 ps, 0 ps
+BC setup, worst and total  +494.2 ps, 0 ps
+BC hold, worst and total   +35.8 ps, 0 ps
+Far-end hold, WC and BC    +75.0 ps, -34.4 ps (total -118.3 ps)
+DRC and antenna            0 and 0
+Wire length                374,705 um
+=========================  ===========================================================
+
+With the port pins that the flow picked after clock-tree synthesis, the unit meets the target at
+both corners. The worst setup path runs from a macro's read data through the bank select, tag
+compares and sort to ``o_resp`` (108 endpoints keep less than 250 ps). Two checks of the same
+routed design miss. With each far register at the other end of the tree, hold at BC fails by
+34.4 ps on ``o_resp``, because the hold repair never saw that case. With the pins picked again on
+the routed tree, where a macro's clock pin (90.6 ps at BC) is reached before the register that
+was first after clock-tree synthesis, WC setup is -1.0 ps on one ``o_resp`` endpoint. That figure
+comes from the same hook run by hand on the final database, because the final timing cannot move
+the pins (unsetting a port delay with a reference pin crashed OpenSTA there). This is the
+second attempt at the unit, so its layout is left at these figures.
 
 Mapping script
 ~~~~~~~~~~~~~~
@@ -3345,6 +3379,7 @@ Unit                    Test                            Seed  Cycles            
 ``chj_btb``             ``readahead_contention``         281              9,813     9,810  Pass    ``ab67e11``
 ``chj_btb`` routed      ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
 ``chj_ittage`` routed   ``chains_redirect``              241             70,005    70,002  Pass    ``ecdd5cc``
+``chj_btb`` routed 2    ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ecdd5cc``
 ``chj_dep_pred``        ``pce_part_alias`` program        69  12,000 of 56,247     11,997  Pass    ``44cacfe``
 ``chj_dep_pred``        ``vcall_list_random`` program     10  12,000 of 28,088     11,996  Pass    ``44cacfe``
 ``chj_dep_pred``        ``chains_redirect``              241  12,000 of 70,005     11,997  Pass    ``44cacfe``
@@ -3432,8 +3467,9 @@ The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
 ``path_repair`` (seed 201, 4,785 cycles, 4,781 compared) and ``part_alias_16k`` (seed 361,
 partitioned mode, 6,139 cycles, 6,135 compared), every output known and equal in every compared
 cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. That replay
-compared every output bit, without the don't-care table. The routed netlists of ``chj_btb`` and
-``chj_ittage`` have rows in the table above, with the table's masks. The whole
+compared every output bit, without the don't-care table. The routed netlists of both ``chj_btb``
+layouts (``routed`` and ``routed 2``) and of ``chj_ittage`` have rows in the table above, with the
+table's masks. The whole
 block has not been replayed.
 
 Mutants
