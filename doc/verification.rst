@@ -3482,8 +3482,10 @@ make target that must fail on a copy of the repository with the fault applied.
 of operators, and it only ever appends rows. The table holds 30 rows: 18 drawn for the first
 units (FTQ against ``test-ftq``, the primitives and RAM wrappers against ``test-prims``, the other
 core units against ``test-top``) and 12 for the history, TAGE, ITTAGE, return-stack and
-pre-computation units as they landed, with three rows whose lines were gone replaced by new draws
-(row 3 of the BTB's rank adder by row 33 when the BTB's sort lost its adders).
+pre-computation units as they landed, with four rows whose lines were gone replaced by new draws
+(row 3 of the BTB's rank adder by row 33 when the BTB's sort lost its adders, and row 29 of the
+engine's link choice by row 34 when the chain read and the launch lookahead came to share one
+link pick).
 A row whose statement moved, also into a file split off from its own, is moved with
 ``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
 copy and runs its target. A top-level row starts from a copy of the harness that ``make

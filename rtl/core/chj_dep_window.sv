@@ -433,12 +433,14 @@ module chj_dep_window
         !(i_l2j_rec[l].valid && i_walk_hold[i_l2j_rec[l].tid]));
   end
 
-  a_p1_dword :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && p1_valid_r[0] |-> $past(
-      i_snoop[0].size
-  ) == 2'd3);
+  for (genvar l = 0; l < SNOOP_LANES; l++) begin : g_p1_dword
+    a_p1_dword :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && p1_valid_r[l] |-> $past(
+        i_snoop[l].size
+    ) == 2'd3);
+  end
 
 `ifndef SYNTHESIS
   a_inputs_known :

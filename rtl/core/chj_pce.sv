@@ -656,6 +656,10 @@ module chj_pce
   a_idle_at_clean_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_walk.active && i_walk.clean && i_walk.row == '0 -> o_idle);
+  for (genvar i = 0; i < CHAINS; i++) begin : g_state_check
+    a_chain_state_listed :
+    assert property (@(posedge clk) disable iff (!rst_n) chain_r[i].state <= ST_DONE);
+  end
   // verilog_format: on
 
 endmodule
