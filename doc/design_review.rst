@@ -407,5 +407,5 @@ all described in the verification document.
        -24.6 ps and -71.7 ps before, with the buffers that the old reference had placed, and
        hold +145.5 ps at the outputs and +82.4 ps at the inputs at BC with the far registers at
        the other end. ``make pnr`` of ``chj_ittage`` and the second layout of ``chj_btb``
-       (``doc/verification.rst``): every setup and hold slack positive at WC and BC, and the BTB's
-       far-end hold at BC -34.4 ps, which the repairs do not see.
+       (``doc/verification.rst``): every setup and hold slack that the flow repairs positive at
+       WC and BC, and the BTB's far-end hold at BC -34.4 ps, which the repairs do not see.

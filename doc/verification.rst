@@ -2142,7 +2142,11 @@ take the same far-side register as setup. A capturing register at the late end o
 launching register at the early end, leaves up to the unit's own clock skew less hold slack. The
 final timing of ``make pnr`` therefore checks hold once more with only the minimum port delays,
 referenced the other way round (``chj_port_clock::opposite_hold`` in ``syn/port_clock.tcl``), and
-``make pnr-report`` gives its worst slack at each corner as the far-end hold column.
+``make pnr-report`` gives its worst slack at each corner as the far-end hold column. That figure
+is the worst hold slack of the whole design under those delays, register-to-register paths
+included. Each pin is picked once for both corners (by its BC arrival for the outputs and its WC
+arrival for the inputs), so at the other corner it need not be the extreme one, and the far-end
+figure can be optimistic by the difference.
 
 Before placement the reset input is reported apart and left out of the other paths,
 because its net is buffered only at placement. A unit synthesized alone has this budget on both
@@ -3486,8 +3490,8 @@ pre-computation units as they landed, with four rows whose lines were gone repla
 (row 3 of the BTB's rank adder by row 33 when the BTB's sort lost its adders, and row 29 of the
 engine's link choice by row 34 when the chain read and the launch lookahead came to share one
 link pick).
-A row whose statement moved, also into a file split off from its own, is moved with
-``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
+A row whose statement moved, also into another file such as a split-off unit or the package, is
+moved with ``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
 copy and runs its target. A top-level row starts from a copy of the harness that ``make
 test-top`` left and verilates its mutated copy with the same flags. Verilator writes every
 generated file again, so ``dv/mutants/verilate_reuse.sh`` gives each file that is equal to the
@@ -3495,8 +3499,11 @@ harness's own the harness's time stamp, and make compiles only the files that th
 (2 to 4 of the 42 for most faults, all of them when the fault changes the design's header), without
 C++ optimization. A row that does not build or runs past its time-out is not counted as killed.
 
-In the last ``make mutants MUTANT_FLAGS="--no-baseline -j 3"`` run, taken before the unit-testbench
-rows were moved to the front of the order, all 30 rows were killed, each
+Row 34 was run alone with ``dv/mutants/run_mutants.sh --no-baseline 34`` against the whole
+``make test-top`` list on the RTL of commit ``842fe5b`` and was killed by every line of it but ``pot_fill``
+seed 542, so it names ``smoke``. In the last whole ``make mutants MUTANT_FLAGS="--no-baseline -j 3"``
+run, taken before the unit-testbench rows were moved to the front of the order and before rows
+25 and 34 took their present lines, all 30 rows were killed, each
 by the test that its row names, in 3,018 s with three rows at a time on a machine whose load
 average stayed between 32 and 50. The 23 top-level rows took 136 to 569 s each (median 197 s)
 and the seven unit-testbench rows 4,734 s together, because each of those builds its testbench

@@ -958,7 +958,8 @@ package chj_bpu_pkg;
 
   // Bit picks
   // Every pick works at the widest vector that a unit passes it. The caller zero-extends its
-  // vector to pick_vec_t and cuts the result back to its own width.
+  // vector to pick_vec_t and cuts the result back to its own width, so a new caller with a wider
+  // vector must add its width to PICK_W (CHAINS + 1 is the engine's candidate count).
   function automatic int pick_max(int a, int b);
     return a > b ? a : b;
   endfunction
@@ -1028,7 +1029,7 @@ package chj_bpu_pkg;
   // squashed lies less than 2^FSN_LOW_W past base. The distance is therefore taken on the low
   // bits, and the high bits only have to equal those of base, or of base plus one when the low
   // subtraction borrows. No full-width subtract or compare sits on the path, and neither head
-  // nor the FSN wraparound enter it. The caller forms span and base_hi_next once per redirect.
+  // nor the FSN wraparound enter it. Span and base_hi_next depend on the redirect alone.
   function automatic logic fsn_squashed(fsn_t fsn, fsn_t base, fsn_hi_t base_hi_next,
                                         fsn_low_t span, logic at_base);
     logic [FSN_LOW_W:0] low;

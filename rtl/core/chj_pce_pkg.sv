@@ -155,7 +155,11 @@ package chj_pce_pkg;
     choice = '0;
     for (int way = 0; way < DEP_WAYS; way++) begin
       choice = choice | ({$bits(next_link_t){pick[way]}} & next_link_t'{
-          found: 1'b1, kind: set[way].kind, chash: set[way].chash, offset: set[way].offset});
+          found: 1'b1,
+          kind: set[way].kind,
+          chash: set[way].chash,
+          offset: set[way].offset
+      });
     end
     return choice;
   endfunction

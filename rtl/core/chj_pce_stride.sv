@@ -296,6 +296,7 @@ module chj_pce_stride
         source[lane] = SOURCE_TABLE;
       end
 
+      view[lane] = '0;
       unique case (source[lane])
         SOURCE_LANE1: begin
           view[lane].step = delta_p2_r[lane][1];
