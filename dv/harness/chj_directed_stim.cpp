@@ -4237,6 +4237,50 @@ class UseAltLanesScenario : public SequenceScenario {
   bool traffic_ = false;
 };
 
+// Loops whose loads the scenario snoops two cycles after their block is sent, and whose chain loads
+// it answers three cycles after the request, with no translation
+class SnoopedLoopScenario : public SequenceScenario {
+ public:
+  SnoopedLoopScenario(std::string name, uint64_t seed, const BpuModel& model)
+      : SequenceScenario(std::move(name), seed, model) {}
+
+  void OnTransfer(const FetchOut& f) override {
+    for (SnoopIn& snoop : pending_[f.tid & 1]) {
+      snoop.fsn = f.fsn;
+      snoops_.push_back({now_ + 2, snoop});
+    }
+    pending_[f.tid & 1].clear();
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override {
+    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
+      in.snoop[lane] = snoops_.front().second;
+      snoops_.pop_front();
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.front().first <= now_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = responses_.front().second;
+      in.pcl_rsp_status = 1;
+      responses_.pop_front();
+    }
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (in.pcl_req_ready && out.pcl_req.valid) responses_.push_back({now_ + 3, out.pcl_req.tag});
+  }
+
+ protected:
+  // Snoop a load of thread tid once its block is sent
+  void SnoopLoad(int tid, const SnoopIn& snoop) { pending_[tid & 1].push_back(snoop); }
+
+ private:
+  std::array<std::vector<SnoopIn>, kThreads> pending_;
+  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
+  std::deque<std::pair<uint64_t, uint8_t>> responses_;
+};
+
 // Two indirect calls in one window, each fed by a load of its own. Block K loads the two function
 // pointers (P1 at slot 0, P2 at slot 2) and jumps through 12 blocks to window L, where an indirect
 // call at slot 2
@@ -4246,9 +4290,9 @@ class UseAltLanesScenario : public SequenceScenario {
 // take its correspondence data from the first, and the block from slot 4 has the first call below
 // its start slot and must take the second. A jalr candidate from the wrong hit uses the other
 // call's result and predicts the other target, which the comparison with the model fails.
-class TwoCallsScenario : public SequenceScenario {
+class TwoCallsScenario : public SnoopedLoopScenario {
  public:
-  TwoCallsScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("jalr_two_calls", seed, model) {
+  TwoCallsScenario(uint64_t seed, const BpuModel& model) : SnoopedLoopScenario("jalr_two_calls", seed, model) {
     core_.retire_latency = 10;
     Program& program = core_.thread(0).program;
     for (int call = 0; call < 2; ++call) {
@@ -4297,7 +4341,7 @@ class TwoCallsScenario : public SequenceScenario {
         snoop.addr = kData + 0x10000 * static_cast<uint64_t>(call) + 8 * (rng_() % 0x1000);
         snoop.size = 3;
         snoop.value = target_[call][choice_[call]] << 1;
-        pending_.push_back(snoop);
+        SnoopLoad(0, snoop);
         return false;
       }
       if (pc == Pc(kCalls, call == 0 ? 2 : 6)) {
@@ -4310,34 +4354,6 @@ class TwoCallsScenario : public SequenceScenario {
     return false;
   }
 
-  void OnTransfer(const FetchOut& f) override {
-    for (SnoopIn& snoop : pending_) {
-      snoop.fsn = f.fsn;
-      snoops_.push_back({now_ + 2, snoop});
-    }
-    pending_.clear();
-    SequenceScenario::OnTransfer(f);
-  }
-
-  void OnDrive(PortsIn& in) override {
-    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
-      in.snoop[lane] = snoops_.front().second;
-      snoops_.pop_front();
-    }
-    in.pcl_req_ready = true;
-    if (!responses_.empty() && responses_.front().first <= now_) {
-      in.pcl_rsp_valid = true;
-      in.pcl_rsp_tag = responses_.front().second;
-      in.pcl_rsp_status = 1;
-      responses_.pop_front();
-    }
-  }
-
-  // Answer a lookahead chain's load, which a stride confirmed by chance, with no translation
-  void OnCycle(const PortsIn& in, const PortsOut& out) override {
-    if (in.pcl_req_ready && out.pcl_req.valid) responses_.push_back({now_ + 3, out.pcl_req.tag});
-  }
-
   std::string Details() const override {
     return SequenceScenario::Details() + ", iterations " + std::to_string(iterations_) + ", results usable " +
            std::to_string(model_.counter(0, kCntPceUsable)) + " used " + std::to_string(model_.counter(0, kCntPceUsed)) +
@@ -4347,9 +4363,6 @@ class TwoCallsScenario : public SequenceScenario {
  private:
   std::array<std::array<uint64_t, kTargets>, 2> target_{};
   std::array<int, 2> choice_{};
-  std::vector<SnoopIn> pending_;
-  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
-  std::deque<std::pair<uint64_t, uint8_t>> responses_;
   uint64_t iterations_ = 0;
 };
 
@@ -4415,9 +4428,9 @@ class LearnSameSetScenario : public SequenceScenario {
 // load-to-jalr link and its chains complete. Every completion for a new O PC allocates a POT
 // entry, the lowest invalid one, until the 32 entries (seed 541, shared mode) or the 16 of each
 // thread's half (seed 542, partitioned mode) are taken. Every counter is read at the end.
-class PotFillScenario : public SequenceScenario {
+class PotFillScenario : public SnoopedLoopScenario {
  public:
-  PotFillScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("pot_fill", seed, model) {
+  PotFillScenario(uint64_t seed, const BpuModel& model) : SnoopedLoopScenario("pot_fill", seed, model) {
     core_.retire_latency = 10;
     for (int t = 0; t < kThreads; ++t) {
       Program& program = core_.thread(t).program;
@@ -4444,7 +4457,7 @@ class PotFillScenario : public SequenceScenario {
         snoop.addr = it->second.addr + 8 * (rng_() % 0x1000);
         snoop.size = 3;
         snoop.value = it->second.target << 1;
-        pending_[it->second.tid].push_back(snoop);
+        SnoopLoad(it->second.tid, snoop);
         if (pc == Pc(kLoads + 0x800 * static_cast<uint64_t>(it->second.tid), LoadSlot(0))) ++iterations_[it->second.tid];
         return false;
       };
@@ -4474,34 +4487,6 @@ class PotFillScenario : public SequenceScenario {
   // Slot of load c in its window, so that the 16 loads of a thread have 16 dependence sets
   static unsigned LoadSlot(uint64_t c) { return static_cast<unsigned>(2 * ((c / 4) % 4)); }
 
-  void OnTransfer(const FetchOut& f) override {
-    for (SnoopIn& snoop : pending_[f.tid & 1]) {
-      snoop.fsn = f.fsn;
-      snoops_.push_back({now_ + 2, snoop});
-    }
-    pending_[f.tid & 1].clear();
-    SequenceScenario::OnTransfer(f);
-  }
-
-  // Answer every load of a chain with no translation, so that no entry waits for a response
-  void OnDrive(PortsIn& in) override {
-    for (int lane = 0; lane < kSnoopLanes && !snoops_.empty() && snoops_.front().first <= now_; ++lane) {
-      in.snoop[lane] = snoops_.front().second;
-      snoops_.pop_front();
-    }
-    in.pcl_req_ready = true;
-    if (!responses_.empty() && responses_.front().first <= now_) {
-      in.pcl_rsp_valid = true;
-      in.pcl_rsp_tag = responses_.front().second;
-      in.pcl_rsp_status = 1;
-      responses_.pop_front();
-    }
-  }
-
-  void OnCycle(const PortsIn& in, const PortsOut& out) override {
-    if (in.pcl_req_ready && out.pcl_req.valid) responses_.push_back({now_ + 3, out.pcl_req.tag});
-  }
-
   std::string Details() const override {
     int pot = 0;
     for (int i = 0; i < kPotEntries; ++i) pot += model_.correspondence().pot(i).valid ? 1 : 0;
@@ -4511,9 +4496,6 @@ class PotFillScenario : public SequenceScenario {
 
  private:
   std::map<uint64_t, Site> sites_;
-  std::array<std::vector<SnoopIn>, kThreads> pending_;
-  std::deque<std::pair<uint64_t, SnoopIn>> snoops_;
-  std::deque<std::pair<uint64_t, uint8_t>> responses_;
   std::array<uint64_t, kThreads> iterations_{};
 };
 
