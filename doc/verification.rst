@@ -2604,6 +2604,32 @@ comes from the same hook run by hand on the final database, because the final ti
 the pins (unsetting a port delay with a reference pin crashed OpenSTA there). This is the
 second attempt at the unit, so its layout is left at these figures.
 
+The third layout of ``chj_tage`` (``make pnr UNIT=chj_tage`` at commit ``ecdd5cc``) is the first on
+the RTL with the use-alternate change, and the first with the port delays on the built tree. It
+took 40 minutes, 29 of them in detailed routing at 15.6 GB. ``make pnr-report`` gives these
+figures, the far-end hold from the final timing of commit ``f22daac`` on the same routed design:
+
+=========================  ===========================================================
+Figure                     ``chj_tage``, third layout
+=========================  ===========================================================
+Standard cells             18,509 (476 flop bits, 49 macros)
+Area, utilization          21,948.1 um2, 40.9%
+WC setup, worst and total  +130.5 ps, 0 ps
+WC hold, worst and total   +105.2 ps, 0 ps
+BC setup, worst and total  +639.7 ps, 0 ps
+BC hold, worst and total   +27.7 ps, 0 ps
+Far-end hold, WC and BC    -110.7 ps (total -10,419.6 ps), -197.6 ps (total -55,349.6 ps)
+DRC and antenna            0 and 0
+Wire length                375,481 um
+=========================  ===========================================================
+
+The unit meets the target in the checks that the flow repairs. Its worst setup paths are the walk
+inputs into the macros' write data (130.5 ps) and the macros' read data to ``o_tage_resp``
+(222.7 ps). The tree reaches the first register at 166.1 ps (BC) and the last macro at 527.1 ps
+(WC), so the far-end check, which puts each far-side register at the other end of that skew, fails
+hold at both corners at the ports. The earlier attempts' use-alternate path (``i_use_alt_upd``
+to ``use_alt_r``, -163.2 ps after placement) no longer limits the unit.
+
 Mapping script
 ~~~~~~~~~~~~~~
 
@@ -3384,6 +3410,7 @@ Unit                    Test                            Seed  Cycles            
 ``chj_btb`` routed      ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
 ``chj_ittage`` routed   ``chains_redirect``              241             70,005    70,002  Pass    ``ecdd5cc``
 ``chj_btb`` routed 2    ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ecdd5cc``
+``chj_tage`` routed     ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ecdd5cc``
 ``chj_dep_pred``        ``pce_part_alias`` program        69  12,000 of 56,247     11,997  Pass    ``44cacfe``
 ``chj_dep_pred``        ``vcall_list_random`` program     10  12,000 of 28,088     11,996  Pass    ``44cacfe``
 ``chj_dep_pred``        ``chains_redirect``              241  12,000 of 70,005     11,997  Pass    ``44cacfe``
@@ -3472,8 +3499,8 @@ The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
 partitioned mode, 6,139 cycles, 6,135 compared), every output known and equal in every compared
 cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. That replay
 compared every output bit, without the don't-care table. The routed netlists of both ``chj_btb``
-layouts (``routed`` and ``routed 2``) and of ``chj_ittage`` have rows in the table above, with the
-table's masks. The whole
+layouts (``routed`` and ``routed 2``), of ``chj_ittage`` and of ``chj_tage`` have rows in the table
+above, with the table's masks. The whole
 block has not been replayed.
 
 Mutants

@@ -117,7 +117,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | three units routed, and the top is not assembled. `chj_ittage` has no negative slack in any check, and `chj_btb` none in the checks that the flow repairs, but -34.4 ps of hold at BC with the far-side registers at the other end of the tree. `chj_ittage` (`ecdd5cc`, RTL of `5ddf3bc`): 3,489 cells, 96 flop bits and 8 macros, 4,492.1 µm² at 40.9%, 43,103 µm of wire, 0 DRC and 0 antenna violations; setup worst/total +535.7/0 ps at WC and +888.7/0 ps at BC, hold +101.4/0 ps at WC and +25.1/0 ps at BC, and hold with each far-side register at the other end of the tree +87.4 ps at WC and +5.5 ps at BC. `chj_btb`, second layout (`ecdd5cc`, RTL of `5ddf3bc`): 13,286 cells, 135 flop bits and 16 macros, 23,551.2 µm² at 40.9%, 374,705 µm of wire, 0 DRC and 0 antenna violations; setup +17.3/0 ps at WC and +494.2/0 ps at BC, hold +98.0/0 ps at WC and +35.8/0 ps at BC, and far-end hold +75.0 ps at WC and -34.4/-118.3 ps at BC. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC | `make pnr UNIT=chj_ittage`, `make pnr UNIT=chj_btb` and `make pnr UNIT=chj_hist`, then `make pnr-report` (far-end hold from the final timing of `f22daac` on the same routed designs) |
+| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | four units routed, and the top is not assembled. `chj_ittage` has no negative slack in any check, and `chj_btb` and `chj_tage` none in the checks that the flow repairs, but negative hold with the far-side registers at the other end of the tree. `chj_ittage` (`ecdd5cc`, RTL of `5ddf3bc`): 3,489 cells, 96 flop bits and 8 macros, 4,492.1 µm² at 40.9%, 43,103 µm of wire, 0 DRC and 0 antenna violations; setup worst/total +535.7/0 ps at WC and +888.7/0 ps at BC, hold +101.4/0 ps at WC and +25.1/0 ps at BC, and hold with each far-side register at the other end of the tree +87.4 ps at WC and +5.5 ps at BC. `chj_btb`, second layout (`ecdd5cc`, RTL of `5ddf3bc`): 13,286 cells, 135 flop bits and 16 macros, 23,551.2 µm² at 40.9%, 374,705 µm of wire, 0 DRC and 0 antenna violations; setup +17.3/0 ps at WC and +494.2/0 ps at BC, hold +98.0/0 ps at WC and +35.8/0 ps at BC, and far-end hold +75.0 ps at WC and -34.4/-118.3 ps at BC. `chj_tage`, third layout (`ecdd5cc`, RTL of `5ddf3bc`): 18,509 cells, 476 flop bits and 49 macros, 21,948.1 µm² at 40.9%, 375,481 µm of wire, 0 DRC and 0 antenna violations; setup +130.5/0 ps at WC and +639.7/0 ps at BC, hold +105.2/0 ps at WC and +27.7/0 ps at BC, and far-end hold -110.7/-10,419.6 ps at WC and -197.6/-55,349.6 ps at BC. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC | `make pnr UNIT=chj_ittage`, `make pnr UNIT=chj_btb`, `make pnr UNIT=chj_tage` and `make pnr UNIT=chj_hist`, then `make pnr-report` (far-end hold from the final timing of `f22daac` on the same routed designs) |
 | about 400 MHz on ASAP7 | before placement at 2.5 ns WC, the 250 ps margin that the specification asks for is met at the top. Timed whole from its unit netlists on the RTL of commit `44cacfe`, no endpoint and no through-unit pin group lies below 250 ps. The worst path has 315.0 ps, from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The override path into the histories keeps 372.7 ps (215.7 ps with 302 endpoints below 250 ps before the histories prepared both updates ahead of the override's select), the BTB read path into the correspondence s2 register 744.2 ps, and the repair path from the FTQ into the histories 1,481.7 ps. Timed alone with the 40% port budgets, every unit keeps at least 250 ps on its registered paths but `chj_dep_pred`, whose learning events leave at 214.1 ps (`p2_set_r` to `o_events`; 242.5 ps on `657d008`), a path that keeps 576.5 ps at the top. Routed units miss the target (layout row above) | `make synth-units`, then `make sta-top` |
 
 The `make perf` figures were measured on the RTL of commit `36dc9dc`. The RTL changes since then
@@ -143,10 +143,10 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | `chj_dep_pred` synthesized whole had two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps, an input that the shared squash function has since removed, not timed again), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | both paths pass the unit in one cycle, so alone they meet the 40% budget at both ports. At the top their inputs come from registers of the FTQ and the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` meets it in its second layout only with the port clock pins that the flow picked after clock-tree synthesis: with each far-side register at the other end of the tree its BC hold is -34.4 ps on `o_resp`, and with the pins picked again on the routed tree its WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The `chj_tage` layout missed timing in its second attempt on RTL before its use-alternate change: -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`), and after clock-tree synthesis -1.6 ps setup and -268.2 ps hold on the TAGE response outputs. `chj_tage` on the current RTL and `chj_ftq` have not been laid out, and the top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. The TAGE tree reached the macros with 428 ps of skew. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
+| Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout, first on the current RTL) meet it only in the checks that the flow repairs, with the port clock pins that it picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has not been laid out, and the top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
 | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units on this release's RTL (`chj_hist`, `chj_tage`, `chj_ittage`, `chj_btb`, `chj_dep_pred`), the others on the RTL of commit `657d008`, which their RTL still is. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`) and `chj_ittage` (`chains_redirect`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
+| Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units on this release's RTL (`chj_hist`, `chj_tage`, `chj_ittage`, `chj_btb`, `chj_dep_pred`), the others on the RTL of commit `657d008`, which their RTL still is. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`), `chj_ittage` (`chains_redirect`) and `chj_tage` (`two_thread_redirect_retire`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
 | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed. That RTL came before this release's parallel L0 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held request, and before the late override select of the histories, the TAGE and ITTAGE s1 resets, the banked BTB read path and the dependence table's confidence clear. A whole run with `list_pairs` in the list has not been made, and `make coverage` does not yet build the new BTB unit testbench (`make test-btb`) | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
 | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
 | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
