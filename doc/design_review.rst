@@ -406,6 +406,7 @@ all described in the verification document.
        by the flow's ``run`` target: setup +1.3 ps at WC and hold +50.1 ps at BC, against
        -24.6 ps and -71.7 ps before, with the buffers that the old reference had placed, and
        hold +145.5 ps at the outputs and +82.4 ps at the inputs at BC with the far registers at
-       the other end. ``make pnr`` of ``chj_ittage`` and the second layout of ``chj_btb``
-       (``doc/verification.rst``): every setup and hold slack that the flow repairs positive at
-       WC and BC, and the BTB's far-end hold at BC -34.4 ps, which the repairs do not see.
+       the other end. ``make pnr`` of ``chj_ittage``, the second layout of ``chj_btb``
+       and the third of ``chj_tage`` (``doc/verification.rst``): every setup and hold slack that
+       the flow repairs positive at WC and BC. The far-end hold, which the repairs do not see,
+       is -34.4 ps at BC on the BTB and -110.7 ps (WC) and -197.6 ps (BC) on TAGE.
