@@ -3527,8 +3527,13 @@ harness's own the harness's time stamp, and make compiles only the files that th
 C++ optimization. A row that does not build or runs past its time-out is not counted as killed.
 
 Row 34 was run alone with ``dv/mutants/run_mutants.sh --no-baseline 34`` against the whole
-``make test-top`` list on the RTL of commit ``842fe5b`` and was killed by every line of it but ``pot_fill``
-seed 542, so it names ``smoke``. In the last whole ``make mutants MUTANT_FLAGS="--no-baseline -j 3"``
+``make test-top`` list on the RTL of commit ``d431041``. It was killed by ``random_init`` seeds 91
+to 93 and ``pcl_reset_answer`` seed 232, which start the engine's port from random or mid-run
+state, so it names ``random_init`` seed 91. A first whole-list run reported every line as a kill,
+because the runner read the verdicts in start order and counted a test as failed when the next one
+started before its verdict line, which happens whenever the harness runs several tests at once. The
+runner now matches each verdict to its test by name and seed. The tests that the other rows name
+were each confirmed on their own by ``make mutants``, which runs one test per row. In the last whole ``make mutants MUTANT_FLAGS="--no-baseline -j 3"``
 run, taken before the unit-testbench rows were moved to the front of the order and before rows
 25 and 34 took their present lines, all 30 rows were killed, each
 by the test that its row names, in 3,018 s with three rows at a time on a machine whose load

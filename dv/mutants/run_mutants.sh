@@ -71,16 +71,17 @@ field() {
 }
 
 # Print "test seed verdict" for every test the target started (seed "-" for primitives); a test
-# that stopped without a verdict line (an assertion abort) failed
+# that stopped without a verdict line (an assertion abort) failed. Top-level tests run several at a
+# time, so their start and verdict lines interleave and each test is matched by name and seed.
 verdicts() {
   awk '
-    function close_open(verdict) { if (open != "") print open, verdict; open = "" }
-    /^(harness|ftq): running [^ ]+ seed [0-9]+/ { close_open("FAIL"); open = $3 " " $5 }
-    /^prims: running / { close_open("FAIL"); open = $3 " -" }
-    /^(PASS|FAIL) [^ ]+ seed [0-9]+/ { seed = $4; sub(/,$/, "", seed); open = $2 " " seed; close_open($1) }
-    /^ftq: [^ ]+ seed [0-9]+ (PASS|FAIL)/ { open = $2 " " $4; close_open($5) }
-    /^tb_[a-z_0-9]+: PASS/ { close_open("PASS") }
-    END { close_open("FAIL") }' "$1"
+    function start(key) { if (!(key in state)) order[++count] = key; state[key] = "" }
+    /^(harness|ftq): running [^ ]+ seed [0-9]+/ { start($3 " " $5) }
+    /^prims: running / { start($3 " -"); prim = $3 " -" }
+    /^(PASS|FAIL) [^ ]+ seed [0-9]+/ { seed = $4; sub(/,$/, "", seed); start($2 " " seed); state[$2 " " seed] = $1 }
+    /^ftq: [^ ]+ seed [0-9]+ (PASS|FAIL)/ { start($2 " " $4); state[$2 " " $4] = $5 }
+    /^tb_[a-z_0-9]+: PASS/ { if (prim != "") state[prim] = "PASS" }
+    END { for (i = 1; i <= count; i++) print order[i], (state[order[i]] == "" ? "FAIL" : state[order[i]]) }' "$1"
 }
 
 # True when the last step that ran was a build, so no test ran after it
