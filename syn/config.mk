@@ -77,7 +77,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN ?= 30
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+# The FTQ's 54 register-file macros crowd its die, and its first layout at 40% left 301 global
+# routing overflows around them, so it gets more room.
+ifeq ($(CHJ_UNIT),chj_ftq)
+  export CORE_UTILIZATION = 30
+else
+  export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
