@@ -2630,6 +2630,14 @@ inputs into the macros' write data (130.5 ps) and the macros' read data to ``o_t
 hold at both corners at the ports. The earlier attempts' use-alternate path (``i_use_alt_upd``
 to ``use_alt_r``, -163.2 ps after placement) no longer limits the unit.
 
+The first layout of ``chj_ftq`` (``make pnr UNIT=chj_ftq`` at commit ``d431041``, on the RTL with the
+shared squash function) placed 39,814 cells and its 54 register-file macros at 40% utilization and
+stopped in global routing after 30 extra iterations with 301 overflows (GRT-0116), about 28 minutes
+into the run. After clock-tree synthesis and its repair, setup at WC was -584.9 ps on 143
+endpoints, the worst on ``o_fetch_req``. The tree reached the request array's macro at 209.7 ps (BC)
+and a checkpoint macro at 470.8 ps (WC). The second attempt gives the unit a utilization of 30%
+(``syn/config.mk``).
+
 Mapping script
 ~~~~~~~~~~~~~~
 

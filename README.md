@@ -67,9 +67,9 @@ make gls GLS_UNIT=chj_hist       # gate-level replay of one unit in Icarus (outs
 `.ci/run` installs the tools with `dv/scripts/setup_tools.sh` into `$CHJ_TOOLS` (default
 `/tmp/chj-tools`) and runs the test command above. Each Verilator build runs `VERILATOR_JOBS` jobs,
 the number of cores unless you set it (`make test VERILATOR_JOBS=2` on a shared machine).
-On a clean clone with an empty HOME, `.ci/run` took 22 min 46 s on the 8-core machine used here
-(its make command 1,351 s, the 30 mutant rows 533 s, `make formal` 82 s), with a `make sta-top`
-run beside it for its first 13 minutes.
+On a clean clone of commit `cf3de68` with an empty HOME, `.ci/run` took 13 min 10 s on the 8-core
+machine used here (its make command 789 s, the 30 mutant rows 334 s, `make formal` 49 s), with the
+tools already in `$CHJ_TOOLS` and a `make pnr` run beside it on three cores.
 
 `make lint` runs Verilator `-Wall` and slang on the simulation build and on the synthesis build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. `make elab` reads the design into
