@@ -2635,8 +2635,14 @@ shared squash function) placed 39,814 cells and its 54 register-file macros at 4
 stopped in global routing after 30 extra iterations with 301 overflows (GRT-0116), about 28 minutes
 into the run. After clock-tree synthesis and its repair, setup at WC was -584.9 ps on 143
 endpoints, the worst on ``o_fetch_req``. The tree reached the request array's macro at 209.7 ps (BC)
-and a checkpoint macro at 470.8 ps (WC). The second attempt gives the unit a utilization of 30%
-(``syn/config.mk``).
+and a checkpoint macro at 470.8 ps (WC). The second attempt (commit ``cf3de68``) gives the unit a
+utilization of 30% (``syn/config.mk``). It passed global routing (612,188 um of wire), and after
+the repair that follows it setup at WC was -745.3 ps on 151 endpoints. Its worst path runs from
+``i_mode`` through the unit to ``o_fetch_req``, a path through the unit that the budget of a unit
+alone leaves 500 ps less the skew between its two reference pins, and that ``make sta-top`` times
+whole from the mode register of ``chj_iso_ctrl``. Its detailed routing had not finished when these
+figures were written, so the unit has no routed figures. After two attempts the unit is left at
+these figures.
 
 Mapping script
 ~~~~~~~~~~~~~~

@@ -143,7 +143,7 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 | `chj_dep_pred` synthesized whole had two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps, an input that the shared squash function has since removed, not timed again), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | both paths pass the unit in one cycle, so alone they meet the 40% budget at both ports. At the top their inputs come from registers of the FTQ and the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
 | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
 | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout, first on the current RTL) meet it only in the checks that the flow repairs, with the port clock pins that it picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has not been laid out, and the top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
+| Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout, first on the current RTL) meet it only in the checks that the flow repairs, with the port clock pins that it picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%) passed global routing with -745.3 ps of WC setup on 151 endpoints and had not finished detailed routing when this release was made. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
 | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
 | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units on this release's RTL (`chj_hist`, `chj_tage`, `chj_ittage`, `chj_btb`, `chj_dep_pred`), the others on the RTL of commit `657d008`, which their RTL still is. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`), `chj_ittage` (`chains_redirect`) and `chj_tage` (`two_thread_redirect_retire`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
