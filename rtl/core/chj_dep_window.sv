@@ -47,17 +47,16 @@ module chj_dep_window
     return !low && (&upper || ~|upper);
   endfunction
 
-  // A redirect that drops a snoop of its thread at (fsn, slot)
+  // A redirect that drops a snoop of its thread at (fsn, slot), given the redirect's upper FSN
+  // bits plus one and its span to the tail of its thread
   // verilator lint_off UNUSEDSIGNAL
   // The new PC, branch fields and new context of the redirect do not matter here.
-  function automatic logic redirect_drops(redirect_t redirect, tid_t tid, fsn_t fsn, slot_t slot,
-                                          fsn_t tail);
+  function automatic logic redirect_drops(redirect_t redirect, fsn_hi_t hi_next, fsn_low_t span,
+                                          tid_t tid, fsn_t fsn, slot_t slot);
     logic at_base;
     at_base = redirect.kind == REDIR_REPLAY ? slot >= redirect.slot : slot > redirect.slot;
     return redirect.valid && redirect.tid == tid && (redirect.kind == REDIR_START
-        || redirect.ctx_change || fsn_squashed(
-        fsn, redirect.fsn, fsn_hi_next(redirect.fsn), fsn_span(redirect.fsn, tail), at_base
-    ));
+        || redirect.ctx_change || fsn_squashed(fsn, redirect.fsn, hi_next, span, at_base));
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -77,6 +76,10 @@ module chj_dep_window
   dep_request_t   [LEARN_SOURCES-1:0]                      request_r;
 
   logic                                                    clear;
+  fsn_hi_t                                                 pd_hi_next;
+  fsn_hi_t                                                 ex_hi_next;
+  fsn_low_t                                                pd_span;
+  fsn_low_t                                                ex_span;
   logic           [  SNOOP_LANES-1:0]                      p0_valid;
   p1_snoop_t      [  SNOOP_LANES-1:0]                      p0_snoop;
   logic           [  SNOOP_LANES-1:0]                      p1_live;
@@ -148,22 +151,19 @@ module chj_dep_window
     end
   end
 
-  // Drop P1 snoops on this cycle's redirects
+  // Drop P1 snoops on this cycle's redirects, each redirect's age terms formed once
+  assign pd_hi_next = fsn_hi_next(i_redirect_pd.fsn);
+  assign ex_hi_next = fsn_hi_next(i_redirect_ex.fsn);
+  assign pd_span = fsn_span(i_redirect_pd.fsn, i_tail_fsn[i_redirect_pd.tid]);
+  assign ex_span = fsn_span(i_redirect_ex.fsn, i_tail_fsn[i_redirect_ex.tid]);
+
   always_comb begin
     for (int l = 0; l < SNOOP_LANES; l++) begin
-      p1_live[l] = p1_valid_r[l] && !i_walk_hold[p1_r[l].tid] && !redirect_drops(
-        i_redirect_pd,
-        p1_r[l].tid,
-        p1_r[l].fsn,
-        p1_r[l].pc[SLOT_W-1:0],
-        i_tail_fsn[i_redirect_pd.tid]
-      ) && !redirect_drops(
-        i_redirect_ex,
-        p1_r[l].tid,
-        p1_r[l].fsn,
-        p1_r[l].pc[SLOT_W-1:0],
-        i_tail_fsn[i_redirect_ex.tid]
-      );
+      p1_live[l] = p1_valid_r[l] && !i_walk_hold[p1_r[l].tid]
+          && !redirect_drops(i_redirect_pd, pd_hi_next, pd_span, p1_r[l].tid, p1_r[l].fsn,
+                             p1_r[l].pc[SLOT_W-1:0])
+          && !redirect_drops(i_redirect_ex, ex_hi_next, ex_span, p1_r[l].tid, p1_r[l].fsn,
+                             p1_r[l].pc[SLOT_W-1:0]);
     end
   end
 
