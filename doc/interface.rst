@@ -628,7 +628,7 @@ Register offsets are byte offsets on ``i_paddr``. Bits not listed read 0 and ign
 ==============  ============  ======  ==============================================================================
 Offset          Name          Access  Content
 ==============  ============  ======  ==============================================================================
-0x000           ID            RO      0x43484A01
+0x000           ID            RO      Design code and release number, 0x43484A10
 0x004           CTRL          RW      Control fields
 0x008           STATUS        RO      Mode and progress
 0x00C           FLUSH         WO      Flush command, reads 0
@@ -637,6 +637,20 @@ Offset          Name          Access  Content
 0x200 + 4*i     CNT_T0[i]     RO      Counter i of thread 0, i = 0 to 63
 0x300 + 4*i     CNT_T1[i]     RO      Counter i of thread 1, i = 0 to 63
 ==============  ============  ======  ==============================================================================
+
+ID
+~~
+
+========  ==========  ========  =============================================================================================
+Bits      Field       Value     Meaning
+========  ==========  ========  =============================================================================================
+[3:0]     ``minor``   0         Minor release number
+[7:4]     ``major``   1         Major release number, so this release is 1.0
+[31:8]    ``design``  0x43484A  Design code, "CHJ" in ASCII
+========  ==========  ========  =============================================================================================
+
+ID is read-only: a write returns PSLVERR and changes nothing. ``sw/chj_bpu_regs.h`` gives each
+field's shift, mask and value.
 
 CTRL
 ~~~~

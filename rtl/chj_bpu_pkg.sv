@@ -154,7 +154,11 @@ package chj_bpu_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
   localparam int WAIT_LIMIT_W = 4;
-  localparam logic [31:0] BPU_ID = 32'h4348_4A01;
+  // ID register: design code "CHJ" in ASCII, then the release number major.minor (1.0)
+  localparam logic [23:0] BPU_ID_DESIGN = 24'h43_484A;
+  localparam logic [3:0] BPU_ID_MAJOR = 4'd1;
+  localparam logic [3:0] BPU_ID_MINOR = 4'd0;
+  localparam logic [31:0] BPU_ID = {BPU_ID_DESIGN, BPU_ID_MAJOR, BPU_ID_MINOR};
   localparam int COUNTERS_PER_THREAD = 64;
 
   // Basic types

@@ -17,8 +17,17 @@
 #define CHJ_BPU_CNT_OFFSET(t, i) \
   (CHJ_BPU_CNT_T0_OFFSET + (t) * (CHJ_BPU_CNT_T1_OFFSET - CHJ_BPU_CNT_T0_OFFSET) + 4u * (i))
 
-/* ID */
-#define CHJ_BPU_ID_VALUE 0x43484A01u
+/* ID: design code "CHJ", release 1.0 */
+#define CHJ_BPU_ID_MINOR_SHIFT   0u
+#define CHJ_BPU_ID_MINOR_MASK    0x0000000Fu
+#define CHJ_BPU_ID_MAJOR_SHIFT   4u
+#define CHJ_BPU_ID_MAJOR_MASK    0x000000F0u
+#define CHJ_BPU_ID_DESIGN_SHIFT  8u
+#define CHJ_BPU_ID_DESIGN_MASK   0xFFFFFF00u
+#define CHJ_BPU_ID_DESIGN_VALUE  0x43484Au
+#define CHJ_BPU_ID_MAJOR_VALUE   1u
+#define CHJ_BPU_ID_MINOR_VALUE   0u
+#define CHJ_BPU_ID_VALUE         0x43484A10u
 
 /* CTRL */
 #define CHJ_BPU_CTRL_MODE_REQ_SHIFT       0u

@@ -1618,7 +1618,7 @@ void RandomStimulus::QueueRegisterSweep() {
   };
 
   // Reset values, read during the reset walk
-  read(kRegId, 0, true, 0x43484A01);
+  read(kRegId, 0, true, 0x43484A10);
   read(kRegCtrl, 0, true, 0x42C);
   read(kRegStatus, 0, true, 0x08, 0x7F);
   read(kRegFlush, 0, true, 0);
@@ -1649,7 +1649,7 @@ void RandomStimulus::QueueRegisterSweep() {
   // the mode request below are refused by the quiesce
   write(kRegFlush, 0x1, 0xF, 0);
   write(kRegFlush, 0x00070004, 0xF, 1);
-  read(kRegId, 0, true, 0x43484A01);
+  read(kRegId, 0, true, 0x43484A10);
   read(kRegStatus, 0, true, 0x4C, 0x7F);
 
   // CTRL fields with every strobe, the mode kept at 0, and refused mode requests

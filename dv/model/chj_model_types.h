@@ -39,7 +39,11 @@ constexpr int kUrgentBound = 15;
 constexpr int kTwoCycleHoldBound = 16;
 constexpr int kCidsPerThread = 8;
 constexpr int kCounters = 64;
-constexpr uint32_t kBpuId = 0x43484A01u;
+// ID register: design code "CHJ", release 1.0
+constexpr uint32_t kBpuIdDesign = 0x43484Au;
+constexpr uint32_t kBpuIdMajor = 1;
+constexpr uint32_t kBpuIdMinor = 0;
+constexpr uint32_t kBpuId = kBpuIdDesign << 8 | kBpuIdMajor << 4 | kBpuIdMinor;
 constexpr uint8_t kBimCounterReset = 2;
 constexpr uint8_t kPrivUser = 0;
 
