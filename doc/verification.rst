@@ -8,14 +8,16 @@ model, which was written from the specification by someone who had not read the 
 RTL and the model disagree, the specification decides which one is fixed. The program tests also
 take the committed path from Spike, and the trace library is checked against objdump.
 
-Four units have a testbench of their own: the FTQ, the history unit, the return stacks and the
-correspondence unit. Their squash, replay, repair, retire and sequence-number rules are the easiest to get wrong and the hardest to
-reach from the top, and an error in them shows at the ports only much later. Each unit testbench
-drives the unit alone from C++ on Verilator and checks it against a scoreboard of its own, written
-from the specification independently of the reference model. The RAM wrappers, the primitives and
-the trace library have small unit tests.
+Five units have a testbench of their own: the FTQ, the history unit, the return stacks, the
+correspondence unit and the main BTB. The squash, replay, repair, retire and sequence-number rules
+of the first four are the easiest to get wrong and the hardest to reach from the top, and an error
+in them shows at the ports only much later. Each unit testbench drives the unit alone from C++ on
+Verilator. The FTQ, history, return-stack and correspondence testbenches check their unit against
+a scoreboard of their own, written from the specification independently of the reference model.
+The BTB testbench compares its unit with the reference model's BTB response. The RAM wrappers,
+the primitives and the trace library have small unit tests.
 
-The four unit testbenches share one runner (``dv/unit/common/tb_main.h``). You run a testbench
+The five unit testbenches share one runner (``dv/unit/common/tb_main.h``). You run a testbench
 binary with ``+test=NAME``, ``+seed=N`` (1 by default) and ``+cycles=N``, which replaces the
 test's own cycle watchdog, and Verilator's ``+verilator+`` arguments pass through. An unknown test
 or an option that is not a number prints the usage and the test names and exits with status 2.
@@ -30,8 +32,8 @@ values of that cycle (``PortsIn`` in ``chj_ports.h``), and it returns the output
 that cycle. Like the block, it holds the redirect, retire and snoop inputs in a register that
 reset clears, so its units see each of them in the cycle after the one in which you present it.
 Every other input acts in the cycle in which you present it. Inside, it keeps one object per unit of the architecture document (mode control,
-arbiter, pipeline, L0 BTB, main BTB, bimodal table, FTQ, training and registers) and steps them in
-the order of the cycle rules. The dependence predictor, the pre-computation engine and the
+arbiter, pipeline, L0 BTB, main BTB, bimodal table, TAGE tagged tables, ITTAGE, histories, return
+stacks, FTQ, training and registers) and steps them in the order of the cycle rules. The dependence predictor, the pre-computation engine and the
 correspondence unit are modelled in ``chj_dep_pred.cpp``, ``chj_pce.cpp`` and ``chj_corr.cpp``,
 so every pre-computation request, its cycle and every target that a result supplies are compared
 with the design as well. Besides the outputs, the model logs an event for each action (block predicted,
@@ -63,10 +65,23 @@ record or snoop, the test presents it one cycle earlier:
 * two blocks in flight that allocate in one BTB set from the same empty summary, where the
   second takes way 1 because the filter names way 0,
 * a filter entry of thread 0 that keeps thread 1's allocation on lane 1 of the same cycle off
-  way 0 in shared mode.
+  way 0 in shared mode,
+* TAGE allocation, the use-alternate counter and a provider hit, and ITTAGE allocation and a hit,
+* the s2 target priority and the table hashes,
+* a call and its return, a repair with a call at k and the context of its push, a start that
+  restores the head checkpoint, and return-stack overflow and underflow,
+* a mispredict below a pending replay,
+* the APB wait state,
+* two-cycle write slots held near the guarantee of one thread and of both threads,
+* FLUSH kind 1 in the reset walk, kind 2 in single-thread mode, kind 3 by privilege, refused
+  commands and a kind 1 behind a selective walk,
+* the ninth ASID that reuses a context ID, and a reuse during a reuse walk, which restarts it,
+* partitioned slots, fetch port and two-cycle writes, selective walks in shared mode, and thread
+  0's partitioned stream beside a FLUSH of thread 1.
 
 The second runs thread 0 through a virtual-dispatch loop for the chain, abort, wait, lookahead,
-wraparound and walk cases. For the dependence table's cycle rules it holds thread 0's blocks in
+wraparound and walk cases, and for "no translation", unknown tags, ``pce_en`` cleared, a mode
+change and partitioned mode with chains in flight. For the dependence table's cycle rules it holds thread 0's blocks in
 flight and drives the snoops and responses by hand, cycle by cycle:
 
 * two chains of one launch on the shared port. Chain 0 is granted in L+1 and decides on its link
@@ -1036,6 +1051,13 @@ every line.
        into the freed entry, which ends without a result. The chain counters and ERR are read
        before and after
      - 391
+   * - ``chain_scrub``
+     - Closure test: chains whose loads are never accepted, aborted by the FSN wraparound scrub
+       alone over 66,000 blocks of thread 0
+     - 381
+   * - ``btb_type7``
+     - Closure test: taken jumps retired with the reserved branch type 7, which the s2 walk skips
+     - 391
    * - ``btb_victim_in_flight``
      - Design-review row 29. Thread 0 runs a jump at slot 2 of a window to slot 6 of the same
        window, a jump at slot 10 to a far window and a jump back. On the first lap both blocks of
@@ -1304,8 +1326,9 @@ on. Among them:
 * No BTB or bimodal RAM is read in a cycle that writes it or walks it.
 * The update queues never overflow, and a write slot always writes something.
 * The walker row stays below 2048, a walk advances one row per cycle and ends after the last.
-* ``o_pready`` equals ``rst_n``, nothing responds in reset, and PSLVERR comes only in an access
-  phase.
+* ``o_pready`` is asserted exactly in the cycle after the first access cycle and never in it,
+  nothing responds in reset, PSLVERR and PRDATA are 0 outside the completing cycle, and a register
+  write or FLUSH command acts only in the first access cycle.
 
 Formal proofs
 -------------
@@ -1592,25 +1615,26 @@ Coverage
 
 ``make coverage`` (outside CI) builds every testbench again with Verilator's line and toggle
 coverage (``--coverage-line --coverage-toggle``) in ``$(BUILD)/coverage`` and runs ``test-prims``,
-``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs`` there.
-Each run writes its own coverage file (the unit testbenches and the harness write theirs where
-``CHJ_COVERAGE_DIR`` points), ``verilator_coverage --write`` merges them, and
-``dv/scripts/coverage_report.py`` prints the figures of each RTL file. Verilator counts line
-points (blocks and the arms of ``case`` and ``if``/``else if`` chains) and branch points (the two
-arms of an ``if`` with an ``else``, and of a ``?:``). The report merges the points of every
-instance and testbench by source position. Assertion code does not count. The report leaves out
-every point whose source line holds an assertion, a property or sequence, or an assertion's
-action (``assert``, ``assume``, ``cover``, ``property``, ``sequence``, ``$error``, ``$fatal``),
-and every point between ```ifndef SYNTHESIS`` and its ```endif``, where the RTL keeps the shadow
-models and counters that only its assertions read. It also leaves out the points that the table
-of unreachable points below lists, each matched by file, point and source line, so that a
-line-number change does not lose it. The target is 90% of the remaining line points and 90% of
-the remaining branch points of every file. ``make coverage`` fails when a file misses it, when a
-missed point is not in the table, when a row of the table matches no missed point, when a file of
-``rtl/chj_bpu.f`` (packages aside) has no point in any run, when a coverage file holds a line it
-cannot parse, when a group of runs (primitives, each unit testbench, the harness) wrote no
-coverage file or the harness wrote a number of files other than the number of its runs, and when
-any test fails.
+``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs`` there
+(``COVERAGE_TESTS``). The BTB testbench (``test-btb``) is not in that list, so ``chj_btb`` is
+covered by the top-level and program tests alone. Each run writes its own coverage file (the unit
+testbenches and the harness write theirs where ``CHJ_COVERAGE_DIR`` points),
+``verilator_coverage --write`` merges them, and ``dv/scripts/coverage_report.py`` prints the figures
+of each RTL file. Verilator counts line points (blocks and the arms of ``case`` and
+``if``/``else if`` chains) and branch points (the two arms of an ``if`` with an ``else``, and of a
+``?:``). The report merges the points of every instance and testbench by source position. Assertion
+code does not count. The report leaves out every point whose source line holds an assertion, a
+property or sequence, or an assertion's action (``assert``, ``assume``, ``cover``, ``property``,
+``sequence``, ``$error``, ``$fatal``, ``$warning``, ``$info``), and every point between
+```ifndef SYNTHESIS`` and its ```endif``, where the RTL keeps the shadow models and counters that
+only its assertions read. It also leaves out the points that the table of unreachable points below
+lists, each matched by file, point and source line, so that a line-number change does not lose it.
+The target is 90% of the remaining line points and 90% of the remaining branch points of every file.
+``make coverage`` fails when a file misses it, when a missed point is not in the table, when a row
+of the table matches no missed point, when a file of ``rtl/chj_bpu.f`` (packages aside) has no point
+in any run, when a coverage file holds a line it cannot parse, when a group of runs (primitives, the
+FTQ, history, return-stack and correspondence testbenches, the harness) wrote no coverage file or
+the harness wrote a number of files other than the number of its runs, and when any test fails.
 Toggles are reported without a target.
 
 The harness also counts functional bins (``dv/harness/chj_func_cov.cpp``) from the ports and
@@ -2106,12 +2130,13 @@ Target                  What it runs
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby``, ``ras.sby``, the reduced-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``, and every task of ``corr.sby`` but ``bmc``
 ``make formal-long``    The long proofs above: the ``bmc`` tasks of ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
-``make mutants``        The mutant rows of the selected units, by default the primitives and RAM wrappers
-``make coverage``       Line, branch and toggle coverage of the RTL over the unit, top-level and program tests, and the harness's functional bins (outside CI)
+``make mutants``        The mutant rows of the units in ``MUTANT_UNITS``, by default every unit that has a row
+``make mutants-all``    Every row of the mutant table, whatever its unit
+``make coverage``       Line, branch and toggle coverage of the RTL over the primitive, FTQ, history, return-stack and correspondence tests and the top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================
 
-CI runs ``make lint test elab formal`` after ``dv/scripts/setup_tools.sh`` has installed the
-RISC-V compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
+CI (``.ci/run``) runs ``make lint test elab formal mutants MUTANT_FLAGS=--no-baseline`` after
+``dv/scripts/setup_tools.sh`` has installed the RISC-V compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
 missing.
 
 Synthesis and layout
