@@ -411,7 +411,8 @@ more than 10 returns above ``pce_en=0``. You can name other programs with ``PCE_
 and ``PCE_PERF_PROGRAMS``.
 
 ``make isolation`` (``dv/scripts/run_isolation.sh``) checks the partitioned-mode target. A line
-named ``reference`` starts a set and runs its thread 0 program with thread 1 idle. Every other
+whose name begins with ``reference`` starts a set and runs its thread 0 program with thread 1 idle.
+The list holds two sets, ``reference`` with six runs beside it and ``reference_shuffled`` with two. Every other
 line of the set runs the same thread 0 program with the same seed and the same thread 0 options
 (the script refuses a line whose thread 0 part differs) and adds a thread 1 program and its
 disturbances. The comparison starts in partitioned mode, as the architecture document requires,
@@ -1347,6 +1348,10 @@ their own assertions are proved as well. ``make formal`` runs the proofs of as m
 a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one after another,
 because they share the file's status database. It took 150 s for its 29 proofs on a machine
 shared with a layout run (246 s one at a time).
+
+The two lists are ``FORMAL_PROOFS`` and ``FORMAL_LONG_PROOFS`` in the Makefile. ``hist.sby`` and
+``ras.sby`` also hold a ``bmc`` task (depth 12), which neither list names, so no make target runs
+it.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
@@ -3547,23 +3552,32 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` is the table of one-line RTL faults. Each row names the unit, the file
 and line, whether the line is control or data logic, the operator, the old and new text, and the
-make target that must fail on a copy of the repository with the fault applied.
-``dv/mutants/draw_mutants.py`` draws the lines with ``shuf`` and picks each fault from a fixed list
-of operators, and it only ever appends rows. The table holds 30 rows: 18 drawn for the first
-units (FTQ against ``test-ftq``, the primitives and RAM wrappers against ``test-prims``, the other
-core units against ``test-top``) and 12 for the history, TAGE, ITTAGE, return-stack and
-pre-computation units as they landed, with four rows whose lines were gone replaced by new draws
-(row 3 of the BTB's rank adder by row 33 when the BTB's sort lost its adders, and row 29 of the
-engine's link choice by row 34 when the chain read and the launch lookahead came to share one
-link pick).
+test that must fail on a copy of the repository with the fault applied. That test is a make target
+(``test-hist``, ``test-ras``, ``test-corr``, ``test-ftq``) or one test of a suite that ``make test``
+runs whole: ``top NAME SEED CYCLES`` (a line of ``dv/tests/top_tests.txt``), ``prims CASE`` or
+``ftq NAME``. ``dv/mutants/draw_mutants.py`` draws the lines with ``shuf`` and picks each fault from
+a fixed list of operators, and it only ever appends rows. The table holds 30 rows: 18 for the units
+that landed first (FTQ against its testbench, the primitives and RAM wrappers against theirs, the
+other core units against top-level tests) and 12 for the history, TAGE, ITTAGE, return-stack,
+dependence predictor, pre-computation and correspondence units as they landed. Four rows whose lines
+were gone were replaced by new draws of the same kind: row 9 of the FTQ by row 19, drawn over all
+the units of the first draw, row 12 of the FTQ by row 32, row 3 of the BTB's rank adder by row 33
+when the BTB's sort lost its adders, and row 29 of the engine's link choice by row 34 when the chain
+read and the launch lookahead came to share one link pick. The comment lines of the table give each
+draw and each removed row.
+
 A row whose statement moved, also into another file such as a split-off unit or the package, is
-moved with ``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row to its own
-copy and runs its target. A top-level row starts from a copy of the harness that ``make
-test-top`` left and verilates its mutated copy with the same flags. Verilator writes every
-generated file again, so ``dv/mutants/verilate_reuse.sh`` gives each file that is equal to the
-harness's own the harness's time stamp, and make compiles only the files that the fault changed
-(2 to 4 of the 42 for most faults, all of them when the fault changes the design's header), without
-C++ optimization. A row that does not build or runs past its time-out is not counted as killed.
+moved with ``draw_mutants.py --relocate``. ``dv/mutants/run_mutants.sh`` applies each selected row
+to its own copy and runs its test there. It finds the old text at the row's line, or, when the
+line holds other text, at the one line of the file that holds exactly the old text, and it reports
+a row whose text it cannot place as "line gone", which fails the run. A row whose top-level
+test is not a line of ``dv/tests/top_tests.txt`` fails too. A top-level row starts from a copy of
+the harness that ``make test-top`` left and verilates its mutated copy with the same flags.
+Verilator writes every generated file again, so ``dv/mutants/verilate_reuse.sh`` gives each file
+that is equal to the harness's own the harness's time stamp, and make compiles only the files that
+the fault changed (2 to 4 of the 42 for most faults, all of them when the fault changes the
+design's header), without C++ optimization. A row that does not build or runs past its time-out
+(900 s by default, ``-t``) is not counted as killed.
 
 Row 34 was run alone with ``dv/mutants/run_mutants.sh --no-baseline 34`` against the whole
 ``make test-top`` list on the RTL of commit ``d431041``. It was killed by ``random_init`` seeds 91
@@ -3581,16 +3595,8 @@ and the seven unit-testbench rows 4,734 s together, because each of those builds
 from scratch. Before the objects were reused, top-level rows 1, 3 and 4 took 642 to 685 s each
 under the same conditions, and the same rows took 180 to 197 s after.
 
-Planned
+Results
 -------
-
-This part is planned and does not exist yet:
-
-* Cover points for the L0 hit kinds, every override field and end type, each redirect kind and
-  source accepted and out of range, both winners of two redirects in one cycle, a replay past the
-  presented block, two block ends in one cycle, a full FTQ with the cache stalled, each way a
-  contest is decided, each training write kind and a full update queue, starts during a walk and
-  a quiesce, and PSLVERR for each cause.
 
 Apart from the flow runs, the gate-level runs, the proofs, the coverage figures and the mutant run
 above, this document describes the tests and records no results. The README gives the measured
