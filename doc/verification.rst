@@ -129,15 +129,19 @@ the stimulus, applies them to the design and to the model and compares these out
 
 Every APB master of the harness (random stimulus, directed scenarios, core model) holds an
 access until ``o_pready`` completes it, so each transfer takes a setup cycle, the wait state and
-the completing cycle. A master that sees no ``o_pready`` within two access cycles fails the
-test.
+the completing cycle. The core model fails the test when three access cycles of a transfer pass
+without ``o_pready``. The random stimulus and the directed scenarios wait for it without a limit of
+their own, and the comparison of ``o_pready`` with the model in every cycle catches a missing or
+late completion.
 
 Beside the comparison, a port checker follows each thread from the ports alone. It fails the
 test when a thread transfers a block out of FSN order, when a new block does not start where the
 previous block or the last redirect leads, when a block sent again after a replay differs from
 the stored block (with the replay start slot applied to the first one), when a presented request
-changes before its transfer, when a squashed request is followed by another of its thread, or
-when a request length fits no end. The checker applies a redirect or a retire record in the
+changes before its transfer, when a squashed request is followed by another of its thread, when
+a request length fits no end, or when a block retires before it was sent again after a replay. It
+also fails a run in which a redirect or retire record names a block that may be in flight but was
+never transferred, because it cannot decide that case. The checker applies a redirect or a retire record in the
 cycle after the one in which it is driven, so a transfer in either cycle is of the request that
 the redirect squashes. This is the outside check that the FTQ loses, duplicates and
 reorders no block. In partitioned mode the checker holds one presented request per thread and
@@ -236,8 +240,8 @@ Random stimulus (``chj_random_stim``)
   ``i_pcl_req_ready`` low at random and for stretches of hundreds of cycles, sends responses with
   tags that are not outstanding (8 to 15 included), and fails the test when a tag is sent while it
   is outstanding. Requests of before a reset are answered while the reset lasts or never. In
-  every test but
-  ``smoke`` it drives every input in the first cycle after each reset (a start redirect, a
+  every random test but ``smoke``, ``registers``, ``learn_counters`` and ``chain_scrub`` it drives
+  every input in the first cycle after each reset (a start redirect, a
   predecode redirect and two retire records that are out of range, snoops, a pre-computation
   response, ``i_fetch_ready`` and stall hints) and a replay in the second.
 
