@@ -556,19 +556,19 @@ History testbench
 ~~~~~~~~~~~~~~~~~
 
 ``dv/unit/hist`` drives ``chj_hist`` alone (``tb_hist.sv``, ``tb_hist.cpp``) against its own
-scoreboard (``hist_model.h``), which keeps the 512-bit buffer, the pointer, the path history and
-the folds of each thread by the rules of "Histories and repair". The testbench models the
-prediction stages around the unit: one s0 update per cycle, overrides in s2 with the block's s0
-checkpoint, the s0 block of an overriding thread sent beside its override (the override must
-win, and the block does not enter s1), an FTQ list of written blocks with their checkpoints, retire from its head, and
-mispredict and start repairs in the cycle after their redirect, with the recovering thread kept
-out of s0. Predictions and checkpoints take only the shapes that the s2 walk can form (two
-conditionals end the block at the second). Every input that is not valid carries random bits.
-In every cycle ``o_hist`` of both threads is compared with the scoreboard, and the six folds of
-each table are compared with a fold computed from scratch over the scoreboard's buffer. The
-scoreboard's own folds are checked against the same computation, so a stimulus that broke the
-buffer bound would fail too. Each test fails when one of its cover points is not reached. ``make
-test-hist`` runs every line of ``dv/unit/hist/tests.txt``.
+scoreboard (``hist_model.h``), which keeps the 512-bit buffer, the pointer, the path history and the
+folds of each thread by the rules of "Histories and repair". The testbench models the prediction
+stages around the unit: one s0 update per cycle, overrides in s2 with the block's s0 checkpoint, the
+s0 block of an overriding thread sent beside its override (the override must win, and the block does
+not enter s1), an FTQ list of written blocks with their checkpoints, retire from its head, and
+mispredict and start repairs in the cycle after their redirect, with the recovering thread kept out
+of s0. Predictions and checkpoints take only the shapes that the s2 walk can form (two conditionals
+end the block at the second). Every input that is not valid carries random bits. In every cycle
+``o_hist`` of both threads is compared with the scoreboard, and the three folds (index and two tags)
+of each of the six tables are compared with folds computed from scratch over the scoreboard's
+buffer. The scoreboard's own folds are checked against the same computation, so a stimulus that
+broke the buffer bound would fail too. Each test fails when one of its cover points is not reached.
+``make test-hist`` runs every line of ``dv/unit/hist/tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1318,8 +1318,10 @@ line.
 Assertions
 ----------
 
-Each RTL module ends with concurrent assertions on its own rules, and every test runs with them
-on. Among them:
+Every RTL module except three ends with concurrent assertions on its own rules, and every test
+runs with them on. The three are the top glue (``chj_bpu_top``), the wrapper that joins the
+dependence predictor's units (``chj_dep_pred``) and the training lane (``chj_train_lane``), which
+has no clock. Among them:
 
 * FTQ occupancy stays within the thread's share, issue stays between head and tail, an FTQ write
   never finds the share full, a presented request is held until it is transferred, and a request
