@@ -434,8 +434,9 @@ Tests
 
 Every test runs with assertions on, and every random choice comes from a fixed seed, so the same
 command reproduces a failure. The top-level lines give a test name, a seed and
-the cycle watchdog. The program and performance lines give the programs (``a+b`` is a two-thread
-mix in shared mode), the core options, the seed and the watchdog.
+the cycle watchdog. The program, performance and isolation lines give a name, the programs (``a+b``
+is a two-thread mix, in shared mode unless the core options set another mode), the core options,
+the seed and the watchdog.
 
 Unit tests
 ~~~~~~~~~~
@@ -1194,8 +1195,9 @@ Program tests
 ~~~~~~~~~~~~~
 
 ``dv/tests/program_tests.txt`` replays each program of ``dv/tests/cases`` from its Spike commit
-log, alone on thread 0 and in two-thread mixes in shared mode. ``make test-programs`` runs every
-line.
+log, alone on thread 0 and in two-thread mixes. The lines run in single-thread mode alone and in
+shared mode as mixes, except ``pce_part_alias`` and ``part_list_random_hostile``, which run in
+partitioned mode. ``make test-programs`` runs every line.
 
 .. list-table::
    :header-rows: 1
