@@ -28,17 +28,20 @@ Reference model
 ---------------
 
 The model lives in ``dv/model`` and is written in C++. You step it once per clock with the input
-values of that cycle (``PortsIn`` in ``chj_ports.h``), and it returns the outputs it expects in
-that cycle. Like the block, it holds the redirect, retire and snoop inputs in a register that
-reset clears, so its units see each of them in the cycle after the one in which you present it.
-Every other input acts in the cycle in which you present it. Inside, it keeps one object per unit of the architecture document (mode control,
+values of that cycle (``PortsIn`` in ``chj_ports.h``), and it returns the outputs it expects in that
+cycle. Like the block, it holds the redirect, retire and snoop inputs in a register that reset
+clears, so its units see each of them in the cycle after the one in which you present it. The other
+inputs go to the units in the cycle in which you present them, and the units act on them by the
+cycle rules of the architecture document (the slot choices, for example, read the stall hints of the
+cycle before). Inside, it keeps one object per unit of the architecture document (mode control,
 arbiter, pipeline, L0 BTB, main BTB, bimodal table, TAGE tagged tables, ITTAGE, histories, return
-stacks, FTQ, training and registers) and steps them in the order of the cycle rules. The dependence predictor, the pre-computation engine and the
-correspondence unit are modelled in ``chj_dep_pred.cpp``, ``chj_pce.cpp`` and ``chj_corr.cpp``,
-so every pre-computation request, its cycle and every target that a result supplies are compared
-with the design as well. Besides the outputs, the model logs an event for each action (block predicted,
-redirect accepted or dropped, record dropped and why, training write, walk started) and lets a
-test read its tables, epochs and counters.
+stacks, FTQ, training and registers) and steps them in the order of the cycle rules. The dependence
+predictor, the pre-computation engine and the correspondence unit are modelled in
+``chj_dep_pred.cpp``, ``chj_pce.cpp`` and ``chj_corr.cpp``, so every pre-computation request, its
+cycle and every target that a result supplies are compared with the design as well. Besides the
+outputs, the model logs an event for each action (block predicted, redirect accepted or dropped,
+record dropped and why, training write, walk started) and lets a test read its tables, epochs and
+counters.
 
 ``make test-model`` builds and runs the model's own self-tests (``dv/model/test_model.cpp``, and
 ``dv/model/test_precompute.cpp`` for the pre-computation path). The first
