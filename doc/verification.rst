@@ -809,8 +809,8 @@ is not reached. ``make test-corr`` runs every line of ``dv/unit/corr/tests.txt``
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-``dv/tests/top_tests.txt`` lists the random and directed top-level tests. ``make test-top`` runs
-every line.
+``dv/tests/top_tests.txt`` lists the random, directed and closure top-level tests.
+``make test-top`` runs every line, ``HARNESS_TEST_JOBS`` at a time (all cores by default).
 
 .. list-table::
    :header-rows: 1
