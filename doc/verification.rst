@@ -83,9 +83,9 @@ record or snoop, the test presents it one cycle earlier:
   0's partitioned stream beside a FLUSH of thread 1.
 
 The second runs thread 0 through a virtual-dispatch loop for the chain, abort, wait, lookahead,
-wraparound and walk cases, and for "no translation", unknown tags, ``pce_en`` cleared, a mode
-change and partitioned mode with chains in flight. For the dependence table's cycle rules it holds thread 0's blocks in
-flight and drives the snoops and responses by hand, cycle by cycle:
+wraparound and walk cases, and for "no translation", unknown tags, ``pce_en`` cleared, a mode change
+and partitioned mode with chains in flight. For the dependence table's cycle rules it holds thread
+0's blocks in flight and drives the snoops and responses by hand, cycle by cycle:
 
 * two chains of one launch on the shared port. Chain 0 is granted in L+1 and decides on its link
   at the end of L+2. Chain 1 is granted in L+2, because chain 0 no longer asks for the port, and
@@ -137,20 +137,20 @@ without ``o_pready``. The random stimulus and the directed scenarios wait for it
 their own, and the comparison of ``o_pready`` with the model in every cycle catches a missing or
 late completion.
 
-Beside the comparison, a port checker follows each thread from the ports alone. It fails the
-test when a thread transfers a block out of FSN order, when a new block does not start where the
-previous block or the last redirect leads, when a block sent again after a replay differs from
-the stored block (with the replay start slot applied to the first one), when a presented request
-changes before its transfer, when a squashed request is followed by another of its thread, when
-a request length fits no end, or when a block retires before it was sent again after a replay. It
-also fails a run in which a redirect or retire record names a block that may be in flight but was
-never transferred, because it cannot decide that case. The checker applies a redirect or a retire record in the
-cycle after the one in which it is driven, so a transfer in either cycle is of the request that
-the redirect squashes. This is the outside check that the FTQ loses, duplicates and
-reorders no block. In partitioned mode the checker holds one presented request per thread and
-compares it in the thread's next own cycle. It fails a request shown in a cycle of the other
-thread, and a request that follows a squash of its thread in the other thread's cycle. The mode
-of a cycle is not visible at the ports, so the checker takes it from the reference model.
+Beside the comparison, a port checker follows each thread from the ports alone. It fails the test
+when a thread transfers a block out of FSN order, when a new block does not start where the previous
+block or the last redirect leads, when a block sent again after a replay differs from the stored
+block (with the replay start slot applied to the first one), when a presented request changes before
+its transfer, when a squashed request is followed by another of its thread, when a request length
+fits no end, or when a block retires before it was sent again after a replay. It also fails a run in
+which a redirect or retire record names a block that may be in flight but was never transferred,
+because it cannot decide that case. The checker applies a redirect or a retire record in the cycle
+after the one in which it is driven, so a transfer in either cycle is of the request that the
+redirect squashes. This is the outside check that the FTQ loses, duplicates and reorders no block.
+In partitioned mode the checker holds one presented request per thread and compares it in the
+thread's next own cycle. It fails a request shown in a cycle of the other thread, and a request that
+follows a squash of its thread in the other thread's cycle. The mode of a cycle is not visible at
+the ports, so the checker takes it from the reference model.
 
 The rule that a pre-computation is used only when its FSN matches the most recent launching
 instance, or the one before it for a lookahead result, has no check of its own at the ports.
@@ -419,18 +419,18 @@ and ``PCE_PERF_PROGRAMS``.
 
 ``make isolation`` (``dv/scripts/run_isolation.sh``) checks the partitioned-mode target. A line
 whose name begins with ``reference`` starts a set and runs its thread 0 program with thread 1 idle.
-The list holds two sets, ``reference`` with six runs beside it and ``reference_shuffled`` with two. Every other
-line of the set runs the same thread 0 program with the same seed and the same thread 0 options
-(the script refuses a line whose thread 0 part differs) and adds a thread 1 program and its
-disturbances. The comparison starts in partitioned mode, as the architecture document requires,
-and the mode change to partitioned mode is made during the reset walk before either thread
-starts, so that the state at the start of partitioned mode is the same in every run. The core
-model answers thread 0 independently of thread 1 as described under program tests, and every APB
-write other than thread 1's FLUSH commands is the same in every run. The script prints one line
-per run and ends with ``isolation: PASS`` or ``isolation: FAIL`` and the number of thread 0
-requests compared. Each run also compares the design with the model in every cycle, so a run that
-fails that comparison fails the target too. ``make isolation-model`` runs the same sets against the
-model alone. ``make perf`` runs ``make isolation`` after the other measured targets.
+The list holds two sets, ``reference`` with six runs beside it and ``reference_shuffled`` with two.
+Every other line of the set runs the same thread 0 program with the same seed and the same thread 0
+options (the script refuses a line whose thread 0 part differs) and adds a thread 1 program and its
+disturbances. The comparison starts in partitioned mode, as the architecture document requires, and
+the mode change to partitioned mode is made during the reset walk before either thread starts, so
+that the state at the start of partitioned mode is the same in every run. The core model answers
+thread 0 independently of thread 1 as described under program tests, and every APB write other than
+thread 1's FLUSH commands is the same in every run. The script prints one line per run and ends with
+``isolation: PASS`` or ``isolation: FAIL`` and the number of thread 0 requests compared. Each run
+also compares the design with the model in every cycle, so a run that fails that comparison fails
+the target too. ``make isolation-model`` runs the same sets against the model alone. ``make perf``
+runs ``make isolation`` after the other measured targets.
 
 Tests
 -----
@@ -482,14 +482,14 @@ FTQ testbench
 
 ``dv/unit/ftq`` drives ``chj_ftq`` alone from C++ (``tb_ftq.sv``, ``tb_ftq.cpp``) against its own
 scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks as s2 would, and
-drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both
-threads and the ``ras_push`` flag of every training record, and compares them in every cycle. Each
-test also fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed (``dv/unit/ftq/run_tests.sh``).
-The testbench drives retire records into the FTQ without the port register of the top, in the cycle
-after their block's transfer at the earliest, and its ``corners`` test also retires blocks that were
-never sent, which the interface does not allow but the FTQ still handles. It therefore builds
-``chj_ftq`` with ``CHJ_FTQ_FREE_RETIRE`` defined, which leaves out ``a_retire_after_fetch``, and that
-assertion is checked in the top-level tests only.
+drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both threads
+and the ``ras_push`` flag of every training record, and compares them in every cycle. Each test also
+fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed
+(``dv/unit/ftq/run_tests.sh``). The testbench drives retire records into the FTQ without the port
+register of the top, in the cycle after their block's transfer at the earliest, and its ``corners``
+test also retires blocks that were never sent, which the interface does not allow but the FTQ still
+handles. It therefore builds ``chj_ftq`` with ``CHJ_FTQ_FREE_RETIRE`` defined, which leaves out
+``a_retire_after_fetch``, and that assertion is checked in the top-level tests only.
 
 .. list-table::
    :header-rows: 1
@@ -1323,10 +1323,8 @@ partitioned mode. ``make test-programs`` runs every line.
 Assertions
 ----------
 
-Every RTL module except three ends with concurrent assertions on its own rules, and every test
-runs with them on. The three are the top glue (``chj_bpu_top``), the wrapper that joins the
-dependence predictor's units (``chj_dep_pred``) and the training lane (``chj_train_lane``), which
-has no clock. Among them:
+Every RTL module but three ends with concurrent assertions on its own rules, and every test runs
+with them on. Among them:
 
 * FTQ occupancy stays within the thread's share, issue stays between head and tail, an FTQ write
   never finds the share full, a presented request is held until it is transferred, and a request
@@ -1341,6 +1339,10 @@ has no clock. Among them:
 * ``o_pready`` is asserted exactly in the cycle after the first access cycle and never in it,
   nothing responds in reset, PSLVERR and PRDATA are 0 outside the completing cycle, and a register
   write or FLUSH command acts only in the first access cycle.
+
+The three modules without assertions of their own are the top glue (``chj_bpu_top``), the wrapper
+that joins the dependence predictor's units (``chj_dep_pred``) and the training lane
+(``chj_train_lane``), which has no clock.
 
 Formal proofs
 -------------
@@ -2152,8 +2154,8 @@ Target                  What it runs
 ======================  ===========================================================================
 
 CI (``.ci/run``) runs ``make lint test elab formal mutants MUTANT_FLAGS=--no-baseline`` after
-``dv/scripts/setup_tools.sh`` has installed the RISC-V compiler and Spike. ``test-trace`` and ``test-programs`` need both, and they fail when either is
-missing.
+``dv/scripts/setup_tools.sh`` has installed the RISC-V compiler and Spike. ``test-trace`` and
+``test-programs`` need both, and they fail when either is missing.
 
 Synthesis and layout
 --------------------
