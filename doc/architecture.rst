@@ -39,16 +39,25 @@ Unit               Owns                                                         
 ``chj_hist``       Global and path histories, folded histories, checkpoint and repair         built
 ``chj_ittage``     Indirect target tables on path history                                      built
 ``chj_ras``        Per-thread return stacks with exact repair                                  built
-``chj_dep_pred``   Producer windows and the dependence table                                   built    
-``chj_pce``        Chain table, launch, address generators, stride table, load port           built    
-``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  built    
+``chj_dep_pred``   Producer windows and the dependence table                                   built
+``chj_pce``        Chain table, launch, address generators, stride table, load port           built
+``chj_corr``       POT, PBT, confidence, FSN wraparound scrub                                  built
 ``chj_ftq``        Per-thread queues, issue, squash and replay, retire, storage                built
 ``chj_train``      Retire records to table updates, write scheduling                           built
 ``chj_smt_arb``    Thread choice for prediction, write and cache slots                         built
-``chj_iso_ctrl``   Modes single and shared, quiesce, clean walk, ASID map                      built
-``chj_iso_ctrl``   Partitioned mode, selective walks, flush commands                           built    
+``chj_iso_ctrl``   Modes, quiesce, clean and selective walks, ASID map, flush commands         built
 ``chj_apb_regs``   Registers and event counters                                                built
 =================  =========================================================================  ==========
+
+``chj_bpu_top`` places the fifteen units above once each. Five of them are split further:
+``chj_ftq`` into ``chj_ftq_ptrs`` (one per thread), ``chj_ftq_entries``, ``chj_ftq_issue`` and
+``chj_ftq_retire``, ``chj_train`` into two ``chj_train_lane``, ``chj_train_queue`` and
+``chj_train_write``, ``chj_dep_pred`` into ``chj_dep_window``, ``chj_dep_learn`` and
+``chj_dep_table``, ``chj_pce`` into ``chj_pce_stride``, ``chj_pce_launch`` and ``chj_pce_port``,
+and ``chj_corr`` into ``chj_corr_pot``, ``chj_corr_pbt`` and ``chj_corr_check``. Every RAM sits in
+``chj_ram_1p`` or ``chj_ram_1r1w``. The BTB, TAGE and ITTAGE step their selective walks through
+``chj_walk_step``, the engine picks its lowest requests with ``chj_prio_enc``, and
+``chj_clear_check`` holds only assertions on the flop clears of a selective walk.
 
 Parameters
 ----------
@@ -71,7 +80,8 @@ Parameter                Value    Meaning
 ``ALLOC_FILTER_DEPTH``   4        BTB allocation filter per thread
 ``BR_SLOTS``             2        Conditional branches a block can predict
 ``BIM_ROWS``             2048     Bimodal rows
-``TAGE_TABLES``          6        Tagged tables of ``TAGE_ROWS`` = 1024 per slot, 12-bit tags
+``TAGE_TABLES``          6        Tagged tables of ``TAGE_ROWS`` = 1024 per slot, 12-bit entry tags
+                                  (``TAGE_TAG_W`` = 11 hashed bits and one index bit)
 ``GHR_LEN``              512      Global history buffer bits
 ``PHR_W``                64       Path history bits
 ``ITTAGE_TABLES``        4        Tables of ``ITTAGE_ROWS`` = 256, ``ITTAGE_TAG_W`` = 10
@@ -79,11 +89,15 @@ Parameter                Value    Meaning
 ``CID_W``                3        Context ID, eight per thread
 ``PRODUCER_WINDOW``      16       Producer window per thread
 ``DEP_SETS, DEP_WAYS``   64, 4    Dependence table
+``LEARN_QUEUE_DEPTH``    8        Learning queue per thread, ``LEARN_URGENT`` = 4
 ``CHAINS``               8        Chain table entries, ``CHAIN_LOADS`` = 4 loads per chain
 ``STRIDE_ENTRIES``       32       Stride table
 ``POT_ENTRIES``          32       POT entries of ``POT_INSTANCES`` = 8 instances
 ``PBT_ENTRIES``          32       PBT entries
 ``PCL_TAG_W``            4        Pre-computation request tag
+``PCL_QUEUE_DEPTH``      2        Pre-computation request queue per thread
+``LAUNCH_PER_LANE``      2        Chains launched per snoop lane and cycle
+``ADDR_GENS``            2        Address generators
 ``UPDATE_QUEUE_DEPTH``   4        Training updates per thread
 ``WALK_ROWS``            2048     Clean walk length
 ``CREDIT_WINDOW``        32       Credit window, ``CREDIT_MIN`` = 15 (45%, rounded up)
@@ -95,22 +109,41 @@ Units and what passes between them
 ====================================  ========================  ==================================================
 Struct                                From and to               Content
 ====================================  ========================  ==================================================
-``slot_grant_t``                      arbiter to pipe, train    Prediction slot and write slot of the cycle
-``pred_req_t``                        pipe to RAM tables        s0 read request (thread, context, PC, mode)
+``slot_grant_t``                      arbiter to most units     Prediction, write and walk slots of the cycle
+``pred_req_t``                        pipe to RAM tables        s0 read request (thread, context, PC, mode, history)
 ``l0_resp_t``, ``l0_wr_t``            L0 and pipe               s0 lookup result per thread, s2 training write
 ``btb_resp_t``                        BTB to pipe               s1 sorted hits, way summaries, jalr candidate
 ``bim_resp_t``                        bimodal to pipe           s1 row, its index and per-slot tag match
+``tage_resp_t``, ``ittage_resp_t``    TAGE, ITTAGE to pipe      s1 directions, target and their metadata
+``ras_pred_t``, ``ras_ckpt_t``        RAS to pipe               s2 return-stack prediction, pointers for the checkpoint
 ``ftq_wr_t``                          pipe to FTQ               s2 block with request fields, checkpoint, metadata
 ``redirect_in_t``                     ports to FTQ, iso ctrl    Redirect before the range check
+``fetch_req_t``                       FTQ to ports              Presented fetch request
 ``redirect_t``                        FTQ to every unit         Accepted redirect with its context
 ``retire_t``                          ports to FTQ              Retire record
-``train_rec_t``                       FTQ to train              Accepted record with the block's metadata
+``train_rec_t``                       FTQ to train, RAS         Accepted record with the block's metadata
 ``btb_wr_t``, ``bim_wr_t``            train to tables           Whole-row writes
+``tage_rd_t``, ``tage_wr_t``          train to TAGE             Allocation reads and whole-entry writes
+``ittage_rd_t``, ``ittage_wr_t``      train to ITTAGE           Allocation reads, control and target writes
+``use_alt_upd_t``                     train to TAGE             Use-alternate counter step per retire lane
 ``walk_t``                            iso ctrl to tables        Walker step
+``flop_clear_t``                      iso ctrl to flop tables   Flop clear of a selective walk
 ``ctrl_t``, ``status_t``, ``err_t``   registers and units       Control, status and error flags
 ``events_t``                          units to registers        Per-thread event increments
-``snoop_t``                           ports to dep pred, pce    Snooped load
-``ckpt_t``                            hist, RAS to FTQ          Checkpoint before each block
+``snoop_t``                           ports to FTQ, dep pred    Snooped load
+``snoop_chk_t``                       FTQ to dep pred           P0 check of a snoop and its block's context
+``launch_rec_t``                      dep pred to pce           Snoop in P1 for the launch and the stride table
+``l2j_rec_t``                         train to dep pred         Retired indirect jump for load-to-jalr learning
+``dep_rd_req_t``, ``dep_link_t``      pce and dep pred          Shared-port read request and the links it returns
+``pcl_req_t``, ``pcl_rsp_t``          pce and ports             Pre-computation load request and response
+``chain_info_t``                      pce to corr               Chain table summary for the wait rule
+``pce_complete_t``                    pce to corr               Completion written into the PBT and POT
+``pce_s1_req_t``                      pipe to corr              s1 jalr candidate of the block
+``pce_s2_resp_t``                     corr to pipe              s2 check result, wait request and miss cause
+``pce_s2_push_t``                     pipe to corr              Block written in s2, for the POT push
+``pbt_conf_upd_t``                    train to corr             PBT confidence update per retire lane
+``ckpt_t``                            pipe to FTQ               Checkpoint before each block
+``repair_t``                          FTQ to hist, RAS          Checkpoint and redirect one cycle after a redirect
 ``meta_t``                            pipe to FTQ to train      Training metadata of a block
 ====================================  ========================  ==================================================
 
@@ -122,12 +155,13 @@ every array of 32 rows or more whose accesses one read port and one write port c
 synthesis a wrapper builds its array from ASAP7 macros when the array has more than 4,096 bits,
 because the flow refuses a larger inferred memory, or when it has 32 rows or more and its flops
 would take more area than the macros. A flop is counted at 0.5 um\ :sup:`2` with its share of the
-write and read muxes. Both wrappers take this choice and the macro shape from one function of
-``chj_ram_pkg``. Other arrays stay in flops behind the same wrapper. The read is synchronous,
-so the read address must be known one cycle before the data is used, and a write to the row being
-read in that cycle must be forwarded by the user wherever this document says that the write is
-seen. The ASAP7 macros are single-ported with no write mask, so a row is always written whole from
-data that the writer already holds. A table that would need a partial write is split into
+write and read muxes, and a macro at its footprint with a 2 um halo plus 250 um\ :sup:`2`, which
+favours fewer and larger macros. Both wrappers take this choice and the macro shape from one
+function of ``chj_ram_pkg``. Other arrays stay in flops behind the same wrapper. The read is
+synchronous, so the read address must be known one cycle before the data is used, and a write to the
+row being read in that cycle must be forwarded by the user wherever this document says that the
+write is seen. The ASAP7 macros are single-ported with no write mask, so a row is always written
+whole from data that the writer already holds. A table that would need a partial write is split into
 narrower arrays.
 
 Valid bits, and every field that a flop clear, a walk clear, a squash or a scrub tests in all rows
@@ -269,18 +303,18 @@ single-thread mode and 32 per thread in the other modes. A thread is recovering 
 c+1 after a mispredict or start redirect of that thread was accepted in cycle c. A replay never
 makes a thread recover. In single-thread mode only thread 0 is considered.
 
-``write_request[T]`` is set when T's update queue is not empty, no clean walk is running, no
-selective walk of T is pending or running, and T's head update is not held. ``walk_request[T]``
-is set while a selective walk of T is running and its next step has not been granted.
-``two[T]`` is set when T has a walk request, or a write request whose head update needs a
-two-cycle slot. Such a request is held while the other thread is close to its guarantee, that is
-while the other thread is considered, has ``pred_ok``, a non-empty update queue or a walk request,
-and has ``count`` at or below 16. When both threads have ``two`` set and each is close, so that
-each would hold the other, only the thread that ``last_winner`` does not name is released, which
-is the thread that would win a contested cycle by alternation. The other thread stays held.
-``want[T]`` is ``pred_ok[T]``, ``write_request[T]`` or ``walk_request[T]``, except that a held
-thread wants nothing and predicts nothing, so that the other thread's count rises above 16 and
-the two-cycle slot can start. The released thread's first cycle is therefore not contested and
+``write_request[T]`` is set when T's update queue is not empty, no clean walk is running and no
+selective walk of T is pending or running. ``walk_request[T]`` is set while a selective walk of T is
+running and its next step has not been granted. ``two[T]`` is set when T has a walk request, or a
+write request whose head update needs a two-cycle slot. Such a request is held while the other
+thread is close to its guarantee, that is while the other thread is considered, meets every
+condition of ``pred_ok`` apart from the hold (``pred_free``) or has a non-empty update queue or a
+walk request, and has ``count`` at or below 16. When both threads have ``two`` set and each is
+close, so that each would hold the other, only the thread that ``last_winner`` does not name is
+released, which is the thread that would win a contested cycle by alternation. The other thread
+stays held. ``want[T]`` is ``pred_ok[T]``, ``write_request[T]`` or ``walk_request[T]``, except that
+a held thread wants nothing and predicts nothing, so that the other thread's count rises above 16
+and the two-cycle slot can start. The released thread's first cycle is therefore not contested and
 leaves ``last_winner`` as it is.
 
 Each thread has a 32-bit shift register of the last 32 cycles. Its bit for a cycle is 1 when that
@@ -356,7 +390,7 @@ s0 (cycle c)
   prediction is the entry's ``block_pred_t``. On a miss it is the default: end slot 15, end rvc 0,
   end type none, not taken, next PC ``{window + 1, 4'b0}``, history count 0 and history bits 0.
   ``pc_r[T]`` takes the s0 next PC at the end of c. The read request ``pred_req_t`` goes to the
-  BTB and the bimodal table (and to the TAGE and ITTAGE tables once built) in cycle c. The
+  BTB, the bimodal table and the TAGE and ITTAGE tables in cycle c. The
   block's context is ``ctx_r[T]`` as it is in s0. A later change of ``ctx_r[T]``, by a replay for
   example, leaves the blocks already in s1 and s2 with their old context.
 
@@ -782,7 +816,7 @@ Storage
      - Two ``chj_ram_1r1w`` of 32 x ``ckpt_t`` (318 bits), one per FTQ half
      - Redirect of each thread
    * - Metadata
-     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (402 bits), by FTQ half and FSN bit 0
+     - Four ``chj_ram_1r1w`` of 16 x ``meta_t`` (410 bits), by FTQ half and FSN bit 0
      - Two retire lanes
    * - Truncated ends
      - Two ``chj_ram_1r1w`` of 32 x ``ftq_trunc_t`` (43 bits: end rvc, end type, taken and
@@ -822,7 +856,7 @@ array read would come one cycle too late. The end slot, the redirected flag and 
 also read by both retire lanes and the presented block in one cycle, and a selective walk sets the
 stale bits of every entry of its thread in one cycle.
 
-The metadata is 402 bits per block. It holds only what training decides on or writes, and the
+The metadata is 410 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
 to be stored. The checkpoint is 318 bits, because ITTAGE indexes from the 64-bit path history
 directly and needs no folds. Together with the request and truncated-end arrays the FTQ holds
@@ -956,8 +990,8 @@ Other FTQ rules
 Thread 1 redirects and retire records in single-thread mode are dropped and counted in
 ``inputs_dropped`` of thread 1. The FTQ is empty when head equals tail for both threads. The
 ``ftq_full`` event counts the cycles in which a thread meets every condition of ``pred_ok`` but the
-share rule, whatever the hold of its head update. Each accepted redirect counts one of ``redir_predecode``, ``redir_execute`` (execute
-mispredict), ``redir_replay`` and ``redir_start``.
+share rule, whatever the hold rule of the arbiter says. Each accepted redirect counts one of
+``redir_predecode``, ``redir_execute`` (execute mispredict), ``redir_replay`` and ``redir_start``.
 
 Training
 --------
@@ -1072,15 +1106,14 @@ P2     Learning filter and push of the P1 request, stride table update and chain
        pre-computation engine)
 =====  ==================================================================================================
 
-A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped``
-only, whatever its FSN. Any other snoop whose FSN is not in flight at the start of c is dropped and
-counted in ``snoops_dropped``.
-A snoop whose size is not 3 (doubleword) is accepted by nothing after P0 and counts nothing.
-A snoop of a thread T with a selective walk pending or running is dropped in every stage and
-counts nothing, and so is a snoop whose block has its stale bit set in the FTQ. The stale bit of
-every entry of T's FTQ range is set at the end of cycle a+2 of a selective walk of T requested in
-a, and an s2 write of the entry clears it, so a load of a block predicted before the walk never
-trains or launches after it.
+A snoop of thread 1 in single-thread mode is dropped in P0 and counted in ``inputs_dropped`` only,
+whatever its FSN. Any other snoop whose FSN is not in flight at the start of c is dropped and
+counted in ``snoops_dropped``. A snoop in flight whose size is not 3 (doubleword) goes no further
+than P0 and counts nothing. A snoop of a thread T with a selective walk pending or running is
+dropped in every stage and counts nothing, and so is a snoop whose block has its stale bit set in
+the FTQ. The stale bit of every entry of T's FTQ range is set at the end of cycle a+2 of a selective
+walk of T requested in a, also for a block written in a+2, and a later s2 write of the entry clears
+it, so a load of a block predicted before the walk never trains or launches after it.
 
 A redirect of thread T accepted in cycle x drops T's snoops in P0, P1 and P2 of cycle x as
 follows. The slot of a snoop is ``pc[3:0]``.
@@ -1368,7 +1401,8 @@ that tag arrived in between. A response whose tag is not outstanding is dropped,
 Chain and response            Outcome in r+1
 ============================  ===============================================================================
 Chain aborted                 The entry is freed and the data discarded. Nothing is counted
-No translation                The chain ends without a result and counts ``chain_no_trans``
+No translation                The chain ends without a result and counts ``chain_no_trans``, or
+                              ``chain_aborted`` alone when a redirect of r+1 aborts it
 Next link not read yet        The chain keeps V and waits for its link read. The read whose data cycle is y
                               (granted in y-1, possibly in r) decides at the end of y as in the rows below,
                               and the chain acts from y+1
