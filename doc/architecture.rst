@@ -209,7 +209,7 @@ in one cycle. The arrays of 32 rows or more are held as follows.
        forwarded (see the dependence table). The valid bits (64 x 4) and the contexts (64 x 4 x
        6) stay in flops for the clean-walk and flop clears
    * - Return stacks (``chj_ras``)
-     - 2 x 32 x 44, 2 x 32 x 51
+     - 2 x 32 x 45, 2 x 32 x 52
      - Flops. Two retired calls write two committed entries of a thread in one cycle, the read
        for the next s2 block is formed for both s2 outcomes, a repair reads a queue link in the
        cycle it is used, and a flop clear tests every context
@@ -220,7 +220,7 @@ in one cycle. The arrays of 32 rows or more are held as follows.
      - 2 x 512 x 1
      - Flops. Every table's leaving bits are read and up to two bits written per cycle
    * - Stride table (``chj_pce_stride``)
-     - 32 x 94
+     - 32 x 95
      - Flops. Both snoop lanes read it in P1 and P2 and update it in P2, and a flop clear tests
        every context
    * - FTQ per-entry fields (``chj_ftq_entries``)
