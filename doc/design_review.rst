@@ -8,9 +8,13 @@ isolation designs were worked through against the specification, and were review
 Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its measured
 figures, case 34 in the block's timing after them, and case 35 in the first layout of the BTB. Each fix below is part of the
 specification. The state column says whether the fix is in the RTL that exists today. The last
-column names the test or run that covers it, from the FTQ testbench (``make test-ftq``), the
-top-level list (``make test-top``), the program list (``make test-programs``) or ``make perf``,
-all described in the verification document.
+column names what covers the fix. A top-level test is named with its seed, as a line of
+``dv/tests/top_tests.txt`` (``make test-top``), and so is a program test of
+``dv/tests/program_tests.txt`` (``make test-programs``) or a run of ``dv/tests/perf_tests.txt``
+(``make perf``). A unit test is named with its make target and testbench file, a proof as
+``file.sby:task`` of ``make formal`` or ``make formal-long``, an assertion by its label, and a
+mutant by its row of ``dv/mutants/mutants.tsv``. The verification document describes each of
+them. Where no test checks a part of a fix, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -29,9 +33,13 @@ all described in the verification document.
      - A thread predicts only while its occupancy plus its blocks in s1 and s2 is below its
        share. Squashed blocks return their reservation.
      - built
-     - FTQ testbench ``full_and_empty`` in each mode. At the top level ``replay_full`` and
-       ``replay_keeps_tail`` fill a share with blocks in every stage, and the port checker
-       follows FSN order in every top-level test.
+     - Top-level ``replay_full`` (seed 21) and ``replay_keeps_tail`` (seed 131) fill a share with
+       blocks in every stage. The assertion ``a_write_not_full`` of ``chj_ftq_ptrs`` fails on a
+       write at a full share in every top-level and program test, and mutant 8 of
+       ``dv/mutants/mutants.tsv`` (``reserved[t] < share[t]`` made ``<=``) is caught by
+       ``replay_keeps_tail`` seed 131. ``make test-ftq`` test ``full_and_empty``
+       (``dv/unit/ftq/tb_ftq.cpp``) fills a share in single-thread and shared mode on the FTQ
+       alone, without the arbiter's count of s1 and s2.
    * - 2
      - A call's push retires while its entry is still the top, then 40 leaf calls wrap the
        allocation onto it. Or a checkpoint names a freed entry that wrong-path calls reused. The
@@ -42,9 +50,12 @@ all described in the verification document.
        ``top_valid`` flag is cleared as soon as the top falls behind the bottom, so a top left
        behind by 40 retired leaf calls never looks live again after the lap bit wraps.
      - built
-     - ``make test-ras`` tests ``row2_leaf`` and ``row2_repair``, ``deep_calls`` and
-       ``call_leaf_loop`` in ``make test-programs``, and the model's replay check of the history
-       and return stack after every mispredict and start in every top-level test.
+     - ``make test-ras`` tests ``row2_leaf`` (seed 1, the caller's return predicted after 40 and 70
+       leaf calls) and ``row2_repair`` (seed 2, a restored top that is no longer live) in
+       ``dv/unit/ras/tb_ras.cpp``, and ``ras.sby:prove`` in ``make formal`` (pointers and top flag
+       after every repair). Program tests ``deep_calls`` (seed 17) and ``call_leaf_loop`` (seed
+       15), and the model's repair check of the history and return stack after every mispredict
+       and start (``dv/model/chj_repair_check.cpp``) in every top-level test.
    * - 3
      - One block writes a checkpoint and metadata per cycle while two retire lanes and two
        redirects read. Single-port arrays cap prediction at 0.5 blocks per cycle.
@@ -52,9 +63,11 @@ all described in the verification document.
      - 1R1W arrays, checkpoints banked by FTQ half, metadata by half and FSN bit 0, metadata
        within 400 bits (394 bits).
      - built
-     - FTQ testbench ``two_retires_two_redirects``. Top-level ``two_thread_redirect_retire``
-       (one block per cycle with both lanes retiring and both threads redirecting in one cycle)
-       and ``perf_loop_kernel`` in ``make perf``.
+     - ``make test-ftq`` test ``two_retires_two_redirects`` (``dv/unit/ftq/tb_ftq.cpp``, which
+       requires redirects of both threads and two block ends in one cycle). Top-level
+       ``two_thread_redirect_retire`` (seed 161, one block per cycle with both lanes retiring and
+       both threads redirecting in one cycle) and ``perf_loop_kernel`` (seed 31) in ``make perf``.
+       No test checks the 400-bit bound.
    * - 4
      - A call block in s2 and its one-block callee's return in s1. The return reads the stack
        before the push and predicts the caller's return address every time.
@@ -62,8 +75,10 @@ all described in the verification document.
      - The return-stack top is read in s2, and the s2 update of cycle c is seen by the s2 block
        of c+1.
      - built
-     - ``make test-ras`` test ``back_to_back``, and program ``call_leaf_loop``, which fails when
-       ``ret_mispredict`` rises after warm-up.
+     - ``make test-ras`` test ``back_to_back`` (seed 3, ``dv/unit/ras/tb_ras.cpp``, 200 call blocks
+       each followed at once by its callee's return, on both threads), and program tests
+       ``call_leaf_loop`` (seed 15) and ``call_leaf_loop_l0`` (seed 16), which fail when
+       ``ret_mispredict`` rises after warm-up (``ret_clean=6000``).
    * - 5
      - Redirect at (f, k). An indirect jump or jal at k gets no path-history bits, and a wrong-path
        O after k in block f launches a chain whose result later matches.
@@ -71,10 +86,14 @@ all described in the verification document.
      - Every squash compares (FSN, slot) with (f, k), for chains, PBT, POT and snoops. The path
        history takes k's taken effect whatever its type.
      - built
-     - ``path_repair`` (the model's history after each taken redirect of types jal, jalr, call,
-       indirect call and return, checked against the test's own calculation), ``make test-hist``
-       test ``path_repair``, and program test ``pce_redirects`` (redirects with chains in flight
-       whose O lies after the redirecting slot).
+     - Top-level ``path_repair`` (seed 201, the model's history after each taken redirect of types
+       jal, jalr, call, indirect call and return, checked against the test's own calculation from
+       the checkpoint), ``hist.sby:prove`` in ``make formal`` (the path bits of k applied for
+       every taken type), ``make test-hist`` test ``path_repair`` (seed 5,
+       ``dv/unit/hist/tb_hist.cpp``), ``make test-corr`` test ``squash`` (seed 6,
+       ``dv/unit/corr/tb_corr.cpp``, mispredicts, replays and starts with live results and chains)
+       and program test ``pce_redirects`` (seed 63, redirects with chains in flight, at least one
+       chain aborted).
    * - 6
      - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
        blocked cache slots and training writes, so the FTQ never drained.
@@ -82,9 +101,10 @@ all described in the verification document.
      - Full, quiesce and flush gate prediction slots only. Cache slots need a waiting block, no
        stall hint and no recovery. Training writes use idle slots during a quiesce.
      - built
-     - FTQ testbench ``replay`` (replays at a full share with the cache stalled). Top-level
-       ``replay_full``, ``replay_keeps_tail`` and ``mode_change``, each under its cycle
-       watchdog.
+     - ``make test-ftq`` test ``replay`` (seed 4, replays at a full share with the cache stalled).
+       Top-level ``replay_full`` (seed 21), ``replay_keeps_tail`` (seed 131) and ``mode_change``
+       (seed 51), each under its cycle watchdog. No test checks that a recovering thread gets no
+       cache slot.
    * - 7
      - The first start redirect after reset found an empty FTQ and was dropped as out of range,
        so the thread never started. An interrupt during a quiesce was lost the same way.
@@ -92,9 +112,11 @@ all described in the verification document.
      - A start redirect is never range-checked and is accepted in any state. Same-cycle retire
        records are applied first.
      - built
-     - FTQ testbench ``start_any_state``. Top-level ``start_any_state`` (cycle 0, the reset
-       walk, a quiesce, a block-end record in the same cycle) and
-       ``start_same_cycle_block_end``.
+     - ``make test-ftq`` test ``start_any_state`` (seed 5). Top-level ``start_any_state`` (seed 31:
+       cycle 0, the reset walk, a quiesce, a block-end record in the same cycle) and
+       ``start_same_cycle_block_end`` (seed 151). ``ftq_ptrs.sby:prove_small`` in ``make formal``
+       proves that a start is accepted without a range check and after the same cycle's retire
+       records (``ap_redirect``).
    * - 8
      - A user-mode O launches a chain, then an ecall moves the thread to supervisor mode. The
        chain's load is translated in the new context and its kernel result is used by the user.
@@ -102,9 +124,10 @@ all described in the verification document.
      - Chains abort on any context change and on any flush covering the thread. Requests carry
        privilege and ASID, and the load pipeline translates in them.
      - built
-     - ``chains_context`` (context changes with chains in flight) and ``chains_flush`` (ASID
-       flushes with chains in flight), both compared with the model, whose check fails on any
-       use of an aborted chain's result.
+     - Top-level ``chains_context`` (seed 251, context changes with chains in flight) and
+       ``chains_flush`` (seed 291, ASID flushes with chains in flight), both compared with the
+       model. No test checks the privilege and ASID of a request against the load pipeline's
+       translation.
    * - 9
      - A block predicted before a context-ID reuse walk retires after it, and its whole-entry
        write restores the flushed entry under a context ID that now means another ASID.
@@ -112,8 +135,10 @@ all described in the verification document.
      - Walk epoch. Each block records its thread's epoch, and an update with another epoch is
        dropped.
      - built
-     - ``epoch_drop`` for the mode-change walk, and ``flush_epoch``, in which blocks predicted
-       before a selective walk retire after it and their updates are dropped.
+     - Top-level ``flush_epoch`` (seed 311): a block predicted before a selective walk retires after
+       it, the model must drop its record for its epoch, and the design must then fetch the jump's
+       window as a fall-through block. ``epoch_drop`` (seed 141) covers the mode-change walk, but
+       its stale record is dropped as out of range, so it does not reach the epoch check.
    * - 10
      - An indirect call mispredicts and several wrong-path copies of O push the correct-path O
        out of a two-deep POT entry, so no lookahead result is ever usable.
@@ -121,8 +146,10 @@ all described in the verification document.
      - Each POT entry keeps the last eight instances, newest first, and a squash drops the
        younger ones from the front.
      - built
-     - The ``vcall`` program tests and ``pce_redirects``, with wrong-path fetch and indirect
-       mispredicts, and the pre-computation runs of ``make perf``.
+     - The ``vcall_*`` program tests (seeds 6 to 11, 60 and 61) and ``pce_redirects`` (seed 63),
+       with wrong-path fetch and indirect mispredicts, compared with the model, ``make test-corr``
+       test ``squash`` (seed 6) against its own scoreboard, and the pre-computation runs of
+       ``make perf``. No test requires a POT entry to hold eight instances.
    * - 11
      - A three-load lookahead chain completes after the next instance's jalr reaches s2, and a
        list's self-link chain tagged simple matches the current instance with the next object's
@@ -131,10 +158,11 @@ all described in the verification document.
      - Chains read their next link while a load is outstanding, a confident jalr may wait in s2
        up to ``wait_limit``, and a self-link step makes the chain lookahead (at most one).
      - built
-     - ``pce_late_completion`` (waits that end on the chain), ``pce_list_selflink`` (a list's
-       self-link results are used only for the next instance), ``selflink_list`` (each result
-       checked against the list as it is written and used) and the pre-computation runs of
-       ``make perf``.
+     - Program tests ``pce_late_completion`` (seed 62, waits that end on the chain) and
+       ``pce_list_selflink`` (seed 67, at least 50 used results and 80% of them correct),
+       top-level ``selflink_list`` (seed 451, each simple and lookahead result checked against the
+       list as it is written and used), ``make test-corr`` test ``wait`` (seed 5) and the
+       pre-computation runs of ``make perf``.
    * - 12
      - A thread 1 flush walk takes every slot for over 2,048 cycles, and heavy training writes
        fall outside the credits, leaving thread 0 about a third of the slots.
@@ -143,9 +171,11 @@ all described in the verification document.
        takes 2,048 cycles. A selective walk takes 2,048 two-cycle steps, because the bimodal
        table is now tagged and walked too.
      - built
-     - ``perf_share_loop_hostile`` in ``make perf`` for the heavy-training half, and
-       ``walk_share_loop_hostile``, which reads thread 0's share over APB inside thread 1's flush
-       walks and fails below 45%.
+     - ``perf_share_loop_hostile`` (seed 32) in ``make perf`` for the heavy-training half, program
+       test ``walk_share_loop_hostile`` (seed 34), which reads thread 0's share over APB inside
+       thread 1's flush walks and fails below 45%, and top-level ``walk_rows`` (seed 461), which
+       requires each selective walk to last its steps (2,048 two-cycle steps in single-thread
+       mode, 1,024 in shared mode and 1,024 four-cycle steps in partitioned mode).
    * - 13
      - The 256-link dependence table needs up to seven reads and four writes per cycle, which no
        single-port macro gives, and as flops it was missing from the budget.
@@ -153,8 +183,8 @@ all described in the verification document.
      - Flops with 37-bit links (hashed consumer PCs), three read ports, one write port and
        learning queues. It may be laid out as its own unit. Row 31 moves the links into arrays.
      - built
-     - The program tests print the dropped-snoop and dropped-learning counters after each
-       dispatch program. Synthesis of the unit alone is in the known issues (its size).
+     - Replaced by row 31, whose tests cover the table. The program tests print the
+       dropped-snoop and dropped-learning counters after each dispatch program.
    * - 14
      - A driver's device-register load is learned as a producer. Its chain reads a FIFO register
        through the pre-computation port and pops an entry that the driver never sees.
@@ -162,8 +192,8 @@ all described in the verification document.
      - The load pipeline answers "no translation" without any access for every address outside
        ordinary idempotent main memory, also with translation off.
      - built (port contract and core model)
-     - ``device_fifo``, whose core model answers every device address with no translation and
-       fails the run on an access there or a lost FIFO entry.
+     - Program test ``device_fifo`` (seed 18), whose core model answers every device address with
+       no translation and fails the run on an access there or a lost FIFO entry.
    * - 15
      - A fall-through block ends in the first half of a 4-byte instruction and a mode change
        stops prediction before the next block. The instruction never completes, the FTQ never
@@ -172,7 +202,8 @@ all described in the verification document.
      - Every block whose end type is none requests the halfword past its end, and the core
        completes a straddling instruction with it and skips that halfword in the next block.
      - built (request length)
-     - ``straddle_mode_change``, and the ``straddle`` program test without a mode change.
+     - Top-level ``straddle_mode_change`` (seed 111), and the ``straddle`` program test (seed 12)
+       without a mode change.
    * - 16
      - Tenant A trains a bimodal counter and fills the return stack, then the OS switches the
        thread to tenant B. B follows A's counter and returns to A's addresses, and an ASID flush
@@ -182,16 +213,20 @@ all described in the verification document.
        ``2'b10``, a mismatched return makes no return-stack prediction, and selective flushes
        cover both.
      - built
-     - ``bimodal_tenant`` for the bimodal part, ``make test-ras`` test ``context`` for the return
-       stack, and ``asid_flush_tenant`` for both after an ASID flush.
+     - Top-level ``bimodal_tenant`` (seed 121) for the bimodal part, ``make test-ras`` test
+       ``context`` (seed 8, ``dv/unit/ras/tb_ras.cpp``, a return in another context makes no
+       prediction) for the return stack, and top-level ``asid_flush_tenant`` (seed 321) for both
+       after an ASID flush. Mutants 10, 11 and 18 of ``dv/mutants/mutants.tsv`` (stuck bimodal
+       index and context registers) are caught by ``bimodal_tenant`` seed 121.
    * - 17
      - In partitioned mode a thread 1 ASID reuse walk advances a global epoch, so thread 0's
        in-flight updates are dropped and its later predictions change.
      - high
      - The epoch is kept per thread and advances only when a walk covers that thread.
      - built
-     - ``part_flush_training`` (thread 1 flushes beside thread 0's training in partitioned mode)
-       and ``make isolation``.
+     - Top-level ``part_flush_training`` (seed 341, thread 1 flushes beside thread 0's training in
+       partitioned mode, thread 0's epoch must not move) and ``make isolation``
+       (``dv/tests/isolation_tests.txt``).
    * - 18
      - A replay at block 12 drops O's instance in block 14 from the POT while block 14 is sent
        again without being predicted. The jalr in block 16 then uses block 10's result.
@@ -200,8 +235,9 @@ all described in the verification document.
        rewinds only the issue pointer, and discards the thread's chains and PBT results whose O
        is at or after (f, k).
      - built
-     - ``replay_keeps_tail`` and FTQ testbench ``replay`` for the FTQ part, ``pce_replay_live``
-       for the correspondence part.
+     - Top-level ``replay_keeps_tail`` (seed 131) and ``make test-ftq`` test ``replay`` (seed 4) for
+       the FTQ part, program test ``pce_replay_live`` (seed 64) and ``make test-corr`` test
+       ``squash`` (seed 6) for the correspondence part.
    * - 19
      - The return-stack bottom advanced on every retired call, but a block can push for a call
        that turns out to be a jump to the same target and draws no redirect. The push never
@@ -211,8 +247,9 @@ all described in the verification document.
        truncation, ends in a call (``ras_push`` in the training record), so it follows the
        pushes and not the retired instructions.
      - built
-     - FTQ testbench ``repair`` (the push flag after truncations), ``make test-ras``, and every
-       top-level test, whose random retire stream retires calls where no push was made.
+     - ``make test-ras`` test ``random`` (seed 9, ``dv/unit/ras/tb_ras.cpp``), which requires
+       pushed calls retired as jumps, and ``make test-ftq`` test ``repair`` (seed 15, the push flag
+       of each record after truncations).
    * - 20
      - The unarbitrated second cycle of a two-cycle write slot takes two slots in a row from the
        other thread, so a thread at 16 of 32 falls to 14.
@@ -222,8 +259,13 @@ all described in the verification document.
        would win a contested cycle by alternation is released, and the other wants nothing until
        the hold lets it go, so a thread that wants in every cycle of a window gets 15 of them.
      - built
-     - The arbiter's ``a_minimum_share`` assertion in every test, the model's directed cases
-       ``TestTwoCycleHold`` and ``TestMutualTwoCycleHold``, and ``perf_share_loop_hostile``.
+     - The assertion ``a_minimum_share`` of ``chj_smt_arb`` in every top-level and program test,
+       ``smt_arb.sby:prove_small`` in ``make formal`` (a 20-cycle window with a floor of 9) and
+       ``smt_arb.sby:bmc`` in ``make formal-long`` (full size, bounded at depth 30, short of the
+       depth that reaches the floor), top-level ``hold_mutual`` (seeds 351 and 352), the model's
+       directed cases ``TestTwoCycleHold`` and ``TestMutualTwoCycleHold``
+       (``dv/model/test_model.cpp``, ``make test-model``), and ``perf_share_loop_hostile`` (seed
+       32) in ``make perf``.
    * - 21
      - A mispredict at (f, k) below a pending replay slot k' sent f again from its start, and a
        second replay of f replaced the first. Either way the core received bytes twice or never.
@@ -231,14 +273,18 @@ all described in the verification document.
      - The pending replay is cancelled and f is not sent again (a skip when issue has not reached
        f), and an older pending replay stays in force.
      - built
-     - FTQ testbench ``corners`` and ``soak``, and every top-level test through the port checker.
+     - ``make test-ftq`` tests ``corners`` (seed 14) and ``soak`` (seed 13),
+       ``ftq_ptrs.sby:prove_small`` in ``make formal`` (``ap_pending``, a pending replay between
+       issue and tail), and ``ftq.sby``'s ten step tasks in ``make formal`` (no block lost or sent
+       twice).
    * - 22
      - A failed ITTAGE allocation wrote nothing, so four candidates with u = 1 stayed in place
        until each mispredicted as provider.
      - low
      - A failed allocation clears the useful bit of every candidate.
      - built
-     - The top-level and program tests compare every indirect prediction with the model.
+     - No test checks this row directly. The top-level and program tests compare every indirect
+       prediction with the model.
    * - 23
      - One use-alternate counter per thread is trained by every context of the thread, so a
        tenant pushes it to 15 and another tenant's weak providers then give the alternate
@@ -246,8 +292,9 @@ all described in the verification document.
      - medium
      - One counter per context, set to 8 by the flushes that cover the context.
      - built
-     - Every top-level test compares the directions with the model, ``cid_reuse_nine`` and
-       ``asid_flush_tenant``.
+     - Top-level ``use_alt_two_lanes`` (seed 513, two use-alternate steps of one or two contexts
+       in one cycle), ``cid_reuse_nine`` (seed 331) and ``asid_flush_tenant`` (seed 321). Every
+       top-level test compares the directions with the model.
    * - 24
      - A FLUSH by ASID freed the map entry while the thread still ran that ASID. A later ASID
        took the free context ID without a walk and hit entries trained after the flush.
@@ -255,7 +302,8 @@ all described in the verification document.
      - A flush by ASID leaves the map entry in place, so a context ID is only handed to another
        ASID by a reuse, which walks it.
      - built
-     - ``asid_flush_tenant`` and ``cid_reuse_nine``.
+     - Top-level ``asid_flush_tenant`` (seed 321, the map keeps the ASID on its context ID after
+       the flush) and ``cid_reuse_nine`` (seed 331).
    * - 25
      - Partitioned mode, thread 0 alone: two jumps at the same slot in windows 16 KiB apart map to
        one BTB set of thread 0's half, and the tag does not hold window bit 9, so the second hits
@@ -266,7 +314,11 @@ all described in the verification document.
        {w[9], ...} of 17 bits, a 12th TAGE and a 10th ITTAGE tag bit, producer tag H[9:5],
        stride and PBT tags H[9:4].
      - built
-     - ``part_alias_16k`` and the program test ``pce_part_alias``.
+     - Top-level ``part_alias_16k`` (seed 361, a tag without window bit 9 makes the second jump
+       of a pair hit the first one's entry) and program test ``pce_part_alias`` (seed 69), which
+       requires 100 launch reads that meet a dependence link and 100 that meet a stride entry one
+       dropped bit away, and 100 jalr blocks whose PBT entry holds a jalr one dropped bit away. No
+       test requires a TAGE or ITTAGE entry one dropped bit away.
    * - 26
      - ``vcall_array_random``: the two-entry learning queues share the third dependence-table
        read port with the chains' read-aheads and overflow, so 18,535 drops were counted against
@@ -278,7 +330,8 @@ all described in the verification document.
        port ahead of the chains. ``learn_dropped``, ``launch_dropped`` and ``learn_filtered``
        count apart from ``snoops_dropped``.
      - built
-     - ``learn_counters``, and the learning rows of ``make perf``.
+     - Top-level ``learn_counters`` (seed 351, each of the four counters read other than 0 at least
+       four times and compared with the model), and the learning rows of ``make perf``.
    * - 27
      - A block waits in s2 for a chain that completes in the squash cycle itself. The wait mask
        records the chain, no later cycle sees it end, and the thread waits for the whole limit.
@@ -286,7 +339,10 @@ all described in the verification document.
      - Chains that complete, end or are aborted in the squash cycle are left out of the mask, and
        an empty mask ends the wait at the end of the next cycle.
      - built
-     - The program test ``pce_wait_squash_end``.
+     - Program test ``pce_wait_squash_end`` (seed 68), which requires 20 waits whose mask empties
+       in their squash cycle and fails when such a wait has not ended one cycle later, and ``make
+       test-corr`` test ``wait`` (seed 5, ``dv/unit/corr/tb_corr.cpp``), which requires the cover
+       point ``wait_end_empty``.
    * - 28
      - A call that pre-computation predicts correctly part of the time never trains ITTAGE,
        because a block that used a result skipped ITTAGE training. When the result comes late,
@@ -296,7 +352,9 @@ all described in the verification document.
      - ITTAGE is trained on every indirect block and graded on its own prediction, using an
        ``ittage_agree`` bit recorded in s2.
      - built
-     - ``make perf`` (``dv/scripts/run_pce_perf.sh``) with the misses split by cause.
+     - ``make perf`` (``dv/scripts/run_pce_perf.sh``) with the misses split by cause. No test
+       checks ITTAGE training on blocks that used a result apart from the comparison with the
+       model.
    * - 29
      - ``vcall_array_shuffled`` with pre-computation on: two blocks in flight allocate in one BTB
        set from the same summary read at prediction, pick the same way, and the later write
@@ -308,16 +366,17 @@ all described in the verification document.
        entry of either thread. ``vcall_array_shuffled`` and ``vcall_list_shuffled`` now
        mispredict 15 returns with pre-computation on and off.
      - built
-     - The top-level test ``btb_victim_in_flight``, which fails on the build before, and
-       ``make perf``, which fails when pre-computation adds more than 10 return mispredictions
-       to a dispatch program.
+     - Top-level ``btb_victim_in_flight`` (seed 401), which fails when a victim is chosen from the
+       summary alone, and ``make perf``, which fails when pre-computation adds more than 10
+       return mispredictions to a dispatch program.
    * - 30
      - The gate-level replay of ``chj_pce_port`` showed ``o_pcl_req`` and ``o_transfer_idx``
        unknown in every idle cycle, because the presented request and its queue carry no reset.
      - low
      - An idle port drives zeros on both, and the interface document says so.
      - built
-     - ``make gls GLS_UNIT=chj_pce_port`` with ``smoke`` and ``pcl_reset``.
+     - ``make gls GLS_UNIT=chj_pce_port`` with ``GLS_TEST=smoke GLS_SEED=1`` and
+       ``GLS_TEST=pcl_reset GLS_SEED=231``.
    * - 31
      - ``chj_dep_pred`` kept its 9,472-bit dependence table in flops with three read ports and one
        write port, and its synthesis stopped in technology mapping after more than two hours, so
@@ -334,9 +393,10 @@ all described in the verification document.
        same cycle is never filtered (replaced by row 32). Chain count, queue depths, ways, sets
        and the other rules stay.
      - built
-     - ``make test-top`` (``readahead_urgent``, which fails on the build before, and
-       ``readahead_contention``, ``learn_counters``, ``chains_redirect`` and the other
-       pre-computation tests), the ``vcall_*`` program tests and ``make synth-units``.
+     - Top-level ``readahead_urgent`` (seed 401), which fails when a chain acts on a shared-port
+       read in its grant cycle, ``readahead_contention`` (seed 281), ``learn_counters`` (seed
+       351), ``chains_redirect`` (seed 241) and the other pre-computation tests of ``make
+       test-top``, the ``vcall_*`` program tests, and ``make synth-units``.
    * - 32
      - ``vcall_list_sorted`` dropped 531 of its 16,895 learning requests with pre-computation on
        and 296 with it off, against 28 before row 31. The load of an object's vtable pointer
@@ -353,9 +413,9 @@ all described in the verification document.
        depths, ways, sets and the filter snapshot stay. ``vcall_list_sorted`` now drops 28 of
        16,889 requests with pre-computation on and 3 with it off.
      - built
-     - The program test ``learn_lane1_filter``, which fails on the build before, the learning
-       rows of ``make perf``, which fail when a dispatch program drops more than 1% of its
-       learning requests, and ``make synth-units``.
+     - Program test ``learn_lane1_filter`` (seed 70), which requires 500 lane 1 requests filtered
+       by lane 0's launch data in the model, the learning rows of ``make perf``, which fail when a
+       dispatch program drops more than 1% of its learning requests, and ``make synth-units``.
    * - 33
      - The block timed whole from its unit netlists (``make sta-top``) failed by 1,308.6 ps on
        19,735 endpoints. An execute redirect arrived with the boundary's 40% input budget spent,
@@ -370,9 +430,9 @@ all described in the verification document.
        longer reaches the engine through it. A squashed fetch request can be transferred in the
        cycle that presents the redirect and in the next, and the core drops both.
      - built
-     - The top-level tests ``port_register_reset``, ``retire_after_redirect`` and
-       ``scrub_tail_parked``, every other top-level and program test against the model, and
-       ``make sta-top``.
+     - Top-level ``port_register_reset`` (seeds 421 and 422), ``retire_after_redirect`` (seed 431)
+       and ``scrub_tail_parked`` (seed 441), every other top-level and program test against the
+       model, and ``make sta-top``.
    * - 34
      - With the s0 history update freed from the override and wait, the block timed whole
        (``make sta-top``) kept 215.7 ps on 302 history endpoints, under the 250 ps margin. The
@@ -386,9 +446,11 @@ all described in the verification document.
        changes.
      - built
      - ``make sta-top`` (no endpoint below 250 ps on commit ``9fe554d``), the assertions
-       ``a_override_update`` and ``a_own_update`` in ``make test-hist`` and every top-level test,
-       and the top-level test ``hist_squash_mix``, whose bins count overrides and waits beside
-       s0 blocks, repairs, redirects and mode changes of both threads.
+       ``a_override_update`` and ``a_own_update`` of ``chj_hist`` in ``make test-hist`` and every
+       top-level test, which compare each prepared next state with the same update formed
+       directly from the registers, and top-level ``hist_squash_mix`` (seed 472), whose bins
+       count overrides and waits beside s0 blocks, repairs, redirects and mode changes of both
+       threads.
    * - 35
      - The routed ``chj_btb`` broke hold at the BC corner by up to 71.7 ps on 214 response
        outputs, and the hold buffers there cost setup at WC. Its port delays were taken from a
