@@ -91,9 +91,11 @@ them. Where no test checks a part of a fix, the row says so.
        the checkpoint), ``hist.sby:prove`` in ``make formal`` (the path bits of k applied for
        every taken type), ``make test-hist`` test ``path_repair`` (seed 5,
        ``dv/unit/hist/tb_hist.cpp``), ``make test-corr`` test ``squash`` (seed 6,
-       ``dv/unit/corr/tb_corr.cpp``, mispredicts, replays and starts with live results and chains)
-       and program test ``pce_redirects`` (seed 63, redirects with chains in flight, at least one
-       chain aborted).
+       ``dv/unit/corr/tb_corr.cpp``, mispredicts, replays and starts with live results and chains),
+       ``corr.sby:prove_recent`` in ``make formal`` (a used result carries the FSN of the newest
+       instance of its O left by the squashes, or the one before it for lookahead) and program
+       test ``pce_redirects`` (seed 63, redirects with chains in flight, at least one chain
+       aborted).
    * - 6
      - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
        blocked cache slots and training writes, so the FTQ never drained.
@@ -146,10 +148,13 @@ them. Where no test checks a part of a fix, the row says so.
      - Each POT entry keeps the last eight instances, newest first, and a squash drops the
        younger ones from the front.
      - built
-     - The ``vcall_*`` program tests (seeds 6 to 11, 60 and 61) and ``pce_redirects`` (seed 63),
+     - The ``vcall_*`` program tests (seeds 6 to 11, 19, 60 and 61) and ``pce_redirects`` (seed 63),
        with wrong-path fetch and indirect mispredicts, compared with the model, ``make test-corr``
-       test ``squash`` (seed 6) against its own scoreboard, and the pre-computation runs of
-       ``make perf``. No test requires a POT entry to hold eight instances.
+       test ``squash`` (seed 6) against its own scoreboard, the assertions ``a_newest_first`` and
+       ``a_drop_prefix`` of ``chj_corr_pot`` in ``make test-corr`` and every top-level test, and the
+       pre-computation runs of ``make perf``. ``corr.sby:prove_shadow`` checks the lists with two
+       instances, and a list that loses an instance still passes it. No test requires a POT entry
+       to hold eight instances.
    * - 11
      - A three-load lookahead chain completes after the next instance's jalr reaches s2, and a
        list's self-link chain tagged simple matches the current instance with the next object's
@@ -236,8 +241,9 @@ them. Where no test checks a part of a fix, the row says so.
        is at or after (f, k).
      - built
      - Top-level ``replay_keeps_tail`` (seed 131) and ``make test-ftq`` test ``replay`` (seed 4) for
-       the FTQ part, program test ``pce_replay_live`` (seed 64) and ``make test-corr`` test
-       ``squash`` (seed 6) for the correspondence part.
+       the FTQ part, program test ``pce_replay_live`` (seed 64), ``make test-corr`` test
+       ``squash`` (seed 6) and ``corr.sby:prove_recent`` in ``make formal`` for the
+       correspondence part.
    * - 19
      - The return-stack bottom advanced on every retired call, but a block can push for a call
        that turns out to be a jump to the same target and draws no redirect. The push never
