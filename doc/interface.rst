@@ -201,7 +201,9 @@ in the next.
 
 While ``o_fetch_valid`` is low, the request fields carry no request, but they are never
 unknown. They are zero from reset until the first request of the cycle's thread is presented in
-partitioned mode, or the first request of either thread in the other modes.
+partitioned mode, or the first request of either thread in the other modes. After that they
+repeat the last request shown (in partitioned mode, the last one shown in the cycles of the
+cycle's thread).
 
 The request asks for ``o_fetch_len`` halfwords from ``o_fetch_pc``. For a block that ends in a
 branch, the length covers the branch with its full size. For a block whose end type is none, the
@@ -228,10 +230,13 @@ pending cancels the replay, and block f is not sent again, because you already h
 The thread's next request is then block f+1. The architecture document gives the cycle rules
 under FTQ redirects.
 
-``i_icache_stall`` is a hint used only to choose between threads. It never stops a transfer. The
-block registers it, so a hint that you present in cycle c steers the prediction-slot and
-cache-slot choices of cycle c+1 and no other cycle. The register is 0 in the first cycle after
-reset, so a hint presented while ``rst_n`` is low has no effect.
+``i_icache_stall`` never stops a transfer and never withdraws a presented request. The block
+registers it, so a hint that you present in cycle c acts in cycle c+1 and no other cycle. In c+1
+a thread whose hint was 1 gets no cache slot, so no new block of that thread is presented in c+2,
+in every mode and also when the other thread is idle. In a contested prediction slot of c+1 it
+loses to a thread whose hint was 0, unless the minimum-share rule decides the contest. The
+register is 0 in the first cycle after reset, so a hint presented while ``rst_n`` is low has no
+effect.
 
 In partitioned mode each thread has its own request, and the port shows thread 0's request in
 even cycles and thread 1's in odd cycles (cycle 0 is the first cycle after reset). A request of a
@@ -309,8 +314,8 @@ thread 0). A request that was not transferred stays presented until it is transf
 that it is withdrawn in the cycle after a redirect aborts its chain. Then the next oldest request,
 if any, is presented. In partitioned mode the port presents the oldest request of thread 0's
 queue in even cycles and of thread 1's queue in odd cycles, and a request is transferred only in
-its thread's cycles. While ``o_pcl_req_valid`` is low, the request fields are
-zero.
+its thread's cycles. While ``rst_n`` is high and ``o_pcl_req_valid`` is low, the request
+fields are zero.
 
 Each tag from 0 to 7 is the index of one chain, and tags 8 to 15 are never sent. A tag is
 outstanding from the cycle after its transfer until its response, so the block never sends a tag
@@ -334,9 +339,11 @@ The load pipeline must keep these rules:
 The block has no backpressure on responses. A response in cycle r is handled in r+1. Its tag must
 be outstanding in r, which means its request was transferred before r and no response for that
 tag arrived since. Otherwise the response is dropped in r+1, sets ``ERR.pcl_tag`` and counts
-``pcl_rsp_dropped`` on thread 0. A response arriving in the cycle of its own transfer is such a
-case. "No translation" ends the chain without a result. Data that is not a valid Sv39 target
-(bits 63 to 38 not all equal) is accepted but gives no result. The first request of a new chain
+``pcl_rsp_dropped`` in r+1. The count goes to thread 0, or in partitioned mode (the mode of r+1)
+to the thread named by tag bit 2, also for tags 8 to 15. A response arriving in the cycle of its
+own transfer is such a case. "No translation" ends the chain without a result. Data that is not a
+valid Sv39 target (bits 63 to 38 not all equal) is accepted, but when it is the jalr target that
+completes the chain, the chain ends without a result. The first request of a new chain
 can be presented two cycles after its launch, and the next request of a chain two cycles after
 the response it depends on.
 
@@ -351,7 +358,7 @@ decides the whole access from the inputs and the register state of cycle a:
 * A read captures the value that the register shows in cycle a. A counter then includes the
   events up to cycle a-1, and STATUS shows the state of cycle a.
 * A write takes effect at the end of cycle a, so the register shows the new value from a+1.
-* PSLVERR is decided from the state of cycle a (for example ``STATUS.mode_pending`` for a CTRL
+* PSLVERR is decided from the state of cycle a (for example ``STATUS.quiesce`` for a CTRL
   write).
 
 In cycle a+1 ``o_pready`` is 1, and ``o_prdata`` and ``o_pslverr`` come from flops loaded at the
@@ -369,11 +376,12 @@ offset that is not a multiple of 4 is not in the map. A refused write changes no
 strobes write only the strobed bytes of a read-write register, so a write to ERR or CNT_CTRL
 acts only when byte 0 is strobed.
 
-The rules that name the cycle of a register write use its first access cycle a. A CTRL write
-that starts a mode change sets ``STATUS.quiesce`` and ``STATUS.mode_pending`` from a+1, a
-CNT_CTRL clear in cycle a wins over the events of cycle a, and a freeze in cycle a lets the
-events of a count and holds the counters from a+1. An ERR write-one-to-clear in cycle a loses to
-a new error of cycle a.
+The rules that name the cycle of a register write use its first access cycle a. A CTRL write that
+starts a mode change sets ``STATUS.quiesce`` and ``STATUS.mode_pending`` from a+1, a CNT_CTRL clear
+in cycle a wins over the events of cycle a, and a freeze in cycle a lets the events of a count and
+holds the counters from a+1. A write of ``freeze`` = 0 in cycle a, while it is 1, drops the events
+of a, and events count again from a+1. An ERR write-one-to-clear in cycle a loses to a new error of
+cycle a.
 
 When ``rst_n`` is low in cycle a+1, the three outputs are 0 in that cycle and the access never
 completes. The reset clears whatever its write did. The first access cycle after reset, in cycle
@@ -414,7 +422,7 @@ Redirect and the cache-slot choice of a block it squashes       The choice is ca
 Mispredict at (f, k) and the cache-slot choice of block f       Block f is presented with the end it had at the start of the cycle, because the choice ignores the redirects of its cycle. Later sends of f, after a replay, carry the truncated end. A block f that is already presented keeps its payload until it is transferred or withdrawn
 Mispredict at (f, k), pending replay at (f, k'), k' above k     The replay is cancelled and f is not sent again. A choice of f in the same cycle is cancelled and nothing is presented in the next cycle. A block f that is already presented keeps its payload, all of which lies after k
 Replay and a pending replay of one thread at an older position  The pending replay stays. The new replay is accepted and counted but changes neither the issue pointer nor the pending replay
-CTRL write that changes mode_req while a change is pending      PSLVERR, nothing written
+CTRL write that changes mode_req while ``STATUS.quiesce`` is 1  PSLVERR, nothing written
 CTRL write that starts a change during a selective walk         Accepted. The drain waits until every selective walk has ended
 FLUSH write during a mode change or a FLUSH kind 1              PSLVERR, nothing done
 FLUSH kind 2 to 4 during a walk of the same thread              PSLVERR, nothing done
@@ -487,12 +495,13 @@ register until you clear them.
      - Dropped, ``update_drop`` flag, ``updates_dropped`` event
    * - Pre-computation response with a tag that is not outstanding in its cycle, a tag of 8 or
        more included
-     - Dropped in the next cycle, ``pcl_tag`` flag, ``pcl_rsp_dropped`` event on thread 0, no
-       ``errors`` event
+     - Dropped in the next cycle, ``pcl_tag`` flag, ``pcl_rsp_dropped`` event on thread 0 (in
+       partitioned mode on the thread of tag bit 2), no ``errors`` event
    * - Pre-computation response "no translation"
      - The chain ends without a result, ``chain_no_trans`` event, unless the chain was aborted
    * - Snoop for an FSN not in flight at the start of its cycle
-     - Dropped, ``snoops_dropped`` event, no error flag
+     - Dropped, ``snoops_dropped`` event (none while a selective walk of its thread is pending
+       or running), no error flag
    * - APB access to an unmapped offset, or write to a read-only register or a counter
      - PSLVERR, no effect
    * - CTRL write that changes ``mode_req`` while ``STATUS.quiesce`` is 1, or sets it to 3
@@ -522,8 +531,9 @@ cycle in which its qualifier is itself don't-care by another row. A qualifier bi
 
 Every other output bit of a unit must be known in every cycle after reset, and so must a listed
 field while its qualifier is asserted. This includes the fields of the top-level ports whose idle
-value is given above, such as the fetch and pre-computation request fields, which are zero while
-their valid bit is low.
+value is given above. The fetch request fields are zero or repeat the last request while
+``o_fetch_valid`` is low, and the pre-computation request fields are zero while
+``o_pcl_req_valid`` is low.
 
 =================  ========================  ==================================================  ==========================================================  ========
 Unit               Port                      Field                                               Qualifier                                                   Cycle
@@ -660,7 +670,7 @@ Bits      Field               Reset  Meaning
 ========  ==================  =====  =============================================================================================
 [1:0]     ``mode_req``        0      Requested mode. A write of a value other than the current mode starts a mode change
 [2]       ``pce_en``          1      Enables the pre-computation engine and the use of its results
-[3]       ``lookahead_en``    1      Lookahead results may be used
+[3]       ``lookahead_en``    1      Enables lookahead chains and the use of lookahead results
 [5:4]     ``conf_threshold``  2      A usable pre-computation supplies the target only when its confidence is at or above this value
 [11:8]    ``wait_limit``      4      Cycles a confident jalr may wait for an in-flight chain, 0 disables waiting
 ========  ==================  =====  =============================================================================================
@@ -799,13 +809,13 @@ i    Event                       Counted per thread
 17   ``pce_usable``              Blocks written into the fetch target queue whose jalr had a usable result
 18   ``pce_used``                Blocks written whose target came from a pre-computation
 19   ``pce_correct``             Retired jalr and indirect calls that trained, with a used result equal to the retired target
-20   ``snoops_dropped``          Snoops not in flight at the start of their cycle
+20   ``snoops_dropped``          Snoops not in flight at the start of their cycle, except those of a thread whose selective walk is pending or running
 21   ``updates_dropped``         Training updates dropped at a full queue
 22   ``ftq_full``                Cycles in which the thread could not predict only because its queue share was reserved
-23   ``write_stolen``            Prediction slots spent on the thread's training writes
+23   ``write_stolen``            Cycles of write slots granted to the thread's training writes (a two-cycle write counts 2)
 24   ``inputs_dropped``          Inputs of thread 1 dropped in single-thread mode
 25   ``errors``                  Inputs dropped with an error flag
-26   ``pcl_rsp_dropped``         Pre-computation responses with a tag not outstanding, counted on thread 0 in the cycle after the response
+26   ``pcl_rsp_dropped``         Pre-computation responses with a tag not outstanding, in the cycle after the response, counted on thread 0 (in partitioned mode on the thread of tag bit 2)
 27   ``pred_slots``              Prediction slots granted to the thread by the arbiter
 28   ``pce_wait``                Blocks squashed in s2 to wait for a chain
 29   ``learn_dropped``           Learning requests dropped because the thread's learning queue was full
