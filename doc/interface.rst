@@ -193,11 +193,12 @@ Fetch requests
 
 A request is transferred in a cycle with ``o_fetch_valid`` and ``i_fetch_ready`` both high. Once
 presented, a request stays unchanged until it is transferred, unless a redirect accepted in the
-previous cycle squashes it. In that case ``o_fetch_valid`` falls, or a block of the other thread
-is presented. A redirect that you present in cycle c is accepted in c+1, so a squashed request can
+previous cycle squashes it, or a replay accepted in the previous cycle lies at its block or at an
+older block of its thread. In that case ``o_fetch_valid`` falls, or a block of the other thread
+is presented. A redirect that you present in cycle c is accepted in c+1, so such a request can
 still be transferred in c and in c+1. Such a transfer counts, and you must drop a request of a
-thread that you accept in the cycle in which you present that thread's own squashing redirect or
-in the next.
+thread that you accept in the cycle in which you present that thread's own squashing or replaying
+redirect or in the next.
 
 While ``o_fetch_valid`` is low, the request fields carry no request, but they are never
 unknown. They are zero from reset until the first request of the cycle's thread is presented in
@@ -407,7 +408,7 @@ Redirect and a pre-computation response for an aborted chain    The response fre
 Redirect and a pre-computation request of the aborted chain     A transfer in the cycle of the redirect counts, and the response is discarded. Otherwise the request is withdrawn from the next cycle
 Pre-computation response in the cycle of its own transfer       The tag is not yet outstanding, so the response is dropped with ``pcl_tag``
 Two snoops that learn or launch in one cycle                    Lane 0 is applied first. Lane 1 sees lane 0's window insert and stride update, and lane 0's chains take the lower free entries. Every learning request is filtered and pushed in the next cycle, and a lane 1 request whose producer is lane 0's load is filtered with that load's launch data
-Snoop launch, chain read-ahead and learning on the shared port  Learning goes first when a thread's learning queue holds 4 or more requests, and otherwise read-ahead goes first, lowest chain index. Learning alternates between threads when both queues hold a request. The port is granted on the state at the start of a cycle, and a chain acts on its read at the end of the next cycle
+Chain read-ahead and learning on the shared port                Learning goes first when a thread's learning queue holds 4 or more requests and no selective walk of that thread is pending or running, and otherwise read-ahead goes first, lowest chain index. Learning alternates between threads when both queues hold a request. In partitioned mode only the owner of the cycle counts and is served. The port is granted on the state at the start of a cycle, and a chain acts on its read at the end of the next cycle. Launch reads have a port of their own per snoop lane
 Response completion and a chain waiting to complete             The response completes first, and the waiting chain completes in a later cycle, lowest index first
 Completion and a PBT confidence update of one entry             Both apply when the entry keeps its jalr and context. When the completion resets the entry for another jalr or context, the reset wins
 Completion and a redirect invalidation of one PBT result        The invalidation applies to the old result and the completion writes after it
@@ -893,6 +894,10 @@ the new one. ``STATUS.thread_walk`` shows the walk.
 
 Partitioned mode splits every table by thread and gives each thread every other cycle on every
 shared slot and port, so that thread 0's fetch and pre-computation requests, with their transfer
-cycles, are bit-identical whatever thread 1 does, as long as the instruction cache and the load
-pipeline answer thread 0 independently of thread 1, and you present thread 0's redirects, retire
-records and snoops on the shared input ports in the same cycles whatever thread 1 does. The architecture document gives the split.
+cycles, are bit-identical whatever thread 1 does. This holds under four conditions. The
+instruction cache and the load pipeline answer thread 0 independently of thread 1. You present
+thread 0's redirects, retire records and snoops on the shared input ports in the same cycles
+whatever thread 1 does. The state at the start of partitioned mode is the same. No APB write
+differs other than thread 1's FLUSH commands. Because the end of a mode change depends on when
+both threads have drained, compare the streams from the first cycle in partitioned mode. The
+architecture document gives the split.
