@@ -724,4 +724,26 @@ module chj_bpu_top
   assign o_pcl_req_asid = pcl_req.asid;
   assign o_pcl_req_addr = pcl_req.addr;
 
+  // Assertions
+  len_t fetch_extra;
+
+  assign fetch_extra = o_fetch_len - (len_t'(o_fetch_end_slot) - len_t'(o_fetch_pc[SLOT_W-1:0]));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) rst_n || (!o_fetch_valid && !o_pcl_req_valid && !o_pready
+      && !o_pslverr && o_prdata == '0));
+  a_fetch_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_fetch_valid || o_fetch_end_slot >= o_fetch_pc[SLOT_W-1:0]);
+  a_fetch_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_fetch_valid || fetch_extra == len_t'(2)
+      || (fetch_extra == len_t'(1) && o_fetch_end_type != BR_NONE));
+  a_pcl_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) o_pcl_req_valid
+      || {o_pcl_req_tag, o_pcl_req_tid, o_pcl_req_priv, o_pcl_req_asid, o_pcl_req_addr} == '0);
+  a_pcl_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !o_pcl_req_valid || 32'(o_pcl_req_tag) < CHAINS);
+
 endmodule

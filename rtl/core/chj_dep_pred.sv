@@ -125,4 +125,20 @@ module chj_dep_pred
     end
   end
 
+  // Assertions
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_checks
+    a_pop_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) !pop[t] || busy[t]);
+    a_counts_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(snoops_dropped[t]) <= SNOOP_LANES && 32'(learn_dropped[t]) <= LEARN_SOURCES
+        && 32'(learn_filtered[t]) <= LEARN_SOURCES);
+  end
+
+  for (genvar l = 0; l < SNOOP_LANES; l++) begin : g_lane_checks
+    a_launch_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !o_launch[l].valid || (p1_valid[l] && !i_walk_hold[p1[l].tid]));
+  end
+
 endmodule
