@@ -90,7 +90,6 @@ module chj_ras
   ras_vec_t   [ NUM_THREADS-1:0]                   queue_valid_r;
   ras_data_t  [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] queue_data_r;
   ras_link_t  [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] queue_link_r;
-  ras_depth_t [ NUM_THREADS-1:0][   RAS_DEPTH-1:0] queue_depth_r;
   ras_ckpt_t  [ NUM_THREADS-1:0]                   spec_r;
   ras_qptr_t  [ NUM_THREADS-1:0]                   bottom_r;
 
@@ -377,7 +376,6 @@ module chj_ras
             valid: base[t].top_valid,
             top: base[t].top
         };
-        queue_depth_r[t][ras_idx_t'(base[t].alloc)] <= base[t].depth;
       end
     end
   end
@@ -481,10 +479,6 @@ module chj_ras
     assert property (@(posedge clk) disable iff (!rst_n)
         pred_r[t].hit == direct_read[t].hit
         && (!direct_read[t].hit || pred_r[t].data == direct_read[t].data));
-    a_top_depth :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !spec_r[t].top_valid
-        || queue_depth_r[t][ras_idx_t'(spec_r[t].top)] + ras_depth_t'(1) == spec_r[t].depth);
     a_repair_exact :
     assert property (@(posedge clk) disable iff (!rst_n) !$past(
         rst_n
@@ -567,6 +561,24 @@ module chj_ras
   end
 
 `ifndef SYNTHESIS
+  // Keep each queue entry's depth for the top check
+  ras_depth_t [NUM_THREADS-1:0][RAS_DEPTH-1:0] queue_depth_r;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (push[t]) begin
+        queue_depth_r[t][ras_idx_t'(base[t].alloc)] <= base[t].depth;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_depth_check
+    a_top_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !spec_r[t].top_valid
+        || queue_depth_r[t][ras_idx_t'(spec_r[t].top)] + ras_depth_t'(1) == spec_r[t].depth);
+  end
+
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {i_s2_valid, i_walk.active, i_flop_clear[0].valid, i_flop_clear[1].valid}
