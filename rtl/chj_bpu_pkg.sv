@@ -323,7 +323,7 @@ package chj_bpu_pkg;
     DEP_L2J = 1'b1
   } dep_kind_e;
 
-  // Dependence table link (36 bits)
+  // Dependence table link (37 bits)
   typedef struct packed {
     logic                     valid;
     dep_kind_e                kind;

@@ -236,11 +236,10 @@ module chj_train_write
       || (write_now && second_pending_r[i_grant.write_tid]));
   a_no_write_while_walking :
   assert property (@(posedge clk) disable iff (!rst_n) !i_walk.active || !i_grant.write_valid);
-  // An ITTAGE allocation whose candidates all have u set writes nothing.
   a_write_has_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
       !write_now || o_btb_wr.way_we != '0 || o_bim_wr.we || o_tage_wr.we != '0
-      || o_ittage_wr.ctrl_we != '0 || o_ittage_wr.target_we != '0 || write_entry.ittage.alloc);
+      || o_ittage_wr.ctrl_we != '0 || o_ittage_wr.target_we != '0);
 
   // Two-cycle slots
   a_first_needs_two :
