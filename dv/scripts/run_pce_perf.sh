@@ -18,7 +18,6 @@ log_dir=$build_dir/pce_perf
 programs=${PCE_PERF_PROGRAMS:-vcall_array_random vcall_list_random vcall_array_shuffled vcall_list_shuffled}
 dispatch=${PCE_RET_PROGRAMS:-vcall_array_sorted vcall_array_random vcall_array_interleaved vcall_array_shuffled \
 vcall_list_sorted vcall_list_random vcall_list_interleaved vcall_list_shuffled vcall_list_long}
-target=33.3
 ret_bound=10
 lost_bound=1
 causes="jump unpredicted no_entry no_result fsn wait_limit low_conf wrong"
@@ -93,8 +92,9 @@ for program in $programs; do
   total_off=$((total_off + off))
   total_on=$((total_on + on))
 done
-verdict=$(awk -v a="$total_off" -v b="$total_on" -v t="$target" \
-  'BEGIN { c = a > 0 ? 100 * (a - b) / a : 0; printf "%.1f%% (target %.1f%%) %s", c, t, (c >= t ? "PASS" : "FAIL") }')
+# Pass at a cut of at least a third, compared in integers: 3 * (off - on) >= off
+verdict=$(awk -v a="$total_off" -v b="$total_on" \
+  'BEGIN { c = a > 0 ? 100 * (a - b) / a : 0; printf "%.1f%% (target one third) %s", c, (a > 0 && 3 * (a - b) >= a ? "PASS" : "FAIL") }')
 printf '%-24s %10s %14s %14s\n' all "" "$total_off" "$total_on"
 echo "perf: pce indirect misprediction cut $verdict"
 
