@@ -283,7 +283,7 @@ mutants-all:
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA := $(COVERAGE_BUILD)/data
-COVERAGE_TESTS ?= test-prims test-ftq test-hist test-ras test-corr test-top test-programs
+COVERAGE_TESTS ?= test-prims test-ftq test-hist test-ras test-corr test-btb test-top test-programs
 
 .PHONY: coverage
 
@@ -296,7 +296,7 @@ coverage:
 	    VERILATOR="$(VERILATOR) --coverage-line --coverage-toggle" COVERAGE_DIR=$(COVERAGE_DATA) \
 	    $(COVERAGE_TESTS) || { status=1; echo "coverage: FAIL, a test failed"; }; \
 	  ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1 || { echo "coverage: FAIL, no coverage data"; exit 1; }; \
-	  for group in prims ftq hist ras corr harness; do \
+	  for group in prims ftq hist ras corr btb harness; do \
 	    ls $(COVERAGE_DATA)/$${group}_*.dat > /dev/null 2>&1 \
 	      || { echo "coverage: FAIL, no coverage data of the $$group runs"; status=1; }; \
 	  done; \
