@@ -1394,8 +1394,8 @@ Responses
 At most one response arrives per cycle. A response in cycle r is handled in r+1. Its tag is
 outstanding when its chain's request was transferred in a cycle before r and no response with
 that tag arrived in between. A response whose tag is not outstanding is dropped, sets
-``ERR.pcl_tag`` and counts ``pcl_rsp_dropped`` on thread 0 in r+1, and does not count
-``errors``. Otherwise, in r+1:
+``ERR.pcl_tag`` and counts ``pcl_rsp_dropped`` in r+1 on thread 0, or in partitioned mode on the
+thread that tag bit 2 names, and does not count ``errors``. Otherwise, in r+1:
 
 ============================  ===============================================================================
 Chain and response            Outcome in r+1

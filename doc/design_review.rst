@@ -60,14 +60,15 @@ them. Where no test checks a part of a fix, the row says so.
      - One block writes a checkpoint and metadata per cycle while two retire lanes and two
        redirects read. Single-port arrays cap prediction at 0.5 blocks per cycle.
      - high
-     - 1R1W arrays, checkpoints banked by FTQ half, metadata by half and FSN bit 0, metadata
-       within 400 bits (394 bits).
+     - 1R1W arrays, checkpoints banked by FTQ half, metadata by half and FSN bit 0. The plan
+       kept metadata within 400 bits. It is now 410 bits (``meta_t``), counted in the storage
+       table of the architecture guide, after the pre-computation and context fields were added.
      - built
      - ``make test-ftq`` test ``two_retires_two_redirects`` (``dv/unit/ftq/tb_ftq.cpp``, which
        requires redirects of both threads and two block ends in one cycle). Top-level
        ``two_thread_redirect_retire`` (seed 161, one block per cycle with both lanes retiring and
        both threads redirecting in one cycle) and ``perf_loop_kernel`` (seed 31) in ``make perf``.
-       No test checks the 400-bit bound.
+       The width is not checked against a bound.
    * - 4
      - A call block in s2 and its one-block callee's return in s1. The return reads the stack
        before the push and predicts the caller's return address every time.
@@ -100,13 +101,14 @@ them. Where no test checks a part of a fix, the row says so.
      - A replay at a full share, or a mode change with unissued blocks. Full and quiesce also
        blocked cache slots and training writes, so the FTQ never drained.
      - high
-     - Full, quiesce and flush gate prediction slots only. Cache slots need a waiting block, no
-       stall hint and no recovery. Training writes use idle slots during a quiesce.
+     - Full, quiesce and flush gate prediction slots only. Cache slots need a waiting block and
+       no stall hint, and a redirect of the same cycle cancels a choice that it squashes
+       (architecture guide, issue to the instruction cache). Training writes use idle slots
+       during a quiesce.
      - built
      - ``make test-ftq`` test ``replay`` (seed 4, replays at a full share with the cache stalled).
        Top-level ``replay_full`` (seed 21), ``replay_keeps_tail`` (seed 131) and ``mode_change``
-       (seed 51), each under its cycle watchdog. No test checks that a recovering thread gets no
-       cache slot.
+       (seed 51), each under its cycle watchdog.
    * - 7
      - The first start redirect after reset found an empty FTQ and was dropped as out of range,
        so the thread never started. An interrupt during a quiesce was lost the same way.
@@ -173,8 +175,10 @@ them. Where no test checks a part of a fix, the row says so.
        fall outside the credits, leaving thread 0 about a third of the slots.
      - high
      - Training writes and walk cycles are charged to the owning thread's credits. A clean walk
-       takes 2,048 cycles. A selective walk takes 2,048 two-cycle steps, because the bimodal
-       table is now tagged and walked too.
+       takes 2,048 cycles. A selective walk takes 2,048 two-cycle steps in single-thread mode,
+       because the bimodal table is now tagged and walked too, and 1,024 steps over the
+       thread's half in the two SMT modes, two cycles each in shared mode and four in
+       partitioned mode.
      - built
      - ``perf_share_loop_hostile`` (seed 32) in ``make perf`` for the heavy-training half, program
        test ``walk_share_loop_hostile`` (seed 34), which reads thread 0's share over APB inside

@@ -396,7 +396,7 @@ Target                                        Run                               
 At least 0.9 fetch blocks per cycle           ``perf_loop_kernel``                  ``loop_kernel`` on thread 0 in single-thread mode, cache always ready. Committed-path blocks transferred per cycle over the steady part of the run (the first and last 100 blocks left out)
 Each ready thread gets at least 45% of slots  ``perf_share_loop_hostile``           ``loop_kernel`` with ``hostile_alias`` (a thread that trains heavily) in shared mode. Each thread's prediction slots plus its write slots (``pred_slots`` + ``write_stolen``), divided by the cycles between two counter reads in the steady part
 Mispredictions per program (no target)        ``perf_mispredicts_*``                Each program alone with the cache always ready. ``cond_mispredict``, ``ind_mispredict`` and ``ret_mispredict`` with ``retired_cond``, ``retired_ind`` and ``retired_ret`` (counters 10 to 12 and 7 to 9) read over APB at the end
-Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below 33.3%, which lets a cut between 33.3% and a third pass
+Pre-computation cuts indirect mispredictions  ``run_pce_perf.sh``                   ``vcall_array_random``, ``vcall_list_random``, ``vcall_array_shuffled`` and ``vcall_list_shuffled`` alone, cache always ready, once with ``pce_en=0`` and once with ``pce_en=1`` in the same build. ``ind_mispredict`` side by side with the cut in percent, per program and summed. The run fails when the summed cut is below a third, compared in whole counts (three times the drop at least the count with ``pce_en=0``)
 Returns unchanged by pre-computation          ``run_pce_perf.sh``                   Every ``vcall_*`` program alone, cache always ready, with ``pce_en=0`` and ``pce_en=1``. ``ret_mispredict`` side by side per program
 Partitioned thread 0 stream bit-identical     ``make isolation``                    Each set of ``dv/tests/isolation_tests.txt`` runs one thread 0 program in partitioned mode with thread 1 idle, then with thread 1 running ``hostile_alias``, dispatch programs with chains, ``jump_table`` or ``loop_kernel``, with FLUSH kinds 2 to 4 and switches through more than eight ASIDs on thread 1. Each run writes thread 0's stream (``--stream``), which must equal the set's reference byte for byte
 ============================================  ====================================  ===================================================================================
@@ -1633,9 +1633,8 @@ Coverage
 
 ``make coverage`` (outside CI) builds every testbench again with Verilator's line and toggle
 coverage (``--coverage-line --coverage-toggle``) in ``$(BUILD)/coverage`` and runs ``test-prims``,
-``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-top`` and ``test-programs`` there
-(``COVERAGE_TESTS``). The BTB testbench (``test-btb``) is not in that list, so ``chj_btb`` is
-covered by the top-level and program tests alone. Each run writes its own coverage file (the unit
+``test-ftq``, ``test-hist``, ``test-ras``, ``test-corr``, ``test-btb``, ``test-top`` and
+``test-programs`` there (``COVERAGE_TESTS``). Each run writes its own coverage file (the unit
 testbenches and the harness write theirs where ``CHJ_COVERAGE_DIR`` points),
 ``verilator_coverage --write`` merges them, and ``dv/scripts/coverage_report.py`` prints the figures
 of each RTL file. Verilator counts line points (blocks and the arms of ``case`` and
@@ -1651,7 +1650,7 @@ The target is 90% of the remaining line points and 90% of the remaining branch p
 ``make coverage`` fails when a file misses it, when a missed point is not in the table, when a row
 of the table matches no missed point, when a file of ``rtl/chj_bpu.f`` (packages aside) has no point
 in any run, when a coverage file holds a line it cannot parse, when a group of runs (primitives, the
-FTQ, history, return-stack and correspondence testbenches, the harness) wrote no coverage file or
+FTQ, history, return-stack, correspondence and BTB testbenches, the harness) wrote no coverage file or
 the harness wrote a number of files other than the number of its runs, and when any test fails.
 Toggles are reported without a target.
 
@@ -2150,7 +2149,7 @@ Target                  What it runs
 ``make formal-long``    The long proofs above: the ``bmc`` tasks of ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
 ``make mutants``        The mutant rows of the units in ``MUTANT_UNITS``, by default every unit that has a row
 ``make mutants-all``    Every row of the mutant table, whatever its unit
-``make coverage``       Line, branch and toggle coverage of the RTL over the primitive, FTQ, history, return-stack and correspondence tests and the top-level and program tests, and the harness's functional bins (outside CI)
+``make coverage``       Line, branch and toggle coverage of the RTL over the primitive, FTQ, history, return-stack, correspondence and BTB tests and the top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================
 
 CI (``.ci/run``) runs ``make lint test elab formal mutants MUTANT_FLAGS=--no-baseline`` after
