@@ -1340,9 +1340,16 @@ with them on. Among them:
   nothing responds in reset, PSLVERR and PRDATA are 0 outside the completing cycle, and a register
   write or FLUSH command acts only in the first access cycle.
 
-The three modules without assertions of their own are the top glue (``chj_bpu_top``), the wrapper
-that joins the dependence predictor's units (``chj_dep_pred``) and the training lane
-(``chj_train_lane``), which has no clock.
+* At the block's ports nothing is presented in reset, a fetch request's length and end slot agree
+  with its start slot and end type, and an idle pre-computation port shows zero fields and never
+  a tag of 8 or more (``chj_bpu_top``).
+* The dependence predictor's table pops only a learning queue that holds a request outside a walk,
+  its per-cycle drop and filter counts stay within the number of sources, and a launch presented
+  to the engine comes from a live P1 snoop outside a walk (``chj_dep_pred``).
+
+The training lane (``chj_train_lane``) has no clock and no assertions of its own. Its records
+reach the assertions of ``chj_train_write`` and ``chj_train_queue`` and the comparison with the
+model.
 
 Formal proofs
 -------------
