@@ -1369,9 +1369,7 @@ a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one 
 because they share the file's status database. It took 150 s for its 29 proofs on a machine
 shared with a layout run (246 s one at a time).
 
-The two lists are ``FORMAL_PROOFS`` and ``FORMAL_LONG_PROOFS`` in the Makefile. ``hist.sby`` and
-``ras.sby`` also hold a ``bmc`` task (depth 12), which neither list names, so no make target runs
-it.
+The two lists are ``FORMAL_PROOFS`` and ``FORMAL_LONG_PROOFS`` in the Makefile.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.

@@ -1,12 +1,9 @@
 [tasks]
 prove
-bmc
 
 [options]
 prove: mode prove
 prove: depth 3
-bmc: mode bmc
-bmc: depth 12
 
 [engines]
 smtbmc yices
