@@ -16,10 +16,12 @@ RAMS := $(ROOT)/rtl/mem/chj_ram_pkg.sv $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl
 MODELS := $(CURDIR)/asap7_macro_models.sv
 
 # Name, testbench, parameters, extra sources and defines
-CASES := fifo_5x12 fifo_1x8 fifo_8x33 arb_2 arb_5 \
+CASES := fifo_5x12 fifo_1x8 fifo_8x33 arb_2 arb_5 prio_enc_8 prio_enc_5 \
   ram_1r1w_64x90 ram_1r1w_mac_64x90 ram_1r1w_mac_32x260 ram_1r1w_mac_16x400 ram_1r1w_mac_200x100 \
   ram_1p_1024x69 ram_1p_mac_1024x69 ram_1p_mac_2048x11 ram_1p_mac_1000x20 ram_1p_mac_256x300
 
+prio_enc_8 := tb_prio_enc -GWIDTH=8
+prio_enc_5 := tb_prio_enc -GWIDTH=5
 arb_2 := tb_arb -GN=2
 arb_5 := tb_arb -GN=5
 fifo_5x12 := tb_fifo -GDEPTH=5 -GWIDTH=12
