@@ -56,9 +56,8 @@ elab:
 # SymbiYosys proofs of dv/formal, the short ones in CI and the long ones outside it
 FTQ_STEPS := $(addprefix ftq.sby:step_,fetch order retire self pointers stages life entries shown \
   issue)
-FORMAL_PROOFS := fifo.sby:depth4 fifo.sby:depth1 prims.sby:rr_arb_2 prims.sby:rr_arb_5 \
-  prims.sby:prio_enc_8 prims.sby:prio_enc_5 prims.sby:popcount_8 prims.sby:popcount_5 \
-  hist.sby:prove ras.sby:prove smt_arb.sby:prove_small ftq_ptrs.sby:prove_small $(FTQ_STEPS) \
+FORMAL_PROOFS := prims.sby:prio_enc_8 prims.sby:prio_enc_5 hist.sby:prove ras.sby:prove \
+  smt_arb.sby:prove_small ftq_ptrs.sby:prove_small $(FTQ_STEPS) \
   ftq.sby:cover corr.sby:prove_tables corr.sby:prove_stage corr.sby:prove_shadow \
   corr.sby:prove_use corr.sby:prove_recent corr.sby:cover_small
 FORMAL_LONG_PROOFS := smt_arb.sby:bmc ftq_ptrs.sby:bmc ftq.sby:bmc corr.sby:bmc
@@ -253,9 +252,9 @@ clean:
 # rows of every unit whose own tests pass. A row caught at the top level builds its own harness,
 # reusing the harness objects of $(BUILD)/harness where make test-top has left them, also those of
 # the generated files that its fault leaves unchanged.
-MUTANT_UNITS ?= chj_fifo chj_rr_arb chj_prio_enc chj_popcount chj_ram_1p chj_ram_1r1w chj_ftq \
-  chj_iso_ctrl chj_btb chj_l0_btb chj_train chj_pred_pipe chj_smt_arb chj_tage chj_hist chj_ras \
-  chj_ittage chj_dep_pred chj_pce chj_corr
+MUTANT_UNITS ?= chj_prio_enc chj_ram_1p chj_ram_1r1w chj_ftq chj_iso_ctrl chj_btb chj_l0_btb \
+  chj_train chj_pred_pipe chj_smt_arb chj_tage chj_hist chj_ras chj_ittage chj_dep_pred chj_pce \
+  chj_corr
 MUTANT_FLAGS ?=
 
 # Build a mutant harness on a share of the cores and compile the generated files that differ from

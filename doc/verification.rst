@@ -451,13 +451,10 @@ Unit tests
    * - Test
      - What it covers
      - Where
-   * - ``fifo_5x12``, ``fifo_1x8``, ``fifo_8x33``
-     - ``chj_fifo`` at three sizes against a queue model, with flush and random push and pop
+   * - ``prio_enc_8``, ``prio_enc_5``
+     - ``chj_prio_enc`` at widths 8 and 5 on every request pattern against a scan for the lowest
+       request
      - ``make test-prims``, ``dv/unit/prims``
-   * - ``arb_2``, ``arb_5``
-     - ``chj_rr_arb`` (with its ``chj_prio_enc``) grant order against a search from the
-       pointer, and ``chj_popcount`` against a reference count
-     - ``make test-prims``
    * - ``ram_1r1w_*``, ``ram_1p_*``
      - ``chj_ram_1r1w`` and ``chj_ram_1p`` against an array model, behavioural and mapped to
        ASAP7 macros (with behavioural macro models) at several depths and widths. A read in the
@@ -1360,11 +1357,11 @@ what the specification expects from those ports with registers of its own (a sha
 charge window, a tracked entry, the expected repaired state), and states every property twice:
 under ``FORMAL`` as immediate assertions or a clocked ``assert property`` of one expression, and
 otherwise as concurrent SVA. ``dv/formal/binds.f`` binds the checkers into the design, so the
-SVA forms run in every top-level harness test and the primitive checkers in the primitive unit
-tests. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
+SVA forms run in every top-level harness test and the priority encoder's checker in its unit
+test. For a proof, ``dv/formal/run_formal.sh`` wraps the unit and its checker in a top module
 made from the unit's header. A core unit is read with its own assertions ignored, because some
-of them use SVA that the Yosys front end does not read, while the primitives are read whole, so
-their own assertions are proved as well. ``make formal`` runs the proofs of as many proof files at
+of them use SVA that the Yosys front end does not read, while ``chj_prio_enc`` is read whole, so
+its own assertions are proved as well. ``make formal`` runs the proofs of as many proof files at
 a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one after another,
 because they share the file's status database. It took 150 s for its 29 proofs on a machine
 shared with a layout run (246 s one at a time).
@@ -1482,18 +1479,10 @@ Input                  Bits  How the checker reads it
      - What it states
      - Assumptions
      - Size and result
-   * - ``fifo.sby``
-     - ``chj_fifo``: the count follows the handshakes, ready and valid follow the count and are low
-       in reset, and a freely chosen pushed entry is popped with its data after exactly the
-       entries that were ahead of it, so nothing is lost, duplicated or reordered
-     - None beyond reset
-     - Depth 4 and depth 1, width 4. Proved (abc pdr), 5 s and 3 s
    * - ``prims.sby``
-     - ``chj_rr_arb``: the grant is the first request at or after the pointer, which moves past
-       each used grant, and no requester is passed over N times. ``chj_prio_enc``: the lowest
-       request wins. ``chj_popcount``: the count of ones
-     - The arbiter's grant is used only while it is shown
-     - N of 2 and 5, widths 8 and 5. Proved (abc pdr), 1 s to 38 s each
+     - ``chj_prio_enc``: the lowest request wins, and the index and one-hot outputs name it
+     - None
+     - Widths 8 and 5. Proved (abc pdr), 1 s each
    * - ``hist.sby``
      - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
        checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
@@ -1816,6 +1805,13 @@ code and the unreachable points of the table below ("Left out" counts both). Eve
 target, and no missed point is left without a row. A whole ``make coverage`` run with ``list_pairs``
 in the list has not been made.
 
+That run still held three primitives that no unit instantiated (a FIFO, a round-robin arbiter and
+a population count), which five of the 15 primitive and RAM cases tested. They have since been
+removed from the design, and their rows are left out of the table below. The All files row is the run's own total
+less their points (8 line, 16 branch and 414 toggle points, all hit but 3 toggles). The
+``chj_prio_enc`` row comes from the removed arbiter cases and the top-level tests, because its own
+cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run with coverage.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 20 20 20 10
@@ -1835,25 +1831,10 @@ in the list has not been made.
      - none
      - 686 of 688 (99.7%)
      - 11
-   * - ``rtl/common/chj_fifo.sv``
-     - 3 of 3 (100.0%)
-     - 10 of 10 (100.0%)
-     - 298 of 298 (100.0%)
-     - 0
-   * - ``rtl/common/chj_popcount.sv``
-     - 3 of 3 (100.0%)
-     - none
-     - 16 of 16 (100.0%)
-     - 0
    * - ``rtl/common/chj_prio_enc.sv``
      - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
      - 40 of 40 (100.0%)
-     - 0
-   * - ``rtl/common/chj_rr_arb.sv``
-     - 2 of 2 (100.0%)
-     - 6 of 6 (100.0%)
-     - 97 of 100 (97.0%)
      - 0
    * - ``rtl/core/chj_apb_regs.sv``
      - 19 of 19 (100.0%)
@@ -2031,9 +2012,9 @@ in the list has not been made.
      - none
      - 7
    * - All files
-     - 1,000 of 1,000 (100.0%)
-     - 989 of 989 (100.0%)
-     - 89,564 of 97,656 (91.7%)
+     - 992 of 992 (100.0%)
+     - 973 of 973 (100.0%)
+     - 89,153 of 97,242 (91.7%)
      - 129
 
 The table below lists each point that no test can reach, with its reason. An arm that holds only
@@ -2150,7 +2131,7 @@ Target                  What it runs
 ``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth``, ``sta-top`` and ``pnr`` run in the build folder, failing on a missing report or section or a line it cannot read
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
-``make formal``         The short proofs above: ``fifo.sby``, ``prims.sby``, ``hist.sby``, ``ras.sby``, the reduced-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``, and every task of ``corr.sby`` but ``bmc``
+``make formal``         The short proofs above: ``prims.sby``, ``hist.sby``, ``ras.sby``, the reduced-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``, and every task of ``corr.sby`` but ``bmc``
 ``make formal-long``    The long proofs above: the ``bmc`` tasks of ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
 ``make mutants``        The mutant rows of the units in ``MUTANT_UNITS``, by default every unit that has a row
 ``make mutants-all``    Every row of the mutant table, whatever its unit

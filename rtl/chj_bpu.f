@@ -1,8 +1,5 @@
 rtl/chj_bpu_pkg.sv
-rtl/common/chj_fifo.sv
-rtl/common/chj_rr_arb.sv
 rtl/common/chj_prio_enc.sv
-rtl/common/chj_popcount.sv
 rtl/common/chj_clear_check.sv
 rtl/mem/chj_ram_pkg.sv
 rtl/mem/chj_ram_1p.sv

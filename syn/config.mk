@@ -48,7 +48,7 @@ ifeq ($(CHJ_TOP_GLUE),1)
 
 # Map the units of the whole block apart and keep them as modules for per-unit figures
 # The keep size is set past any unit, so that only the listed units stay as modules and
-# their RAM wrappers, FIFOs and helpers are flattened into them. The reader names each
+# their RAM wrappers and helper modules are flattened into them. The reader names each
 # module after its definition and its instance.
 else ifeq ($(CHJ_UNIT),chj_bpu_top)
   export SYNTH_HIERARCHICAL = 1

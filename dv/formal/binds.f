@@ -1,9 +1,6 @@
 dv/formal/binds.vlt
 rtl/chj_bpu_pkg.sv
-dv/formal/chj_fifo_check.sv
-dv/formal/chj_rr_arb_check.sv
 dv/formal/chj_prio_enc_check.sv
-dv/formal/chj_popcount_check.sv
 dv/formal/chj_smt_arb_check.sv
 dv/formal/chj_ftq_ptrs_check.sv
 dv/formal/chj_hist_check.sv

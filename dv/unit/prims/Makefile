@@ -8,25 +8,18 @@ VERILATOR_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 VFLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
   -Wno-fatal --x-assign unique --x-initial unique
 
-PRIMS := $(ROOT)/rtl/common/chj_fifo.sv $(ROOT)/rtl/common/chj_prio_enc.sv \
-  $(ROOT)/rtl/common/chj_rr_arb.sv $(ROOT)/rtl/common/chj_popcount.sv
-PRIMS += $(addprefix $(ROOT)/dv/formal/,chj_fifo_check.sv chj_prio_enc_check.sv chj_rr_arb_check.sv \
-  chj_popcount_check.sv chj_binds_common.sv)
+PRIMS := $(ROOT)/rtl/common/chj_prio_enc.sv
+PRIMS += $(addprefix $(ROOT)/dv/formal/,chj_prio_enc_check.sv chj_binds_common.sv)
 RAMS := $(ROOT)/rtl/mem/chj_ram_pkg.sv $(ROOT)/rtl/mem/chj_ram_1p.sv $(ROOT)/rtl/mem/chj_ram_1r1w.sv
 MODELS := $(CURDIR)/asap7_macro_models.sv
 
 # Name, testbench, parameters, extra sources and defines
-CASES := fifo_5x12 fifo_1x8 fifo_8x33 arb_2 arb_5 prio_enc_8 prio_enc_5 \
+CASES := prio_enc_8 prio_enc_5 \
   ram_1r1w_64x90 ram_1r1w_mac_64x90 ram_1r1w_mac_32x260 ram_1r1w_mac_16x400 ram_1r1w_mac_200x100 \
   ram_1p_1024x69 ram_1p_mac_1024x69 ram_1p_mac_2048x11 ram_1p_mac_1000x20 ram_1p_mac_256x300
 
 prio_enc_8 := tb_prio_enc -GWIDTH=8
 prio_enc_5 := tb_prio_enc -GWIDTH=5
-arb_2 := tb_arb -GN=2
-arb_5 := tb_arb -GN=5
-fifo_5x12 := tb_fifo -GDEPTH=5 -GWIDTH=12
-fifo_1x8 := tb_fifo -GDEPTH=1 -GWIDTH=8
-fifo_8x33 := tb_fifo -GDEPTH=8 -GWIDTH=33
 ram_1r1w_64x90 := tb_ram -GDUAL_PORT=1 -GDEPTH=64 -GWIDTH=90
 ram_1r1w_mac_64x90 := tb_ram -GDUAL_PORT=1 -GDEPTH=64 -GWIDTH=90 -DCHJ_ASAP7_MACROS $(MODELS)
 ram_1r1w_mac_32x260 := tb_ram -GDUAL_PORT=1 -GDEPTH=32 -GWIDTH=260 -DCHJ_ASAP7_MACROS $(MODELS)

@@ -83,17 +83,16 @@ streams. Every top-level test compares each fetch request and each pre-computati
 their transfer cycles, and every APB read, with the C++ reference model in `dv/model/`, which was
 written from the specification without reading the RTL. Assertions are on in every simulation.
 
-`make formal` runs the SymbiYosys proofs that finish within a few minutes: the FIFO, round-robin
-arbiter, priority encoder and population count, the exact repair of the histories and the
-return stacks on every redirect, and, at reduced sizes, the arbiter's credit floor, the FTQ
-pointers, the FTQ payload of a tracked block from its write to its fetch request and retire
-record, and the correspondence unit's FSN rule (a used pre-computation carries the FSN of the
-newest fetched instance of its O load in its own context, or of the one before it for lookahead),
-each by induction. `make formal-long` runs the rest: bounded runs of the arbiter, the FTQ
-pointers and payload and the correspondence unit at their shipped sizes. The same properties
-run as concurrent SVA in every harness test. `make coverage` builds every testbench with Verilator
-coverage and reports line and branch figures per RTL file beside the harness's functional bins.
-It leaves out assertion code and the points that the verification document lists as
+`make formal` runs the SymbiYosys proofs that finish within a few minutes: the priority encoder, the
+exact repair of the histories and the return stacks on every redirect, and, at reduced sizes, the
+arbiter's credit floor, the FTQ pointers, the FTQ payload of a tracked block from its write to its
+fetch request and retire record, and the correspondence unit's FSN rule (a used pre-computation
+carries the FSN of the newest fetched instance of its O load in its own context, or of the one
+before it for lookahead), each by induction. `make formal-long` runs the rest: bounded runs of the
+arbiter, the FTQ pointers and payload and the correspondence unit at their shipped sizes. The same
+properties run as concurrent SVA in every harness test. `make coverage` builds every testbench with
+Verilator coverage and reports line and branch figures per RTL file beside the harness's functional
+bins. It leaves out assertion code and the points that the verification document lists as
 unreachable, each with its reason, and fails on any other point or bin that no run reached.
 
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies of the
