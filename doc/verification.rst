@@ -15,7 +15,7 @@ in them shows at the ports only much later. Each unit testbench drives the unit 
 Verilator. The FTQ, history, return-stack and correspondence testbenches check their unit against
 a scoreboard of their own, written from the specification independently of the reference model.
 The BTB testbench compares its unit with the reference model's BTB response. The RAM wrappers,
-the primitives and the trace library have small unit tests.
+the priority encoder and the trace library have small unit tests.
 
 The five unit testbenches share one runner (``dv/unit/common/tb_main.h``). You run a testbench
 binary with ``+test=NAME``, ``+seed=N`` (1 by default) and ``+cycles=N``, which replaces the
@@ -1363,8 +1363,8 @@ made from the unit's header. A core unit is read with its own assertions ignored
 of them use SVA that the Yosys front end does not read, while ``chj_prio_enc`` is read whole, so
 its own assertions are proved as well. ``make formal`` runs the proofs of as many proof files at
 a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one after another,
-because they share the file's status database. It took 150 s for its 29 proofs on a machine
-shared with a layout run (246 s one at a time).
+because they share the file's status database. On commit ``e8f1f19`` it took 57 s for its 23
+proofs with ``FORMAL_JOBS=4``, on a machine shared with other runs.
 
 The two lists are ``FORMAL_PROOFS`` and ``FORMAL_LONG_PROOFS`` in the Makefile.
 
@@ -1482,7 +1482,7 @@ Input                  Bits  How the checker reads it
    * - ``prims.sby``
      - ``chj_prio_enc``: the lowest request wins, and the index and one-hot outputs name it
      - None
-     - Widths 8 and 5. Proved (abc pdr), 1 s each
+     - Widths 8 and 5. Proved (abc pdr), 1 s each on commit ``e8f1f19``
    * - ``hist.sby``
      - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
        checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
