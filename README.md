@@ -32,7 +32,7 @@ ports are registered, so each such input acts in the cycle after the core presen
 | feature | state |
 |---|---|
 | Prediction pipeline s0 to s2, 64-entry zero-bubble L0 BTB, 2-bubble override | built, tested at the top level |
-| 4,096-entry 4-way main BTB in RAM wrappers, hit sorting, straddling branches | built, tested at the top level |
+| 4,096-entry 4-way main BTB in RAM wrappers, hit sorting, straddling branches | built, own testbench and top level |
 | TAGE: context-tagged bimodal base and six tagged tables on 8 to 256 history bits, use-alternate per context | built, tested at the top level |
 | Global and path histories with folded registers, checkpoint and exact repair on every redirect | built, own testbench, top level and proof |
 | ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
@@ -40,7 +40,7 @@ ports are registered, so each such input acts in the cycle after the core presen
 | Dependence predictor with its link table in 1R1W arrays and filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench, top level and FSN proof (by induction at a reduced size) |
 | 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench, top level and proofs (by induction at a reduced size) |
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
-| SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, tested at the top level |
+| SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, top level and credit-floor proof (by induction at a reduced size) |
 | Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
 | APB registers behind one wait state, 40 event counters per thread (indirect mispredictions split by cause), C header `sw/chj_bpu_regs.h` | built, tested at the top level |
 
@@ -136,30 +136,33 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 
 ## Known issues
 
-| issue | reason |
-|---|---|
-| `make synth` of the whole design took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC), above the hour that the specification allows, and it ran on the RTL before this release's port registers, FTQ arrays, learning stage and slot-path changes: 578,734 cells, 54,277 flip-flops, 133 macros, 122,011 µm² (per unit in `doc/verification.rst`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make sta-top` times the block from unit netlists that `make synth-units` maps side by side |
-| `chj_dep_pred` synthesized whole had two input-output paths below 250 ps: the P1 redirect drop from `i_head_fsn` to the valid bits of `o_launch` (-300.7 ps, an input that the shared squash function has since removed, not timed again), and the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps) | both paths pass the unit in one cycle, so alone they meet the 40% budget at both ports. At the top their inputs come from registers of the FTQ and the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
-| The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
-| The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout, first on the current RTL) meet it only in the checks that the flow repairs, with the port clock pins that it picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%) passed global routing with -745.3 ps of WC setup on 151 endpoints and had not finished detailed routing when this release was made. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
-| Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
-| Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units on this release's RTL (`chj_hist`, `chj_tage`, `chj_ittage`, `chj_btb`, `chj_dep_pred`), the others on the RTL of commit `657d008`, which their RTL still is. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`), `chj_ittage` (`chains_redirect`) and `chj_tage` (`two_thread_redirect_retire`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
-| The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed. That RTL came before this release's parallel L0 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held request, and before the late override select of the histories, the TAGE and ITTAGE s1 resets, the banked BTB read path and the dependence table's confidence clear. A whole run with `list_pairs` in the list has not been made, and `make coverage` does not yet build the new BTB unit testbench (`make test-btb`) | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
-| The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
-| The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
-| The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
-| The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
-| A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
-| `launch_dropped` is large under the dispatch programs (5,570 to 12,029 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
-| A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
-| TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
-| The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
-| The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Only the FTQ checks the function against the full-width rule from head in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the FTQ payload proof reads the unit with those assertions ignored | the head input was removed from the window, the engine and the predictor to shorten their redirect paths, so they cannot check the rule themselves |
-| Mutant row 25 now sits in the package's shared bit pick (`set_below`), which the L0 BTB, the dependence window and table and the engine use, and keeps its dependence-predictor label and its test (`window_alias`), which exercises the newest-producer choice of load-to-load links only | the row's statement moved into the package with the shared picks; the random jump targets are code addresses and never equal a window value |
-| Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
-| A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
-| `walk_rows` sees only the BTB rows of a selective walk at the ports; the bimodal, TAGE and ITTAGE rows are checked in the model, which the design is held to by the comparison. In `selflink_list` simple results are never used, because they finish after their call is predicted, so a self-link fault is caught when its result is written. The cache-slot contest bin is inferred without the replay-skip state | the ports show no other table's rows, and the bins are counted from the ports and the model |
-| The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
-| The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
+A design limit is something that the RTL does not do, or a target that it misses. A row that was
+not run names a figure or a check that has not been measured on this release's RTL.
+
+| kind | issue | reason |
+|---|---|---|
+| Design limit | The FTQ's other per-entry fields (64 x 17 flop bits: start and end slots, redirected and push flags, context, stale bit) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
+| Design limit | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
+| Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout, first on the current RTL) meet it only in the checks that the flow repairs, with the port clock pins that it picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%) passed global routing with -745.3 ps of WC setup on 151 endpoints and had not finished detailed routing when this release was made. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
+| Design limit | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the measured shares stay above 49% |
+| Design limit | `launch_dropped` is large under the dispatch programs (5,570 to 12,029 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
+| Design limit | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
+| Design limit | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
+| Design limit | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
+| Design limit | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
+| Design limit | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
+| Design limit | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
+| Design limit | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
+| Not run | `make synth` of the whole design took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC), and it ran on the RTL before this release's port registers, FTQ arrays, learning stage and slot-path changes: 578,734 cells, 54,277 flip-flops, 133 macros, 122,011 µm² (per unit in `doc/verification.rst`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make sta-top` times the block from unit netlists that `make synth-units` maps side by side |
+| Not run | `chj_dep_pred` synthesized alone (`make synth-units`, RTL of commit `a9e6c6c`) had an input-output path below 250 ps, the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-276.3 ps). Its other such path started at `i_head_fsn`, which the shared squash function has since removed. The unit's input-output paths have not been timed alone on this release's RTL | the path passes the unit in one cycle, so alone it is charged the 40% budgets of both ports. At the top its input comes from a register of the isolation unit, and `make sta-top` finds no endpoint of `chj_dep_pred` below 250 ps |
+| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the RTL of commit `657d008` gives these standard-cell counts for the units without RAM macros: `chj_corr` 140,955, `chj_dep_pred` 119,612, `chj_pce` 65,274, `chj_train` 59,274, `chj_ras` 51,590, `chj_l0_btb` 40,193, `chj_hist` 24,956, `chj_apb_regs` 23,528, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 721, and 590,835 for all 15 units together. Of these only `chj_hist` has been laid out, on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with RAM macros (`chj_btb` 5,531 cells, `chj_ittage` 1,706, `chj_tage` 12,492 and `chj_ftq` 29,242), where it shows whether the macro paths close at 2.5 ns. The smaller units without macros would fit in memory, but layout was kept to the units with macros, and the block's timing is taken from `make sta-top` |
+| Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
+| Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units `chj_hist`, `chj_tage`, `chj_ittage` and `chj_btb` on this release's RTL and `chj_dep_pred` on that of commit `44cacfe`, the others on the RTL of commit `657d008`, which is still the RTL of `chj_iso_ctrl`, `chj_pred_pipe` and `chj_ras`. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. Commit `8a774d5` changed the ID value that `chj_apb_regs` returns (release 1.0). These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`), `chj_ittage` (`chains_redirect`) and `chj_tage` (`two_thread_redirect_retire`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
+| Not run | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed. That RTL came before this release's parallel L0 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held request, and before the late override select of the histories, the TAGE and ITTAGE s1 resets, the banked BTB read path and the dependence table's confidence clear. A whole run with `list_pairs` in the list has not been made, and `make coverage` does not yet build the new BTB unit testbench (`make test-btb`) | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
+| Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
+| Not run | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| Not run | The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
+| Not run | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
+| Not run | The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Only the FTQ checks the function against the full-width rule from head in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the FTQ payload proof reads the unit with those assertions ignored | the head input was removed from the window, the engine and the predictor to shorten their redirect paths, so they cannot check the rule themselves. The correspondence unit keeps the head input for start redirects but checks only that a squash spans at most the queue depth (`a_span_in_range`) |
+| Not run | Mutant row 25 now sits in the package's shared bit pick (`set_below`), which the L0 BTB, the dependence window and table and the engine use, and keeps its dependence-predictor label and its test (`window_alias`), which exercises the newest-producer choice of load-to-load links only | the row's statement moved into the package with the shared picks; the random jump targets are code addresses and never equal a window value |
+| Not run | `walk_rows` sees only the BTB rows of a selective walk at the ports; the bimodal, TAGE and ITTAGE rows are checked in the model, which the design is held to by the comparison. In `selflink_list` simple results are never used, because they finish after their call is predicted, so a self-link fault is caught when its result is written. The cache-slot contest bin is inferred without the replay-skip state | the ports show no other table's rows, and the bins are counted from the ports and the model |
