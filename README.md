@@ -163,6 +163,6 @@ run names a figure that was not measured on this release's RTL, or a check that 
 | Not run | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | Not run | The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
 | Not run | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
-| Not run | The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Against the full-width rule from head, the FTQ checks the function in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the correspondence checker checks the POT list of one tracked entry (`ap_shadow`, in every harness test, and proved at the reduced size of `corr.sby`). The window and the engine have no such check, and the FTQ payload proof reads the unit with its assertions ignored | the head input was removed from the window, the engine and the predictor to shorten their redirect paths, so they cannot check the rule themselves. The correspondence unit keeps the head input for start redirects, and its own assertions check only that a squash spans at most the queue depth (`a_span_in_range`) |
+| Not run | The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Against the full-width rule from head, the FTQ checks the function in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the correspondence checker checks that each instance in the POT list of one tracked entry is one that the full-width rule keeps, in its place (`ap_shadow`, in every harness test, and proved at the reduced size of `corr.sby`). The window and the engine have no such check, and the FTQ payload proof reads the unit with its assertions ignored | the head input was removed from the window, the engine and the predictor to shorten their redirect paths, so they cannot check the rule themselves. The correspondence unit keeps the head input for start redirects, and its own assertions check only that a squash spans at most the queue depth (`a_span_in_range`) |
 | Not run | Mutant row 25 now sits in the package's shared bit pick (`set_below`), which the L0 BTB, the dependence window and table and the engine use, and keeps its dependence-predictor label and its test (`window_alias`), which exercises the newest-producer choice of load-to-load links only | the row's statement moved into the package with the shared picks; the random jump targets are code addresses and never equal a window value |
 | Not run | `walk_rows` sees only the BTB rows of a selective walk at the ports; the bimodal, TAGE and ITTAGE rows are checked in the model, which the design is held to by the comparison. In `selflink_list` simple results are never used, because they finish after their call is predicted, so a self-link fault is caught when its result is written. The cache-slot contest bin is inferred without the replay-skip state | the ports show no other table's rows, and the bins are counted from the ports and the model |
