@@ -137,7 +137,8 @@ before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47
 ## Known issues
 
 A design limit is something that the RTL or its testbenches do not do, or a target that the RTL
-misses. A row marked not run names a figure that was not measured on this release's RTL, or a check that was not made.
+misses. A row marked not run names a figure that was not measured on this release's RTL, or a
+check that was not made.
 
 | kind | issue | reason |
 |---|---|---|
