@@ -3833,6 +3833,59 @@ class SelfLinkListScenario : public Scenario {
   std::array<std::array<PbtResult, 2>, kPbtEntries> seen_{};
 };
 
+// Two list walks, one a thread, with their snoops and pre-computation loads. Thread 1's walk
+// keeps apart from thread 0's dependence sets or shares one of them, as the options say.
+class TwoWalkScenario : public SequenceScenario {
+ public:
+  struct WalkOptions {
+    bool conditionals = false;
+    bool apart = true;
+    uint64_t body1 = ListWalk::kBody;
+    bool share = false;
+    unsigned share_slot = ListWalk::kSlotF;
+    uint64_t load_latency = 1;
+    uint64_t load_spread = 8;
+    uint64_t snoop_delay = 2;
+  };
+
+  TwoWalkScenario(std::string name, uint64_t seed, const BpuModel& model, const WalkOptions& options)
+      : SequenceScenario(std::move(name), seed, model),
+        walk0_(0, rng_, core_.thread(0).program, options.conditionals),
+        walk1_(1, rng_, core_.thread(1).program, options.conditionals, options.apart ? &walk0_ : nullptr,
+               options.body1, options.share ? &walk0_ : nullptr, options.share_slot),
+        loads_(options.load_latency, options.load_spread),
+        snoop_delay_(options.snoop_delay) {
+    core_.retire_latency = 10 + rng_() % 6;
+    walk0_.PlaceNodes(rng_);
+    walk1_.PlaceNodes(rng_);
+    loads_.Add(&walk0_);
+    loads_.Add(&walk1_);
+  }
+
+ protected:
+  // Let waits run long enough for a simple chain of three loads
+  static constexpr uint32_t kWalkCtrl = (kCtrlReset & ~0xF00u) | (12u << 8);
+
+  ListWalk& walk(int tid) { return (tid & 1) == 0 ? walk0_ : walk1_; }
+  const ListWalk& walk(int tid) const { return (tid & 1) == 0 ? walk0_ : walk1_; }
+  ListLoads& loads() { return loads_; }
+
+  void OnTransfer(const FetchOut& f) override {
+    walk(f.tid).OnTransfer(now_, f, model_, false, loads_.snoops(), snoop_delay_);
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
+
+  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
+
+ private:
+  ListWalk walk0_;
+  ListWalk walk1_;
+  ListLoads loads_;
+  uint64_t snoop_delay_;
+};
+
 // Overrides and waits in s2 at a high rate in both threads, in shared and partitioned mode, with
 // start redirects, the core's own redirects on both ports, stall hints and full FTQ shares. Each
 // thread walks its own self-linked list, so that its calls wait for chains and use their
@@ -3840,34 +3893,23 @@ class SelfLinkListScenario : public Scenario {
 // TAGE and ITTAGE predictions and the checkpoints of later repairs, which the harness compares
 // with the model. The result checks of selflink_list are left out, because a start redirect
 // gives the FSNs of its squashed blocks to new ones.
-class HistSquashScenario : public SequenceScenario {
+class HistSquashScenario : public TwoWalkScenario {
  public:
   HistSquashScenario(uint64_t seed, const BpuModel& model)
-      : SequenceScenario("hist_squash_mix", seed, model),
-        walk0_(0, rng_, core_.thread(0).program, true),
-        walk1_(1, rng_, core_.thread(1).program, true, &walk0_),
-        loads_(kLoadLatency, kLoadSpread) {
-    core_.retire_latency = 10 + rng_() % 6;
+      : TwoWalkScenario("hist_squash_mix", seed, model, Options()) {
     core_.alternate_ports = true;
-    walk0_.PlaceNodes(rng_);
-    walk1_.PlaceNodes(rng_);
-    loads_.Add(&walk0_);
-    loads_.Add(&walk1_);
-
-    // Let waits run long enough for a simple chain of three loads in every mode
-    const uint32_t ctrl = (kCtrlReset & ~0xF00u) | (12u << 8);
-    Mode(kModeShared, ctrl);
-    Start(0, walk0_.entry(), kAsidA);
-    Start(1, walk1_.entry(), kAsidB);
+    Mode(kModeShared, kWalkCtrl);
+    Start(0, walk(0).entry(), kAsidA);
+    Start(1, walk(1).entry(), kAsidB);
     Do("start the traffic", [this]() { traffic_ = true; });
     Phase("shared");
-    Mode(kModePart, ctrl);
+    Mode(kModePart, kWalkCtrl);
     Phase("partitioned");
-    Mode(kModeShared, ctrl);
+    Mode(kModeShared, kWalkCtrl);
     Phase("shared again");
-    Mode(kModePart, ctrl);
+    Mode(kModePart, kWalkCtrl);
     Phase("partitioned again");
-    Mode(kModeShared, ctrl);
+    Mode(kModeShared, kWalkCtrl);
     Phase("shared at the end");
   }
 
@@ -3876,10 +3918,16 @@ class HistSquashScenario : public SequenceScenario {
   static constexpr uint32_t kCntPceWait = 28;
   static constexpr uint64_t kPhaseWaits = 150;
   static constexpr uint64_t kPhaseOverrides = 300;
-  // Slow loads, so that a call often reaches s2 with its chain still running
-  static constexpr uint64_t kLoadLatency = 3;
-  static constexpr uint64_t kLoadSpread = 18;
   static constexpr uint64_t kStartPeriod = 200;  // mean cycles between start redirects of a thread
+
+  // Walk with conditionals, and slow loads so that a call often reaches s2 with its chain still running
+  static WalkOptions Options() {
+    WalkOptions options;
+    options.conditionals = true;
+    options.load_latency = 3;
+    options.load_spread = 18;
+    return options;
+  }
 
   // Run until both threads have waited and overridden often enough in this mode
   void Phase(const std::string& what) {
@@ -3924,38 +3972,24 @@ class HistSquashScenario : public SequenceScenario {
     for (int t = 0; t < kThreads; ++t) {
       const Core::StartRequest& pending = core_.start(t);
       if ((pending.valid && !pending.sent) || rng_() % kStartPeriod != 0) continue;
-      core_.Start(t, t == 0 ? walk0_.entry() : walk1_.entry(), kUser, t == 0 ? kAsidA : kAsidB);
-      loads_.Cancel(t);
+      core_.Start(t, walk(t).entry(), kUser, t == 0 ? kAsidA : kAsidB);
+      loads().Cancel(t);
       ++starts_;
     }
   }
 
-  void OnTransfer(const FetchOut& f) override {
-    if ((f.tid & 1) == 0) {
-      walk0_.OnTransfer(now_, f, model_, false, loads_.snoops());
-    } else {
-      walk1_.OnTransfer(now_, f, model_, false, loads_.snoops());
-    }
-    SequenceScenario::OnTransfer(f);
-  }
-
-  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
-
-  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
-
   std::string Details() const override {
+    const ListWalk& walk0 = walk(0);
+    const ListWalk& walk1 = walk(1);
     std::ostringstream s;
-    s << SequenceScenario::Details() << ", iterations " << walk0_.iterations() << " and " << walk1_.iterations()
-      << ", used results " << walk0_.used(0) + walk0_.used(1) << " and " << walk1_.used(0) + walk1_.used(1)
+    s << SequenceScenario::Details() << ", iterations " << walk0.iterations() << " and " << walk1.iterations()
+      << ", used results " << walk0.used(0) + walk0.used(1) << " and " << walk1.used(0) + walk1.used(1)
       << ", phase waits " << phase_waits_[0] << " and " << phase_waits_[1] << ", phase overrides "
       << phase_overrides_[0] << " and " << phase_overrides_[1] << ", starts " << starts_;
     return s.str();
   }
 
  private:
-  ListWalk walk0_;
-  ListWalk walk1_;
-  ListLoads loads_;
   bool traffic_ = false;
   int hold_ = 0;
   int blocked_ = 0;
@@ -3975,29 +4009,17 @@ class HistSquashScenario : public SequenceScenario {
 // and its POT instances. A redirect at 0xFFFF must squash what belongs to block 0x0000, and one at
 // 0x0000 must keep what belongs to block 0xFFFF. The harness compares the design with the model
 // throughout, and the functional bins squash_wrap and squash_edge show what each round met.
-class WrapEdgeScenario : public SequenceScenario {
+class WrapEdgeScenario : public TwoWalkScenario {
  public:
   WrapEdgeScenario(const std::string& name, uint8_t mode, uint64_t seed, const BpuModel& model)
-      : SequenceScenario(name, seed, model),
-        threads_(mode == kModeSingle ? 1 : kThreads),
-        walk0_(0, rng_, core_.thread(0).program),
-        walk1_(1, rng_, core_.thread(1).program, false, &walk0_, ListWalk::kBody + 1),
-        loads_(kLoadLatency, kLoadSpread) {
-    core_.retire_latency = 10 + rng_() % 6;
+      : TwoWalkScenario(name, seed, model, Options()), threads_(mode == kModeSingle ? 1 : kThreads) {
     core_.retire_skew[1] = 1;
-    walk0_.PlaceNodes(rng_);
-    walk1_.PlaceNodes(rng_);
-    loads_.Add(&walk0_);
-    loads_.Add(&walk1_);
-
-    // Let waits run long enough for a simple chain of three loads
-    const uint32_t ctrl = (kCtrlReset & ~0xF00u) | (12u << 8);
-    if (mode != kModeSingle) Mode(mode, ctrl);
+    if (mode != kModeSingle) Mode(mode, kWalkCtrl);
     if (mode == kModeSingle) {
-      Then("CTRL wait limit", Write(kRegCtrl, ctrl, 0, "CTRL write of the wait limit"));
+      Then("CTRL wait limit", Write(kRegCtrl, kWalkCtrl, 0, "CTRL write of the wait limit"));
     }
-    Start(0, walk0_.entry(), kAsidA);
-    if (threads_ == kThreads) Start(1, walk1_.entry(), kAsidB);
+    Start(0, walk(0).entry(), kAsidA);
+    if (threads_ == kThreads) Start(1, walk(1).entry(), kAsidB);
     Do("run to the edge", [this]() { running_ = true; });
     Then("redirect rounds at the edge", [this]() {
       bool done = true;
@@ -4023,9 +4045,15 @@ class WrapEdgeScenario : public SequenceScenario {
   static constexpr uint64_t kSettle = 24;
   static constexpr uint64_t kMaxDelay = 64;
   static constexpr uint64_t kShortDelay = 6;
-  static constexpr uint64_t kSnoopDelay = 3;
-  static constexpr uint64_t kLoadLatency = 1;
-  static constexpr uint64_t kLoadSpread = 8;
+
+  // Thread 1's functions one block longer. Snoop one cycle later than the other walks, so that
+  // the O load of block 0xFFFF is still ahead of P0 when block 0x0000 is seen in partitioned mode.
+  static WalkOptions Options() {
+    WalkOptions options;
+    options.body1 = ListWalk::kBody + 1;
+    options.snoop_delay = 3;
+    return options;
+  }
 
   void Step() override {
     if (running_) {
@@ -4038,7 +4066,7 @@ class WrapEdgeScenario : public SequenceScenario {
   void StepEdge(int tid) {
     Edge& edge = edge_[tid];
     Core::Thread& thread = core_.thread(tid);
-    ListWalk& walk = tid == 0 ? walk0_ : walk1_;
+    const ListWalk& thread_walk = walk(tid);
     switch (edge.phase) {
       case Phase::kRun:
         // Hold retire at 0xFFFF once the head is close to it
@@ -4059,8 +4087,8 @@ class WrapEdgeScenario : public SequenceScenario {
         // Start the thread again at its O block, which takes FSN 0xFFFF. The first round goes
         // without a start, so that chains of loads retired before the park are still running.
         if (edge.round > 0) {
-          core_.Start(tid, walk.resume(), kUser, tid == 0 ? kAsidA : kAsidB);
-          loads_.Cancel(tid);
+          core_.Start(tid, thread_walk.resume(), kUser, tid == 0 ? kAsidA : kAsidB);
+          loads().Cancel(tid);
         }
 
         // Step through the short delays in half of the rounds, to meet the snoops in P0 to P2,
@@ -4130,21 +4158,6 @@ class WrapEdgeScenario : public SequenceScenario {
     core_.Inject(injection);
   }
 
-  void OnTransfer(const FetchOut& f) override {
-    // Snoop one cycle later than the other walks, so that the O load of block 0xFFFF is still
-    // ahead of P0 when block 0x0000 is seen in partitioned mode
-    if ((f.tid & 1) == 0) {
-      walk0_.OnTransfer(now_, f, model_, false, loads_.snoops(), kSnoopDelay);
-    } else {
-      walk1_.OnTransfer(now_, f, model_, false, loads_.snoops(), kSnoopDelay);
-    }
-    SequenceScenario::OnTransfer(f);
-  }
-
-  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
-
-  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
-
   std::string Details() const override {
     std::ostringstream s;
     s << SequenceScenario::Details();
@@ -4157,9 +4170,6 @@ class WrapEdgeScenario : public SequenceScenario {
 
  private:
   int threads_;
-  ListWalk walk0_;
-  ListWalk walk1_;
-  ListLoads loads_;
   bool running_ = false;
   uint64_t fired_cycle_ = 0;
   std::array<Edge, kThreads> edge_{};
@@ -4371,25 +4381,15 @@ class TwoCallsScenario : public SnoopedLoopScenario {
 // 531) or its O load (seed 532) has the set of thread 0's F load. Thread 0's load-to-jalr
 // requests then meet thread 1's load-to-jalr requests, or its load-to-load requests, in one set.
 // Every counter of both threads is read at the end.
-class LearnSameSetScenario : public SequenceScenario {
+class LearnSameSetScenario : public TwoWalkScenario {
  public:
   LearnSameSetScenario(uint64_t seed, const BpuModel& model)
-      : SequenceScenario("learn_same_set", seed, model),
-        walk0_(0, rng_, core_.thread(0).program),
-        walk1_(1, rng_, core_.thread(1).program, false, nullptr, ListWalk::kBody + 1, &walk0_,
-               seed % 2 == 1 ? ListWalk::kSlotF : ListWalk::kSlotO),
-        loads_(1, 8) {
-    core_.retire_latency = 10 + rng_() % 6;
+      : TwoWalkScenario("learn_same_set", seed, model, Options(seed)) {
     core_.retire_skew[1] = 1;
-    walk0_.PlaceNodes(rng_);
-    walk1_.PlaceNodes(rng_);
-    loads_.Add(&walk0_);
-    loads_.Add(&walk1_);
-    const uint32_t ctrl = (kCtrlReset & ~0xF00u) | (12u << 8);
-    Mode(kModeShared, ctrl);
-    Start(0, walk0_.entry(), kAsidA);
-    Start(1, walk1_.entry(), kAsidB);
-    Then("iterations", [this]() { return walk0_.iterations() >= kIterations && walk1_.iterations() >= kIterations; },
+    Mode(kModeShared, kWalkCtrl);
+    Start(0, walk(0).entry(), kAsidA);
+    Start(1, walk(1).entry(), kAsidB);
+    Then("iterations", [this]() { return walk(0).iterations() >= kIterations && walk(1).iterations() >= kIterations; },
          200000);
     Wait(200);
     ReadCounters("at the end");
@@ -4398,28 +4398,20 @@ class LearnSameSetScenario : public SequenceScenario {
  protected:
   static constexpr uint64_t kIterations = 900;
 
-  void OnTransfer(const FetchOut& f) override {
-    if ((f.tid & 1) == 0) {
-      walk0_.OnTransfer(now_, f, model_, false, loads_.snoops());
-    } else {
-      walk1_.OnTransfer(now_, f, model_, false, loads_.snoops());
-    }
-    SequenceScenario::OnTransfer(f);
+  // Thread 1's F load or O load in the set of thread 0's F load
+  static WalkOptions Options(uint64_t seed) {
+    WalkOptions options;
+    options.apart = false;
+    options.body1 = ListWalk::kBody + 1;
+    options.share = true;
+    options.share_slot = seed % 2 == 1 ? ListWalk::kSlotF : ListWalk::kSlotO;
+    return options;
   }
-
-  void OnDrive(PortsIn& in) override { loads_.Drive(now_, in); }
-
-  void OnCycle(const PortsIn& in, const PortsOut& out) override { loads_.Observe(now_, in, out, rng_); }
 
   std::string Details() const override {
-    return SequenceScenario::Details() + ", iterations " + std::to_string(walk0_.iterations()) + " and " +
-           std::to_string(walk1_.iterations());
+    return SequenceScenario::Details() + ", iterations " + std::to_string(walk(0).iterations()) + " and " +
+           std::to_string(walk(1).iterations());
   }
-
- private:
-  ListWalk walk0_;
-  ListWalk walk1_;
-  ListLoads loads_;
 };
 
 // POT allocations up to the last entry of each range. Each thread loops over 16 blocks of one load
