@@ -8,50 +8,59 @@
 #include <sstream>
 #include <stdexcept>
 
+#include "chj_reg_map.h"
+
 namespace chj {
 
 namespace {
 
 constexpr uint64_t kPcMask = (uint64_t{1} << 38) - 1;
-constexpr uint16_t kAddrCtrl = 0x004;
-constexpr uint16_t kAddrStatus = 0x008;
-constexpr uint16_t kAddrFlush = 0x00C;
-constexpr uint16_t kAddrErr = 0x010;
-constexpr uint16_t kAddrCountersT0 = 0x200;
-constexpr uint16_t kAddrCountersT1 = 0x300;
 
 // CTRL with mode_req = shared and every other field at its reset value
-constexpr uint32_t kCtrlShared = 0x1u | (1u << 2) | (1u << 3) | (2u << 4) | (4u << 8);
+constexpr uint32_t kCtrlShared =
+    (CHJ_BPU_CTRL_RESET & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
+    PutField(CHJ_BPU_MODE_SHARED, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
 
 // Names of the pre-computation counters read at the end
 constexpr std::pair<int, const char*> kPceCounters[] = {
-    {13, "chain_launched"}, {14, "chain_completed"}, {15, "chain_aborted"}, {16, "chain_no_trans"},
-    {17, "pce_usable"},     {18, "pce_used"},        {19, "pce_correct"},   {20, "snoops_dropped"},
-    {26, "pcl_rsp_dropped"}, {28, "pce_wait"},       {29, "learn_dropped"}, {30, "launch_dropped"},
-    {31, "learn_filtered"}, {32, "ind_miss_jump"},    {33, "ind_miss_unpredicted"}, {34, "ind_miss_no_entry"},
-    {35, "ind_miss_no_result"}, {36, "ind_miss_fsn"}, {37, "ind_miss_wait_limit"}, {38, "ind_miss_low_conf"},
-    {39, "ind_miss_wrong"}};
+    {CHJ_BPU_CNT_CHAIN_LAUNCHED, "chain_launched"},
+    {CHJ_BPU_CNT_CHAIN_COMPLETED, "chain_completed"},
+    {CHJ_BPU_CNT_CHAIN_ABORTED, "chain_aborted"},
+    {CHJ_BPU_CNT_CHAIN_NO_TRANS, "chain_no_trans"},
+    {CHJ_BPU_CNT_PCE_USABLE, "pce_usable"},
+    {CHJ_BPU_CNT_PCE_USED, "pce_used"},
+    {CHJ_BPU_CNT_PCE_CORRECT, "pce_correct"},
+    {CHJ_BPU_CNT_SNOOPS_DROPPED, "snoops_dropped"},
+    {CHJ_BPU_CNT_PCL_RSP_DROPPED, "pcl_rsp_dropped"},
+    {CHJ_BPU_CNT_PCE_WAIT, "pce_wait"},
+    {CHJ_BPU_CNT_LEARN_DROPPED, "learn_dropped"},
+    {CHJ_BPU_CNT_LAUNCH_DROPPED, "launch_dropped"},
+    {CHJ_BPU_CNT_LEARN_FILTERED, "learn_filtered"},
+    {CHJ_BPU_CNT_IND_MISS_JUMP, "ind_miss_jump"},
+    {CHJ_BPU_CNT_IND_MISS_UNPREDICTED, "ind_miss_unpredicted"},
+    {CHJ_BPU_CNT_IND_MISS_NO_ENTRY, "ind_miss_no_entry"},
+    {CHJ_BPU_CNT_IND_MISS_NO_RESULT, "ind_miss_no_result"},
+    {CHJ_BPU_CNT_IND_MISS_FSN, "ind_miss_fsn"},
+    {CHJ_BPU_CNT_IND_MISS_WAIT_LIMIT, "ind_miss_wait_limit"},
+    {CHJ_BPU_CNT_IND_MISS_LOW_CONF, "ind_miss_low_conf"},
+    {CHJ_BPU_CNT_IND_MISS_WRONG, "ind_miss_wrong"}};
 
-// Indirect-miss causes, counters 32 to 39
-constexpr int kCntIndMissFirst = 32;
-constexpr int kCntIndMissLast = 39;
+// Indirect-miss causes
+constexpr int kCntIndMissFirst = CHJ_BPU_CNT_IND_MISS_JUMP;
+constexpr int kCntIndMissLast = CHJ_BPU_CNT_IND_MISS_WRONG;
 
 // Counter indices
-constexpr int kCntBlocks = 0;
-constexpr int kCntRedirPredecode = 3;
-constexpr int kCntWriteStolen = 23;
-constexpr int kCntInputsDropped = 24;
-constexpr int kCntErrors = 25;
-constexpr int kCntPredSlots = 27;
+constexpr int kCntBlocks = CHJ_BPU_CNT_BLOCKS;
+constexpr int kCntRedirPredecode = CHJ_BPU_CNT_REDIR_PREDECODE;
+constexpr int kCntWriteStolen = CHJ_BPU_CNT_WRITE_STOLEN;
+constexpr int kCntInputsDropped = CHJ_BPU_CNT_INPUTS_DROPPED;
+constexpr int kCntErrors = CHJ_BPU_CNT_ERRORS;
+constexpr int kCntPredSlots = CHJ_BPU_CNT_PRED_SLOTS;
 constexpr int kSnapshotCounters[3] = {kCntBlocks, kCntWriteStolen, kCntPredSlots};
 
 uint64_t Halfword(uint64_t address) { return (address >> 1) & kPcMask; }
 uint8_t Slot(uint64_t pc) { return static_cast<uint8_t>(pc & 0xF); }
 uint64_t WindowBase(uint64_t pc) { return pc & ~uint64_t{0xF}; }
-
-uint16_t CounterAddress(int tid, int index) {
-  return static_cast<uint16_t>((tid == 0 ? kAddrCountersT0 : kAddrCountersT1) + 4 * index);
-}
 
 uint8_t BranchType(trace::ControlClass control) {
   switch (control) {
@@ -366,11 +375,22 @@ uint8_t CoreModel::TargetMode() const {
 
 // CTRL with the requested mode and pre-computation fields
 uint32_t CoreModel::CtrlValue(uint8_t mode) const {
-  uint32_t value = (kCtrlShared & ~0x3u) | (mode & 0x3u);
-  if (config_.pce_en >= 0) value = (value & ~(1u << 2)) | (uint32_t(config_.pce_en) << 2);
-  if (config_.lookahead_en >= 0) value = (value & ~(1u << 3)) | (uint32_t(config_.lookahead_en) << 3);
-  if (config_.conf_threshold >= 0) value = (value & ~(3u << 4)) | (uint32_t(config_.conf_threshold) << 4);
-  if (config_.wait_limit >= 0) value = (value & ~(0xFu << 8)) | (uint32_t(config_.wait_limit) << 8);
+  // Replace a field with a configured value
+  auto set = [](uint32_t value, uint32_t mask, uint32_t shift, int field) {
+    return (value & ~mask) | (static_cast<uint32_t>(field) << shift);
+  };
+  uint32_t value = (kCtrlShared & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
+                   PutField(mode, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+  if (config_.pce_en >= 0) value = set(value, CHJ_BPU_CTRL_PCE_EN_MASK, CHJ_BPU_CTRL_PCE_EN_SHIFT, config_.pce_en);
+  if (config_.lookahead_en >= 0) {
+    value = set(value, CHJ_BPU_CTRL_LOOKAHEAD_EN_MASK, CHJ_BPU_CTRL_LOOKAHEAD_EN_SHIFT, config_.lookahead_en);
+  }
+  if (config_.conf_threshold >= 0) {
+    value = set(value, CHJ_BPU_CTRL_CONF_THRESHOLD_MASK, CHJ_BPU_CTRL_CONF_THRESHOLD_SHIFT, config_.conf_threshold);
+  }
+  if (config_.wait_limit >= 0) {
+    value = set(value, CHJ_BPU_CTRL_WAIT_LIMIT_MASK, CHJ_BPU_CTRL_WAIT_LIMIT_SHIFT, config_.wait_limit);
+  }
   return value;
 }
 
@@ -400,19 +420,20 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
   if (!mode_change && !ctrl_written_ && now >= config_.mode_cycle &&
       (config_.pce_en >= 0 || config_.lookahead_en >= 0 || config_.conf_threshold >= 0 ||
        config_.wait_limit >= 0)) {
-    QueueWrite(kAddrCtrl, CtrlValue(kModeSingle));
+    QueueWrite(kRegCtrl, CtrlValue(kModeSingle));
     ctrl_written_ = true;
   }
   if (mode_change && !mode_written_ && now >= config_.mode_cycle) {
-    QueueWrite(kAddrCtrl, CtrlValue(TargetMode()));
+    QueueWrite(kRegCtrl, CtrlValue(TargetMode()));
     mode_written_ = true;
     next_poll_ = now;
   }
   if (mode_change && mode_written_ && !mode_ready_ && !status_poll_queued_ && now >= next_poll_) {
     status_poll_queued_ = true;
-    QueueRead(kAddrStatus, [this](uint32_t status) {
+    QueueRead(kRegStatus, [this](uint32_t status) {
       status_poll_queued_ = false;
-      if ((status & 3u) == TargetMode() && (status & 4u) == 0) {
+      if (GetField(status, CHJ_BPU_STATUS_MODE_MASK, CHJ_BPU_STATUS_MODE_SHIFT) == TargetMode() &&
+          (status & CHJ_BPU_STATUS_QUIESCE_MASK) == 0) {
         mode_ready_ = true;
         // The read showed the state of its first access cycle, the cycle before this one
         if (TargetMode() == kModePart) stream_origin_ = static_cast<int64_t>(harness_cycle_) - 1;
@@ -482,7 +503,7 @@ void CoreModel::drive(uint64_t cycle, const PortsOut&, PortsIn& in) {
     if (warm) {
       ret_baseline_queued_ = true;
       for (int t = 0; t < thread_count_; ++t) {
-        QueueRead(CounterAddress(t, 12), [this, t](uint32_t value) {
+        QueueRead(CounterOffset(t, 12), [this, t](uint32_t value) {
           ret_baseline_[t] = value;
           if (t == thread_count_ - 1) ret_baseline_read_ = true;
         });
@@ -613,25 +634,25 @@ void CoreModel::OpenWalkWindow() {
   walk_window_.open = true;
   walk_window_.due = Now() + config_.walk_share_cycles;
   auto sum = std::make_shared<uint32_t>(0);
-  QueueRead(CounterAddress(0, kCntPredSlots), [this, sum](uint32_t value) {
+  QueueRead(CounterOffset(0, kCntPredSlots), [this, sum](uint32_t value) {
     *sum += value;
     walk_window_.first_cycle = Now() - 1;
   });
-  QueueRead(CounterAddress(0, kCntWriteStolen), [this, sum](uint32_t value) { walk_window_.first_slots = *sum + value; });
+  QueueRead(CounterOffset(0, kCntWriteStolen), [this, sum](uint32_t value) { walk_window_.first_slots = *sum + value; });
 }
 
 // Read them again, then STATUS: the window counts only when thread 1's walk still runs
 void CoreModel::CloseWalkWindow() {
   walk_window_.closing = true;
   auto sum = std::make_shared<uint32_t>(0);
-  QueueRead(CounterAddress(0, kCntPredSlots), [this, sum](uint32_t value) {
+  QueueRead(CounterOffset(0, kCntPredSlots), [this, sum](uint32_t value) {
     *sum += value;
     walk_window_.last_cycle = Now() - 1;
   });
-  QueueRead(CounterAddress(0, kCntWriteStolen), [this, sum](uint32_t value) { walk_window_.last_slots = *sum + value; });
-  QueueRead(kAddrStatus, [this](uint32_t status) {
+  QueueRead(CounterOffset(0, kCntWriteStolen), [this, sum](uint32_t value) { walk_window_.last_slots = *sum + value; });
+  QueueRead(kRegStatus, [this](uint32_t status) {
     const uint64_t cycles = walk_window_.last_cycle - walk_window_.first_cycle;
-    if (((status >> 9) & 1u) != 0 && cycles > 0 && !threads_[0].finished) {
+    if ((status & CHJ_BPU_STATUS_THREAD_WALK(1)) != 0 && cycles > 0 && !threads_[0].finished) {
       walk_shares_.push_back(static_cast<double>(walk_window_.last_slots - walk_window_.first_slots) /
                              static_cast<double>(cycles));
     } else {
@@ -639,7 +660,7 @@ void CoreModel::CloseWalkWindow() {
     }
     walk_window_ = WalkWindow();
     // Measure again while the walk goes on
-    if (((status >> 9) & 1u) != 0 && !threads_[0].finished) OpenWalkWindow();
+    if ((status & CHJ_BPU_STATUS_THREAD_WALK(1)) != 0 && !threads_[0].finished) OpenWalkWindow();
   });
 }
 
@@ -658,7 +679,9 @@ void CoreModel::DriveThreadOne() {
     const uint32_t priv = kPrivs[Rng(1)() % (Random(1) < 0.1 ? 4 : 3)];
     uint32_t asid = config_.asid[1] + static_cast<uint32_t>(Rng(1)() % config_.t1_asids);
     if (Random(1) < 0.1) asid = 0xFFF0;
-    QueueWrite(kAddrFlush, kind | (1u << 3) | (priv << 4) | (asid << 16));
+    QueueWrite(kRegFlush, PutField(kind, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT) | CHJ_BPU_FLUSH_THREAD_MASK |
+                              PutField(priv, CHJ_BPU_FLUSH_PRIV_MASK, CHJ_BPU_FLUSH_PRIV_SHIFT) |
+                              PutField(asid, CHJ_BPU_FLUSH_ASID_MASK, CHJ_BPU_FLUSH_ASID_SHIFT));
     apb_.back().may_fail = true;
   }
 
@@ -950,7 +973,7 @@ void CoreModel::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) 
       if (++op.waits > 2) Fail("no PREADY in the access phase of an APB transfer to " + Hex(op.addr));
     } else {
       if (out.pslverr && !op.may_fail) Fail("PSLVERR on an access to " + Hex(op.addr));
-      if (op.may_fail && op.addr == kAddrFlush) {
+      if (op.may_fail && op.addr == kRegFlush) {
         if (out.pslverr) {
           ++threads_[1].flushes_refused;
         } else {
@@ -1435,7 +1458,7 @@ void CoreModel::QueueSnapshot() {
   for (int t = 0; t < kThreads; ++t) {
     for (int i = 0; i < 3; ++i) {
       const bool last = t == kThreads - 1 && i == 2;
-      QueueRead(CounterAddress(t, kSnapshotCounters[i]), [this, snapshot, t, i, last](uint32_t value) {
+      QueueRead(CounterOffset(t, kSnapshotCounters[i]), [this, snapshot, t, i, last](uint32_t value) {
         snapshot->values[t][i] = value;
         if (last) snapshots_.push_back(*snapshot);
       });
@@ -1475,7 +1498,7 @@ void CoreModel::QueueFinalCheck() {
   }
   expects.push_back({1, kCntInputsDropped, 0, "inputs_dropped"});
   for (const Expect& expect : expects) {
-    QueueRead(CounterAddress(expect.tid, expect.index), [this, expect](uint32_t value) {
+    QueueRead(CounterOffset(expect.tid, expect.index), [this, expect](uint32_t value) {
       if (expect.index >= 7 && expect.index <= 12) final_counters_[expect.tid][expect.index] = value;
       if (expect.index == 12 && config_.ret_clean_after > 0) {
         if (!ret_baseline_read_) {
@@ -1498,11 +1521,11 @@ void CoreModel::QueueFinalCheck() {
   }
   for (int t = 0; t < thread_count_; ++t) {
     for (const auto& [index, name] : kPceCounters) {
-      QueueRead(CounterAddress(t, index), [this, t, index = index](uint32_t value) { pce_counters_[t][index] = value; });
+      QueueRead(CounterOffset(t, index), [this, t, index = index](uint32_t value) { pce_counters_[t][index] = value; });
     }
   }
-  QueueRead(kAddrErr, [this](uint32_t value) {
-    if ((value & 0x7u) != 0) check_failures_.push_back("ERR reads " + Hex(value) + " after the run");
+  QueueRead(kRegErr, [this](uint32_t value) {
+    if ((value & kErrInputs) != 0) check_failures_.push_back("ERR reads " + Hex(value) + " after the run");
     for (const auto& [index, minimum] : config_.counter_minimum) {
       uint64_t sum = 0;
       for (int t = 0; t < thread_count_; ++t) sum += pce_counters_[t][index];

@@ -18,6 +18,7 @@
 #include "chj_model.h"
 #include "chj_model_types.h"
 #include "chj_ports.h"
+#include "chj_reg_map.h"
 
 namespace chj {
 namespace {
@@ -27,20 +28,24 @@ constexpr uint64_t kWalkCycles = 2048;
 constexpr uint64_t kInstr = 2;  // every instruction of the scenarios is 4 bytes
 constexpr uint64_t kDrainBound = 600;
 
-// Register offsets and values
-constexpr uint16_t kRegCtrl = 0x004;
-constexpr uint16_t kRegStatus = 0x008;
-constexpr uint16_t kRegFlush = 0x00C;
-constexpr uint16_t kRegErr = 0x010;
-constexpr uint16_t kRegCntCtrl = 0x014;
-constexpr uint16_t kRegCntT0 = 0x200;
-constexpr uint16_t kRegCntT1 = 0x300;
-constexpr uint32_t kCtrlReset = 0x42C;  // reset fields with mode_req 0
-constexpr uint32_t kCntFreeze = 1;
-constexpr uint32_t kCntClear = 2;
-constexpr uint32_t kErrAll = 0x1F;
-constexpr uint32_t kErrRetireRange = 1u << 1;
-constexpr uint32_t kErrInputs = 0x7;  // redirect_range, retire_range, retire_order
+// Register values
+constexpr uint32_t kCtrlReset = CHJ_BPU_CTRL_RESET;  // reset fields with mode_req 0
+constexpr uint32_t kCntFreeze = CHJ_BPU_CNT_CTRL_FREEZE_MASK;
+constexpr uint32_t kCntClear = CHJ_BPU_CNT_CTRL_CLEAR_MASK;
+constexpr uint32_t kErrAll = CHJ_BPU_ERR_ALL_MASK;
+constexpr uint32_t kErrRetireRange = CHJ_BPU_ERR_RETIRE_RANGE_MASK;
+
+// CTRL at reset with another wait limit
+constexpr uint32_t CtrlWaitLimit(uint32_t limit) {
+  return (kCtrlReset & ~CHJ_BPU_CTRL_WAIT_LIMIT_MASK) |
+         PutField(limit, CHJ_BPU_CTRL_WAIT_LIMIT_MASK, CHJ_BPU_CTRL_WAIT_LIMIT_SHIFT);
+}
+
+// CTRL with a mode request in place of its mode_req field
+constexpr uint32_t CtrlMode(uint32_t ctrl, uint32_t mode) {
+  return (ctrl & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
+         PutField(mode, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+}
 
 constexpr uint8_t kUser = 0;
 constexpr uint16_t kAsidA = 1;
@@ -50,9 +55,6 @@ uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - fr
 bool After(uint16_t base, uint16_t fsn) { return Dist(base, fsn) != 0 && Dist(base, fsn) < 0x8000; }
 bool AtOrAfter(uint16_t base, uint16_t fsn) { return Dist(base, fsn) < 0x8000; }
 uint64_t Pc(uint64_t window, unsigned slot) { return WindowPc(window, slot); }
-uint16_t CounterAddress(int tid, int index) {
-  return static_cast<uint16_t>((tid == 0 ? kRegCntT0 : kRegCntT1) + 4 * index);
-}
 
 std::string Hex(uint64_t value) {
   char text[32];
@@ -784,7 +786,7 @@ class DirectedStimulus::Scenario {
     mode_ = ModeWatch();
     mode_.requested = true;
     mode_.target = mode;
-    apb_.Write(kRegCtrl, ctrl | mode, [this](uint32_t, bool error, uint64_t cycle) {
+    apb_.Write(kRegCtrl, CtrlMode(ctrl, mode), [this](uint32_t, bool error, uint64_t cycle) {
       Check(!error, "CTRL write starting a mode change returned PSLVERR");
       mode_.written = true;
       mode_.write_cycle = cycle;
@@ -797,10 +799,10 @@ class DirectedStimulus::Scenario {
     apb_.Read(kRegStatus, [this](uint32_t data, bool error, uint64_t cycle) {
       Check(!error, "STATUS read returned PSLVERR");
       if (!mode_.written) return;
-      const uint8_t mode = data & 3U;
-      const bool quiesce = (data >> 2) & 1U;
-      const bool walk = (data >> 3) & 1U;
-      const bool pending = (data >> 5) & 1U;
+      const uint8_t mode = static_cast<uint8_t>(GetField(data, CHJ_BPU_STATUS_MODE_MASK, CHJ_BPU_STATUS_MODE_SHIFT));
+      const bool quiesce = (data & CHJ_BPU_STATUS_QUIESCE_MASK) != 0;
+      const bool walk = (data & CHJ_BPU_STATUS_WALK_BUSY_MASK) != 0;
+      const bool pending = (data & CHJ_BPU_STATUS_MODE_PENDING_MASK) != 0;
       if (!mode_.first_read) {
         mode_.first_read = true;
         Check(quiesce && pending, "STATUS " + Hex(data) + " in cycle " + std::to_string(cycle) +
@@ -1154,7 +1156,7 @@ class ReplayScenario : public Scenario {
         break;
       case 5:
         if (new_seen_ && t.retired_blocks >= kShare + 40) {
-          ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+          ReadRegisters({kRegErr, CounterOffset(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
             Check((v[0] & kErrInputs) == 0 && v[1] == 0, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
                                                              ": blocks predicted before the replay did not retire cleanly");
             finished_ = true;
@@ -1197,7 +1199,7 @@ class ReplayScenario : public Scenario {
 
  private:
   void ReadCounters(std::function<void(const std::vector<uint32_t>&)> done) {
-    ReadRegisters({CounterAddress(0, kCntBlocks), CounterAddress(0, kCntPredSlots), CounterAddress(0, kCntRedirReplay)},
+    ReadRegisters({CounterOffset(0, kCntBlocks), CounterOffset(0, kCntPredSlots), CounterOffset(0, kCntRedirReplay)},
                   std::move(done));
   }
 
@@ -1277,7 +1279,7 @@ class EpochScenario : public Scenario {
         }
         break;
       case 7:
-        ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+        ReadRegisters({kRegErr, CounterOffset(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
           Check((v[0] & kErrRetireRange) != 0 && v[1] == kStaleRecords,
                 "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) + ": expected retire_range and " +
                     std::to_string(kStaleRecords) + " dropped stale records");
@@ -1415,8 +1417,8 @@ class StartBlockEndScenario : public Scenario {
         break;
       case 4:
         if (now_ >= settle_until_) {
-          ReadRegisters({CounterAddress(0, kCntRetiredCond), CounterAddress(0, kCntErrors),
-                         CounterAddress(0, kCntRedirStart), kRegErr},
+          ReadRegisters({CounterOffset(0, kCntRetiredCond), CounterOffset(0, kCntErrors),
+                         CounterOffset(0, kCntRedirStart), kRegErr},
                         [this](const std::vector<uint32_t>& v) {
                           const Core::Thread& t = core_.thread(0);
                           Check(v[0] == t.cond_records, "retired_cond " + std::to_string(v[0]) + ", expected " +
@@ -1539,7 +1541,7 @@ class TwoThreadScenario : public Scenario {
             current_.to = cycle;
             std::vector<uint16_t> addresses;
             for (int tid = 0; tid < kThreads; ++tid) {
-              for (uint8_t counter : kCounters) addresses.push_back(CounterAddress(tid, counter));
+              for (uint8_t counter : kCounters) addresses.push_back(CounterOffset(tid, counter));
             }
             addresses.push_back(kRegErr);
             ReadRegisters(addresses, [this](const std::vector<uint32_t>& v) {
@@ -1868,7 +1870,10 @@ class SequenceScenario : public Scenario {
   }
 
   static uint32_t FlushWord(uint32_t kind, int tid, uint32_t priv, uint32_t asid) {
-    return kind | (static_cast<uint32_t>(tid) << 3) | (priv << 4) | (asid << 16);
+    return PutField(kind, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT) |
+           PutField(static_cast<uint32_t>(tid), CHJ_BPU_FLUSH_THREAD_MASK, CHJ_BPU_FLUSH_THREAD_SHIFT) |
+           PutField(priv, CHJ_BPU_FLUSH_PRIV_MASK, CHJ_BPU_FLUSH_PRIV_SHIFT) |
+           PutField(asid, CHJ_BPU_FLUSH_ASID_MASK, CHJ_BPU_FLUSH_ASID_SHIFT);
   }
 
   void Flush(uint32_t kind, int tid, uint32_t priv, uint32_t asid, int expect_err, const std::string& why) {
@@ -1920,7 +1925,7 @@ class SequenceScenario : public Scenario {
         *state = 1;
         std::vector<uint16_t> addresses;
         for (int t = 0; t < kThreads; ++t) {
-          for (int i = 0; i <= kCntIndMissWrong; ++i) addresses.push_back(CounterAddress(t, i));
+          for (int i = 0; i <= kCntIndMissWrong; ++i) addresses.push_back(CounterOffset(t, i));
         }
         ReadRegisters(addresses, [this, state](const std::vector<uint32_t>&) {
           ++checks_;
@@ -2044,13 +2049,15 @@ void AddLoop(Program& p, uint64_t w) {
   p.Add(Pc(w + 3, 8), kBrJal, Pc(w, 0));
 }
 
-constexpr uint32_t kStatusQuiesce = 1u << 2;
-constexpr uint32_t kStatusInit = 1u << 4;
-constexpr uint32_t kStatusPending = 1u << 5;
-constexpr uint32_t kStatusFlushBusy = 1u << 6;
-constexpr uint32_t kStatusWalk0 = 1u << 8;
-constexpr uint32_t kStatusWalk1 = 1u << 9;
-constexpr uint32_t kStatusWalks = kStatusWalk0 | kStatusWalk1;
+constexpr uint32_t kStatusMode = CHJ_BPU_STATUS_MODE_MASK;
+constexpr uint32_t kStatusQuiesce = CHJ_BPU_STATUS_QUIESCE_MASK;
+constexpr uint32_t kStatusInit = CHJ_BPU_STATUS_INIT_DONE_MASK;
+constexpr uint32_t kStatusPending = CHJ_BPU_STATUS_MODE_PENDING_MASK;
+constexpr uint32_t kStatusFlushBusy = CHJ_BPU_STATUS_FLUSH_BUSY_MASK;
+constexpr uint32_t kStatusWalk0 = CHJ_BPU_STATUS_THREAD_WALK(0);
+constexpr uint32_t kStatusWalk1 = CHJ_BPU_STATUS_THREAD_WALK(1);
+constexpr uint32_t kStatusWalks = CHJ_BPU_STATUS_THREAD_WALK_MASK;
+constexpr uint32_t kStatusPart = PutField(CHJ_BPU_MODE_PART, CHJ_BPU_STATUS_MODE_MASK, CHJ_BPU_STATUS_MODE_SHIFT);
 
 // Every FLUSH refusal of the interface document, and the accepted cases beside them, under traffic
 class FlushErrorsScenario : public SequenceScenario {
@@ -2074,7 +2081,7 @@ class FlushErrorsScenario : public SequenceScenario {
                  "after the kind 1 flush in the reset walk");
     Flush(1, 0, 0, 0, 1, "kind 1 while quiesce is set");
     Flush(2, 0, 0, 0, 1, "kind 2 while quiesce is set");
-    Then("CTRL mode request while quiesce is set", Write(kRegCtrl, kCtrlReset | 1u, 1, "CTRL mode 1 during the flush quiesce"));
+    Then("CTRL mode request while quiesce is set", Write(kRegCtrl, CtrlMode(kCtrlReset, CHJ_BPU_MODE_SHARED), 1, "CTRL mode 1 during the flush quiesce"));
     WaitStatus(kStatusInit | kStatusQuiesce | kStatusFlushBusy, kStatusInit, "flush kind 1 done");
 
     // Single-thread mode
@@ -2102,11 +2109,11 @@ class FlushErrorsScenario : public SequenceScenario {
     Flush(3, 1, 2, 0, 1, "privilege 2");
 
     // A mode change during selective walks is accepted, and its quiesce refuses every kind
-    Then("CTRL mode 2 during selective walks", Write(kRegCtrl, kCtrlReset | kModePart, 0, "CTRL mode 2 during walks"));
+    Then("CTRL mode 2 during selective walks", Write(kRegCtrl, CtrlMode(kCtrlReset, CHJ_BPU_MODE_PART), 0, "CTRL mode 2 during walks"));
     ExpectStatus(kStatusQuiesce | kStatusPending, kStatusQuiesce | kStatusPending, "after the mode request");
     Flush(1, 0, 0, 0, 1, "kind 1 during a mode change");
     Flush(2, 1, 0, 0, 1, "kind 2 during a mode change");
-    WaitStatus(0x3 | kStatusQuiesce | kStatusPending | kStatusFlushBusy | kStatusWalks, kModePart,
+    WaitStatus(kStatusMode | kStatusQuiesce | kStatusPending | kStatusFlushBusy | kStatusWalks, kStatusPart,
                "partitioned mode after the walks", 60000);
 
     // Partitioned mode
@@ -2119,7 +2126,7 @@ class FlushErrorsScenario : public SequenceScenario {
     WaitStatus(kStatusFlushBusy | kStatusWalks, 0, "both walks done", 60000);
     Flush(1, 0, 0, 0, 0, "kind 1 in partitioned mode");
     Flush(4, 1, 0, kAsidB, 1, "kind 4 during the kind 1 quiesce");
-    WaitStatus(0x3 | kStatusQuiesce | kStatusFlushBusy, kModePart, "flush kind 1 done in partitioned mode");
+    WaitStatus(kStatusMode | kStatusQuiesce | kStatusFlushBusy, kStatusPart, "flush kind 1 done in partitioned mode");
     Wait(400);
   }
 };
@@ -2888,8 +2895,8 @@ class ScrubAbortScenario : public Scenario {
 
   // Read the chain counters and ERR, which the harness compares with the model, and check them
   void ReadCounters(uint32_t launched, uint32_t completed, uint32_t aborted, std::function<void()> done) {
-    ReadRegisters({CounterAddress(0, kCntChainLaunched), CounterAddress(0, kCntChainCompleted),
-                   CounterAddress(0, kCntChainAborted), CounterAddress(0, kCntPclRspDropped), kRegErr},
+    ReadRegisters({CounterOffset(0, kCntChainLaunched), CounterOffset(0, kCntChainCompleted),
+                   CounterOffset(0, kCntChainAborted), CounterOffset(0, kCntPclRspDropped), kRegErr},
                   [this, launched, completed, aborted, done](const std::vector<uint32_t>& v) {
                     Check(v[0] == launched && v[1] == completed && v[2] == aborted && v[3] == 0 && v[4] == 0,
                           "chain counters launched " + std::to_string(v[0]) + " completed " + std::to_string(v[1]) +
@@ -3182,9 +3189,9 @@ class PortRegisterResetScenario : public Scenario {
     if (now_ == 2 * kWalkCycles - 5 - start_cycle_) core_.Start(1, Pc(region_ + 0x200, 0), kUser, kAsidB);
     if (step_ == 0 && core_.thread(0).retired_blocks >= kRetireTarget) {
       core_.thread(0).hold_retire = true;
-      ReadRegisters({kRegErr, CounterAddress(0, kCntErrors), CounterAddress(0, kCntSnoopsDropped),
-                     CounterAddress(1, kCntInputsDropped), CounterAddress(0, kCntRedirStart),
-                     CounterAddress(0, kCntRedirExecute)},
+      ReadRegisters({kRegErr, CounterOffset(0, kCntErrors), CounterOffset(0, kCntSnoopsDropped),
+                     CounterOffset(1, kCntInputsDropped), CounterOffset(0, kCntRedirStart),
+                     CounterOffset(0, kCntRedirExecute)},
                     [this](const std::vector<uint32_t>& v) {
                       Check(v[0] == 0 && v[1] == 0, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
                                                         ": an input of the last reset cycle acted");
@@ -3246,7 +3253,7 @@ class RetireAfterRedirectScenario : public Scenario {
     switch (step_) {
       case 0:
         if (next_to_end_ >= kTarget) {
-          ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+          ReadRegisters({kRegErr, CounterOffset(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
             Check(v[0] == 0 && v[1] == 0, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
                                               " after records sent right behind their mispredicts");
             Next(2);
@@ -3261,7 +3268,7 @@ class RetireAfterRedirectScenario : public Scenario {
         break;
       case 3:
         if (now_ == inject_cycle_ + 8) {
-          ReadRegisters({kRegErr, CounterAddress(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
+          ReadRegisters({kRegErr, CounterOffset(0, kCntErrors)}, [this](const std::vector<uint32_t>& v) {
             Check(v[0] == 0x1 && v[1] == 1, "ERR " + Hex(v[0]) + ", errors " + std::to_string(v[1]) +
                                                 ": a mispredict of a block freed in its own cycle must be dropped "
                                                 "with redirect_range alone");
@@ -3400,7 +3407,7 @@ class ScrubTailParkedScenario : public Scenario {
           Check(chain.Valid() && chain.aborted && chain.outstanding, "the aborted chain does not hold its tag");
         }
         if (now_ == park_cycle_ + kParkCycles) {
-          ReadRegisters({CounterAddress(0, kCntChainLaunched), CounterAddress(0, kCntChainAborted), kRegErr},
+          ReadRegisters({CounterOffset(0, kCntChainLaunched), CounterOffset(0, kCntChainAborted), kRegErr},
                         [this](const std::vector<uint32_t>& v) {
                           Check(model_.tail(0) == 0xFFFF, "thread 0 no longer parked at the counter read");
                           Check(v[0] == 1 && v[1] == 1 && v[2] == 0,
@@ -3430,8 +3437,8 @@ class ScrubTailParkedScenario : public Scenario {
       case 8:
         Check(tail[0] == 0x3FFF && tail[1] == 0x3FFF, "a thread left 0x3FFF while both were parked");
         if (now_ == both_cycle_ + kParkCycles) {
-          ReadRegisters({CounterAddress(0, kCntChainAborted), CounterAddress(1, kCntChainAborted), kRegErr,
-                         CounterAddress(0, kCntErrors), CounterAddress(1, kCntErrors)},
+          ReadRegisters({CounterOffset(0, kCntChainAborted), CounterOffset(1, kCntChainAborted), kRegErr,
+                         CounterOffset(0, kCntErrors), CounterOffset(1, kCntErrors)},
                         [this](const std::vector<uint32_t>& v) {
                           Check(v[0] == 1 && v[1] == 0 && v[2] == 0 && v[3] == 0 && v[4] == 0,
                                 "aborted " + std::to_string(v[0]) + " and " + std::to_string(v[1]) + ", ERR " + Hex(v[2]) +
@@ -3773,7 +3780,7 @@ class SelfLinkListScenario : public Scenario {
       case 0:
         // Let waits run long enough for a simple chain of three loads
         if (now_ == 16) {
-          apb_.Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), [this](uint32_t, bool error, uint64_t) {
+          apb_.Write(kRegCtrl, CtrlWaitLimit(12), [this](uint32_t, bool error, uint64_t) {
             Check(!error, "CTRL write returned PSLVERR");
           });
           Next(1);
@@ -3864,7 +3871,7 @@ class TwoWalkScenario : public SequenceScenario {
 
  protected:
   // Let waits run long enough for a simple chain of three loads
-  static constexpr uint32_t kWalkCtrl = (kCtrlReset & ~0xF00u) | (12u << 8);
+  static constexpr uint32_t kWalkCtrl = CtrlWaitLimit(12);
 
   ListWalk& walk(int tid) { return (tid & 1) == 0 ? walk0_ : walk1_; }
   const ListWalk& walk(int tid) const { return (tid & 1) == 0 ? walk0_ : walk1_; }
@@ -4321,7 +4328,7 @@ class TwoCallsScenario : public SnoopedLoopScenario {
     program.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
 
     // Let waits run long enough for the results of the two loads
-    Then("CTRL wait limit", Write(kRegCtrl, (kCtrlReset & ~0xF00u) | (12u << 8), 0, "CTRL write of the wait limit"));
+    Then("CTRL wait limit", Write(kRegCtrl, CtrlWaitLimit(12), 0, "CTRL write of the wait limit"));
     Start(0, Pc(kLoads, 0), kAsidA);
     Then("iterations", [this]() { return iterations_ >= kIterations; }, 200000);
     Wait(200);

@@ -7,6 +7,7 @@
 
 #include "chj_model.h"
 #include "chj_model_types.h"
+#include "chj_reg_map.h"
 
 namespace chj {
 namespace {
@@ -209,9 +210,9 @@ void FuncCoverage::Observe(const PortsIn& in, const PortsOut& out, const BpuMode
   }
 
   // A FLUSH refused in the quiesce of a mode change, decided in the first access cycle
-  if (in.psel && in.penable && in.pwrite && in.paddr == 0x00C && out.pready && out.pslverr && quiesce_before_ &&
+  if (in.psel && in.penable && in.pwrite && in.paddr == kRegFlush && out.pready && out.pslverr && quiesce_before_ &&
       model.mode_pending()) {
-    const uint32_t kind = in.pwdata & 7;
+    const uint32_t kind = GetField(in.pwdata, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT);
     if (kind >= 1 && kind <= 4) Bin("flush.during_mode_change.kind" + std::to_string(kind));
   }
 
@@ -537,22 +538,25 @@ void FuncCoverage::ObserveControl(const PortsIn& in, const PortsOut& out, const 
 const char* FuncCoverage::PslverrCause(const PortsIn& in, uint8_t mode) const {
   const uint16_t addr = in.paddr & 0xFFF;
   if ((addr & 3) != 0) return "unaligned";
-  const bool counter = addr >= 0x200 && addr < 0x400;
-  if (addr > 0x014 && !counter) return "unmapped";
+  const bool counter = addr >= kRegCntT0 && addr < kRegCntT1 + 4 * kRegCntWindow;
+  if (addr > kRegCntCtrl && !counter) return "unmapped";
   if (!in.pwrite) return nullptr;
   if (counter) return "counter_write";
-  if (addr == 0x000 || addr == 0x008) return "read_only";
-  if (addr == 0x004) {
-    const uint8_t mode_req = (in.pstrb & 1) ? static_cast<uint8_t>(in.pwdata & 3) : mode_req_;
+  if (addr == kRegId || addr == kRegStatus) return "read_only";
+  if (addr == kRegCtrl) {
+    const uint8_t mode_req =
+        (in.pstrb & 1)
+            ? static_cast<uint8_t>(GetField(in.pwdata, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT))
+            : mode_req_;
     if (mode_req == 3) return "ctrl_mode3";
     if (quiesce_ && mode_req != mode_req_) return "ctrl_quiesce";
     return nullptr;
   }
-  if (addr != 0x00C) return nullptr;
+  if (addr != kRegFlush) return nullptr;
   const uint32_t data = (in.pstrb & 1) ? in.pwdata : 0;
-  const uint32_t kind = data & 7;
-  const int tid = (data >> 3) & 1;
-  const uint32_t priv = (data >> 4) & 3;
+  const uint32_t kind = GetField(data, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT);
+  const int tid = static_cast<int>(GetField(data, CHJ_BPU_FLUSH_THREAD_MASK, CHJ_BPU_FLUSH_THREAD_SHIFT));
+  const uint32_t priv = GetField(data, CHJ_BPU_FLUSH_PRIV_MASK, CHJ_BPU_FLUSH_PRIV_SHIFT);
   if (kind == 0 || kind > 4) return "flush_kind";
   if (quiesce_) return "flush_quiesce";
   if (kind == 1) return nullptr;

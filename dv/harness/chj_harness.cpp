@@ -20,14 +20,102 @@
 #include "chj_pce_watch.h"
 #include "chj_ports.h"
 #include "chj_random_stim.h"
+#include "chj_reg_map.h"
 
 #ifndef CHJ_MODEL_ONLY
 #include "chj_dut.h"
 #endif
 
+// Check the software header against the reference model wherever the model has its own constant,
+// so that a header that drifts from the model fails the build
+static_assert(CHJ_BPU_ID_VALUE == chj::kBpuId, "ID value");
+static_assert(CHJ_BPU_ID_DESIGN_VALUE == chj::kBpuIdDesign, "ID design code");
+static_assert(CHJ_BPU_ID_MAJOR_VALUE == chj::kBpuIdMajor, "ID major release");
+static_assert(CHJ_BPU_ID_MINOR_VALUE == chj::kBpuIdMinor, "ID minor release");
+static_assert((chj::PutField(chj::kBpuIdDesign, CHJ_BPU_ID_DESIGN_MASK, CHJ_BPU_ID_DESIGN_SHIFT) |
+               chj::PutField(chj::kBpuIdMajor, CHJ_BPU_ID_MAJOR_MASK, CHJ_BPU_ID_MAJOR_SHIFT) |
+               chj::PutField(chj::kBpuIdMinor, CHJ_BPU_ID_MINOR_MASK, CHJ_BPU_ID_MINOR_SHIFT)) == chj::kBpuId,
+              "ID fields");
+
+static_assert(CHJ_BPU_ID_OFFSET == chj::kAddrId, "ID offset");
+static_assert(CHJ_BPU_CTRL_OFFSET == chj::kAddrCtrl, "CTRL offset");
+static_assert(CHJ_BPU_STATUS_OFFSET == chj::kAddrStatus, "STATUS offset");
+static_assert(CHJ_BPU_FLUSH_OFFSET == chj::kAddrFlush, "FLUSH offset");
+static_assert(CHJ_BPU_ERR_OFFSET == chj::kAddrErr, "ERR offset");
+static_assert(CHJ_BPU_CNT_CTRL_OFFSET == chj::kAddrCounterCtrl, "CNT_CTRL offset");
+static_assert(CHJ_BPU_CNT_T0_OFFSET == chj::kAddrCountersT0, "thread 0 counter offset");
+static_assert(CHJ_BPU_CNT_T1_OFFSET == chj::kAddrCountersT1, "thread 1 counter offset");
+static_assert(CHJ_BPU_CNT_T1_OFFSET + 4 * CHJ_BPU_CNT_WINDOW == chj::kAddrCountersEnd, "end of the counter windows");
+static_assert(CHJ_BPU_CNT_WINDOW == chj::kCounters, "counter window");
+static_assert(CHJ_BPU_CNT_COUNT == chj::kCntEvents, "counter count");
+
+static_assert(CHJ_BPU_MODE_SINGLE == chj::kModeSingle, "single mode");
+static_assert(CHJ_BPU_MODE_SHARED == chj::kModeShared, "shared mode");
+static_assert(CHJ_BPU_MODE_PART == chj::kModePart, "partitioned mode");
+
+static_assert(CHJ_BPU_FLUSH_NONE == chj::kFlushNone, "flush kind none");
+static_assert(CHJ_BPU_FLUSH_ALL == chj::kFlushAll, "flush kind all");
+static_assert(CHJ_BPU_FLUSH_THREAD == chj::kFlushThread, "flush kind thread");
+static_assert(CHJ_BPU_FLUSH_THREAD_PRIV == chj::kFlushThreadPriv, "flush kind thread and privilege");
+static_assert(CHJ_BPU_FLUSH_THREAD_ASID == chj::kFlushThreadAsid, "flush kind thread and ASID");
+
+static_assert(CHJ_BPU_ERR_REDIRECT_RANGE_MASK == 1u << chj::kErrRedirectRange, "ERR redirect_range");
+static_assert(CHJ_BPU_ERR_RETIRE_RANGE_MASK == 1u << chj::kErrRetireRange, "ERR retire_range");
+static_assert(CHJ_BPU_ERR_RETIRE_ORDER_MASK == 1u << chj::kErrRetireOrder, "ERR retire_order");
+static_assert(CHJ_BPU_ERR_UPDATE_DROP_MASK == 1u << chj::kErrUpdateDrop, "ERR update_drop");
+static_assert(CHJ_BPU_ERR_PCL_TAG_MASK == 1u << chj::kErrPclTag, "ERR pcl_tag");
+static_assert(CHJ_BPU_ERR_REDIRECT_RANGE_SHIFT == chj::kErrRedirectRange && CHJ_BPU_ERR_RETIRE_RANGE_SHIFT == chj::kErrRetireRange &&
+                  CHJ_BPU_ERR_RETIRE_ORDER_SHIFT == chj::kErrRetireOrder && CHJ_BPU_ERR_UPDATE_DROP_SHIFT == chj::kErrUpdateDrop &&
+                  CHJ_BPU_ERR_PCL_TAG_SHIFT == chj::kErrPclTag,
+              "ERR shifts");
+
+static_assert(CHJ_BPU_CNT_BLOCKS == chj::kCntBlocks, "counter blocks");
+static_assert(CHJ_BPU_CNT_L0_HITS == chj::kCntL0Hits, "counter l0_hits");
+static_assert(CHJ_BPU_CNT_OVERRIDES == chj::kCntOverrides, "counter overrides");
+static_assert(CHJ_BPU_CNT_REDIR_PREDECODE == chj::kCntRedirPredecode, "counter redir_predecode");
+static_assert(CHJ_BPU_CNT_REDIR_EXECUTE == chj::kCntRedirExecute, "counter redir_execute");
+static_assert(CHJ_BPU_CNT_REDIR_REPLAY == chj::kCntRedirReplay, "counter redir_replay");
+static_assert(CHJ_BPU_CNT_REDIR_START == chj::kCntRedirStart, "counter redir_start");
+static_assert(CHJ_BPU_CNT_RETIRED_COND == chj::kCntRetiredCond, "counter retired_cond");
+static_assert(CHJ_BPU_CNT_RETIRED_IND == chj::kCntRetiredInd, "counter retired_ind");
+static_assert(CHJ_BPU_CNT_RETIRED_RET == chj::kCntRetiredRet, "counter retired_ret");
+static_assert(CHJ_BPU_CNT_COND_MISPREDICT == chj::kCntCondMispredict, "counter cond_mispredict");
+static_assert(CHJ_BPU_CNT_IND_MISPREDICT == chj::kCntIndMispredict, "counter ind_mispredict");
+static_assert(CHJ_BPU_CNT_RET_MISPREDICT == chj::kCntRetMispredict, "counter ret_mispredict");
+static_assert(CHJ_BPU_CNT_CHAIN_LAUNCHED == chj::kCntChainLaunched, "counter chain_launched");
+static_assert(CHJ_BPU_CNT_CHAIN_COMPLETED == chj::kCntChainCompleted, "counter chain_completed");
+static_assert(CHJ_BPU_CNT_CHAIN_ABORTED == chj::kCntChainAborted, "counter chain_aborted");
+static_assert(CHJ_BPU_CNT_CHAIN_NO_TRANS == chj::kCntChainNoTrans, "counter chain_no_trans");
+static_assert(CHJ_BPU_CNT_PCE_USABLE == chj::kCntPceUsable, "counter pce_usable");
+static_assert(CHJ_BPU_CNT_PCE_USED == chj::kCntPceUsed, "counter pce_used");
+static_assert(CHJ_BPU_CNT_PCE_CORRECT == chj::kCntPceCorrect, "counter pce_correct");
+static_assert(CHJ_BPU_CNT_SNOOPS_DROPPED == chj::kCntSnoopsDropped, "counter snoops_dropped");
+static_assert(CHJ_BPU_CNT_UPDATES_DROPPED == chj::kCntUpdatesDropped, "counter updates_dropped");
+static_assert(CHJ_BPU_CNT_FTQ_FULL == chj::kCntFtqFull, "counter ftq_full");
+static_assert(CHJ_BPU_CNT_WRITE_STOLEN == chj::kCntWriteStolen, "counter write_stolen");
+static_assert(CHJ_BPU_CNT_INPUTS_DROPPED == chj::kCntInputsDropped, "counter inputs_dropped");
+static_assert(CHJ_BPU_CNT_ERRORS == chj::kCntErrors, "counter errors");
+static_assert(CHJ_BPU_CNT_PCL_RSP_DROPPED == chj::kCntPclRspDropped, "counter pcl_rsp_dropped");
+static_assert(CHJ_BPU_CNT_PRED_SLOTS == chj::kCntPredSlots, "counter pred_slots");
+static_assert(CHJ_BPU_CNT_PCE_WAIT == chj::kCntPceWait, "counter pce_wait");
+static_assert(CHJ_BPU_CNT_LEARN_DROPPED == chj::kCntLearnDropped, "counter learn_dropped");
+static_assert(CHJ_BPU_CNT_LAUNCH_DROPPED == chj::kCntLaunchDropped, "counter launch_dropped");
+static_assert(CHJ_BPU_CNT_LEARN_FILTERED == chj::kCntLearnFiltered, "counter learn_filtered");
+static_assert(CHJ_BPU_CNT_IND_MISS_JUMP == chj::kCntIndMissJump, "counter ind_miss_jump");
+static_assert(CHJ_BPU_CNT_IND_MISS_UNPREDICTED == chj::kCntIndMissUnpredicted, "counter ind_miss_unpredicted");
+static_assert(CHJ_BPU_CNT_IND_MISS_NO_ENTRY == chj::kCntIndMissNoEntry, "counter ind_miss_no_entry");
+static_assert(CHJ_BPU_CNT_IND_MISS_NO_RESULT == chj::kCntIndMissNoResult, "counter ind_miss_no_result");
+static_assert(CHJ_BPU_CNT_IND_MISS_FSN == chj::kCntIndMissFsn, "counter ind_miss_fsn");
+static_assert(CHJ_BPU_CNT_IND_MISS_WAIT_LIMIT == chj::kCntIndMissWaitLimit, "counter ind_miss_wait_limit");
+static_assert(CHJ_BPU_CNT_IND_MISS_LOW_CONF == chj::kCntIndMissLowConf, "counter ind_miss_low_conf");
+static_assert(CHJ_BPU_CNT_IND_MISS_WRONG == chj::kCntIndMissWrong, "counter ind_miss_wrong");
+
 namespace {
 
 using chj::FetchOut;
+using chj::GetField;
+using chj::kRegCtrl;
+using chj::kRegStatus;
 using chj::PortsIn;
 using chj::PortsOut;
 using chj::RedirectIn;
@@ -37,8 +125,6 @@ constexpr uint64_t kProgressEvery = 10000;
 constexpr size_t kHistory = 8;
 constexpr uint64_t kFirstBlockCycle = 2050;
 constexpr uint16_t kShareMax = 64;
-constexpr uint16_t kRegCtrl = 0x004;
-constexpr uint16_t kRegStatus = 0x008;
 
 uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
 
@@ -236,15 +322,17 @@ class PortChecker {
   void ObserveApb(const PortsIn& in, const PortsOut& out) {
     if (!(in.psel && in.penable && out.pready) || out.pslverr) return;
     if (in.pwrite && in.paddr == kRegCtrl) {
-      const uint8_t request = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_req_;
+      const uint8_t request = (in.pstrb & 1U) ? static_cast<uint8_t>(GetField(in.pwdata, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT))
+                                             : ctrl_req_;
       if (request != ctrl_req_ || (mode_certain_ && request != mode_)) mode_certain_ = false;
       ctrl_req_ = request;
     }
     if (!in.pwrite && in.paddr == kRegStatus) {
-      const bool pending = (out.prdata >> 5) & 1U;
+      const bool pending =
+          GetField(out.prdata, CHJ_BPU_STATUS_MODE_PENDING_MASK, CHJ_BPU_STATUS_MODE_PENDING_SHIFT) != 0;
       if (!pending) {
         mode_certain_ = true;
-        mode_ = out.prdata & 3U;
+        mode_ = GetField(out.prdata, CHJ_BPU_STATUS_MODE_MASK, CHJ_BPU_STATUS_MODE_SHIFT);
       }
     }
   }

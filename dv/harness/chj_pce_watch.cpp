@@ -5,6 +5,7 @@
 #include <stdexcept>
 
 #include "chj_model.h"
+#include "chj_reg_map.h"
 
 namespace chj {
 
@@ -20,8 +21,6 @@ constexpr std::pair<int, const char*> kReadCovers[] = {{kCntSnoopsDropped, "read
                                                        {kCntLearnDropped, "read_learn_dropped"},
                                                        {kCntLaunchDropped, "read_launch_dropped"},
                                                        {kCntLearnFiltered, "read_learn_filtered"}};
-constexpr uint16_t kAddrCountersT0 = 0x200;
-constexpr uint16_t kAddrCountersT1 = 0x300;
 
 }  // namespace
 
@@ -56,7 +55,7 @@ void PceWatch::After(const BpuModel& model, const PortsIn& in, const PortsOut& o
   if (in.psel && in.penable && !in.pwrite && out.pready && !out.pslverr && out.prdata != 0) {
     for (const auto& [index, name] : kReadCovers) {
       const uint16_t addr = in.paddr & 0xFFF;
-      if (addr == kAddrCountersT0 + 4 * index || addr == kAddrCountersT1 + 4 * index) ++counts_[name];
+      if (addr == CounterOffset(0, index) || addr == CounterOffset(1, index)) ++counts_[name];
     }
   }
 

@@ -5,6 +5,8 @@
 #include <sstream>
 #include <stdexcept>
 
+#include "chj_reg_map.h"
+
 namespace chj {
 namespace {
 
@@ -12,15 +14,21 @@ constexpr uint64_t kPcMask = (1ULL << 38) - 1;
 constexpr uint64_t kWalkCycles = 2048;
 constexpr uint16_t kShareMax = 64;
 
-// Register offsets
-constexpr uint16_t kRegId = 0x000;
-constexpr uint16_t kRegCtrl = 0x004;
-constexpr uint16_t kRegStatus = 0x008;
-constexpr uint16_t kRegFlush = 0x00C;
-constexpr uint16_t kRegErr = 0x010;
-constexpr uint16_t kRegCntCtrl = 0x014;
-constexpr uint16_t kRegCntT0 = 0x200;
-constexpr uint16_t kRegCntT1 = 0x300;
+// CTRL at reset with mode_req shared, and the pre-computation enables
+constexpr uint32_t kCtrlShared =
+    (CHJ_BPU_CTRL_RESET & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
+    PutField(CHJ_BPU_MODE_SHARED, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+constexpr uint32_t kCtrlEnables = CHJ_BPU_CTRL_PCE_EN_MASK | CHJ_BPU_CTRL_LOOKAHEAD_EN_MASK;
+
+// Unmapped words from the one after CNT_CTRL up to 0x0FC, and the end of the counter windows
+constexpr uint16_t kRegFirstHole = CHJ_BPU_CNT_CTRL_OFFSET + 4;
+constexpr uint16_t kRegHoles = (0x100 - kRegFirstHole) / 4;
+constexpr uint16_t kRegCntEnd = CHJ_BPU_CNT_T1_OFFSET + 4 * CHJ_BPU_CNT_WINDOW;
+
+// STATUS flags below thread_walk
+constexpr uint32_t kStatusFlags = CHJ_BPU_STATUS_MODE_MASK | CHJ_BPU_STATUS_QUIESCE_MASK |
+                                  CHJ_BPU_STATUS_WALK_BUSY_MASK | CHJ_BPU_STATUS_INIT_DONE_MASK |
+                                  CHJ_BPU_STATUS_MODE_PENDING_MASK | CHJ_BPU_STATUS_FLUSH_BUSY_MASK;
 
 uint16_t Dist(uint16_t from, uint16_t to) { return static_cast<uint16_t>(to - from); }
 
@@ -557,7 +565,10 @@ uint32_t RandomStimulus::FlushCommand() {
   uint32_t priv = Chance(0.5) ? threads_[tid].priv : kPrivs[Range(0, 2)];
   if (Chance(0.03)) priv = 2;
   const uint32_t asid = Chance(0.7) ? threads_[tid].asid : RandomAsid(tid);
-  return kind | (static_cast<uint32_t>(tid) << 3) | (priv << 4) | (asid << 16);
+  return PutField(kind, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT) |
+         PutField(static_cast<uint32_t>(tid), CHJ_BPU_FLUSH_THREAD_MASK, CHJ_BPU_FLUSH_THREAD_SHIFT) |
+         PutField(priv, CHJ_BPU_FLUSH_PRIV_MASK, CHJ_BPU_FLUSH_PRIV_SHIFT) |
+         PutField(asid, CHJ_BPU_FLUSH_ASID_MASK, CHJ_BPU_FLUSH_ASID_SHIFT);
 }
 
 int RandomStimulus::KnownIndex(const ThreadView& view, uint16_t fsn) const {
@@ -687,7 +698,7 @@ void RandomStimulus::DriveReset(PortsIn& in) {
     if (knobs_.shared_mode) {
       apb_write_ = true;
       apb_addr_ = kRegCtrl;
-      apb_wdata_ = 0x42D;
+      apb_wdata_ = kCtrlShared;
       apb_strb_ = 0xF;
       shared_requested_ = true;
     } else if (apb_write_) {
@@ -1114,7 +1125,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
     start = true;
     apb_write_ = true;
     apb_addr_ = kRegCtrl;
-    apb_wdata_ = 0x42D;
+    apb_wdata_ = kCtrlShared;
     apb_strb_ = 0xF;
     shared_requested_ = true;
   } else if (mode_pending_ && cycle_ >= last_status_poll_ + (knobs_.walk_end_snoops ? 0 : 50)) {
@@ -1139,11 +1150,11 @@ void RandomStimulus::DriveApb(PortsIn& in) {
     start = true;
     apb_write_ = true;
     apb_addr_ = kRegCtrl;
-    apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U;
-    apb_wdata_ |= NextMode();
+    apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~CHJ_BPU_CTRL_MODE_REQ_MASK;
+    apb_wdata_ |= PutField(NextMode(), CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
 
     // Keep pre-computation and lookahead on, so chains run through every change
-    if (knobs_.walk_end_snoops) apb_wdata_ |= 0xCU;
+    if (knobs_.walk_end_snoops) apb_wdata_ |= kCtrlEnables;
     apb_strb_ = static_cast<uint8_t>(1U | Range(0, 15));
     mode_write_due_ = false;
   } else if (knobs_.flush_rate > 0 && !mode_pending_ && Chance(knobs_.flush_rate)) {
@@ -1169,13 +1180,14 @@ void RandomStimulus::DriveApb(PortsIn& in) {
         break;
       case 3:
       case 4:
-        apb_addr_ = static_cast<uint16_t>((Chance(0.5) ? kRegCntT0 : kRegCntT1) + 4 * Range(0, 63));
+        apb_addr_ = static_cast<uint16_t>((Chance(0.5) ? kRegCntT0 : kRegCntT1) + 4 * Range(0, kRegCntWindow - 1));
         break;
       case 5:
         // CTRL fields other than the mode, with random strobes
         apb_write_ = true;
         apb_addr_ = kRegCtrl;
-        apb_wdata_ = (static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U) | ctrl_keep;
+        apb_wdata_ = (static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
+                     PutField(ctrl_keep, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
         apb_strb_ = static_cast<uint8_t>(Range(0, 15));
         break;
       case 6:
@@ -1187,7 +1199,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
       case 7:
         apb_write_ = true;
         apb_addr_ = kRegCntCtrl;
-        apb_wdata_ = (Chance(0.2) ? 1U : 0U) | (Chance(0.3) ? 2U : 0U);
+        apb_wdata_ = (Chance(0.2) ? CHJ_BPU_CNT_CTRL_FREEZE_MASK : 0U) | (Chance(0.3) ? CHJ_BPU_CNT_CTRL_CLEAR_MASK : 0U);
         apb_strb_ = Chance(0.9) ? 0xF : static_cast<uint8_t>(Range(0, 15));
         break;
       case 8:
@@ -1200,10 +1212,10 @@ void RandomStimulus::DriveApb(PortsIn& in) {
         apb_strb_ = 0xF;
         switch (Range(0, 2)) {
           case 0:
-            apb_addr_ = static_cast<uint16_t>(0x018 + 4 * Range(0, 57));
+            apb_addr_ = static_cast<uint16_t>(kRegFirstHole + 4 * Range(0, kRegHoles - 1));
             break;
           case 1:
-            apb_addr_ = static_cast<uint16_t>(0x200 + 4 * Range(0, 895));
+            apb_addr_ = static_cast<uint16_t>(kRegCntT0 + 4 * Range(0, (0x1000 - kRegCntT0) / 4 - 1));
             break;
           default:
             apb_addr_ = static_cast<uint16_t>((Range(0, 0x1FF) & ~3ULL) | Range(1, 3));
@@ -1212,7 +1224,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
         break;
       case 10: {
         // Writes to read-only registers
-        static const uint16_t kReadOnly[] = {kRegId, kRegStatus, kRegCntT0, kRegCntT1 + 0x24};
+        static const uint16_t kReadOnly[] = {kRegId, kRegStatus, kRegCntT0, CounterOffset(1, 9)};
         apb_write_ = true;
         apb_addr_ = kReadOnly[Range(0, 3)];
         apb_wdata_ = static_cast<uint32_t>(Range(0, 0xFFFFFFFF));
@@ -1229,7 +1241,8 @@ void RandomStimulus::DriveApb(PortsIn& in) {
         // Partitioned or reserved mode request
         apb_write_ = true;
         apb_addr_ = kRegCtrl;
-        apb_wdata_ = (static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~3U) | static_cast<uint32_t>(Range(2, 3));
+        apb_wdata_ = (static_cast<uint32_t>(Range(0, 0xFFFFFFFF)) & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
+                     (static_cast<uint32_t>(Range(CHJ_BPU_MODE_PART, 3)) << CHJ_BPU_CTRL_MODE_REQ_SHIFT);
         apb_strb_ = static_cast<uint8_t>(1U | Range(0, 15));
         break;
       default:
@@ -1237,7 +1250,7 @@ void RandomStimulus::DriveApb(PortsIn& in) {
         if (mode_pending_) {
           apb_write_ = true;
           apb_addr_ = kRegCtrl;
-          apb_wdata_ = static_cast<uint32_t>(ctrl_mode_req_ ^ 1U);
+          apb_wdata_ = PutField(ctrl_mode_req_ ^ 1U, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
           apb_strb_ = 0xF;
         } else {
           apb_addr_ = kRegStatus;
@@ -1399,7 +1412,7 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
   }
   if (in.pwrite && in.paddr == kRegFlush && flush_sent_) {
     flush_sent_ = false;
-    const uint32_t kind = in.pwdata & 7U;
+    const uint32_t kind = GetField(in.pwdata, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT);
     if (out.pslverr) {
       ++flushes_refused_;
     } else if (kind >= 1 && kind <= 4 && flush_mode_ < 3) {
@@ -1407,7 +1420,10 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
     }
   }
   if (in.pwrite && in.paddr == kRegCtrl && !out.pslverr) {
-    const uint8_t new_req = (in.pstrb & 1U) ? static_cast<uint8_t>(in.pwdata & 3U) : ctrl_mode_req_;
+    const uint8_t new_req =
+        (in.pstrb & 1U)
+            ? static_cast<uint8_t>(GetField(in.pwdata, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT))
+            : ctrl_mode_req_;
     if (!mode_pending_ && new_req != mode_) {
       mode_pending_ = true;
       pending_since_ = cycle_;
@@ -1422,10 +1438,10 @@ void RandomStimulus::ObserveApb(const PortsIn& in, const PortsOut& out) {
     ctrl_mode_req_ = new_req;
   }
   if (!in.pwrite && in.paddr == kRegStatus && !out.pslverr) {
-    const uint8_t mode = out.prdata & 3U;
-    const bool pending = (out.prdata >> 5) & 1U;
-    const bool walk = (out.prdata >> 3) & 1U;
-    const bool init_done = (out.prdata >> 4) & 1U;
+    const uint8_t mode = static_cast<uint8_t>(GetField(out.prdata, CHJ_BPU_STATUS_MODE_MASK, CHJ_BPU_STATUS_MODE_SHIFT));
+    const bool pending = (out.prdata & CHJ_BPU_STATUS_MODE_PENDING_MASK) != 0;
+    const bool walk = (out.prdata & CHJ_BPU_STATUS_WALK_BUSY_MASK) != 0;
+    const bool init_done = (out.prdata & CHJ_BPU_STATUS_INIT_DONE_MASK) != 0;
     if (mode_pending_ && pending && walk && init_done && !walk_seen_) {
       walk_seen_ = true;
       walk_seen_at_ = cycle_;
@@ -1618,21 +1634,26 @@ void RandomStimulus::QueueRegisterSweep() {
   };
 
   // Reset values, read during the reset walk
-  read(kRegId, 0, true, 0x43484A10);
-  read(kRegCtrl, 0, true, 0x42C);
-  read(kRegStatus, 0, true, 0x08, 0x7F);
+  read(kRegId, 0, true, CHJ_BPU_ID_VALUE);
+  read(kRegCtrl, 0, true, CHJ_BPU_CTRL_RESET);
+  read(kRegStatus, 0, true, CHJ_BPU_STATUS_WALK_BUSY_MASK, kStatusFlags);
   read(kRegFlush, 0, true, 0);
   read(kRegErr, 0, true, 0);
   read(kRegCntCtrl, 0, true, 0);
   // Thread 0 starts in the walk, and snoops and responses with nothing in flight count drops
   // (counters 20, 24, 26 and the learning and launch drops 29 to 31), so those are left to the
   // comparison with the model
-  auto fixed_zero = [](int i) { return i != 6 && i != 20 && i != 24 && i != 26 && (i < 29 || i > 31); };
-  for (int i = 0; i < 64; ++i) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, fixed_zero(i), 0);
-  for (int i = 0; i < 64; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, fixed_zero(i), 0);
+  auto fixed_zero = [](unsigned i) {
+    return i != CHJ_BPU_CNT_REDIR_START && i != CHJ_BPU_CNT_SNOOPS_DROPPED && i != CHJ_BPU_CNT_INPUTS_DROPPED &&
+           i != CHJ_BPU_CNT_PCL_RSP_DROPPED && (i < CHJ_BPU_CNT_LEARN_DROPPED || i > CHJ_BPU_CNT_LEARN_FILTERED);
+  };
+  for (int i = 0; i < kRegCntWindow; ++i) read(CounterOffset(0, i), 0, fixed_zero(i), 0);
+  for (int i = 0; i < kRegCntWindow; ++i) read(CounterOffset(1, i), 0, fixed_zero(i), 0);
 
   // Unmapped and unaligned offsets
-  static const uint16_t kUnmapped[] = {0x018, 0x01C, 0x0FC, 0x100, 0x1FC, 0x400, 0x7FC, 0xFFC, 0x001, 0x002, 0x003, 0x202, 0x301};
+  static const uint16_t kUnmapped[] = {kRegFirstHole,  kRegFirstHole + 4, 0x0FC,     0x100,     0x1FC,
+                                       kRegCntEnd,     0x7FC,             0xFFC,     kRegId + 1, kRegId + 2,
+                                       kRegId + 3,     kRegCntT0 + 2,     kRegCntT1 + 1};
   for (uint16_t addr : kUnmapped) {
     read(addr, 1, true, 0);
     write(addr, 0xFFFFFFFF, 0xF, 1);
@@ -1641,52 +1662,59 @@ void RandomStimulus::QueueRegisterSweep() {
   // Writes to read-only registers and counters, and to FLUSH
   write(kRegId, 0, 0xF, 1);
   write(kRegStatus, 0xFFFFFFFF, 0xF, 1);
-  for (int i = 0; i < 64; i += 5) {
-    write(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0x1234, 0xF, 1);
-    write(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0x1234, 0x1, 1);
+  for (int i = 0; i < kRegCntWindow; i += 5) {
+    write(CounterOffset(0, i), 0x1234, 0xF, 1);
+    write(CounterOffset(1, i), 0x1234, 0x1, 1);
   }
   // FLUSH kind 1 is accepted during the reset walk and quiesces the block, so the kind 4 write and
   // the mode request below are refused by the quiesce
-  write(kRegFlush, 0x1, 0xF, 0);
-  write(kRegFlush, 0x00070004, 0xF, 1);
-  read(kRegId, 0, true, 0x43484A10);
-  read(kRegStatus, 0, true, 0x4C, 0x7F);
+  write(kRegFlush, PutField(CHJ_BPU_FLUSH_ALL, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT), 0xF, 0);
+  write(kRegFlush,
+        PutField(7, CHJ_BPU_FLUSH_ASID_MASK, CHJ_BPU_FLUSH_ASID_SHIFT) |
+            PutField(CHJ_BPU_FLUSH_THREAD_ASID, CHJ_BPU_FLUSH_KIND_MASK, CHJ_BPU_FLUSH_KIND_SHIFT),
+        0xF, 1);
+  read(kRegId, 0, true, CHJ_BPU_ID_VALUE);
+  read(kRegStatus, 0, true,
+       CHJ_BPU_STATUS_QUIESCE_MASK | CHJ_BPU_STATUS_WALK_BUSY_MASK | CHJ_BPU_STATUS_FLUSH_BUSY_MASK, kStatusFlags);
 
   // CTRL fields with every strobe, the mode kept at 0, and refused mode requests
   for (uint8_t strb = 0; strb < 16; ++strb) {
-    write(kRegCtrl, (0xFFFFF0FCu ^ (uint32_t(strb) << 8)) & ~3u, strb, 0);
+    write(kRegCtrl, (0xFFFFF0FCu ^ (uint32_t(strb) << 8)) & ~CHJ_BPU_CTRL_MODE_REQ_MASK, strb, 0);
     read(kRegCtrl, 0, false, 0);
   }
-  write(kRegCtrl, 0x00000F3E | 2u, 0xF, 1);
-  write(kRegCtrl, 0x3u, 0x1, 1);
-  write(kRegCtrl, 0x2u, 0xE, 0);  // byte 0 not strobed, so mode_req stays 0
-  write(kRegCtrl, 0x42C, 0xF, 0);
-  read(kRegCtrl, 0, true, 0x42C);
+  const uint32_t ctrl_fields = CHJ_BPU_CTRL_PCE_EN_MASK | CHJ_BPU_CTRL_LOOKAHEAD_EN_MASK |
+                               CHJ_BPU_CTRL_CONF_THRESHOLD_MASK | CHJ_BPU_CTRL_WAIT_LIMIT_MASK;
+  const uint32_t mode_part = PutField(CHJ_BPU_MODE_PART, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+  write(kRegCtrl, ctrl_fields | mode_part, 0xF, 1);
+  write(kRegCtrl, CHJ_BPU_CTRL_MODE_REQ_MASK, 0x1, 1);
+  write(kRegCtrl, mode_part, 0xE, 0);  // byte 0 not strobed, so mode_req stays 0
+  write(kRegCtrl, CHJ_BPU_CTRL_RESET, 0xF, 0);
+  read(kRegCtrl, 0, true, CHJ_BPU_CTRL_RESET);
 
   // ERR and CNT_CTRL with partial strobes
   write(kRegErr, 0xFFFFFFFF, 0xE, 0);
   write(kRegErr, 0xFFFFFFFF, 0x1, 0);
   read(kRegErr, 0, false, 0);
-  write(kRegCntCtrl, 0x1, 0xF, 0);
-  read(kRegCntCtrl, 0, true, 0x1);
-  write(kRegCntCtrl, 0x3, 0xE, 0);
-  read(kRegCntCtrl, 0, true, 0x1);
-  write(kRegCntCtrl, 0x2, 0x1, 0);
+  write(kRegCntCtrl, CHJ_BPU_CNT_CTRL_FREEZE_MASK, 0xF, 0);
+  read(kRegCntCtrl, 0, true, CHJ_BPU_CNT_CTRL_FREEZE_MASK);
+  write(kRegCntCtrl, CHJ_BPU_CNT_CTRL_FREEZE_MASK | CHJ_BPU_CNT_CTRL_CLEAR_MASK, 0xE, 0);
+  read(kRegCntCtrl, 0, true, CHJ_BPU_CNT_CTRL_FREEZE_MASK);
+  write(kRegCntCtrl, CHJ_BPU_CNT_CTRL_CLEAR_MASK, 0x1, 0);
   read(kRegCntCtrl, 0, true, 0x0);
-  for (int i = 0; i < 28; i += 3) read(static_cast<uint16_t>(kRegCntT0 + 4 * i), 0, false, 0);
-  for (int i = 40; i < 64; ++i) read(static_cast<uint16_t>(kRegCntT1 + 4 * i), 0, true, 0);
+  for (int i = 0; i < 28; i += 3) read(CounterOffset(0, i), 0, false, 0);
+  for (int i = kRegCntCount; i < kRegCntWindow; ++i) read(CounterOffset(1, i), 0, true, 0);
   sweep_queued_ = true;
 }
 
 // Every counter of both threads, read while traffic runs
 void RandomStimulus::QueueCounterSweep() {
   for (int t = 0; t < kThreads; ++t) {
-    for (int i = 0; i < 64; ++i) {
+    for (int i = 0; i < kRegCntWindow; ++i) {
       ScriptOp op;
-      op.addr = static_cast<uint16_t>((t == 0 ? kRegCntT0 : kRegCntT1) + 4 * i);
+      op.addr = CounterOffset(t, i);
       op.expect_err = 0;
-      op.expect_data = i >= 40;
-      op.counter_sweep_end = t == kThreads - 1 && i == 63;
+      op.expect_data = i >= kRegCntCount;
+      op.counter_sweep_end = t == kThreads - 1 && i == kRegCntWindow - 1;
       script_.push_back(op);
     }
   }

@@ -8,13 +8,15 @@ HARNESS_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
 
 HARNESS_DIR := $(HARNESS_ROOT)/dv/harness
 HARNESS_MODEL_DIR := $(HARNESS_ROOT)/dv/model
+HARNESS_SW_DIR := $(HARNESS_ROOT)/sw
 HARNESS_TESTS := $(HARNESS_ROOT)/dv/tests/top_tests.txt
 HARNESS_SRCS := $(HARNESS_DIR)/chj_harness.cpp $(HARNESS_DIR)/chj_random_stim.cpp \
   $(HARNESS_DIR)/chj_directed_stim.cpp $(HARNESS_DIR)/chj_directed_cov.cpp $(HARNESS_DIR)/chj_core_model.cpp $(HARNESS_DIR)/chj_func_cov.cpp \
   $(HARNESS_DIR)/chj_pce_watch.cpp \
   $(wildcard $(HARNESS_DIR)/trace/*.cpp)
 HARNESS_MODEL_SRCS := $(filter-out %/test_model.cpp %/test_precompute.cpp,$(wildcard $(HARNESS_MODEL_DIR)/*.cpp))
-HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_DIR)/trace/*.h $(HARNESS_MODEL_DIR)/*.h)
+HARNESS_HDRS := $(wildcard $(HARNESS_DIR)/*.h $(HARNESS_DIR)/trace/*.h $(HARNESS_MODEL_DIR)/*.h) \
+  $(HARNESS_SW_DIR)/chj_bpu_regs.h
 HARNESS_RTL_F := $(HARNESS_ROOT)/rtl/chj_bpu.f
 HARNESS_RTL := $(addprefix $(HARNESS_ROOT)/,$(shell cat $(HARNESS_RTL_F)))
 
@@ -23,7 +25,7 @@ HARNESS_MODEL_BIN := $(HARNESS_BUILD)/chj_harness_model
 HARNESS_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
   --trace-fst -Wno-fatal --top-module chj_bpu_top
 HARNESS_VFLAGS += -f dv/formal/binds.f
-HARNESS_VCFLAGS := -std=c++17 -O2 -I$(HARNESS_DIR) -I$(HARNESS_DIR)/trace -I$(HARNESS_MODEL_DIR)
+HARNESS_VCFLAGS := -std=c++17 -O2 -I$(HARNESS_DIR) -I$(HARNESS_DIR)/trace -I$(HARNESS_MODEL_DIR) -I$(HARNESS_SW_DIR)
 
 .PHONY: harness harness-model harness-test harness-model-test
 
@@ -45,7 +47,7 @@ $(HARNESS_BIN): $(HARNESS_RTL_F) $(HARNESS_RTL) $(HARNESS_SRCS) $(HARNESS_DIR)/c
 $(HARNESS_MODEL_BIN): $(HARNESS_SRCS) $(HARNESS_MODEL_SRCS) $(HARNESS_HDRS)
 	@mkdir -p $(HARNESS_BUILD)
 	$(HARNESS_CXX) $(HARNESS_CXXFLAGS) -DCHJ_MODEL_ONLY -I$(HARNESS_DIR) -I$(HARNESS_DIR)/trace \
-	  -I$(HARNESS_MODEL_DIR) \
+	  -I$(HARNESS_MODEL_DIR) -I$(HARNESS_SW_DIR) \
 	  $(HARNESS_SRCS) $(HARNESS_MODEL_SRCS) -o $@
 
 # Run every line of the test list (name, seed, cycle watchdog), HARNESS_TEST_JOBS at a time

@@ -5,16 +5,6 @@ namespace chj {
 
 namespace {
 
-constexpr uint16_t kAddrId = 0x000;
-constexpr uint16_t kAddrCtrl = 0x004;
-constexpr uint16_t kAddrStatus = 0x008;
-constexpr uint16_t kAddrFlush = 0x00C;
-constexpr uint16_t kAddrErr = 0x010;
-constexpr uint16_t kAddrCounterCtrl = 0x014;
-constexpr uint16_t kAddrCountersT0 = 0x200;
-constexpr uint16_t kAddrCountersT1 = 0x300;
-constexpr uint16_t kAddrCountersEnd = 0x400;
-
 uint32_t ByteMask(uint8_t strobe) {
   uint32_t mask = 0;
   for (int i = 0; i < 4; ++i) {

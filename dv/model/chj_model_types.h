@@ -44,6 +44,16 @@ constexpr uint32_t kBpuIdDesign = 0x43484Au;
 constexpr uint32_t kBpuIdMajor = 1;
 constexpr uint32_t kBpuIdMinor = 0;
 constexpr uint32_t kBpuId = kBpuIdDesign << 8 | kBpuIdMajor << 4 | kBpuIdMinor;
+// APB register offsets
+constexpr uint16_t kAddrId = 0x000;
+constexpr uint16_t kAddrCtrl = 0x004;
+constexpr uint16_t kAddrStatus = 0x008;
+constexpr uint16_t kAddrFlush = 0x00C;
+constexpr uint16_t kAddrErr = 0x010;
+constexpr uint16_t kAddrCounterCtrl = 0x014;
+constexpr uint16_t kAddrCountersT0 = 0x200;
+constexpr uint16_t kAddrCountersT1 = 0x300;
+constexpr uint16_t kAddrCountersEnd = 0x400;
 constexpr uint8_t kBimCounterReset = 2;
 constexpr uint8_t kPrivUser = 0;
 

@@ -150,13 +150,13 @@ class Bench {
 };
 
 constexpr uint64_t kWalkEnd = 2048;
-constexpr uint16_t kAddrCtrl = 0x004;
-constexpr uint16_t kAddrStatus = 0x008;
-constexpr uint16_t kAddrFlush = 0x00C;
-constexpr uint16_t kAddrErr = 0x010;
-constexpr uint16_t kAddrCounterCtrl = 0x014;
+using chj::kAddrCounterCtrl;
+using chj::kAddrCtrl;
+using chj::kAddrErr;
+using chj::kAddrFlush;
+using chj::kAddrStatus;
 constexpr uint16_t CounterAddr(int tid, int index) {
-  return static_cast<uint16_t>((tid ? 0x300 : 0x200) + 4 * index);
+  return static_cast<uint16_t>((tid ? chj::kAddrCountersT1 : chj::kAddrCountersT0) + 4 * index);
 }
 
 // Start thread 0 in cycle 0 and stream fall-through blocks

@@ -42,8 +42,8 @@ uint16_t Hash(uint64_t pc) {
 uint64_t Pc(uint64_t window, unsigned slot) { return (window << 4) | slot; }
 
 constexpr uint64_t kWalkEnd = 2048;
-constexpr uint16_t kAddrCtrl = 0x004;
-constexpr uint16_t kAddrErr = 0x010;
+using chj::kAddrCtrl;
+using chj::kAddrErr;
 constexpr uint32_t kCtrlReset = 0x42C;  // wait 4, threshold 2, lookahead and pce on
 
 // Counters of the pre-computation path
