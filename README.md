@@ -115,13 +115,12 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,336 to 2,540): `vcall_array_random` 202 to 126 (37.6%), `vcall_list_random` 220 to 137 (37.7%), `vcall_array_shuffled` 1,960 to 1,184 (39.6%), `vcall_list_shuffled` 1,954 to 1,093 (44.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
-| TAGE mispredicts less than the bimodal base alone | `nested_loops` 373 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
+| TAGE mispredicts less than the bimodal base alone | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | four units routed, and the top is not assembled. `chj_ittage` has no negative slack in any check, and `chj_btb` and `chj_tage` none in the checks that the flow repairs, but negative hold with the far-side registers at the other end of the tree. `chj_ittage` (`ecdd5cc`, RTL of `5ddf3bc`): 3,489 cells, 96 flop bits and 8 macros, 4,492.1 µm² at 40.9%, 43,103 µm of wire, 0 DRC and 0 antenna violations; setup worst/total +535.7/0 ps at WC and +888.7/0 ps at BC, hold +101.4/0 ps at WC and +25.1/0 ps at BC, and hold with each far-side register at the other end of the tree +87.4 ps at WC and +5.5 ps at BC. `chj_btb`, second layout (`ecdd5cc`, RTL of `5ddf3bc`): 13,286 cells, 135 flop bits and 16 macros, 23,551.2 µm² at 40.9%, 374,705 µm of wire, 0 DRC and 0 antenna violations; setup +17.3/0 ps at WC and +494.2/0 ps at BC, hold +98.0/0 ps at WC and +35.8/0 ps at BC, and far-end hold +75.0 ps at WC and -34.4/-118.3 ps at BC. `chj_tage`, third layout (`ecdd5cc`, RTL of `5ddf3bc`): 18,509 cells, 476 flop bits and 49 macros, 21,948.1 µm² at 40.9%, 375,481 µm of wire, 0 DRC and 0 antenna violations; setup +130.5/0 ps at WC and +639.7/0 ps at BC, hold +105.2/0 ps at WC and +27.7/0 ps at BC, and far-end hold -110.7/-10,419.6 ps at WC and -197.6/-55,349.6 ps at BC. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC | `make pnr UNIT=chj_ittage`, `make pnr UNIT=chj_btb`, `make pnr UNIT=chj_tage` and `make pnr UNIT=chj_hist`, then `make pnr-report` (far-end hold from the final timing of `f22daac` on the same routed designs) |
 | about 400 MHz on ASAP7 | before placement at 2.5 ns WC, the 250 ps margin that the specification asks for is met at the top. Timed whole from its unit netlists on the RTL of commit `44cacfe`, no endpoint and no through-unit pin group lies below 250 ps. The worst path has 315.0 ps, from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The override path into the histories keeps 372.7 ps (215.7 ps with 302 endpoints below 250 ps before the histories prepared both updates ahead of the override's select), the BTB read path into the correspondence s2 register 744.2 ps, and the repair path from the FTQ into the histories 1,481.7 ps. Timed alone with the 40% port budgets, every unit keeps at least 250 ps on its registered paths but `chj_dep_pred`, whose learning events leave at 214.1 ps (`p2_set_r` to `o_events`; 242.5 ps on `657d008`), a path that keeps 576.5 ps at the top. Routed units miss the target (layout row above) | `make synth-units`, then `make sta-top` |
 
-The `make perf` figures were measured on the RTL of commit `36dc9dc`. The RTL changes since then
-keep every cycle at the ports (the top-level and program tests compare every request and its
-transfer cycle with the model), and `make perf` has not been run on them.
+The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
+which also ran `make isolation`.
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
@@ -146,7 +145,7 @@ check that was not made.
 | Design limit | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout, first on the current RTL) meet it only in the checks that the flow repairs, with the port clock pins that it picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%) passed global routing with -745.3 ps of WC setup on 151 endpoints and had not finished detailed routing when this release was made. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
 | Design limit | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the shares that `make perf` measures stay above the 45% target |
-| Design limit | `launch_dropped` is large under the dispatch programs (5,570 to 12,029 a run) | two launches a lane and eight chains; the launch width and the chain count were not changed |
+| Design limit | `launch_dropped` is large under the dispatch programs (3,031 to 21,387 a run with pre-computation on, `make perf` on commit `97955b0`) | two launches a lane and eight chains; the launch width and the chain count were not changed |
 | Design limit | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
 | Design limit | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
 | Design limit | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
