@@ -2145,6 +2145,308 @@ CI (``.ci/run``) runs ``make lint test elab formal mutants MUTANT_FLAGS=--no-bas
 Synthesis and layout
 --------------------
 
+Unit synthesis
+~~~~~~~~~~~~~~
+
+The figures of release 1.0 come from one run of ``make synth-units SYNTH_UNITS_JOBS=4`` on the RTL
+of commit ``97955b0``. The run was made from a checkout of commit ``34ea72e``, whose ``rtl``,
+``syn`` and ``sw`` folders are the same as those of ``97955b0``. It synthesized and timed all 32
+units of ``rtl/core``, four at a time, in 26 minutes 40 seconds of wall time, while proofs,
+coverage builds and the performance runs shared the machine. ``python3 syn/flow_report.py BUILD``
+prints these figures from the reports of the run. They are taken at the WC corner before
+placement. Cells are standard cells without the macros, and area includes the macros.
+
+===================  =======  =========  ======  =========  =============  ===============
+Unit                 Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
+===================  =======  =========  ======  =========  =============  ===============
+``chj_apb_regs``      23,361      2,770       0    3,085.1        1,050.6            174.8
+``chj_btb``            5,445        135      16   22,608.1          764.0             none
+``chj_corr``         140,955     10,305       2   16,523.5          425.3           -109.3
+``chj_corr_check``     4,185        326       0      524.8          733.6             53.1
+``chj_corr_pbt``      48,461      4,078       2    5,915.1          706.4           -193.1
+``chj_corr_pot``     110,222      5,901       0   12,043.4          675.8           -158.2
+``chj_dep_learn``     13,276        640       0    1,465.5          480.1           -358.6
+``chj_dep_pred``     107,931      9,402       6   14,343.5          309.9           -220.0
+``chj_dep_table``     27,370      2,015       6    4,625.8          669.4            225.1
+``chj_dep_window``    81,685      6,779       0    9,661.4          413.9            -99.0
+``chj_ftq``           29,245      1,934      54    7,967.7          344.2           -420.1
+``chj_ftq_entries``   13,258      1,307       2    1,782.9        1,095.4            175.7
+``chj_ftq_issue``      1,817        271       2      702.1          931.0             59.5
+``chj_ftq_ptrs``       2,693         82       0      300.0          460.1           -431.9
+``chj_ftq_retire``     5,520        156      36    3,532.9          967.4            297.8
+``chj_hist``          34,569      1,530       0    3,594.2          768.5             none
+``chj_iso_ctrl``       4,625        415       0      553.2          852.4             -6.6
+``chj_ittage``         1,710         96       8    4,320.6          966.0             none
+``chj_l0_btb``        40,763      4,752       0    5,510.2          868.5           -113.2
+``chj_pce``           62,742      5,715       0    7,682.7          357.6           -534.4
+``chj_pce_launch``     7,367          0       0      777.2           none           -383.3
+``chj_pce_port``      13,326        342       0    1,378.4          545.6           -249.3
+``chj_pce_stride``    30,204      3,585       0    3,956.8          491.5           -389.2
+``chj_pred_pipe``     11,136      1,321       0    1,377.0          575.7           -189.4
+``chj_ras``           49,879      6,372       0    6,308.5          291.6            280.1
+``chj_smt_arb``          703         87       0       84.6          853.9             32.4
+``chj_tage``          12,299        476      49   21,123.7          749.0             none
+``chj_train``         59,274      6,850       0    7,380.2          319.6           -563.2
+``chj_train_lane``     4,599          0       0      425.5           none           -120.4
+``chj_train_queue``   43,030      5,286       0    5,498.4        1,052.7            164.1
+``chj_train_write``    6,373        738       0      764.4        1,066.1             63.6
+``chj_walk_step``         87         12       0       12.7        1,326.3            374.6
+===================  =======  =========  ======  =========  =============  ===============
+
+"Registered" is the worst setup slack of the paths that start or end at a register or macro, and
+"Input-output" that of the combinational paths from an input to an output. The 15 units of
+``CHJ_TOP_UNITS`` are the instances of ``chj_bpu_top``. Together they have 584,637 cells, 52,160
+flop bits and 135 macros in 122,462.8 um2. The other 17 rows are parts of those units, synthesized
+alone as well. Their inputs come from registers or logic of the parent unit, so their input-output
+rows overstate what the parent sees. ``chj_pce_launch`` and ``chj_train_lane`` hold no flop.
+
+Every registered path of every unit keeps at least 250 ps. The tightest are ``i_train_rec`` into
+``pred_r`` of ``chj_ras`` (291.6 ps), ``u_table.p2_set_r`` to ``o_events`` of ``chj_dep_pred``
+(309.9 ps), ``i_rec`` into ``u_queue.queue_r`` of ``chj_train`` (319.6 ps), ``i_ex_redirect`` to
+a checkpoint macro read address of ``chj_ftq`` (344.2 ps) and ``i_redirect_ex`` into ``chain_r``
+of ``chj_pce`` (357.6 ps). All 5,779 setup endpoints below 250 ps lie on input-output paths. These
+are the worst input-output paths of the units of ``CHJ_TOP_UNITS`` that have one below 0 ps:
+
+=================  ================================================  ========  =========
+Unit               Path                                              Slack ps  Endpoints
+=================  ================================================  ========  =========
+``chj_train``      ``i_rec`` to ``o_events``                           -563.2         64
+``chj_pce``        ``i_redirect_ex`` to ``o_events``                   -534.4         10
+``chj_ftq``        ``i_ex_redirect`` to ``o_snoop_chk``                -420.1          2
+``chj_dep_pred``   ``i_walk_hold`` to ``o_events``                     -220.0          8
+``chj_pred_pipe``  ``i_pce_s2_resp`` to ``o_l0_wr``                    -189.4         19
+``chj_l0_btb``     ``i_lookup_ctx`` to ``o_resp``                      -113.2         82
+``chj_corr``       ``i_tail_fsn`` to ``o_s2_resp``                     -109.3         50
+``chj_iso_ctrl``   ``i_ex_redirect`` to ``o_ex_ctx_change``              -6.6          1
+=================  ================================================  ========  =========
+
+A unit timed alone carries 40% of the 2.5 ns cycle as the budget of each port, which leaves a
+path from an input to an output 500 ps (constraints below). Each of these paths is a part of a
+longer path between units, which ``make sta-top`` times whole. The FTQ also has ``i_mode`` to
+``o_fetch_req`` at -418.3 ps (106 endpoints), and the dependence predictor has the P1 redirect
+drop, ``i_redirect_pd`` to ``o_launch``, at -180.6 ps. At the BC corner only ``chj_train`` has
+negative setup slack before placement (-16.6 ps, total -33.2 ps). The timing script reports no BC
+path, so those endpoints are not named.
+
+Top-level timing
+~~~~~~~~~~~~~~~~
+
+A flat synthesis of the whole design takes too long, so ``make sta-top`` times the block from the
+unit netlists instead. It synthesizes the glue of ``chj_bpu_top`` (the event and error ORs, the
+idle AND and the reset gate of the load port) in the same flow settings, with the units of
+``CHJ_TOP_UNITS`` in ``syn/config.mk`` as black boxes. OpenSTA then links the glue with the
+netlists that ``make synth-units`` left in the build folder and times it with
+``syn/constraint.sdc`` and the WC Liberty files of the cells and macros. The reset is left out, as
+in the unit runs. A path between units is timed on its real drivers and loads rather than on the
+40% budget at each unit port, but the wires carry no parasitics before placement. Run the units
+first, all from the same RTL:
+
+.. code-block:: sh
+
+   make synth-units UNITS="chj_iso_ctrl chj_smt_arb ..." SYNTH_UNITS_JOBS=2
+   make sta-top
+
+The target fails when a unit netlist is missing or older than an RTL file, when a unit is not linked
+as a module or a cell has no Liberty view, and when a report section is missing or holds no path.
+The age check compares file times, so run both targets in the same checkout. A fresh checkout makes
+every netlist look older than the RTL, even when the RTL is the same. ``make pnr-report`` prints the
+same sections. Each section gives the worst setup path of one group at the WC corner with the units
+it passes through. The redirect and snoop sections start at every start point outside the units in
+the fan-in of the FTQ's redirect or snoop inputs, which are the port registers of the glue.
+
+=====================  ==================  =========================================  ===================
+Section                From                Through                                    To
+=====================  ==================  =========================================  ===================
+``redirect:u_ftq``     Redirect inputs                                                FTQ registers and macros
+``redirect:<unit>``    Redirect inputs     The unit's redirect inputs                 The unit's registers
+``repair:<unit>``      Any start point     The repair inputs of the unit              The unit's registers
+``snoop:u_dep_pred``   Snoop inputs        ``o_snoop_chk`` of the FTQ                 Dependence predictor registers
+``through``            Any start point     One input and one output of a unit         Any endpoint
+``s1:<unit>``          The unit's macros   The unit's response outputs                Any endpoint
+``worst``                                                                             The 20 worst endpoints
+``tight``                                                                             Every endpoint below 250 ps
+=====================  ==================  =========================================  ===================
+
+The ``through`` section has one row for each pin group through which a path passes a unit from an
+input to an output without a register. A pin group is one input port and one output port of the
+unit, each bus counted once. The groups are found in the unit's own netlist, which is linked alone
+for this, and every input port among the start points of an output port's fan-in forms a group
+with that output. The reset is left out, as in the timing. Each group is then timed in the linked
+block through the unit's pins of its two ports, so its row gives the worst path that passes the
+unit there, wherever that path starts and ends. A group with no constrained path at the top is
+listed as untimed and fails ``make pnr-report``, and a group that no path passes at all is listed as
+unconnected. Three rows are added by name:
+
+==============  ==========================================================  ==================================
+Row             Through                                                     To
+==============  ==========================================================  ==================================
+``repair``      ``i_repair`` of the histories                               The registers behind ``o_hist``
+``redirect``    ``i_ex_redirect`` or ``i_pd_redirect`` of the FTQ, then     Any endpoint
+                ``o_redirect_ex`` or ``o_redirect_pd``
+``snoop``       ``i_snoop`` and ``o_snoop_chk`` of the FTQ, then            Dependence predictor registers
+                ``i_snoop_chk`` of the dependence predictor
+==============  ==========================================================  ==================================
+
+The histories take a repair checkpoint into the registers behind ``o_hist`` in the cycle in which
+it arrives, so the ``repair`` row ends at those registers and not at the unit output. The target
+also fails when a unit has no count of its pin groups, when a unit's rows do not match its count,
+and when a named row has no timed path.
+
+The pin groups make ``make sta-top`` much longer. On commit ``657d008`` it took 20 minutes 43
+seconds on a machine at a load of 15 to 18, and about 16 and a half minutes of that went to the 228
+groups, each a search of the whole block.
+
+Release run
+^^^^^^^^^^^
+
+``make sta-top`` on commit ``97955b0``, with the netlists of the release's ``make synth-units``
+run, stopped before it timed any path. The target checks by file time that every unit netlist is
+newer than every RTL file. The checkout of ``97955b0`` in which it ran was made after the first
+units had been synthesized from the same RTL in the checkout of ``34ea72e``, so the check failed
+on the ``chj_btb`` netlist, and the release has no top-level timing figures. The latest complete
+run is that of commit ``44cacfe`` below. The package, the top glue and the units ``chj_btb``,
+``chj_corr``, ``chj_dep_pred``, ``chj_ftq``, ``chj_l0_btb``, ``chj_pce``, ``chj_ras``,
+``chj_smt_arb`` and ``chj_train`` have changed since (``git diff 44cacfe 97955b0 -- rtl``), so
+those figures are not the release's.
+
+Figures of commit 44cacfe
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_btb chj_hist"`` on commit ``ab67e11``, ``make
+synth-units UNITS=chj_dep_pred`` on the dependence RTL of commit ``44cacfe``, the netlists of
+earlier runs for the other units (whose RTL was the same), and ``make sta-top`` on ``44cacfe``
+linked 593,878 cells. No endpoint and no pin group lies below 250 ps at the WC corner before
+placement. The worst path of the block has 315.0 ps and runs from the mode register of
+``chj_iso_ctrl`` through the FTQ's redirect outputs and the engine's completion into the
+correspondence s2 register. Register and pin names are shortened by the suffixes that synthesis
+adds and by the RAM wrapper's bank and slice levels. "Units passed" names the units in the order
+that the path enters them, from the start point.
+
+========================  ========  ================================================================  ===========================
+Section                   Slack ps  End                                                               Units passed
+========================  ========  ================================================================  ===========================
+``redirect:u_ftq``        673.7     ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  top > ftq > pred_pipe > ftq
+``redirect:u_iso_ctrl``   1260.0    ``u_iso_ctrl/o_flop_clear[1]/D``                                  top > ftq > iso_ctrl
+``redirect:u_pred_pipe``  1135.4    ``u_pred_pipe/o_l0_lookup_pc[54]/D``                              top > ftq > pred_pipe
+``redirect:u_train``      1591.4    ``u_train/start_clear_r[1]/D``                                    top > ftq > train
+``redirect:u_dep_pred``   1057.5    ``u_dep_pred/u_window.window_now[5559]/D``                        top > ftq > dep_pred
+``redirect:u_pce``        733.1     ``u_pce/chain_r[826]/D``                                          top > ftq > pce
+``redirect:u_corr``       640.6     ``u_corr/u_pot.pot_ptr_r[35]/D``                                  top > ftq > corr
+``repair:u_hist``         1481.7    ``u_hist/o_hist[407]/D``                                          ftq > hist
+``repair:u_ras``          1191.3    ``u_ras/pred_r[41]/D``                                            ftq > ras
+``snoop:u_dep_pred``      1435.4    ``u_dep_pred/u_window.o_p1_valid[0]/D``                           top > ftq > dep_pred
+``s1:u_btb``              744.2     ``u_corr/u_check.s2_res_r[154]/D``                                btb > pred_pipe > corr
+``s1:u_tage``             1666.9    ``u_pred_pipe/s2_tage_r[152]/D``                                  tage > pred_pipe
+``s1:u_ittage``           1894.1    ``u_pred_pipe/s2_ittage_r[78]/D``                                 ittage > pred_pipe
+========================  ========  ================================================================  ===========================
+
+Eleven units have 228 input-output pin groups between them. ``chj_btb``, ``chj_hist``,
+``chj_tage`` and ``chj_ittage`` have none. 226 groups are timed at the top, none is untimed, and
+two are unconnected: ``i_pce_s2_resp`` and ``i_ras_pred`` of the pipeline reach only bits 4 to 41
+of ``o_ras_pred``, which ``chj_ras`` does not read. No group lies below 250 ps. The named rows and
+every group below 400 ps:
+
+==============  ====================================================  ========  ====================================================
+Row             Pin group                                             Slack ps  Units passed
+==============  ====================================================  ========  ====================================================
+``repair``      ``chj_hist`` ``i_repair`` to ``o_hist``               1481.7    ftq > hist
+``redirect``    ``chj_ftq`` ``i_ex_redirect`` or ``i_pd_redirect``    348.4     top > ftq > pce > corr
+                to ``o_redirect_ex`` or ``o_redirect_pd``
+``snoop``       ``chj_ftq`` ``i_snoop`` to ``o_snoop_chk``            1435.4    top > ftq > dep_pred
+\               ``chj_ftq`` ``i_mode`` to ``o_redirect_pd``           315.0     iso_ctrl > ftq > pce > corr
+\               ``chj_pce`` ``i_redirect_pd`` to ``o_complete``       315.0     iso_ctrl > ftq > pce > corr
+\               ``chj_iso_ctrl`` ``i_grant`` to ``o_walk``            331.9     iso_ctrl > train > smt_arb > iso_ctrl > corr
+\               ``chj_smt_arb`` ``i_write_request`` to ``o_grant``    331.9     the same
+\               ``chj_train`` ``i_walk`` to ``o_write_request``       331.9     the same
+\               ``chj_ftq`` ``i_retire`` to ``o_redirect_pd``         346.5     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_pd``    348.4     top > ftq > pce > corr
+\               ``chj_smt_arb`` ``i_ras_live`` to ``o_grant``         350.0     ras > smt_arb > iso_ctrl > corr
+\               ``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_pd``    356.4     top > ftq > pce > corr
+\               ``chj_pred_pipe`` ``i_pce_s2_resp`` to                372.7     corr > pred_pipe > hist
+                ``o_hist_override_valid``
+\               ``chj_ftq`` ``i_mode`` to ``o_redirect_ex``           379.6     iso_ctrl > ftq > pce > corr
+\               ``chj_pce`` ``i_redirect_ex`` to ``o_complete``       379.6     iso_ctrl > ftq > pce > corr
+==============  ====================================================  ========  ====================================================
+
+The other 214 timed groups keep at least 406.1 ps, and ``make pnr-report`` lists them all. The
+groups of the table end in the correspondence s2 registers, either through the engine, whose
+completion output a redirect squashes in the cycle in which it arrives, or through the arbiter's
+grant and the isolation unit, and the override path ends in the history registers. The repair
+into the histories keeps 1481.7 ps at the top before placement, because the checkpoint leaves FTQ
+registers, whereas the routed ``chj_hist`` alone missed by 41.0 ps under the 1,000 ps budget of
+its input. ``chj_dep_pred``'s learning events, from ``u_table.p2_set_r`` to ``o_events``, keep
+576.5 ps into the event counters of ``chj_apb_regs``.
+
+Changes to top-level paths
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The block reached these figures through the changes below. Each row gives ``make sta-top`` on its
+commit at the WC corner before placement, so its figures are of that commit. The architecture
+guide describes the structures under slot arbitration, the L0 BTB, the main BTB and histories and
+repair.
+
+.. list-table:: Top-level path changes
+   :header-rows: 1
+   :widths: 12 48 28 12
+
+   * - Commit
+     - Change
+     - Worst path
+     - Endpoints below 250 ps
+   * - ``a241631``
+     - Before the changes. The redirect, retire and snoop ports fed the FTQ's range check and
+       redirect broadcast directly
+     - -1,308.6 ps from ``i_ex_redirect_fsn`` through the FTQ, the pipeline, the correspondence
+       unit and the engine back into the correspondence unit
+     - 32,834 (19,735 below 0 ps)
+   * - ``36dc9dc``
+     - Design review row 33 registered the redirect, retire and snoop ports and took the
+       wraparound scrub from the tail registers, and the prediction slot path from the FTQ
+       pointers through the arbiter, s0 and the L0 lookup was shortened inside the units
+     - 163.1 ps from ``walk_active_r`` of ``chj_iso_ctrl`` through the training unit, the
+       arbiter, s0 and the L0 lookup into the histories
+     - 1,095
+   * - ``5a0fe46``
+     - The L0 compares the PCs of both threads in every cycle, so ``pred_tid`` only selects a
+       finished s0 prediction, and the BTB finds the jalr candidate from the pairwise slot
+       compares of its sort
+     - 203.2 ps from the correspondence s2 check through the pipeline into the histories
+     - 576
+   * - ``95c4ecf``
+     - Only a redirect gates ``o_hist_s0_valid``, and the histories drop the s0 update beside an
+       override or a wait of the same thread
+     - 215.7 ps on the same path, now through ``o_hist_override_valid``
+     - 302
+   * - ``9fe554d``
+     - The histories form both next states of each thread before the override valid arrives,
+       which then drives only a 2:1 select in front of each history register (``baeeb1a``)
+     - 312.6 ps from the mode register of ``chj_iso_ctrl`` into the correspondence s2 register
+     - 0
+   * - ``44cacfe``
+     - Every BTB bank finds and orders its own hits against its own copy of the lookup key
+       (``ab67e11``), and the dependence table clears the confidence of invalid ways before the
+       learning update
+     - 315.0 ps on the same path
+     - 0
+
+On ``a241631`` a second chain ran from the FTQ tail pointers through the arbiter, s0 and the L0
+lookup into the s1 registers of the pipeline and the histories (-224.6 ps). After ``5a0fe46`` the
+remaining path formed the used and wait flags of the s2 check, which leave the correspondence unit
+1,051 ps after the clock edge, and passed the pipeline's target choice, override and wait into
+the squash that gated ``o_hist_s0_valid``. Up to the run of ``657d008`` with the scripts of
+``92029bb``, the redirect and snoop sections started only at the valid registers of the ports,
+which a name pattern picked, so those sections read too high. The ``worst`` and ``tight`` lists
+covered every path and were not affected.
+
+A Yosys equivalence check of ``chj_hist`` on commits ``657d008`` and ``baeeb1a`` (``equiv_make``,
+``equiv_simple`` and ``equiv_induct`` with the registers matched by name, run by hand outside the
+make targets) proved all 6,790 equivalence points of the late override select, and the assertions
+``a_override_update`` (in every cycle with an override) and ``a_own_update`` (in every cycle)
+check both prepared updates against the shadow model.
+
+Constraints and port clocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Every flow run uses one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). You select the design with ``UNIT`` for ``make pnr`` and the flow variable
 ``CHJ_UNIT`` underneath. The clock is 2.5 ns. Every data port carries the boundary budget of 40% of
@@ -2182,303 +2484,72 @@ sides of a combinational path from an input to an output, which leaves that path
 path is a part of a longer path between two units at the top, so its slack at unit level shows
 where the top-level path spends its time rather than a failure of its own.
 
-``make synth-units`` gave these figures at the WC corner before placement. The
-``chj_pce_port``, ``chj_pce_stride`` and ``chj_pce_launch`` rows were taken at commit 31d5d72 with
-``make synth-units UNITS="chj_pce chj_pce_port chj_pce_stride chj_pce_launch" SYNTH_UNITS_JOBS=2``,
-on the engine with its own mode copy, the flat generator grant and the presented queue head
-(architecture guide, timing structure). The ``chj_pce`` run of that command was stopped in
-technology mapping (abc) after 40 minutes, so the ``chj_pce`` row comes from the same commit with
-``ABC_AREA=1`` added, which maps for area and finished within 40 minutes. The ``chj_corr`` row
-was taken after the POT pointer and squash-span change but before the PBT targets moved into RAM
-arrays (after that move, on the RTL without the POT change, the unit had 131,936 cells, 10,303
-flop bits and 2 macros). The ``chj_tage`` row was taken after the use-alternate change described
-under the FTQ and training units. The other rows were taken on RTL that has not changed since.
-Cells are standard cells without the macros, and
-area includes the macros. The FTQ and training units have later figures of their own below.
+Changes to unit paths
+~~~~~~~~~~~~~~~~~~~~~
 
-==================  =======  =========  ======  =========  =============  ===============
-Unit                Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
-==================  =======  =========  ======  =========  =============  ===============
-``chj_apb_regs``     15,822      2,770       0      2,433          974.1            115.5
-``chj_btb``           3,769         54      16     22,392          596.8             none
-``chj_corr``        137,414     12,733       0     17,301          372.9           -181.2
-``chj_hist``         23,074      1,530       0      2,733          699.5             none
-``chj_iso_ctrl``      3,136        415       0        423          827.4            -90.5
-``chj_ittage``        1,446         96       8      4,303          914.3             none
-``chj_l0_btb``       23,664      4,752       0      3,609          629.2           -330.9
-``chj_pce``          67,401      5,992       0      8,100          356.0           -540.8
-``chj_pce_launch``    7,062          0       0        752           none           -293.6
-``chj_pce_port``     10,079        342       0      1,144          583.8           -225.7
-``chj_pce_stride``   28,264      3,881       0      3,934          516.7           -344.9
-``chj_pred_pipe``     9,981      1,317       0      1,305          634.5           -218.0
-``chj_ras``          49,436      6,372       0      6,278          250.6            229.9
-``chj_smt_arb``         661         87       0         84          823.2            -53.8
-``chj_tage``         12,148        476      49     21,131          611.3             none
-==================  =======  =========  ======  =========  =============  ===============
+The structures below were changed to clear unit paths below 250 ps. Each change was measured with
+``make synth-units`` (WC, before placement) on the commits named, and the figures are of those
+commits, not of the release.
 
-"Registered" is the worst setup slack of the paths that start or end at a register or macro, and
-"Input-output" that of the combinational paths from an input to an output. ``chj_pce_stride``
-is timed alone as well, although it sits inside ``chj_pce``. Every registered path of
-``chj_corr`` keeps more than 250 ps, and its worst input-output path runs from ``i_tail_fsn`` to
-``o_s2_resp``. The ``chj_dep_pred`` run of that time, with the table in flops, was still in
-technology mapping (abc) after more than two hours, so it has no row here; its units have their
-own section below.
+.. list-table:: Unit path changes
+   :header-rows: 1
+   :widths: 16 48 36
 
-Every registered path of the four pre-computation units keeps more than 250 ps. Before
-the change, the same command gave ``chj_pce_port`` -85.6 ps at commit ae7cfe0, from the thread of
-a chain (``i_chain``) through the generator grant into the presented request, which is below the
-34.7 ps recorded earlier. The grant no longer ripples through the nine candidates, the port
-presents its queue head behind a registered thread instead of a copy, and the response's address
-adds only the 12 offset bits behind the pick by ``i_rsp_idx``. The worst registered path of the
-port now runs from ``i_rsp_idx`` into ``queue_r``. ``chj_pce_launch`` holds no flop. The inputs of
-``chj_pce_port`` leave the chain table and the response register of ``chj_pce``, so its input rows
-overstate what the engine sees.
+   * - Unit
+     - Change
+     - Worst path before and after
+   * - ``chj_pce_port``
+     - The generator grant no longer ripples through the nine candidates, and the port presents its
+       queue head behind a registered thread. The grant was later formed once, on the candidates
+       that remain after the mode has removed the other thread's
+     - ``i_chain`` through the grant into the presented request, -85.6 ps on ``ae7cfe0``, and
+       583.8 ps registered on ``31d5d72``. The single grant gave 536.2 ps on ``3522639`` and
+       525.5 ps on ``845ed23``
+   * - ``chj_pce``
+     - The engine takes the mode from its own copy and checks the target of every chain that can
+       complete before the completion is chosen
+     - Ten groups below 250 ps before, the worst 49.5 ps from the chain table to the
+       ``chain_completed`` event, and 356.0 ps on ``31d5d72``
+   * - ``chj_ftq``
+     - Each checkpoint and metadata RAM takes its write row from its own copy of the tail rows,
+       kept apart by a ``keep`` attribute, so that no write-address net reaches more than 9 macro
+       pins
+     - The macro write-address pins at -276.2 ps on ``a241631`` (one AO21 on 52 macro pins), and
+       307.0 ps registered on ``a69ba64``
+   * - ``chj_ftq``
+     - The truncated ends of the blocks moved from flops into two ``fakeregfile_32x46`` arrays
+     - 4,627 to 1,920 flop bits and 47,436 to 28,715 cells, with 289.6 ps and 259.5 ps
+       registered, on ``3522639`` and ``8492657``
+   * - ``chj_train``
+     - The queue writes each block-end update into the free slots where its push can land, the
+       pointer sums come from registers, and lane 1's allocation filter check is made beside
+       lane 0
+     - ``i_rec`` through both lanes into ``u_queue.queue_r``, 102.8 ps at 5,260 endpoints before,
+       and 463.4 ps on ``a241631``
+   * - ``chj_tage``
+     - Each use-alternate counter forms its results of one and two steps from its own register,
+       and the lane contexts only select one
+     - ``i_use_alt_upd`` to ``use_alt_r``, 356.9 ps on ``a241631``, and 611.3 ps registered on
+       ``8ba9a89``
+   * - ``chj_dep_pred``
+     - The window registers every learning request after its lookup, and the learning unit filters
+       and pushes it in the next cycle (design review row 32)
+     - ``i_l2j_rec`` through the jump lookup, the filter and the push into the queues, -205.1 ps
+       input to register on ``3522639``, and 265.1 ps on ``a9e6c6c``
+   * - ``chj_btb``
+     - Every bank compares its own read data against its own copy of the lookup key, and only the
+       payload passes a bank multiplexer
+     - 656.3 ps registered on ``5a0fe46``, and 756.6 ps on ``ab67e11``
+   * - ``chj_ftq_ptrs``, ``chj_smt_arb``, ``chj_pred_pipe``, ``chj_l0_btb``
+     - The prediction slot path from the FTQ pointers through the arbiter, s0 and the L0 lookup was
+       shortened, as the architecture guide describes under slot arbitration and the L0 BTB
+     - Timed whole by ``make sta-top`` from commit ``36dc9dc`` on (top-level timing above)
 
-The generator grant was formed under both ownership rules, with the mode picking one grant at the
-end. It is now formed once, on the candidates that remain after the mode has removed the other
-thread's in partitioned mode, because the mode comes from the engine's own copy. The port was
-synthesized alone on the commit before that change and on the change itself, with the flow steps
-of ``make synth-units`` (``CHJ_UNIT=chj_pce_port``, WC, before placement). Both commits map with
-the area script of ``syn/config.mk``, which the ``31d5d72`` row above predates.
-
-================  ===========  ======  =========  ========  =============  ============================  ===============
-Unit              Commit       Cells   Flop bits  Area um2  Registered ps  Worst registered path         Input-output ps
-================  ===========  ======  =========  ========  =============  ============================  ===============
-``chj_pce_port``  ``3522639``  12,538        342     1,306          536.2  ``i_rsp_idx`` to ``queue_r``           -253.7
-``chj_pce_port``  ``845ed23``  12,964        342     1,342          525.5  ``i_chain`` to ``queue_r``             -215.8
-================  ===========  ======  =========  ========  =============  ============================  ===============
-
-Before the change ``chj_pce`` had ten groups of registered paths below 250 ps, the worst at 49.5 ps
-from the chain table to the ``chain_completed`` event output and at 79.7 ps from the mode input
-into the chain table (305 endpoints). The engine now takes the mode from its own copy and checks
-the target of every chain that can complete before the completion is chosen, and its worst
-registered path keeps 356.0 ps, from the stride stage register to the ``o_events`` output.
-
-The worst input-output paths are ``i_redirect_pd`` to ``o_events`` of ``chj_pce`` (-540.8 ps, with
-a worst BC setup slack of -2.6 ps in that unit), ``i_mode`` to ``o_stride`` of ``chj_pce_stride``
-(-344.9 ps) and ``i_lookup_pc`` to ``o_resp`` of ``chj_l0_btb`` (-329.2 ps). Inside the engine the stride table takes the mode from
-the engine's copy, so its ``i_mode`` path starts at a register there.
-
-FTQ and training units
+Layout of single units
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The FTQ, its parts and the training unit were synthesized on the RTL after the splits, one unit
-at a time (``make synth-units SYNTH_UNITS_JOBS=1 UNITS=chj_ftq``, and likewise for each unit). The
-table gives the WC figures before placement, with the worst path of the registered kinds
-(register to register, input to register, register to output). The ``chj_ftq`` row was taken after
-the copies of the tail rows described below, with ``make synth-units UNITS="chj_ftq chj_btb
-chj_tage chj_ittage" SYNTH_UNITS_JOBS=2`` on commit ``a69ba64``. The other rows were taken on the
-RTL before this section's changes.
-
-====================  =======  =========  ======  ========  =============  ================================================  ===============
-Unit                  Cells    Flop bits  Macros  Area um2  Registered ps  Worst registered path                             Input-output ps
-====================  =======  =========  ======  ========  =============  ================================================  ===============
-``chj_ftq``            48,584      4,627      52    10,310          307.0  ``i_retire`` to a checkpoint macro read address          -539.9
-``chj_ftq_entries``    31,865      3,948       0     4,061        1,015.7  ``trunc_pend_entry_r`` to ``o_lane_end_slot``              117.6
-``chj_ftq_issue``       1,879        271       2       700        1,013.4  request macro data to ``o_fetch_req``                      159.7
-``chj_ftq_ptrs``        2,305         75       0       268          581.7  ``head_r`` to ``o_withdraw``                              -257.0
-``chj_ftq_retire``      6,313        156      36     3,541          963.3  ``i_next_entry`` to a metadata macro read enable           348.2
-``chj_train``          60,482      6,858       0     7,337          102.8  ``i_rec`` to ``u_queue.queue_r``                          -742.8
-====================  =======  =========  ======  ========  =============  ================================================  ===============
-
-Before the write-enable change ``chj_ftq`` had 46,510 cells, 4,521 flop bits and -161.2 ps, from
-the s2 write thread (``i_wr[817]``) to ``u_entries.entry_push_r``. The thread picked the tail, and
-the picked index drove the write address pins of all 52 macros and the 64-entry enable decode
-through one net of 262 fF. A decode written from the tail registers is merged back onto that net
-in synthesis, so ``chj_ftq_entries`` now keeps each thread's tail row one-hot in flops, loaded from
-the next tail that ``chj_ftq_ptrs`` puts out, and the s2 thread and valid only gate those bits.
-The entry registers left the list of paths below 250 ps, but the 208 macro write-address pins
-stayed at -276.2 ps (47,328 cells and 4,585 flop bits, and 47,276 cells with the same slack on
-commit ``a241631``). Each of the four row bits shared by all the RAMs drove 52 macro pins (260 fF)
-from one AO21 cell, because the mapper does not see the loads of the macro pins.
-
-Each checkpoint and metadata RAM now takes its write row from its own copy of the tail rows, as the
-architecture guide describes under the FTQ storage. The copies are 52 flop bits, kept apart by a
-``keep`` attribute on their process, and all of them are in the netlist (``1_2_yosys.v``). Synthesis
-merges the low tail bits of ``chj_ftq_ptrs`` into the first checkpoint copy, so the unit gained 42
-flop bits, and that copy also drives the row of the request array. In the netlist no write-address
-net reaches more than 9 macro pins: 7 checkpoint and 2 request macros on the first copy, 7 on the
-second and the 9 macros of one metadata RAM on each of the others. The only net on a macro address
-or enable pin that reaches more is the constant 0 on the unused top address bit of the 16-row
-metadata RAMs (72 pins on one tie cell). A report of the paths into the macro write addresses of the
-same netlist, made with the flow's ``run`` step and ``report_checks``, gives 991.8 ps for the worst
-(an AO21 on 45 fF), and no registered path of the unit is below 250 ps. The worst registered paths
-are 1,151.5 ps from register to register, 307.0 ps from ``i_retire`` to a checkpoint read address
-and 400.2 ps from ``head_r`` to ``o_snoop_chk``. The input-output figure moved from -446.1 ps to
--539.9 ps, on ``i_pd_redirect`` to ``o_snoop_chk``, a combinational path of the snoop check that the
-change leaves alone.
-
-The same run gave ``chj_btb``, ``chj_tage`` and ``chj_ittage`` the figures of the table of units
-above. In their netlists no net on a macro address or enable pin reaches more than 4 macros (1 in
-``chj_ittage``), because every array takes its address from its own mux. The s0 read address leaves
-``chj_pred_pipe`` as the PC register of the granted thread and reaches the macros only through the
-index hashes and those muxes, so those units need no copies.
-
-The truncated ends of the FTQ blocks were then moved from the entry flops into two arrays, one
-per FTQ half, as the architecture guide describes under the FTQ storage. ``make synth-units
-SYNTH_UNITS_JOBS=1 UNITS=chj_ftq`` gave these WC figures before placement, on the commit before
-the move and on the commit with it.
-
-============  ===========  ======  =========  ======  ========  =============  ===============================================  ===============
-Unit          Commit       Cells   Flop bits  Macros  Area um2  Registered ps  Worst registered path                            Input-output ps
-============  ===========  ======  =========  ======  ========  =============  ===============================================  ===============
-``chj_ftq``   ``3522639``  47,436      4,627      52  10,125.8          289.6  ``i_retire`` to a checkpoint macro read address           -461.3
-``chj_ftq``   ``8492657``  28,715      1,920      54   7,884.9          259.5  ``i_mode`` to a checkpoint macro read address             -489.2
-============  ===========  ======  =========  ======  ========  =============  ===============================================  ===============
-
-The unit lost 2,707 flop bits, the 2,752 of the truncated ends less the 45 of the register that
-forwards a truncation written in the choice cycle and the read half. The two new macros are
-``fakeregfile_32x46``. In the netlist each write-address bit of the two arrays reaches one macro
-pin, and each bit of the issue index reaches four (the two request macros and the two new ones).
-The worst registered paths are 1,108.1 ps from register to register, 259.5 ps from input to
-register and 440.8 ps from register to output, none of them through the new arrays. The worst
-input-output path is ``i_mode`` to ``o_fetch_req`` on both commits, through the presented entry's
-flops and the request length (``len``).
-
-In ``chj_train`` these registered endpoints stay below 250 ps: ``u_queue.queue_r`` (102.8 ps,
-5,260 endpoints), ``accum_r`` (151.6 ps), ``u_queue.queue_tail_r`` (154.0 ps), ``filter_r``
-(159.6 ps) and ``u_queue.queue_count_r`` (190.4 ps). Each runs from ``i_rec`` through lane 0 and
-lane 1 in series. The queue entry path ended in a buffer tree of about 145 ps on the push-driven
-write enables. The queue now writes each block-end update into the free slots where its push can
-land, so that the enables follow only the pointers and the block-end records, and the push only
-selects the data of a shared tail slot. The queue pointer sums are formed from the registers, and
-lane 1's allocation filter check is made beside lane 0 against both threads' filters and lane 0's
-branch, with lane 0's allocation only picking the result.
-
-The training inputs that reach table state were measured again with ``make synth-units``, before
-the changes below with ``UNITS="chj_train chj_tage" SYNTH_UNITS_JOBS=2`` and after them with each
-unit alone (WC, before placement). Commit ``a241631`` holds the queue and filter changes above, ``c28f6cc`` adds the set
-and way to the allocation filters, and ``8ba9a89`` changes the use-alternate counters of
-``chj_tage``.
-
-=============  ===========  ======  =========  ========  =============  ==================================  ===============
-Unit           Commit       Cells   Flop bits  Area um2  Registered ps  Worst registered path               Input-output ps
-=============  ===========  ======  =========  ========  =============  ==================================  ===============
-``chj_train``  ``a241631``  57,606      6,754     7,117          463.4  ``i_rec`` to ``u_queue.queue_r``             -482.6
-``chj_train``  ``c28f6cc``  56,853      6,850     7,109          516.8  ``i_rec`` to ``accum_r``                     -418.2
-``chj_tage``   ``a241631``  10,424        476    20,987          356.9  ``i_use_alt_upd`` to ``use_alt_r``             none
-``chj_tage``   ``8ba9a89``  12,148        476    21,131          611.3  macro data to ``o_tage_resp``                  none
-=============  ===========  ======  =========  ========  =============  ==================================  ===============
-
-No registered endpoint of ``chj_train`` is below 250 ps in either run, so the queue and filter
-changes have cleared the five endpoint groups listed above. The set and way of the eight filter
-entries add 96 flop bits. Lane 1's way mask is formed beside lane 0 from the filter entries that
-lane 0 cannot shift out, and lane 0's allocation only adds its own way or the oldest entry of its
-thread. The worst registered slack did not fall with the filter rule. The worst input-output
-path is still ``i_rec`` to ``o_events``, and after it come the write-slot grant to the table
-writes (``i_grant`` to ``o_tage_wr``, -266.7 ps).
-
-In ``chj_tage`` the use-alternate counters took the two lanes in series: lane 0's context picked
-one of the 64 counters, the stepped value was written back, and lane 1 picked its counter from
-that result, so ``i_use_alt_upd`` reached ``use_alt_r`` through about 1.1 ns of logic. Each
-counter now forms its results of one and two steps from its own register, and the lane contexts
-and directions only select one of them. The path has about 0.5 ns of logic left, with 989.4 ps
-of slack in a report of the paths to ``use_alt_r`` on the ``make synth-units`` netlist, at a cost
-of 1,724 cells. No training cycle moves, so the model is unchanged.
-
-Each record's BTB set is now formed once in ``chj_train`` and passed to its lane, which formed it
-again for the update, and ``chj_tage`` checks at elaboration that ``RETIRE_LANES`` is 2, the lane
-count that its use-alternate step is written for. Both units were synthesized alone on the commit
-before these changes and on each change, with the flow steps of ``make synth-units`` (WC, before
-placement). These commits map with the area script of ``syn/config.mk``, which the rows of the
-table above predate. The ``use_alt_r`` column gives the worst setup slack of the paths to those
-registers on the same netlist.
-
-=============  ===========  ======  =========  ========  =============  ================================  ===============  ================
-Unit           Commit       Cells   Flop bits  Area um2  Registered ps  Worst registered path             Input-output ps  ``use_alt_r`` ps
-=============  ===========  ======  =========  ========  =============  ================================  ===============  ================
-``chj_train``  ``3522639``  58,639      6,850     7,212          349.4  ``i_rec`` to ``u_queue.queue_r``           -531.7              none
-``chj_train``  ``f174473``  59,274      6,850     7,380          319.6  ``i_rec`` to ``u_queue.queue_r``           -563.2              none
-``chj_tage``   ``3522639``  12,492        476    21,140          774.7  macro data to ``o_tage_resp``                none           1,016.8
-``chj_tage``   ``4ef8044``  12,492        476    21,140          774.7  macro data to ``o_tage_resp``                none           1,016.8
-=============  ===========  ======  =========  ========  =============  ================================  ===============  ================
-
-No registered endpoint of either unit is below 250 ps. With the shared set, ``chj_train`` has 635
-more cells and 29.8 ps less registered slack.
-
-The input-output paths of these units are the parts of longer paths between units at the top:
-``i_snoop`` and the redirects to ``o_snoop_chk`` of ``chj_ftq`` (the snoop check is combinational
-by the interface), the redirects and retire lanes to ``o_events``, ``o_err`` and the redirect
-broadcasts of ``chj_ftq`` and ``chj_ftq_ptrs``, and ``i_rec`` to ``o_events`` of ``chj_train``.
-
-Dependence predictor units
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``chj_dep_pred`` was split into ``chj_dep_window``, ``chj_dep_learn`` and ``chj_dep_table``, and
-the table's links moved into ``chj_ram_1r1w`` arrays (design review row 31). The units were
-synthesized alone with ``make synth-units UNITS="chj_dep_table chj_dep_window chj_dep_pred"
-SYNTH_UNITS_JOBS=2`` on commit 9fe6463 (the arrays), and ``chj_dep_learn`` with ``make
-synth-units UNITS=chj_dep_learn SYNTH_UNITS_JOBS=1`` on commit 65dba81 (the split), whose
-``chj_dep_learn`` is the same file. The machine ran several other flows at the same time. The
-table gives the WC figures before placement, with the worst path of the registered kinds.
-
-==================  =======  =========  ======  ========  =============  ===================================================  ===============
-Unit                Cells    Flop bits  Macros  Area um2  Registered ps  Worst registered path                                Input-output ps
-==================  =======  =========  ======  ========  =============  ===================================================  ===============
-``chj_dep_learn``     7,508        640       0       936          646.8  ``queue_r`` head to ``o_dropped``                              -215.8
-``chj_dep_table``    25,304      2,015       6     4,437          640.3  ``p2_set_r`` to ``o_launch_links``                              227.2
-``chj_dep_window``   53,964      6,258       0     7,369          297.2  ``p1_r`` to ``o_lane_src``                                     -555.6
-``chj_dep_pred``    102,654      8,913       6    13,686         -210.2  ``i_l2j_rec`` to ``u_learn.queue_r``                         -1,067.1
-==================  =======  =========  ======  ========  =============  ===================================================  ===============
-
-Cells are standard cells without the macros, and area includes the macros. The six macros of
-``chj_dep_table`` are the three link arrays of 64 x 120 bits, each two ``fakeregfile_64x64``
-slices, and its 2,015 flop bits are mainly the valid bits and contexts (1,792). Its other
-registered paths keep at least 993.4 ps (input to register, ``i_mode`` to ``u_fwd_r``) and
-1,390.4 ps (register to register, into the write data of a launch array). The window keeps the
-producer windows in flops (5,664 bits), and its worst paths are input-output paths that the top
-joins to the learning unit: ``i_head_fsn`` through the P1 drop and the window lookup to
-``o_lane_src`` (-555.6 ps), ``i_l2j_rec`` through the jump lookup to ``o_jump_src`` (-532.1 ps)
-and ``i_head_fsn`` to ``o_p1_live`` (-332.5 ps). The launch links of P2, which now leave the
-arrays, reach ``o_lane_src`` with 1.1 ps of the 500 ps that a unit alone gives an input-output
-path. In ``chj_dep_learn`` the input-output paths run from ``i_p1`` and ``i_l2j_rec`` through the
-filter and the push count to ``o_dropped`` and ``o_filtered``.
-
-The ``chj_dep_pred`` row (the three units and their wiring) comes from a run with ``ABC_AREA=1``
-on the flow command line (``make synth-units BUILD=... UNITS=chj_dep_pred ABC_AREA=1``, same
-commit), which mapped in about 25 minutes. The run with the default mapping script was still in
-technology mapping after about 32 minutes at the time of writing and was stopped. In the whole
-unit the learning paths from the training records are the worst: ``i_l2j_rec`` through the jump
-lookup, the filter and the push to the queue entries (-210.2 ps, 560 endpoints) and to
-``o_events`` (-1,067.1 ps), and the P1 register through the lookup and the filter to
-``o_events`` (-180.5 ps). Register-to-register paths keep 660.1 ps.
-
-Design review row 32 registers every learning request in ``chj_dep_window`` after its lookup,
-and ``chj_dep_learn`` filters and pushes it in the next cycle. The units were synthesized one at a
-time, with ``make synth-units UNITS=NAME SYNTH_UNITS_JOBS=1`` and the area script of
-``syn/config.mk``, on the RTL of commit 3522639 (before the change) and of commit a9e6c6c (after
-it), while the machine ran other flows and builds. The worst path of each kind at WC before
-placement, in ps:
-
-==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
-Unit                RTL      Cells    Flop bits  Macros  Area um2  Reg to reg  In to reg  Reg to out  In to out
-==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
-``chj_dep_window``  3522639   84,151      6,258       0     9,750     1,319.8      481.3       333.7     -556.1
-``chj_dep_window``  a9e6c6c   84,894      6,779       0     9,934     1,247.5      356.1       528.2     -256.9
-``chj_dep_learn``   3522639   10,670        640       0     1,244     1,429.2      533.5       531.9     -339.2
-``chj_dep_learn``   a9e6c6c   13,276        640       0     1,466     1,377.0      480.1       541.0     -358.6
-``chj_dep_pred``    3522639  102,925      8,913       6    13,777       676.1     -205.1      -239.4   -1,090.6
-``chj_dep_pred``    a9e6c6c  110,921      9,402       6    14,607     1,102.8      265.1       262.8     -300.7
-==================  =======  =======  =========  ======  ========  ==========  =========  ==========  =========
-
-Before the change, 650 endpoints of the whole unit had less than 250 ps, 648 of them on the
-paths from ``i_l2j_rec`` through the jump lookup, the filter and the push count into the queues
-and to ``o_events``, and two on the P1 redirect drop to ``o_launch`` (-316.2 ps). After it, every
-registered path keeps at least 250 ps. The worst input-to-register path runs from ``i_l2j_rec`` through the jump lookup into the registered requests, and the worst
-register-to-output path from lane 0's launch array through the lane 1 filter and the counts to
-``o_events``. The request registers add 521 flop bits to the window. The input-output paths
-that remain below 250 ps are the P1 redirect drop, from ``i_head_fsn`` to the valid bits of
-``o_launch`` (-300.7 ps), and the walk hold of the taking cycle, from ``i_walk_hold`` through
-the filter and the counts to ``o_events`` (-276.3 ps, four bits below 0 ps). Alone, the window
-keeps the same redirect path to ``o_p1_live`` (-256.9 ps), where it had the jump and lane
-lookups at its outputs before (``i_l2j_rec`` to ``o_jump_src``, -556.1 ps at 214 endpoints, and
-``i_head_fsn`` to ``o_lane_src``, -421.6 ps). The learning unit now has its
-requests at its inputs, so its input-output paths run from ``i_request`` through the filter
-and the counts to ``o_dropped`` and ``o_filtered``.
-
-The shared squash function of commit ``842fe5b`` later removed ``i_head_fsn`` from the window, the
-predictor and the engine, so the redirect paths above no longer start there. These units have not
-been synthesized with ``make synth-units`` since.
+``make pnr`` was not run on the release RTL, because one layout runs at a time here and takes
+20 minutes to four hours. Each layout below names the commit of its RTL.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
@@ -2513,11 +2584,11 @@ so the unit has no routed figures. A port latency measured on the built tree rep
 fixed figure after this run. On the same placed design it gives the outputs 196 ps to 245 ps.
 
 The third layout of ``chj_hist`` (``make pnr UNIT=chj_hist`` on the RTL of commit ``c9f75b2``,
-whose history logic is that of this release) took the port clock from the built tree and routed
-to the end in 3 h 32 min on the shared machine, 2 h 36 min of it in detailed routing (8.6 GB at
-its peak, 8,280 routing violations after the first pass and none after the last). A second
-layout of the unit, with the same settings, reached detailed routing but did not finish before
-its release. ``make pnr-report`` gives these figures of the routed design:
+whose history logic comes before the s0 history gate of ``95c4ecf`` and the late override select
+of ``baeeb1a``) took the port clock from the built tree and routed to the end in 3 h 32 min on the
+shared machine, 2 h 36 min of it in detailed routing (8.6 GB at its peak, 8,280 routing violations
+after the first pass and none after the last). A second layout of the unit, with the same
+settings, reached detailed routing but did not finish before its release. ``make pnr-report`` gives these figures of the routed design:
 
 =========================  ===========================================================
 Figure                     ``chj_hist``
@@ -2710,12 +2781,14 @@ Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` maps the whole design in one Yosys run of the flow, with the units of
-``CHJ_TOP_UNITS`` kept as modules and mapped one after another. A run on the RTL of commit
+``CHJ_TOP_UNITS`` kept as modules and mapped one after another. It was not run on the release RTL,
+because it took 1 h 47 min and more on earlier RTL, and ``make synth-units`` and ``make sta-top``
+give the unit and block figures instead. Its last complete run was made on the RTL of commit
 ``766371c`` (the RTL of ``3522639``, before the port registers, the FTQ truncated-end arrays, the
-learning stage of design review row 32 and the prediction-slot path changes) completed in 1 h 47
-min of wall time: 16 min to read and canonicalize, 1 h 30 min of synthesis (29 min of it in ABC)
-and 1 min to write the database, with 42 min of CPU time in all. The machine ran other builds at a
-load of 13 to 40 throughout. It gave these figures before placement (area in µm², macros
+learning stage of design review row 32 and the prediction-slot path changes). It took 1 h 47 min of
+wall time: 16 min to read and canonicalize, 1 h 30 min of synthesis (29 min of it in ABC) and 1 min
+to write the database, with 42 min of CPU time in all. The machine ran other builds at a load of 13
+to 40 throughout. The figures below are of that commit, before placement (area in µm², macros
 included):
 
 =================  =========  ==========  ======  ========
@@ -2740,515 +2813,10 @@ Module             Cells      Flip-flops  Macros  Area
 Total              578,734    54,277      133     122,011
 =================  =========  ==========  ======  ========
 
-Top-level timing
-~~~~~~~~~~~~~~~~
-
-A flat synthesis of the whole design takes too long, so ``make sta-top`` times the block from the
-unit netlists instead. It synthesizes the glue of ``chj_bpu_top`` (the event and error ORs, the
-idle AND and the reset gate of the load port) in the same flow settings, with the units of
-``CHJ_TOP_UNITS`` in ``syn/config.mk`` as black boxes. OpenSTA then links the glue with the
-netlists that ``make synth-units`` left in the build folder and times it with
-``syn/constraint.sdc`` and the WC Liberty files of the cells and macros. The reset is left out, as
-in the unit runs. A path between units is timed on its real drivers and loads rather than on the
-40% budget at each unit port, but the wires carry no parasitics before placement. Run the units
-first, all from the same RTL:
-
-.. code-block:: sh
-
-   make synth-units UNITS="chj_iso_ctrl chj_smt_arb ..." SYNTH_UNITS_JOBS=2
-   make sta-top
-
-The target fails when a unit netlist is missing or older than an RTL file, when a unit is not
-linked as a module or a cell has no Liberty view, and when a report section is missing or holds
-no path. ``make pnr-report`` prints the same sections. Each section gives the worst setup path of
-one group at the WC corner with the units it passes through. The redirect and snoop sections
-start at every start point outside the units in the fan-in of the FTQ's redirect or snoop inputs,
-which are the port registers of the glue.
-
-=====================  ==================  =========================================  ===================
-Section                From                Through                                    To
-=====================  ==================  =========================================  ===================
-``redirect:u_ftq``     Redirect inputs                                                FTQ registers and macros
-``redirect:<unit>``    Redirect inputs     The unit's redirect inputs                 The unit's registers
-``repair:<unit>``      Any start point     The repair inputs of the unit              The unit's registers
-``snoop:u_dep_pred``   Snoop inputs        ``o_snoop_chk`` of the FTQ                 Dependence predictor registers
-``through``            Any start point     One input and one output of a unit         Any endpoint
-``s1:<unit>``          The unit's macros   The unit's response outputs                Any endpoint
-``worst``                                                                             The 20 worst endpoints
-``tight``                                                                             Every endpoint below 250 ps
-=====================  ==================  =========================================  ===================
-
-The ``through`` section has one row for each pin group through which a path passes a unit from an
-input to an output without a register. A pin group is one input port and one output port of the
-unit, each bus counted once. The groups are found in the unit's own netlist, which is linked alone
-for this, and every input port among the start points of an output port's fan-in forms a group
-with that output. The reset is left out, as in the timing. Each group is then timed in the linked
-block through the unit's pins of its two ports, so its row gives the worst path that passes the
-unit there, wherever that path starts and ends. A group with no constrained path at the top is
-listed as untimed and fails ``make pnr-report``, and a group that no path passes at all is listed as
-unconnected. Three rows are added by name:
-
-==============  ==========================================================  ==================================
-Row             Through                                                     To
-==============  ==========================================================  ==================================
-``repair``      ``i_repair`` of the histories                               The registers behind ``o_hist``
-``redirect``    ``i_ex_redirect`` or ``i_pd_redirect`` of the FTQ, then     Any endpoint
-                ``o_redirect_ex`` or ``o_redirect_pd``
-``snoop``       ``i_snoop`` and ``o_snoop_chk`` of the FTQ, then            Dependence predictor registers
-                ``i_snoop_chk`` of the dependence predictor
-==============  ==========================================================  ==================================
-
-The histories take a repair checkpoint into the registers behind ``o_hist`` in the cycle in which
-it arrives, so the ``repair`` row ends at those registers and not at the unit output. The target
-also fails when a unit has no count of its pin groups, when a unit's rows do not match its count,
-and when a named row has no timed path.
-
-``make sta-top`` on the RTL of commit ``a241631`` linked 653,426 cells and gave these worst paths
-at the WC corner before placement. Register and pin names are shortened by the suffixes that
-synthesis adds and by the RAM wrapper's bank and slice levels. "Units passed" names the units in
-the order that the path enters them, from the start point.
-
-========================  ========  ==================================================================  ================================================================  ======================
-Section                   Slack ps  Start                                                               End                                                               Units passed
-========================  ========  ==================================================================  ================================================================  ======================
-``redirect:u_ftq``        -263.4    ``i_ex_redirect_fsn[4]``                                            ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  ftq > pred_pipe > ftq
-``redirect:u_iso_ctrl``   289.6     ``i_ex_redirect_fsn[1]``                                            ``u_iso_ctrl/o_flop_clear[3]/D``                                  ftq > iso_ctrl
-``redirect:u_pred_pipe``  167.1     ``i_ex_redirect_fsn[1]``                                            ``u_pred_pipe/pc_r[55]/D``                                        ftq > pred_pipe
-``redirect:u_train``      622.6     ``i_pd_redirect_fsn[0]``                                            ``u_train/start_clear_r[0]/D``                                    ftq > train
-``redirect:u_dep_pred``   -603.1    ``i_ex_redirect_fsn[1]``                                            ``u_dep_pred/queue_r[481]/D``                                     ftq > dep_pred
-``redirect:u_pce``        -407.9    ``i_ex_redirect_fsn[1]``                                            ``u_pce/chain_r[623]/D``                                          ftq > pce
-``redirect:u_corr``       -340.8    ``i_pd_redirect_fsn[0]``                                            ``u_corr/u_check.s2_res_r[257]/D``                                ftq > corr
-``repair:u_hist``         1474.8    ``u_ftq/repair_half_r[1]/Q``                                        ``u_hist/o_hist[415]/D``                                          ftq > hist
-``repair:u_ras``          1191.3    ``u_ftq/repair_half_r[0]/Q``                                        ``u_ras/pred_r[41]/D``                                            ftq > ras
-``snoop:u_dep_pred``      528.1     ``i_snoop_tid[1]``                                                  ``u_dep_pred/p1_valid_r[1]/D``                                    ftq > dep_pred
-``s1:u_btb``              315.6     ``u_btb/g_way[0].u_array.fakeram_256x128/rd_out[44]``               ``u_corr/u_check.s2_res_r[134]/D``                                btb > pred_pipe > corr
-``s1:u_tage``             1498.3    ``u_tage/g_slot[0].g_table[5].u_array.fakeram7_256x32/rd_out[11]``  ``u_pred_pipe/s2_tage_r[152]/D``                                  tage > pred_pipe
-``s1:u_ittage``           1871.8    ``u_ittage/g_table[2].u_ctrl_array.fakeram7_256x32/rd_out[4]``      ``u_pred_pipe/s2_ittage_r[109]/D``                                ittage > pred_pipe
-========================  ========  ==================================================================  ================================================================  ======================
-
-The worst path of the block has -1,308.6 ps. It runs from ``i_ex_redirect_fsn`` through the FTQ's
-range check and redirect broadcast into the prediction pipeline, on into the correspondence unit,
-through the pre-computation engine and back into the correspondence unit. Every setup endpoint
-below 250 ps lies on a path between units: 32,834 endpoints, 19,735 of them with negative slack.
-Each row of the list below gives the worst path of a group of endpoints with the same start bus,
-end register and units passed.
-
-========  ========================================  ==================================================================  =====================================================  =========
-Slack ps  Start                                     End                                                                 Units passed                                           Endpoints
-========  ========================================  ==================================================================  =====================================================  =========
--1308.6   ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.s2_res_r[*]/D``                                    ftq > pred_pipe > corr > pce > corr                    165
--908.9    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.pbt_r[*]/D``                                         ftq > pred_pipe > corr > pce > corr                    4,000
--903.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_slot_r[*]/D``                                    ftq > pred_pipe > corr > pce > corr                    4,352
--900.7    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.queue_r[*]/D``                                       ftq > pred_pipe > corr > pce                           336
--882.7    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.pres_r[*]/D``                                        ftq > pred_pipe > corr > pce                           84
--880.2    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_ptr_r[*]/D``                                     ftq > pred_pipe > corr > pce > corr                    96
--874.7    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.older_r[*]/D``                                       ftq > pred_pipe > corr > pce                           4
--873.9    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.forward_target_r[*]/D``                              ftq > pred_pipe > corr > pce > corr                    76
--867.3    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.o_queue_cnt[*]/D``                                   ftq > pred_pipe > corr > pce                           4
--859.8    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.forward_r[*]/D``                                     ftq > pred_pipe > corr > pce > corr                    2
--830.6    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.o_opc[*]/D``                                         ftq > pred_pipe > corr > pce > corr                    1,216
--830.6    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.o_ctx[*]/D``                                         ftq > pred_pipe > corr > pce > corr                    192
--830.0    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.o_valid[*]/D``                                       ftq > pred_pipe > corr > pce > corr                    32
--819.8    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_rr_r[*]/D``                                      ftq > pred_pipe > corr > pce > corr                    5
--773.2    ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pred_pipe > corr > pce > apb_regs                8
--734.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pot.pot_rr_part_r[*]/D``                                 ftq > pred_pipe > corr > pce > corr                    8
--702.2    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_port.pres_valid_r/D``                                     ftq > pred_pipe > corr > pce                           1
--701.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.wait_count_r[*]/D``                                ftq > pred_pipe > corr > pce > corr                    8
--694.0    ``i_ex_redirect_fsn[*]``                  ``u_pce/chain_r[*]/D``                                              ftq > pred_pipe > corr > pce                           1,208
--687.2    ``i_ex_redirect_fsn[*]``                  ``u_pce/o_chain_info[*]/D``                                         ftq > pred_pipe > corr > pce                           496
--681.8    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.s2_entry_hit_r/D``                                 ftq > pred_pipe > corr > pce > corr                    1
--659.3    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.s2_conf_r[*]/D``                                   ftq > pred_pipe > corr > pce > corr                    2
--653.2    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.wait_mask_r[*]/D``                                 ftq > pred_pipe > corr > pce > corr                    16
--626.5    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.o_waiting[*]/D``                                   ftq > pred_pipe > corr > pce > corr                    2
--603.1    ``i_ex_redirect_fsn[*]``                  ``u_dep_pred/queue_r[*]/D``                                         ftq > dep_pred                                         640
--587.6    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.limit_mark_r[*]/D``                                ftq > pred_pipe > corr > pce > corr                    2
--578.4    ``i_ex_redirect_fsn[*]``                  ``u_corr/u_pbt.g_target[*].u_target_ram.fakeregfile_32x46/wen_in``  ftq > pred_pipe > corr > pce > corr                    2
--508.0    ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > dep_pred > apb_regs                              8
--370.9    ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pce > apb_regs                                   8
--263.4    ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_retire.g_meta[*].u_meta_ram.fakeregfile_32x46/wen_in``    ftq > pred_pipe > ftq                                  36
--251.4    ``i_ex_redirect_fsn[*]``                  ``u_hist/o_hist[*]/D``                                              ftq > pred_pipe > hist                                 472
--239.0    ``i_ex_redirect_fsn[*]``                  ``u_hist/ghr_r[*]/D``                                               ftq > pred_pipe > hist                                 858
--224.6    ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_hist/o_hist[*]/D``                                              ftq > smt_arb > pred_pipe > l0_btb > pred_pipe > hist  34
--220.1    ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_hist/ghr_r[*]/D``                                               ftq > smt_arb > pred_pipe > l0_btb > pred_pipe > hist  166
--124.4    ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.check_r[*]/D``                                     ftq > pce                                              3
--124.3    ``i_ex_redirect_fsn[*]``                  ``u_ras/queue_data_r[*]/D``                                         ftq > pred_pipe > ras                                  2,816
--124.3    ``i_ex_redirect_fsn[*]``                  ``u_ras/queue_link_r[*]/D``                                         ftq > pred_pipe > ras                                  448
--97.3     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.tail_row_r[*]/D``                                 ftq > pred_pipe > ftq                                  64
--96.7     ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pred_pipe > corr > apb_regs                      6
--96.5     ``i_ex_redirect_fsn[*]``                  ``u_ras/queue_valid_r[*]/D``                                        ftq > pred_pipe > ras                                  64
--76.5     ``i_ex_redirect_fsn[*]``                  ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/D``                            ftq > pred_pipe > ftq                                  31
--72.1     ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.table_r[*]/D``                                     ftq > pce                                              3,008
--48.5     ``i_ex_redirect_fsn[*]``                  ``u_ftq/g_ckpt[*].u_ckpt_ram.fakeregfile_32x46/wen_in``             ftq > pred_pipe > ftq                                  14
--47.1     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_start_slot_r[*]/D``                         ftq > pred_pipe > ftq                                  256
--33.7     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_end_slot_r[*]/D``                           ftq > pred_pipe > ftq                                  256
--32.8     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_ctx_r[*]/D``                                ftq > pred_pipe > ftq                                  384
--30.6     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_push_r[*]/D``                               ftq > pred_pipe > ftq                                  64
--24.8     ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.valid_r[*]/D``                                     ftq > pce                                              30
-9.7       ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_redirected_r[*]/D``                         ftq > pred_pipe > ftq                                  64
-14.8      ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.entry_stale_r[*]/D``                              ftq > pred_pipe > ftq                                  64
-23.3      ``i_ex_redirect_fsn[*]``                  ``u_ras/pred_r[*]/D``                                               ftq > pred_pipe > ras                                  90
-24.3      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/tag_r[*]/D``                                             ftq > pred_pipe > l0_btb                               1,024
-24.3      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/pred_r[*]/D``                                            ftq > pred_pipe > l0_btb                               3,264
-24.6      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/ctx_r[*]/D``                                             ftq > pred_pipe > l0_btb                               384
-52.0      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/valid_r[*]/D``                                           ftq > pred_pipe > l0_btb                               64
-55.8      ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/pc_r[*]/D``                                           ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         76
-61.7      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/half_pointer_r[*]/D``                                    ftq > pred_pipe > l0_btb                               10
-70.2      ``i_ex_redirect_fsn[*]``                  ``u_dep_pred/window_r[*]/D``                                        ftq > dep_pred                                         5,664
-73.1      ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_entries.tail_high_r[*]/D``                                ftq > pred_pipe > ftq                                  1
-79.5      ``i_ex_redirect_fsn[*]``                  ``u_l0_btb/pointer_r[*]/D``                                         ftq > pred_pipe > l0_btb                               6
-89.9      ``i_ex_redirect_fsn[*]``                  ``u_dep_pred/window_valid_r[*]/D``                                  ftq > dep_pred                                         32
-110.6     ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.push_valid_r/D``                                   ftq > pred_pipe > corr                                 1
-110.8     ``i_ex_redirect_fsn[*]``                  ``u_ras/o_ckpt[*]/D``                                               ftq > pred_pipe > ras                                  38
-133.3     ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/s1_pred_r[*]/D``                                      ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         51
-157.9     ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.scrub_valid_r/D``                                  ftq > pred_pipe > corr                                 1
-162.9     ``i_ex_redirect_fsn[*]``                  ``u_pce/u_stride.p2_update_r[*]/D``                                 ftq > pce                                              1
-172.0     ``i_ex_redirect_fsn[*]``                  ``u_corr/u_check.o_nowait[*]/D``                                    ftq > pred_pipe > corr                                 2
-195.2     ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/s1_l0_idx_r[*]/D``                                    ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         6
-205.4     ``i_ex_redirect_fsn[*]``                  ``u_apb_regs/pending_r[*]/D``                                       ftq > pred_pipe > apb_regs                             2
-224.1     ``i_ex_redirect_fsn[*]``                  ``u_pred_pipe/s1_valid_r/D``                                        ftq > pred_pipe                                        1
-225.4     ``i_ex_redirect_fsn[*]``                  ``u_pred_pipe/s2_valid_r/D``                                        ftq > pred_pipe                                        1
-233.5     ``i_ex_redirect_fsn[*]``                  ``u_ftq/u_issue.u_req_ram.fakeregfile_64x64/wen_in``                ftq > pred_pipe > ftq                                  2
-248.1     ``u_ftq/g_thread[*].u_ptrs.o_tail[*]/Q``  ``u_pred_pipe/s1_l0_hit_r/D``                                       ftq > smt_arb > pred_pipe > l0_btb > pred_pipe         1
-========  ========================================  ==================================================================  =====================================================  =========
-
-The redirect paths must be cut in the units. The broadcast of the checked redirect reaches the
-prediction pipeline, the dependence predictor, the engine and the correspondence unit in the same
-cycle, and the pipeline passes it on to the correspondence unit, the histories, the return stacks
-and the L0 BTB. A second chain starts at the FTQ tail pointers and runs through the arbiter, the
-pipeline's s0 stage and the L0 lookup into the s1 registers of the pipeline and the histories
-(-224.6 ps). The repair into the histories and return stacks leaves FTQ registers and keeps more
-than 1 ns, and the snoop check into the dependence stage and the s1 macro reads keep more than
-300 ps.
-
-Design review row 33 registered the redirect, retire and snoop ports and took the wraparound
-scrub from the tail registers, and the prediction slot path below was restructured. ``make
-synth-units`` for the 15 units of ``CHJ_TOP_UNITS`` (``SYNTH_UNITS_JOBS=4``) and ``make sta-top``
-on the RTL of commit ``36dc9dc`` linked 577,358 cells and gave these sections at the WC corner
-before placement. The redirect and snoop sections now start at the port registers.
-
-========================  ========  ===================================================================  ===================================
-Section                   Slack ps  End                                                                  Units passed
-========================  ========  ===================================================================  ===================================
-``redirect:u_ftq``        1078.9    ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``     top > ftq > pred_pipe > ftq
-``redirect:u_iso_ctrl``   1693.8    ``u_iso_ctrl/o_flop_clear[1]/D``                                     top > ftq > iso_ctrl
-``redirect:u_pred_pipe``  1580.2    ``u_pred_pipe/pc_r[17]/D``                                           top > ftq > pred_pipe
-``redirect:u_train``      2017.0    ``u_train/start_clear_r[1]/D``                                       top > ftq > train
-``redirect:u_dep_pred``   1551.0    ``u_dep_pred/u_window.window_now[2932]/D``                           top > ftq > dep_pred
-``redirect:u_pce``        1179.4    ``u_pce/chain_r[826]/D``                                             top > ftq > pce
-``redirect:u_corr``       1066.1    ``u_corr/u_pot.pot_ptr_r[35]/D``                                     top > ftq > corr
-``repair:u_hist``         1474.8    ``u_hist/o_hist[415]/D``                                             ftq > hist
-``repair:u_ras``          1191.3    ``u_ras/pred_r[41]/D``                                               ftq > ras
-``snoop:u_dep_pred``      2121.2    ``u_dep_pred/u_window.o_p1_valid[1]/D``                              top > ftq > dep_pred
-``s1:u_btb``              237.5     ``u_corr/u_check.s2_res_r[154]/D``                                   btb > pred_pipe > corr
-``s1:u_tage``             1695.5    ``u_pred_pipe/s2_tage_r[153]/D``                                     tage > pred_pipe
-``s1:u_ittage``           1871.7    ``u_pred_pipe/s2_ittage_r[109]/D``                                   ittage > pred_pipe
-========================  ========  ===================================================================  ===================================
-
-No endpoint has negative slack. The worst path has 163.1 ps and runs from ``walk_active_r`` of
-``chj_iso_ctrl`` through the training unit's write request, the arbiter, the pipeline's s0 stage
-and the L0 lookup into the history registers. 1,095 endpoints lie below 250 ps, all on paths
-between units, in three groups:
-
-========  ===============================================================  ======================================================  =========
-Slack ps  Path                                                             Units passed                                            Endpoints
-========  ===============================================================  ======================================================  =========
-163.1     ``u_iso_ctrl/walk_active_r`` to ``u_hist/o_hist[*]``             iso_ctrl > train > smt_arb > pred_pipe > l0_btb >       191
-                                                                           pred_pipe > hist
-173.1     ``u_iso_ctrl/walk_active_r`` to ``u_hist/ghr_r[*]``              the same                                                857
-237.5     BTB macro read data to ``u_corr/u_check.s2_res_r[*]``            btb > pred_pipe > corr                                  47
-========  ===============================================================  ======================================================  =========
-
-Both groups were then cut inside the units, with every cycle kept, as the architecture guide
-describes under slot arbitration, the L0 BTB and the main BTB. The L0 compares the PCs of both
-threads in every cycle, so ``pred_tid`` only selects a finished s0 prediction, and the BTB finds
-the jalr candidate from the pairwise slot compares of its sort. ``make synth-units`` for the 15
-units of ``CHJ_TOP_UNITS`` (``SYNTH_UNITS_JOBS=3``) and ``make sta-top`` on the RTL of commit
-``5a0fe46`` linked 583,780 cells. The walk-state path into the histories now keeps 839.2 ps and
-``s1:u_btb`` keeps 635.8 ps. The other sections of the table above moved by less than 40 ps
-(``redirect:u_ftq`` 1117.1 ps, ``redirect:u_pred_pipe`` 1591.6 ps, the rest unchanged).
-
-No endpoint has negative slack, but 576 endpoints still lie below 250 ps. They are the history
-registers of the first two groups, whose next worst path the walk-state path had hidden:
-
-========  ===============================================================  ======================================================  =========
-Slack ps  Path                                                             Units passed                                            Endpoints
-========  ===============================================================  ======================================================  =========
-203.2     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/o_hist[*]``           corr > pred_pipe > hist                                 128
-211.0     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/ghr_r[*]``            the same                                                448
-========  ===============================================================  ======================================================  =========
-
-The path forms the used and wait flags of the s2 check in the correspondence unit, which leave
-the unit 1,051 ps after the clock edge. It passes the pipeline's target choice, override and wait
-into the squash of the thread's s0 block, which gates ``o_hist_s0_valid`` (1,789 ps), and the
-histories' choice of update takes the last 489 ps to the fold registers. The histories already
-give an override or a wait of the same thread priority over the s0 block, so the override and
-wait part of that squash can be left out of ``o_hist_s0_valid``, which the next run below does.
-
-The changed units alone in the same run, against an earlier run of the same command on the RTL
-of commit ``05d4175``, which has the L0 change but not the BTB change, for ``chj_btb`` and
-``chj_pred_pipe``, and against the figures of the prediction slot path table below for
-``chj_l0_btb``:
-
-=================  =================  ===============  ==================  ==================  ===================
-Unit               Cells              Flop bits        Area um2            Registered ps       Input-output ps
-=================  =================  ===============  ==================  ==================  ===================
-``chj_btb``        5,527 to 5,531     54 to 54         22,577 to 22,575    645.0 to 656.3      none
-``chj_pred_pipe``  11,219 to 11,259   1,321 to 1,321   1,382.1 to 1,382.3  564.5 to 555.0      -172.3 to -227.4
-``chj_l0_btb``     34,056 to 40,193   4,752 to 4,752   4,740.8 to 5,447.8  879.8 to 857.7      -86.9 to -107.1
-=================  =================  ===============  ==================  ==================  ===================
-
-The L0 gained 6,137 cells for the second set of tag compares and hit selects. The worst
-input-output path of ``chj_pred_pipe`` runs from ``i_pce_s2_resp`` to ``o_hist_s0_valid`` in both
-runs. It is the part of the path above that lies in the pipeline, whose logic the BTB change
-leaves as it was, so the two runs differ there by mapping alone.
-
-The override and wait part of the squash was then taken out of ``o_hist_s0_valid``, as the
-architecture guide describes under histories and repair, so only a redirect gates the s0 update
-and the histories drop it beside an override or a wait of the same thread. Every history register
-takes the value that it took before. ``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_pred_pipe
-chj_hist"``, with the other 13 unit netlists of the run above, and ``make sta-top`` on the RTL of
-commit ``95c4ecf`` linked 583,657 cells. No endpoint has negative slack, and 302 endpoints lie
-below 250 ps, all history registers on the same path:
-
-========  ===============================================================  ======================================================  =========
-Slack ps  Path                                                             Units passed                                            Endpoints
-========  ===============================================================  ======================================================  =========
-215.7     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/o_hist[*]``           corr > pred_pipe > hist                                 73
-228.1     ``u_corr/u_check.s2_res_r[*]`` to ``u_hist/ghr_r[*]``            the same                                                229
-========  ===============================================================  ======================================================  =========
-
-The path now enters the histories through ``o_hist_override_valid``, which picks between the
-override's and the thread's own prepared folds in the late choice of update. A ``report_checks``
-through each history input on the same netlists, run outside the make target, gives 215.7 ps
-through ``i_override_valid`` and 834.4 ps through ``i_s0_valid``. Of the sections, only
-``redirect:u_ftq`` (1131.6 ps) and ``redirect:u_pred_pipe`` (1622.2 ps) moved. Synthesized alone,
-``chj_pred_pipe`` went from 11,259 to 11,136 cells and 1,382.3 to 1,377.0 um2, its registered
-paths keep 575.7 ps, and its worst input-output path (-189.4 ps) runs from ``i_pce_s2_resp`` to
-``o_l0_wr``, followed by ``o_hist_override_valid`` at -183.9 ps. The logic of ``chj_hist`` did
-not change, and its netlist has the same 24,956 cells.
-
-Through-unit paths
-^^^^^^^^^^^^^^^^^^
-
-The redirect and snoop sections above started at the registers that a name pattern picked
-(``*redirect*_r*`` and ``snoop*_r*``), which were only the valid registers of the ports. The
-payload registers (``ex_redirect_in``, ``pd_redirect_in`` and ``snoop_in``) were left out, so
-those sections read too high. The ``worst`` and ``tight`` lists cover every path and were not
-affected. The sections now start at the start points that OpenSTA finds in the fan-in of the FTQ's
-redirect and snoop inputs, and the ``through`` section was added. ``make synth-units
-SYNTH_UNITS_JOBS=2`` for the 15 units of ``CHJ_TOP_UNITS`` on the RTL of commit ``657d008``, and
-``make sta-top`` with the scripts of commit ``92029bb``, whose RTL is the same, linked 592,462
-cells and gave these sections at the WC corner before placement:
-
-========================  ========  ================================================================  ===========================
-Section                   Slack ps  End                                                               Units passed
-========================  ========  ================================================================  ===========================
-``redirect:u_ftq``        673.7     ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  top > ftq > pred_pipe > ftq
-``redirect:u_iso_ctrl``   1260.2    ``u_iso_ctrl/o_flop_clear[1]/D``                                  top > ftq > iso_ctrl
-``redirect:u_pred_pipe``  1135.4    ``u_pred_pipe/o_l0_lookup_pc[54]/D``                              top > ftq > pred_pipe
-``redirect:u_train``      1591.4    ``u_train/start_clear_r[1]/D``                                    top > ftq > train
-``redirect:u_dep_pred``   1045.1    ``u_dep_pred/u_window.window_now[426]/D``                         top > ftq > dep_pred
-``redirect:u_pce``        733.1     ``u_pce/chain_r[826]/D``                                          top > ftq > pce
-``redirect:u_corr``       640.6     ``u_corr/u_pot.pot_ptr_r[35]/D``                                  top > ftq > corr
-``repair:u_hist``         1474.8    ``u_hist/o_hist[415]/D``                                          ftq > hist
-``repair:u_ras``          1191.3    ``u_ras/pred_r[41]/D``                                            ftq > ras
-``snoop:u_dep_pred``      1435.4    ``u_dep_pred/u_window.o_p1_valid[0]/D``                           top > ftq > dep_pred
-``s1:u_btb``              635.8     ``u_corr/u_check.s2_res_r[24]/D``                                 btb > pred_pipe > corr
-``s1:u_tage``             1695.5    ``u_pred_pipe/s2_tage_r[153]/D``                                  tage > pred_pipe
-``s1:u_ittage``           1871.7    ``u_pred_pipe/s2_ittage_r[114]/D``                                ittage > pred_pipe
-========================  ========  ================================================================  ===========================
-
-The worst path of the block and the endpoints below 250 ps did not change from the run on commit
-``95c4ecf`` above: 215.7 ps, and 302 endpoints (73 in ``o_hist`` and 229 in ``ghr_r``), all
-behind the correspondence s2 check.
-
-Eleven units have 228 input-output pin groups between them. ``chj_btb``, ``chj_hist``,
-``chj_tage`` and ``chj_ittage`` have none. 226 groups are timed at the top, none is untimed, and
-two are unconnected: ``i_pce_s2_resp`` and ``i_ras_pred`` of the pipeline reach only bits 4 to 41
-of ``o_ras_pred``, which ``chj_ras`` does not read (its netlist has no load on those bits of
-``i_s2_pred``). One group lies below 250 ps. The named rows and every group below 400 ps:
-
-==============  ====================================================  ========  ====================================================
-Row             Pin group                                             Slack ps  Units passed
-==============  ====================================================  ========  ====================================================
-``repair``      ``chj_hist`` ``i_repair`` to ``o_hist``               1474.8    ftq > hist
-``redirect``    ``chj_ftq`` ``i_ex_redirect`` or ``i_pd_redirect``    348.4     top > ftq > pce > corr
-                to ``o_redirect_ex`` or ``o_redirect_pd``
-``snoop``       ``chj_ftq`` ``i_snoop`` to ``o_snoop_chk``            1435.4    top > ftq > dep_pred
-\               ``chj_pred_pipe`` ``i_pce_s2_resp`` to                215.7     corr > pred_pipe > hist
-                ``o_hist_override_valid``
-\               ``chj_ftq`` ``i_mode`` to ``o_redirect_pd``           312.6     iso_ctrl > ftq > pce > corr
-\               ``chj_pce`` ``i_redirect_pd`` to ``o_complete``       312.6     iso_ctrl > ftq > pce > corr
-\               ``chj_iso_ctrl`` ``i_grant`` to ``o_walk``            325.9     iso_ctrl > train > smt_arb > iso_ctrl > corr
-\               ``chj_smt_arb`` ``i_write_request`` to ``o_grant``    325.9     the same
-\               ``chj_train`` ``i_walk`` to ``o_write_request``       325.9     the same
-\               ``chj_smt_arb`` ``i_ras_live`` to ``o_grant``         345.8     ras > smt_arb > iso_ctrl > corr
-\               ``chj_ftq`` ``i_retire`` to ``o_redirect_pd``         346.5     top > ftq > pce > corr
-\               ``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_pd``    348.4     top > ftq > pce > corr
-\               ``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_pd``    356.4     top > ftq > pce > corr
-\               ``chj_ftq`` ``i_mode`` to ``o_redirect_ex``           377.2     iso_ctrl > ftq > pce > corr
-\               ``chj_pce`` ``i_redirect_ex`` to ``o_complete``       377.2     iso_ctrl > ftq > pce > corr
-==============  ====================================================  ========  ====================================================
-
-The other 213 timed groups keep at least 406.1 ps, and ``make pnr-report`` lists them all. The
-group below 250 ps is the override path of the histories described above. The other groups of the
-table end in the correspondence s2 registers, either through the engine, whose completion output
-a redirect squashes in the cycle in which it arrives, or through the arbiter's grant and the
-isolation unit. The repair into the histories keeps 1474.8 ps at the top before placement,
-because the checkpoint leaves FTQ registers, whereas the routed ``chj_hist`` alone missed by
-41.0 ps under the 1,000 ps budget of its input.
-
-The groups make ``make sta-top`` much longer. The run took 20 minutes 43 seconds on a machine at
-a load of 15 to 18, and about 16 and a half minutes of it went to the 228 groups, each a search
-of the whole block.
-
-Late override select of the histories
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The histories now form both next states of each thread before the override valid arrives: the
-thread's own update (a repair, its s0 block or no change) and the override's update written into
-that thread's buffer. The override valid only drives a 2:1 select in front of each history
-register, as the architecture guide describes under histories and repair. A Yosys equivalence
-check of ``chj_hist`` on commits ``657d008`` and ``baeeb1a`` (``equiv_make``, ``equiv_simple``
-and ``equiv_induct`` with the registers matched by name, run by hand outside the make targets) proved all
-6,790 equivalence points, and the assertions ``a_override_update`` (in every cycle with an override) and
-``a_own_update`` (in every cycle) check both prepared updates against the shadow model.
-
-``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_hist chj_tage chj_ittage"`` on the RTL of commit
-``9fe554d``, with the other 12 unit netlists of the ``657d008`` run above (their RTL is the same),
-and ``make sta-top`` on ``9fe554d`` linked 601,886 cells. No endpoint lies below 250 ps and no pin
-group is below 250 ps. The worst path of the block has 312.6 ps and runs from the mode register
-of ``chj_iso_ctrl`` through the FTQ's redirect outputs and the engine's completion into the
-correspondence s2 register (iso_ctrl > ftq > pce > corr). The override path into the histories
-(``chj_pred_pipe`` ``i_pce_s2_resp`` to ``o_hist_override_valid``) keeps 372.7 ps, and the
-sections are:
-
-========================  ========  ===========================
-Section                   Slack ps  Units passed
-========================  ========  ===========================
-``redirect:u_ftq``        673.7     top > ftq > pred_pipe > ftq
-``redirect:u_iso_ctrl``   1260.3    top > ftq > iso_ctrl
-``redirect:u_pred_pipe``  1135.4    top > ftq > pred_pipe
-``redirect:u_train``      1591.4    top > ftq > train
-``redirect:u_dep_pred``   1045.1    top > ftq > dep_pred
-``redirect:u_pce``        733.1     top > ftq > pce
-``redirect:u_corr``       640.6     top > ftq > corr
-``repair:u_hist``         1481.7    ftq > hist
-``repair:u_ras``          1191.3    ftq > ras
-``snoop:u_dep_pred``      1435.4    top > ftq > dep_pred
-``s1:u_btb``              635.8     btb > pred_pipe > corr
-``s1:u_tage``             1666.9    tage > pred_pipe
-``s1:u_ittage``           1894.1    ittage > pred_pipe
-========================  ========  ===========================
-
-The named rows of the through-unit table give 1481.7 ps for ``repair``, 348.4 ps for
-``redirect`` and 1435.4 ps for ``snoop``. Synthesized alone in the same run, ``chj_hist`` grew
-from 24,956 to 34,569 cells and from 2,854.7 to 3,594.2 um2, because each thread now carries both
-candidates, its history buffer included; its worst path keeps 768.5 ps. ``chj_tage`` (12,299
-cells, 749.0 ps) and ``chj_ittage`` (1,710 cells, 966.0 ps) gained resets of their s1 index
-and tag registers, so that their responses are known after reset for the gate-level replay. The
-run took 18 minutes 54 seconds.
-
-The banked BTB read path and the dependence table's confidence clear came next. ``make synth-units
-SYNTH_UNITS_JOBS=2 UNITS="chj_btb chj_hist"`` on commit ``ab67e11``, ``make synth-units
-UNITS=chj_dep_pred`` on the dependence RTL of commit ``44cacfe``, the other netlists of the runs
-above (whose RTL is unchanged), and ``make sta-top`` on ``44cacfe`` linked 593,878 cells. Again no
-endpoint and no pin group lies below 250 ps. The worst path has 315.0 ps on the same path as
-before, ``s1:u_btb`` keeps 744.2 ps (635.8 ps before the banked read path), ``redirect:u_dep_pred``
-1057.5 ps, and the other sections and named rows are as in the table above. Alone, ``chj_btb`` has
-5,461 cells and 756.6 ps on its registered paths (656.3 ps before). ``chj_dep_pred`` has 111,674
-cells, and its worst registered path, from ``u_table.p2_set_r`` to ``o_events`` under the 40%
-output budget, has 214.1 ps (242.5 ps on ``657d008``, below 250 ps there too). At the top that
-path keeps 576.5 ps into the event counters of ``chj_apb_regs``.
-
-Prediction slot path
-~~~~~~~~~~~~~~~~~~~~
-
-The chain from the FTQ pointers through the arbiter, s0 and the L0 lookup was shortened inside the
-units, as the architecture guide describes under slot arbitration and the L0 BTB. Each changed unit
-was synthesized and timed alone with the commands of ``make synth-units`` (``make synth-units
-SYNTH_UNITS_JOBS=1 UNITS=<unit>``), before the change on commit ``766371c`` and after it on the
-commit that changed the unit. ``chj_ftq_ptrs`` stands for the FTQ, whose other parts did not
-change. The ``chj_pred_pipe`` run after the change was taken on commit ``930e83b``, whose qualified
-history select the next commit takes out again.
-
-=================  =================  ===============  ==================  ==================  ===================
-Unit               Cells              Flop bits        Area um2            Registered ps       Input-output ps
-=================  =================  ===============  ==================  ==================  ===================
-``chj_ftq_ptrs``   2,255 to 2,442     75 to 82         246.1 to 269.1      354.2 to 501.3      -487.9 to -363.1
-``chj_smt_arb``    703 to 721         87 to 87         85.6 to 86.4        796.5 to 836.6      -77.9 to 9.6
-``chj_pred_pipe``  11,403 to 10,711   1,317 to 1,321   1,381.2 to 1,332.6  602.4 to 574.6      -156.3 to -252.0
-``chj_l0_btb``     29,843 to 34,056   4,752 to 4,752   4,209.7 to 4,740.8  632.8 to 879.8      -327.0 to -86.9
-=================  =================  ===============  ==================  ==================  ===================
-
-The worst input-output path of ``chj_pred_pipe`` starts at ``i_pce_s2_resp`` in both runs. After
-the change it ends at ``o_hist_s0_valid``, which had -147.5 ps before, through the squash logic,
-which the change only loads with the two new flops of each thread. The L0 gained 4,213 cells when
-its response select lost the priority chain.
-
-The chain has not been timed whole since the change. The table below adds up, segment by segment,
-the port-to-port delays of the unit reports (the arrival of an output after the clock edge for
-the start, and the setup time at the end), which leaves out the loads and wires between the
-units. On the RTL before the change this estimate gives -306.1 ps into the histories where
-``make sta-top`` gave -224.6 ps, and 23.4 ps into ``pc_r`` where it gave 55.8 ps.
-
-====================================================================  =========  ========
-Segment                                                               Before ps  After ps
-====================================================================  =========  ========
-FTQ occupancy, register to ``o_occupancy`` of ``chj_ftq_ptrs``        374.2      110.6
-Blocks in flight, register to ``o_inflight`` of ``chj_pred_pipe``     284.0      141.0
-Arbiter, ``i_ftq_occupancy`` to ``pred_tid``                          569.4      331.6
-Arbiter, ``i_pipe_inflight`` to ``pred_tid``                          571.8      326.1
-Latest ``pred_tid``                                                   943.6      467.1
-Pipeline, ``pred_tid`` to ``o_l0_lookup_ctx``                         405.3      408.6
-L0, lookup to ``o_resp``                                              827.0      586.9
-Pipeline, ``i_l0_resp`` to ``o_hist_s0_pred``                         173.1      186.7
-Histories, ``i_s0_pred`` to a register with setup                     457.1      457.1
-Estimated slack into the histories                                    -306.1     393.6
-Pipeline, ``i_l0_resp`` to ``pc_r`` with setup                        300.7      336.7
-Estimated slack into ``pc_r``                                         23.4       700.7
-====================================================================  =========  ========
-
-The return-stack live count (``o_live`` of ``chj_ras``) was not timed. It reaches ``pred_tid``
-in 306.4 ps, so it starts the chain if it leaves ``chj_ras`` more than 160 ps after the clock edge.
-
-Whole-design synthesis
-~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth`` with the area script was started on the RTL of commit ``a241631`` once the unit
-runs above had finished, and it was stopped after 24 minutes. Canonicalization had taken
-1 minute 10 seconds. The main Yosys step had run generic synthesis and flop mapping of the whole
-hierarchy in 22 minutes (12 minutes of CPU time), and abc, which maps the 16 modules one at a time
-in name order, had mapped ``chj_apb_regs``, the top glue and ``chj_btb`` and had just started on
-``chj_corr``. The run gave no figures.
-
-The unit netlists that ``make sta-top`` links give the size of the design instead. They were
-synthesized alone with the area script (``make synth-units``, ``ABC_AREA=1``) on the same RTL.
-Ten of them were run to the netlist only, to leave time for the top-level run, so they have no
-timing of their own. The slack columns are those of the unit alone, with the boundary budget on
-every port. ``chj_dep_pred`` took 40 minutes 27 seconds of synthesis (15 minutes 32 seconds of
-CPU time, 13 minutes of it in abc), and this is its first figure.
-
-=================  =======  =========  ======  =========  =============  ===============
-Unit                 Cells  Flop bits  Macros   Area um2  Registered ps  Input-output ps
-=================  =======  =========  ======  =========  =============  ===============
-``chj_iso_ctrl``     4,625        415       0      553.2  852.4          -6.6
-``chj_smt_arb``        703         87       0       85.6  796.5          -77.9
-``chj_pred_pipe``   11,403      1,317       0    1,381.2  not timed      not timed
-``chj_l0_btb``      29,795      4,752       0    4,204.2  not timed      not timed
-``chj_btb``          5,511         54      16   22,577.5  not timed      not timed
-``chj_hist``        24,956      1,530       0    2,854.7  not timed      not timed
-``chj_tage``        13,101        476      49   21,219.9  not timed      not timed
-``chj_ittage``       1,706         96       8    4,320.2  not timed      not timed
-``chj_ras``         51,590      6,372       0    6,458.2  not timed      not timed
-``chj_ftq``         48,116      4,585      52   10,176.6  not timed      not timed
-``chj_train``       58,437      6,754       0    7,168.8  359.0          -506.5
-``chj_dep_pred``   177,106     16,621       0   21,287.4  -332.6         -1,081.0
-``chj_pce``         59,502      6,077       0    7,461.7  not timed      not timed
-``chj_corr``       142,412     10,303       2   16,667.9  421.6          -154.5
-``chj_apb_regs``    23,528      2,770       0    3,050.7  not timed      not timed
-Sum                652,491     62,209     127  129,467.8
-=================  =======  =========  ======  =========  =============  ===============
+An earlier run with the area script, on the RTL of commit ``a241631``, was stopped after 24 minutes.
+Generic synthesis and flop mapping of the whole hierarchy had taken 22 minutes (12 minutes of CPU
+time), and abc, which maps the 16 modules one at a time in name order, had just started on
+``chj_corr``, the fourth. That run gave no figures.
 
 Gate-level simulation
 ---------------------
