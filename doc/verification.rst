@@ -2583,12 +2583,13 @@ more area, and detailed placement failed on 44 of those buffers (DPL-0036). The 
 so the unit has no routed figures. A port latency measured on the built tree replaced the
 fixed figure after this run. On the same placed design it gives the outputs 196 ps to 245 ps.
 
-The third layout of ``chj_hist`` (``make pnr UNIT=chj_hist`` on the RTL of commit ``c9f75b2``,
-whose history logic comes before the s0 history gate of ``95c4ecf`` and the late override select
-of ``baeeb1a``) took the port clock from the built tree and routed to the end in 3 h 32 min on the
+The third layout of ``chj_hist`` (``make pnr UNIT=chj_hist`` on the RTL of commit ``c9f75b2``, whose
+history logic comes before the s0 history gate of ``95c4ecf`` and the late override select of
+``baeeb1a``) took the port clock from the built tree and routed to the end in 3 h 32 min on the
 shared machine, 2 h 36 min of it in detailed routing (8.6 GB at its peak, 8,280 routing violations
-after the first pass and none after the last). A second layout of the unit, with the same
-settings, reached detailed routing but did not finish before its release. ``make pnr-report`` gives these figures of the routed design:
+after the first pass and none after the last). A second layout of the unit, with the same settings,
+reached detailed routing but did not finish before its release. ``make pnr-report`` gives these
+figures of the routed design:
 
 =========================  ===========================================================
 Figure                     ``chj_hist``
