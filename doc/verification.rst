@@ -893,7 +893,12 @@ Top-level tests
        unmapped and unaligned offsets, writes to read-only registers, counters and FLUSH, CTRL
        with every byte strobe and refused mode requests, ERR and CNT_CTRL with partial strobes,
        all with their PSLVERR checked, then six reads of every counter of both threads under
-       traffic and a mode change. The harness compares every read with the model
+       traffic and a mode change. The harness compares every read with the model. Every test
+       of the harness takes its register offsets and fields from the software header
+       ``sw/chj_bpu_regs.h`` (through ``dv/harness/chj_reg_map.h``), and ``chj_harness.cpp``
+       checks the header's ID fields, offsets, counter indexes, modes, flush kinds and ERR
+       fields against the model's own constants at compile time, so a header that differs from
+       the model fails the build and one that differs from the RTL fails these reads
      - 191
    * - ``path_repair``
      - Design-review row 5: a loop through a jalr with a period-3 target, an alternating
@@ -1320,7 +1325,7 @@ partitioned mode. ``make test-programs`` runs every line.
 Assertions
 ----------
 
-Every RTL module but three ends with concurrent assertions on its own rules, and every test runs
+Every RTL module but one ends with concurrent assertions on its own rules, and every test runs
 with them on. Among them:
 
 * FTQ occupancy stays within the thread's share, issue stays between head and tail, an FTQ write
@@ -1363,16 +1368,19 @@ made from the unit's header. A core unit is read with its own assertions ignored
 of them use SVA that the Yosys front end does not read, while ``chj_prio_enc`` is read whole, so
 its own assertions are proved as well. ``make formal`` runs the proofs of as many proof files at
 a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one after another,
-because they share the file's status database. On commit ``e8f1f19`` it took 57 s for its 23
-proofs with ``FORMAL_JOBS=4``, on a machine shared with other runs.
+because they share the file's status database. On the release commit ``97955b0`` it took 63 s for its 23
+proofs with ``FORMAL_JOBS=2``, on a machine shared with other runs.
 
 The two lists are ``FORMAL_PROOFS`` and ``FORMAL_LONG_PROOFS`` in the Makefile.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
-``FORMAL_TIMEOUT`` (1800 s by default) bounds each proof. The run times below were measured with
-the machine's eight cores shared by several other jobs. Those of ``make formal-long`` come from
-runs of one proof at a time through its script (``dv/formal/run_formal.sh``).
+``FORMAL_TIMEOUT`` (1800 s by default) bounds each proof. The run times of the ``make formal``
+tasks below were measured on the commits that added or changed each proof, with the machine's
+eight cores shared by several other jobs. Those of ``make formal-long`` come from one run of the
+target on the release commit ``97955b0``, its four proofs side by side on a machine that also ran
+synthesis, coverage and the performance runs. That run fails, because ``ftq.sby:bmc`` was cut off
+undecided (below).
 
 Every assumption is a port contract of the interface document or an input contract of the
 architecture document, and the checker names it in a comment. Reset is asserted in the first
@@ -1482,7 +1490,7 @@ Input                  Bits  How the checker reads it
    * - ``prims.sby``
      - ``chj_prio_enc``: the lowest request wins, and the index and one-hot outputs name it
      - None
-     - Widths 8 and 5. Proved (abc pdr), 1 s each on commit ``e8f1f19``
+     - Widths 8 and 5. Proved (abc pdr), 1 s or less each on commit ``97955b0``
    * - ``hist.sby``
      - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
        checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
@@ -1515,7 +1523,7 @@ Input                  Bits  How the checker reads it
        disables prediction, and the head's slot length holds while the head stays
      - ``prove_small``: window 20, floor 9. Proved by induction at depth 4 (smtbmc yices), 74 s,
        ``make formal``. ``bmc``: full size, bounded at depth 30 with no counterexample (abc
-       bmc3), 878 s, ``make formal-long``. This depth checks the lemmas but not the floor
+       bmc3), 338 s, ``make formal-long`` on ``97955b0``. This depth checks the lemmas but not the floor
        and the progress rule, which need a run of 32 cycles after reset (depth 34). A run to
        depth 34 passed depth 32 after 1,937 s and was cut off at 2,400 s
    * - ``ftq_ptrs.sby``
@@ -1530,7 +1538,7 @@ Input                  Bits  How the checker reads it
        and a thread is chosen for the cache only when cache-ready
      - Thread 0. ``prove_small``: FTQ of 8, FSN of 5 bits. Proved by induction at depth 3
        (smtbmc yices), 32 s, ``make formal``. ``bmc``: full size, bounded at depth 24 with no
-       counterexample (abc bmc3), 718 s, ``make formal-long``
+       counterexample (abc bmc3), 214 s, ``make formal-long`` on ``97955b0``
    * - ``ftq.sby``
      - ``chj_ftq``: a freely chosen block written at the tail is transferred to the instruction
        cache with its own window, its start slot (or a later one after a replay at the block),
@@ -1572,8 +1580,8 @@ Input                  Bits  How the checker reads it
        ``bmc``: full size (abc bmc3), ``make formal-long``. Before the lemmas were added it was
        bounded at depth 7 with no counterexample in 28 minutes. With them, a run found no
        counterexample in its first five cycles (1,112 s) and was stopped there, so at full size
-       the lemmas are checked to that depth only. Their SVA forms passed the 59 top-level tests
-       and the 41 program tests of the harness
+       the lemmas are checked to that depth only. Their SVA forms pass in every top-level and
+       program test of the harness (71 and 42 lines on ``97955b0``)
    * - ``corr.sby``
      - ``chj_corr``: a result that the s2 check uses has its PBT entry in the block's context and
        thread, and the FSN of the newest fetched instance of its O in that context, or of the
@@ -1613,7 +1621,7 @@ Input                  Bits  How the checker reads it
        minutes. The proofs show that a used result is right. They do not show that a result is
        used whenever it should be, because a list that loses an instance still passes them, so
        that is left to the testbenches and the harness. ``bmc``: full size, bounded at depth 4
-       with no counterexample (abc bmc3), 374 s, ``make formal-long``. Depth 4 is the first at
+       with no counterexample (abc bmc3), 290 s, ``make formal-long`` on ``97955b0``. Depth 4 is the first at
        which a result can be used (reset, a completion, the block in s1, its check in s2). The
        same tasks were also run at full size by induction at depth 2 outside the make targets.
        With the table and stage lemmas assumed and ``ap_target`` left out, ``ap_use`` was proved
@@ -2133,7 +2141,7 @@ Target                  What it runs
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``prims.sby``, ``hist.sby``, ``ras.sby``, the reduced-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``, and every task of ``corr.sby`` but ``bmc``
 ``make formal-long``    The long proofs above: the ``bmc`` tasks of ``smt_arb.sby``, ``ftq_ptrs.sby``, ``ftq.sby`` and ``corr.sby``
-``make mutants``        The mutant rows of the units in ``MUTANT_UNITS``, by default every unit that has a row
+``make mutants``        The mutant rows of the units in ``MUTANT_UNITS``, by default every unit that has a row (the list also names ``chj_prio_enc``, which has none)
 ``make mutants-all``    Every row of the mutant table, whatever its unit
 ``make coverage``       Line, branch and toggle coverage of the RTL over the primitive, FTQ, history, return-stack, correspondence and BTB tests and the top-level and program tests, and the harness's functional bins (outside CI)
 ======================  ===========================================================================
