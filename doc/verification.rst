@@ -1663,11 +1663,20 @@ abort causes are inferred from the redirect or walk of the thread in the abort c
 before, and the wait outcomes from the wait's length and the redirects around its end, because
 neither cause is visible at the ports.
 
-The functional bins below were counted over the 100 harness runs of the whole ``make coverage``
-run described below (59 top-level lines and 41 program lines, design against model) and the
-closure test ``list_pairs`` run after it, 101 runs. ``func_coverage.py`` fails on a bin that no
-run hit unless the table of bins that no test can hit lists it, and on a row of that table whose
-bin was hit.
+Every figure below comes from one whole ``make coverage`` run on commit ``97955b0``, the release.
+It ran the 12 primitive and RAM cases, every unit testbench case (15 FTQ, 10 history, 14
+return-stack, 13 correspondence and 9 BTB runs), the 71 lines of ``dv/tests/top_tests.txt`` and
+the 42 lines of ``dv/tests/program_tests.txt``, 186 runs that each wrote one coverage file. Every
+test passed, and the target ended with status 0. The run took 24 minutes 46 seconds of wall time
+on a machine that ran synthesis, formal proofs and gate-level replays beside it.
+
+``func_coverage.py`` summed the ``fcov:`` lines of the run's 113 harness runs (the 71 top-level
+and 42 program lines, design against model). Of the 349 bins, 345 were hit, and the four that no
+run hit are the four rows of the table of bins that no test can hit. ``func_coverage.py`` fails on
+a bin that no run hit unless that table lists it, and on a row of that table whose bin was hit.
+Where a result below names the runs that hit a bin, it counts the logs of this run whose ``fcov:``
+line for the bin is above 0. "The tests before ``wrap_edge``" are the first 62 lines of
+``dv/tests/top_tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1695,7 +1704,8 @@ bin was hit.
    * - Waits in s2 ended by a result, by the limit, and by a redirect
      - All hit
    * - FSN wraparound of the tail with a live PBT result and with a live POT instance of the thread
-     - Both hit, once each (``vcall_list_long_wrap``)
+     - Both hit, each in five runs: the three ``wrap_edge`` tests, ``jalr_two_calls`` and the
+       program test ``vcall_list_long_wrap`` (26 and 482 times)
    * - Return stacks: committed overflow and underflow, live limit, a repair that leaves no live
        top with a depth above 0 (taken for a repair across the bottom)
      - All hit
@@ -1705,40 +1715,43 @@ bin was hit.
      - Both hit
    * - Redirects out of range by kind (predecode mispredict, execute mispredict, replay), each
        with an FSN not in flight and with a slot outside its block (``redirect.range.*``)
-     - All hit in the runs below
+     - All hit
    * - Two in-range redirects of one thread in one cycle won by the predecode redirect, by the
        execute redirect, and by an execute start (``redirect.two.*``)
-     - All hit in the runs below
+     - All hit
    * - A replay accepted while its thread's request presented at the start of the cycle is at or
        after the replay's FSN (``replay.past_presented``)
-     - Hit in the runs below
+     - Hit
    * - Two block-end records accepted in one cycle, of one thread and of both threads
        (``retire.two_block_ends.*``)
-     - Both hit in the runs below
+     - Both hit
    * - A thread's FTQ share full at the start of a cycle while its registered stall hint is high,
        per thread (``ftq.full_stalled.*``)
-     - Both hit in the runs below
+     - Both hit
    * - Contested prediction slots decided by urgency, by the stall hints and by alternation, and
        contested cache slots (``arb.contest.*``, ``cache.contest``)
-     - All hit in the runs below
+     - All hit
    * - Training writes in one-cycle slots, in two-cycle slots and in partitioned two-cycle slots,
        writes holding a BTB write, a BTB invalidation, a bimodal row, TAGE and ITTAGE, an update
        queue at its 4 entries and a dropped update (``train.*``)
-     - All hit in the runs below
+     - All hit
    * - Start redirects accepted during a clean walk, during a selective walk of the thread and
        during a quiesce (``start.during_*``)
-     - All hit in the runs below
+     - All hit
    * - PSLVERR by cause: unaligned offset, unmapped offset, counter write, write to ID or STATUS,
        CTRL with ``mode_req`` 3, CTRL mode change during a quiesce, FLUSH of a reserved kind,
        during a quiesce, in the reset walk, of thread 1 in single-thread mode, of a walking thread,
        and kind 3 with privilege 2 (``pslverr.*``)
-     - All hit in the runs below
+     - All hit
    * - A redirect of T that meets a position of T on the other side of the FSN wraparound, with
        both in flight, by structure (FTQ, snoops in P0, P1 and P2, chains, PBT results, POT
        instances), by whether the rule drops or keeps it, in each mode, and a chain, PBT result or
        POT instance out of flight while T's range wraps (``squash_wrap.*``). A redirect at 0xFFFF
        with a position at 0x0000, or at 0x0000 with one at 0xFFFF (``squash_edge.*``)
-     - All hit by the three ``wrap_edge`` tests and by no other test
+     - All hit. The ``squash_edge.*`` bins come only from the three ``wrap_edge`` tests, each of
+       which hits all 14. Each ``squash_wrap.*`` bin comes from the ``wrap_edge`` test of its mode,
+       and the program test ``vcall_list_long_wrap`` also hits seven of the single-thread bins (a
+       chain, a PBT result and a POT instance kept or out of flight, and an FTQ block kept)
    * - Address generator grants: two in one cycle in each mode, to both threads, a response step
        beside a chain, a third candidate left waiting, and a wanting chain passed over for a later
        one (``pce.grant.*``)
@@ -1747,22 +1760,27 @@ bin was hit.
        (also of two threads) and two retire requests, each in one dependence set or in two, and a
        filtered or dropped request beside a pushed one (``learn.*``)
      - All hit. Two retire requests in one cycle come only from ``wrap_edge_shared``,
-       ``wrap_edge_part`` and ``learn_same_set``, and the two bins of one set with a retire
-       request only from ``learn_same_set``
+       ``wrap_edge_part`` and the two ``learn_same_set`` lines, and two in one set only from
+       ``learn_same_set`` with seed 531. A snoop and a retire request in one set come from
+       ``learn_same_set`` with seed 532 and from 12 program tests, and from no other top-level
+       test
    * - Training records of two blocks in one cycle, in one BTB set or in two in each mode, and of
        both threads (``train.two_blocks.*``)
      - All hit by the tests before ``wrap_edge``
    * - Two use-alternate steps in one cycle of one context or of two, opposite steps of one
        context, and opposite steps from a counter at 0 or 15, where the lane order decides the
        result (``tage.use_alt.two_lanes.*``)
-     - All hit by ``use_alt_two_lanes``. The earlier tests hit only one context (25 times) and
-       opposite steps (3 times)
+     - All hit by ``use_alt_two_lanes``. The other top-level tests hit only one context (25
+       times) and opposite steps (3 times), and the program test ``nested_loops`` hits one
+       context, opposite steps and a counter at a bound, so two contexts come only from
+       ``use_alt_two_lanes``
    * - Blocks entering s2 with several BTB ends: a jalr as the first of two or of three
        unconditional hits, after a conditional, behind another unconditional hit, at the slot of
        another way, below the start slot, and a first jalr whose PBT entry holds a result, or
        beside another jalr hit, later or below the start slot, whose entry holds one
        (``btb.ends.*``)
-     - All hit. The two bins of another jalr with a result come only from ``jalr_two_calls``
+     - All hit. Of the top-level tests only ``jalr_two_calls`` hits the two bins of another jalr
+       with a result, and 15 program tests hit both
    * - Lowest-index allocations at the top of their range: the last L0 entry, the last of each
        half and the first of thread 1's half in partitioned mode, chain entry 7, three launches in
        one cycle, launches on both sides of a busy entry, and the last POT entry, and the last of
@@ -1774,51 +1792,37 @@ bin was hit.
        and second cycle of a two-cycle slot, of the slot's own thread and of the other
        (``arb.hold.*``, ``arb.two_cycle.*``)
      - All hit by the tests before ``wrap_edge``
+   * - Overrides and waits in s2 in shared and partitioned mode, and what meets them: a
+       prediction grant of the own or the other thread in the same cycle, a repair or a redirect
+       of the other thread, a redirect of either thread or a squash of the other in the next
+       cycle, a full FTQ share, a quiesce, the first squash after a change between shared and
+       partitioned mode, and overrides to a pre-computed target or with two history bits
+       (``squash.*``)
+     - All hit, and ``hist_squash_mix`` hits every one. The two bins of the first wait after a
+       mode change and ``squash.wait.own_redirect_next.pd`` come from no other run
 
-The rows from the FSN wraparound on come from ``ObservePaths`` in ``chj_func_cov.cpp``, which
-keeps the model's state at the start of each cycle (pointers, contexts, the snoops of P0, P1 and
-P2, chains, PBT and POT, pending learning requests, training-stage records, L0 valid bits, hold
-and stall state) and compares it with the state and events at its end. They were counted over one
-``make test-top`` run and one ``make harness-model-test`` run of the 71 lines of
-``dv/tests/top_tests.txt`` with the harness of commit ``c26996d`` on the RTL of commit
-``5ddf3bc``, all passing, with the same counts in both, and
-``make coverage`` was not run with them. "The tests before ``wrap_edge``" are the first 62 lines.
+The rows from the redirects out of range to the PSLVERR causes come from ``ObserveControl`` in
+``chj_func_cov.cpp``, which reads the inputs, the outputs, the model's events and the model's state
+at the start of the cycle (pointers, presented requests, credits, registered stall hints, the head
+of each update queue). The rule that decided a contest is taken from the credits and hints at the
+start of the cycle in the order of the arbitration rules, and the cause of a PSLVERR from the
+inputs of the first access cycle and the state at its start, in the order of the interface
+document's tables. The rows from the redirects across the FSN wraparound to the hold of two-cycle
+requests come from ``ObservePaths``, which keeps the model's state at the start of each cycle
+(pointers, contexts, the snoops of P0, P1 and P2, chains, PBT and POT, pending learning requests,
+training-stage records, L0 valid bits, hold and stall state) and compares it with the state and
+events at its end. The last row comes from ``ObserveSquash``, which takes an s2 block that no
+redirect squashed and that was not written as a wait, because a wait is the only other squash of
+s2.
 
-The rows from the redirects out of range on were added after that run and are not in its figures.
-They come from ``ObserveControl`` in ``chj_func_cov.cpp``, which reads the inputs, the outputs, the
-model's events and the model's state at the start of the cycle (pointers, presented requests,
-credits, registered stall hints, the head of each update queue). The rule that decided a contest
-is taken from the credits and hints at the start of the cycle in the order of the arbitration
-rules, and the cause of a PSLVERR from the inputs of the first access cycle and the state at its
-start, in the order of the interface document's tables. Every one of them was hit in one run of
-the 61 lines of ``dv/tests/top_tests.txt`` against the design and in one run of the same list
-against the model alone, all passing. Of the program tests only ``loop_kernel``,
-``mix_vcall_call_return``, ``pce_list_selflink`` and ``part_list_random_hostile`` were run with
-them (against the design, passing), and ``make coverage`` was not run with them.
-
-The RTL figures below come from one whole ``make coverage`` run on the RTL of commit ``c9f75b2``:
-the 15 primitive and RAM cases, every unit testbench line (15 FTQ, 10 history, 14 return-stack and
-13 correspondence runs), the 59 lines of ``dv/tests/top_tests.txt`` and the 41 lines of
-``dv/tests/program_tests.txt`` that came before ``list_pairs``, 167 coverage files in all, every
-test passing. The run missed nine points that the table of unreachable points did not list. Eight of
-them are now listed: the ``return`` arm of the use-alternate step in ``chj_tage.sv`` and the seven
-points of the RAM macro choice in ``chj_ram_pkg.sv``, which runs only at elaboration. The ninth is
-the switch of a chain to a lookahead chain on a link read of the shared port in ``chj_pce.sv`` (a
-chain that reads a link back to its origin's consumer hash after its first load), which no test of
-the run reached. The program test ``list_pairs`` was added for it and run alone with the same
-coverage harness binary, because a program test needs no new harness build, and its coverage file
-was merged with the 167 files of the run (``verilator_coverage --write``, then
-``coverage_report.py``). The figures below are that merge. They leave out the points of assertion
-code and the unreachable points of the table below ("Left out" counts both). Every file meets the
-target, and no missed point is left without a row. A whole ``make coverage`` run with ``list_pairs``
-in the list has not been made.
-
-That run still held three primitives that no unit instantiated (a FIFO, a round-robin arbiter and
-a population count), which five of the 15 primitive and RAM cases tested. They have since been
-removed from the design, and their rows are left out of the table below. The All files row is the run's own total
-less their points (8 line, 16 branch and 414 toggle points, all hit but 3 toggles). The
-``chj_prio_enc`` row comes from the removed arbiter cases and the top-level tests, because its own
-cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run with coverage.
+The RTL figures below leave out the points of assertion code and the unreachable points of the
+table after them ("Left out" counts both). Every file meets the target. The run reported 0 missed points that the
+table of unreachable points does not list and 0 stale exclusions, so every row of that table
+matched a missed point. A row matches every missed point of its file, kind and source text, so the
+17 rows matched 19 points: the row of ``chj_ftq.sv`` matches two (lines 62 and 72), and the
+``if (taken) begin`` row of ``chj_train_lane.sv`` two. ``coverage_report.py`` prints no row for
+``chj_ram_pkg.sv``, because every point of that file is unreachable. Its row below is taken from
+the report's list of missed points that the table lists, and the All files row counts its 7 points.
 
 .. list-table::
    :header-rows: 1
@@ -1832,7 +1836,7 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
    * - ``rtl/chj_bpu_top.sv``
      - 10 of 10 (100.0%)
      - 2 of 2 (100.0%)
-     - 10,715 of 13,132 (81.6%)
+     - 10,945 of 13,332 (82.1%)
      - 0
    * - ``rtl/common/chj_clear_check.sv``
      - none
@@ -1847,58 +1851,58 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
    * - ``rtl/core/chj_apb_regs.sv``
      - 19 of 19 (100.0%)
      - 34 of 34 (100.0%)
-     - 1,164 of 1,388 (83.9%)
+     - 1,170 of 1,388 (84.3%)
      - 0
    * - ``rtl/core/chj_btb.sv``
-     - 27 of 27 (100.0%)
-     - 12 of 12 (100.0%)
-     - 1,256 of 1,300 (96.6%)
-     - 0
+     - 50 of 50 (100.0%)
+     - 26 of 26 (100.0%)
+     - 4,880 of 5,284 (92.4%)
+     - 23
    * - ``rtl/core/chj_corr.sv``
      - 7 of 7 (100.0%)
      - 16 of 16 (100.0%)
-     - 3,085 of 3,596 (85.8%)
+     - 3,089 of 3,596 (85.9%)
      - 0
    * - ``rtl/core/chj_corr_check.sv``
      - 29 of 29 (100.0%)
      - 42 of 42 (100.0%)
-     - 2,677 of 3,182 (84.1%)
+     - 2,679 of 3,182 (84.2%)
      - 20
    * - ``rtl/core/chj_corr_pbt.sv``
      - 19 of 19 (100.0%)
      - 38 of 38 (100.0%)
-     - 2,704 of 2,878 (94.0%)
+     - 2,708 of 2,878 (94.1%)
      - 12
    * - ``rtl/core/chj_corr_pot.sv``
      - 22 of 22 (100.0%)
      - 28 of 28 (100.0%)
-     - 3,262 of 3,346 (97.5%)
+     - 3,264 of 3,346 (97.5%)
      - 0
    * - ``rtl/core/chj_dep_learn.sv``
      - 27 of 27 (100.0%)
      - 16 of 16 (100.0%)
-     - 754 of 936 (80.6%)
+     - 756 of 936 (80.8%)
      - 0
    * - ``rtl/core/chj_dep_pred.sv``
      - 4 of 4 (100.0%)
      - none
-     - 1,393 of 1,786 (78.0%)
+     - 1,311 of 1,702 (77.0%)
      - 0
    * - ``rtl/core/chj_dep_table.sv``
      - 49 of 49 (100.0%)
      - 32 of 32 (100.0%)
-     - 3,831 of 4,018 (95.3%)
+     - 3,833 of 4,018 (95.4%)
      - 0
    * - ``rtl/core/chj_dep_window.sv``
-     - 55 of 55 (100.0%)
-     - 20 of 20 (100.0%)
-     - 1,881 of 2,250 (83.6%)
+     - 53 of 53 (100.0%)
+     - 22 of 22 (100.0%)
+     - 1,889 of 2,250 (84.0%)
      - 0
    * - ``rtl/core/chj_ftq.sv``
      - 35 of 35 (100.0%)
      - 30 of 30 (100.0%)
-     - 3,209 of 3,560 (90.1%)
-     - 6
+     - 3,585 of 3,936 (91.1%)
+     - 9
    * - ``rtl/core/chj_ftq_entries.sv``
      - 38 of 38 (100.0%)
      - 40 of 40 (100.0%)
@@ -1906,13 +1910,13 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
      - 0
    * - ``rtl/core/chj_ftq_issue.sv``
      - 15 of 15 (100.0%)
-     - 26 of 26 (100.0%)
-     - 2,198 of 2,204 (99.7%)
+     - 28 of 28 (100.0%)
+     - 2,204 of 2,204 (100.0%)
      - 0
    * - ``rtl/core/chj_ftq_ptrs.sv``
      - 19 of 19 (100.0%)
      - 34 of 34 (100.0%)
-     - 1,694 of 1,716 (98.7%)
+     - 1,712 of 1,734 (98.7%)
      - 0
    * - ``rtl/core/chj_ftq_retire.sv``
      - 14 of 14 (100.0%)
@@ -1921,33 +1925,33 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
      - 4
    * - ``rtl/core/chj_hist.sv``
      - 34 of 34 (100.0%)
-     - 33 of 33 (100.0%)
-     - 1,678 of 1,682 (99.8%)
-     - 45
+     - 27 of 27 (100.0%)
+     - 2,198 of 2,202 (99.8%)
+     - 52
    * - ``rtl/core/chj_iso_ctrl.sv``
      - 45 of 45 (100.0%)
      - 52 of 52 (100.0%)
      - 2,098 of 2,180 (96.2%)
      - 1
    * - ``rtl/core/chj_ittage.sv``
-     - 21 of 21 (100.0%)
-     - 12 of 12 (100.0%)
-     - 2,554 of 2,690 (94.9%)
+     - 23 of 23 (100.0%)
+     - 14 of 14 (100.0%)
+     - 2,590 of 2,690 (96.3%)
      - 0
    * - ``rtl/core/chj_l0_btb.sv``
      - 20 of 20 (100.0%)
      - 18 of 18 (100.0%)
-     - 1,880 of 1,884 (99.8%)
+     - 2,307 of 2,376 (97.1%)
      - 5
    * - ``rtl/core/chj_pce.sv``
-     - 60 of 60 (100.0%)
+     - 58 of 58 (100.0%)
      - 50 of 50 (100.0%)
-     - 2,988 of 3,454 (86.5%)
+     - 2,854 of 3,318 (86.0%)
      - 0
    * - ``rtl/core/chj_pce_launch.sv``
      - 32 of 32 (100.0%)
      - 16 of 16 (100.0%)
-     - 1,049 of 1,282 (81.8%)
+     - 1,065 of 1,298 (82.0%)
      - 0
    * - ``rtl/core/chj_pce_port.sv``
      - 37 of 37 (100.0%)
@@ -1957,32 +1961,32 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
    * - ``rtl/core/chj_pce_stride.sv``
      - 48 of 48 (100.0%)
      - 21 of 21 (100.0%)
-     - 2,689 of 2,764 (97.3%)
+     - 2,695 of 2,764 (97.5%)
      - 4
    * - ``rtl/core/chj_pred_pipe.sv``
-     - 40 of 40 (100.0%)
-     - 48 of 48 (100.0%)
-     - 7,312 of 7,856 (93.1%)
+     - 39 of 39 (100.0%)
+     - 46 of 46 (100.0%)
+     - 7,796 of 8,322 (93.7%)
      - 0
    * - ``rtl/core/chj_ras.sv``
      - 52 of 52 (100.0%)
      - 56 of 56 (100.0%)
      - 4,289 of 4,292 (99.9%)
-     - 0
+     - 4
    * - ``rtl/core/chj_smt_arb.sv``
-     - 44 of 44 (100.0%)
+     - 45 of 45 (100.0%)
      - 50 of 50 (100.0%)
      - 715 of 1,062 (67.3%)
      - 9
    * - ``rtl/core/chj_tage.sv``
-     - 47 of 47 (100.0%)
+     - 49 of 49 (100.0%)
      - 37 of 37 (100.0%)
-     - 2,890 of 3,060 (94.4%)
+     - 2,892 of 3,060 (94.5%)
      - 1
    * - ``rtl/core/chj_train.sv``
      - 44 of 44 (100.0%)
      - 46 of 46 (100.0%)
-     - 1,903 of 2,154 (88.3%)
+     - 1,907 of 2,154 (88.5%)
      - 0
    * - ``rtl/core/chj_train_lane.sv``
      - 22 of 22 (100.0%)
@@ -1997,7 +2001,7 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
    * - ``rtl/core/chj_train_write.sv``
      - 22 of 22 (100.0%)
      - 18 of 18 (100.0%)
-     - 1,389 of 1,460 (95.1%)
+     - 1,415 of 1,460 (96.9%)
      - 0
    * - ``rtl/core/chj_walk_step.sv``
      - 7 of 7 (100.0%)
@@ -2020,10 +2024,11 @@ cases (``prio_enc_8``, ``prio_enc_5``) were added later and have not been run wi
      - none
      - 7
    * - All files
-     - 992 of 992 (100.0%)
-     - 973 of 973 (100.0%)
-     - 89,153 of 97,242 (91.7%)
-     - 129
+     - 1,015 of 1,015 (100.0%)
+     - 985 of 985 (100.0%)
+     - 94,742 of 103,094 (91.9%)
+     - 166
+
 
 The table below lists each point that no test can reach, with its reason. An arm that holds only
 a ``return`` is listed because Verilator never counts it, although the tests take it.
