@@ -158,7 +158,6 @@ check that was not made.
 | Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together. `chj_hist` (34,569 cells on the release RTL) has been laid out only on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units `chj_hist`, `chj_tage`, `chj_ittage` and `chj_btb` on this release's RTL and `chj_dep_pred` on that of commit `44cacfe`, the others on the RTL of commit `657d008`, which is still the RTL of `chj_iso_ctrl`, `chj_pred_pipe` and `chj_ras`. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. Commit `8a774d5` changed the ID value that `chj_apb_regs` returns (release 1.0). These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`), `chj_ittage` (`chains_redirect`) and `chj_tage` (`two_thread_redirect_retire`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
-| Not run | The recorded coverage figures (every file at 100% of its line and branch points after the listed exclusions) come from one whole `make coverage` run on the RTL of commit `c9f75b2` (167 coverage files, every test passing), merged with a separate run of the program test `list_pairs`, which was added to reach the one reachable point that the whole run missed. That RTL came before this release's parallel L0 lookup, BTB jalr candidate, s0 history gate, learning-hold change and reset of the FTQ's held request, and before the late override select of the histories, the TAGE and ITTAGE s1 resets, the banked BTB read path and the dependence table's confidence clear. A whole run with `list_pairs` in the list has not been made, and `make coverage` does not yet build the new BTB unit testbench (`make test-btb`) | the coverage harness build took 39 minutes and the whole run 1 h 40 min with the tests two at a time on the loaded machine; `list_pairs` needed no harness change, so it was run alone with the same coverage binary |
 | Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
 | Not run | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it was bounded at depth 7 before its lemmas were added (abc bmc3, 28 minutes), and with them a run found no counterexample in its first five cycles (1,112 s) and was stopped there. The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | Not run | The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
