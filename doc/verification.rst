@@ -2309,86 +2309,83 @@ The pin groups make ``make sta-top`` much longer. On commit ``657d008`` it took 
 seconds on a machine at a load of 15 to 18, and about 16 and a half minutes of that went to the 228
 groups, each a search of the whole block.
 
-Release run
-^^^^^^^^^^^
+Release figures
+^^^^^^^^^^^^^^^
 
-``make sta-top`` on commit ``97955b0``, with the netlists of the release's ``make synth-units``
-run, stopped before it timed any path. The target checks by file time that every unit netlist is
-newer than every RTL file. The checkout of ``97955b0`` in which it ran was made after the first
-units had been synthesized from the same RTL in the checkout of ``34ea72e``, so the check failed
-on the ``chj_btb`` netlist, and the release has no top-level timing figures. The latest complete
-run is that of commit ``44cacfe`` below. The package, the top glue and the units ``chj_btb``,
-``chj_corr``, ``chj_dep_pred``, ``chj_ftq``, ``chj_l0_btb``, ``chj_pce``, ``chj_ras``,
-``chj_smt_arb`` and ``chj_train`` have changed since (``git diff 44cacfe 97955b0 -- rtl``), so
-those figures are not the release's.
-
-Figures of commit 44cacfe
-^^^^^^^^^^^^^^^^^^^^^^^^^
-
-``make synth-units SYNTH_UNITS_JOBS=2 UNITS="chj_btb chj_hist"`` on commit ``ab67e11``, ``make
-synth-units UNITS=chj_dep_pred`` on the dependence RTL of commit ``44cacfe``, the netlists of
-earlier runs for the other units (whose RTL was the same), and ``make sta-top`` on ``44cacfe``
-linked 593,878 cells. No endpoint and no pin group lies below 250 ps at the WC corner before
-placement. The worst path of the block has 315.0 ps and runs from the mode register of
-``chj_iso_ctrl`` through the FTQ's redirect outputs and the engine's completion into the
-correspondence s2 register. Register and pin names are shortened by the suffixes that synthesis
-adds and by the RAM wrapper's bank and slice levels. "Units passed" names the units in the order
-that the path enters them, from the start point.
+``make synth-units SYNTH_UNITS_JOBS=4`` and then ``make sta-top``, both with one build folder in a
+checkout of the release commit ``97955b0``, took 20 minutes 7 seconds and 7 minutes 45 seconds on
+a machine that also ran gate-level replays and a proof. That unit run gave the same table as the
+unit run above, figure for figure. The first ``make sta-top`` on the release, in the build folder
+of the unit run above, stopped at its netlist date check, because that run was made in the
+checkout of ``34ea72e``. ``make sta-top`` linked 586,264 cells. No endpoint and no pin group lies
+below 250 ps at the WC corner before placement. The worst path of the block has 309.4 ps and runs
+from the walk register of ``chj_iso_ctrl`` through the training unit's write request, the
+arbiter's grant and the isolation unit's walk output into the correspondence s2 register. Register
+and pin names are shortened by the suffixes that synthesis adds and by the RAM wrapper's bank and
+slice levels. "Units passed" names the units in the order that the path enters them, from the
+start point.
 
 ========================  ========  ================================================================  ===========================
 Section                   Slack ps  End                                                               Units passed
 ========================  ========  ================================================================  ===========================
-``redirect:u_ftq``        673.7     ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  top > ftq > pred_pipe > ftq
-``redirect:u_iso_ctrl``   1260.0    ``u_iso_ctrl/o_flop_clear[1]/D``                                  top > ftq > iso_ctrl
-``redirect:u_pred_pipe``  1135.4    ``u_pred_pipe/o_l0_lookup_pc[54]/D``                              top > ftq > pred_pipe
-``redirect:u_train``      1591.4    ``u_train/start_clear_r[1]/D``                                    top > ftq > train
-``redirect:u_dep_pred``   1057.5    ``u_dep_pred/u_window.window_now[5559]/D``                        top > ftq > dep_pred
-``redirect:u_pce``        733.1     ``u_pce/chain_r[826]/D``                                          top > ftq > pce
-``redirect:u_corr``       640.6     ``u_corr/u_pot.pot_ptr_r[35]/D``                                  top > ftq > corr
+``redirect:u_ftq``        679.5     ``u_ftq/u_retire.g_meta[0].u_meta_ram.fakeregfile_32x46/wen_in``  top > ftq > pred_pipe > ftq
+``redirect:u_iso_ctrl``   1239.8    ``u_iso_ctrl/o_flop_clear[1]/D``                                  top > ftq > iso_ctrl
+``redirect:u_pred_pipe``  1147.2    ``u_pred_pipe/o_l0_lookup_pc[54]/D``                              top > ftq > pred_pipe
+``redirect:u_train``      1591.2    ``u_train/start_clear_r[1]/D``                                    top > ftq > train
+``redirect:u_dep_pred``   1063.2    ``u_dep_pred/u_window.window_now[5511]/D``                        top > ftq > dep_pred
+``redirect:u_pce``        809.7     ``u_pce/chain_r[834]/D``                                          top > ftq > pce
+``redirect:u_corr``       625.4     ``u_corr/u_pot.pot_ptr_r[35]/D``                                  top > ftq > corr
 ``repair:u_hist``         1481.7    ``u_hist/o_hist[407]/D``                                          ftq > hist
-``repair:u_ras``          1191.3    ``u_ras/pred_r[41]/D``                                            ftq > ras
-``snoop:u_dep_pred``      1435.4    ``u_dep_pred/u_window.o_p1_valid[0]/D``                           top > ftq > dep_pred
-``s1:u_btb``              744.2     ``u_corr/u_check.s2_res_r[154]/D``                                btb > pred_pipe > corr
+``repair:u_ras``          1173.6    ``u_ras/pred_r[46]/D``                                            ftq > ras
+``snoop:u_dep_pred``      1499.8    ``u_dep_pred/u_window.o_p1_valid[1]/D``                           top > ftq > dep_pred
+``s1:u_btb``              742.0     ``u_corr/u_check.s2_res_r[24]/D``                                 btb > pred_pipe > corr
 ``s1:u_tage``             1666.9    ``u_pred_pipe/s2_tage_r[152]/D``                                  tage > pred_pipe
 ``s1:u_ittage``           1894.1    ``u_pred_pipe/s2_ittage_r[78]/D``                                 ittage > pred_pipe
 ========================  ========  ================================================================  ===========================
 
-Eleven units have 228 input-output pin groups between them. ``chj_btb``, ``chj_hist``,
-``chj_tage`` and ``chj_ittage`` have none. 226 groups are timed at the top, none is untimed, and
-two are unconnected: ``i_pce_s2_resp`` and ``i_ras_pred`` of the pipeline reach only bits 4 to 41
-of ``o_ras_pred``, which ``chj_ras`` does not read. No group lies below 250 ps. The named rows and
+Eleven units have 224 input-output pin groups between them. ``chj_btb``, ``chj_hist``,
+``chj_tage`` and ``chj_ittage`` have none. 222 groups are timed at the top, none is untimed, and
+two are unconnected: ``i_pce_s2_resp`` and ``i_ras_pred`` of the pipeline reach only bits of
+``o_ras_pred`` that ``chj_ras`` does not read. No group lies below 250 ps. The named rows and
 every group below 400 ps:
 
 ==============  ====================================================  ========  ====================================================
 Row             Pin group                                             Slack ps  Units passed
 ==============  ====================================================  ========  ====================================================
 ``repair``      ``chj_hist`` ``i_repair`` to ``o_hist``               1481.7    ftq > hist
-``redirect``    ``chj_ftq`` ``i_ex_redirect`` or ``i_pd_redirect``    348.4     top > ftq > pce > corr
+``redirect``    ``chj_ftq`` ``i_ex_redirect`` or ``i_pd_redirect``    325.4     top > ftq > pce > corr
                 to ``o_redirect_ex`` or ``o_redirect_pd``
-``snoop``       ``chj_ftq`` ``i_snoop`` to ``o_snoop_chk``            1435.4    top > ftq > dep_pred
-\               ``chj_ftq`` ``i_mode`` to ``o_redirect_pd``           315.0     iso_ctrl > ftq > pce > corr
-\               ``chj_pce`` ``i_redirect_pd`` to ``o_complete``       315.0     iso_ctrl > ftq > pce > corr
-\               ``chj_iso_ctrl`` ``i_grant`` to ``o_walk``            331.9     iso_ctrl > train > smt_arb > iso_ctrl > corr
-\               ``chj_smt_arb`` ``i_write_request`` to ``o_grant``    331.9     the same
-\               ``chj_train`` ``i_walk`` to ``o_write_request``       331.9     the same
-\               ``chj_ftq`` ``i_retire`` to ``o_redirect_pd``         346.5     top > ftq > pce > corr
-\               ``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_pd``    348.4     top > ftq > pce > corr
-\               ``chj_smt_arb`` ``i_ras_live`` to ``o_grant``         350.0     ras > smt_arb > iso_ctrl > corr
-\               ``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_pd``    356.4     top > ftq > pce > corr
+``snoop``       ``chj_ftq`` ``i_snoop`` to ``o_snoop_chk``            1499.8    top > ftq > dep_pred
+\               ``chj_iso_ctrl`` ``i_grant`` to ``o_walk``            309.4     iso_ctrl > train > smt_arb > iso_ctrl > corr
+\               ``chj_smt_arb`` ``i_write_request`` to ``o_grant``    309.4     the same
+\               ``chj_train`` ``i_walk`` to ``o_write_request``       309.4     the same
+\               ``chj_ftq`` ``i_mode`` to ``o_redirect_pd``           314.5     iso_ctrl > ftq > pce > corr
+\               ``chj_pce`` ``i_redirect_pd`` to ``o_complete``       314.5     iso_ctrl > ftq > pce > corr
+\               ``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_pd``    325.4     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_pd``    337.1     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_retire`` to ``o_redirect_pd``         338.1     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_mode`` to ``o_redirect_ex``           339.4     iso_ctrl > ftq > pce > corr
+\               ``chj_pce`` ``i_redirect_ex`` to ``o_complete``       339.4     iso_ctrl > ftq > pce > corr
+\               ``chj_smt_arb`` ``i_ras_live`` to ``o_grant``         357.8     ras > smt_arb > iso_ctrl > corr
 \               ``chj_pred_pipe`` ``i_pce_s2_resp`` to                372.7     corr > pred_pipe > hist
                 ``o_hist_override_valid``
-\               ``chj_ftq`` ``i_mode`` to ``o_redirect_ex``           379.6     iso_ctrl > ftq > pce > corr
-\               ``chj_pce`` ``i_redirect_ex`` to ``o_complete``       379.6     iso_ctrl > ftq > pce > corr
+\               ``chj_pred_pipe`` ``i_pce_s2_resp`` to ``o_l0_wr``    373.2     corr > pred_pipe > l0_btb
+\               ``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_ex``    388.1     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_retire`` to ``o_redirect_ex``         388.5     top > ftq > pce > corr
+\               ``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_ex``    389.0     top > ftq > pce > corr
 ==============  ====================================================  ========  ====================================================
 
-The other 214 timed groups keep at least 406.1 ps, and ``make pnr-report`` lists them all. The
-groups of the table end in the correspondence s2 registers, either through the engine, whose
-completion output a redirect squashes in the cycle in which it arrives, or through the arbiter's
-grant and the isolation unit, and the override path ends in the history registers. The repair
-into the histories keeps 1481.7 ps at the top before placement, because the checkpoint leaves FTQ
-registers, whereas the routed ``chj_hist`` alone missed by 41.0 ps under the 1,000 ps budget of
-its input. ``chj_dep_pred``'s learning events, from ``u_table.p2_set_r`` to ``o_events``, keep
-576.5 ps into the event counters of ``chj_apb_regs``.
+The other 206 timed groups keep at least 421.5 ps (``chj_ftq`` ``i_mode`` to ``o_fetch_req``,
+from the mode register to the fetch port), and ``make pnr-report`` lists them all. The groups of
+the table end in the correspondence s2 registers, either through the engine, whose completion
+output a redirect squashes in the cycle in which it arrives, or through the arbiter's grant and
+the isolation unit, and the override path ends in the history and L0 registers. The input-output
+paths that the units show alone keep more at the top: ``chj_train``'s ``i_rec`` to ``o_events``
+925.4 ps, ``chj_pce``'s ``i_redirect_ex`` to ``o_events`` 813.5 ps, ``chj_dep_pred``'s
+``i_walk_hold`` to ``o_events`` 1452.0 ps and ``i_redirect_pd`` to ``o_launch`` 1406.5 ps. The
+repair into the histories keeps 1481.7 ps at the top before placement, because the checkpoint
+leaves FTQ registers, whereas the routed ``chj_hist`` alone (RTL of ``c9f75b2``) missed by 41.0 ps
+under the 1,000 ps budget of its input.
 
 Changes to top-level paths
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -117,7 +117,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE mispredicts less than the bimodal base alone | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | four units routed, and the top is not assembled. `chj_ittage` has no negative slack in any check, and `chj_btb` and `chj_tage` none in the checks that the flow repairs, but negative hold with the far-side registers at the other end of the tree. `chj_ittage` (`ecdd5cc`, RTL of `5ddf3bc`): 3,489 cells, 96 flop bits and 8 macros, 4,492.1 µm² at 40.9%, 43,103 µm of wire, 0 DRC and 0 antenna violations; setup worst/total +535.7/0 ps at WC and +888.7/0 ps at BC, hold +101.4/0 ps at WC and +25.1/0 ps at BC, and hold with each far-side register at the other end of the tree +87.4 ps at WC and +5.5 ps at BC. `chj_btb`, second layout (`ecdd5cc`, RTL of `5ddf3bc`): 13,286 cells, 135 flop bits and 16 macros, 23,551.2 µm² at 40.9%, 374,705 µm of wire, 0 DRC and 0 antenna violations; setup +17.3/0 ps at WC and +494.2/0 ps at BC, hold +98.0/0 ps at WC and +35.8/0 ps at BC, and far-end hold +75.0 ps at WC and -34.4/-118.3 ps at BC. `chj_tage`, third layout (`ecdd5cc`, RTL of `5ddf3bc`): 18,509 cells, 476 flop bits and 49 macros, 21,948.1 µm² at 40.9%, 375,481 µm of wire, 0 DRC and 0 antenna violations; setup +130.5/0 ps at WC and +639.7/0 ps at BC, hold +105.2/0 ps at WC and +27.7/0 ps at BC, and far-end hold -110.7/-10,419.6 ps at WC and -197.6/-55,349.6 ps at BC. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC | `make pnr UNIT=chj_ittage`, `make pnr UNIT=chj_btb`, `make pnr UNIT=chj_tage` and `make pnr UNIT=chj_hist`, then `make pnr-report` (far-end hold from the final timing of `f22daac` on the same routed designs) |
-| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement. On the release RTL every one of the 32 units of `rtl/core`, timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras` (`i_train_rec` into `pred_r`) and 309.9 ps in `chj_dep_pred` (`u_table.p2_set_r` to `o_events`). Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which only the top-level timing can judge. `make sta-top` on `97955b0` stopped before it timed any path, because its file-time check found the `chj_btb` netlist older than the RTL of the checkout it ran in, so the release has no top-level figure. The last complete run, on commit `44cacfe`, met the margin: no endpoint and no through-unit pin group below 250 ps, and a worst path of 315.0 ps from the mode register of `chj_iso_ctrl` through the FTQ's redirect outputs and the engine's completion into the correspondence s2 register. The package, the top glue and nine of the 15 units have changed since that run. Routed units miss the target (layout row above) | `make synth-units` on commit `97955b0`, and `make sta-top` on commit `44cacfe` (its run on `97955b0` failed) |
+| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement, and the release meets it at the top: timed whole from its unit netlists (586,264 cells), no endpoint and no through-unit pin group lies below 250 ps. The worst path has 309.4 ps, from the walk register of `chj_iso_ctrl` through the training unit's write request and the arbiter's grant into the correspondence s2 register. Every one of the 32 units of `rtl/core`, timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`, 925.4 ps at the top), are parts of paths between units, which the top-level timing judges. Routed units miss the target (layout row below) | `make synth-units` then `make sta-top` in one checkout of commit `97955b0` |
 
 The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
 which also ran `make isolation`.
@@ -154,7 +154,6 @@ check that was not made.
 | Design limit | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | Design limit | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | Not run | `make synth` of the whole design was not run on the release RTL (commit `97955b0`). Its last complete run, on the RTL of commit `766371c`, before this release's port registers, FTQ arrays, learning stage and slot-path changes, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the release RTL the 15 units of the top, each synthesized alone, have 584,637 cells, 52,160 flop bits and 135 macros in 122,462.8 µm² without the top glue (`make synth-units` on commit `97955b0`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side (32 units in 26 min 40 s, four at a time), and `make sta-top` times the block from their netlists |
-| Not run | `chj_dep_pred` synthesized alone on the release RTL (`make synth-units` on commit `97955b0`) has two input-output paths below 250 ps: the walk hold from `i_walk_hold` through the learning filter and counts to `o_events` (-220.0 ps, 8 endpoints) and the P1 redirect drop from `i_redirect_pd` to `o_launch` (-180.6 ps, 2 endpoints). Its registered paths keep at least 309.9 ps. The top-level timing that judges these paths was not made on the release, because `make sta-top` on `97955b0` failed its netlist date check. In the last complete run (commit `44cacfe`) the same pin groups kept 1,374.3 ps and 1,285.2 ps at the top, and no endpoint of `chj_dep_pred` lay below 250 ps | each path passes the unit in one cycle, so alone it is charged the 40% budgets of both ports. At the top the walk hold leaves a register of the isolation unit and the redirect leaves the FTQ's redirect outputs, and the paths end in the event counters and the engine's stride stage |
 | Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together. `chj_hist` (34,569 cells on the release RTL) has been laid out only on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1, so fields whose qualifier was never 1 in a run (for example BTB way 3 and the fourth hit, TAGE slot 1 provider) were not checked by it. Every unit of `CHJ_TOP_UNITS` passes at least one replay before placement: the changed units `chj_hist`, `chj_tage`, `chj_ittage` and `chj_btb` on this release's RTL and `chj_dep_pred` on that of commit `44cacfe`, the others on the RTL of commit `657d008`, which is still the RTL of `chj_iso_ctrl`, `chj_pred_pipe` and `chj_ras`. The cleanups from commit `ce1196c` on (one shared squash function, shared bit and link picks, unused inputs removed) changed the RTL of `chj_ftq`, `chj_corr`, `chj_pce`, `chj_dep_pred`, `chj_l0_btb`, `chj_smt_arb` and `chj_train` after those replays without changing the block's behaviour, and removed the unused inputs `i_ctrl` and `i_head_fsn` of `chj_dep_pred` and `i_head_fsn` of `chj_pce`, so the recorded traces of those two no longer match their ports. Commit `8a774d5` changed the ID value that `chj_apb_regs` returns (release 1.0). These units have not been replayed on the new RTL. The `chj_dep_pred` rows replay the first 12,000 cycles of three tests and were run outside `make gls`. The sub-units `chj_pce_port`, `chj_pce_launch` and `chj_corr_check` pass eleven whole replays each on the RTL of commit `5ddf3bc`, and the whole block has not been replayed. Routed netlists replayed: `chj_hist` (`path_repair`, `part_alias_16k`), the first `chj_btb` (`part_alias_16k`), the second `chj_btb` (`two_thread_redirect_retire`), `chj_ittage` (`chains_redirect`) and `chj_tage` (`two_thread_redirect_retire`) | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at a few cycles a second, so long traces are cut with `GLS_REPLAY_CYCLES` |
