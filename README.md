@@ -27,6 +27,31 @@ ports are registered, so each such input acts in the cycle after the core presen
             └──────── write slot ─────────── chj_train ◄── metadata ──────────┘
 ```
 
+## Release 1.0
+
+Release 1.0 is the RTL of commit `97955b0`. Its ID register reads 0x43484A10: design code "CHJ",
+major release 1 and minor release 0 in fields that `doc/interface.rst` and `sw/chj_bpu_regs.h`
+name. Every feature of the table below is built, and the top-level and program tests compare the
+block with the C++ reference model at the ports, cycle by cycle.
+
+These runs were made on that commit:
+
+| run | result |
+|---|---|
+| `.ci/run` on a clean clone with an empty HOME, on the idle 8-core machine | CI_RESULT |
+| `make perf`, which runs `make isolation` too, and `make isolation` alone | every performance target met (Measured results); thread 0's stream bit-identical in all 8 partitioned runs |
+| `make coverage`, every unit, top-level and program test in one run | every RTL file at 100% of its line and branch points after the listed unreachable points; 345 of 349 functional bins hit, and the other 4 cannot be hit |
+| `make synth-units`, then `make sta-top` | every unit keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, and the whole block keeps at least 309.4 ps on every path |
+| `make gls` | 75 gate-level replays of recorded top-level and program traffic on the synthesized netlists of all 15 units of the block and three of their parts, all passing |
+| `make formal-long` | FORMAL_LONG_RESULT |
+
+Release 1.0 is not laid out as a block, and no layout was run again on its RTL. Of the units laid
+out on earlier commits, `chj_ittage` meets the layout target in every check, `chj_btb` and
+`chj_tage` meet it only in the checks that the flow repairs, and `chj_hist` and `chj_ftq` miss it.
+The whole design has not been synthesized in one run on this RTL. The arbiter, FTQ and
+correspondence proofs are bounded, not proved, at the shipped sizes. The known issues at the end
+list every such limit and every check that was not run.
+
 ## What works today
 
 | feature | state |
@@ -42,7 +67,7 @@ ports are registered, so each such input acts in the cycle after the core presen
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
 | SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, top level and credit-floor proof (by induction at a reduced size) |
 | Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
-| APB registers behind one wait state, 40 event counters per thread (indirect mispredictions split by cause), C header `sw/chj_bpu_regs.h` | built, tested at the top level |
+| APB registers behind one wait state, ID register with the release number, 40 event counters per thread (indirect mispredictions split by cause), C header `sw/chj_bpu_regs.h` | built, tested at the top level through the C header, which the harness takes every register offset and field from |
 
 The specification is in `doc/`: `interface.rst` (ports, contracts, registers), `architecture.rst`
 (units, tables, cycle rules), `verification.rst` (test plan) and `design_review.rst`.
