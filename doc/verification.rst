@@ -2896,14 +2896,34 @@ first edge of every replay, before reset has reached the macro controls, and is 
 read of the row that a 1R1W macro writes at the same edge returns the old word, as in the wrappers'
 behavioural memory.
 
-The runs below were taken on the RTL of commit ``657d008``, which the replay commits after it
-leave unchanged, with the netlists before placement of a ``make synth-units`` run of that RTL
-passed as ``GLS_NETLIST``. "Compared" counts the cycles after the first reset in which reset was
-not asserted. A run passes when no compared cycle fails in one of the four ways above. A
-"Cycles" entry of the form "n of m" replays the first n cycles of an m-cycle trace
-(``GLS_REPLAY_CYCLES``), because Icarus replays only a few cycles a second on the larger
-netlists of a loaded machine. The commit column names the commit of the replay scripts and of
-the don't-care table.
+Figures of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+The release rows were replayed with ``make gls`` on commit ``97955b0``, in two passes that shared
+one build folder. The first pass took one row for each of the 15 units of ``CHJ_TOP_UNITS`` and
+for ``chj_pce_port``, ``chj_pce_launch`` and ``chj_corr_check``, four rows at a time. It took 17
+minutes 12 seconds of wall time, 4 minutes 38 seconds of which built the recording harness. The
+second pass took the other 57 rows that earlier commits had replayed before placement, three
+units at a time with the rows of a unit one after another, and it took 22 minutes 39 seconds of
+wall time. Together the two passes repeat every earlier row that needs no layout. Other
+release runs, a second ``make synth-units`` among them, shared the machine during both passes.
+
+``GLS_NETLIST`` was left at the unit's netlist before placement in the build folder, so ``make
+gls`` ran its flow step before every replay. For ``chj_apb_regs``, ``chj_btb``, ``chj_corr``,
+``chj_corr_check``, ``chj_dep_pred`` and ``chj_ftq`` that step synthesized the unit again from the
+checkout of ``97955b0``. For the other twelve units it found current the netlists of the release's
+``make synth-units`` run (see "Unit synthesis" above), which was made from a checkout of ``34ea72e``
+with the same RTL. All 18 netlists were compared with those of a second ``make synth-units`` run
+from the checkout of ``97955b0``. The six that ``make gls`` synthesized are identical to them byte
+for byte, and the other twelve differ only in the checkout path named in their source attributes.
+
+"Compared" counts the cycles after the first reset in which reset was not asserted. A row passes
+when no compared cycle fails in one of the four ways above. A "Cycles" entry of the form "n of m"
+replays the first n cycles of an m-cycle trace (``GLS_REPLAY_CYCLES``), because Icarus replays
+the larger netlists at only a few cycles a second. The length of every trace, cut or not, is the
+cycle count of the recording run, which ``make gls`` prints from its ``record.log`` at the top of
+the row's log. The commit column names the commit of the RTL, the replay scripts and the
+don't-care table.
 
 The tests cover these cases. ``part_alias_16k`` runs both threads in partitioned mode (set by the
 test) with 4 mispredicts of thread 0 and 3 of thread 1. ``readahead_contention`` runs
@@ -2917,212 +2937,180 @@ redirect inputs, 50 cycles with redirects of both threads and 341 blocks sent ag
 walk steps in shared mode, ``path_repair`` checks 15 repairs of thread 0 and
 ``straddle_mode_change`` changes the mode once. The program rows were recorded with
 ``GLS_TEST=program``, the seed and cycle watchdog of their line of ``dv/tests/program_tests.txt``
-and ``GLS_ARGS`` holding its ``--program``, ``--core`` and ``--cover`` options, after
-``dv/scripts/build_cases.sh`` had built the programs and their commit logs. ``pce_part_alias``
-runs in partitioned mode from its first cycle, with pre-computed targets, chains and redirects.
-In its first 8,000 cycles ``chj_pce`` completes 158 chains, and in its first 12,000 cycles
-``chj_corr`` sees 281 s1 requests. ``vcall_list_random`` makes virtual calls over a randomly
-ordered list with predecode redirects, and ``chj_corr`` sees 1,623 s1 requests in its first
-12,000 cycles.
+and ``GLS_ARGS`` holding its ``--program``, ``--core`` and ``--cover`` options, after ``make
+perf`` had built the programs and their commit logs. ``pce_part_alias`` runs in partitioned mode
+from its first cycle, with pre-computed targets, chains and redirects. ``vcall_list_random`` makes
+virtual calls over a randomly ordered list with predecode redirects, and
+``part_list_random_hostile`` runs ``vcall_list_random`` on thread 0 and ``hostile_alias`` on
+thread 1 in partitioned mode.
 
-=================  ==============================  ====  ================  ========  ================  ===========
-Unit               Test                            Seed  Cycles            Compared  Result            Commit
-=================  ==============================  ====  ================  ========  ================  ===========
-``chj_btb``        ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_btb``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``13a9c8d``
-``chj_btb``        ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``a886bd4``
-``chj_tage``       ``bimodal_tenant``               121             4,779     4,775  Pass              ``13a9c8d``
-``chj_tage``       ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_tage``       ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``13a9c8d``
-``chj_tage``       ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
-``chj_ittage``     ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_ittage``     ``pce_part_alias`` program        69            56,247    56,243  Pass              ``13a9c8d``
-``chj_ittage``     ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
-``chj_ftq``        ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_ftq``        ``pce_part_alias`` program        69  20,000 of 56,247    19,996  Pass              ``13a9c8d``
-``chj_ftq``        ``readahead_contention``         281             9,813     9,810  Pass              ``13a9c8d``
-``chj_ftq``        ``two_redirects``                 41            27,103    27,098  Pass              ``13a9c8d``
-``chj_pred_pipe``  ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_pred_pipe``  ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``13a9c8d``
-``chj_pred_pipe``  ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
-``chj_corr``       ``part_alias_16k``               361             6,139     6,135  Pass              ``a886bd4``
-``chj_corr``       ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``a886bd4``
-``chj_corr``       ``readahead_contention``         281             9,813     9,810  Pass              ``a886bd4``
-``chj_corr``       ``vcall_list_random`` program     10  12,000 of 28,088    11,996  Pass              ``a886bd4``
-``chj_train``      ``bimodal_tenant``               121             4,779     4,775  Pass              ``13a9c8d``
-``chj_train``      ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_train``      ``pce_part_alias`` program        69  12,000 of 56,247    11,996  Pass              ``13a9c8d``
-``chj_train``      ``two_thread_redirect_retire``   161             6,545     6,541  Pass              ``13a9c8d``
-``chj_l0_btb``     ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_apb_regs``   ``straddle_mode_change``         111             4,336     4,332  Pass              ``13a9c8d``
-``chj_dep_pred``   ``chains_redirect``              241  12,000 of 70,005    11,997  Fail, X in 4,703  ``13a9c8d``
-``chj_dep_pred``   ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_dep_pred``   ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Fail, X in 1,596  ``13a9c8d``
-``chj_dep_pred``   ``readahead_contention``         281             9,813     9,810  Pass              ``13a9c8d``
-``chj_dep_pred``   ``vcall_list_random`` program     10   8,000 of 28,088     7,996  Fail, X in 4,037  ``13a9c8d``
-``chj_pce``        ``part_alias_16k``               361             6,139     6,135  Pass              ``13a9c8d``
-``chj_pce``        ``pce_part_alias`` program        69   8,000 of 56,247     7,996  Pass              ``13a9c8d``
-``chj_pce``        ``readahead_contention``         281             9,813     9,810  Pass              ``13a9c8d``
-``chj_iso_ctrl``   ``part_flush_training``          341            16,862    16,858  Pass              ``13a9c8d``
-``chj_smt_arb``    ``hold_mutual``                  351            18,146    18,142  Pass              ``13a9c8d``
-``chj_hist``       ``path_repair``                  201             4,785     4,781  Pass              ``13a9c8d``
-``chj_ras``        ``path_repair``                  201             4,785     4,781  Pass              ``13a9c8d``
-=================  ==============================  ====  ================  ========  ================  ===========
+==================  ====================================  ====  =================  ========  ======  ===========
+Unit                Test                                  Seed  Cycles             Compared  Result  Commit
+==================  ====================================  ====  =================  ========  ======  ===========
+``chj_btb``         ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_btb``         ``pce_part_alias`` program              69   20,000 of 56,247    19,996  Pass    ``97955b0``
+``chj_btb``         ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_btb``         ``two_thread_redirect_retire``         161              6,545     6,541  Pass    ``97955b0``
+``chj_tage``        ``bimodal_tenant``                     121              4,779     4,775  Pass    ``97955b0``
+``chj_tage``        ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_tage``        ``pce_part_alias`` program              69   20,000 of 56,247    19,996  Pass    ``97955b0``
+``chj_tage``        ``two_thread_redirect_retire``         161              6,545     6,541  Pass    ``97955b0``
+``chj_ittage``      ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_ittage``      ``pce_part_alias`` program              69             56,247    56,243  Pass    ``97955b0``
+``chj_ittage``      ``two_thread_redirect_retire``         161              6,545     6,541  Pass    ``97955b0``
+``chj_ftq``         ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_ftq``         ``pce_part_alias`` program              69   20,000 of 56,247    19,996  Pass    ``97955b0``
+``chj_ftq``         ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_ftq``         ``two_redirects``                       41             27,103    27,098  Pass    ``97955b0``
+``chj_pred_pipe``   ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_pred_pipe``   ``pce_part_alias`` program              69   12,000 of 56,247    11,996  Pass    ``97955b0``
+``chj_pred_pipe``   ``two_thread_redirect_retire``         161              6,545     6,541  Pass    ``97955b0``
+``chj_corr``        ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_corr``        ``pce_part_alias`` program              69   12,000 of 56,247    11,996  Pass    ``97955b0``
+``chj_corr``        ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_corr``        ``vcall_list_random`` program           10   12,000 of 28,088    11,996  Pass    ``97955b0``
+``chj_train``       ``bimodal_tenant``                     121              4,779     4,775  Pass    ``97955b0``
+``chj_train``       ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_train``       ``pce_part_alias`` program              69   12,000 of 56,247    11,996  Pass    ``97955b0``
+``chj_train``       ``two_thread_redirect_retire``         161              6,545     6,541  Pass    ``97955b0``
+``chj_l0_btb``      ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_apb_regs``    ``straddle_mode_change``               111              4,336     4,332  Pass    ``97955b0``
+``chj_dep_pred``    ``chains_redirect``                    241   12,000 of 70,005    11,997  Pass    ``97955b0``
+``chj_dep_pred``    ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_dep_pred``    ``pce_part_alias`` program              69   12,000 of 56,247    11,996  Pass    ``97955b0``
+``chj_dep_pred``    ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_dep_pred``    ``vcall_list_random`` program           10   12,000 of 28,088    11,996  Pass    ``97955b0``
+``chj_pce``         ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_pce``         ``pce_part_alias`` program              69    8,000 of 56,247     7,996  Pass    ``97955b0``
+``chj_pce``         ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_iso_ctrl``    ``part_flush_training``                341             16,862    16,858  Pass    ``97955b0``
+``chj_smt_arb``     ``hold_mutual``                        351             18,146    18,142  Pass    ``97955b0``
+``chj_hist``        ``hist_squash_mix``                    472  20,000 of 377,899    19,996  Pass    ``97955b0``
+``chj_hist``        ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_hist``        ``path_repair``                        201              4,785     4,781  Pass    ``97955b0``
+``chj_ras``         ``path_repair``                        201              4,785     4,781  Pass    ``97955b0``
+``chj_pce_port``    ``chain_scrub``                        381             95,359    95,357  Pass    ``97955b0``
+``chj_pce_port``    ``chains_redirect``                    241             70,005    70,002  Pass    ``97955b0``
+``chj_pce_port``    ``fsn_wrap``                           261             92,152    92,150  Pass    ``97955b0``
+``chj_pce_port``    ``mode_transitions``                   271             38,876    38,873  Pass    ``97955b0``
+``chj_pce_port``    ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_pce_port``    ``part_list_random_hostile`` program    35            201,132   201,128  Pass    ``97955b0``
+``chj_pce_port``    ``pce_part_alias`` program              69             56,247    56,243  Pass    ``97955b0``
+``chj_pce_port``    ``pcl_reset``                          231             42,022    41,995  Pass    ``97955b0``
+``chj_pce_port``    ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_pce_port``    ``reset_mid``                           81             31,694    31,665  Pass    ``97955b0``
+``chj_pce_port``    ``vcall_list_random`` program           10             28,088    28,084  Pass    ``97955b0``
+``chj_pce_launch``  ``chain_scrub``                        381             95,359    95,357  Pass    ``97955b0``
+``chj_pce_launch``  ``chains_redirect``                    241             70,005    70,002  Pass    ``97955b0``
+``chj_pce_launch``  ``fsn_wrap``                           261             92,152    92,150  Pass    ``97955b0``
+``chj_pce_launch``  ``mode_transitions``                   271             38,876    38,873  Pass    ``97955b0``
+``chj_pce_launch``  ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_pce_launch``  ``part_list_random_hostile`` program    35            201,132   201,128  Pass    ``97955b0``
+``chj_pce_launch``  ``pce_part_alias`` program              69             56,247    56,243  Pass    ``97955b0``
+``chj_pce_launch``  ``pcl_reset``                          231             42,022    41,995  Pass    ``97955b0``
+``chj_pce_launch``  ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_pce_launch``  ``reset_mid``                           81             31,694    31,665  Pass    ``97955b0``
+``chj_pce_launch``  ``vcall_list_random`` program           10             28,088    28,084  Pass    ``97955b0``
+``chj_corr_check``  ``chain_scrub``                        381             95,359    95,357  Pass    ``97955b0``
+``chj_corr_check``  ``chains_redirect``                    241             70,005    70,002  Pass    ``97955b0``
+``chj_corr_check``  ``fsn_wrap``                           261             92,152    92,150  Pass    ``97955b0``
+``chj_corr_check``  ``mode_transitions``                   271             38,876    38,873  Pass    ``97955b0``
+``chj_corr_check``  ``part_alias_16k``                     361              6,139     6,135  Pass    ``97955b0``
+``chj_corr_check``  ``part_list_random_hostile`` program    35            201,132   201,128  Pass    ``97955b0``
+``chj_corr_check``  ``pce_part_alias`` program              69             56,247    56,243  Pass    ``97955b0``
+``chj_corr_check``  ``pcl_reset``                          231             42,022    41,995  Pass    ``97955b0``
+``chj_corr_check``  ``readahead_contention``               281              9,813     9,810  Pass    ``97955b0``
+``chj_corr_check``  ``reset_mid``                           81             31,694    31,665  Pass    ``97955b0``
+``chj_corr_check``  ``vcall_list_random`` program           10             28,088    28,084  Pass    ``97955b0``
+==================  ====================================  ====  =================  ========  ======  ===========
 
-No known output bit differs from the recorded value in any compared cycle of these runs. Every
-failing row fails on unknown bits.
+Every release row passed. In every compared cycle of every row, every output bit outside a masked
+field was known and equal to the recorded value.
 
-The ``chj_corr`` rows were taken again at commit ``a886bd4``, which qualifies each PBT target of
-``o_s2_targets`` by a usable result of its kind. With the earlier qualifier of the table (a read in
-the previous cycle, ``i_s1_req.valid``) the same replays at commit ``13a9c8d`` failed on unknown
-target bits alone, in 5 of 281 cycles after an s1 request for ``pce_part_alias`` (first in cycle
-6,110) and 136 of 1,623 for ``vcall_list_random`` (first in cycle 3,797), because the PBT target
-arrays are read for every s1 request, also at rows that no completion has written since reset. In
-the runs above the simple target is checked in 32 cycles and the lookahead target in 233 cycles.
-The rows of the other units were taken at commit ``13a9c8d``, whose replay differs from ``a886bd4``
-only in those ``chj_corr`` rows and in the "and" qualifiers that only they use.
+Note that a listed field is checked only in the cycles in which its qualifier is 1, so a field
+whose qualifier is never 1 in a run is not checked by it. Each replay prints, for every field
+element of the table, the number of compared cycles in which it was masked. Summed over the
+release rows of their unit, these fields were masked in every compared cycle, so the release
+replays did not check them at all:
 
-The ``pce_part_alias`` row of ``chj_dep_pred`` first shows an unknown confidence bit in a valid
-link of the launch read of lane 0 (``o_launch_links[0][3].conf``, cycle 6,237). The unknown value
-then spreads. The valid bit of that way is unknown from cycle 6,396, the learning write has an
-unknown enable and address at the edge that ends cycle 6,405, so the macro models mark the
-launch-read link arrays unknown, and the shared-port grant ``o_rd_grant`` (794 cycles, first 6,412)
-and two learning events of ``o_events`` (174 cycles, first 6,396) are unknown. The
-``chains_redirect`` row shows the same sequence from cycle 7,240 (``o_launch_links[0][3].conf``
-again), with ``o_rd_grant`` unknown in 4,700 cycles from cycle 7,300, and in the
-``vcall_list_random`` row the valid bits of the launch links of lane 0 are unknown from cycle 3,909
-and ``o_rd_grant`` from cycle 3,967. The ``pce_part_alias`` program passed on this unit on the RTL
-of commit ``c9f75b2``, and ``readahead_contention`` passes on this RTL. The cause is the
-pessimism of unknown values in the netlist. Each of the three runs first fails at the learning
-write that makes way 3 of a set valid, and the new link's confidence bit 0 is built by synthesis
-from both polarities of the old confidence of that way, read from a row never written since reset
-(the bit is the complement of an AOI21 of c and not c, so 1 for every value of c, and X in the
-simulation). The RTL does not depend on those contents: the ports of ``chj_dep_pred`` recorded on
-the RTL with zero and with random initial state (``+verilator+rand+reset+2``, two seeds) agree in
-every output bit outside the don't-care table over the whole runs of the three tests, and the
-harness passes them against the model with random initial state. The learning update now clears
-the confidence of every invalid way before it uses it (commit ``44cacfe``), which changes no port.
+* in ``chj_btb``, the fourth sorted hit (``o_resp.hits[3]``),
+* in ``chj_tage``, the provider fields of branch slot 1 (``o_tage_resp.meta.slot[1]``), every
+  training read of slot 1 (``o_tage_rdata[1]``) and the training read of table 6 of slot 0
+  (``o_tage_rdata[0][5]``),
+* in ``chj_train``, the BTB write of way 3 (``o_btb_wr.data[3]``), the TAGE writes of slot 1 and
+  of tables 4 to 6 of slot 0 (``o_tage_wr.data`` and ``o_tage_wr.idx``), lane 0 of the PBT
+  confidence updates (``o_conf_upd[0]``) and of the load-to-jalr records (``o_l2j_rec[0]``), and
+  lane 1 of the use-alternate steps (``o_use_alt_upd[1]``),
+* in ``chj_apb_regs``, the flush command fields (``o_flush_sel`` and ``o_flush_asid``),
+* in ``chj_iso_ctrl``, the flop clear of thread 0 (``o_flop_clear[0].sel``).
 
-The histories, TAGE, ITTAGE and BTB changed after commit ``657d008``. Their replays were taken again
-on the RTL of this release, with ``make synth-units`` netlists of that RTL: ``chj_hist``,
-``chj_tage`` and ``chj_ittage`` at commit ``db7b663``, and ``chj_btb`` with its banked read path and
-``chj_hist`` once more at commit ``ab67e11``, whose history logic is that of ``db7b663``. The routed
-netlist of the first ``chj_btb`` layout (RTL of ``657d008``, ``6_final.v``) was replayed at commit
-``db7b663``, whose BTB RTL is still that of ``657d008``. The ``chj_dep_pred`` rows replay the netlist of the
-RTL of commit ``44cacfe`` on traces recorded at commit ``db7b663``, whose ports behave the same, and
-they were run with the wrapper and masks of ``gen_gls.py`` in Icarus directly rather than through
-``make gls``. The ``hist_squash_mix`` row replays the
-first 20,000 of its 377,899 cycles.
+Some other fields are checked in only a few cycles. The training reads of tables 1 to 5 of slot 0
+in ``chj_tage`` are checked in 1 to 6 cycles, the BTB write of way 2 in ``chj_train`` in 1 cycle,
+the flop clear of thread 1 in ``chj_iso_ctrl`` in 3 cycles, and the PBT targets of ``chj_corr``
+(``o_s2_targets``) in 32 cycles for the simple target and 233 for the lookahead target, all of them
+in the program rows. The masks hide the unknown values that failed the replays before the table
+was applied (RAM read data after a cycle without a read, and registers without reset before their
+first load, in ``chj_btb``, ``chj_tage``, ``chj_ittage``, ``chj_ftq``, ``chj_pred_pipe``,
+``chj_corr`` and ``chj_train``), and the release rows find those bits unknown only while their
+qualifier is 0.
 
-======================  ==============================  ====  =================  ========  ======  ===========
-Unit                    Test                            Seed  Cycles             Compared  Result  Commit
-======================  ==============================  ====  =================  ========  ======  ===========
-``chj_hist``            ``path_repair``                  201              4,785     4,781  Pass    ``db7b663``
-``chj_hist``            ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_hist``            ``hist_squash_mix``              472  20,000 of 377,899    19,996  Pass    ``db7b663``
-``chj_hist``            ``path_repair``                  201              4,785     4,781  Pass    ``ab67e11``
-``chj_tage``            ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_tage``            ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
-``chj_ittage``          ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_ittage``          ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``db7b663``
-``chj_btb``             ``part_alias_16k``               361              6,139     6,135  Pass    ``ab67e11``
-``chj_btb``             ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ab67e11``
-``chj_btb``             ``readahead_contention``         281              9,813     9,810  Pass    ``ab67e11``
-``chj_btb`` routed      ``part_alias_16k``               361              6,139     6,135  Pass    ``db7b663``
-``chj_ittage`` routed   ``chains_redirect``              241             70,005    70,002  Pass    ``ecdd5cc``
-``chj_btb`` routed 2    ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ecdd5cc``
-``chj_tage`` routed     ``two_thread_redirect_retire``   161              6,545     6,541  Pass    ``ecdd5cc``
-``chj_dep_pred``        ``pce_part_alias`` program        69  12,000 of 56,247     11,997  Pass    ``44cacfe``
-``chj_dep_pred``        ``vcall_list_random`` program     10  12,000 of 28,088     11,996  Pass    ``44cacfe``
-``chj_dep_pred``        ``chains_redirect``              241  12,000 of 70,005     11,997  Pass    ``44cacfe``
-======================  ==============================  ====  =================  ========  ======  ===========
-
-The unknown bits that failed the runs of the previous release (RAM read data after a cycle without
-a read, and registers without reset before their first load, in ``chj_btb``, ``chj_tage``,
-``chj_ittage``, ``chj_ftq``, ``chj_pred_pipe``, ``chj_corr`` and ``chj_train``) lie in fields of
-the don't-care table, and the passing rows above find them unknown only while their qualifier is 0.
-Note that a listed field is checked only in the cycles in which its qualifier is 1, and each replay
-prints these counts. Some qualifiers were never asserted in any run of their unit, so these fields
-were not checked at all: in ``chj_btb`` the fourth sorted hit and the summary of way 3, in
-``chj_tage`` the TAGE provider of branch slot 1 and every training read of slot 1, in ``chj_train``
-the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT
-confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in
-``chj_apb_regs`` the flush command fields and in ``chj_iso_ctrl`` the flop clear of thread 0.
-
-The first run on ``chj_iso_ctrl`` in an earlier release found ``o_asid_map`` unknown in every
-cycle after reset, because the ASIDs of the map had no reset. They are now reset with their valid
-bits.
-
-The first runs on ``chj_pce_port`` in an earlier release found ``o_pcl_req`` (all 84 bits) and
-``o_transfer_idx`` unknown in every cycle after reset in which ``o_pcl_req_valid`` was 0, because
-the presented request and the request queue carried no reset. An idle port now drives zeros on
-both, as the interface document states.
-
-The sub-units ``chj_pce_port``, ``chj_pce_launch`` and ``chj_corr_check`` were replayed on the RTL
-of commit ``5ddf3bc`` with ``make gls``, each on its netlist synthesized from that RTL by the flow
-step of ``make gls`` (12,964, 8,513 and 4,185 cells with 342, 0 and 326 flop bits). That step was
-run alone, with the same command, for ``chj_pce_launch`` and ``chj_corr_check`` before their first
-replay, and ``make gls`` then found their netlists current. The don't-care table has no row for
-them, so every output bit is compared in every compared cycle. Every trace was replayed whole.
-``chj_pce_launch`` holds no flop, so its replay checks its mapped logic alone. The program rows were
-recorded as described above, and ``part_list_random_hostile`` runs the programs
-``vcall_list_random`` and ``hostile_alias`` of its line.
-
-==================  ====================================  ====  =======  ========  ======  ===========
-Unit                Test                                  Seed  Cycles   Compared  Result  Commit
-==================  ====================================  ====  =======  ========  ======  ===========
-``chj_pce_port``    ``part_alias_16k``                     361    6,139     6,135  Pass    ``5ddf3bc``
-``chj_pce_port``    ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5ddf3bc``
-``chj_pce_port``    ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5ddf3bc``
-``chj_pce_port``    ``chains_redirect``                    241   70,005    70,002  Pass    ``5ddf3bc``
-``chj_pce_port``    ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5ddf3bc``
-``chj_pce_port``    ``readahead_contention``               281    9,813     9,810  Pass    ``5ddf3bc``
-``chj_pce_port``    ``mode_transitions``                   271   38,876    38,873  Pass    ``5ddf3bc``
-``chj_pce_port``    ``fsn_wrap``                           261   92,152    92,150  Pass    ``5ddf3bc``
-``chj_pce_port``    ``chain_scrub``                        381   95,359    95,357  Pass    ``5ddf3bc``
-``chj_pce_port``    ``pcl_reset``                          231   42,022    41,995  Pass    ``5ddf3bc``
-``chj_pce_port``    ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``readahead_contention``               281    9,813     9,810  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5ddf3bc``
-``chj_pce_launch``  ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
-``chj_corr_check``  ``part_alias_16k``                     361    6,139     6,135  Pass    ``5ddf3bc``
-``chj_corr_check``  ``pce_part_alias`` program              69   56,247    56,243  Pass    ``5ddf3bc``
-``chj_corr_check``  ``part_list_random_hostile`` program    35  201,132   201,128  Pass    ``5ddf3bc``
-``chj_corr_check``  ``chains_redirect``                    241   70,005    70,002  Pass    ``5ddf3bc``
-``chj_corr_check``  ``vcall_list_random`` program           10   28,088    28,084  Pass    ``5ddf3bc``
-``chj_corr_check``  ``readahead_contention``               281    9,813     9,810  Pass    ``5ddf3bc``
-``chj_corr_check``  ``mode_transitions``                   271   38,876    38,873  Pass    ``5ddf3bc``
-``chj_corr_check``  ``fsn_wrap``                           261   92,152    92,150  Pass    ``5ddf3bc``
-``chj_corr_check``  ``chain_scrub``                        381   95,359    95,357  Pass    ``5ddf3bc``
-``chj_corr_check``  ``pcl_reset``                          231   42,022    41,995  Pass    ``5ddf3bc``
-``chj_corr_check``  ``reset_mid``                           81   31,694    31,665  Pass    ``5ddf3bc``
-==================  ====================================  ====  =======  ========  ======  ===========
-
+The don't-care table has no row for ``chj_hist``, ``chj_pce_port``, ``chj_pce_launch`` and
+``chj_corr_check``, so every output bit of theirs is compared in every compared cycle.
+``chj_pce_launch`` holds no flop, so its replay checks its mapped logic alone.
 ``part_alias_16k`` starts no chain, so it replays the engine idle in partitioned mode.
 ``pce_part_alias`` and ``part_list_random_hostile`` are the partitioned rows with chains,
 ``chains_redirect`` aborts chains on redirects, ``mode_transitions`` changes the mode under
 traffic, and ``pcl_reset`` and ``reset_mid`` reset the block during the run. The cycles in reset
-are not compared. Only the program rows bring PBT hits to ``chj_corr_check``. In the other tests
-it returns no usable result, no wait and no event, so its match, wait and event logic is checked
-by the three program rows alone, and no row has a waiting block of thread 1.
+are not compared. The release traces of ``chj_corr_check`` are identical to those of its earlier
+replays, whose analysis found that only the program rows bring it PBT hits. In the other tests it
+returns no usable result, no wait and no event, so its match, wait and event logic is checked by
+the three program rows alone, and no row has a waiting block of thread 1.
 
-The routed netlist of ``chj_hist`` (``6_final.v`` of the third layout, passed as
-``GLS_NETLIST``) was replayed on the RTL of commit ``16e909f``. It passed
-``path_repair`` (seed 201, 4,785 cycles, 4,781 compared) and ``part_alias_16k`` (seed 361,
-partitioned mode, 6,139 cycles, 6,135 compared), every output known and equal in every compared
-cycle. Its tap, filler and decap cells take their empty modules from ``empty.v``. That replay
-compared every output bit, without the don't-care table. The routed netlists of both ``chj_btb``
-layouts (``routed`` and ``routed 2``), of ``chj_ittage`` and of ``chj_tage`` have rows in the table
-above, with the table's masks. The whole
-block has not been replayed.
+Routed netlists
+~~~~~~~~~~~~~~~
+
+No layout was run on the RTL of this release (see "Layout of single units" above), so the
+replays of the routed netlists (``6_final.v`` of each layout, passed as ``GLS_NETLIST``) were not
+run again and keep the commits at which they were taken. The layout column names the commit of
+each layout's RTL.
+
+======================  ============  ==============================  ====  ======  ========  ======  ===========
+Netlist                 Layout RTL    Test                            Seed  Cycles  Compared  Result  Commit
+======================  ============  ==============================  ====  ======  ========  ======  ===========
+``chj_btb`` first       ``657d008``   ``part_alias_16k``               361   6,139     6,135  Pass    ``db7b663``
+``chj_btb`` second      ``5ddf3bc``   ``two_thread_redirect_retire``   161   6,545     6,541  Pass    ``ecdd5cc``
+``chj_ittage``          ``5ddf3bc``   ``chains_redirect``              241  70,005    70,002  Pass    ``ecdd5cc``
+``chj_tage`` third      ``ecdd5cc``   ``two_thread_redirect_retire``   161   6,545     6,541  Pass    ``ecdd5cc``
+``chj_hist`` third      ``c9f75b2``   ``path_repair``                  201   4,785     4,781  Pass    ``16e909f``
+``chj_hist`` third      ``c9f75b2``   ``part_alias_16k``               361   6,139     6,135  Pass    ``16e909f``
+======================  ============  ==============================  ====  ======  ========  ======  ===========
+
+The ``chj_hist`` rows compared every output bit without the don't-care table, and the tap, filler
+and decap cells of that netlist take their empty modules from ``empty.v``. The other rows used the
+table's masks. The whole block has not been replayed, either before or after placement.
+
+Earlier findings
+~~~~~~~~~~~~~~~~
+
+The replays of earlier commits found these faults, which the release rows no longer show.
+
+* The first replay of ``chj_iso_ctrl`` found ``o_asid_map`` unknown in every cycle after reset,
+  because the ASIDs of the map had no reset. Commit ``3fa43e3`` resets them with their valid bits.
+* The first replays of ``chj_pce_port`` found ``o_pcl_req`` and ``o_transfer_idx`` unknown in
+  every idle cycle, because the presented request and the request queue had no reset. Since
+  commit ``00ffcc2`` an idle port drives zeros on both, as the interface document states.
+* At commit ``13a9c8d`` the ``chj_corr`` program rows failed on unknown PBT target bits of
+  ``o_s2_targets`` alone, because the target arrays are read for every s1 request, also at rows
+  that no completion has written since reset, and the table then qualified the targets by that
+  read. Commit ``a886bd4`` qualifies each target by a usable result of its kind.
+* At commit ``13a9c8d`` three ``chj_dep_pred`` rows (``chains_redirect`` and both programs) failed
+  on unknown values that began in a confidence bit of the launch read and spread through a
+  learning write into the link arrays and ``o_rd_grant``. Synthesis had built the bit from both
+  polarities of an old confidence read from a row never written since reset, which the cell
+  models make unknown although the bit is 1 for every value. The RTL does not depend on those
+  contents, because its ports recorded with zero and with random initial state agree outside the
+  don't-care table. Commit ``44cacfe`` clears the confidence of every invalid way before the
+  update uses it, which changes no port, and the three rows passed from that commit on.
 
 Mutants
 -------
