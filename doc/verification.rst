@@ -2920,10 +2920,11 @@ for byte, and the other twelve differ only in the checkout path named in their s
 "Compared" counts the cycles after the first reset in which reset was not asserted. A row passes
 when no compared cycle fails in one of the four ways above. A "Cycles" entry of the form "n of m"
 replays the first n cycles of an m-cycle trace (``GLS_REPLAY_CYCLES``), because Icarus replays
-the larger netlists at only a few cycles a second. The length of every trace, cut or not, is the
-cycle count of the recording run, which ``make gls`` prints from its ``record.log`` at the top of
-the row's log. The commit column names the commit of the RTL, the replay scripts and the
-don't-care table.
+the larger netlists slowly. The rows of ``readahead_contention`` took 555 seconds on ``chj_corr``
+and 592 seconds on ``chj_dep_pred`` for 9,813 cycles, recording included. The length of every
+trace, cut or not, is the cycle count of the recording run, which ``make gls`` prints from its
+``record.log`` at the top of the row's log. The commit column names the commit of the RTL, the
+replay scripts and the don't-care table.
 
 The tests cover these cases. ``part_alias_16k`` runs both threads in partitioned mode (set by the
 test) with 4 mispredicts of thread 0 and 3 of thread 1. ``readahead_contention`` runs
