@@ -2750,9 +2750,9 @@ utilization of 30% (``syn/config.mk``). It passed global routing (612,188 um of 
 the repair that follows it setup at WC was -745.3 ps on 151 endpoints. Its worst path runs from
 ``i_mode`` through the unit to ``o_fetch_req``, a path through the unit that the budget of a unit
 alone leaves 500 ps less the skew between its two reference pins, and that ``make sta-top`` times
-whole from the mode register of ``chj_iso_ctrl``. Its detailed routing had not finished when these
-figures were written, so the unit has no routed figures. After two attempts the unit is left at
-these figures.
+whole from the mode register of ``chj_iso_ctrl``, where the release's ``make sta-top`` gives it
+421.5 ps. A restart of the machine ended its detailed routing, and it was not run again, so the
+unit has no routed figures. After two attempts the unit is left at these figures.
 
 Mapping script
 ~~~~~~~~~~~~~~
