@@ -4,7 +4,7 @@ Chojnice-BPU verification
 Chojnice-BPU is verified at the top level against a transaction-level reference model, cycle by
 cycle. The outputs of the design are compared with the model in every cycle, so a fetch request
 must match in its payload and in its transfer cycle. Expected values come from the reference
-model, which was written from the specification by someone who had not read the RTL. Where the
+model, which was written from the specification without reading the RTL. Where the
 RTL and the model disagree, the specification decides which one is fixed. The program tests also
 take the committed path from Spike, and the trace library is checked against objdump.
 
@@ -279,7 +279,7 @@ memory accesses.
 Program tests
 -------------
 
-The programs are written by the team and kept in ``dv/tests/cases``. ``dv/scripts/build_cases.sh``
+The programs are kept as source in ``dv/tests/cases``. ``dv/scripts/build_cases.sh``
 compiles them with ``gcc-riscv64-unknown-elf`` and picolibc and runs them on Spike with
 ``--log-commits``. ELF files and logs are built at test time and are never kept in the
 repository. ``dv/scripts/setup_tools.sh`` installs the compiler and Spike.
@@ -1325,7 +1325,7 @@ partitioned mode. ``make test-programs`` runs every line.
 Assertions
 ----------
 
-Every RTL module but one ends with concurrent assertions on its own rules, and every test runs
+Every RTL module but two ends with concurrent assertions on its own rules, and every test runs
 with them on. Among them:
 
 * FTQ occupancy stays within the thread's share, issue stays between head and tail, an FTQ write
@@ -1349,7 +1349,7 @@ with them on. Among them:
   its per-cycle drop and filter counts stay within the number of sources, and a launch presented
   to the engine comes from a live P1 snoop outside a walk (``chj_dep_pred``).
 
-The training lane (``chj_train_lane``) has no clock and no assertions of its own. Its records
+The priority encoder (``chj_prio_enc``) has no clock and checks its result with immediate ``assert final`` statements. The training lane (``chj_train_lane``) has no clock and no assertions of its own. Its records
 reach the assertions of ``chj_train_write`` and ``chj_train_queue`` and the comparison with the
 model.
 
@@ -2141,7 +2141,7 @@ Target                  What it runs
 ``make synth``          Synthesis of the whole design in the OpenROAD flow on ASAP7, each unit mapped apart, with setup timing of the netlist (outside CI)
 ``make synth-units``    Synthesis and setup timing of every unit of ``rtl/core`` alone as its own top, three at a time (outside CI)
 ``make sta-top``        Setup timing of the whole design at the WC corner in OpenSTA, from the ``make synth-units`` netlists of the units linked under a synthesized netlist of the top glue (outside CI)
-``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed and filled design, then its timing at both corners (outside CI)
+``make pnr``            Layout of one unit (``UNIT=chj_tage`` by default, ``UNIT=chj_bpu_top`` for the whole design) to the routed design, then its timing at both corners (outside CI)
 ``make pnr-report``     One table of the figures of every ``synth-units``, ``synth``, ``sta-top`` and ``pnr`` run in the build folder, failing on a missing report or section or a line it cannot read
 ``make gls``            Gate-level replay of one unit (``GLS_UNIT``) in Icarus against its ports recorded in a top-level test (outside CI)
 ``make formal``         The short proofs above: ``prims.sby``, ``hist.sby``, ``ras.sby``, the reduced-size tasks of ``smt_arb.sby``, ``ftq_ptrs.sby`` and ``ftq.sby``, and every task of ``corr.sby`` but ``bmc``
@@ -2345,8 +2345,8 @@ Section                   Slack ps  End                                         
 
 Eleven units have 224 input-output pin groups between them. ``chj_btb``, ``chj_hist``,
 ``chj_tage`` and ``chj_ittage`` have none. 222 groups are timed at the top, none is untimed, and
-two are unconnected: ``i_pce_s2_resp`` and ``i_ras_pred`` of the pipeline reach only bits of
-``o_ras_pred`` that ``chj_ras`` does not read. No group lies below 250 ps. The named rows and
+two are unconnected: ``i_pce_s2_resp`` to ``o_ras_pred`` and ``i_ras_pred`` to ``o_ras_pred`` of
+the pipeline reach only bits of ``o_ras_pred`` that ``chj_ras`` does not read. No group lies below 250 ps. The named rows and
 every group below 400 ps:
 
 ==============  ====================================================  ========  ====================================================
@@ -2449,7 +2449,7 @@ which a name pattern picked, so those sections read too high. The ``worst`` and 
 covered every path and were not affected.
 
 A Yosys equivalence check of ``chj_hist`` on commits ``657d008`` and ``baeeb1a`` (``equiv_make``,
-``equiv_simple`` and ``equiv_induct`` with the registers matched by name, run by hand outside the
+``equiv_simple`` and ``equiv_induct`` with the registers matched by name, run outside the
 make targets) proved all 6,790 equivalence points of the late override select, and the assertions
 ``a_override_update`` (in every cycle with an override) and ``a_own_update`` (in every cycle)
 check both prepared updates against the shadow model.
@@ -2472,8 +2472,8 @@ the outputs this is the clock pin of the unit's register or macro that the tree 
 earliest arrival over both corners, which is at BC), and for the inputs the one that it reaches
 last (the latest arrival, at WC). The pins are picked once, after clock-tree synthesis, and the
 later stages keep them. The timer propagates the tree to each pin at each corner, so the WC checks
-take the far-side register at its WC arrival and the BC checks at its BC arrival. The first
-layouts of ``chj_hist`` and ``chj_btb`` gave the virtual clock the earliest and latest arrival
+take the far-side register at its WC arrival and the BC checks at its BC arrival. The third
+layout of ``chj_hist`` and the first of ``chj_btb`` gave the virtual clock the earliest and latest arrival
 measured on the tree as its minimum and maximum latency instead, one figure for both corners, so
 their BC hold checks at the outputs took the capturing register at its WC arrival.
 
@@ -2580,8 +2580,8 @@ the repair that follows clock-tree synthesis, the worst setup slack was -1.6 ps,
 TAGE response outputs stayed at -268.2 ps, because the macros on the short branches of the tree
 launch them early. Global routing finished with no overflow (457,420 um of wire), and the repair
 after it left a worst setup slack of about -95 ps on ``use_alt_r``. The result of detailed routing
-is not recorded here. This layout was made before the use-alternate change above, and the unit has
-not been placed again since.
+is not recorded here. This layout was made before the use-alternate change above. The third
+layout, below, is on the RTL with the change.
 
 The first layout of ``chj_hist`` (``make pnr UNIT=chj_hist``, on commit a241631) still took the
 port clock at a fixed 650 ps after the tree was built. The unit's own tree has four buffer levels
@@ -2617,7 +2617,7 @@ Wire length                186,002 um
 The setup misses lie on 72 endpoints from ``i_repair`` through the repair select into the
 ``o_hist`` registers, with the input delay of 1,000 ps taken after the port clock's tree latency
 of 257.8 ps. The register-to-register paths keep 1,095.5 ps and the outputs 926.5 ps. The hold
-repair runs at the WC corner, so hold at the BC corner is left negative on the paths that the
+repair of that run read only the WC corner, so hold at the BC corner is left negative on the paths that the
 repair did not buffer. The unit misses the target of no negative slack at either corner by these
 figures, after two layouts that reached routing.
 
@@ -2655,7 +2655,7 @@ after global routing found 226 endpoints again and added 7 buffers. The hold and
 of these outputs overlap once the BC arrival is held back to the WC latency of the port clock, so
 a hold buffer on them costs WC setup that they do not have. The port clock of the BC corner takes
 the latency measured on the WC tree, because OpenSTA gives a clock one latency for all corners.
-This is the first attempt at the unit.
+This was the first of two layouts of the unit.
 
 The layout of ``chj_ittage`` (``make pnr UNIT=chj_ittage`` at commit ``ecdd5cc``, whose RTL is
 that of ``5ddf3bc``) was the first with the port delays on the built tree. It took about 19
@@ -2715,7 +2715,7 @@ the pins (unsetting a port delay with a reference pin crashed OpenSTA there). Th
 second attempt at the unit, so its layout is left at these figures.
 
 The third layout of ``chj_tage`` (``make pnr UNIT=chj_tage`` at commit ``ecdd5cc``) is the first on
-the RTL with the use-alternate change, and the first with the port delays on the built tree. It
+the RTL with the use-alternate change, and the first of this unit with the port delays on the built tree. It
 took 40 minutes, 29 of them in detailed routing at 15.6 GB. ``make pnr-report`` gives these
 figures, the far-end hold from the final timing of commit ``f22daac`` on the same routed design:
 

@@ -39,9 +39,9 @@ These runs were made on that commit:
 | run | result |
 |---|---|
 | `.ci/run` on a clean clone with an empty HOME, on the idle 8-core machine | CI_RESULT |
-| `make perf`, which runs `make isolation` too, and `make isolation` alone | every performance target met (Measured results); thread 0's stream bit-identical in all 8 partitioned runs |
+| `make perf`, which runs `make isolation` too, and `make isolation` alone | the four performance targets of the requirements met (Measured results); thread 0's stream bit-identical in all 8 partitioned runs |
 | `make coverage`, every unit, top-level and program test in one run | every RTL file at 100% of its line and branch points after the listed unreachable points; 345 of 349 functional bins hit, and the other 4 cannot be hit |
-| `make synth-units`, then `make sta-top` | every unit keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, and the whole block keeps at least 309.4 ps on every path |
+| `make synth-units`, then `make sta-top` | every unit with registers (30 of 32) keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, and the whole block keeps at least 309.4 ps on every path |
 | `make gls` | 75 gate-level replays of recorded top-level and program traffic on the synthesized netlists of all 15 units of the block and three of their parts, all passing |
 | `make formal-long` | FORMAL_LONG_RESULT |
 
@@ -140,9 +140,9 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,336 to 2,540): `vcall_array_random` 202 to 126 (37.6%), `vcall_list_random` 220 to 137 (37.7%), `vcall_array_shuffled` 1,960 to 1,184 (39.6%), `vcall_list_shuffled` 1,954 to 1,093 (44.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
-| TAGE mispredicts less than the bimodal base alone | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
+| TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | four units routed, and the top is not assembled. `chj_ittage` has no negative slack in any check, and `chj_btb` and `chj_tage` none in the checks that the flow repairs, but negative hold with the far-side registers at the other end of the tree. `chj_ittage` (`ecdd5cc`, RTL of `5ddf3bc`): 3,489 cells, 96 flop bits and 8 macros, 4,492.1 µm² at 40.9%, 43,103 µm of wire, 0 DRC and 0 antenna violations; setup worst/total +535.7/0 ps at WC and +888.7/0 ps at BC, hold +101.4/0 ps at WC and +25.1/0 ps at BC, and hold with each far-side register at the other end of the tree +87.4 ps at WC and +5.5 ps at BC. `chj_btb`, second layout (`ecdd5cc`, RTL of `5ddf3bc`): 13,286 cells, 135 flop bits and 16 macros, 23,551.2 µm² at 40.9%, 374,705 µm of wire, 0 DRC and 0 antenna violations; setup +17.3/0 ps at WC and +494.2/0 ps at BC, hold +98.0/0 ps at WC and +35.8/0 ps at BC, and far-end hold +75.0 ps at WC and -34.4/-118.3 ps at BC. `chj_tage`, third layout (`ecdd5cc`, RTL of `5ddf3bc`): 18,509 cells, 476 flop bits and 49 macros, 21,948.1 µm² at 40.9%, 375,481 µm of wire, 0 DRC and 0 antenna violations; setup +130.5/0 ps at WC and +639.7/0 ps at BC, hold +105.2/0 ps at WC and +27.7/0 ps at BC, and far-end hold -110.7/-10,419.6 ps at WC and -197.6/-55,349.6 ps at BC. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC | `make pnr UNIT=chj_ittage`, `make pnr UNIT=chj_btb`, `make pnr UNIT=chj_tage` and `make pnr UNIT=chj_hist`, then `make pnr-report` (far-end hold from the final timing of `f22daac` on the same routed designs) |
-| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement, and the release meets it at the top: timed whole from its unit netlists (586,264 cells), no endpoint and no through-unit pin group lies below 250 ps. The worst path has 309.4 ps, from the walk register of `chj_iso_ctrl` through the training unit's write request and the arbiter's grant into the correspondence s2 register. Every one of the 32 units of `rtl/core`, timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`, 925.4 ps at the top), are parts of paths between units, which the top-level timing judges. Routed units miss the target (layout row above) | `make synth-units` then `make sta-top` in one checkout of commit `97955b0` |
+| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement, and the release meets it at the top: timed whole from its unit netlists (586,264 cells), no endpoint and no through-unit pin group lies below 250 ps. The worst path has 309.4 ps, from the walk register of `chj_iso_ctrl` through the training unit's write request and the arbiter's grant into the correspondence s2 register. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`, 925.4 ps at the top), are parts of paths between units, which the top-level timing judges. Of the routed units only `chj_ittage` meets the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `97955b0` |
 
 The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
 which also ran `make isolation`.
@@ -172,15 +172,14 @@ check that was not made.
 | Design limit | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the shares that `make perf` measures stay above the 45% target |
 | Design limit | `launch_dropped` is large under the dispatch programs (3,031 to 21,387 a run with pre-computation on, `make perf` on commit `97955b0`) | two launches a lane and eight chains; the launch width and the chain count were not changed |
 | Design limit | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
-| Design limit | TAGE does not mispredict less than the bimodal base on `jump_table` (3 against 3) | all three are first encounters of a branch, which no history predictor removes |
 | Design limit | The PBT keeps only the latest completion per jalr, so a function-pointer load in the jalr's own block can replace a result that would have been used | a second result slot per source was not specified |
 | Design limit | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
 | Design limit | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
 | Design limit | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | Design limit | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | Not run | `make synth` of the whole design was not run on the release RTL (commit `97955b0`). Its last complete run, on the RTL of commit `766371c`, before this release's port registers, FTQ arrays, learning stage and slot-path changes, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the release RTL the 15 units of the top, each synthesized alone, have 584,637 cells, 52,160 flop bits and 135 macros in 122,462.8 µm² without the top glue (`make synth-units` on commit `97955b0`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side (32 units in 26 min 40 s, four at a time), and `make sta-top` times the block from their netlists |
-| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together. `chj_hist` (34,569 cells on the release RTL) has been laid out only on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
-| Not run | Eight RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_iso_ctrl`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and these breaks were made by hand |
+| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together. `chj_hist` (34,569 cells on the release RTL) has been laid out only on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
+| Not run | Eight RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_iso_ctrl`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and the formatter breaks these expressions less readably |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1. The 75 replays of the release (commit `97955b0`, one to eleven tests a unit, all passing) never checked these fields, because their qualifier was never 1: in `chj_btb` the fourth sorted hit, in `chj_tage` the provider of slot 1 and the training reads of slot 1 and of table 6 of slot 0, in `chj_train` the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in `chj_apb_regs` the flush command fields and in `chj_iso_ctrl` the flop clear of thread 0. Twelve of the 75 replays cover only the first 8,000 to 20,000 cycles of their trace. The routed netlists of the `chj_btb`, `chj_ittage`, `chj_tage` and `chj_hist` layouts were replayed on earlier commits only, because no layout was run on the release RTL, and the whole block has not been replayed | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at under 20 cycles a second on the shared machine (`chj_corr` and `chj_dep_pred` took 555 s and 592 s for the 9,813 cycles of `readahead_contention`, recording included), so long traces are cut with `GLS_REPLAY_CYCLES` |
 | Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
