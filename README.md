@@ -153,10 +153,10 @@ learning requests filtered and dropped. With pre-computation on, the remaining i
 the four random-order programs are mostly FSN mismatches (88 to 901 a program, results that come
 after their call was predicted) and wait-limit misses (29 to 273). The run fails when a dispatch program drops
 more than 1% of its learning requests. The most that any of the nine dropped is 19 of 16,894
-(`vcall_list_sorted` with pre-computation on, 0.1%), against 531 of 16,895 before design review
-row 32, and the other eight dropped none. `vcall_list_long` is not one of the four, and its
-indirect misses with pre-computation on swing with the seed (117, 310 and 283 for seeds 47 to 49
-before row 32, and 284, 112 and 115 after it in model-only runs, 300 for seed 47 in `make perf`).
+(`vcall_list_sorted` with pre-computation on, 0.1%), and the other eight dropped none.
+`vcall_list_long` is not one of the four; its run in `make perf` (seed 47) has 300 indirect misses
+with pre-computation on against 431 with it off. These figures come from the same `make perf` run
+on commit `97955b0`.
 
 ## Known issues
 
