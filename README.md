@@ -154,8 +154,8 @@ the four random-order programs are mostly FSN mismatches (88 to 901 a program, r
 after their call was predicted) and wait-limit misses (29 to 273). The run fails when a dispatch program drops
 more than 1% of its learning requests. The most that any of the nine dropped is 19 of 16,894
 (`vcall_list_sorted` with pre-computation on, 0.1%), and the other eight dropped none.
-`vcall_list_long` is not one of the four; its run in `make perf` (seed 47) has 300 indirect misses
-with pre-computation on against 431 with it off. These figures come from the same `make perf` run
+`vcall_list_long` is not one of the four. Its pre-computation runs in `make perf` have 300 indirect
+misses with pre-computation on against 431 with it off. These figures come from the same `make perf` run
 on commit `97955b0`.
 
 ## Known issues
