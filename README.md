@@ -141,7 +141,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | four units routed, and the top is not assembled. `chj_ittage` has no negative slack in any check, and `chj_btb` and `chj_tage` none in the checks that the flow repairs, but negative hold with the far-side registers at the other end of the tree. `chj_ittage` (`ecdd5cc`, RTL of `5ddf3bc`): 3,489 cells, 96 flop bits and 8 macros, 4,492.1 µm² at 40.9%, 43,103 µm of wire, 0 DRC and 0 antenna violations; setup worst/total +535.7/0 ps at WC and +888.7/0 ps at BC, hold +101.4/0 ps at WC and +25.1/0 ps at BC, and hold with each far-side register at the other end of the tree +87.4 ps at WC and +5.5 ps at BC. `chj_btb`, second layout (`ecdd5cc`, RTL of `5ddf3bc`): 13,286 cells, 135 flop bits and 16 macros, 23,551.2 µm² at 40.9%, 374,705 µm of wire, 0 DRC and 0 antenna violations; setup +17.3/0 ps at WC and +494.2/0 ps at BC, hold +98.0/0 ps at WC and +35.8/0 ps at BC, and far-end hold +75.0 ps at WC and -34.4/-118.3 ps at BC. `chj_tage`, third layout (`ecdd5cc`, RTL of `5ddf3bc`): 18,509 cells, 476 flop bits and 49 macros, 21,948.1 µm² at 40.9%, 375,481 µm of wire, 0 DRC and 0 antenna violations; setup +130.5/0 ps at WC and +639.7/0 ps at BC, hold +105.2/0 ps at WC and +27.7/0 ps at BC, and far-end hold -110.7/-10,419.6 ps at WC and -197.6/-55,349.6 ps at BC. `chj_hist` (RTL of `c9f75b2`): 31,228 cells, 1,530 flop bits, 3,334.8 µm² at 46.9% utilization, 186,002 µm of wire, 0 DRC and 0 antenna violations; setup -41.0/-115.2 ps at WC and +660.4/0 ps at BC, hold +79.5/0 ps at WC and -25.4/-6,017.1 ps at BC | `make pnr UNIT=chj_ittage`, `make pnr UNIT=chj_btb`, `make pnr UNIT=chj_tage` and `make pnr UNIT=chj_hist`, then `make pnr-report` (far-end hold from the final timing of `f22daac` on the same routed designs) |
+| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units were routed on earlier commits, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_ittage` (RTL of `5ddf3bc`) has no negative slack in any check (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` (second layout) and `chj_tage` (third layout, both RTL of `5ddf3bc`) have none in the checks that the flow repairs, but with each far-side register at the other end of the tree hold is -34.4 ps at BC on `chj_btb` and -197.6 ps at BC on `chj_tage`. `chj_hist` (RTL of `c9f75b2`) misses by -41.0 ps setup at WC and -25.4 ps hold at BC. `chj_ftq` has no routed figures. The figures of every layout are in `doc/verification.rst` | `make pnr UNIT=<unit>` then `make pnr-report`, layouts of commit `ecdd5cc` (RTL of `5ddf3bc`) and of the RTL of `c9f75b2`, far-end hold from the final timing of `f22daac` on the same routed designs |
 | about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement, and the release meets it at the top: timed whole from its unit netlists (586,264 cells), no endpoint and no through-unit pin group lies below 250 ps. The worst path has 309.4 ps, from the walk register of `chj_iso_ctrl` through the training unit's write request and the arbiter's grant into the correspondence s2 register. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`, 925.4 ps at the top), are parts of paths between units, which the top-level timing judges. Of the routed units only `chj_ittage` meets the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `97955b0` |
 
 The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
