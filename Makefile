@@ -65,8 +65,10 @@ FORMAL_LONG_PROOFS := smt_arb.sby:bmc ftq_ptrs.sby:bmc ftq.sby:bmc corr.sby:bmc
 formal:
 	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal $(FORMAL_PROOFS)
 
+# The full-size FTQ payload run needs about 36 minutes, past the script's default cut-off of 30
 formal-long:
-	@$(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal-long $(FORMAL_LONG_PROOFS)
+	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} $(ROOT)/dv/formal/run_formal.sh $(BUILD)/formal-long \
+	  $(FORMAL_LONG_PROOFS)
 
 # Self-checking tests
 test: test-prims test-trace test-model test-ftq test-hist test-ras test-corr test-btb test-top \
