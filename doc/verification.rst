@@ -1379,8 +1379,8 @@ at depth N, or a failure or an undecided result, either of which fails the targe
 tasks below were measured on the commits that added or changed each proof, with the machine's
 eight cores shared by several other jobs. Those of ``make formal-long`` come from one run of the
 target on the release commit ``97955b0``, its four proofs side by side on a machine that also ran
-synthesis, coverage and the performance runs. That run fails, because ``ftq.sby:bmc`` was cut off
-undecided (below).
+synthesis, coverage and the performance runs. That run failed, because ``ftq.sby:bmc`` was cut off
+undecided, and the FTQ figure comes from a second run of that proof alone (below).
 
 Every assumption is a port contract of the interface document or an input contract of the
 architecture document, and the checker names it in a comment. Reset is asserted in the first
@@ -1577,10 +1577,11 @@ Input                  Bits  How the checker reads it
        conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 15 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
        replay, and its block-end record are reached under the assumptions by depth 5.
-       ``bmc``: full size (abc bmc3), ``make formal-long``. Before the lemmas were added it was
-       bounded at depth 7 with no counterexample in 28 minutes. With them, a run found no
-       counterexample in its first five cycles (1,112 s) and was stopped there, so at full size
-       the lemmas are checked to that depth only. Their SVA forms pass in every top-level and
+       ``bmc``: full size (abc bmc3), ``make formal-long``. On the release commit ``97955b0``
+       the target cut it off undecided at its cut-off of that commit (1,800 s), after depth 6
+       (frames 0 to 5 in 941 s). Run again alone through ``dv/formal/run_formal.sh`` with
+       ``FORMAL_TIMEOUT=9000``, it was bounded at depth 7 with no counterexample in 2,151 s, and
+       ``make formal-long`` now allows each proof 3,600 s. Their SVA forms pass in every top-level and
        program test of the harness (71 and 42 lines on ``97955b0``)
    * - ``corr.sby``
      - ``chj_corr``: a result that the s2 check uses has its PBT entry in the block's context and
