@@ -1579,7 +1579,7 @@ Input                  Bits  How the checker reads it
        replay, and its block-end record are reached under the assumptions by depth 5.
        ``bmc``: full size (abc bmc3), ``make formal-long``. On the release commit ``97955b0``
        the target cut it off undecided at its cut-off of that commit (1,800 s), after depth 6
-       (frames 0 to 5 in 941 s). Run again alone through ``dv/formal/run_formal.sh`` with
+       (frames 0 to 5 in 1,020 s). Run again alone through ``dv/formal/run_formal.sh`` with
        ``FORMAL_TIMEOUT=9000``, it was bounded at depth 7 with no counterexample in 2,151 s, and
        ``make formal-long`` now allows each proof 3,600 s. Their SVA forms pass in every top-level and
        program test of the harness (71 and 42 lines on ``97955b0``)
