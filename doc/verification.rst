@@ -1368,16 +1368,16 @@ made from the unit's header. A core unit is read with its own assertions ignored
 of them use SVA that the Yosys front end does not read, while ``chj_prio_enc`` is read whole, so
 its own assertions are proved as well. ``make formal`` runs the proofs of as many proof files at
 a time as half the machine's cores (``FORMAL_JOBS``), the tasks of one file one after another,
-because they share the file's status database. On the release commit ``97955b0`` it took 63 s for its 23
-proofs with ``FORMAL_JOBS=2``, on a machine shared with other runs.
+because they share the file's status database.
 
 The two lists are ``FORMAL_PROOFS`` and ``FORMAL_LONG_PROOFS`` in the Makefile.
 
 The run prints one line per proof: proved (by induction at depth k for the SMT engine), bounded
 at depth N, or a failure or an undecided result, either of which fails the target.
-``FORMAL_TIMEOUT`` (1800 s by default) bounds each proof. The run times of the ``make formal``
-tasks below were measured on the commits that added or changed each proof, with the machine's
-eight cores shared by several other jobs. Those of ``make formal-long`` come from one run of the
+``FORMAL_TIMEOUT`` (1800 s by default, 3600 s in ``make formal-long``) bounds each proof. The run
+times of the ``make formal`` tasks below come from the ``.ci/run`` of the release on an idle
+machine (four proof files at a time, 60 s for all 23), on a commit whose RTL and proof files are
+those of ``97955b0``. Those of ``make formal-long`` come from one run of the
 target on the release commit ``97955b0``, its four proofs side by side on a machine that also ran
 synthesis, coverage and the performance runs. That run failed, because ``ftq.sby:bmc`` was cut off
 undecided, and the FTQ figure comes from a second run of that proof alone (below).
@@ -1490,7 +1490,7 @@ Input                  Bits  How the checker reads it
    * - ``prims.sby``
      - ``chj_prio_enc``: the lowest request wins, and the index and one-hot outputs name it
      - None
-     - Widths 8 and 5. Proved (abc pdr), 1 s or less each on commit ``97955b0``
+     - Widths 8 and 5. Proved (abc pdr), under 1 s each
    * - ``hist.sby``
      - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
        checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
@@ -1499,14 +1499,14 @@ Input                  Bits  How the checker reads it
      - The repaired thread has no s0 or s2 block in the repair cycle, only a mispredict applies
        its slot, a checkpoint holds at most two conditionals in slot order and a repair is never
        past the second
-     - Full size. Proved by induction at depth 3, 28 s
+     - Full size. Proved by induction at depth 3, 6 s
    * - ``ras.sby``
      - ``chj_ras``: after a repair, the allocation pointer, depth and top are the checkpoint's
        with the push or pop of a call or return at k applied, and the top flag is never set
        unless the checkpoint's was or a push set it (a pop's top comes from the link and is not
        compared)
      - As for the history
-     - Full size. Proved by induction at depth 3, 11 s
+     - Full size. Proved by induction at depth 3, 2 s
    * - ``smt_arb.sby``
      - ``chj_smt_arb``: in single-thread and shared mode, a thread that wants in every cycle of a
        window (32 cycles) is charged at least ``CREDIT_MIN`` of them (15), and no thread wants for
@@ -1521,7 +1521,7 @@ Input                  Bits  How the checker reads it
        walk, which charges both threads and has no request, a thread has at most two blocks in
        s1 and s2, a write request has a non-empty queue and no walk request, a selective walk
        disables prediction, and the head's slot length holds while the head stays
-     - ``prove_small``: window 20, floor 9. Proved by induction at depth 4 (smtbmc yices), 74 s,
+     - ``prove_small``: window 20, floor 9. Proved by induction at depth 4 (smtbmc yices), 9 s,
        ``make formal``. ``bmc``: full size, bounded at depth 30 with no counterexample (abc
        bmc3), 338 s, ``make formal-long`` on ``97955b0``. This depth checks the lemmas but not the floor
        and the progress rule, which need a run of 32 cycles after reset (depth 34). A run to
@@ -1537,7 +1537,7 @@ Input                  Bits  How the checker reads it
        a block is written only below the share, thread 0 is enabled, the kind is one of three,
        and a thread is chosen for the cache only when cache-ready
      - Thread 0. ``prove_small``: FTQ of 8, FSN of 5 bits. Proved by induction at depth 3
-       (smtbmc yices), 32 s, ``make formal``. ``bmc``: full size, bounded at depth 24 with no
+       (smtbmc yices), 9 s, ``make formal``. ``bmc``: full size, bounded at depth 24 with no
        counterexample (abc bmc3), 214 s, ``make formal-long`` on ``97955b0``
    * - ``ftq.sby``
      - ``chj_ftq``: a freely chosen block written at the tail is transferred to the instruction
@@ -1572,9 +1572,8 @@ Input                  Bits  How the checker reads it
        properties and lemmas in a cycle whose previous cycle satisfied all ten, so the ten
        together are the induction step of their conjunction at depth 1, and the first cycle is
        in reset, where every property holds. The checker states them as immediate assertions
-       under ``FORMAL`` for this. The ten took 177 s together on the shared machine, 9 s to
-       34 s each. On an earlier form of the lemmas they took 687 s with yices, and the whole
-       conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 15 s, ``make
+       under ``FORMAL`` for this. The ten take 4 s to 10 s each. On an earlier form of the lemmas they took 687 s with yices, and the whole
+       conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 5 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
        replay, and its block-end record are reached under the assumptions by depth 5.
        ``bmc``: full size (abc bmc3), ``make formal-long``. On the release commit ``97955b0``
@@ -1616,8 +1615,8 @@ Input                  Bits  How the checker reads it
        queue, and only thread 0 predicts in single-thread mode
      - FTQ of 4, FSN of 5 bits, POT of 4 entries of 2 instances, PBT of 4 entries, target arrays
        cut out. Proved by induction at depth 2 (smtbmc bitwuzla) in five tasks: ``prove_tables``
-       16 s, ``prove_stage`` 16 s, ``prove_shadow`` 13 s, ``prove_use`` 8 s and ``prove_recent``
-       9 s. ``cover_small`` reached every cover within depth 10 in 12 s. All six run in ``make
+       5 s, ``prove_stage`` 5 s, ``prove_shadow`` 5 s, ``prove_use`` 2 s and ``prove_recent``
+       3 s. ``cover_small`` reached every cover within depth 10 in 5 s. All six run in ``make
        formal``. Before the split, the step of the whole proof with yices gave no answer in 19
        minutes. The proofs show that a used result is right. They do not show that a result is
        used whenever it should be, because a list that loses an instance still passes them, so
