@@ -3152,14 +3152,11 @@ state, so it names ``random_init`` seed 91. A first whole-list run reported ever
 because the runner read the verdicts in start order and counted a test as failed when the next one
 started before its verdict line, which happens whenever the harness runs several tests at once. The
 runner now matches each verdict to its test by name and seed. The tests that the other rows name
-were each confirmed on their own by ``make mutants``, which runs one test per row. In the last whole ``make mutants MUTANT_FLAGS="--no-baseline -j 3"``
-run, taken before the unit-testbench rows were moved to the front of the order and before rows
-25 and 34 took their present lines, all 30 rows were killed, each
-by the test that its row names, in 3,018 s with three rows at a time on a machine whose load
-average stayed between 32 and 50. The 23 top-level rows took 136 to 569 s each (median 197 s)
-and the seven unit-testbench rows 4,734 s together, because each of those builds its testbench
-from scratch. Before the objects were reused, top-level rows 1, 3 and 4 took 642 to 685 s each
-under the same conditions, and the same rows took 180 to 197 s after.
+were each confirmed on their own by ``make mutants``, which runs one test per row.
+
+In the ``.ci/run`` of the release, on commit ``e78bd6d``, whose RTL is that of ``97955b0``,
+``make mutants MUTANT_FLAGS=--no-baseline`` killed all 30 rows, each by the test that its row
+names, in 312 s with eight rows at a time on an otherwise idle machine.
 
 Results
 -------

@@ -38,7 +38,7 @@ These runs were made on that commit:
 
 | run | result |
 |---|---|
-| `.ci/run` on a clean clone with an empty HOME, on the idle 8-core machine | CI_RESULT |
+| `.ci/run` on a clean clone with an empty HOME, on the idle 8-core machine | passed in 13 min 50 s on commit `e78bd6d`, whose RTL is that of `97955b0`: lint, elaboration, every unit testbench, 71 top-level and 42 program tests against the model, 23 proofs and 30 of 30 mutant rows killed |
 | `make perf`, which runs `make isolation` too, and `make isolation` alone | the four performance targets of the requirements met (Measured results). Thread 0's stream was bit-identical in all 8 partitioned runs |
 | `make coverage`, every unit, top-level and program test in one run | every RTL file at 100% of its line and branch points after the listed unreachable points. 345 of 349 functional bins were hit, and the other 4 cannot be hit |
 | `make synth-units`, then `make sta-top` | every unit with registers (30 of 32) keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, and the whole block, timed from the unit netlists, keeps at least 309.4 ps on every path |
@@ -93,9 +93,9 @@ make gls GLS_UNIT=chj_hist       # gate-level replay of one unit in Icarus (outs
 `.ci/run` installs the tools with `dv/scripts/setup_tools.sh` into `$CHJ_TOOLS` (default
 `/tmp/chj-tools`) and runs the test command above. Each Verilator build runs `VERILATOR_JOBS` jobs,
 the number of cores unless you set it (`make test VERILATOR_JOBS=2` on a shared machine).
-On a clean clone of commit `cf3de68` with an empty HOME, `.ci/run` took 13 min 10 s on the 8-core
-machine used here (its make command 789 s, the 30 mutant rows 334 s, `make formal` 49 s), with the
-tools already in `$CHJ_TOOLS` and a `make pnr` run beside it on three cores.
+On a clean clone of commit `e78bd6d` (the RTL of release 1.0) with an empty HOME, `.ci/run` took
+13 min 50 s on the otherwise idle 8-core machine used here (its make command 829 s, `make formal`
+60 s for 23 proofs, the 30 mutant rows 312 s), with the tools already in `$CHJ_TOOLS`.
 
 `make lint` runs Verilator `-Wall` and slang on the simulation build and on the synthesis build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. `make elab` reads the design into
