@@ -1376,8 +1376,8 @@ The run prints one line per proof: proved (by induction at depth k for the SMT e
 at depth N, or a failure or an undecided result, either of which fails the target.
 ``FORMAL_TIMEOUT`` (1800 s by default, 3600 s in ``make formal-long``) bounds each proof. The run
 times of the ``make formal`` tasks below come from the ``.ci/run`` of the release on an idle
-machine (four proof files at a time, 60 s for all 23), on a commit whose RTL and proof files are
-those of ``97955b0``. Those of ``make formal-long`` come from one run of the
+machine (four proof files at a time, 60 s for all 23), on commit ``e78bd6d``, whose RTL and proof
+files are those of ``97955b0``. Those of ``make formal-long`` come from one run of the
 target on the release commit ``97955b0``, its four proofs side by side on a machine that also ran
 synthesis, coverage and the performance runs. That run failed, because ``ftq.sby:bmc`` was cut off
 undecided, and the FTQ figure comes from a second run of that proof alone (below).
