@@ -183,9 +183,9 @@ check that was not made.
 | Not run | Eight RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_iso_ctrl`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and the formatter breaks these expressions less readably |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1. The 75 replays of the release (commit `97955b0`, one to eleven tests a unit, all passing) never checked these fields, because their qualifier was never 1: in `chj_btb` the fourth sorted hit, in `chj_tage` the provider of slot 1 and the training reads of slot 1 and of table 6 of slot 0, in `chj_train` the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in `chj_apb_regs` the flush command fields and in `chj_iso_ctrl` the flop clear of thread 0. Twelve of the 75 replays cover only the first 8,000 to 20,000 cycles of their trace. The routed netlists of the `chj_btb`, `chj_ittage`, `chj_tage` and `chj_hist` layouts were replayed on earlier commits only, because no layout was run on the release RTL, and the whole block has not been replayed | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at under 20 cycles a second on the shared machine (`chj_corr` and `chj_dep_pred` took 555 s and 592 s for the 9,813 cycles of `readahead_contention`, recording included), so long traces are cut with `GLS_REPLAY_CYCLES` |
-| Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes; the reduced sizes keep the same rules, as the verification document explains |
+| Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes (runs outside the make targets, described in commit `60ce802`); the reduced sizes keep the same rules, as the verification document explains |
 | Not run | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it is bounded at depth 7 with its lemmas (abc bmc3, 2,151 s on commit `97955b0`, run alone with a cut-off above the 1,800 s at which the release's `make formal-long` stopped it). The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
-| Not run | The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
+| Not run | The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2, runs outside the make targets described in commit `4adff4f`) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
 | Not run | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
 | Not run | The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Against the full-width rule from head, the FTQ checks the function in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the correspondence checker checks that each instance in the POT list of one tracked entry is one that the full-width rule keeps, in its place (`ap_shadow`, in every harness test, and proved at the reduced size of `corr.sby`). The window and the engine have no such check, and the FTQ payload proof reads the unit with its assertions ignored | the head input was removed from the window, the engine and the predictor to shorten their redirect paths, so they cannot check the rule themselves. The correspondence unit keeps the head input for start redirects, and its own assertions check only that a squash spans at most the queue depth (`a_span_in_range`) |
 | Not run | Mutant row 25 now sits in the package's shared bit pick (`set_below`), which the L0 BTB, the dependence window and table and the engine use, and keeps its dependence-predictor label and its test (`window_alias`), which exercises the newest-producer choice of load-to-load links only | the row's statement moved into the package with the shared picks; the random jump targets are code addresses and never equal a window value |
