@@ -43,7 +43,7 @@ These runs were made on that commit:
 | `make coverage`, every unit, top-level and program test in one run | every RTL file at 100% of its line and branch points after the listed unreachable points. 345 of 349 functional bins were hit, and the other 4 cannot be hit |
 | `make synth-units`, then `make sta-top` | every unit with registers (30 of 32) keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, and the whole block, timed from the unit netlists, keeps at least 309.4 ps on every path |
 | `make gls` | 75 gate-level replays of recorded top-level and program traffic on the synthesized netlists of all 15 units of the block and three of their parts, all passing |
-| `make formal-long` | the arbiter bounded at depth 30 (338 s), the FTQ pointers at 24 (214 s) and the correspondence unit at 4 (290 s), with no counterexample. The full-size FTQ payload run was cut off undecided at the target's 30-minute limit of that commit, and a second run of it alone with a longer limit bounded it at depth 7 (2,151 s). The target now allows each proof an hour |
+| `make formal-long` | the arbiter bounded at depth 30 (338 s), the FTQ pointers at 24 (214 s) and the correspondence unit at 4 (290 s), with no counterexample. The full-size FTQ payload run was cut off undecided at the target's 30-minute limit of that commit, and a second run of it alone with a longer limit bounded it at depth 7 (2,151 s). The target now allows each proof an hour, and it has not been run whole with that limit |
 
 Release 1.0 is not laid out as a block, and no layout was run again on its RTL. Of the units laid
 out on earlier commits, `chj_ittage` meets the layout target in every check, `chj_btb` and
