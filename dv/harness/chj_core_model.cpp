@@ -16,11 +16,6 @@ namespace {
 
 constexpr uint64_t kPcMask = (uint64_t{1} << 38) - 1;
 
-// CTRL with mode_req = shared and every other field at its reset value
-constexpr uint32_t kCtrlShared =
-    (CHJ_BPU_CTRL_RESET & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
-    PutField(CHJ_BPU_MODE_SHARED, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
-
 // Names of the pre-computation counters read at the end
 constexpr std::pair<int, const char*> kPceCounters[] = {
     {CHJ_BPU_CNT_CHAIN_LAUNCHED, "chain_launched"},
@@ -375,21 +370,20 @@ uint8_t CoreModel::TargetMode() const {
 
 // CTRL with the requested mode and pre-computation fields
 uint32_t CoreModel::CtrlValue(uint8_t mode) const {
-  // Replace a field with a configured value
-  auto set = [](uint32_t value, uint32_t mask, uint32_t shift, int field) {
-    return (value & ~mask) | (static_cast<uint32_t>(field) << shift);
-  };
-  uint32_t value = (kCtrlShared & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
-                   PutField(mode, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
-  if (config_.pce_en >= 0) value = set(value, CHJ_BPU_CTRL_PCE_EN_MASK, CHJ_BPU_CTRL_PCE_EN_SHIFT, config_.pce_en);
+  uint32_t value =
+      ReplaceField(CHJ_BPU_CTRL_RESET, mode, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+  if (config_.pce_en >= 0) {
+    value = ReplaceField(value, config_.pce_en, CHJ_BPU_CTRL_PCE_EN_MASK, CHJ_BPU_CTRL_PCE_EN_SHIFT);
+  }
   if (config_.lookahead_en >= 0) {
-    value = set(value, CHJ_BPU_CTRL_LOOKAHEAD_EN_MASK, CHJ_BPU_CTRL_LOOKAHEAD_EN_SHIFT, config_.lookahead_en);
+    value = ReplaceField(value, config_.lookahead_en, CHJ_BPU_CTRL_LOOKAHEAD_EN_MASK, CHJ_BPU_CTRL_LOOKAHEAD_EN_SHIFT);
   }
   if (config_.conf_threshold >= 0) {
-    value = set(value, CHJ_BPU_CTRL_CONF_THRESHOLD_MASK, CHJ_BPU_CTRL_CONF_THRESHOLD_SHIFT, config_.conf_threshold);
+    value = ReplaceField(value, config_.conf_threshold, CHJ_BPU_CTRL_CONF_THRESHOLD_MASK,
+                         CHJ_BPU_CTRL_CONF_THRESHOLD_SHIFT);
   }
   if (config_.wait_limit >= 0) {
-    value = set(value, CHJ_BPU_CTRL_WAIT_LIMIT_MASK, CHJ_BPU_CTRL_WAIT_LIMIT_SHIFT, config_.wait_limit);
+    value = ReplaceField(value, config_.wait_limit, CHJ_BPU_CTRL_WAIT_LIMIT_MASK, CHJ_BPU_CTRL_WAIT_LIMIT_SHIFT);
   }
   return value;
 }

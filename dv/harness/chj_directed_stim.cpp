@@ -37,14 +37,12 @@ constexpr uint32_t kErrRetireRange = CHJ_BPU_ERR_RETIRE_RANGE_MASK;
 
 // CTRL at reset with another wait limit
 constexpr uint32_t CtrlWaitLimit(uint32_t limit) {
-  return (kCtrlReset & ~CHJ_BPU_CTRL_WAIT_LIMIT_MASK) |
-         PutField(limit, CHJ_BPU_CTRL_WAIT_LIMIT_MASK, CHJ_BPU_CTRL_WAIT_LIMIT_SHIFT);
+  return ReplaceField(kCtrlReset, limit, CHJ_BPU_CTRL_WAIT_LIMIT_MASK, CHJ_BPU_CTRL_WAIT_LIMIT_SHIFT);
 }
 
 // CTRL with a mode request in place of its mode_req field
 constexpr uint32_t CtrlMode(uint32_t ctrl, uint32_t mode) {
-  return (ctrl & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
-         PutField(mode, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+  return ReplaceField(ctrl, mode, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
 }
 
 constexpr uint8_t kUser = 0;

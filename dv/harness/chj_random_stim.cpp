@@ -16,8 +16,7 @@ constexpr uint16_t kShareMax = 64;
 
 // CTRL at reset with mode_req shared, and the pre-computation enables
 constexpr uint32_t kCtrlShared =
-    (CHJ_BPU_CTRL_RESET & ~CHJ_BPU_CTRL_MODE_REQ_MASK) |
-    PutField(CHJ_BPU_MODE_SHARED, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
+    ReplaceField(CHJ_BPU_CTRL_RESET, CHJ_BPU_MODE_SHARED, CHJ_BPU_CTRL_MODE_REQ_MASK, CHJ_BPU_CTRL_MODE_REQ_SHIFT);
 constexpr uint32_t kCtrlEnables = CHJ_BPU_CTRL_PCE_EN_MASK | CHJ_BPU_CTRL_LOOKAHEAD_EN_MASK;
 
 // Unmapped words from the one after CNT_CTRL up to 0x0FC, and the end of the counter windows

@@ -32,4 +32,9 @@ constexpr uint16_t CounterOffset(int tid, int index) {
 constexpr uint32_t GetField(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
 constexpr uint32_t PutField(uint32_t field, uint32_t mask, uint32_t shift) { return (field << shift) & mask; }
 
+// A register value with one field replaced
+constexpr uint32_t ReplaceField(uint32_t value, uint32_t field, uint32_t mask, uint32_t shift) {
+  return (value & ~mask) | PutField(field, mask, shift);
+}
+
 }  // namespace chj
