@@ -274,8 +274,10 @@ FTQ, the histories and the return stack as any other. It also requests a selecti
 T and context ID v in cycle a (see modes, quiesce and walks), so T predicts nothing from a+1 until
 that walk has ended, and then predicts in the new context. Two exceptions apply:
 
-* While ``quiesce`` is set or a clean walk runs, a reuse requests no walk, because T cannot
-  predict before the end of a clean walk that clears every table after the reuse.
+* In the drain cycle q of a clean walk and while the clean walk runs, a reuse requests no walk.
+  T then has no block in flight, no snoop in P1 or P2 and no chain, and the clean walk clears
+  every table before T predicts again. A reuse under ``quiesce`` before the drain cycle requests
+  its walk as at any other time, and the drain waits for that walk.
 * While a selective walk of T is pending or running, a reuse restarts it as a walk of the whole
   thread T, which covers both context IDs.
 
@@ -647,21 +649,32 @@ A mispredict or start redirect of T accepted in cycle c reads a checkpoint from 
 In cycle c+1 the FTQ presents ``repair_t`` for T, and T's history and return stack take the
 repaired state at the end of c+1. T is not granted in c+1, so it predicts again in c+2 with it.
 
-* Mispredict at (f, k): restore f's checkpoint. Then the global history takes, in slot order,
+The histories never carry state from one context into another. A redirect of T clears them
+instead of restoring them when it is a start, when it is an execute redirect of any kind that is a
+context change, or when it is a mispredict at a block f whose context differs from ``ctx_r[T]``
+at the start of c (f was predicted before an earlier context change). The FTQ then presents
+``repair_t`` with ``clear`` set in c+1, also for such a replay, and at the end of c+1 T's whole
+buffer, pointer, path history and folds take their reset value. Because the buffer is cleared
+too, no bit of the old context leaves a history window into a fold later. The return stack is
+repaired as below in every case, because its entries carry context tags.
+
+* Mispredict at (f, k) that does not clear: restore f's checkpoint. Then the global history takes, in slot order,
   ``cond_dir[i]`` for each i below ``cond_cnt`` with ``cond_slot[i]`` below k, and then the
   redirect's taken bit if its type is conditional. If the redirect is taken, the path history
   takes ``k[1:0] ^ new_pc[1:0]`` whatever the type. The return stack then takes k's effect: a push
   of return address ``window*16 + k + (rvc ? 1 : 2)`` for a call or indirect call, a pop for a
   return.
-* Start: restore the head block's checkpoint when T has a block in flight after the retire
-  records of cycle c, and apply nothing. With nothing in flight, T keeps its current state,
-  including the history updates that its squashed blocks in s1 and s2 made in their s0 cycles.
-  The T block in s0 in cycle c makes no update, because the redirect suppresses it. (The return stack changes only
-  with blocks written into the FTQ, so it is then exact.)
-* Replay: nothing, because no block is predicted again.
+* Mispredict at (f, k) that clears: the histories are cleared, and the return stack takes f's
+  checkpoint and k's effect as above.
+* Start: the histories are cleared. The return stack takes the head block's checkpoint when T
+  has a block in flight after the retire records of cycle c, with nothing applied, and keeps its
+  state otherwise (it changes only with blocks written into the FTQ, so it is then exact). The T
+  block in s0 in cycle c makes no update, because the redirect suppresses it.
+* Replay: nothing, because no block is predicted again, unless the replay is a context change,
+  which clears the histories and leaves the return stack alone.
 
-After every mispredict redirect the history and the return stack equal a replay of the surviving
-path from the checkpoint.
+After every mispredict redirect that does not clear, the history and the return stack equal a
+replay of the surviving path from the checkpoint.
 
 ITTAGE
 ------
@@ -1292,9 +1305,11 @@ Chains
 ~~~~~~
 
 The chain table has 8 entries. An entry holds the thread, O's context, O's PC, FSN and
-``H(O.pc)``, the ASID of O's context ID, the lookahead flag, a 64-bit value, the number of loads
+``H(O.pc)``, the ASID that O's context ID maps to at launch, the lookahead flag, a 64-bit value, the number of loads
 issued, the consumer hash to read next, and the chosen next link. The request tag of a chain is
-its index with a top bit of 0, and a chain has at most one load outstanding.
+its index with a top bit of 0, and a chain has at most one load outstanding. The ASID at launch
+is the one that O ran in, because a context-ID reuse requests a walk of T that drops T's snoops
+and aborts T's chains from the next cycle, except where nothing of T is in flight (ASID map).
 
 Link choice
   A chain chooses among the links of a consumer hash x that are valid, of its context, with
@@ -1708,8 +1723,8 @@ FTQ is empty, so its new bases and sizes take effect without moving any block.
 ``pred_enable[T]`` is 0 while quiesced, while a clean walk runs, and while a selective walk of T
 is pending or running. Each thread has an 8-bit epoch, 0 after reset, that increments when a walk
 covering that thread starts: in the drain cycle q of a clean walk (visible from q+1) and at the
-end of cycle a+2 of a selective walk requested in a (visible from a+3). The reset walk leaves the
-epochs at 0. The epoch is kept per thread so that a walk of one thread never drops another
+end of cycle a+2 of a selective walk requested in a (visible from a+3). A restart of a selective
+walk does not increment it again (Selective walk). The reset walk leaves the epochs at 0. The epoch is kept per thread so that a walk of one thread never drops another
 thread's training, which partitioned mode needs for bit-identical streams. Eight bits suffice,
 because a stale update passes only if its block stays in flight across a multiple of 256 walks.
 
@@ -1803,8 +1818,10 @@ FLUSH of T is refused then). The selection becomes the whole thread T and the se
 a'+1, with a new epoch at the end of a'+2, a new flop clear in a'+3 and steps from j = 0. A step
 whose read was done completes its write with its old selection. Two requests of one thread in one
 cycle (a FLUSH and a reuse) give one walk of the whole thread. A restart keeps the events of the
-first request that happened before a' and replaces the later ones, so the epoch increments once
-for each queue clear that takes place.
+first request that happened before a' and replaces the later ones. Every queue clear empties the
+queue and sets the stale bits, but the epoch increments only at the first queue clear after the
+walker was idle. T predicts nothing from the first request until the walk ends, so no block of T
+carries an epoch newer than that clear, and restarts cannot wrap the epoch.
 
 Flush commands
 ~~~~~~~~~~~~~~

@@ -257,7 +257,7 @@ or mispredict) whenever a thread's privilege level or ASID changes.
 Kind           Effect when accepted at (thread T, FSN f, slot k)
 =============  ===============================================================================================
 mispredict     The instruction at slot k of block f is the last correct one. Block f is truncated after k, every younger block of T is squashed, and T continues at the new PC with FSN f+1
-replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, histories and return stack are untouched
+replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, histories and return stack are untouched, except that a replay that is a context change clears T's histories
 start          Every in-flight block of T is squashed. T continues at the new PC, and its next block takes the FSN of the oldest squashed block (or the counter's value when nothing was in flight)
 =============  ===============================================================================================
 
@@ -876,7 +876,11 @@ to eight ASIDs. In shared mode these are isolated, so one context never uses ano
   value 2'b10. The row index also includes the thread, so the threads use separate halves.
 * Return stack entries carry the full context tag, and a return whose top entry belongs to
   another context makes no return-stack prediction.
-* Each thread has its own return stack, histories, FTQ share and update queue.
+* Each thread has its own return stack, histories, FTQ share and update queue. A thread's global
+  and path histories return to their reset state at every context change (a start, or an execute
+  redirect whose privilege or context ID differs) and at a mispredict redirect at a block that was
+  predicted in another context than the thread's current one, so the first predictions of a
+  context never depend on what another context executed.
 * Selective flushes cover every tagged table, the bimodal rows, the return stacks and the
   pre-computation tables.
 
@@ -889,8 +893,11 @@ A thread that needs a ninth ASID reuses a context ID. The execute redirect that 
 ASID is accepted as usual and gives the thread the reused context ID, and the block then walks
 every table for that thread and context ID before the thread predicts again. The walk starts
 three cycles after the redirect and takes at least 4,096 cycles (2,048 two-cycle steps in
-single-thread mode, 1,024 in the others). Entries of the old ASID are therefore never seen by
-the new one. ``STATUS.thread_walk`` shows the walk.
+single-thread mode, 1,024 in the others). During a mode change or a FLUSH of kind 1 the reuse
+walks in the same way until the drain is complete, and the drain waits for its walk. In the drain
+cycle and during the clean walk it requests no walk, because the thread then has nothing in
+flight and the clean walk clears every table. Entries of the old ASID are therefore never seen by
+the new one, and no pre-computation request of a load of the old ASID carries the new ASID. ``STATUS.thread_walk`` shows the walk.
 
 Partitioned mode splits every table by thread and gives each thread every other cycle on every
 shared slot and port, so that thread 0's fetch and pre-computation requests, with their transfer
