@@ -649,14 +649,23 @@ A mispredict or start redirect of T accepted in cycle c reads a checkpoint from 
 In cycle c+1 the FTQ presents ``repair_t`` for T, and T's history and return stack take the
 repaired state at the end of c+1. T is not granted in c+1, so it predicts again in c+2 with it.
 
-The histories never carry state from one context into another. A redirect of T clears them
-instead of restoring them when it is a start, when it is an execute redirect of any kind that is a
-context change, or when it is a mispredict at a block f whose context differs from ``ctx_r[T]``
-at the start of c (f was predicted before an earlier context change). The FTQ then presents
-``repair_t`` with ``clear`` set in c+1, also for such a replay, and at the end of c+1 T's whole
-buffer, pointer, path history and folds take their reset value. Because the buffer is cleared
-too, no bit of the old context leaves a history window into a fold later. The return stack is
-repaired as below in every case, because its entries carry context tags.
+The histories never carry state from one context into another. A clear of T sets T's whole
+buffer, pointer, path history and folds to their reset value at the end of the cycle in which it
+acts, and it wins over T's repair, T's s0 update and T's override or wait in that cycle. Because
+the buffer is cleared too, no bit of the old context later leaves a history window into a fold.
+For a redirect of T accepted in cycle c, clears act as follows:
+
+* An execute redirect of any kind that is a context change, every start included, clears in c,
+  c+1 and c+2. A replay keeps T's blocks in s0 to s2, which were predicted in the old context, so
+  the clears of c+1 and c+2 also cover their overrides and waits, and every block that T predicts
+  from c+1 on sees the reset history.
+* A mispredict (predecode or execute) that is not a context change, at a block f whose context
+  differs from ``ctx_r[T]`` at the start of c, clears in c+1. Such a block was predicted before
+  an earlier context change that did not squash it.
+
+The FTQ presents the clear of each thread in ``repair_t`` (field ``clear``, which acts whether or
+not ``valid`` is set). The return stack is repaired as below in every case, because its entries
+carry context tags.
 
 * Mispredict at (f, k) that does not clear: restore f's checkpoint. Then the global history takes, in slot order,
   ``cond_dir[i]`` for each i below ``cond_cnt`` with ``cond_slot[i]`` below k, and then the
@@ -671,7 +680,7 @@ repaired as below in every case, because its entries carry context tags.
   state otherwise (it changes only with blocks written into the FTQ, so it is then exact). The T
   block in s0 in cycle c makes no update, because the redirect suppresses it.
 * Replay: nothing, because no block is predicted again, unless the replay is a context change,
-  which clears the histories and leaves the return stack alone.
+  which clears the histories as above and leaves the return stack alone.
 
 After every mispredict redirect that does not clear, the history and the return stack equal a
 replay of the surviving path from the checkpoint.
