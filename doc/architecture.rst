@@ -917,11 +917,11 @@ become the redirect's. The block is marked redirected with redirect slot k. T pr
 the new PC with FSN f+1.
 
 A replay redirect at (T, f, k) has the same range check. When accepted, issue becomes the earlier
-of issue and f in FSN order from head, so a replay of a block that has not been sent yet leaves
-issue alone. Tail, the younger blocks, ``pc_r``, the histories, the return stack, the pipeline
-and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and later are sent
-again, f from slot k. The correspondence unit discards the thread's chains and PBT results whose
-O is at or after (f, k).
+of issue and f in FSN order from head, so a replay of a block that has not been sent again yet
+leaves issue alone. Tail, the younger blocks, ``pc_r``, the histories, the return stack, the
+pipeline and the POT stay as they are, and T does not recover. The stored blocks f, f+1 and later
+are sent again, f from slot k. The correspondence unit discards the thread's chains and PBT results
+whose O is at or after (f, k).
 
 Pending replay
   Each thread holds at most one pending replay position (f, k'). An accepted replay at (f, k)
@@ -1739,6 +1739,7 @@ a+1 on     The walk is pending. T predicts nothing, takes no new write slot, and
            the training stage train nothing. T's snoops are dropped in every stage, every chain of
            T is aborted and none is launched. This lasts until the walk ends. A two-cycle write
            slot of T whose first cycle was at or before a still completes its second cycle
+           with all its writes, also in a+2 in partitioned mode
 a+2        At the end of the cycle T's update queue, accumulator and allocation filter are
            cleared, T's epoch increments and the stale bits of T's FTQ entries are set. T's last
            block in s0 (at most in cycle a) has passed s2 with the old epoch
@@ -1754,7 +1755,8 @@ it), the stride table, the POT, the PBT and the use-alternate counters of the co
 (set to 8). A selective step never meets a clean walk cycle. A return-stack queue entry that
 the clear removes at a live top leaves ``top_valid`` set, so a return reads the invalid entry and
 makes no return-stack prediction. When a partitioned second write cycle meets its thread's queue
-clear, the clear wins. A held thread learns nothing, pushes no learning request, and its learning
+clear, the entry's writes are made and the clear empties the queue. A held thread learns nothing,
+pushes no learning request, and its learning
 queue is emptied from a+1. A learning write of another thread in cycle w brings back no link that
 the clear removes, and only a way that it allocates becomes valid. The producer window keeps the
 holes that the clear leaves and is not compacted. A kind 4 flush leaves the ASID's map entry in

@@ -196,15 +196,16 @@ presented, a request stays unchanged until it is transferred, unless a redirect 
 previous cycle squashes it, or a replay accepted in the previous cycle lies at its block or at an
 older block of its thread. In that case ``o_fetch_valid`` falls, or a block of the other thread
 is presented. A redirect that you present in cycle c is accepted in c+1, so such a request can
-still be transferred in c and in c+1. Such a transfer counts, and you must drop a request of a
-thread that you accept in the cycle in which you present that thread's own squashing or replaying
-redirect or in the next.
+still be transferred in c and in c+1. Such a transfer counts. Of the requests of that thread that
+you accept in c or c+1, you must drop those that the redirect squashes or replays and keep every
+other, because the block does not send it again.
 
 While ``o_fetch_valid`` is low, the request fields carry no request, but they are never
-unknown. They are zero from reset until the first request of the cycle's thread is presented in
-partitioned mode, or the first request of either thread in the other modes. After that they
-repeat the last request shown (in partitioned mode, the last one shown in the cycles of the
-cycle's thread).
+unknown. The port has two output stages. In partitioned mode a cycle shows the stage of its thread
+(stage 0 for thread 0), and in the other modes every cycle shows stage 0. While ``o_fetch_valid``
+is low, the fields repeat the last request shown from the stage of the cycle, and they are zero
+until that stage has shown a request after reset. A mode change keeps both stages, so after a
+change to partitioned mode an idle cycle of thread 0 can repeat a request of thread 1.
 
 The request asks for ``o_fetch_len`` halfwords from ``o_fetch_pc``. For a block that ends in a
 branch, the length covers the branch with its full size. For a block whose end type is none, the
@@ -261,7 +262,8 @@ replay         Blocks f and younger stay in the queue and are sent again to the 
 start          Every in-flight block of T is squashed. T continues at the new PC, and its next block takes the FSN of the oldest squashed block (or the counter's value when nothing was in flight)
 =============  ===============================================================================================
 
-A mispredict or replay redirect is accepted only when f is in flight for T and k lies between the
+You present a mispredict or replay redirect only at a block of which you kept a transfer. A
+mispredict or replay redirect is accepted only when f is in flight for T and k lies between the
 block's start slot and its end slot, after any earlier truncation. A start redirect is never
 checked. It is accepted in any state, also during the initialization walk, a quiesce, a flush or
 with an empty queue. A predecode redirect never changes the thread's context. Every accepted
@@ -443,11 +445,12 @@ ERR write-one-to-clear and a new error of the same cause        The new error wi
 Reset and the first cycles
 --------------------------
 
-While ``rst_n`` is low, no port accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``,
-``o_pready``, ``o_pslverr`` and ``o_prdata`` are 0, and every other input is ignored. Requests
-transferred before a reset are forgotten, so a response to one of them that arrives after the
-reset is handled as a response with a tag that is not outstanding. Every control register is
-reset, and the RAM contents are never trusted.
+One rising edge of ``clk`` with ``rst_n`` low resets the block. While ``rst_n`` is low, no port
+accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``, ``o_pready``, ``o_pslverr`` and
+``o_prdata`` are 0, and every other input is ignored. Requests transferred before a reset are
+forgotten, so a response to one of them that arrives after the reset is handled as a response with
+a tag that is not outstanding. Every control register is reset, and the RAM contents are never
+trusted.
 
 Call the first cycle with ``rst_n`` high cycle 0. The block then runs a clean walk in cycles 0 to
 2047 that writes every row of every predictor RAM clean. The status register shows ``walk_busy`` =
@@ -766,16 +769,16 @@ CNT_CTRL
 Bit    Field       Meaning
 =====  ==========  ============================================================================
 0      ``freeze``  While 1, no counter changes (reset 0)
-1      ``clear``   Writing 1 clears every counter of both threads. Reads 0
+1      ``clear``   Writing 1 clears every counter of both threads, also while frozen. Reads 0
 =====  ==========  ============================================================================
 
 Counters
 ~~~~~~~~
 
-Each counter is 32 bits and wraps. In every cycle it adds the number of times its event occurred
-in that cycle, unless frozen. An event that occurs more than three times in one cycle adds 3. An
-event in cycle c is visible to a read whose first access cycle is c+1 or later. Counters 40 to 63
-read 0.
+Each counter is 32 bits, resets to 0 and wraps. In every cycle it adds the number of times its
+event occurred in that cycle, unless frozen. An event that occurs more than three times in one
+cycle adds 3. An event in cycle c is visible to a read whose first access cycle is c+1 or later.
+Counters 40 to 63 read 0.
 
 Counters 13 to 20, 26 and 28 to 31 belong to the pre-computation units. Each is counted on the thread
 of the snoop, chain or block named in the table, in the cycle named there.
@@ -812,7 +815,7 @@ i    Event                       Counted per thread
 19   ``pce_correct``             Retired jalr and indirect calls that trained, with a used result equal to the retired target
 20   ``snoops_dropped``          Snoops not in flight at the start of their cycle, except those of a thread whose selective walk is pending or running
 21   ``updates_dropped``         Training updates dropped at a full queue
-22   ``ftq_full``                Cycles in which the thread could not predict only because its queue share was reserved
+22   ``ftq_full``                Cycles in which the thread could not predict only because its queue share was reserved, also in the other thread's cycles in partitioned mode
 23   ``write_stolen``            Cycles of write slots granted to the thread's training writes (a two-cycle write counts 2)
 24   ``inputs_dropped``          Inputs of thread 1 dropped in single-thread mode
 25   ``errors``                  Inputs dropped with an error flag

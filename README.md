@@ -138,7 +138,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 |---|---|---|
 | at least 0.9 fetch blocks per cycle on a taken-branch loop kernel | 1.000 blocks per cycle | `make perf` (`perf_loop_kernel`) |
 | at least 45% of fetch slots for each ready thread | 51.1% (`loop_kernel`) and 48.9% (`hostile_alias`) with one thread training heavily, own write slots counted as the thread's | `make perf` (`perf_share_loop_hostile`) |
-| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,336 to 2,540): `vcall_array_random` 202 to 126 (37.6%), `vcall_list_random` 220 to 137 (37.7%), `vcall_array_shuffled` 1,960 to 1,184 (39.6%), `vcall_list_shuffled` 1,954 to 1,093 (44.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
+| pre-computation cuts indirect mispredictions by at least a third, `pce_en` 1 against 0 in the same build | 41.4% over the four dispatch programs with randomly ordered types together (4,336 to 2,540): `vcall_array_random` 202 to 126 (37.6%), `vcall_list_random` 220 to 137 (37.7%), `vcall_array_shuffled` 1,960 to 1,184 (39.6%), `vcall_list_shuffled` 1,954 to 1,093 (44.1%) | `make perf` (`dv/scripts/run_pce_perf.sh`), loads snooped in fetch order, each at the earliest 3 to 12 cycles (drawn per load) after the fetch transfer of its block, and pre-computation loads answered at the earliest 4 cycles after their transfer |
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
