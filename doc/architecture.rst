@@ -254,15 +254,19 @@ It squashes every in-flight block of T (tail and issue take the value of head), 
 blocks in s0, s1 and s2 in cycle c (the s2 block of T is not written into the FTQ), sets started,
 loads ``pc_r`` with the new PC and loads ``ctx_r`` with {T, priv, cid(asid)}.
 
-Every execute redirect (mispredict, replay or start) sets ``ctx_r[T]`` from its privilege and
-ASID. A predecode redirect never changes the context. An accepted execute redirect is a context
-change when its {priv, cid} differs from ``ctx_r[T]`` or its kind is start.
+Every execute redirect of kind mispredict or start sets ``ctx_r[T]`` from its privilege and
+ASID. A replay and a predecode redirect never change the context, and a replay neither looks up
+nor changes the ASID map, because its blocks keep the contexts that they were predicted in. An
+accepted execute mispredict or start is a context change when its kind is start, when its {priv,
+cid} differs from ``ctx_r[T]``, or when its ASID misses T's map (a new or reused context ID, which
+may equal the current one).
 
 ASID map
 ~~~~~~~~
 
 Each thread maps ASIDs to context IDs through eight entries {valid, asid}, where the entry index
-is the context ID. An execute redirect looks up its ASID in its thread's map in the same cycle.
+is the context ID. An execute mispredict or start redirect looks up its ASID in its thread's map
+in the same cycle.
 On a hit it uses that context ID. On a miss it takes the lowest invalid entry, or else the entry
 at the thread's 3-bit victim pointer, which advances by one after each reuse. The map changes
 only when the redirect is accepted. Reset makes every entry invalid and the victim pointers 0.
@@ -642,30 +646,26 @@ history and the return-stack pointers before the block, and the block's own wind
 conditionals (``cond_cnt`` = ``hist_cnt``, and ``cond_slot`` and ``cond_dir`` of the first
 ``cond_cnt`` conditional hits of the s2 walk). The buffer holds 512 bits, more than the longest
 history (256) plus two bits for each of 64 in-flight blocks and the three blocks in s0 to s2 (390
-bits in all), so a repair only moves the pointer,
-and the old bits that a repaired fold drops are still in the buffer.
+bits in all), so a repair only moves the pointer, and the old bits that a repaired fold drops
+are still in the buffer. A block whose checkpoint was taken before a clear of its thread is never
+restored, because it carries the clear mark.
 
 A mispredict or start redirect of T accepted in cycle c reads a checkpoint from the FTQ in cycle c.
 In cycle c+1 the FTQ presents ``repair_t`` for T, and T's history and return stack take the
 repaired state at the end of c+1. T is not granted in c+1, so it predicts again in c+2 with it.
 
-The histories never carry state from one context into another. A clear of T sets T's whole
-buffer, pointer, path history and folds to their reset value at the end of the cycle in which it
-acts, and it wins over T's repair, T's s0 update and T's override or wait in that cycle. Because
-the buffer is cleared too, no bit of the old context later leaves a history window into a fold.
-For a redirect of T accepted in cycle c, clears act as follows:
-
-* An execute redirect of any kind that is a context change, every start included, clears in c,
-  c+1 and c+2. A replay keeps T's blocks in s0 to s2, which were predicted in the old context, so
-  the clears of c+1 and c+2 also cover their overrides and waits, and every block that T predicts
-  from c+1 on sees the reset history.
-* A mispredict (predecode or execute) that is not a context change, at a block f whose context
-  differs from ``ctx_r[T]`` at the start of c, clears in c+1. Such a block was predicted before
-  an earlier context change that did not squash it.
-
-The FTQ presents the clear of each thread in ``repair_t`` (field ``clear``, which acts whether or
-not ``valid`` is set). The return stack is repaired as below in every case, because its entries
-carry context tags.
+The histories never carry state from one context into another. A mispredict or start redirect
+of T clears them instead of restoring them when it is a context change, or when it is a
+mispredict (predecode or execute) at a block f that carries the FTQ's clear mark. The FTQ then
+presents ``repair_t`` with ``clear`` set in c+1, and at the end of c+1 T's whole buffer, pointer,
+path history and folds take their reset value, the checkpoint of a context's first block. In
+that cycle the FTQ sets the clear mark of every block of T that is in flight, and a block written
+into the FTQ later has its mark clear. A marked block was predicted before the clear, so its
+checkpoint refers to buffer bits that the clear removed, and a restore from it could move bits of
+another context into the folds. Because the buffer is cleared too, no bit of the old context
+leaves a history window into a fold later. T's blocks in s0 to s2 were discarded in c and T is not
+granted in c+1, so no s0 update, override or wait of T meets the clear. The return stack is
+repaired as below in every case, because its entries carry context tags.
 
 * Mispredict at (f, k) that does not clear: restore f's checkpoint. Then the global history takes, in slot order,
   ``cond_dir[i]`` for each i below ``cond_cnt`` with ``cond_slot[i]`` below k, and then the
@@ -679,8 +679,7 @@ carry context tags.
   has a block in flight after the retire records of cycle c, with nothing applied, and keeps its
   state otherwise (it changes only with blocks written into the FTQ, so it is then exact). The T
   block in s0 in cycle c makes no update, because the redirect suppresses it.
-* Replay: nothing, because no block is predicted again, unless the replay is a context change,
-  which clears the histories as above and leaves the return stack alone.
+* Replay: nothing, because no block is predicted again.
 
 After every mispredict redirect that does not clear, the history and the return stack equal a
 replay of the surviving path from the checkpoint.
@@ -846,8 +845,8 @@ Storage
      - Instruction cache issue
    * - Per-entry flops
      - Start slot, end slot (the redirect slot after a truncation), redirected flag, push flag
-       (end type call or indirect call after any truncation), the block's context and a stale
-       bit (specified, for snoops)
+       (end type call or indirect call after any truncation), the block's context, a stale
+       bit (specified, for snoops) and the clear mark of the histories
      - Range checks, retire, issue
 
 s2 writes the request, checkpoint and metadata arrays once per cycle. The checkpoints are banked
@@ -1786,7 +1785,7 @@ the clear removes, and only a way that it allocates becomes valid. The producer 
 holes that the clear leaves and is not compacted. A kind 4 flush leaves the ASID's map entry in
 place, because the thread can still be running that ASID, and an entry freed while its context
 ID is in use would let a later ASID take that ID without a walk and see entries trained after the
-flush. Nothing in the map, the FTQ or the histories changes.
+flush. Nothing in the map or the histories changes, and in the FTQ only the stale bits of a+2.
 
 The RAM part has N steps, j = 0 to N-1 in order, with N = 2048 in single-thread mode and 1024 in
 the other modes. In the first cycle of step j, row r(j) of every array that has one is read. The
@@ -1825,14 +1824,15 @@ The walk ends at the end of the second cycle z of its last step. From z+1 T can 
 ``STATUS.thread_walk[T]`` reads 0, as does ``flush_busy`` when it was set only for this walk.
 
 A context-ID reuse of T in a cycle a' in which T's walk is pending or running restarts it (a
-FLUSH of T is refused then). The selection becomes the whole thread T and the sequence above starts again from
-a'+1, with a new epoch at the end of a'+2, a new flop clear in a'+3 and steps from j = 0. A step
-whose read was done completes its write with its old selection. Two requests of one thread in one
+FLUSH of T is refused then). The selection becomes the whole thread T and the sequence above
+starts again from a'+1, with a queue clear at the end of a'+2, a new flop clear in a'+3 and steps
+from j = 0. A step whose read was done completes its write with its old selection. Two requests of one thread in one
 cycle (a FLUSH and a reuse) give one walk of the whole thread. A restart keeps the events of the
 first request that happened before a' and replaces the later ones. Every queue clear empties the
 queue and sets the stale bits, but the epoch increments only at the first queue clear after the
-walker was idle. T predicts nothing from the first request until the walk ends, so no block of T
-carries an epoch newer than that clear, and restarts cannot wrap the epoch.
+walker was idle (at a+2, or at a'+2 when a restart in a+1 or a+2 replaces that clear). T predicts
+nothing from the first request until the walk ends, so no block of T carries an epoch newer than
+that clear, and restarts cannot wrap the epoch.
 
 Flush commands
 ~~~~~~~~~~~~~~

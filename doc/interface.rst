@@ -258,7 +258,7 @@ or mispredict) whenever a thread's privilege level or ASID changes.
 Kind           Effect when accepted at (thread T, FSN f, slot k)
 =============  ===============================================================================================
 mispredict     The instruction at slot k of block f is the last correct one. Block f is truncated after k, every younger block of T is squashed, and T continues at the new PC with FSN f+1
-replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, histories and return stack are untouched, except that a replay that is a context change clears T's histories
+replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, context, histories and return stack are untouched
 start          Every in-flight block of T is squashed. T continues at the new PC, and its next block takes the FSN of the oldest squashed block (or the counter's value when nothing was in flight)
 =============  ===============================================================================================
 
@@ -266,9 +266,10 @@ You present a mispredict or replay redirect only at a block of which you kept a 
 mispredict or replay redirect is accepted only when f is in flight for T and k lies between the
 block's start slot and its end slot, after any earlier truncation. A start redirect is never
 checked. It is accepted in any state, also during the initialization walk, a quiesce, a flush or
-with an empty queue. A predecode redirect never changes the thread's context. Every accepted
-execute redirect sets the thread's privilege and ASID from its fields. A replay must carry the
-privilege and ASID of the path it replays, because the replayed blocks are not predicted again.
+with an empty queue. An accepted execute mispredict or start sets the thread's privilege and
+ASID from its fields. A replay and a predecode redirect never change the thread's context, and
+the privilege and ASID fields of a replay are ignored, because the replayed blocks keep the
+contexts that they were predicted in.
 
 Retire records
 ~~~~~~~~~~~~~~
@@ -432,7 +433,7 @@ FLUSH kind 2 to 4 during a walk of the same thread              PSLVERR, nothing
 FLUSH kind 2 to 4 during a walk of the other thread             Accepted. The two walks run at the same time, each in its own thread's slots
 FLUSH kind 1 during a selective walk                            Accepted. The drain waits for the selective walk
 Context-ID reuse during a selective walk of the same thread     The walk restarts as a walk of the whole thread, three cycles after the redirect
-Context-ID reuse during a quiesce or a clean walk               No walk of its own. The clean walk covers it
+Context-ID reuse in the drain cycle or during a clean walk      No walk of its own. The clean walk covers it
 FLUSH kind 4 and a reusing redirect of one thread in one cycle  One walk of the whole thread
 Redirect of a thread whose walk is pending or running           Applied as usual (FTQ, context, history and return-stack repair). A repair push after the walk's flop clear stays
 Retire record of a thread whose walk is pending or running      Applied to the FTQ, trains nothing. A retired call writes an invalid committed return-stack entry
@@ -881,9 +882,9 @@ to eight ASIDs. In shared mode these are isolated, so one context never uses ano
   another context makes no return-stack prediction.
 * Each thread has its own return stack, histories, FTQ share and update queue. A thread's global
   and path histories return to their reset state at every context change (a start, or an execute
-  redirect whose privilege or context ID differs) and at a mispredict redirect at a block that was
-  predicted in another context than the thread's current one, so the first predictions of a
-  context never depend on what another context executed.
+  mispredict whose privilege or context ID differs or whose ASID takes a new context ID) and at a
+  mispredict redirect at a block that was predicted before the last such return, so the
+  predictions of a context never depend on what another context executed.
 * Selective flushes cover every tagged table, the bimodal rows, the return stacks and the
   pre-computation tables.
 
