@@ -212,8 +212,11 @@ module chj_train_write
     ) || !$past(
         partitioned && write_read && i_grant.write_tid == tid_t'(t)
     ) || !(i_grant.write_valid && i_grant.write_tid == tid_t'(t)));
+    // Skip a slot that a reset cancelled in the cycle between
     a_part_second_after_two :
     assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
         rst_n, 2
     ) || !$past(
         partitioned && write_read && i_grant.write_tid == tid_t'(t), 2
@@ -221,6 +224,8 @@ module chj_train_write
     // A second cycle follows its first in the next cycle, or two cycles later when partitioned.
     a_second_pending_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        rst_n
+    ) || !$past(
         rst_n, 2
     ) || !$past(
         second_pending_r[t], 2
