@@ -1195,6 +1195,15 @@ Top-level tests
        counter is read at the end. With the model's search for an invalid entry stopping before
        the last entry of the range, seed 541 fails on a counter read and seed 542 passes
      - 541, 542
+   * - ``reset_write_slot``
+     - Partitioned mode with both threads training. Per thread, one-cycle resets in c+1 (twice), c
+       and c+2 of a two-cycle write slot that the model starts in cycle c, each followed by the
+       mode change and 4,000 cycles of traffic. A reset not placed fails the run
+     - 611, 618
+   * - ``reset_power_up``
+     - As ``reset_write_slot``, with ``rst_n`` low for the first rising edge only, from Verilator
+       random initial state, and no reset later
+     - 621 to 626
 
 Program tests
 ~~~~~~~~~~~~~

@@ -735,6 +735,10 @@ class DirectedStimulus::Scenario {
   bool finished() const { return finished_; }
   const std::string& name() const { return name_; }
 
+  // Cycles with rst_n low at the start, and whether the design starts from random state
+  virtual uint64_t ResetCycles() const { return kResetCycles; }
+  virtual bool RandomInit() const { return false; }
+
   std::string Summary() const {
     std::ostringstream s;
     s << "scenario " << name_ << " step " << step_;
@@ -4680,6 +4684,233 @@ class WalkRowsScenario : public SequenceScenario {
   uint64_t accepted_ = 0;
 };
 
+// Partitioned mode with both threads training, and one-cycle resets placed against the two-cycle
+// write slots that the model grants. For a slot whose first cycle c is an own cycle of thread t,
+// rst_n is low in c itself, in c+1 (the other thread's cycle between the two) or in the second
+// cycle c+2. After each reset the block walks, changes mode and runs the traffic again, and the
+// harness compares every output with the model throughout. The power-up variant has one reset
+// cycle at the first rising edge, from random initial state, and no other.
+class ResetWriteSlotScenario : public Scenario {
+ public:
+  ResetWriteSlotScenario(const std::string& name, bool power_up, uint64_t seed, const BpuModel& model)
+      : Scenario(name, seed, model), power_up_(power_up) {
+    for (int t = 0; t < kThreads; ++t) base_[t] = kBase + kThreadApart * static_cast<uint64_t>(t) + (rng_() % 0x40) * 0x40;
+    if (!power_up_) {
+      // Plan per thread two resets in the cycle after a slot's first cycle, one in it and one in its second cycle
+      for (int t = 0; t < kThreads; ++t) {
+        for (int offset : {1, 1, 0, 2}) plan_.push_back({t, offset});
+      }
+      for (size_t i = plan_.size() - 1; i > 0; --i) std::swap(plan_[i], plan_[rng_() % (i + 1)]);
+    }
+  }
+
+  uint64_t ResetCycles() const override { return power_up_ ? 1 : kResetCycles; }
+  bool RandomInit() const override { return power_up_; }
+
+ protected:
+  enum class Phase { kBoot, kMode, kTraffic, kArmed };
+
+  struct Target {
+    int tid = 0;
+    int offset = 0;  // cycles from the slot's first cycle to the reset cycle
+  };
+
+  static constexpr uint64_t kBase = 0x66000;
+  static constexpr uint64_t kThreadApart = 0x1000;
+  static constexpr uint64_t kWindowApart = 0x25;
+  static constexpr uint64_t kRing = 5;
+  static constexpr unsigned kSlotJump = 8;
+  static constexpr uint64_t kPeriod = 3;
+  static constexpr uint64_t kNoise = 3;
+  static constexpr uint64_t kTrafficCycles = 4000;
+  static constexpr uint64_t kMinSlots = 8;
+  static constexpr uint64_t kModeBound = 2 * kWalkCycles + 2 * kDrainBound;
+  static constexpr uint64_t kArmBound = 20000;
+
+  void Step() override {
+    if (phase_ == Phase::kBoot) Boot();
+    PollStatus();
+    switch (phase_) {
+      case Phase::kMode:
+        if (mode_.completed) {
+          for (int t = 0; t < kThreads; ++t) core_.Start(t, Pc(base_[t], 0), kUser, t == 0 ? kAsidA : kAsidB);
+          traffic_from_ = now_;
+          round_slots_.fill(0);
+          phase_ = Phase::kTraffic;
+        } else if (now_ > boot_cycle_ + kModeBound) {
+          Fail("the change to partitioned mode after the reset in cycle " + std::to_string(boot_cycle_) +
+               " has not completed after " + std::to_string(now_ - boot_cycle_) + " cycles");
+        }
+        break;
+      case Phase::kTraffic:
+        Traffic();
+        if (now_ >= traffic_from_ + kTrafficCycles && round_slots_[0] >= kMinSlots && round_slots_[1] >= kMinSlots) {
+          EndRound();
+        } else if (now_ > traffic_from_ + kTrafficCycles + kArmBound) {
+          Fail("two-cycle write slots of threads 0 and 1 after the reset: " + std::to_string(round_slots_[0]) + " and " +
+               std::to_string(round_slots_[1]) + ", expected " + std::to_string(kMinSlots) + " each");
+        }
+        break;
+      case Phase::kArmed:
+        Traffic();
+        if (now_ > armed_from_ + kArmBound) {
+          Fail("no two-cycle write slot of thread " + std::to_string(plan_[next_].tid) + " to place a reset against in " +
+               std::to_string(kArmBound) + " cycles");
+        }
+        break;
+      case Phase::kBoot:
+        break;
+    }
+  }
+
+  // Find the slots that started in the cycle before, then place a reset in this cycle if it is due
+  void OnDrive(PortsIn& in) override {
+    const uint64_t cycle = model_.cycle();
+    const SmtArb& arb = model_.arbiter();
+    std::array<bool, kThreads> first{};
+    for (int t = 0; t < kThreads; ++t) {
+      const bool second = arb.second_due(t) && !model_.thread_walk(t);
+      first[t] = second && !second_seen_[t] && cycle > 0 && ((cycle - 1) & 1) == static_cast<uint64_t>(t) &&
+                 model_.mode() == kModePart && model_.train().write_two(t);
+      second_seen_[t] = second;
+      round_slots_[t] += first[t];
+      slots_[t] += first[t];
+    }
+    if (phase_ != Phase::kArmed) return;
+
+    const Target& target = plan_[next_];
+    const int t = target.tid;
+    bool reset = false;
+    if (target.offset == 1) {
+      reset = first[t];
+    } else if (target.offset == 2) {
+      if (second_cycle_ && cycle == second_cycle_at_) {
+        Check(arb.second_due(t), "the second cycle of thread " + std::to_string(t) + "'s slot is not due in cycle " +
+                                     std::to_string(cycle) + " after reset");
+        reset = true;
+      }
+      if (first[t]) {
+        second_cycle_ = true;
+        second_cycle_at_ = cycle + 1;
+      }
+    } else if ((cycle & 1) == static_cast<uint64_t>(t) && model_.mode() == kModePart && model_.train().write_two(t) &&
+               !second_seen_[t]) {
+      // Step a copy of the model with this cycle's inputs to learn whether the cycle starts a slot
+      BpuModel probe(model_);
+      probe.set_event_callback(nullptr);
+      probe.step(in);
+      reset = probe.arbiter().second_due(t) && !probe.thread_walk(t) && probe.train().write_two(t);
+    }
+    if (!reset) return;
+
+    std::printf("harness: %s: rst_n low in harness cycle %" PRIu64 " (cycle %" PRIu64
+                " after reset), %d cycles after the first cycle of a two-cycle write slot of thread %d\n",
+                name_.c_str(), now_ + ResetCycles(), cycle, target.offset, t);
+    in = PortsIn();
+    ++placed_[t][target.offset];
+    ++next_;
+    second_cycle_ = false;
+    second_seen_.fill(false);
+    phase_ = Phase::kBoot;
+  }
+
+  // Forget the core and the APB master in the first cycle after a reset, and request partitioned mode
+  void Boot() {
+    core_ = Core();
+    apb_ = Apb();
+    mode_ = ModeWatch();
+    core_.retire_latency = 8 + rng_() % 6;
+    for (int t = 0; t < kThreads; ++t) Build(t);
+    boot_cycle_ = now_;
+    ++rounds_;
+    RequestMode(kModePart);
+    phase_ = Phase::kMode;
+  }
+
+  // Build a ring of windows with two noisy conditionals each and an indirect jump back into the ring
+  void Build(int t) {
+    Program& program = core_.thread(t).program;
+    for (uint64_t i = 0; i < kRing; ++i) {
+      const uint64_t window = base_[t] + i * kWindowApart;
+      const uint64_t next = Pc(base_[t] + (i + 1) % kRing * kWindowApart, 0);
+      conditionals_[Pc(window, 2)] = next;
+      conditionals_[Pc(window, 4)] = next;
+      if (i + 1 < kRing) program.Add(Pc(window, kSlotJump), kBrJal, next);
+    }
+    const uint64_t jump = Pc(base_[t] + (kRing - 1) * kWindowApart, kSlotJump);
+    const uint64_t base = base_[t];
+    program.rule = [this, jump, base](uint64_t pc, Branch& branch) {
+      if (pc == jump) {
+        branch.type = kBrJalr;
+        branch.target = Pc(base + (rng_() % 3) * kWindowApart, 0);
+        return true;
+      }
+      const auto it = conditionals_.find(pc);
+      if (it == conditionals_.end()) return false;
+      branch.type = kBrCond;
+      branch.target = it->second;
+      branch.taken = (visits_[pc]++ % kPeriod == 0) != (rng_() % kNoise == 0);
+      return true;
+    };
+  }
+
+  // Change the stall hints now and then and keep the cache ready in seven cycles of eight
+  void Traffic() {
+    if (rng_() % 8 == 0) {
+      for (int t = 0; t < kThreads; ++t) core_.stall[t] = rng_() % 4 == 0;
+    }
+    core_.fetch_ready = rng_() % 8 != 0;
+  }
+
+  // Arm the next reset, or check what the run placed and finish
+  void EndRound() {
+    for (int t = 0; t < kThreads; ++t) {
+      Check(core_.thread(t).retired_blocks > 0, "thread " + std::to_string(t) + " retired nothing after the reset in cycle " +
+                                                    std::to_string(boot_cycle_));
+    }
+    if (next_ < plan_.size()) {
+      phase_ = Phase::kArmed;
+      armed_from_ = now_;
+      second_cycle_ = false;
+      return;
+    }
+    for (const Target& target : plan_) {
+      Check(placed_[target.tid][target.offset] > 0, "no reset placed " + std::to_string(target.offset) +
+                                                         " cycles after the first cycle of a slot of thread " +
+                                                         std::to_string(target.tid));
+    }
+    finished_ = true;
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << "round " << rounds_ << ", resets " << next_ << "/" << plan_.size() << " placed at write_first t0/t1 "
+      << placed_[0][0] << "/" << placed_[1][0] << ", at write_first+1 " << placed_[0][1] << "/" << placed_[1][1]
+      << ", at write_first+2 " << placed_[0][2] << "/" << placed_[1][2] << ", two-cycle write slots " << slots_[0] << "/"
+      << slots_[1];
+    return s.str();
+  }
+
+ private:
+  bool power_up_ = false;
+  std::array<uint64_t, kThreads> base_{};
+  std::map<uint64_t, uint64_t> conditionals_;
+  std::map<uint64_t, uint64_t> visits_;
+  std::vector<Target> plan_;
+  size_t next_ = 0;
+  Phase phase_ = Phase::kBoot;
+  uint64_t boot_cycle_ = 0;
+  uint64_t traffic_from_ = 0;
+  uint64_t armed_from_ = 0;
+  int rounds_ = 0;
+  bool second_cycle_ = false;
+  uint64_t second_cycle_at_ = 0;
+  std::array<bool, kThreads> second_seen_{};
+  std::array<uint64_t, kThreads> round_slots_{};
+  std::array<uint64_t, kThreads> slots_{};
+  std::array<std::array<uint64_t, 3>, kThreads> placed_{};
+};
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -4712,6 +4943,8 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "wrap_edge_single") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeSingle, seed, model));
   if (test == "wrap_edge_shared") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeShared, seed, model));
   if (test == "wrap_edge_part") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModePart, seed, model));
+  if (test == "reset_write_slot") return std::unique_ptr<Scenario>(new ResetWriteSlotScenario(test, false, seed, model));
+  if (test == "reset_power_up") return std::unique_ptr<Scenario>(new ResetWriteSlotScenario(test, true, seed, model));
   return nullptr;
 }
 
@@ -4723,7 +4956,8 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill"};
+          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill",
+          "reset_write_slot", "reset_power_up"};
 }
 
 bool IsDirectedTest(const std::string& test) {
@@ -4741,13 +4975,14 @@ DirectedStimulus::~DirectedStimulus() = default;
 void DirectedStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
   (void)prev;
   in = PortsIn();
-  in.rst_n = cycle >= kResetCycles;
+  const uint64_t reset_cycles = scenario_->ResetCycles();
+  in.rst_n = cycle >= reset_cycles;
   try {
     if (!in.rst_n) {
       scenario_->DriveReset(cycle, in);
       return;
     }
-    scenario_->Drive(cycle - kResetCycles, in);
+    scenario_->Drive(cycle - reset_cycles, in);
   } catch (const std::exception& error) {
     throw std::runtime_error(scenario_->name() + ": " + error.what());
   }
@@ -4756,7 +4991,7 @@ void DirectedStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) 
 void DirectedStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) {
   if (!in.rst_n) return;
   try {
-    scenario_->Observe(cycle - kResetCycles, in, out);
+    scenario_->Observe(cycle - scenario_->ResetCycles(), in, out);
   } catch (const std::exception& error) {
     throw std::runtime_error(scenario_->name() + ": " + error.what());
   }
@@ -4765,5 +5000,7 @@ void DirectedStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut
 bool DirectedStimulus::done() const { return scenario_->finished(); }
 
 std::string DirectedStimulus::summary() const { return scenario_->Summary(); }
+
+bool DirectedStimulus::random_init() const { return scenario_->RandomInit(); }
 
 }  // namespace chj

@@ -26,6 +26,7 @@ class DirectedStimulus : public Stimulus {
   void observe(uint64_t cycle, const PortsIn& in, const PortsOut& out) override;
   bool done() const override;
   std::string summary() const override;
+  bool random_init() const override;
 
   class Scenario;
 

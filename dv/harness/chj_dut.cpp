@@ -205,12 +205,16 @@ PortsOut Dut::Read() const {
   return out;
 }
 
+// Keep the simulation time at ten units a cycle, so that an assertion message names the rising
+// edge at the end of harness cycle (time - 5) / 10
 void Dut::Tick() {
   time_ += 5;
+  context_->time(time_);
   top_->clk = 1;
   top_->eval();
   Dump();
   time_ += 5;
+  context_->time(time_);
   top_->clk = 0;
   top_->eval();
 }

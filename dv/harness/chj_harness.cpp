@@ -868,7 +868,7 @@ int RunHarness(int argc, char** argv) {
                 : chj::make_core_stimulus(argc, argv, options.seed);
   chj::Stimulus& stimulus = core ? *core : random_stimulus;
   std::vector<std::string> plusargs = options.plusargs;
-  if (knobs.random_init) {
+  if (knobs.random_init || stimulus.random_init()) {
     plusargs.push_back("+verilator+rand+reset+2");
     plusargs.push_back("+verilator+seed+" + std::to_string(options.seed % 0x7FFFFFFF + 1));
   }

@@ -24,6 +24,9 @@ class Stimulus {
   // One-line summary printed at the end of a run.
   virtual std::string summary() const { return {}; }
 
+  // True where the design starts from random initial state rather than the simulator's default.
+  virtual bool random_init() const { return false; }
+
   // Cycles between which the harness records thread 0's stream (--stream), -1 where the source
   // gives none: from the first cycle known to be in partitioned mode to the end of thread 0's work
   virtual int64_t stream_origin() const { return -1; }
