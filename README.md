@@ -177,7 +177,6 @@ check that was not made.
 | Design limit | Bimodal and BTB updates are built from the row read at prediction | when two blocks in flight share a row, the later write wins; only BTB allocations are kept apart, by the ways that the allocation filters name |
 | Design limit | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
 | Design limit | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
-| Failing test | `reset_write_slot` (seeds 611, 618) and `reset_power_up` (seeds 621, 623, 626) fail: `chj_train_write`'s `a_part_second_after_two` fires in the first cycle with `rst_n` high after a one-cycle reset in the cycle after the first cycle of a partitioned two-cycle write slot, or after a reset of the first rising edge alone from random initial state | every output agreed with the model up to the failing cycle, and the run stops there, so the traffic after such a reset is not checked |
 | Design limit | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | Not run | `make synth` of the whole design was not run on the release RTL (commit `97955b0`). Its last complete run, on the RTL of commit `766371c`, before this release's port registers, FTQ arrays, learning stage and slot-path changes, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the release RTL the 15 units of the top, each synthesized alone, have 584,637 cells, 52,160 flop bits and 135 macros in 122,462.8 µm² without the top glue (`make synth-units` on commit `97955b0`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side (32 units in 26 min 40 s, four at a time), and `make sta-top` times the block from their netlists |
 | Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together. `chj_hist` (34,569 cells on the release RTL) has been laid out only on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
