@@ -119,7 +119,7 @@ Struct                                From and to               Content
 ``ftq_wr_t``                          pipe to FTQ               s2 block with request fields, checkpoint, metadata
 ``redirect_in_t``                     ports to FTQ, iso ctrl    Redirect before the range check
 ``fetch_req_t``                       FTQ to ports              Presented fetch request
-``redirect_t``                        FTQ to every unit         Accepted redirect with its context
+``redirect_t``                        FTQ to every unit         Accepted redirect with its context (kept for a replay)
 ``retire_t``                          ports to FTQ              Retire record
 ``train_rec_t``                       FTQ to train, RAS         Accepted record with the block's metadata
 ``btb_wr_t``, ``bim_wr_t``            train to tables           Whole-row writes
@@ -224,10 +224,11 @@ in one cycle. The arrays of 32 rows or more are held as follows.
      - Flops. Both snoop lanes read it in P1 and P2 and update it in P2, and a flop clear tests
        every context
    * - FTQ per-entry fields (``chj_ftq_entries``)
-     - 64 x 17
-     - Flops. The range checks read the slots, and the snoop checks the context, in the cycle
-       in which the FSN arrives. Both retire lanes and the presented block read the end slot and
-       the flags in one cycle, and a selective walk sets every stale bit in one cycle
+     - 64 x 18
+     - Flops. The range checks read the slots and the clear mark, and the snoop checks the
+       context, in the cycle in which the FSN arrives. Both retire lanes and the presented block
+       read the end slot and the flags in one cycle, and a selective walk sets every stale bit,
+       and a history clear every clear mark, of its thread in one cycle
    * - Use-alternate counters (``chj_tage``)
      - 64 x 4
      - Flops. A flop clear resets the counters of every covered context
@@ -397,8 +398,8 @@ s0 (cycle c)
   end type none, not taken, next PC ``{window + 1, 4'b0}``, history count 0 and history bits 0.
   ``pc_r[T]`` takes the s0 next PC at the end of c. The read request ``pred_req_t`` goes to the
   BTB, the bimodal table and the TAGE and ITTAGE tables in cycle c. The
-  block's context is ``ctx_r[T]`` as it is in s0. A later change of ``ctx_r[T]``, by a replay for
-  example, leaves the blocks already in s1 and s2 with their old context.
+  block's context is ``ctx_r[T]`` as it is in s0. Only a mispredict or start changes ``ctx_r[T]``,
+  and it discards T's blocks in s1 and s2.
 
 s1 (cycle c+1)
   The RAM data returns, and the BTB compares and sorts its hits.
@@ -765,7 +766,7 @@ the bottom when it is used again, so the live test on it is exact. A restored ch
 
 A mispredict repair applies k's push or pop the same way on top of the restored checkpoint, with
 the window of f. The pushed entry takes the thread's context register as it is in c+1, that is as
-the mispredict left it. A replay of the thread in c+1 changes the register only from c+2.
+the mispredict left it.
 
 Every retire record accepted by the FTQ in cycle c updates the committed stack at the end of
 c+1, also while a walk runs and whatever its epoch, lane 0 first. A record that trains nothing
@@ -871,11 +872,12 @@ choice, from the same index as the request array, and the block is presented in 
 A truncation written in the choice cycle was accepted in the cycle before, so the presented block
 must carry it. It is forwarded from a register, because the array returns the old row.
 
-The other per-entry fields stay in flops. The range checks read the start and end slots, and the
-snoop checks the context, in the cycle in which the redirect's or the load's FSN arrives, so an
-array read would come one cycle too late. The end slot, the redirected flag and the push flag are
-also read by both retire lanes and the presented block in one cycle, and a selective walk sets the
-stale bits of every entry of its thread in one cycle.
+The other per-entry fields stay in flops. The range checks read the start and end slots and the
+clear mark, and the snoop checks the context, in the cycle in which the redirect's or the load's
+FSN arrives, so an array read would come one cycle too late. The end slot, the redirected flag and
+the push flag are also read by both retire lanes and the presented block in one cycle, and a
+selective walk sets the stale bits, and a history clear the clear marks, of every entry of its
+thread in one cycle.
 
 The metadata is 410 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
@@ -1731,7 +1733,8 @@ FTQ is empty, so its new bases and sizes take effect without moving any block.
 ``pred_enable[T]`` is 0 while quiesced, while a clean walk runs, and while a selective walk of T
 is pending or running. Each thread has an 8-bit epoch, 0 after reset, that increments when a walk
 covering that thread starts: in the drain cycle q of a clean walk (visible from q+1) and at the
-end of cycle a+2 of a selective walk requested in a (visible from a+3). A restart of a selective
+end of cycle a+2 of a selective walk requested in a (visible from a+3, or from a'+3 after a
+restart in a' = a+1 or a+2). A restart of a selective
 walk does not increment it again (Selective walk). The reset walk leaves the epochs at 0. The epoch is kept per thread so that a walk of one thread never drops another
 thread's training, which partitioned mode needs for bit-identical streams. Eight bits suffice,
 because a stale update passes only if its block stays in flight across a multiple of 256 walks.
@@ -1764,7 +1767,8 @@ a+1 on     The walk is pending. T predicts nothing, takes no new write slot, and
            slot of T whose first cycle was at or before a still completes its second cycle
            with all its writes, also in a+2 in partitioned mode
 a+2        At the end of the cycle T's update queue, accumulator and allocation filter are
-           cleared, T's epoch increments and the stale bits of T's FTQ entries are set. T's last
+           cleared, T's epoch increments (Selective walk gives the restart cases) and the stale
+           bits of T's FTQ entries are set. T's last
            block in s0 (at most in cycle a) has passed s2 with the old epoch
 w = a+3    The walk runs. At the end of w the flop clear removes every matching entry from the
            state at the start of w. A write of cycle w (a repair push, a committed-stack write,
@@ -1828,7 +1832,9 @@ FLUSH of T is refused then). The selection becomes the whole thread T and the se
 starts again from a'+1, with a queue clear at the end of a'+2, a new flop clear in a'+3 and steps
 from j = 0. A step whose read was done completes its write with its old selection. Two requests of one thread in one
 cycle (a FLUSH and a reuse) give one walk of the whole thread. A restart keeps the events of the
-first request that happened before a' and replaces the later ones. Every queue clear empties the
+first request that happened before a' and replaces the later ones: a restart in a' cancels
+the first request's queue clear when that falls in a' or later, and its flop clear when that falls
+after a'. Every queue clear empties the
 queue and sets the stale bits, but the epoch increments only at the first queue clear after the
 walker was idle (at a+2, or at a'+2 when a restart in a+1 or a+2 replaces that clear). T predicts
 nothing from the first request until the walk ends, so no block of T carries an epoch newer than
@@ -1977,7 +1983,7 @@ Pre-computation response in cycle r                                 Handled in r
 Completion in cycle c                                               PBT and POT written at the end of c
 Wait squash in s2 in cycle c                                        No grant of the thread in c+1 to y, where y is the wait's end, at most c + wait_limit
 Retire record accepted in cycle c                                   PBT confidence update and load-to-jalr window lookup in c+1
-Selective walk requested in cycle a                                 T stops in a+1, queue cleared and epoch visible from a+3, flop clear at the end of a+3, steps from a+3
+Selective walk requested in cycle a                                 T stops in a+1, queue cleared and epoch visible from a+3 (Selective walk gives restarts), flop clear at the end of a+3, steps from a+3
 Selective walk step from cycle g                                    Read in g, write in g+1 (own next cycle g+2 in partitioned mode), 1024 steps (2048 in single-thread mode)
 Selective walk whose last step writes in cycle z                    T can be granted from z+1
 FLUSH kind 1 accepted in cycle a                                    As a mode change started in a, without a change of mode

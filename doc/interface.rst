@@ -110,8 +110,8 @@ Port                       Dir    Bits  Meaning
 ``i_ex_redirect_rvc``      in     1     It is a 2-byte instruction (mispredict only)
 ``i_ex_redirect_taken``    in     1     It transfers control (mispredict only)
 ``i_ex_redirect_pc``       in     38    PC where the thread continues (mispredict and start)
-``i_ex_redirect_priv``     in     2     Privilege level of the new path
-``i_ex_redirect_asid``     in     16    ASID of the new path
+``i_ex_redirect_priv``     in     2     Privilege level of the new path (ignored for a replay)
+``i_ex_redirect_asid``     in     16    ASID of the new path (ignored for a replay)
 =========================  =====  ====  =====================================================================
 
 Retire
@@ -433,7 +433,7 @@ FLUSH kind 2 to 4 during a walk of the same thread              PSLVERR, nothing
 FLUSH kind 2 to 4 during a walk of the other thread             Accepted. The two walks run at the same time, each in its own thread's slots
 FLUSH kind 1 during a selective walk                            Accepted. The drain waits for the selective walk
 Context-ID reuse during a selective walk of the same thread     The walk restarts as a walk of the whole thread, three cycles after the redirect
-Context-ID reuse in the drain cycle or during a clean walk      No walk of its own. The clean walk covers it
+Context-ID reuse in the drain cycle or during a clean walk      No walk of its own. The clean walk covers it (the drain cycle is the first quiesce cycle that finds the block drained)
 FLUSH kind 4 and a reusing redirect of one thread in one cycle  One walk of the whole thread
 Redirect of a thread whose walk is pending or running           Applied as usual (FTQ, context, history and return-stack repair). A repair push after the walk's flop clear stays
 Retire record of a thread whose walk is pending or running      Applied to the FTQ, trains nothing. A retired call writes an invalid committed return-stack entry
@@ -882,7 +882,7 @@ to eight ASIDs. In shared mode these are isolated, so one context never uses ano
   another context makes no return-stack prediction.
 * Each thread has its own return stack, histories, FTQ share and update queue. A thread's global
   and path histories return to their reset state at every context change (a start, or an execute
-  mispredict whose privilege or context ID differs or whose ASID takes a new context ID) and at a
+  mispredict whose privilege or context ID differs or whose ASID misses the thread's map) and at a
   mispredict redirect at a block that was predicted before the last such return, so the
   predictions of a context never depend on what another context executed.
 * Selective flushes cover every tagged table, the bimodal rows, the return stacks and the
@@ -893,7 +893,7 @@ thread, compete for L0, BTB, TAGE, ITTAGE, dependence, POT and PBT entries, so o
 evict another's entries and can see the other's activity in its own prediction rate. They also
 share prediction slots, write slots and instruction cache slots under the minimum-share rule.
 
-A thread that needs a ninth ASID reuses a context ID. The execute redirect that brings the new
+A thread that needs a ninth ASID reuses a context ID. The execute mispredict or start that brings the new
 ASID is accepted as usual and gives the thread the reused context ID, and the block then walks
 every table for that thread and context ID before the thread predicts again. The walk starts
 three cycles after the redirect and takes at least 4,096 cycles (2,048 two-cycle steps in
