@@ -17,7 +17,7 @@ module chj_iso_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     input  asid_t                                               i_flush_asid,
     // The map lookup needs thread, kind, privilege and ASID of the port
-    // redirect, and the context update needs thread and context of the
+    // redirect, and the context update needs thread, kind and context of the
     // accepted one. Their other fields belong to the queue.
     /* verilator lint_off UNUSEDSIGNAL */
     input  redirect_in_t                                        i_ex_redirect,
@@ -89,6 +89,7 @@ module chj_iso_ctrl
   walk_row_t     [    NUM_THREADS-1:0]                      write_row_r;
   flush_sel_t    [    NUM_THREADS-1:0]                      write_sel_r;
   logic          [    NUM_THREADS-1:0]                      command_r;
+  logic          [    NUM_THREADS-1:0]                      epoch_stepped_r;
 
   logic                                                     walk_active;
   logic                                                     walk_last;
@@ -128,6 +129,7 @@ module chj_iso_ctrl
   logic          [    NUM_THREADS-1:0]                      walk_end;
   logic          [    NUM_THREADS-1:0]                      walker_busy;
   logic          [    NUM_THREADS-1:0]                      walker_command;
+  logic          [    NUM_THREADS-1:0]                      epoch_step;
 
   // Clean walk state
   // Nothing is walked while reset is held, so no array is written then.
@@ -243,12 +245,17 @@ module chj_iso_ctrl
     end
   end
 
+  // Keep replays out of the map and the context
+  // A replayed block keeps the context it was predicted in, so a replay's privilege and ASID are
+  // ignored. An ASID that misses the map is a context change even when the reused context ID is
+  // the current one, so the new ASID never predicts from the old one's histories.
   assign lookup_reuse = !lookup_any_hit && !lookup_any_free;
-  assign map_update = i_redirect_ex.valid && !lookup_any_hit;
+  assign map_update = i_redirect_ex.valid && i_redirect_ex.kind != REDIR_REPLAY && !lookup_any_hit;
   assign reuse = map_update && lookup_reuse;
 
   assign o_ex_redirect_cid = lookup_cid;
-  assign o_ex_ctx_change = i_ex_redirect.valid && (i_ex_redirect.kind == REDIR_START
+  assign o_ex_ctx_change = i_ex_redirect.valid && i_ex_redirect.kind != REDIR_REPLAY
+      && (i_ex_redirect.kind == REDIR_START || !lookup_any_hit
       || i_ex_redirect.priv != ctx_r[lookup_tid].priv || lookup_cid != ctx_r[lookup_tid].cid);
 
   // Look up the ASID of a kind 4 flush command
@@ -278,7 +285,7 @@ module chj_iso_ctrl
     end else begin
       if (map_update) begin
         map_valid_r[lookup_tid][lookup_cid] <= 1'b1;
-        map_asid_r[lookup_tid][lookup_cid] <= i_ex_redirect.asid;
+        map_asid_r[lookup_tid][lookup_cid]  <= i_ex_redirect.asid;
         if (lookup_reuse) begin
           victim_r[lookup_tid] <= victim_r[lookup_tid] + cid_t'(1);
         end
@@ -295,18 +302,19 @@ module chj_iso_ctrl
       for (int t = 0; t < NUM_THREADS; t++) begin
         ctx_r[t] <= '{tid: tid_t'(t), priv: PRIV_U, cid: '0};
       end
-    end else if (i_redirect_ex.valid) begin
+    end else if (i_redirect_ex.valid && i_redirect_ex.kind != REDIR_REPLAY) begin
       ctx_r[i_redirect_ex.tid].priv <= i_redirect_ex.ctx.priv;
       ctx_r[i_redirect_ex.tid].cid  <= i_redirect_ex.ctx.cid;
     end
   end
 
   // Selective walk requests of the cycle
-  // A reuse under quiesce or a clean walk needs no walk, because the clean walk that follows
-  // clears every table before the thread predicts again.
+  // A reuse in the drain cycle or in a clean walk needs no walk, because the thread has nothing
+  // in flight then and the clean walk clears every table before it predicts again. A reuse
+  // earlier in a quiesce walks as usual, so its hold drops the old ASID's snoops and chains.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      reuse_request[t] = reuse && lookup_tid == tid_t'(t) && !quiesce && !walk_active_r;
+      reuse_request[t] = reuse && lookup_tid == tid_t'(t) && !walk_start && !walk_active_r;
       flush_request[t] = i_flush_valid && flush_tid == tid_t'(t)
           && (i_flush_sel.kind == FLUSH_THREAD || i_flush_sel.kind == FLUSH_THREAD_PRIV
           || flush_mapped);
@@ -412,15 +420,39 @@ module chj_iso_ctrl
     end
   end
 
+  // Mark the first queue clear of each selective walk
+  // A restart clears the queue again but keeps the epoch, because the thread has predicted
+  // nothing since the first request. Counting restarts would let 256 of them wrap the epoch. A
+  // restart in the cycle of a queue clear replaces that clear, so the mark waits for the next.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_stepped_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (walker_r[t] == WALKER_IDLE) begin
+          epoch_stepped_r[t] <= 1'b0;
+        end else if (o_queue_clear[t]) begin
+          epoch_stepped_r[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Count the walks that cover each thread
-  // A clean walk counts in its drain cycle and a selective walk in the third cycle of its
-  // request. The initialization walk does not count, so both epochs leave reset at zero.
+  // A clean walk counts in its drain cycle and a selective walk at its first queue clear. The
+  // initialization walk does not count, so both epochs leave reset at zero.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      epoch_step[t] = walk_start || (o_queue_clear[t] && !epoch_stepped_r[t]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       epoch_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (walk_start || o_queue_clear[t]) begin
+        if (epoch_step[t]) begin
           epoch_r[t] <= epoch_r[t] + epoch_t'(1);
         end
       end
@@ -429,7 +461,7 @@ module chj_iso_ctrl
 
   // Drive the walk step
   // A clean walk cycle and a granted selective step never meet, because the drain waits for
-  // every selective walk and no selective walk is requested while a clean walk runs.
+  // every selective walk and no selective walk is requested in the drain cycle or a clean walk.
   always_comb begin
     o_walk = '0;
     o_walk.mode = mode_r;
@@ -464,7 +496,8 @@ module chj_iso_ctrl
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_walk_hold[t] = walker_busy[t];
       o_walk_request[t] = rst_n && walker_r[t] == WALKER_RUN && !write_pending_r[t] && !reads_done_r[t];
-      o_queue_clear[t] = rst_n && walker_r[t] == WALKER_HOLD && hold_count_r[t];
+      o_queue_clear[t] = rst_n && walker_r[t] == WALKER_HOLD && hold_count_r[t]
+          && !selective_request[t];
       o_flop_clear[t].valid = rst_n && flop_clear_r[t];
       o_flop_clear[t].sel = sel_r[t];
       o_pred_enable[t] = rst_n && !quiesce && !walk_active && !walker_busy[t];
@@ -535,8 +568,38 @@ module chj_iso_ctrl
       !(i_grant.walk_valid && mode_r == MODE_PART) || i_grant.walk_tid == cycle_tid_r);
   a_hold_stops_prediction :
   assert property (@(posedge clk) disable iff (!rst_n) (o_walk_hold & o_pred_enable) == '0);
+  a_no_request_in_clean_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walk_start || walk_active_r) || selective_request == '0);
+  a_replay_keeps_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_ex_redirect.valid && i_ex_redirect.kind == REDIR_REPLAY) || (!o_ex_ctx_change
+      && !map_update));
+  a_map_miss_changes_context :
+  assert property (@(posedge clk) disable iff (!rst_n) !map_update || o_ex_ctx_change);
 
 `ifndef SYNTHESIS
+  // Count the epoch steps of each selective walk sequence, saturating at two
+  // A clean walk starts only with every walker idle, so a step seen while busy is selective.
+  logic [NUM_THREADS-1:0][1:0] walk_epoch_steps_r;
+  epoch_t [NUM_THREADS-1:0] epoch_past_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_epoch_steps_r <= '0;
+      epoch_past_r <= '0;
+    end else begin
+      epoch_past_r <= epoch_r;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (!walker_busy[t]) begin
+          walk_epoch_steps_r[t] <= '0;
+        end else if (epoch_r[t] != epoch_past_r[t] && walk_epoch_steps_r[t] != 2'd2) begin
+          walk_epoch_steps_r[t] <= walk_epoch_steps_r[t] + 2'd1;
+        end
+      end
+    end
+  end
+
   a_walk_row_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_active_r && !walk_last |=> walk_active_r && walk_row_r == $past(
@@ -583,6 +646,17 @@ module chj_iso_ctrl
     assert property (@(posedge clk) disable iff (!rst_n)
         walker_r[t] inside {WALKER_IDLE, WALKER_HOLD, WALKER_RUN});
 
+    // Queue clear exactly two cycles after the last request
+    a_queue_clear_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n) o_queue_clear[t] |-> $past(
+        selective_request[t], 2
+    ) && !$past(
+        selective_request[t]
+    ) && !selective_request[t]);
+    a_request_gives_queue_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        selective_request[t] ##1 !selective_request[t] ##1 !selective_request[t] |-> o_queue_clear[t]);
+
     // Flop clear exactly three cycles after the last request
     a_flop_clear_after_request :
     assert property (@(posedge clk) disable iff (!rst_n) o_flop_clear[t].valid |-> $past(
@@ -600,6 +674,31 @@ module chj_iso_ctrl
     a_reuse_stops_thread :
     assert property (@(posedge clk) disable iff (!rst_n)
         reuse && lookup_tid == tid_t'(t) && !(walk_active_r && walk_last) |=> !o_pred_enable[t]);
+
+    // A replay leaves the context register alone
+    a_replay_keeps_ctx_r :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_redirect_ex.valid && i_redirect_ex.tid == tid_t'(t)
+        && i_redirect_ex.kind == REDIR_REPLAY |=> $stable(
+        ctx_r[t]
+    ));
+
+    // A reuse holds its thread from the next cycle unless a clean walk runs then, because the
+    // map entry already names the new ASID for the old ASID's snoops and chains
+    a_reuse_holds_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reuse && lookup_tid == tid_t'(t) && !(walk_active_r && walk_last)
+        |=> o_walk_hold[t] || walk_active_r);
+
+    // The epoch steps by one, exactly once in each selective walk sequence
+    a_epoch_steps_by_one :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        epoch_t'(epoch_r[t] - epoch_past_r[t]) <= epoch_t'(1));
+    a_epoch_once_per_walk :
+    assert property (@(posedge clk) disable iff (!rst_n) walk_epoch_steps_r[t] <= 2'd1);
+    a_walk_stepped_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_end[t] |-> walk_epoch_steps_r[t] == 2'd1);
     a_walker_runs_to_end :
     assert property (@(posedge clk) disable iff (!rst_n)
         walker_busy[t] && !walk_end[t] |=> walker_busy[t]);
