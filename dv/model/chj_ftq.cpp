@@ -191,14 +191,16 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     }
     Redirect redirect = use_execute ? execute : predecode;
 
-    // Resolve the context
+    // Resolve the context. A replay keeps it and leaves the ASID map alone, and an ASID that
+    // misses the map changes the context even when its new context ID equals the current one.
     const Context current = pipe.thread(t).ctx;
-    if (redirect.source == kSourceExecute) {
+    if (redirect.source == kSourceExecute && redirect.kind != kRedirReplay) {
+      const bool mapped = iso.AsidMapped(t, in.ex_redirect.asid);
       redirect.ctx.tid = static_cast<uint8_t>(t);
       redirect.ctx.priv = in.ex_redirect.priv & 3;
       redirect.ctx.cid = iso.LookupCid(t, in.ex_redirect.asid);
       iso.AcceptAsid(wires, t, in.ex_redirect.asid);
-      redirect.ctx_change = redirect.ctx != current || redirect.kind == kRedirStart;
+      redirect.ctx_change = redirect.ctx != current || redirect.kind == kRedirStart || !mapped;
     } else {
       redirect.ctx = current;
     }

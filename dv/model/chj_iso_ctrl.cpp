@@ -52,8 +52,11 @@ void IsoCtrl::Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, con
     selective = selective || walker.active;
     if (walker.active && walker.age < 3) next_.walker[t].age = static_cast<uint8_t>(walker.age + 1);
 
-    // Take the new epoch at the end of a+2
-    if (wires.queue_clear[t]) next_.epoch[t] = static_cast<uint8_t>(state_.epoch[t] + 1);
+    // Take the new epoch at the end of a+2, once per walk however often it restarts
+    if (wires.queue_clear[t] && !walker.epoch_stepped) {
+      next_.epoch[t] = static_cast<uint8_t>(state_.epoch[t] + 1);
+      next_.walker[t].epoch_stepped = true;
+    }
   }
 
   // Start the clean walk once the quiesced block has drained
@@ -72,6 +75,13 @@ void IsoCtrl::Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, con
     event.mode = state_.target_mode;
     wires.Log(event);
   }
+}
+
+bool IsoCtrl::AsidMapped(int tid, uint16_t asid) const {
+  for (int i = 0; i < kCidsPerThread; ++i) {
+    if (state_.cid_valid[tid][i] && state_.cid_asid[tid][i] == asid) return true;
+  }
+  return false;
 }
 
 uint8_t IsoCtrl::LookupCid(int tid, uint16_t asid) const {
@@ -96,12 +106,13 @@ void IsoCtrl::AcceptAsid(CycleWires& wires, int tid, uint16_t asid) {
     }
   }
 
-  // Reuse the victim and walk its old entries, unless a clean walk will clear them
+  // Reuse the victim and walk its old entries. In the drain cycle and during the clean walk the
+  // thread has nothing in flight and the clean walk clears every table, so no walk is needed.
   const uint8_t victim = state_.victim[tid];
   next_.cid_valid[tid][victim] = true;
   next_.cid_asid[tid][victim] = asid;
   next_.victim[tid] = static_cast<uint8_t>((victim + 1) % kCidsPerThread);
-  if (state_.quiesce || state_.walk_active) return;
+  if (wires.walk_start || state_.walk_active) return;
   FlushSel sel;
   sel.kind = kFlushThreadAsid;
   sel.tid = static_cast<uint8_t>(tid);
@@ -172,6 +183,13 @@ void IsoCtrl::ApplyFlush(CycleWires& wires, uint32_t value) {
 void IsoCtrl::RequestWalk(CycleWires& wires, int tid, const FlushSel& sel, bool command) {
   Walker& walker = next_.walker[tid];
   const bool restart = state_.walker[tid].active || requested_[tid];
+
+  // A restart in the cycle of a queue clear replaces that clear and any epoch step of it
+  if (restart && wires.queue_clear[tid]) {
+    wires.queue_clear[tid] = false;
+    next_.epoch[tid] = state_.epoch[tid];
+    walker.epoch_stepped = state_.walker[tid].epoch_stepped;
+  }
   walker.active = true;
   walker.age = 1;
   walker.step = 0;

@@ -523,6 +523,7 @@ class IsoCtrl {
     FlushSel sel;
     bool command = false;  // started by a FLUSH command
     uint16_t step = 0;     // next step to read
+    bool epoch_stepped = false;  // epoch taken at a queue clear since the walker was idle
     Step in_flight;
   };
   enum class FlushOutcome { kRefused, kClean, kNothing, kWalk };
@@ -545,6 +546,7 @@ class IsoCtrl {
 
   void Reset();
   void Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, const Train& train);
+  bool AsidMapped(int tid, uint16_t asid) const;
   uint8_t LookupCid(int tid, uint16_t asid) const;
   void AcceptAsid(CycleWires& wires, int tid, uint16_t asid);
   void RequestMode(uint8_t mode);

@@ -1638,7 +1638,8 @@ void TestMutualTwoCycleHold() {
         bench.model_.counter(1, chj::kCntWriteStolen));
 }
 
-// A replay in c + 1 changes the context only from c + 2, so the repair push keeps the old one
+// A replay in c + 1 with another ASID keeps the context and the map, so the repair push keeps
+// the mispredict's context
 void TestRepairPushContext() {
   std::printf("context of a repair push\n");
   Bench bench;
@@ -1656,7 +1657,8 @@ void TestRepairPushContext() {
   CHECK(bench.model_.context(0).cid == 1, "context ID 1 after the mispredict");
   bench.Step();
   const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
-  CHECK(bench.model_.context(0).cid == 2, "context ID 2 after the replay");
+  CHECK(bench.model_.context(0).cid == 1 && !bench.model_.iso().state().cid_valid[0][2],
+        "context ID 1 and no map entry for the replay's ASID");
   CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.queue[0].valid &&
             ras.queue[0].addr == 0x1007 && ras.queue[0].ctx.tid == 0 &&
             ras.queue[0].ctx.priv == chj::kPrivUser && ras.queue[0].ctx.cid == 1,
@@ -1875,6 +1877,16 @@ void TestAsidReuse() {
     bench.RunTo(bench.model_.cycle() + 6);
   }
   CHECK(bench.model_.context(0).cid == 7 && !bench.model_.thread_walk(0), "eight ASIDs mapped");
+
+  // A replay with an unmapped ASID neither looks it up nor changes the context
+  const uint64_t r = bench.model_.cycle() + 1;
+  PortsIn replay = bench.Replay(0, bench.model_.head(0), 0);
+  replay.ex_redirect.asid = 99;
+  bench.Act(replay);
+  CHECK(bench.Events(EventKind::kRedirectAccepted, r).size() == 1 &&
+            bench.Events(EventKind::kSelectiveWalkRequested, r).empty() &&
+            bench.model_.iso().state().victim[0] == 0 && bench.model_.context(0).cid == 7,
+        "replay with an unmapped ASID takes no context ID");
   bench.Step(bench.Start(0, 0x2000, 8));
   const uint64_t a = bench.model_.cycle();
   const uint64_t w = a + 3;
@@ -2159,10 +2171,10 @@ void TestReuseRestart() {
             requests[1].event.sel.kind == chj::kFlushThread,
         "restart in a + 2 as a walk of the whole thread");
 
-  // The first queue clear in a + 2 stays, the restarted one follows in a + 4
-  CHECK(bench.model_.epoch(0) == epoch + 1, "first epoch step at the end of a + 2");
+  // The restart in a + 2 replaces that cycle's queue clear, so the epoch steps in a + 4 only
+  CHECK(bench.model_.epoch(0) == epoch, "no epoch step at the end of a + 2");
   bench.RunTo(a + 5);
-  CHECK(bench.model_.epoch(0) == epoch + 2, "second epoch step at the end of a + 4");
+  CHECK(bench.model_.epoch(0) == epoch + 1, "one epoch step at the end of a + 4");
   const uint64_t z = a + 5 + 4095;
   bench.RunTo(z + 6);
   const auto reads = EventCycles(bench, EventKind::kSelectiveWalkRead, 0, a, z);
@@ -2172,6 +2184,119 @@ void TestReuseRestart() {
   const auto blocks = bench.Events(EventKind::kBlockPredicted, a + 1);
   CHECK(!blocks.empty() && blocks[0].cycle == z + 3 && blocks[0].event.pc == 0x3000,
         "first block after the restarted walk");
+}
+
+// A reuse under quiesce before the drain walks, and the drain waits for that walk
+void TestReuseUnderQuiesce() {
+  std::printf("reuse under quiesce before the drain\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+  for (uint16_t asid = 1; asid <= 7; ++asid) {
+    bench.Step(bench.Start(0, 0x8000, asid));
+    bench.RunTo(bench.model_.cycle() + 6);
+  }
+  bench.RunTo(bench.model_.cycle() + 20);
+  const uint16_t head = bench.model_.head(0);
+  const uint16_t tail = bench.model_.tail(0);
+  CHECK(tail - head >= 4, "blocks in flight before the mode request");
+
+  // Request shared mode, then mispredict at the second block in flight with a ninth ASID
+  bool error = true;
+  const uint64_t k = WriteAt(bench, kAddrCtrl, 0x42D, &error);
+  CHECK(!error && bench.model_.quiesce(), "mode request accepted");
+  const uint8_t epoch = bench.model_.epoch(0);
+  PortsIn reuse = bench.Mispredict(0, static_cast<uint16_t>(head + 1), 15, chj::kBrJal, true, 0x3000);
+  reuse.ex_redirect.asid = 8;
+  bench.Step(reuse);
+  const uint64_t a = bench.model_.cycle();
+  bench.Step();
+  CHECK(bench.model_.context(0).cid == 0 && bench.model_.iso().state().cid_asid[0][0] == 8,
+        "ASID 8 takes context ID 0 under quiesce");
+  const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, k);
+  CHECK(requests.size() == 1 && requests[0].cycle == a &&
+            requests[0].event.sel.kind == chj::kFlushThreadAsid && requests[0].event.sel.cid == 0,
+        "walk of context ID 0 requested in a under quiesce");
+  CHECK(bench.model_.thread_walk(0) && !bench.model_.flush_busy(), "reuse walk without flush_busy");
+  bench.RunTo(a + 3);
+  CHECK(bench.model_.epoch(0) == epoch + 1, "epoch step at the end of a + 2");
+
+  // Retire the two surviving blocks; the drain still waits for the walk
+  bench.Step(bench.Retire(0, head, 15, chj::kBrNone, false, 0, true));
+  bench.Step(bench.Retire(0, static_cast<uint16_t>(head + 1), 15, chj::kBrJal, true, 0x3000, true));
+  const uint64_t z = a + 3 + 4095;
+  bench.RunTo(z + 4);
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "reuse walk done in a + 4098");
+  const auto walks = bench.Events(EventKind::kWalkStarted, k);
+  CHECK(walks.size() == 1 && walks[0].cycle == z + 1, "drain in the cycle after the reuse walk");
+  CHECK(bench.model_.epoch(0) == epoch + 2, "epoch step of the clean walk");
+  bench.RunTo(z + 1 + 2049);
+  CHECK(bench.model_.mode() == chj::kModeShared && !bench.model_.quiesce(), "shared mode after the drain");
+}
+
+// In the drain cycle and in the clean walk a reuse walks nothing
+void TestReuseInDrain() {
+  std::printf("reuse in the drain cycle and the clean walk of a flush\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(100);
+  bool error = true;
+  WriteAt(bench, kAddrFlush, 0x1, &error);
+  CHECK(!error && bench.model_.quiesce(), "kind 1 accepted in the reset walk");
+  for (uint16_t asid = 1; asid <= 8; ++asid) bench.Step(bench.Start(0, 0x4000, asid));
+
+  // The drain check passes in 2048; reuses accepted in 2048 and 2053 request no walk
+  const uint64_t q = kWalkEnd;
+  bench.RunTo(q - 1);
+  bench.Step(bench.Start(0, 0x5000, 9));
+  bench.RunTo(q + 4);
+  bench.Step(bench.Start(0, 0x6000, 10));
+  bench.Step();
+  const auto walks = bench.Events(EventKind::kWalkStarted);
+  CHECK(walks.size() == 1 && walks[0].cycle == q, "clean walk from the drain in %llu",
+        walks.empty() ? 0ull : static_cast<unsigned long long>(walks[0].cycle));
+  CHECK(bench.model_.iso().state().cid_asid[0][0] == 9 && bench.model_.iso().state().cid_asid[0][1] == 10 &&
+            bench.model_.iso().state().victim[0] == 2 && bench.model_.context(0).cid == 1,
+        "ASIDs 9 and 10 take context IDs 0 and 1");
+  CHECK(bench.Events(EventKind::kSelectiveWalkRequested).empty() && !bench.model_.thread_walk(0),
+        "no reuse walk in the drain cycle or the clean walk");
+  bench.RunTo(q + 2060);
+  CHECK(bench.model_.epoch(0) == 1 && !bench.model_.quiesce(), "one epoch step, flush done");
+  const auto blocks = bench.Events(EventKind::kBlockPredicted);
+  CHECK(!blocks.empty() && blocks[0].cycle == q + 2049 + 2 && blocks[0].event.pc == 0x6000,
+        "first block after the clean walk");
+}
+
+// Restarts of a reuse walk step the epoch once, so 256 of them cannot wrap it
+void TestRestartEpoch() {
+  std::printf("256 restarts of a reuse walk step the epoch once\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+  for (uint16_t asid = 1; asid <= 7; ++asid) bench.Step(bench.Start(0, 0x8000, asid));
+  bench.RunTo(bench.model_.cycle() + 6);
+  const uint8_t epoch = bench.model_.epoch(0);
+  const uint64_t a = bench.model_.cycle();
+  for (uint16_t asid = 8; asid < 8 + 256; ++asid) {
+    bench.Step(bench.Start(0, 0x2000, asid));
+    bench.Step();
+    bench.Step();
+  }
+  const uint64_t last = a + 3 * 255;
+  const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, a);
+  CHECK(requests.size() == 256 && requests.back().cycle == last + 1, "256 reuse walk requests");
+  bench.RunTo(last + 10);
+  CHECK(bench.model_.epoch(0) == static_cast<uint8_t>(epoch + 1), "epoch %u after 256 restarts, %u before",
+        bench.model_.epoch(0), epoch);
+  const uint64_t z = last + 1 + 3 + 4095;
+  bench.RunTo(z + 2);
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "one walk done after the last restart");
+
+  // The next walk after the walker was idle steps the epoch again
+  bool error = true;
+  WriteAt(bench, kAddrFlush, 0x2, &error);
+  bench.RunTo(bench.model_.cycle() + 2);
+  CHECK(!error && bench.model_.epoch(0) == static_cast<uint8_t>(epoch + 2), "epoch step of the next walk");
 }
 
 // FLUSH kind 3 removes only the entries of its privilege level
@@ -2296,6 +2421,9 @@ int main() {
   TestSharedWalks();
   TestPartitionedIsolation();
   TestReuseRestart();
+  TestReuseUnderQuiesce();
+  TestReuseInDrain();
+  TestRestartEpoch();
   TestFlushPrivilege();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;

@@ -144,7 +144,11 @@ class Core {
     const uint64_t cycle = model_.cycle();
     if (inject_.valid) {
       // Apply a mispredict of the test at an in-flight block, squashing the younger ones
-      in.pd_redirect = inject_;
+      if (inject_execute_) {
+        in.ex_redirect = inject_;
+      } else {
+        in.pd_redirect = inject_;
+      }
       size_t keep = 0;
       while (keep < blocks_.size() && blocks_[keep].fsn != inject_.fsn) ++keep;
       if (keep < blocks_.size()) {
@@ -153,6 +157,7 @@ class Core {
         blocks_.resize(keep + 1);
       }
       inject_ = chj::RedirectIn{};
+      inject_execute_ = false;
     }
     if (!manual_) Drive(cycle, in);
     if (inject_rsp_valid_) {
@@ -165,7 +170,7 @@ class Core {
     in.pcl_req_ready = pcl_ready_;
 
     // Drop the block written in the cycle that presents a redirect, which squashes it a cycle later
-    squashing_ = in.pd_redirect.valid;
+    squashing_ = in.pd_redirect.valid || in.ex_redirect.valid;
     const PortsOut out = model_.step(in);
     squashing_ = false;
     if (out.pcl_req.valid && in.pcl_req_ready) {
@@ -210,6 +215,13 @@ class Core {
       if (Counted(it->first, index) != 0 && Counted(it->first, index) != 0xFFFFFFFF) return it->first;
     }
     return 0;
+  }
+
+  // Inject an execute mispredict with an ASID in the next step
+  void ExecuteMispredict(uint16_t fsn, uint8_t slot, uint8_t type, uint64_t pc, uint16_t asid) {
+    Mispredict(fsn, slot, type, pc);
+    inject_.asid = asid;
+    inject_execute_ = true;
   }
 
   // Inject a mispredict redirect in the next step
@@ -272,6 +284,7 @@ class Core {
   std::set<uint64_t> skip_pcs_;
   std::map<uint64_t, std::array<uint32_t, chj::kCounters>> counts_;
   chj::RedirectIn inject_;
+  bool inject_execute_ = false;
   bool inject_rsp_valid_ = false;
   uint8_t inject_rsp_tag_ = 0;
 
@@ -1542,6 +1555,42 @@ void TestPartitionedReadAhead() {
   CHECK(hand.Chain(1).next_known && !hand.Chain(1).next.valid, "chain 1 decided in g+3");
 }
 
+// A ninth ASID that reuses the thread's own context ID is a context change, so a mispredict that
+// keeps O aborts O's chains in its own cycle, one before the reuse walk would
+void TestReuseContextChange() {
+  std::printf("reuse of the current context ID with chains in flight\n");
+  Core core(DispatchLoop(RandomType));
+  core.Reset();
+  for (uint16_t asid = 1; asid <= 8; ++asid) {
+    core.Start(Pc(kHeadWindow, 0), asid);
+    core.Step();
+  }
+  core.Start(Pc(kHeadWindow, 0), 1);
+  core.Run(kWalkEnd);
+  core.WriteCtrl(kCtrlReset & ~0x8u);
+  Learn(core);
+  core.pcl_latency_ = 12;
+  const uint64_t o_pc = Pc(kHeadWindow, 0);
+  const Snooped o = NextSnoop(core, o_pc);
+  const uint64_t c = o.cycle;
+  CHECK(core.model_.context(0).cid == 0, "ASID 1 runs in context ID 0");
+
+  // Mispredict at slot 4 of O's block, which squashes none of its chains, with ASID 9 in c+4
+  RunTo(core, c + 3);
+  core.ExecuteMispredict(o.fsn, 4, chj::kBrNone, Pc(kStreamWindow, 0), 9);
+  core.Step();
+  uint32_t chains = 0;
+  for (int i = 0; i < chj::kChains; ++i) chains += core.model_.pce().chain(i).Valid() ? 1 : 0;
+  core.Step();
+  core.Step();
+  CHECK(core.model_.context(0).cid == 0 && core.model_.iso().state().cid_asid[0][0] == 9 &&
+            core.model_.thread_walk(0),
+        "ASID 9 reuses context ID 0 and walks it");
+  CHECK(chains > 0 && core.Counted(c + 4, kAborted) == chains && core.Counted(c + 5, kAborted) == 0,
+        "%u chains in flight, %u aborted in c+4 and %u in c+5", chains, core.Counted(c + 4, kAborted),
+        core.Counted(c + 5, kAborted));
+}
+
 int main() {
   TestChainAndUse();
   TestRedirectAbort();
@@ -1559,6 +1608,7 @@ int main() {
   TestReadBehindLearning();
   TestReadAfterAbort();
   TestPartitionedReadAhead();
+  TestReuseContextChange();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
