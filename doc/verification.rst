@@ -78,13 +78,18 @@ record or snoop, the test presents it one cycle earlier:
 * two-cycle write slots held near the guarantee of one thread and of both threads,
 * FLUSH kind 1 in the reset walk, kind 2 in single-thread mode, kind 3 by privilege, refused
   commands and a kind 1 behind a selective walk,
-* the ninth ASID that reuses a context ID, and a reuse during a reuse walk, which restarts it,
+* the ninth ASID that reuses a context ID, a replay whose ASID is not mapped, which takes no
+  context ID, and a reuse during a reuse walk, which restarts it and replaces its queue clear,
+* a reuse under quiesce, whose walk the drain waits for, and reuses in the drain cycle and
+  during the clean walk, which walk nothing,
+* 256 reuses three cycles apart, which restart one walk and step the epoch once,
 * partitioned slots, fetch port and two-cycle writes, selective walks in shared mode, and thread
   0's partitioned stream beside a FLUSH of thread 1.
 
 The second runs thread 0 through a virtual-dispatch loop for the chain, abort, wait, lookahead,
-wraparound and walk cases, and for "no translation", unknown tags, ``pce_en`` cleared, a mode change
-and partitioned mode with chains in flight. For the dependence table's cycle rules it holds thread
+wraparound and walk cases, and for "no translation", unknown tags, ``pce_en`` cleared, a mode change,
+partitioned mode and an execute mispredict whose ninth ASID reuses the thread's own context ID
+(a context change that aborts every chain in its own cycle) with chains in flight. For the dependence table's cycle rules it holds thread
 0's blocks in flight and drives the snoops and responses by hand, cycle by cycle:
 
 * two chains of one launch on the shared port. Chain 0 is granted in L+1 and decides on its link
@@ -974,6 +979,29 @@ Top-level tests
        model when the walk ends, and the ninth ASID's first block at the jump's window is a
        fall-through block
      - 331
+   * - ``reuse_quiesce_chains``
+     - Thread 0 maps ASIDs 1 to 8 and runs ASID 1 in a virtual-dispatch loop whose object loads
+       launch chains that load the function pointer. Loads are snooped 30 to 60 cycles after
+       their block is sent. Just after a launch the snoops are held and a mode change is
+       written. Under quiesce, with a chain in flight, a mispredict at the last instruction of the
+       newest sent block brings a ninth ASID, which reuses context ID 0, and then the held object
+       loads of at least three older blocks are snooped. Every pre-computation request must
+       carry ASID 1, STATUS must show ``thread_walk`` under quiesce, and the run fails unless the
+       reuse, the chain in flight and the late snoops all happened. A reuse under quiesce that
+       walks nothing fails on the first request of ASID 9
+     - 551, 552
+   * - ``reuse_flush_chains``
+     - As ``reuse_quiesce_chains``, in the quiesce of a FLUSH kind 1
+     - 561
+   * - ``reuse_restart_epoch``
+     - Thread 0 maps ASIDs 1 to 8 and runs ASID 1 through block B, which ends in a taken jal at
+       slot 3 not yet in the BTB, into B+1. With retire held, 256 execute mispredicts at (B+1, 3)
+       three cycles apart, each with a new ASID, restart the walk of thread 0. After the walk B
+       retires, its record must be dropped for its epoch (model event), the BTB must not hold the
+       jal (model table), and ASID 257, which then holds context ID 0, must see its first block
+       at B's address predicted as a fall-through block. A design whose epoch steps at every
+       restart accepts B's record
+     - 571
    * - ``part_flush_training``
      - Design-review row 17 in partitioned mode: a block of thread 0 is predicted before FLUSH
        kind 2 of thread 1 and retires during thread 1's walk. Thread 0's epoch does not move, its

@@ -2325,6 +2325,442 @@ class CidReuseScenario : public SequenceScenario {
   uint64_t loop_ = 0;
 };
 
+// Context-ID reuse under quiesce with chains in flight. Thread 0 maps ASIDs 1 to 8 to context IDs
+// 0 to 7 and runs ASID 1 in a virtual-dispatch loop: an object-pointer load O at slot 0, a load F
+// of the object's function pointer at slot 2 and an indirect call through it at slot 4. O learns a
+// load-to-load link to F and F a load-to-jalr link to the call, so most O loads launch a chain
+// whose load reads F's address. Loads are snooped 30 to 60 cycles after their block is sent and
+// retire 90 cycles after it. Just after a chain launch the snoops are held, as if the loads
+// missed, and a mode change (or a FLUSH kind 1) sets quiesce. A few cycles later the core presents
+// an execute mispredict at the last instruction of the newest sent block f with a ninth ASID,
+// which reuses context ID 0, and the held loads of blocks up to f are snooped from that cycle on.
+// The reuse walks context ID 0 as at any other time, so these loads launch nothing, and every
+// pre-computation request must carry ASID 1, the only ASID whose loads are snooped.
+class ReuseQuiesceScenario : public SequenceScenario {
+ public:
+  ReuseQuiesceScenario(std::string name, bool flush, uint64_t seed, const BpuModel& model)
+      : SequenceScenario(std::move(name), seed, model), flush_(flush) {
+    core_.retire_latency = 90;
+    for (int i = 0; i < kObjects; ++i) {
+      const uint64_t object = kObjectBase + 0x40 * static_cast<uint64_t>(i);
+      object_type_[i] = static_cast<int>(rng_() % kTypes);
+      memory_[object + kField] = FunctionPc(object_type_[i]) << 1;
+    }
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(kPark, 0), kBrJal, Pc(kPark, 0));
+    for (int k = 0; k < kTypes; ++k) p.Add(FunctionPc(k), kBrRet, Pc(kLoop, 6));
+    p.Add(Pc(kLoop, 6), kBrJal, Pc(kHop, 0));
+    p.Add(Pc(kHop, 0), kBrJal, Pc(kLoop, 0));
+    p.rule = [this](uint64_t pc, Branch& branch) { return Run(pc, branch); };
+
+    // Map ASIDs 1 to 8 to context IDs 0 to 7, then run ASID 1's loop until its chains launch
+    Start(0, Pc(kPark, 0), kAsidFirst);
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    for (uint16_t asid = kAsidFirst + 1; asid < kAsidFirst + kCidsPerThread; ++asid) {
+      Wait(40);
+      Start(0, Pc(kPark, 0), asid);
+    }
+    Wait(40);
+    Do("eight ASIDs mapped", [this]() {
+      Check(model_.context(0).cid == kCidsPerThread - 1 && !model_.thread_walk(0),
+            "model context ID " + std::to_string(model_.context(0).cid) + " after eight ASIDs, walk " +
+                std::to_string(model_.thread_walk(0)));
+    });
+    Start(0, Pc(kLoop, 0), kAsidFirst);
+    Then("loop iterations", [this]() { return iterations_ >= kIterations; }, 60000);
+    Do("chains launched", [this]() {
+      launched_before_ = model_.counter(0, kCntChainLaunched);
+      Check(launched_before_ >= kMinLaunches, "only " + std::to_string(launched_before_) +
+                                                  " chains launched before the quiesce");
+    });
+
+    // Just after a launch, hold the snoops as if the loads missed, quiesce, then reuse
+    Then("a chain launch", [this]() {
+      int pending = 0;
+      for (const auto& entry : snoops_) pending += entry.second.pc == Pc(kLoop, 0);
+      return launched_now_ && pending > kMinLate;
+    }, 2000);
+    Do("hold the snoops", [this]() { hold_snoops_ = true; });
+    if (flush_) {
+      Then("FLUSH kind 1", Write(kRegFlush, FlushWord(1, 0, 0, 0), 0, "FLUSH kind 1 under traffic"));
+    } else {
+      Then("mode request", Write(kRegCtrl, CtrlMode(kCtrlReset, CHJ_BPU_MODE_SHARED), 0, "CTRL mode 1 under traffic"));
+    }
+    Do("note the quiesce", [this]() { quiesce_from_ = now_; });
+    Then("reuse under quiesce", [this]() { return TryReuse(); }, 200);
+    Then("late snoops sent", [this]() { return snoops_.empty() && now_ >= reuse_cycle_ + 40; }, 400);
+    ExpectStatus(kStatusQuiesce | kStatusWalk0, kStatusQuiesce | kStatusWalk0, "after the reuse under quiesce");
+    WaitStatus(kStatusQuiesce | kStatusPending | kStatusFlushBusy | kStatusWalks, 0, "quiesce and walks over", 20000);
+    const uint32_t shared = PutField(CHJ_BPU_MODE_SHARED, CHJ_BPU_STATUS_MODE_MASK, CHJ_BPU_STATUS_MODE_SHIFT);
+    ExpectStatus(kStatusMode, flush_ ? 0u : shared, "after the quiesce");
+    Wait(300);
+    Do("targeted event", [this]() {
+      Check(reuses_ == 1 && quiesce_at_reuse_ && chains_at_reuse_ > 0,
+            "reuses under quiesce " + std::to_string(reuses_) + ", quiesce at the reuse " +
+                std::to_string(quiesce_at_reuse_) + ", chains in flight " + std::to_string(chains_at_reuse_));
+      Check(late_snoops_ >= kMinLate, "only " + std::to_string(late_snoops_) +
+                                          " object loads older than f snooped after the reuse");
+      Check(requests_ > 0 && transfers_after_ > 0, "no pre-computation request, or no block of the ninth ASID sent");
+    });
+    ReadCounters("at the end");
+  }
+
+ protected:
+  static constexpr uint64_t kPark = 0x79000;
+  static constexpr uint64_t kLoop = 0x7A000;
+  static constexpr uint64_t kHop = 0x7A100;
+  static constexpr uint64_t kFunctions = 0x7B000;
+  static constexpr uint64_t kNewCode = 0x7D000;
+  static constexpr uint64_t kArray = 0x80100000ULL;
+  static constexpr uint64_t kObjectBase = 0x80200000ULL;
+  static constexpr uint64_t kField = 0x18;
+  static constexpr uint16_t kAsidFirst = 1;
+  static constexpr uint16_t kAsidNinth = kAsidFirst + kCidsPerThread;
+  static constexpr int kObjects = 64;
+  static constexpr int kTypes = 4;
+  static constexpr uint64_t kIterations = 300;
+  static constexpr uint32_t kMinLaunches = 50;
+  static constexpr int kMinLate = 3;
+
+  static uint64_t FunctionPc(int type) { return Pc(kFunctions + 4 * static_cast<uint64_t>(type), 0); }
+
+  void Step() override {
+    core_.fetch_ready = rng_() % 4 != 0;
+    SequenceScenario::Step();
+  }
+
+  // Loads of the loop are snooped once their block is sent, the call goes to the object's type
+  bool Run(uint64_t pc, Branch& branch) {
+    if (pc == Pc(kLoop, 0)) {
+      object_ = static_cast<int>(rng_() % kObjects);
+      SnoopIn snoop;
+      snoop.valid = true;
+      snoop.pc = pc;
+      snoop.addr = kArray + 8 * (rng_() % 0x1000);
+      snoop.size = 3;
+      snoop.value = kObjectBase + 0x40 * static_cast<uint64_t>(object_);
+      pending_.push_back(snoop);
+    } else if (pc == Pc(kLoop, 2)) {
+      const uint64_t object = kObjectBase + 0x40 * static_cast<uint64_t>(object_);
+      SnoopIn snoop;
+      snoop.valid = true;
+      snoop.pc = pc;
+      snoop.addr = object + kField;
+      snoop.imm = kField;
+      snoop.size = 3;
+      snoop.value = memory_[object + kField];
+      pending_.push_back(snoop);
+    } else if (pc == Pc(kLoop, 4)) {
+      branch.type = kBrIcall;
+      branch.target = FunctionPc(object_type_[object_]);
+      ++iterations_;
+      return true;
+    }
+    return false;
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    const uint64_t due = now_ + 30 + rng_() % 31;
+    for (SnoopIn& snoop : pending_) {
+      snoop.fsn = f.fsn;
+      snoops_.insert({due, snoop});
+    }
+    pending_.clear();
+    if (reused_ && core_.thread(0).asid == kAsidNinth) ++transfers_after_;
+    SequenceScenario::OnTransfer(f);
+  }
+
+  void OnDrive(PortsIn& in) override {
+    if (reused_ && now_ >= reuse_cycle_) hold_snoops_ = false;
+    int lane = 0;
+    while (!hold_snoops_ && lane < kSnoopLanes && !snoops_.empty() && snoops_.begin()->first <= now_) {
+      const SnoopIn& snoop = snoops_.begin()->second;
+      if (reused_ && snoop.pc == Pc(kLoop, 0) && After(snoop.fsn, reuse_fsn_)) ++late_snoops_;
+      in.snoop[lane++] = snoop;
+      snoops_.erase(snoops_.begin());
+    }
+    in.pcl_req_ready = true;
+    if (!responses_.empty() && responses_.front().due <= now_) {
+      in.pcl_rsp_valid = true;
+      in.pcl_rsp_tag = responses_.front().tag;
+      in.pcl_rsp_status = 0;
+      in.pcl_rsp_data = responses_.front().data;
+      responses_.pop_front();
+    }
+  }
+
+  // Answer every request with the doubleword of the object, and check the ASID that it carries
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    if (out.pcl_req.valid) {
+      Check(out.pcl_req.tid == 0 && out.pcl_req.asid == kAsidFirst && out.pcl_req.priv == kUser,
+            "pre-computation request tag " + std::to_string(out.pcl_req.tag) + " address " +
+                Hex(out.pcl_req.addr << 3) + " carries thread " + std::to_string(out.pcl_req.tid) + " ASID " +
+                std::to_string(out.pcl_req.asid) + " privilege " + std::to_string(out.pcl_req.priv) +
+                ", but only loads of ASID 1 in user mode are snooped");
+      if (in.pcl_req_ready) {
+        ++requests_;
+        const auto word = memory_.find(out.pcl_req.addr << 3);
+        const uint64_t due = std::max(now_ + 10 + rng_() % 10, responses_.empty() ? 0 : responses_.back().due + 1);
+        responses_.push_back({due, out.pcl_req.tag, word == memory_.end() ? 0 : word->second});
+      }
+    }
+
+    const uint32_t launched = model_.counter(0, kCntChainLaunched);
+    launched_now_ = launched != launched_last_;
+    launched_last_ = launched;
+
+    // Chains in flight at the start of the reuse cycle, and the reuse as the model took it
+    if (reused_ && now_ + 1 == reuse_cycle_) {
+      for (int i = 0; i < kChains; ++i) {
+        const PrecomputeEngine::Chain& chain = model_.pce().chain(i);
+        if (chain.Valid() && chain.tid == 0 && !chain.aborted) ++chains_at_reuse_;
+      }
+    }
+    if (reused_ && now_ == reuse_cycle_) {
+      quiesce_at_reuse_ = model_.quiesce();
+      reuses_ += model_.context(0).cid == 0 && model_.iso().state().cid_asid[0][0] == kAsidNinth;
+    }
+  }
+
+  // Mispredict at the last instruction of the newest sent block f with the ninth ASID, once
+  // quiesce is set, with a chain in flight and object loads of older blocks still to be snooped
+  bool TryReuse() {
+    const Core::Thread& t = core_.thread(0);
+    if (!model_.quiesce() || now_ < quiesce_from_ + 2 || t.redirect_pending || t.wrong_path) return false;
+    const uint16_t f = static_cast<uint16_t>(t.expect_fsn - 1);
+    if (t.blocks.count(f) == 0) return false;
+    const Record* end = nullptr;
+    for (const Record& r : t.records) {
+      if (r.rec.fsn == f && r.rec.block_end) end = &r;
+    }
+    int late = 0;
+    for (const auto& entry : snoops_) {
+      if (entry.second.pc == Pc(kLoop, 0) && After(entry.second.fsn, f)) ++late;
+    }
+    int chains = 0;
+    for (int i = 0; i < kChains; ++i) chains += model_.pce().chain(i).Valid() && model_.pce().chain(i).tid == 0;
+    if (end == nullptr || late < kMinLate || chains == 0) return false;
+
+    Core::Injection injection;
+    injection.valid = true;
+    RedirectIn& r = injection.ex;
+    r.valid = true;
+    r.kind = kRedirMispredict;
+    r.tid = 0;
+    r.fsn = f;
+    r.slot = end->rec.slot;
+    r.type = end->rec.type;
+    r.taken = true;
+    r.pc = Pc(kNewCode, 0);
+    r.priv = kUser;
+    r.asid = kAsidNinth;
+    core_.Inject(injection);
+    reused_ = true;
+    reuse_fsn_ = f;
+    reuse_cycle_ = now_ + 1;
+    return true;
+  }
+
+  std::string Details() const override {
+    return SequenceScenario::Details() + ", iterations " + std::to_string(iterations_) + ", chains launched before " +
+           std::to_string(launched_before_) + ", reuses under quiesce " + std::to_string(reuses_) + " (FSN " +
+           std::to_string(reuse_fsn_) + ", cycle " + std::to_string(reuse_cycle_) + ", chains in flight " +
+           std::to_string(chains_at_reuse_) + "), object loads snooped after it " + std::to_string(late_snoops_) +
+           ", requests checked " + std::to_string(requests_);
+  }
+
+ private:
+  struct Response {
+    uint64_t due;
+    uint8_t tag;
+    uint64_t data;
+  };
+
+  bool flush_;
+  std::array<int, kObjects> object_type_{};
+  std::map<uint64_t, uint64_t> memory_;
+  int object_ = 0;
+  std::vector<SnoopIn> pending_;
+  std::multimap<uint64_t, SnoopIn> snoops_;
+  std::deque<Response> responses_;
+  uint64_t iterations_ = 0;
+  uint32_t launched_before_ = 0;
+  uint64_t quiesce_from_ = 0;
+  bool reused_ = false;
+  uint16_t reuse_fsn_ = 0;
+  uint64_t reuse_cycle_ = 0;
+  int reuses_ = 0;
+  bool quiesce_at_reuse_ = false;
+  int chains_at_reuse_ = 0;
+  int late_snoops_ = 0;
+  bool hold_snoops_ = false;
+  bool launched_now_ = false;
+  uint32_t launched_last_ = 0;
+  uint64_t requests_ = 0;
+  uint64_t transfers_after_ = 0;
+};
+
+// 256 context-ID reuses that restart one walk. Thread 0 maps ASIDs 1 to 8 to context IDs 0 to 7
+// and runs ASID 1 through block B, which ends in a taken jal at slot 3, into block B+1, which ends
+// in a jalr at slot 3. With retire held, the core presents 256 execute mispredicts at (B+1, 3)
+// three cycles apart, each with a new ASID, so each reuses a context ID and restarts the walk of
+// thread 0. The epoch steps once over all restarts, so B's record, which retires after the walk,
+// is dropped as stale. The ASID that then holds context ID 0 starts at B's address, where its code
+// has no branch at slot 3, and its first block must not be predicted taken.
+class RestartEpochScenario : public SequenceScenario {
+ public:
+  RestartEpochScenario(uint64_t seed, const BpuModel& model) : SequenceScenario("reuse_restart_epoch", seed, model) {
+    block_ = 0x7C000 + (rng_() % 0x40) * 4;
+    target_ = block_ + 0x105;
+    loop_ = block_ + 0x2C3;
+    code_ = block_ + 0x3A1;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(block_, 3), kBrJal, Pc(target_, 1));
+    p.Add(Pc(target_, 3), kBrJalr, Pc(loop_, 1));
+    p.Add(Pc(loop_, 1), kBrJal, Pc(loop_, 1));
+    core_.retire_latency = 8 + rng_() % 8;
+    Core::Thread& t = core_.thread(0);
+
+    // Map ASIDs 1 to 8 to context IDs 0 to 7
+    Start(0, Pc(loop_, 1), kAsidFirst);
+    WaitStatus(kStatusInit, kStatusInit, "reset walk done");
+    for (uint16_t asid = kAsidFirst + 1; asid < kAsidFirst + kCidsPerThread; ++asid) {
+      Wait(40);
+      Start(0, Pc(loop_, 1), asid);
+    }
+    Wait(40);
+
+    // ASID 1 runs B and B+1 and keeps them unretired
+    Do("hold retire", [&t]() { t.hold_retire = true; });
+    Expect(0, Pc(block_, 1), 15, kBrNone, false, Pc(block_ + 1, 0), "B is not in the BTB yet", &fsn_, true);
+    Start(0, Pc(block_, 1), kAsidFirst);
+    ExpectDone();
+    Then("B+1 sent and redirected at slot 3", [this, &t]() {
+      const uint16_t next = static_cast<uint16_t>(fsn_ + 1);
+      if (t.blocks.count(next) == 0 || t.redirect_pending || t.wrong_path) return false;
+      for (const Record& r : t.records) {
+        if (r.rec.fsn == next && r.rec.block_end && r.rec.slot == 3) return true;
+      }
+      return false;
+    });
+    Do("note the epoch", [this]() {
+      Check(model_.context(0).cid == 0, "ASID 1 runs in model context ID " + std::to_string(model_.context(0).cid));
+      epoch_before_ = model_.epoch(0);
+      first_reuse_ = now_;
+    });
+
+    // The restarts, then the walk of the whole thread
+    Then("256 reuses at (B+1, 3)", [this]() { return Restart(); }, 4 * kReuses);
+    WaitStatus(kStatusWalks, 0, "the restarted walk done", 10000);
+    Do("release retire", [this, &t]() {
+      Check(walk_requests_ == kReuses, "the model requested " + std::to_string(walk_requests_) + " walks for " +
+                                           std::to_string(kReuses) + " reuses");
+      Check(model_.epoch(0) == static_cast<uint8_t>(epoch_before_ + 1),
+            "model epoch of thread 0 went from " + std::to_string(epoch_before_) + " to " +
+                std::to_string(model_.epoch(0)) + " over " + std::to_string(kReuses) + " restarts");
+      released_ = true;
+      t.hold_retire = false;
+    });
+    Then("B and B+1 retire", [this, &t]() { return After(static_cast<uint16_t>(fsn_ + 1), t.head); });
+    Wait(60);
+    Do("check the model", [this, &p]() {
+      Check(b_retired_ && b_dropped_, "B's record of FSN " + std::to_string(fsn_) +
+                                          (b_retired_ ? " retired" : " never retired") +
+                                          (b_dropped_ ? " and was dropped for its epoch" : ", not dropped for its epoch"));
+      const uint16_t set = BtbSet(Pc(block_, 0), 0, kModeSingle);
+      for (int way = 0; way < kBtbWays; ++way) {
+        const BtbEntry& e = model_.btb_entry(set, way);
+        Check(!(e.valid && e.tag == BtbTag(Pc(block_, 0)) && e.slot == 3),
+              "model BTB set " + Hex(set) + " way " + std::to_string(way) + " holds the jal of B's stale record");
+      }
+      Check(model_.iso().state().cid_asid[0][0] == kAsidCid0,
+            "model context ID 0 holds ASID " + std::to_string(model_.iso().state().cid_asid[0][0]) + ", expected " +
+                std::to_string(kAsidCid0));
+
+      // The new ASID's code at B's address runs on to a jal at slot 5
+      p.branches.erase(Pc(block_, 3));
+      p.Add(Pc(block_, 5), kBrJal, Pc(code_, 0));
+    });
+    Expect(0, Pc(block_, 1), 15, kBrNone, false, Pc(block_ + 1, 0),
+           "the ASID holding context ID 0 must not be steered by B's stale record", &last_fsn_, true);
+    Start(0, Pc(block_, 1), kAsidCid0);
+    ExpectDone();
+    Do("first block seen", [this]() { first_block_seen_ = true; });
+    Wait(100);
+    ReadCounters("at the end");
+  }
+
+ protected:
+  static constexpr uint16_t kAsidFirst = 1;
+  static constexpr int kReuses = 256;
+  // The victim pointer gives context ID 0 to every eighth reuse, last to reuse 248
+  static constexpr uint16_t kAsidCid0 = kAsidFirst + kCidsPerThread + kReuses - kCidsPerThread;
+
+  // One mispredict at (B+1, 3) with a new ASID every three cycles
+  bool Restart() {
+    if (now_ < next_reuse_) return false;
+    Core::Injection injection;
+    injection.valid = true;
+    RedirectIn& r = injection.ex;
+    r.valid = true;
+    r.kind = kRedirMispredict;
+    r.tid = 0;
+    r.fsn = static_cast<uint16_t>(fsn_ + 1);
+    r.slot = 3;
+    r.type = kBrJalr;
+    r.taken = true;
+    r.pc = Pc(code_, 0);
+    r.priv = kUser;
+    r.asid = static_cast<uint16_t>(kAsidFirst + kCidsPerThread + reuses_);
+    core_.Inject(injection);
+    ++reuses_;
+    next_reuse_ = now_ + 3;
+    return reuses_ == kReuses;
+  }
+
+  void OnCycle(const PortsIn& in, const PortsOut&) override {
+    for (const RetireIn& rec : in.retire) {
+      if (released_ && rec.valid && rec.tid == 0 && rec.fsn == fsn_ && rec.block_end) b_retired_ = true;
+    }
+    for (const Event& e : model_.events()) {
+      if (e.kind == EventKind::kSelectiveWalkRequested && e.tid == 0 && now_ >= first_reuse_) ++walk_requests_;
+      if (e.kind == EventKind::kTrainingDropped && e.tid == 0 && e.fsn == fsn_ && released_) {
+        Check(e.reason == DropReason::kEpoch, "the model dropped B's record for another reason than its epoch");
+        b_dropped_ = true;
+      }
+    }
+  }
+
+  std::string Details() const override {
+    std::string text = SequenceScenario::Details() + ", restarts " + std::to_string(reuses_) + "/" +
+                       std::to_string(kReuses) + ", B at FSN " + std::to_string(fsn_) +
+                       (b_retired_ ? " retired" : " not retired") + (b_dropped_ ? " and dropped as stale" : "") +
+                       ", epoch " + std::to_string(epoch_before_) + " to " + std::to_string(model_.epoch(0));
+    if (first_block_seen_) {
+      text += ", first block of ASID " + std::to_string(kAsidCid0) + " at FSN " + std::to_string(last_fsn_) +
+              " falls through";
+    }
+    return text;
+  }
+
+ private:
+  uint64_t block_ = 0;
+  uint64_t target_ = 0;
+  uint64_t loop_ = 0;
+  uint64_t code_ = 0;
+  uint16_t fsn_ = 0;
+  uint16_t last_fsn_ = 0;
+  uint8_t epoch_before_ = 0;
+  uint64_t first_reuse_ = ~0ULL;
+  uint64_t next_reuse_ = 0;
+  int reuses_ = 0;
+  int walk_requests_ = 0;
+  bool released_ = false;
+  bool b_retired_ = false;
+  bool b_dropped_ = false;
+  bool first_block_seen_ = false;
+};
+
 // Stall hints: both threads loop in shared mode with the cache often not ready and hints that
 // change every few cycles. A request first presented in cycle d was chosen in d - 1 from the
 // hints of d - 2 (the harness fails a choice against them). This scenario also requires choices
@@ -4695,6 +5131,11 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "flush_epoch") return std::unique_ptr<Scenario>(new FlushEpochScenario(seed, model));
   if (test == "asid_flush_tenant") return std::unique_ptr<Scenario>(new AsidFlushTenantScenario(seed, model));
   if (test == "cid_reuse_nine") return std::unique_ptr<Scenario>(new CidReuseScenario(seed, model));
+  if (test == "reuse_quiesce_chains") {
+    return std::unique_ptr<Scenario>(new ReuseQuiesceScenario(test, false, seed, model));
+  }
+  if (test == "reuse_flush_chains") return std::unique_ptr<Scenario>(new ReuseQuiesceScenario(test, true, seed, model));
+  if (test == "reuse_restart_epoch") return std::unique_ptr<Scenario>(new RestartEpochScenario(seed, model));
   if (test == "part_flush_training") return std::unique_ptr<Scenario>(new PartFlushTrainingScenario(seed, model));
   if (test == "chain_scrub_abort") return std::unique_ptr<Scenario>(new ScrubAbortScenario(seed, model));
   if (test == "btb_victim_in_flight") return std::unique_ptr<Scenario>(new VictimInFlightScenario(seed, model));
@@ -4723,7 +5164,8 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill"};
+          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill",
+          "reuse_quiesce_chains", "reuse_flush_chains", "reuse_restart_epoch"};
 }
 
 bool IsDirectedTest(const std::string& test) {

@@ -768,6 +768,15 @@ std::string Compare(const PortsIn& /*in*/, const PortsOut& expected, const Ports
     s << " (fetch expected " << (expected.fetch.valid ? "{" + FormatFetch(expected.fetch) + "}" : "none")
       << ", seen " << (seen.fetch.valid ? "{" + FormatFetch(seen.fetch) + "}" : "none") << ")";
   }
+  if (s.tellp() != 0 && (expected.pcl_req.valid || seen.pcl_req.valid)) {
+    auto request = [](const chj::PclReqOut& r) {
+      if (!r.valid) return std::string("none");
+      return "{tag " + std::to_string(r.tag) + " t" + std::to_string(r.tid) + " priv " + std::to_string(r.priv) +
+             " asid " + std::to_string(r.asid) + " addr " + Hex(r.addr << 3) + "}";
+    };
+    s << " (pre-computation request expected " << request(expected.pcl_req) << ", seen " << request(seen.pcl_req)
+      << ")";
+  }
   return s.str();
 }
 
