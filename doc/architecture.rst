@@ -1734,7 +1734,7 @@ FTQ is empty, so its new bases and sizes take effect without moving any block.
 is pending or running. Each thread has an 8-bit epoch, 0 after reset, that increments when a walk
 covering that thread starts: in the drain cycle q of a clean walk (visible from q+1) and at the
 end of cycle a+2 of a selective walk requested in a (visible from a+3, or from a'+3 after a
-restart in a' = a+1 or a+2). A restart of a selective
+restart in a' = a+1). A restart of a selective
 walk does not increment it again (Selective walk). The reset walk leaves the epochs at 0. The epoch is kept per thread so that a walk of one thread never drops another
 thread's training, which partitioned mode needs for bit-identical streams. Eight bits suffice,
 because a stale update passes only if its block stays in flight across a multiple of 256 walks.
@@ -1832,11 +1832,10 @@ FLUSH of T is refused then). The selection becomes the whole thread T and the se
 starts again from a'+1, with a queue clear at the end of a'+2, a new flop clear in a'+3 and steps
 from j = 0. A step whose read was done completes its write with its old selection. Two requests of one thread in one
 cycle (a FLUSH and a reuse) give one walk of the whole thread. A restart keeps the events of the
-first request that happened before a' and replaces the later ones: a restart in a' cancels
-the first request's queue clear when that falls in a' or later, and its flop clear when that falls
-after a'. Every queue clear empties the
+first request that happened up to a' and replaces the later ones: a restart in a' cancels the
+first request's queue clear and flop clear when they fall after a'. Every queue clear empties the
 queue and sets the stale bits, but the epoch increments only at the first queue clear after the
-walker was idle (at a+2, or at a'+2 when a restart in a+1 or a+2 replaces that clear). T predicts
+walker was idle (at a+2, or at a'+2 when a restart in a' = a+1 cancels that clear). T predicts
 nothing from the first request until the walk ends, so no block of T carries an epoch newer than
 that clear, and restarts cannot wrap the epoch.
 

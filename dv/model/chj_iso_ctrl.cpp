@@ -184,12 +184,6 @@ void IsoCtrl::RequestWalk(CycleWires& wires, int tid, const FlushSel& sel, bool 
   Walker& walker = next_.walker[tid];
   const bool restart = state_.walker[tid].active || requested_[tid];
 
-  // A restart in the cycle of a queue clear replaces that clear and any epoch step of it
-  if (restart && wires.queue_clear[tid]) {
-    wires.queue_clear[tid] = false;
-    next_.epoch[tid] = state_.epoch[tid];
-    walker.epoch_stepped = state_.walker[tid].epoch_stepped;
-  }
   walker.active = true;
   walker.age = 1;
   walker.step = 0;

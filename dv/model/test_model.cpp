@@ -2171,10 +2171,11 @@ void TestReuseRestart() {
             requests[1].event.sel.kind == chj::kFlushThread,
         "restart in a + 2 as a walk of the whole thread");
 
-  // The restart in a + 2 replaces that cycle's queue clear, so the epoch steps in a + 4 only
-  CHECK(bench.model_.epoch(0) == epoch, "no epoch step at the end of a + 2");
+  // The restart in a + 2 keeps that cycle's queue clear and epoch step, and its own clear in a + 4
+  // steps nothing
+  CHECK(bench.model_.epoch(0) == epoch + 1, "one epoch step at the end of a + 2");
   bench.RunTo(a + 5);
-  CHECK(bench.model_.epoch(0) == epoch + 1, "one epoch step at the end of a + 4");
+  CHECK(bench.model_.epoch(0) == epoch + 1, "no second epoch step at the end of a + 4");
   const uint64_t z = a + 5 + 4095;
   bench.RunTo(z + 6);
   const auto reads = EventCycles(bench, EventKind::kSelectiveWalkRead, 0, a, z);

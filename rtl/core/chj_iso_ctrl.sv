@@ -422,8 +422,7 @@ module chj_iso_ctrl
 
   // Mark the first queue clear of each selective walk
   // A restart clears the queue again but keeps the epoch, because the thread has predicted
-  // nothing since the first request. Counting restarts would let 256 of them wrap the epoch. A
-  // restart in the cycle of a queue clear replaces that clear, so the mark waits for the next.
+  // nothing since the first request. Counting restarts would let 256 of them wrap the epoch.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       epoch_stepped_r <= '0;
@@ -496,8 +495,7 @@ module chj_iso_ctrl
     for (int t = 0; t < NUM_THREADS; t++) begin
       o_walk_hold[t] = walker_busy[t];
       o_walk_request[t] = rst_n && walker_r[t] == WALKER_RUN && !write_pending_r[t] && !reads_done_r[t];
-      o_queue_clear[t] = rst_n && walker_r[t] == WALKER_HOLD && hold_count_r[t]
-          && !selective_request[t];
+      o_queue_clear[t] = rst_n && walker_r[t] == WALKER_HOLD && hold_count_r[t];
       o_flop_clear[t].valid = rst_n && flop_clear_r[t];
       o_flop_clear[t].sel = sel_r[t];
       o_pred_enable[t] = rst_n && !quiesce && !walk_active && !walker_busy[t];
@@ -652,10 +650,10 @@ module chj_iso_ctrl
         selective_request[t], 2
     ) && !$past(
         selective_request[t]
-    ) && !selective_request[t]);
+    ));
     a_request_gives_queue_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
-        selective_request[t] ##1 !selective_request[t] ##1 !selective_request[t] |-> o_queue_clear[t]);
+        selective_request[t] ##1 !selective_request[t] |=> o_queue_clear[t]);
 
     // Flop clear exactly three cycles after the last request
     a_flop_clear_after_request :
