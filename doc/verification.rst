@@ -243,10 +243,11 @@ Random stimulus (``chj_random_stim``)
   ``i_pcl_req_ready`` low at random and for stretches of hundreds of cycles, sends responses with
   tags that are not outstanding (8 to 15 included), and fails the test when a tag is sent while it
   is outstanding. Requests of before a reset are answered while the reset lasts or never. In
-  every random test but ``smoke``, ``registers``, ``learn_counters`` and ``chain_scrub`` it drives
-  every input in the first cycle after each reset (a start redirect, a
+  every random test but ``smoke``, ``registers``, ``registers_reset``, ``learn_counters`` and
+  ``chain_scrub`` it drives every input in the first cycle after each reset (a start redirect, a
   predecode redirect and two retire records that are out of range, snoops, a pre-computation
-  response, ``i_fetch_ready`` and stall hints) and a replay in the second.
+  response, ``i_fetch_ready`` and stall hints) and a replay in the second. ``registers_reset``
+  drives only an APB access in that cycle.
 
 Directed scenarios (``chj_directed_stim``)
   Scripted cases for rows of the design review. Each scenario runs a small program of 4-byte
@@ -900,6 +901,10 @@ Top-level tests
        fields against the model's own constants at compile time, so a header that differs from
        the model fails the build and one that differs from the RTL fails these reads
      - 191
+   * - ``registers_reset``
+     - ``registers`` with eight resets of one to three cycles in an open scripted access, every
+       other one in the last access of a script, and an APB access in the first cycle after each
+     - 192
    * - ``path_repair``
      - Design-review row 5: a loop through a jalr with a period-3 target, an alternating
        conditional, jal, an indirect call and its return. After each taken redirect the model's

@@ -190,7 +190,7 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.apb_rate = 0.01;
     k.target_blocks = 15000;
     k.target_both_threads = 50;
-  } else if (test == "registers") {
+  } else if (test == "registers" || test == "registers_reset") {
     // Every register and PSLVERR case against the model, reset values, counters under traffic
     k.fetch_ready = 0.85;
     k.stall_on = 0.01;
@@ -202,7 +202,9 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
     k.mode_change_rate = 0.0005;
     k.register_sweep = true;
     k.counter_sweeps = 6;
+    k.script_resets = test == "registers_reset" ? 8 : 0;
     k.first_cycle_access = false;
+    k.first_cycle_apb = test == "registers_reset";
     k.target_blocks = 6000;
     k.target_mode_changes = 1;
   } else if (test == "pcl_backpressure") {
@@ -424,9 +426,10 @@ bool KnobsForTest(const std::string& test, StimKnobs& k) {
 std::vector<std::string> TestNames() {
   return {"smoke",       "redirects", "replay_full", "start_any_state", "two_redirects", "mode_change",
           "errors",      "apb",       "reset_mid",   "random_init",     "soak",
-          "asid_reuse",  "dense_redirects", "registers", "pcl_backpressure", "pcl_errors", "pcl_reset",
-          "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions", "snoop_mode_change",
-          "flush_traffic", "chains_flush", "window_alias", "readahead_contention", "learn_counters"};
+          "asid_reuse",  "dense_redirects", "registers", "registers_reset", "pcl_backpressure", "pcl_errors",
+          "pcl_reset", "pcl_reset_answer", "chains_redirect", "chains_context", "fsn_wrap", "mode_transitions",
+          "snoop_mode_change", "flush_traffic", "chains_flush", "window_alias", "readahead_contention",
+          "learn_counters"};
 }
 
 RandomStimulus::RandomStimulus(const StimKnobs& knobs, uint64_t seed) : knobs_(knobs), rng_(seed) {
@@ -692,7 +695,7 @@ void RandomStimulus::DriveReset(PortsIn& in) {
   apb_phase_ = ApbPhase::kIdle;
 
   // Set up an APB transfer whose access phase falls in cycle 0
-  if (reset_left_ == 1 && knobs_.first_cycle_access) {
+  if (reset_left_ == 1 && (knobs_.first_cycle_access || knobs_.first_cycle_apb)) {
     apb_write_ = Chance(0.5);
     if (knobs_.shared_mode) {
       apb_write_ = true;
@@ -1327,6 +1330,25 @@ void RandomStimulus::drive(uint64_t cycle, const PortsOut& prev, PortsIn& in) {
     reset_left_ = static_cast<int>(Range(1, 8));
     ++resets_done_;
   }
+
+  // Enter a short reset in an open scripted access, every other one on the last access of a script
+  if (!in_reset_ && script_active_ && script_resets_done_ < knobs_.script_resets) {
+    bool place = false;
+    if (script_resets_done_ % 2 == 0) {
+      place = script_.empty() && (apb_phase_ == ApbPhase::kAccess || Chance(0.5));
+    } else if (script_reset_wait_ > 0) {
+      --script_reset_wait_;
+    } else {
+      place = true;
+    }
+    if (place) {
+      in_reset_ = true;
+      reset_left_ = static_cast<int>(Range(1, 3));
+      if (script_.empty()) ++script_resets_last_;
+      ++script_resets_done_;
+      script_reset_wait_ = Range(0, 300);
+    }
+  }
   if (in_reset_) {
     DriveReset(in);
     for (int tid = 0; tid < kThreads; ++tid) planned_[tid][0] = planned_[tid][1] = PlannedRedirect();
@@ -1567,7 +1589,8 @@ void RandomStimulus::observe(uint64_t cycle, const PortsIn& in, const PortsOut& 
 bool RandomStimulus::done() const {
   return !in_reset_ && blocks_retired_ >= knobs_.target_blocks && counter_sweeps_done_ >= knobs_.counter_sweeps &&
          (!knobs_.register_sweep || (sweep_queued_ && script_.empty() && !script_active_)) &&
-         resets_done_ >= knobs_.mid_resets && mode_changes_done_ >= knobs_.target_mode_changes &&
+         resets_done_ >= knobs_.mid_resets && script_resets_done_ >= knobs_.script_resets &&
+         mode_changes_done_ >= knobs_.target_mode_changes &&
          replay_rounds_done_ >= knobs_.replay_full_rounds &&
          start_block_end_done_ >= knobs_.target_start_block_end &&
          quiesce_starts_done_ >= knobs_.target_quiesce_starts &&
@@ -1589,6 +1612,10 @@ std::string RandomStimulus::summary() const {
     << knobs_.target_start_block_end << ", starts in quiesce " << quiesce_starts_done_ << "/"
     << knobs_.target_quiesce_starts << ", two-thread redirects " << both_threads_done_ << "/"
     << knobs_.target_both_threads;
+  if (knobs_.script_resets > 0) {
+    s << ", resets in register scripts " << script_resets_done_ << "/" << knobs_.script_resets << " ("
+      << script_resets_last_ << " on the last access)";
+  }
   if (knobs_.dense_burst > 0) s << ", dense bursts " << dense_bursts_;
   if (knobs_.all_transitions) s << ", transitions " << std::hex << transitions_ << std::dec;
   if (knobs_.flush_rate > 0) {

@@ -60,7 +60,9 @@ struct StimKnobs {
   bool start_in_quiesce = false;
   double start_with_block_end = 0.0;
   int mid_resets = 0;
+  int script_resets = 0;           // resets of 1 to 3 cycles while a scripted register access is open
   bool first_cycle_access = true;
+  bool first_cycle_apb = false;    // the APB transfer of that access alone
   bool random_init = false;
 
   // Snooped loads and the pre-computation port
@@ -197,6 +199,9 @@ class RandomStimulus : public Stimulus {
   std::vector<uint64_t> reset_at_blocks_;
   int resets_done_ = 0;
   uint64_t walk_start_cycle_ = 0;
+  int script_resets_done_ = 0;
+  int script_resets_last_ = 0;     // of those, on the last access of a script
+  uint64_t script_reset_wait_ = 0; // open access cycles before the next one, when not on a last access
 
   ThreadView threads_[kThreads];
   PlannedRedirect planned_[kThreads][2];  // per thread: predecode, execute
