@@ -242,7 +242,9 @@ Random stimulus (``chj_random_stim``)
   of order), with data that points at another object or with "no translation", holds
   ``i_pcl_req_ready`` low at random and for stretches of hundreds of cycles, sends responses with
   tags that are not outstanding (8 to 15 included), and fails the test when a tag is sent while it
-  is outstanding. Requests of before a reset are answered while the reset lasts or never. In
+  is outstanding. Requests of before a reset are answered while the reset lasts or never. A reset
+  also abandons the open APB access, the rest of a register script, a FLUSH command and a snoop
+  window, and the register sweep starts again from the reset values. In
   every random test but ``smoke``, ``registers``, ``registers_reset``, ``learn_counters`` and
   ``chain_scrub`` it drives every input in the first cycle after each reset (a start redirect, a
   predecode redirect and two retire records that are out of range, snoops, a pre-computation
@@ -903,7 +905,8 @@ Top-level tests
      - 191
    * - ``registers_reset``
      - ``registers`` with eight resets of one to three cycles in an open scripted access, every
-       other one in the last access of a script, and an APB access in the first cycle after each
+       other one in the last access of a script, and an APB access in the first cycle after each.
+       A reset abandons the open access and the script, and the sweep starts again
      - 192
    * - ``path_repair``
      - Design-review row 5: a loop through a jalr with a period-3 target, an alternating

@@ -517,6 +517,16 @@ void RandomStimulus::ResetViews() {
   hold_ready_low_ = 0;
   burst_hold_ = 0;
   burst_active_ = false;
+
+  // Abandon the open register accesses, FLUSH command and snoop window. The register sweep starts
+  // again, because its expected values begin with the reset values and build on its own writes.
+  script_.clear();
+  script_active_ = false;
+  sweep_queued_ = false;
+  flush_sent_ = false;
+  walk_seen_ = false;
+  window_swept_ = true;
+  for (auto& fsns : quiesce_fsns_) fsns.clear();
 }
 
 bool RandomStimulus::ThreadActive(int tid) const {
@@ -1664,7 +1674,8 @@ void RandomStimulus::QueueRegisterSweep() {
   read(kRegCtrl, 0, true, CHJ_BPU_CTRL_RESET);
   read(kRegStatus, 0, true, CHJ_BPU_STATUS_WALK_BUSY_MASK, kStatusFlags);
   read(kRegFlush, 0, true, 0);
-  read(kRegErr, 0, true, 0);
+  // A response with no tag outstanding sets ERR.pcl_tag, which is left to the comparison with the model
+  read(kRegErr, 0, true, 0, ~CHJ_BPU_ERR_PCL_TAG_MASK);
   read(kRegCntCtrl, 0, true, 0);
   // Thread 0 starts in the walk, and snoops and responses with nothing in flight count drops
   // (counters 20, 24, 26 and the learning and launch drops 29 to 31), so those are left to the
