@@ -750,10 +750,12 @@ package chj_bpu_pkg;
   localparam int CKPT_W = $bits(ckpt_t);
 
   // Repair of one thread, one cycle after its mispredict or start redirect was accepted
+  // A clear resets the thread's histories, and restore and apply then act on the return stack only
   typedef struct packed {
     logic     valid;
     logic     restore;
     logic     apply;
+    logic     clear;
     ckpt_t    ckpt;
     slot_t    slot;
     br_type_e br_type;

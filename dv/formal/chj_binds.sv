@@ -5,6 +5,7 @@ bind chj_hist chj_hist_check u_hist_check (
     .rst_n           (rst_n),
     .i_s0_valid      (i_s0_valid),
     .i_s0_tid        (i_s0_tid),
+    .i_s0_pred       (i_s0_pred),
     .i_override_valid(i_override_valid),
     .i_override_tid  (i_override_tid),
     .i_repair        (i_repair),

@@ -205,6 +205,9 @@ module chj_hist
   hist_ckpt_t [NUM_THREADS-1:0] hist_nxt;
   ghr_t       [NUM_THREADS-1:0] ghr_nxt;
 
+  // Context clear of each thread
+  logic       [NUM_THREADS-1:0] clear;
+
   // Prepare the early base of each thread
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -302,14 +305,25 @@ module chj_hist
     end
   end
 
+  // Take the context clears
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      clear[t] = i_repair[t].valid && i_repair[t].clear;
+    end
+  end
+
   // Register the state
+  // A clear acts as a synchronous reset of its thread. It comes from a flop, so it joins the reset
+  // gate behind the late select and adds nothing to the checkpoint or override paths.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ghr_r  <= '0;
-      hist_r <= '0;
-    end else begin
-      ghr_r  <= ghr_nxt;
-      hist_r <= hist_nxt;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!rst_n || clear[t]) begin
+        ghr_r[t]  <= '0;
+        hist_r[t] <= '0;
+      end else begin
+        ghr_r[t]  <= ghr_nxt[t];
+        hist_r[t] <= hist_nxt[t];
+      end
     end
   end
 
@@ -346,6 +360,9 @@ module chj_hist
     a_repair_one_writer :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_repair[t].valid && (s0_hit[t] || override_hit[t])));
+    a_clear_resets :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear[t] |=> hist_r[t] == '0 && ghr_r[t] == '0);
     a_repair_apply_restores :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_repair[t].valid && i_repair[t].apply && !i_repair[t].restore));
@@ -498,7 +515,10 @@ module chj_hist
     for (int t = 0; t < NUM_THREADS; t++) begin
       shadow_nxt[t] = '{ghr: ghr_r[t], hist: hist_r[t]};
       consistent_nxt[t] = consistent_r[t];
-      if (i_repair[t].valid && i_repair[t].restore) begin
+      if (clear[t]) begin
+        shadow_nxt[t] = '0;
+        consistent_nxt[t] = 1'b1;
+      end else if (i_repair[t].valid && i_repair[t].restore) begin
         shadow_nxt[t] = shadow_repair(ghr_r[t], i_repair[t]);
         consistent_nxt[t] = window_folds(ghr_r[t], i_repair[t].ckpt.hist.ghr_ptr) ==
             i_repair[t].ckpt.hist.fold;

@@ -77,10 +77,15 @@ struct ThreadHist {
   }
 };
 
-// Repair of one thread, the rules of a mispredict or start redirect
+// Repair of one thread, the rules of a mispredict, start or context-change redirect
+// A clear returns the whole history to its reset state whatever restore and apply say.
 inline int repair(ThreadHist& t, const Repair& r) {
   int bits_applied = 0;
   if (!r.valid) return 0;
+  if (r.clear) {
+    t.reset();
+    return 0;
+  }
   if (r.restore) t.restore(r.ckpt.hist);
   if (r.apply) {
     for (int i = 0; i < r.ckpt.cond_cnt && i < 2; i++) {

@@ -1,5 +1,6 @@
 // History unit testbench
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -29,6 +30,7 @@ struct Config {
   double p_mispredict = 0.02;
   double p_start = 0.003;
   double p_both = 0.0;       // redirects of both threads in one cycle
+  double p_clear = 0.2;      // a mispredict at an unmarked block is a context change
   double p_s0_overridden = 0.5;  // s0 of a thread beside its own override, which must win
   bool thread1 = true;
   int share = 32;
@@ -44,13 +46,16 @@ struct PipeBlock {
   BlockPred pred;
   int cslot[2] = {0, 0};
   HistCkpt ckpt;
+  uint64_t gen = 0;  // clears of the thread before the checkpoint
 };
 
 // Block written into the FTQ
+// A block from before the last clear of its thread carries the clear mark
 struct FtqBlock {
   Ckpt ckpt;
   int start_slot = 0;
   int end_slot = 15;
+  uint64_t gen = 0;
 };
 
 struct Covers {
@@ -59,6 +64,7 @@ struct Covers {
   uint64_t override_with_other_repair = 0, resets = 0, s0_overridden = 0;
   uint64_t by_type[8] = {};
   uint64_t taken_repairs = 0;
+  uint64_t start_clears = 0, mispredict_clears = 0, marked_clears = 0, refilled_checks = 0;
 };
 
 class Bench {
@@ -90,6 +96,7 @@ class Bench {
     bool taken = false;
     bool rvc = false;
     uint64_t new_pc = 0;
+    bool clear = false;
   } forced[kThreads];
   std::function<void()> after_step;
 
@@ -182,6 +189,8 @@ class Bench {
       s2_[t] = PipeBlock();
       pending_[t] = Repair();
       recovering_[t] = false;
+      gen_[t] = 0;
+      refill_[t] = 0;
     }
   }
 
@@ -239,6 +248,7 @@ class Bench {
       if (d.ptr != e.ptr || d.phr != e.phr) {
         return fail("thread " + std::to_string(t) + " o_hist expected " + e.str() + " seen " + d.str());
       }
+      if (refill_[t] >= kGhrLen / 2) cov.refilled_checks++;
       for (int j = 0; j < kTables; j++) {
         Fold s = ref[t].scratch_fold(j);
         if (!(e.fold[j] == s)) {
@@ -281,8 +291,8 @@ class Bench {
         drive(t == 0 ? top_->i_repair_0 : top_->i_repair_1, r);
         writer[t] = true;
         line += " repair" + std::to_string(t) + (present[t].restore ? "R" : "") + (present[t].apply ? "A" : "") +
-                "@" + std::to_string(present[t].slot) + ":" + br_name(present[t].br_type) +
-                (present[t].taken ? "T" : "N");
+                (present[t].clear ? "C" : "") + "@" + std::to_string(present[t].slot) + ":" +
+                br_name(present[t].br_type) + (present[t].taken ? "T" : "N");
       }
     }
     bool recovering_now[kThreads] = {recovering_[0], recovering_[1]};
@@ -344,6 +354,7 @@ class Bench {
       FtqBlock f;
       f.ckpt.window = b.window;
       f.ckpt.hist = b.ckpt;
+      f.gen = b.gen;
       f.start_slot = b.start_slot;
       f.end_slot = final_pred.end_slot;
       cond_fields(final_pred, b.cslot, f.ckpt);
@@ -376,6 +387,7 @@ class Bench {
         s0.start_slot = next_slot_[t];
         s0.pred = random_pred(s0.window, s0.start_slot, s0.cslot);
         s0.ckpt = ref[t].reg;
+        s0.gen = gen_[t];
         top_->i_s0_valid = 1;
         top_->i_s0_tid = t;
         drive(top_->i_s0_pred, pack(s0.pred));
@@ -403,8 +415,14 @@ class Bench {
     for (int t = 0; t < kThreads; t++) {
       uint32_t old_ptr = ref[t].reg.ptr;
       if (present[t].valid) {
+        if (present[t].restore && !present[t].clear && pending_gen_[t] != gen_[t]) {
+          return fail("testbench: restore of a checkpoint from before a clear");
+        }
         int n = repair(ref[t], present[t]);
-        if (present[t].apply) {
+        if (present[t].clear) {
+          gen_[t]++;
+          refill_[t] = 0;
+        } else if (present[t].apply) {
           cov.cond_below += n;
           cov.cond_at_or_above += present[t].ckpt.cond_cnt - n;
         }
@@ -414,6 +432,8 @@ class Bench {
       } else if (s0.valid && s0.tid == t) {
         ref[t].apply(s0.pred);
       }
+      // The pointer starts from 0 at a clear, so its furthest point shows how much was refilled
+      refill_[t] = std::max<uint64_t>(refill_[t], ref[t].reg.ptr);
       if (ref[t].reg.ptr < old_ptr && !present[t].valid && override_tid != t) cov.ptr_wraps++;
     }
 
@@ -461,6 +481,7 @@ class Bench {
     f.rvc = bern(0.4);
     f.taken = f.br_type == BR_NONE ? false : f.br_type == BR_COND ? bern(0.5) : true;
     f.new_pc = rand64() & kPcMask;
+    f.clear = b.gen != gen_[t] || bern(cfg.p_clear);
   }
 
   // Apply a redirect of thread t and schedule its repair for the next cycle
@@ -470,6 +491,8 @@ class Bench {
     Repair r;
     r.valid = true;
     if (f.start) {
+      r.clear = true;
+      cov.start_clears++;
       r.restore = !ftq[t].empty();
       if (r.restore) r.ckpt = ftq[t].front().ckpt;
       ftq[t].clear();
@@ -486,6 +509,10 @@ class Bench {
       r.restore = true;
       r.apply = true;
       r.ckpt = b.ckpt;
+      r.clear = f.clear;
+      pending_gen_[t] = b.gen;
+      if (f.clear) cov.mispredict_clears++;
+      if (b.gen != gen_[t]) cov.marked_clears++;
       r.slot = f.slot;
       r.br_type = f.br_type;
       r.rvc = f.rvc;
@@ -521,6 +548,7 @@ class Bench {
     return s;
   }
 
+  uint64_t gen(int t) const { return gen_[t]; }
   const std::string& test() const { return test_; }
   uint64_t seed() const { return seed_; }
 
@@ -533,7 +561,10 @@ class Bench {
   PipeBlock s1_[kThreads], s2_[kThreads];
   BlockPred s0_pred_override_[kThreads];
   Repair pending_[kThreads];
+  uint64_t pending_gen_[kThreads] = {0, 0};
   bool recovering_[kThreads] = {false, false};
+  uint64_t gen_[kThreads] = {0, 0};
+  uint64_t refill_[kThreads] = {0, 0};
   uint64_t next_window_[kThreads] = {0x100, 0x2000};
   int next_slot_[kThreads] = {0, 0};
 };
@@ -620,6 +651,7 @@ bool test_path_repair(Bench& b) {
     r.taken = true;
     r.rvc = round & 1;
     r.new_pc = b.rand64() & kPcMask;
+    r.clear = false;
     int k = r.slot;
     uint64_t new_pc = r.new_pc;
     // Redirect cycle, then the repair cycle
@@ -666,11 +698,70 @@ bool test_soak(Bench& b) {
     b.cfg.p_start = 0.001 * phase;
     b.cfg.p_both = 0.3;
     b.cfg.p_retire = 0.2 + 0.1 * phase;
+    // The first phases run without context changes, long enough for the pointer to wrap
+    b.cfg.p_clear = phase < 3 ? 0 : 0.2;
     b.progress("phase " + std::to_string(phase));
     if (!b.run(50000)) return false;
     if (phase == 3) b.reset(2);
   }
   return true;
+}
+
+// Both kinds of clear empty the whole buffer, so no bit of the old context reaches a fold. The fold
+// check against the buffer runs until every window has been refilled from the cleared state.
+bool test_clear(Bench& b) {
+  b.cfg.p_mispredict = 0;
+  b.cfg.p_start = 0;
+  b.cfg.p_override = 0.1;
+  b.cfg.p_retire = 0.3;
+  for (int round = 0; round < 16; round++) {
+    bool start = round % 2 == 0;
+    int t = (round / 2) % 2;
+
+    // Fill the buffer past the longest window
+    if (!b.run(1600)) return false;
+    if (std::count(b.ref[t].buf, b.ref[t].buf + kGhrLen, 1) == 0) {
+      return b.fail("testbench: buffer of thread " + std::to_string(t) + " empty before the clear");
+    }
+    if (b.ftq[t].empty()) start = true;
+
+    // Force the clear and wait for its repair
+    b.cfg.p_retire = 0;
+    auto& f = b.forced[t];
+    f = Bench::Forced();
+    if (start) {
+      f.valid = true;
+      f.start = true;
+    } else {
+      b.random_redirect(t);
+      f.clear = true;
+    }
+    uint64_t clears = b.cov.start_clears + b.cov.mispredict_clears;
+    if (!b.run(2)) return false;
+    b.cfg.p_retire = 0.3;
+    if (b.cov.start_clears + b.cov.mispredict_clears != clears + 1) {
+      return b.fail("testbench: forced clear not taken");
+    }
+    if (b.dut_hist(t) != HistCkpt()) {
+      return b.fail("thread " + std::to_string(t) + " history not cleared by a " +
+                    (start ? "start: " : "mispredict: ") + b.dut_hist(t).str());
+    }
+    b.progress("thread " + std::to_string(t) + " cleared by a " + (start ? "start" : "mispredict"));
+
+    // A mispredict at a block from before the clear clears again
+    if (!start && !b.ftq[t].empty() && b.ftq[t].front().gen != b.gen(t)) {
+      b.cfg.p_retire = 0;
+      b.random_redirect(t);
+      if (!b.forced[t].clear) return b.fail("testbench: marked block not cleared");
+      if (!b.run(2)) return false;
+      b.cfg.p_retire = 0.3;
+    }
+  }
+  if (!b.run(1600)) return false;
+  return need(b, b.cov.refilled_checks, "fold check after a window refilled from a clear") &&
+         need(b, b.cov.start_clears, "clear by a start") &&
+         need(b, b.cov.mispredict_clears, "clear by a mispredict") &&
+         need(b, b.cov.marked_clears, "clear by a mispredict at a marked block");
 }
 
 struct TestEntry {
@@ -684,7 +775,7 @@ const TestEntry kTests[] = {
     {"repair", test_repair, 80000},            {"start", test_start, 50000},
     {"path_repair", test_path_repair, 5000},   {"two_threads", test_two_threads, 50000},
     {"reset_mid", test_reset_mid, 30000},      {"random_init", test_random_init, 30000},
-    {"soak", test_soak, 400000},
+    {"soak", test_soak, 400000},               {"clear", test_clear, 40000},
 };
 
 }  // namespace
@@ -698,10 +789,11 @@ int main(int argc, char** argv) {
     printf("hist: %s seed %" PRIu64 " cycles %" PRIu64 " s0 %" PRIu64 " overrides %" PRIu64 " mispredict repairs %" PRIu64
            " (taken %" PRIu64 ") starts %" PRIu64 "/%" PRIu64 " (restore, keep) conditionals below/at k %" PRIu64
            "/%" PRIu64 " both repairs %" PRIu64 " s0 beside own override %" PRIu64 " pointer wraps %" PRIu64
-           " resets %" PRIu64 "\n",
+           " resets %" PRIu64 " clears %" PRIu64 "/%" PRIu64 " (start, mispredict) at marked blocks %" PRIu64
+           "\n",
            entry.name, seed, bench.cycle, c.s0, c.overrides, c.repairs, c.taken_repairs, c.starts_restore,
            c.starts_keep, c.cond_below, c.cond_at_or_above, c.both_repair, c.s0_overridden, c.ptr_wraps,
-           c.resets);
+           c.resets, c.start_clears, c.mispredict_clears, c.marked_clears);
     return ok;
   };
   auto dump = [](Bench& bench) { printf("hist: last cycles\n%s", bench.recent_text().c_str()); };

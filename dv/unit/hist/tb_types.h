@@ -45,7 +45,7 @@ constexpr int kFoldW = kIdxW + kTagW + kTag2W;
 constexpr int kHistCkptW = kGhrPtrW + kPhrW + kTables * kFoldW;
 constexpr int kRasCkptW = 1 + 3 * kQptrW;
 constexpr int kCkptW = kWindowW + 2 + 2 * kSlotW + 2 + kHistCkptW + kRasCkptW;
-constexpr int kRepairW = 3 + kCkptW + kSlotW + 3 + 1 + 1 + kPcW;
+constexpr int kRepairW = 4 + kCkptW + kSlotW + 3 + 1 + 1 + kPcW;
 
 struct BlockPred {
   int end_slot = 15;
@@ -121,6 +121,7 @@ struct Repair {
   bool valid = false;
   bool restore = false;
   bool apply = false;
+  bool clear = false;
   Ckpt ckpt;
   int slot = 0;
   int br_type = BR_NONE;
@@ -208,6 +209,7 @@ inline Bits pack(const Repair& r) {
   w.put(1, r.valid);
   w.put(1, r.restore);
   w.put(1, r.apply);
+  w.put(1, r.clear);
   put(w, r.ckpt);
   w.put(kSlotW, r.slot);
   w.put(3, r.br_type);
