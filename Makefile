@@ -55,7 +55,7 @@ elab:
 
 # SymbiYosys proofs of dv/formal, the short ones in CI and the long ones outside it
 FTQ_STEPS := $(addprefix ftq.sby:step_,fetch order retire self pointers stages life entries shown \
-  issue)
+  issue marks)
 FORMAL_PROOFS := prims.sby:prio_enc_8 prims.sby:prio_enc_5 hist.sby:prove ras.sby:prove \
   smt_arb.sby:prove_small ftq_ptrs.sby:prove_small $(FTQ_STEPS) \
   ftq.sby:cover corr.sby:prove_tables corr.sby:prove_stage corr.sby:prove_shadow \

@@ -479,8 +479,10 @@ FTQ testbench
 
 ``dv/unit/ftq`` drives ``chj_ftq`` alone from C++ (``tb_ftq.sv``, ``tb_ftq.cpp``) against its own
 scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks as s2 would, and
-drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both threads
-and the ``ras_push`` flag of every training record, and compares them in every cycle. Each test also
+drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both threads,
+with the clear bit from its own clear mark of every block, and the ``ras_push`` flag of every
+training record, and compares them in every cycle. Like the pipeline, the testbench writes no block
+of a thread in the cycle of its mispredict or start and in the next. Each test also
 fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed
 (``dv/unit/ftq/run_tests.sh``). The testbench drives retire records into the FTQ without the port
 register of the top, in the cycle after their block's transfer at the earliest, and its ``corners``
@@ -546,7 +548,10 @@ handles. It therefore builds ``chj_ftq`` with ``CHJ_FTQ_FREE_RETIRE`` defined, w
        the block that is head after them, or nothing when they free every block, also with the
        restored block past a multiple of 32), mispredicts that truncate a call block to another
        end type and another block to a call (repair, then the push flag of its block end), and
-       redirects of both threads in one cycle with and without block ends
+       redirects of both threads in one cycle with and without block ends. History clears: an
+       execute context change, then mispredicts at the blocks that it marked in the cycle that
+       presents its clear and in the next, beside an unmarked mispredict of the other thread, a
+       block written after the clear that restores, and a marked block that clears again
      - 15
    * - ``soak``
      - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
@@ -563,7 +568,9 @@ stages around the unit: one s0 update per cycle, overrides in s2 with the block'
 s0 block of an overriding thread sent beside its override (the override must win, and the block does
 not enter s1), an FTQ list of written blocks with their checkpoints, retire from its head, and
 mispredict and start repairs in the cycle after their redirect, with the recovering thread kept out
-of s0. Predictions and checkpoints take only the shapes that the s2 walk can form (two conditionals
+of s0. Every start clears, a share of the mispredicts clears as a context change would, and a
+mispredict at a block written before the thread's last clear always clears, as its clear mark
+requires. Predictions and checkpoints take only the shapes that the s2 walk can form (two conditionals
 end the block at the second). Every input that is not valid carries random bits. In every cycle
 ``o_hist`` of both threads is compared with the scoreboard, and the three folds (index and two tags)
 of each of the six tables are compared with folds computed from scratch over the scoreboard's
@@ -591,8 +598,7 @@ broke the buffer bound would fail too. Each test fails when one of its cover poi
        override of one thread beside a repair of the other
      - 3
    * - ``start``
-     - Starts with a block in flight (head checkpoint restored) and with nothing in flight (state
-       kept)
+     - Starts with a block in flight and with nothing in flight, each clearing the histories
      - 4
    * - ``path_repair``
      - Design-review row 5: taken redirects at k with a jalr, a jal, an indirect call, a return, a
@@ -609,8 +615,15 @@ broke the buffer bound would fail too. Each test fails when one of its cover poi
      - Verilator random initial state, then reset and traffic
      - 8, 9
    * - ``soak``
-     - 300,000 cycles in six phases of changing rates with a reset in between
+     - 300,000 cycles in six phases of changing rates with a reset in between, the first three
+       without context changes
      - 10
+   * - ``clear``
+     - Clears by starts and by mispredicts of both threads after the buffer has filled, the state
+       all zero after each, then traffic until every window has been refilled, with the folds
+       compared with folds from scratch over the cleared buffer, and a mispredict at a block from
+       before the clear
+     - 11
 
 Return-stack testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1492,10 +1505,11 @@ Input                  Bits  How the checker reads it
      - None
      - Widths 8 and 5. Proved (abc pdr), under 1 s each
    * - ``hist.sby``
-     - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
-       checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
-       bit and its path bits applied (mispredict, folds compared where no bit is added), and a
-       start with nothing in flight leaves them as they were
+     - ``chj_hist``: after a repair, the thread's pointer, path history and folds are 0 (clear),
+       the checkpoint's (restore), or the checkpoint's with the conditionals below k, the
+       redirect's bit and its path bits applied (mispredict, folds compared where no bit is
+       added). The first s0 update after a clear leaves exactly its own bits, so every buffer bit
+       that leaves a window then is 0
      - The repaired thread has no s0 or s2 block in the repair cycle, only a mispredict applies
        its slot, a checkpoint holds at most two conditionals in slot order and a repair is never
        past the second
@@ -1554,12 +1568,15 @@ Input                  Bits  How the checker reads it
        holds a block of its own thread that lies before the issue pointer, at its entry, with a
        held request of the same FSN. While the tracked block is in flight, and in the cycle of
        its block-end training record, its entry flops, held truncation and the rows of its
-       entry in the three arrays hold its start slot, end and payload. A stage that holds it
+       entry in the three arrays hold its start slot, end and payload. A mispredict at it clears
+       the histories exactly when a clear of its thread was presented since its write (also in
+       the cycle of the mispredict) or it is an execute context change, its clear mark says
+       whether such a clear came, and a clear follows a mispredict or start of its thread. A stage that holds it
        presents it as first shown, a pending replay of it is at or after its start slot, and
        the thread's issue pointer and presented block agree with the checker's sent, rewound,
        replayed and redirected flags
      - The mode is held, a block is written only below the share and never in the cycle of its
-       thread's mispredict or start, its end slot is not below its start slot, only thread 0
+       thread's mispredict or start or the next, its end slot is not below its start slot, only thread 0
        predicts in single-thread mode, the kind is one of three, the cycle owner toggles, and
        the cache-slot choice follows "Issue to the instruction cache". A block-end record of an
        in-flight block arrives only when the block has nothing more to send (the interface
@@ -1567,15 +1584,16 @@ Input                  Bits  How the checker reads it
        pointer, no stage holds it, and no replay of it is pending unless a mispredict below the
        replay slot dropped the rest of it. The rule is stated on these registers of the FTQ,
        which follow the transfers and replays at the ports
-     - FTQ of 8, FSN of 5 bits. Proved by induction (smtbmc bitwuzla) in ten step tasks,
-       ``step_fetch`` to ``step_issue``, ``make formal``. Each task checks one of the ten
-       properties and lemmas in a cycle whose previous cycle satisfied all ten, so the ten
+     - FTQ of 8, FSN of 5 bits. Proved by induction (smtbmc bitwuzla) in eleven step tasks,
+       ``step_fetch`` to ``step_marks``, ``make formal``. Each task checks one of the eleven
+       properties and lemmas in a cycle whose previous cycle satisfied all eleven, so they
        together are the induction step of their conjunction at depth 1, and the first cycle is
        in reset, where every property holds. The checker states them as immediate assertions
        under ``FORMAL`` for this. The ten take 4 s to 10 s each. On an earlier form of the lemmas they took 687 s with yices, and the whole
        conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 5 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
-       replay, and its block-end record are reached under the assumptions by depth 5.
+       replay, its block-end record, and a mispredict at it that clears only for its mark are
+       reached under the assumptions by depth 5.
        ``bmc``: full size (abc bmc3), ``make formal-long``. On the release commit ``97955b0``
        the target cut it off undecided at its cut-off of that commit (1,800 s), after depth 6
        (frames 0 to 5 in 1,020 s). Run again alone through ``dv/formal/run_formal.sh`` with

@@ -12,6 +12,7 @@ module chj_ftq_check
     input fsn_t       [ NUM_THREADS-1:0]        o_head_fsn,
     input ftq_cnt_t   [ NUM_THREADS-1:0]        o_occupancy,
     input redirect_in_t                         i_ex_redirect,
+    input logic                                 i_ex_ctx_change,
     input redirect_t                            o_redirect_pd,
     input redirect_t                            o_redirect_ex,
     input retire_t    [RETIRE_LANES-1:0]        i_retire,
@@ -37,6 +38,8 @@ module chj_ftq_check
     input slot_t      [   FTQ_DEPTH-1:0]        i_entry_start_slot,
     input slot_t      [   FTQ_DEPTH-1:0]        i_entry_end_slot,
     input logic       [   FTQ_DEPTH-1:0]        i_entry_redirected,
+    input logic       [   FTQ_DEPTH-1:0]        i_entry_hist_mark,
+    input logic       [ NUM_THREADS-1:0]        i_hist_clear,
     input logic       [ NUM_THREADS-1:0]        i_trunc_pend,
     input ftq_idx_t   [ NUM_THREADS-1:0]        i_trunc_pend_entry,
     input slot_t      [ NUM_THREADS-1:0]        i_trunc_pend_slot,
@@ -92,6 +95,9 @@ module chj_ftq_check
   slot_t                   redirect_slot_r;
   logic                    redirected_q;
   slot_t                   redirect_slot_q;
+  logic                    cleared_r;  // a history clear of the thread since the write
+  logic                    clear_due_r;  // the block took a mispredict in the previous cycle
+  logic                    clear_want_r;  // and its repair must clear
   logic                    track_start;
   logic                    squash;
   logic                    transfer;
@@ -159,7 +165,11 @@ module chj_ftq_check
       retired_r       <= 1'b0;
       redirected_r    <= 1'b0;
       redirect_slot_r <= '0;
+      cleared_r       <= 1'b0;
     end else if (track_r) begin
+      if (i_hist_clear[tid_r]) begin
+        cleared_r <= 1'b1;
+      end
       if (shown) begin
         shown_r     <= 1'b1;
         shown_end_r <= expected_end;
@@ -356,6 +366,44 @@ module chj_ftq_check
       && (redirected_q ? redirect_slot_q == end_q.end_slot : end_q == request_end(req_r))
       && (!shown_r || shown_end_r.valid) && (!rewound_r || sent_r)
       && (i_mode != MODE_SINGLE || tid_r == '0 || retired_r));
+
+  // Work out whether a mispredict at the tracked block must clear the histories: it must when
+  // a clear of its thread was presented since the block was written, also in the cycle of the
+  // mispredict, or when it is an execute mispredict that changes the context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_due_r <= 1'b0;
+    end else begin
+      clear_due_r <= 1'b0;
+      for (int r = 0; r < 2; r++) begin
+        if (track_r && red[r].valid && red[r].tid == tid_r && red[r].fsn == fsn_r
+            && red[r].kind == REDIR_MISPREDICT) begin
+          clear_due_r  <= 1'b1;
+          clear_want_r <= cleared_r || i_hist_clear[tid_r] || (r == 1 && i_ex_ctx_change);
+        end
+      end
+    end
+  end
+
+  // Note the threads whose mispredict or start was accepted in the previous cycle
+  logic [NUM_THREADS-1:0] squashed_r;
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      squashed_r[t] <= 1'b0;
+      for (int r = 0; r < 2; r++) begin
+        if (rst_n && red[r].valid && red[r].tid == tid_t'(t) && red[r].kind != REDIR_REPLAY) begin
+          squashed_r[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check the clear of such a repair, the mark of the tracked entry while it is in flight, and
+  // that a clear follows a mispredict or start of its thread
+  logic marks_ok;
+  assign marks_ok = (!clear_due_r || i_hist_clear[tid_r] == clear_want_r)
+      && (!(track_r && in_flight) || i_entry_hist_mark[entry] == cleared_r)
+      && (i_hist_clear & ~squashed_r) == '0;
 
   // Check the pointers, the tail-row copies and the output stages of both threads
   always_comb begin
@@ -569,12 +617,16 @@ module chj_ftq_check
     end
   end
 
-  // Cycle rules: blocks of the thread in the pipeline are discarded by its mispredict or start
+  // Cycle rules: blocks of the thread in the pipeline are discarded by its mispredict or start,
+  // so it writes nothing in that cycle and the next
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       if (i_wr.valid && red[r].valid && red[r].tid == i_wr.tid && red[r].kind != REDIR_REPLAY) begin
         assume (1'b0);
       end
+    end
+    if (!init_r && i_wr.valid) begin
+      assume (!squashed_r[i_wr.tid]);
     end
   end
 
@@ -626,11 +678,12 @@ module chj_ftq_check
   always_comb cover (rst_n && shown && transfer && redirected_r);
   always_comb cover (rst_n && shown && transfer && sent_r);
   always_comb cover (rst_n && track_r && retiring);
+  always_comb cover (rst_n && clear_due_r && clear_want_r && !i_ex_ctx_change);
 `elsif CHJ_FORMAL_FTQ_STEP
-  logic [9:0] held_r;
+  logic [10:0] held_r;
   always_ff @(posedge clk) begin
-    held_r <= {10{!rst_n}} | {fetch_ok, order_ok, retire_ok, self_ok, pointers_ok, stages_ok,
-                              life_ok, entries_ok, shown_ok, issue_ok};
+    held_r <= {11{!rst_n}} | {fetch_ok, order_ok, retire_ok, self_ok, pointers_ok, stages_ok,
+                              life_ok, entries_ok, shown_ok, issue_ok, marks_ok};
   end
   always_comb assume (&held_r);
   always_comb if (rst_n) ap_step: assert (`CHJ_FORMAL_FTQ_STEP);
@@ -645,6 +698,7 @@ module chj_ftq_check
   always_comb if (rst_n) ap_entries: assert (entries_ok);
   always_comb if (rst_n) ap_shown: assert (shown_ok);
   always_comb if (rst_n) ap_issue: assert (issue_ok);
+  always_comb if (rst_n) ap_marks: assert (marks_ok);
 `endif
 `else
   // Track one block in eight in simulation
@@ -660,6 +714,7 @@ module chj_ftq_check
   ap_entries: assert property (@(posedge clk) disable iff (!rst_n) entries_ok);
   ap_shown: assert property (@(posedge clk) disable iff (!rst_n) shown_ok);
   ap_issue: assert property (@(posedge clk) disable iff (!rst_n) issue_ok);
+  ap_marks: assert property (@(posedge clk) disable iff (!rst_n) marks_ok);
 `endif
 
 endmodule

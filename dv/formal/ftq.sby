@@ -9,6 +9,7 @@ step_entries step small
 step_shown step small
 step_order step small
 step_issue step small
+step_marks step small
 bmc
 cover small
 
@@ -39,6 +40,7 @@ step_entries: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 
 step_shown: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 -DCHJ_FORMAL_FTQ_STEP=shown_ok --top chj_ftq_check rtl/chj_bpu_pkg.sv formal/chj_ftq_check.sv
 step_order: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 -DCHJ_FORMAL_FTQ_STEP=order_ok --top chj_ftq_check rtl/chj_bpu_pkg.sv formal/chj_ftq_check.sv
 step_issue: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 -DCHJ_FORMAL_FTQ_STEP=issue_ok --top chj_ftq_check rtl/chj_bpu_pkg.sv formal/chj_ftq_check.sv
+step_marks: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 -DCHJ_FORMAL_FTQ_STEP=marks_ok --top chj_ftq_check rtl/chj_bpu_pkg.sv formal/chj_ftq_check.sv
 cover: read_slang -DFORMAL -DCHJ_FORMAL_FTQ_DEPTH=8 -DCHJ_FORMAL_FSN_W=5 -DCHJ_FORMAL_FTQ_COVER --top chj_ftq_check rtl/chj_bpu_pkg.sv formal/chj_ftq_check.sv
 bmc: read_slang -DFORMAL --top chj_ftq_check rtl/chj_bpu_pkg.sv formal/chj_ftq_check.sv
 hierarchy -check -top chj_ftq

@@ -113,6 +113,8 @@ module chj_ftq
   slot_t                                             pd_end_slot;
   slot_t                                             ex_start_slot;
   slot_t                                             ex_end_slot;
+  logic                                              pd_hist_mark;
+  logic                                              ex_hist_mark;
   ftq_idx_t                                          pres_entry;
   logic                                              pres_redirected;
   slot_t                                             pres_end_slot;
@@ -163,6 +165,7 @@ module chj_ftq
   logic         [ NUM_THREADS-1:0]                   repair_valid_r;
   logic         [ NUM_THREADS-1:0]                   repair_restore_r;
   logic         [ NUM_THREADS-1:0]                   repair_apply_r;
+  logic         [ NUM_THREADS-1:0]                   repair_clear_r;
   logic         [ NUM_THREADS-1:0]                   repair_half_r;
   slot_t        [ NUM_THREADS-1:0]                   repair_slot_r;
   br_type_e     [ NUM_THREADS-1:0]                   repair_type_r;
@@ -346,12 +349,15 @@ module chj_ftq
       .i_trunc_entry    (trunc_entry),
       .i_trunc_src      (trunc_src),
       .i_queue_clear    (i_queue_clear),
+      .i_hist_clear     (repair_clear_r),
       .i_pd_entry       (pd_entry),
       .o_pd_start_slot  (pd_start_slot),
       .o_pd_end_slot    (pd_end_slot),
+      .o_pd_hist_mark   (pd_hist_mark),
       .i_ex_entry       (ex_entry),
       .o_ex_start_slot  (ex_start_slot),
       .o_ex_end_slot    (ex_end_slot),
+      .o_ex_hist_mark   (ex_hist_mark),
       .i_lane_entry     (lane_entry),
       .o_lane_start_slot(lane_start_slot),
       .o_lane_redirected(lane_redirected),
@@ -486,16 +492,22 @@ module chj_ftq
   end
 
   // Register each thread's repair, the checkpoint follows from the array one cycle later
+  // A start, an execute mispredict that changes the context and a mispredict at a block marked
+  // by an earlier clear clear the histories. The marks and the context change are known before
+  // the range checks, so only the final select waits for them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       repair_valid_r   <= '0;
       repair_restore_r <= '0;
       repair_apply_r   <= '0;
+      repair_clear_r   <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        repair_valid_r[t]   <= mispredict[t] || start[t];
+        repair_valid_r[t] <= mispredict[t] || start[t];
         repair_restore_r[t] <= mispredict[t] || (start[t] && start_restore[t]);
-        repair_apply_r[t]   <= mispredict[t];
+        repair_apply_r[t] <= mispredict[t];
+        repair_clear_r[t]   <= start[t] || (mispredict[t]
+            && (pd_wins[t] ? pd_hist_mark : (ex_hist_mark || i_ex_ctx_change)));
       end
     end
   end
@@ -516,6 +528,7 @@ module chj_ftq
       o_repair[t].valid   = repair_valid_r[t];
       o_repair[t].restore = repair_restore_r[t];
       o_repair[t].apply   = repair_apply_r[t];
+      o_repair[t].clear   = repair_clear_r[t];
       o_repair[t].ckpt    = ckpt_rdata[repair_half_r[t]];
       o_repair[t].slot    = repair_slot_r[t];
       o_repair[t].br_type = repair_type_r[t];
@@ -706,6 +719,20 @@ module chj_ftq
     assert property (@(posedge clk) disable iff (!rst_n)
         !repair_apply_r[t] || (repair_valid_r[t] && repair_restore_r[t]));
 
+    a_clear_with_repair :
+    assert property (@(posedge clk) disable iff (!rst_n) !repair_clear_r[t] || repair_valid_r[t]);
+
+    a_start_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(repair_valid_r[t] && !repair_apply_r[t]) || repair_clear_r[t]);
+
+    c_clear_at_mark :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        mispredict[t] && (pd_wins[t] ? pd_hist_mark : ex_hist_mark && !i_ex_ctx_change));
+
+    c_mispredict_beside_clear :
+    cover property (@(posedge clk) disable iff (!rst_n) mispredict[t] && repair_clear_r[t]);
+
     // The top registers the retire port, so a record that acts here was presented at the top in the
     // cycle before. A block-end record frees only a block that was chosen since the last rewind, or
     // skipped, and that was presented in neither cycle, so that every request of it was transferred
@@ -745,6 +772,38 @@ module chj_ftq
 
   a_ckpt_read_for_repair :
   assert property (@(posedge clk) disable iff (!rst_n) !ckpt_read_missing);
+
+  // Count the clears of each thread and note the count at every write
+  localparam int CLEAR_COUNT_W = 16;
+
+  logic [NUM_THREADS-1:0][CLEAR_COUNT_W-1:0] clear_count_r;
+  logic [  FTQ_DEPTH-1:0][CLEAR_COUNT_W-1:0] entry_clears_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_count_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (repair_clear_r[t]) begin
+          clear_count_r[t] <= clear_count_r[t] + CLEAR_COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      entry_clears_r[wr_entry] <= clear_count_r[i_wr.tid];
+    end
+  end
+
+  // A repair that does not clear restores a block written after the last clear of its thread
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_assert
+    a_restore_after_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(repair_valid_r[t] && repair_restore_r[t] && !repair_clear_r[t])
+        || entry_clears_r[repair_entry_r[t]] == clear_count_r[t]);
+  end
 
   // Every copy of a tail row matches the tail register
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_row_assert

@@ -22,14 +22,17 @@ module chj_ftq_entries
     input ftq_idx_t     [NUM_THREADS-1:0] i_trunc_entry,
     input redirect_in_t [NUM_THREADS-1:0] i_trunc_src,
     input logic         [NUM_THREADS-1:0] i_queue_clear,
+    input logic         [NUM_THREADS-1:0] i_hist_clear,
 
-    // Redirect range checks
+    // Redirect range checks and history clear marks
     input  ftq_idx_t i_pd_entry,
     output slot_t    o_pd_start_slot,
     output slot_t    o_pd_end_slot,
+    output logic     o_pd_hist_mark,
     input  ftq_idx_t i_ex_entry,
     output slot_t    o_ex_start_slot,
     output slot_t    o_ex_end_slot,
+    output logic     o_ex_hist_mark,
 
     // Retire lanes
     input  ftq_idx_t [RETIRE_LANES-1:0] i_lane_entry,
@@ -81,6 +84,8 @@ module chj_ftq_entries
   ctx_t       [  FTQ_DEPTH-1:0]                entry_ctx_r;
   logic       [  FTQ_DEPTH-1:0]                entry_stale_r;
   logic       [  FTQ_DEPTH-1:0]                stale_set;
+  logic       [  FTQ_DEPTH-1:0]                entry_mark_r;
+  logic       [  FTQ_DEPTH-1:0]                mark_set;
   logic       [NUM_THREADS-1:0][HALF_ROWS-1:0] tail_row_r;
   logic       [NUM_THREADS-1:0]                tail_high_r;
   logic       [NUM_THREADS-1:0][          1:0] tail_half;
@@ -286,6 +291,38 @@ module chj_ftq_entries
     end
   end
 
+  // Mark the blocks of a thread predicted before its history clear
+  // The mark goes on every entry of the thread's half, because an entry out of flight is
+  // written before it is read again. No block of the thread is written in the clear cycle.
+  always_comb begin
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      if (i_mode == MODE_SINGLE) begin
+        mark_set[entry] = i_hist_clear[0];
+      end else begin
+        mark_set[entry] = i_hist_clear[entry/HALF_ROWS];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_mark_r <= '0;
+    end else begin
+      for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+        if (wr_select[entry]) begin
+          entry_mark_r[entry] <= 1'b0;
+        end
+        if (mark_set[entry]) begin
+          entry_mark_r[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read the marks for the redirects, with the clear of this cycle already applied
+  assign o_pd_hist_mark = entry_mark_r[i_pd_entry] || mark_set[i_pd_entry];
+  assign o_ex_hist_mark = entry_mark_r[i_ex_entry] || mark_set[i_ex_entry];
+
   // Read the block ends for the redirect range checks
   always_comb begin
     logic [NUM_THREADS-1:0] pd_hit;
@@ -345,14 +382,20 @@ module chj_ftq_entries
   logic                     stale_check_r;
   ftq_idx_t                 stale_check_entry_r;
   logic     [FTQ_DEPTH-1:0] stale_set_r;
+  logic                     mark_check_r;
+  logic     [FTQ_DEPTH-1:0] mark_set_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_check_r <= 1'b0;
       stale_set_r   <= '0;
+      mark_check_r  <= 1'b0;
+      mark_set_r    <= '0;
     end else begin
       stale_check_r <= i_wr_valid && !stale_set[i_wr_entry];
       stale_set_r   <= stale_set;
+      mark_check_r  <= i_wr_valid && !mark_set[i_wr_entry];
+      mark_set_r    <= mark_set;
     end
   end
 
@@ -367,6 +410,20 @@ module chj_ftq_entries
   a_stale_set_by_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
       (entry_stale_r & stale_set_r) == stale_set_r);
+
+  // A history clear never meets a write of its own thread
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_mark_assert
+    a_hist_clear_without_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_hist_clear[t] && i_wr_valid && i_wr_tid == tid_t'(t)));
+  end
+
+  a_mark_set_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_mark_r & mark_set_r) == mark_set_r);
+
+  a_mark_cleared_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mark_check_r || !entry_mark_r[stale_check_entry_r]);
 
   // The decoded write selects exactly the s2 write entry
   a_write_select :

@@ -166,6 +166,7 @@ struct Repair {
   bool valid = false;
   bool restore = false;
   bool apply = false;
+  bool clear = false;
   Words ckpt = Words(kCkptWords, 0);
   uint32_t slot = 0;
   uint32_t type = 0;
@@ -208,6 +209,8 @@ struct Block {
   uint32_t redirect_slot = 0;
   // A replay reached this block before it was first chosen
   bool replay_ahead = false;
+  // Predicted before a history clear of its thread
+  bool hist_mark = false;
 };
 
 struct ThreadState {
@@ -222,6 +225,8 @@ struct ThreadState {
   // The pending position lies past the end of its block: the block is not sent again
   bool replay_skip = false;
   std::map<uint16_t, Block> blocks;
+  // History clears presented so far
+  uint64_t clears = 0;
 };
 
 struct Stage {
@@ -325,6 +330,13 @@ struct Covers {
   uint64_t ras_push_records = 0;
   uint64_t retired_call_to_noncall = 0;
   uint64_t retired_noncall_to_call = 0;
+  // History clears by a start, an execute context change and a marked block, and marked blocks
+  // redirected in the cycle that presents their clear
+  uint64_t clear_start = 0;
+  uint64_t clear_ctx_change = 0;
+  uint64_t clear_marked = 0;
+  uint64_t clear_marked_same_cycle = 0;
+  uint64_t restore_unmarked_after_clear = 0;
 };
 
 class Model {
@@ -710,6 +722,16 @@ class Model {
       }
     }
 
+    // The clear presented in this cycle marks every block of its thread, and the redirects of
+    // this cycle already see the marks
+    bool marked_now[kThreads] = {false, false};
+    for (int t = 0; t < kThreads; t++) {
+      if (!rep_cur[t].valid || !rep_cur[t].clear) continue;
+      marked_now[t] = true;
+      th[t].clears++;
+      for (auto& entry : th[t].blocks) entry.second.hist_mark = true;
+    }
+
     // Redirects
     Repair rep_next[kThreads];
     for (int t = 0; t < kThreads; t++) {
@@ -722,10 +744,21 @@ class Model {
       // left by the retire records of this cycle, a replay repairs nothing
       Repair& rp = rep_next[t];
       if (r.kind == KIND_MISPREDICT) {
+        const Block& f_blk = s.blocks.at(r.fsn);
+        bool ctx_change = p.winner[t] == SRC_EXECUTE && in.ex_ctx_change;
         rp.valid = true;
         rp.restore = true;
         rp.apply = true;
-        rp.ckpt = s.blocks.at(r.fsn).ckpt;
+        rp.clear = ctx_change || f_blk.hist_mark;
+        if (ctx_change) {
+          cov.clear_ctx_change++;
+        } else if (f_blk.hist_mark) {
+          cov.clear_marked++;
+          if (marked_now[t]) cov.clear_marked_same_cycle++;
+        } else if (s.clears > 0) {
+          cov.restore_unmarked_after_clear++;
+        }
+        rp.ckpt = f_blk.ckpt;
         rp.slot = r.slot;
         rp.type = r.type;
         rp.rvc = r.rvc;
@@ -734,6 +767,8 @@ class Model {
         cov.repair_mispredict++;
       } else if (r.kind == KIND_START) {
         rp.valid = true;
+        rp.clear = true;
+        cov.clear_start++;
         rp.restore = s.head != s.tail;
         if (rp.restore) {
           rp.ckpt = s.blocks.at(s.head).ckpt;

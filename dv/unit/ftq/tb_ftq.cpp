@@ -122,8 +122,10 @@ class Bench {
 
     Plan p = model.plan(in);
 
-    // Drop the s2 write that a same-cycle redirect of its thread squashes, as the pipe does
+    // Drop the s2 write that a same-cycle redirect of its thread squashes, as the pipe does, and
+    // the write in the next cycle, whose block the redirect squashed in s1
     if (in.rst_n && in.wr.valid && p.squashes_pipe(in, in.wr.tid)) in.wr.valid = false;
+    if (in.rst_n && in.wr.valid && model.rep_cur[in.wr.tid].valid) in.wr.valid = false;
 
     // Cache-slot arbiter
     in.grant_valid = false;
@@ -898,12 +900,13 @@ class Bench {
   }
 
   template <typename W>
-  bool compare_repair(int t, const Repair& e, bool valid, bool restore, bool apply, const W& ckpt, uint32_t slot,
-                      uint32_t type, uint32_t rvc, uint32_t taken, uint64_t pc) {
+  bool compare_repair(int t, const Repair& e, bool valid, bool restore, bool apply, bool clear, const W& ckpt,
+                      uint32_t slot, uint32_t type, uint32_t rvc, uint32_t taken, uint64_t pc) {
     std::string n = "o_repair[" + std::to_string(t) + "]";
     if (!check((n + ".valid").c_str(), e.valid, valid)) return false;
     if (!e.valid) return true;
-    if (!check((n + ".restore").c_str(), e.restore, restore) || !check((n + ".apply").c_str(), e.apply, apply))
+    if (!check((n + ".restore").c_str(), e.restore, restore) || !check((n + ".apply").c_str(), e.apply, apply) ||
+        !check((n + ".clear").c_str(), e.clear, clear))
       return false;
     if (e.restore) {
       for (int i = 0; i < kCkptWords; i++) {
@@ -963,10 +966,10 @@ class Bench {
     if (!ok) return false;
 
     // Repairs of both threads
-    ok = compare_repair(0, e.rep[0], d.o_rep0_valid, d.o_rep0_restore, d.o_rep0_apply, d.o_rep0_ckpt, d.o_rep0_slot,
-                        d.o_rep0_type, d.o_rep0_rvc, d.o_rep0_taken, d.o_rep0_pc) &&
-         compare_repair(1, e.rep[1], d.o_rep1_valid, d.o_rep1_restore, d.o_rep1_apply, d.o_rep1_ckpt, d.o_rep1_slot,
-                        d.o_rep1_type, d.o_rep1_rvc, d.o_rep1_taken, d.o_rep1_pc);
+    ok = compare_repair(0, e.rep[0], d.o_rep0_valid, d.o_rep0_restore, d.o_rep0_apply, d.o_rep0_clear, d.o_rep0_ckpt,
+                        d.o_rep0_slot, d.o_rep0_type, d.o_rep0_rvc, d.o_rep0_taken, d.o_rep0_pc) &&
+         compare_repair(1, e.rep[1], d.o_rep1_valid, d.o_rep1_restore, d.o_rep1_apply, d.o_rep1_clear, d.o_rep1_ckpt,
+                        d.o_rep1_slot, d.o_rep1_type, d.o_rep1_rvc, d.o_rep1_taken, d.o_rep1_pc);
     if (!ok) return false;
 
     // Errors
@@ -1994,11 +1997,12 @@ RetireIn block_end_record(Bench& b, int t, uint16_t fsn) {
   return r;
 }
 
-Repair mispredict_repair(const Block& blk, const RedirectIn& r) {
+Repair mispredict_repair(const Block& blk, const RedirectIn& r, bool ctx_change) {
   Repair p;
   p.valid = true;
   p.restore = true;
   p.apply = true;
+  p.clear = blk.hist_mark || ctx_change;
   p.ckpt = blk.ckpt;
   p.slot = r.slot;
   p.type = r.type;
@@ -2013,7 +2017,8 @@ bool expect_repair(Bench& b, int t, const Repair& want, const char* what) {
   const Repair& got = b.model.rep_cur[t];
   bool same = got.valid == want.valid;
   if (same && want.valid) {
-    same = got.restore == want.restore && got.apply == want.apply && (!want.restore || got.ckpt == want.ckpt);
+    same = got.restore == want.restore && got.apply == want.apply && got.clear == want.clear &&
+           (!want.restore || got.ckpt == want.ckpt);
     if (same && want.apply) {
       same = got.slot == want.slot && got.type == want.type && got.rvc == want.rvc && got.taken == want.taken &&
              got.pc == want.pc;
@@ -2039,6 +2044,7 @@ bool repair_start_with_records(Bench& b, int t, int ends, bool free_all, int var
   uint16_t h = s.head;
   Repair want;
   want.valid = true;
+  want.clear = true;
   want.restore = !free_all;
   if (want.restore) want.ckpt = s.blocks.at(uint16_t(h + ends)).ckpt;
   b.hook = [&b, t, ends, free_all, variant, h](Inputs& in) {
@@ -2097,10 +2103,12 @@ bool repair_truncate(Bench& b, int t, bool to_call, int variant) {
     r.type = others[b.uniform(0, 4)];
     r.taken = r.type == BR_NONE ? 0 : r.type == BR_COND ? b.uniform(0, 1) : 1;
   }
-  Repair want = mispredict_repair(blk, r);
   bool predecode = variant / 2 % 2 == 1;
-  b.hook = [r, predecode](Inputs& in) {
+  bool ctx_change = !predecode && variant % 2 == 1;
+  Repair want = mispredict_repair(blk, r, ctx_change);
+  b.hook = [r, predecode, ctx_change](Inputs& in) {
     clear_inputs(in);
+    in.ex_ctx_change = ctx_change;
     if (predecode) {
       in.pd = r;
     } else {
@@ -2146,19 +2154,23 @@ bool repair_both_threads(Bench& b, int variant) {
   RedirectIn pd = redirect_at(b, a, KIND_MISPREDICT, fa, b.uniform(ba.start_slot, ba.end_slot));
   RedirectIn ex = kind == KIND_START ? start_redirect(b, 1 - a)
                                      : redirect_at(b, 1 - a, kind, fb, b.uniform(bb.start_slot, bb.end_slot));
+  // The context change of the execute redirect clears only a mispredict or a start
+  bool ctx_change = variant / 12 % 2 == 1;
   Repair want[kThreads];
-  want[a] = mispredict_repair(ba, pd);
+  want[a] = mispredict_repair(ba, pd, false);
   if (kind == KIND_MISPREDICT) {
-    want[1 - a] = mispredict_repair(bb, ex);
+    want[1 - a] = mispredict_repair(bb, ex, ctx_change);
   } else if (kind == KIND_START) {
     want[1 - a].valid = true;
+    want[1 - a].clear = true;
     want[1 - a].restore = true;
     want[1 - a].ckpt = b.model.th[1 - a].blocks.at(uint16_t(h[1 - a] + first)).ckpt;
   }
-  b.hook = [&b, pd, ex, records, h](Inputs& in) {
+  b.hook = [&b, pd, ex, records, h, ctx_change](Inputs& in) {
     clear_inputs(in);
     in.pd = pd;
     in.ex = ex;
+    in.ex_ctx_change = ctx_change;
     if (records) {
       in.ret[0] = block_end_record(b, 0, h[0]);
       in.ret[1] = block_end_record(b, 1, h[1]);
@@ -2168,6 +2180,64 @@ bool repair_both_threads(Bench& b, int variant) {
   for (int t = 0; t < kThreads; t++) {
     if (!expect_repair(b, t, want[t], "two-thread redirect")) return false;
   }
+  b.cfg = quiet_config();
+  if (!b.run(2)) return false;
+  return b.drain();
+}
+
+// One mispredict of thread t at fsn on the predecode or execute port, beside an optional
+// mispredict of the other thread at ofsn on the other port, and the clear bits that the case
+// expects of the two repairs
+bool clear_step(Bench& b, int t, uint16_t fsn, bool predecode, bool ctx_change, bool want_clear, int ofsn,
+                bool want_other_clear, const char* what) {
+  int u = 1 - t;
+  const Block& blk = b.model.th[t].blocks.at(fsn);
+  RedirectIn r = redirect_at(b, t, KIND_MISPREDICT, fsn, b.uniform(blk.start_slot, blk.end_slot));
+  Repair want = mispredict_repair(blk, r, ctx_change);
+  want.clear = want_clear;
+  RedirectIn o;
+  Repair want_other;
+  if (ofsn >= 0) {
+    const Block& oblk = b.model.th[u].blocks.at(uint16_t(ofsn));
+    o = redirect_at(b, u, KIND_MISPREDICT, uint16_t(ofsn), b.uniform(oblk.start_slot, oblk.end_slot));
+    want_other = mispredict_repair(oblk, o, false);
+    want_other.clear = want_other_clear;
+  }
+  b.hook = [r, o, predecode, ctx_change](Inputs& in) {
+    clear_inputs(in);
+    in.ex_ctx_change = ctx_change;
+    (predecode ? in.pd : in.ex) = r;
+    if (o.valid) (predecode ? in.ex : in.pd) = o;
+  };
+  if (!b.step()) return false;
+  return expect_repair(b, t, want, what) && (ofsn < 0 || expect_repair(b, u, want_other, what));
+}
+
+// An execute context change at h+3 clears thread t's histories and marks its blocks h to h+3. A
+// mispredict at a marked block clears, also in the cycle that presents the first clear, while one
+// at a block written later restores, and the other thread's blocks carry no mark.
+bool clear_marks(Bench& b, int t, int variant) {
+  if (!b.drain()) return false;
+  int u = 1 - t;
+  bool other = b.active(u);
+  bool predecode = variant % 2 == 1;
+  if (!fill_sent(b, t, 6, -1)) return false;
+  if (other && !fill_sent(b, u, 2, -1)) return false;
+  uint16_t h = b.model.th[t].head;
+  int oh = other ? int(b.model.th[u].head) : -1;
+  int oh_late = other ? int(uint16_t(oh + 1)) : -1;
+
+  // Clear, then mispredicts at marked blocks in the next two cycles
+  if (!clear_step(b, t, uint16_t(h + 3), false, true, true, -1, false, "execute context change")) return false;
+  if (!clear_step(b, t, uint16_t(h + 1), predecode, false, true, oh_late, false, "marked block in the clear cycle"))
+    return false;
+  if (!clear_step(b, t, h, !predecode, false, true, oh, false, "marked block after the clear")) return false;
+
+  // Blocks written after the clear restore, and the marked head clears again
+  if (!fill_sent(b, t, 4, -1)) return false;
+  if (!clear_step(b, t, uint16_t(h + 2), predecode, false, false, -1, false, "block written after the clear"))
+    return false;
+  if (!clear_step(b, t, h, !predecode, false, true, -1, false, "marked head after a restore")) return false;
   b.cfg = quiet_config();
   if (!b.run(2)) return false;
   return b.drain();
@@ -2195,10 +2265,17 @@ bool test_repair(Bench& b) {
         if (!repair_truncate(b, t, false, v) || !repair_truncate(b, t, true, v)) return false;
       }
     }
+    b.progress("history clear marks");
+    for (int t = 0; t < kThreads; t++) {
+      if (!b.active(t)) continue;
+      for (int v = 0; v < 4; v++) {
+        if (!clear_marks(b, t, v)) return false;
+      }
+    }
     if (m == MODE_SHARED) {
       b.progress("redirects of both threads in one cycle");
       for (int v = 0; v < 24; v++) {
-        if (!repair_both_threads(b, v % 12)) return false;
+        if (!repair_both_threads(b, v)) return false;
       }
     }
 
@@ -2224,7 +2301,12 @@ bool test_repair(Bench& b) {
          require(b, "repairs of both threads in one cycle", c.two_thread_repairs) &&
          require(b, "block end with the push flag", c.ras_push_records) &&
          require(b, "call block truncated to another end type retired", c.retired_call_to_noncall) &&
-         require(b, "block truncated to a call retired", c.retired_noncall_to_call);
+         require(b, "block truncated to a call retired", c.retired_noncall_to_call) &&
+         require(b, "history clear by a start", c.clear_start) &&
+         require(b, "history clear by an execute context change", c.clear_ctx_change) &&
+         require(b, "history clear at a marked block", c.clear_marked) &&
+         require(b, "history clear at a block marked in the same cycle", c.clear_marked_same_cycle) &&
+         require(b, "restore of an unmarked block after a clear", c.restore_unmarked_after_clear);
 }
 
 bool test_soak(Bench& b) {

@@ -81,6 +81,7 @@ module tb_ftq
     output logic              o_rep0_valid,
     output logic              o_rep0_restore,
     output logic              o_rep0_apply,
+    output logic              o_rep0_clear,
     output logic [CKPT_W-1:0] o_rep0_ckpt,
     output logic [SLOT_W-1:0] o_rep0_slot,
     output logic [       2:0] o_rep0_type,
@@ -90,6 +91,7 @@ module tb_ftq
     output logic              o_rep1_valid,
     output logic              o_rep1_restore,
     output logic              o_rep1_apply,
+    output logic              o_rep1_clear,
     output logic [CKPT_W-1:0] o_rep1_ckpt,
     output logic [SLOT_W-1:0] o_rep1_slot,
     output logic [       2:0] o_rep1_type,
@@ -357,6 +359,7 @@ module tb_ftq
   assign o_rep0_valid = repair[0].valid;
   assign o_rep0_restore = repair[0].restore;
   assign o_rep0_apply = repair[0].apply;
+  assign o_rep0_clear = repair[0].clear;
   assign o_rep0_ckpt = repair[0].ckpt;
   assign o_rep0_slot = repair[0].slot;
   assign o_rep0_type = repair[0].br_type;
@@ -366,6 +369,7 @@ module tb_ftq
   assign o_rep1_valid = repair[1].valid;
   assign o_rep1_restore = repair[1].restore;
   assign o_rep1_apply = repair[1].apply;
+  assign o_rep1_clear = repair[1].clear;
   assign o_rep1_ckpt = repair[1].ckpt;
   assign o_rep1_slot = repair[1].slot;
   assign o_rep1_type = repair[1].br_type;
