@@ -660,7 +660,8 @@ mispredict (predecode or execute) at a block f that carries the FTQ's clear mark
 presents ``repair_t`` with ``clear`` set in c+1, and at the end of c+1 T's whole buffer, pointer,
 path history and folds take their reset value, the checkpoint of a context's first block. In
 that cycle the FTQ sets the clear mark of every block of T that is in flight, and a block written
-into the FTQ later has its mark clear. A marked block was predicted before the clear, so its
+into the FTQ later has its mark clear. A mispredict of T accepted in c+1 already finds these
+blocks marked, so it clears too. A marked block was predicted before the clear, so its
 checkpoint refers to buffer bits that the clear removed, and a restore from it could move bits of
 another context into the folds. Because the buffer is cleared too, no bit of the old context
 leaves a history window into a fold later. T's blocks in s0 to s2 were discarded in c and T is not
