@@ -1589,7 +1589,8 @@ Input                  Bits  How the checker reads it
        properties and lemmas in a cycle whose previous cycle satisfied all eleven, so they
        together are the induction step of their conjunction at depth 1, and the first cycle is
        in reset, where every property holds. The checker states them as immediate assertions
-       under ``FORMAL`` for this. The ten take 4 s to 10 s each. On an earlier form of the lemmas they took 687 s with yices, and the whole
+       under ``FORMAL`` for this. The ten took 4 s to 10 s each in the release run. With the
+       eleventh, each took 3 s to 13 s in one run on a shared machine, two proof files at a time. On an earlier form of the lemmas they took 687 s with yices, and the whole
        conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 5 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
        replay, its block-end record, and a mispredict at it that clears only for its mark are
