@@ -72,7 +72,13 @@ record or snoop, the test presents it one cycle earlier:
 * TAGE allocation, the use-alternate counter and a provider hit, and ITTAGE allocation and a hit,
 * the s2 target priority and the table hashes,
 * a call and its return, a repair with a call at k and the context of its push, a start that
-  restores the head checkpoint, and return-stack overflow and underflow,
+  restores the head return-stack checkpoint and clears the histories, and return-stack overflow
+  and underflow,
+* history clears: an execute mispredict with another ASID (the return stack still takes the
+  checkpoint and the call at k) or another privilege, a predecode and an execute mispredict at a
+  block of the context before a younger context change, a replay with another ASID (the return
+  stack unchanged), and a start after more than 512 history bits, which leaves every buffer bit
+  at 0. A mispredict and a replay in the thread's own context do not clear,
 * a mispredict below a pending replay,
 * the APB wait state,
 * two-cycle write slots held near the guarantee of one thread and of both threads,
@@ -115,7 +121,9 @@ scrubs that repeat while the tail stays must count no second abort.
 After every repair the model also compares its repaired history and return stack with a replay
 of what the surviving blocks contributed since the restored checkpoint
 (``dv/model/chj_repair_check.h``), so every top-level and program test checks that each redirect
-restores them exactly.
+restores them exactly. The check decides on its own which redirects clear the histories, from the
+redirect and the contexts of the thread and of the redirected block, and after each clear it
+requires the whole buffer, the pointer, the path history and the folds to be 0.
 
 Top-level harness
 -----------------
@@ -258,7 +266,10 @@ Directed scenarios (``chj_directed_stim``)
   PSLVERR the interface document fixes, STATUS reads with the expected ``quiesce``,
   ``mode_pending``, ``flush_busy`` and ``thread_walk`` bits, starts, and expected fetch payloads.
   They also count the model's valid entries of a context over the L0, BTB, bimodal, TAGE and
-  ITTAGE tables and both return stacks.
+  ITTAGE tables and both return stacks. The history isolation scenarios
+  (``chj_directed_history.h``, compiled with the others) switch thread 0 between two tenants and
+  compare the second tenant's first predictions over runs in which the first tenant left
+  different histories.
 
 Closure tests (``chj_directed_cov``)
   Tests written for coverage points and bins that the other tests miss. ``chain_scrub`` runs
@@ -1195,6 +1206,51 @@ Top-level tests
        counter is read at the end. With the model's search for an invalid entry stopping before
        the last entry of the range, seed 541 fails on a counter read and seed 542 passes
      - 541, 542
+   * - ``hist_tenant_start_single``, ``hist_tenant_start_shared``
+     - Context isolation of the histories at a start redirect, in single-thread and in shared
+       mode. Thread 0 runs tenant B (supervisor, ASID 9), whose loop calls four methods in turn
+       from an indirect call at K, each returning to a jal back to K, until 150 calls in a row
+       are predicted. Then, five times, a start switches to a tenant A (user or supervisor, ASID
+       1 or 9, never B's context) and a start returns to B at K. The first A runs no branch, and
+       each of the other four runs jals whose path bits equal those that B's loop has after one
+       of the four methods. B retires nothing after its loop, so its tables stay the same, and
+       its first prediction at K must be the same after every A. The run confirms from the
+       model's ITTAGE that each of the four A histories would have steered B to a different
+       method, namely the one after its own, and that the model cleared at each switch. With the
+       model's clears removed, the run fails on a steering A
+     - 551, 552, 553
+   * - ``hist_tenant_change_single``, ``hist_tenant_change_shared``
+     - As ``hist_tenant_start_single``, with two other switches from A to B, each over five As.
+       An execute mispredict at an A block to K carries B's context, and the As differ from B in
+       privilege, in the ASID or in both. An execute replay of the oldest A block carries B's
+       context while A's queue share is full, and B then predicts on from A's next window and
+       meets a jal to K whose mispredict, in B's own context, restores the checkpoint of a block
+       predicted after the replay. The A jals leave three path bits, and the redirect to K adds
+       the fourth. With the model's replay clear removed, the run fails on the replay switches
+     - 561, 562
+   * - ``hist_tenant_older_single``, ``hist_tenant_older_shared``
+     - As ``hist_tenant_change_single``, with a mispredict at a block of A still in flight after
+       a younger execute mispredict into B's context. With retire held, the younger mispredict
+       at A's youngest block switches to B, and 6 to 11 cycles later a mispredict at an A block
+       two blocks older goes to K, on the execute port with B's context (so it is not a context
+       change) or on the predecode port. Both clear, because the older block was predicted in
+       A's context. The run checks in the model that the thread was in B's context and the
+       block in A's. With the model's clear at a block of another context removed, the run
+       fails
+     - 571, 572
+   * - ``hist_fold_leak_single``, ``hist_fold_leak_shared``
+     - A context change after the global history buffer has wrapped. Tenant B's loop head holds
+       a conditional that is taken three times in four, counted from each switch to B, and B is
+       started again until TAGE predicts its first eight conditionals after a switch. Tenant A
+       runs a loop that pushes 560 zeros, ones, or alternating bits over the whole buffer, and
+       thread 0 then switches to B with a start (single-thread mode) or an execute mispredict
+       with B's context (shared mode), with retire held. B's first 12 blocks must be the same
+       after every A, and the first not-taken prediction must come from a TAGE provider. The run
+       confirms from the model's buffer before each clear that the ones and alternating bits
+       would have reached B's folds through the bits leaving each window, had the clear kept
+       the buffer. With the model's clear keeping the buffer, the run fails on B's first
+       not-taken block
+     - 581, 582
 
 Program tests
 ~~~~~~~~~~~~~

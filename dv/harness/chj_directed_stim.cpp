@@ -4680,6 +4680,8 @@ class WalkRowsScenario : public SequenceScenario {
   uint64_t accepted_ = 0;
 };
 
+#include "chj_directed_history.h"
+
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
   if (test == "hold_mutual") return std::unique_ptr<Scenario>(new HoldMutualScenario(seed, model));
@@ -4712,6 +4714,22 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "wrap_edge_single") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeSingle, seed, model));
   if (test == "wrap_edge_shared") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModeShared, seed, model));
   if (test == "wrap_edge_part") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModePart, seed, model));
+  if (test == "hist_tenant_start_single" || test == "hist_tenant_start_shared") {
+    const uint8_t mode = test == "hist_tenant_start_single" ? kModeSingle : kModeShared;
+    return std::unique_ptr<Scenario>(new TenantHistoryScenario(test, mode, {Switch::kStart}, seed, model));
+  }
+  if (test == "hist_tenant_change_single" || test == "hist_tenant_change_shared") {
+    const uint8_t mode = test == "hist_tenant_change_single" ? kModeSingle : kModeShared;
+    return std::unique_ptr<Scenario>(
+        new TenantHistoryScenario(test, mode, {Switch::kMispredict, Switch::kReplay}, seed, model));
+  }
+  if (test == "hist_tenant_older_single" || test == "hist_tenant_older_shared") {
+    const uint8_t mode = test == "hist_tenant_older_single" ? kModeSingle : kModeShared;
+    return std::unique_ptr<Scenario>(
+        new TenantHistoryScenario(test, mode, {Switch::kOlderExecute, Switch::kOlderPredecode}, seed, model));
+  }
+  if (test == "hist_fold_leak_single") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeSingle, seed, model));
+  if (test == "hist_fold_leak_shared") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeShared, seed, model));
   return nullptr;
 }
 
@@ -4723,7 +4741,10 @@ std::vector<std::string> DirectedTestNames() {
           "cid_reuse_nine", "part_flush_training", "chain_scrub_abort", "btb_victim_in_flight",
           "readahead_urgent", "port_register_reset", "retire_after_redirect", "scrub_tail_parked",
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
-          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill"};
+          "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill",
+          "hist_tenant_start_single", "hist_tenant_start_shared", "hist_tenant_change_single",
+          "hist_tenant_change_shared", "hist_tenant_older_single", "hist_tenant_older_shared",
+          "hist_fold_leak_single", "hist_fold_leak_shared"};
 }
 
 bool IsDirectedTest(const std::string& test) {

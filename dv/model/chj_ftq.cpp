@@ -208,10 +208,12 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     // Read the checkpoint for the repair in the next cycle
     Repair& repair = repair_next_[t];
     if (redirect.kind == kRedirMispredict) {
+      const Entry& entry = entries_[Index(t, redirect.fsn, wires.mode)];
       repair.valid = true;
+      repair.clear = redirect.ctx_change || entry.meta.ctx != current;
       repair.restore = true;
       repair.apply = true;
-      repair.ckpt = entries_[Index(t, redirect.fsn, wires.mode)].ckpt;
+      repair.ckpt = entry.ckpt;
       repair.slot = redirect.slot;
       repair.type = redirect.type;
       repair.rvc = redirect.rvc;
@@ -219,8 +221,13 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
       repair.new_pc = redirect.new_pc;
     } else if (redirect.kind == kRedirStart) {
       repair.valid = true;
+      repair.clear = true;
       repair.restore = head != threads_[t].tail;
       if (repair.restore) repair.ckpt = entries_[Index(t, head, wires.mode)].ckpt;
+    } else if (redirect.ctx_change) {
+      // A replay into another context clears the histories and leaves the return stack
+      repair.valid = true;
+      repair.clear = true;
     }
 
     if (redirect.source == kSourcePredecode) {

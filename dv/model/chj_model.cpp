@@ -136,7 +136,7 @@ PortsOut BpuModel::step(const PortsIn& port) {
   apb_.Evaluate(in, wires, iso_);
 
   // Follow the in-flight blocks, commit, then check any repair against its replay
-  check_.Observe(wires, ftq_, history_);
+  check_.Observe(wires, ftq_, history_, pipe_);
   Commit();
   check_.Verify(cycle_, history_, ras_);
   ++cycle_;

@@ -287,6 +287,7 @@ struct Ckpt {
 
 struct Repair {
   bool valid = false;
+  bool clear = false;  // histories to their reset value, return stack by restore and apply
   bool restore = false;
   bool apply = false;
   Ckpt ckpt;

@@ -10,6 +10,7 @@ void RepairCheck::Reset() {
   for (auto& thread : blocks_) thread.clear();
   pending_.fill(Pending{});
   pending_next_.fill(Pending{});
+  cleared_.fill(false);
 }
 
 void RepairCheck::Fail(uint64_t cycle, int tid, const std::string& what) {
@@ -43,7 +44,8 @@ void RepairCheck::ApplyClear(std::deque<Block>& blocks, const FlopClear& clear, 
   }
 }
 
-void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History& history) {
+void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History& history,
+                          const PredPipe& pipe) {
   pending_next_.fill(Pending{});
   for (int t = 0; t < kThreads; ++t) {
     std::deque<Block>& blocks = blocks_[t];
@@ -57,12 +59,19 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
     const uint16_t tail = ftq.thread(t).tail;
     while (!blocks.empty() && !FsnInFlight(blocks.front().fsn, head, tail)) blocks.pop_front();
 
+    // Decide the clear from the thread's context before the redirect
     const Redirect& redirect = wires.redirect[t];
-    if (!redirect.valid || redirect.kind == kRedirReplay) continue;
+    if (!redirect.valid) continue;
+    const Context& current = pipe.thread(t).ctx;
+    const bool change = redirect.source == kSourceExecute &&
+                        (redirect.ctx != current || redirect.kind == kRedirStart);
+    if (redirect.kind == kRedirReplay && !change) continue;
     Pending& pending = pending_next_[t];
     pending.valid = true;
+    pending.clear = change;
+    if (redirect.kind == kRedirReplay) continue;
 
-    // A start restores the head block's checkpoint and applies nothing
+    // A start restores the head block's return stack and applies nothing
     if (redirect.kind == kRedirStart) {
       pending.start = true;
       if (!blocks.empty()) {
@@ -83,6 +92,7 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
                                " has no record of the block");
     }
     Block& block = blocks.back();
+    pending.clear = pending.clear || block.ctx != current;
     block.bit_count = 0;
     for (int i = 0; i < block.cond_cnt && i < kBranchSlots; ++i) {
       if (block.cond_slot[i] < redirect.slot) block.bits[block.bit_count++] = block.cond_dir[i];
@@ -107,6 +117,7 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
   Block block;
   block.fsn = write.fsn;
   block.window = PcWindow(write.start_pc);
+  block.ctx = write.meta.ctx;
   block.hist = write.ckpt.hist;
   block.ras = write.ckpt.ras;
   block.cond_cnt = write.ckpt.cond_cnt;
@@ -129,13 +140,17 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
   block.push_ctx = write.meta.ctx;
   block.push_cycle = wires.cycle;
 
+  // After a clear the chain restarts at the first block with the reset history
   std::deque<Block>& blocks = blocks_[t];
+  const bool reset_hist = block.hist == HistCkpt{};
+  block.fresh = true;
   if (!blocks.empty() && blocks.back().fsn == static_cast<uint16_t>(write.fsn - 1)) {
     const Block& before = blocks.back();
     History::Thread expected = history.thread(t);
     expected.state = before.hist;
     ApplyHistory(expected, before);
-    if (expected.state != block.hist) {
+    block.fresh = expected.state != block.hist;
+    if (block.fresh && !(cleared_[t] && reset_hist)) {
       Fail(wires.cycle, t, "history checkpoint of FSN " + std::to_string(write.fsn) +
                                " is not its predecessor's followed by the predecessor's bits");
     }
@@ -150,6 +165,7 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
                                " is not its predecessor's followed by its push or pop");
     }
   }
+  if (reset_hist) cleared_[t] = false;
   blocks.push_back(block);
 }
 
@@ -174,18 +190,35 @@ void RepairCheck::Verify(uint64_t cycle, const History& history, const ReturnSta
         Fail(cycle, t, "fold of table " + std::to_string(j + 1) + " differs from the buffer");
       }
     }
+
+    // A clear leaves the whole buffer, the pointer, the path history and the folds at 0
+    if (pending.clear) {
+      ++clears_;
+      cleared_[t] = true;
+      if (actual.state != HistCkpt{}) Fail(cycle, t, "history state survives a clear");
+      for (int i = 0; i < kGhrLength; ++i) {
+        if (actual.buffer[i]) {
+          Fail(cycle, t, "global history buffer bit " + std::to_string(i) + " survives a clear");
+        }
+      }
+    }
     if (pending.blocks.empty()) continue;
 
-    // Replay the history from the oldest in-flight block's checkpoint
-    History::Thread replay = actual;
-    replay.state = pending.blocks.front().hist;
-    for (const Block& block : pending.blocks) ApplyHistory(replay, block);
-    if (replay.state.ptr != actual.state.ptr) Fail(cycle, t, "history pointer differs from replay");
-    if (replay.state.phr != actual.state.phr) Fail(cycle, t, "path history differs from replay");
-    if (replay.state.fold != actual.state.fold) Fail(cycle, t, "folds differ from replay");
-    for (int i = 0; i < kHistoryCheckBits; ++i) {
-      if (replay.Bit(i) != actual.Bit(i)) {
-        Fail(cycle, t, "global history bit " + std::to_string(i) + " differs from replay");
+    // Replay the history from the checkpoint that starts the chain of the surviving blocks
+    if (!pending.clear) {
+      auto first = pending.blocks.end();
+      while (first != pending.blocks.begin() && !(first - 1)->fresh) --first;
+      if (first != pending.blocks.begin()) --first;
+      History::Thread replay = actual;
+      replay.state = first->hist;
+      for (auto it = first; it != pending.blocks.end(); ++it) ApplyHistory(replay, *it);
+      if (replay.state.ptr != actual.state.ptr) Fail(cycle, t, "history pointer differs from replay");
+      if (replay.state.phr != actual.state.phr) Fail(cycle, t, "path history differs from replay");
+      if (replay.state.fold != actual.state.fold) Fail(cycle, t, "folds differ from replay");
+      for (int i = 0; i < kHistoryCheckBits; ++i) {
+        if (replay.Bit(i) != actual.Bit(i)) {
+          Fail(cycle, t, "global history bit " + std::to_string(i) + " differs from replay");
+        }
       }
     }
 

@@ -18,6 +18,9 @@ class RepairCheck {
   struct Block {
     uint16_t fsn = 0;
     uint64_t window = 0;
+    Context ctx;
+    // The history checkpoint starts a new chain, after a start or a clear
+    bool fresh = false;
     HistCkpt hist;
     RasCkpt ras;
     uint8_t cond_cnt = 0;
@@ -39,18 +42,21 @@ class RepairCheck {
   void Reset();
 
   // Follow the blocks of this cycle, before the units commit
-  void Observe(const CycleWires& wires, const Ftq& ftq, const History& history);
+  void Observe(const CycleWires& wires, const Ftq& ftq, const History& history,
+               const PredPipe& pipe);
 
   // Compare the committed state with the replay scheduled for this cycle
   void Verify(uint64_t cycle, const History& history, const ReturnStack& ras);
 
   size_t blocks(int tid) const { return blocks_[tid & 1].size(); }
   uint64_t checks() const { return checks_; }
+  uint64_t clears() const { return clears_; }
 
  private:
   struct Pending {
     bool valid = false;
     bool start = false;
+    bool clear = false;
     std::deque<Block> blocks;
   };
 
@@ -62,7 +68,10 @@ class RepairCheck {
   std::array<std::deque<Block>, kThreads> blocks_{};
   std::array<Pending, kThreads> pending_{};
   std::array<Pending, kThreads> pending_next_{};
+  // A clear was applied and no block with the reset history has been written since
+  std::array<bool, kThreads> cleared_{};
   uint64_t checks_ = 0;
+  uint64_t clears_ = 0;
 };
 
 }  // namespace chj

@@ -1196,14 +1196,17 @@ void TestCallReturn() {
   CHECK(ras.cdepth == 0 && ras.cvalid == 0, "committed return");
   bench.RunTo(bench.model_.cycle() + 8);
 
-  // Start with blocks in flight: history and pointers take the head block's checkpoint
+  // Start with blocks in flight: the pointers take the head block's checkpoint in c + 1 and the
+  // histories are cleared
   const uint16_t head = bench.model_.head(0);
   CHECK(head != bench.model_.tail(0), "blocks in flight before the start");
   const chj::Ckpt restored = bench.model_.ftq_entry(0, head).ckpt;
+  CHECK(restored.hist.phr != 0, "head checkpoint with a path history");
   bench.Step(bench.Start(0, caller));
   const uint64_t start = bench.model_.cycle();
   bench.Step();
-  CHECK(bench.model_.hist(0).state == restored.hist, "history restored from the head checkpoint");
+  bench.Step();
+  CHECK(bench.model_.hist(0).state == chj::HistCkpt{}, "history cleared by the start");
   CHECK(ras.ptr.alloc == restored.ras.alloc && ras.ptr.depth == restored.ras.depth, "pointers");
 
   // The caller pushes in s2 and the callee's return takes the pushed address
@@ -1661,6 +1664,179 @@ void TestRepairPushContext() {
             ras.queue[0].addr == 0x1007 && ras.queue[0].ctx.tid == 0 &&
             ras.queue[0].ctx.priv == chj::kPrivUser && ras.queue[0].ctx.cid == 1,
         "pushed entry context ID %u", ras.queue[0].ctx.cid);
+}
+
+// Jal loop at 0x2000 whose jal at slot 5 adds path bits 01 on every block; the queue fills
+void SetUpPathLoop(Bench& bench) {
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x2000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 5, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 0, 5, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 5, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 1, 5, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 80);
+  CHECK(bench.model_.head(0) == 2 && bench.model_.tail(0) == 66, "loop fills the queue");
+  CHECK((bench.model_.hist(0).state.phr & 0xFFFF) == 0x5555, "path history %#llx",
+        static_cast<unsigned long long>(bench.model_.hist(0).state.phr));
+}
+
+bool HistoryCleared(const chj::History::Thread& hist) {
+  if (hist.state != chj::HistCkpt{}) return false;
+  for (bool bit : hist.buffer) {
+    if (bit) return false;
+  }
+  return true;
+}
+
+// Present a redirect, let it act in c and check the state at the end of c + 1
+void Repair(Bench& bench, const PortsIn& in) {
+  bench.Act(in);
+  bench.Step();
+}
+
+// Context changes clear the histories; a mispredict at a block of an older context too
+void TestHistoryClears() {
+  std::printf("history clears on context changes\n");
+  Bench bench;
+  SetUpPathLoop(bench);
+  const chj::History::Thread& hist = bench.model_.hist(0);
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  const auto clears = [&bench]() { return bench.model_.repair_check().clears(); };
+
+  // Mispredict in the same context: restore and apply, no clear
+  uint64_t before = clears();
+  chj::Ckpt ckpt = bench.model_.ftq_entry(0, 40).ckpt;
+  Repair(bench, bench.Mispredict(0, 40, 5, chj::kBrJal, true, 0x2000));
+  CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | 1) && clears() == before,
+        "same-context mispredict restores, path %#llx", static_cast<unsigned long long>(hist.state.phr));
+
+  // Execute mispredict at a call with another ASID: clear, return stack repaired with the push
+  bench.RunTo(bench.model_.cycle() + 80);
+  before = clears();
+  ckpt = bench.model_.ftq_entry(0, 30).ckpt;
+  PortsIn change = bench.Mispredict(0, 30, 5, chj::kBrCall, true, 0x3000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  const chj::Context other = bench.model_.context(0);
+  CHECK(other.cid == 1, "ASID 5 takes context ID 1");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "context-change mispredict clears");
+  CHECK(ras.ptr.alloc == ((ckpt.ras.alloc + 1) & 63) && ras.ptr.top_valid &&
+            ras.queue[ckpt.ras.alloc % chj::kRasDepth].addr == 0x2007 &&
+            ras.queue[ckpt.ras.alloc % chj::kRasDepth].ctx == other,
+        "return stack takes the checkpoint and the call, alloc %u", ras.ptr.alloc);
+
+  // Privilege alone is a context change
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  const uint16_t head = bench.model_.head(0);
+  change = bench.Mispredict(0, head, 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 5;
+  change.ex_redirect.priv = 1;
+  Repair(bench, change);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "privilege change clears");
+
+  // Back to ASID 0 and the loop, which fills the queue again
+  change.ex_redirect.asid = 0;
+  change.ex_redirect.priv = 0;
+  change.ex_redirect.fsn = bench.model_.head(0);
+  Repair(bench, change);
+  bench.RunTo(bench.model_.cycle() + 100);
+  CHECK(bench.model_.tail(0) - bench.model_.head(0) == 64, "queue full again");
+
+  // Younger execute mispredict into ASID 5, then a predecode mispredict at an older block of
+  // ASID 0: the block's context differs from the thread's, so it clears
+  const uint16_t oldest = bench.model_.head(0);
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 40), 5, chj::kBrJal, true, 0x5000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  ckpt = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).ckpt;
+  PortsIn predecode = bench.idle_;
+  predecode.pd_redirect = bench.Mispredict(0, static_cast<uint16_t>(oldest + 20), 5, chj::kBrJal, true,
+                                           0x2000).ex_redirect;
+  Repair(bench, predecode);
+  CHECK(bench.model_.context(0) == other, "predecode redirect keeps the context");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "predecode mispredict at an older context clears");
+  CHECK(ras.ptr.alloc == ckpt.ras.alloc && ras.ptr.depth == ckpt.ras.depth, "return stack restored");
+
+  // Execute mispredict at an older block with the thread's own context also clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 10), 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "execute mispredict at an older context clears");
+
+  // A block of the new context mispredicts by restoring its checkpoint
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t young = static_cast<uint16_t>(bench.model_.tail(0) - 1);
+  CHECK(bench.model_.ftq_entry(0, young).meta.ctx == other, "block predicted in ASID 5");
+  ckpt = bench.model_.ftq_entry(0, young).ckpt;
+  before = clears();
+  predecode.pd_redirect.fsn = young;
+  predecode.pd_redirect.slot = bench.model_.ftq_entry(0, young).end_slot;
+  Repair(bench, predecode);
+  CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | ((predecode.pd_redirect.slot ^ 0x2000) & 3)) &&
+            clears() == before,
+        "mispredict in the thread's context restores, path %#llx",
+        static_cast<unsigned long long>(hist.state.phr));
+
+  // Replay into ASID 7 clears and leaves the return stack; a replay in the same context does not
+  bench.RunTo(bench.model_.cycle() + 12);
+  CHECK(hist.state.phr != 0, "path history before the replay");
+  const chj::RasCkpt ras_before = ras.ptr;
+  before = clears();
+  const uint16_t replay_fsn = bench.model_.head(0);
+  PortsIn replay = bench.Replay(0, replay_fsn, bench.model_.ftq_entry(0, replay_fsn).start_slot);
+  replay.ex_redirect.asid = 7;
+  Repair(bench, replay);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "context-change replay clears");
+  CHECK(ras.ptr == ras_before, "replay leaves the return stack");
+  bench.RunTo(bench.model_.cycle() + 12);
+  before = clears();
+  replay.ex_redirect.fsn = bench.model_.head(0);
+  replay.ex_redirect.slot = bench.model_.ftq_entry(0, replay.ex_redirect.fsn).start_slot;
+  Repair(bench, replay);
+  CHECK(clears() == before, "same-context replay keeps the histories");
+}
+
+// A start after more than 512 history bits leaves every buffer bit at 0
+void TestHistoryClearWrapped() {
+  std::printf("history clear with a wrapped buffer\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x4000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 3, chj::kBrCond, true, 0x4000));
+  bench.Step(bench.Retire(0, 0, 3, chj::kBrCond, true, 0x4000, true));
+
+  // Retire each block as a taken conditional at slot 3 until the buffer has wrapped
+  uint64_t pushes = 0;
+  const uint64_t from = bench.model_.cycle();
+  while (bench.model_.cycle() < from + 3000 && pushes < 700) {
+    const uint16_t head = bench.model_.head(0);
+    if (head != bench.model_.tail(0) && bench.model_.ftq_entry(0, head).end_slot == 3) {
+      bench.Step(bench.Retire(0, head, 3, chj::kBrCond, true, 0x4000, true));
+    } else if (head != bench.model_.tail(0)) {
+      bench.Step(bench.Mispredict(0, head, 3, chj::kBrCond, true, 0x4000));
+      bench.Step(bench.Retire(0, head, 3, chj::kBrCond, true, 0x4000, true));
+    } else {
+      bench.Step();
+    }
+    for (const auto& logged : bench.Events(EventKind::kBlockPredicted, bench.model_.cycle() - 1)) {
+      pushes += logged.event.pred.hist_cnt;
+    }
+  }
+  int ones = 0;
+  for (bool bit : bench.model_.hist(0).buffer) ones += bit ? 1 : 0;
+  CHECK(pushes >= 600 && ones >= 500, "pushes %llu, ones %d", static_cast<unsigned long long>(pushes), ones);
+  bench.Step(bench.Start(0, 0x4000, 3));
+  bench.Step();
+  bench.Step();
+  CHECK(HistoryCleared(bench.model_.hist(0)), "start clears the wrapped buffer");
 }
 
 // One wait state: outputs from flops in a + 1, the next access cycle starts a new access
@@ -2288,6 +2464,8 @@ int main() {
   TestTwoCycleHold();
   TestMutualTwoCycleHold();
   TestRepairPushContext();
+  TestHistoryClears();
+  TestHistoryClearWrapped();
   TestFlushAll();
   TestFlushThread();
   TestFlushRefused();
