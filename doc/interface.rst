@@ -196,15 +196,16 @@ presented, a request stays unchanged until it is transferred, unless a redirect 
 previous cycle squashes it, or a replay accepted in the previous cycle lies at its block or at an
 older block of its thread. In that case ``o_fetch_valid`` falls, or a block of the other thread
 is presented. A redirect that you present in cycle c is accepted in c+1, so such a request can
-still be transferred in c and in c+1. Such a transfer counts, and you must drop a request of a
-thread that you accept in the cycle in which you present that thread's own squashing or replaying
-redirect or in the next.
+still be transferred in c and in c+1. Such a transfer counts. Of the requests of that thread that
+you accept in c or c+1, you must drop those that the redirect squashes or replays and keep every
+other, because the block does not send it again.
 
 While ``o_fetch_valid`` is low, the request fields carry no request, but they are never
-unknown. They are zero from reset until the first request of the cycle's thread is presented in
-partitioned mode, or the first request of either thread in the other modes. After that they
-repeat the last request shown (in partitioned mode, the last one shown in the cycles of the
-cycle's thread).
+unknown. The port has two output stages. In partitioned mode a cycle shows the stage of its thread
+(stage 0 for thread 0), and in the other modes every cycle shows stage 0. While ``o_fetch_valid``
+is low, the fields repeat the last request shown from the stage of the cycle, and they are zero
+until that stage has shown a request after reset. A mode change keeps both stages, so after a
+change to partitioned mode an idle cycle of thread 0 can repeat a request of thread 1.
 
 The request asks for ``o_fetch_len`` halfwords from ``o_fetch_pc``. For a block that ends in a
 branch, the length covers the branch with its full size. For a block whose end type is none, the
@@ -257,16 +258,18 @@ or mispredict) whenever a thread's privilege level or ASID changes.
 Kind           Effect when accepted at (thread T, FSN f, slot k)
 =============  ===============================================================================================
 mispredict     The instruction at slot k of block f is the last correct one. Block f is truncated after k, every younger block of T is squashed, and T continues at the new PC with FSN f+1
-replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, histories and return stack are untouched, except that a replay that is a context change clears T's histories
+replay         Blocks f and younger stay in the queue and are sent again to the instruction cache, f from slot k. Nothing is predicted again, and T's prediction path, context, histories and return stack are untouched
 start          Every in-flight block of T is squashed. T continues at the new PC, and its next block takes the FSN of the oldest squashed block (or the counter's value when nothing was in flight)
 =============  ===============================================================================================
 
-A mispredict or replay redirect is accepted only when f is in flight for T and k lies between the
+You present a mispredict or replay redirect only at a block of which you kept a transfer. A
+mispredict or replay redirect is accepted only when f is in flight for T and k lies between the
 block's start slot and its end slot, after any earlier truncation. A start redirect is never
 checked. It is accepted in any state, also during the initialization walk, a quiesce, a flush or
-with an empty queue. A predecode redirect never changes the thread's context. Every accepted
-execute redirect sets the thread's privilege and ASID from its fields. A replay must carry the
-privilege and ASID of the path it replays, because the replayed blocks are not predicted again.
+with an empty queue. An accepted execute mispredict or start sets the thread's privilege and
+ASID from its fields. A replay and a predecode redirect never change the thread's context, and
+the privilege and ASID fields of a replay are ignored, because the replayed blocks keep the
+contexts that they were predicted in.
 
 Retire records
 ~~~~~~~~~~~~~~
@@ -430,7 +433,7 @@ FLUSH kind 2 to 4 during a walk of the same thread              PSLVERR, nothing
 FLUSH kind 2 to 4 during a walk of the other thread             Accepted. The two walks run at the same time, each in its own thread's slots
 FLUSH kind 1 during a selective walk                            Accepted. The drain waits for the selective walk
 Context-ID reuse during a selective walk of the same thread     The walk restarts as a walk of the whole thread, three cycles after the redirect
-Context-ID reuse during a quiesce or a clean walk               No walk of its own. The clean walk covers it
+Context-ID reuse in the drain cycle or during a clean walk      No walk of its own. The clean walk covers it
 FLUSH kind 4 and a reusing redirect of one thread in one cycle  One walk of the whole thread
 Redirect of a thread whose walk is pending or running           Applied as usual (FTQ, context, history and return-stack repair). A repair push after the walk's flop clear stays
 Retire record of a thread whose walk is pending or running      Applied to the FTQ, trains nothing. A retired call writes an invalid committed return-stack entry
@@ -443,11 +446,12 @@ ERR write-one-to-clear and a new error of the same cause        The new error wi
 Reset and the first cycles
 --------------------------
 
-While ``rst_n`` is low, no port accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``,
-``o_pready``, ``o_pslverr`` and ``o_prdata`` are 0, and every other input is ignored. Requests
-transferred before a reset are forgotten, so a response to one of them that arrives after the
-reset is handled as a response with a tag that is not outstanding. Every control register is
-reset, and the RAM contents are never trusted.
+One rising edge of ``clk`` with ``rst_n`` low resets the block. While ``rst_n`` is low, no port
+accepts anything. ``o_fetch_valid``, ``o_pcl_req_valid``, ``o_pready``, ``o_pslverr`` and
+``o_prdata`` are 0, and every other input is ignored. Requests transferred before a reset are
+forgotten, so a response to one of them that arrives after the reset is handled as a response with
+a tag that is not outstanding. Every control register is reset, and the RAM contents are never
+trusted.
 
 Call the first cycle with ``rst_n`` high cycle 0. The block then runs a clean walk in cycles 0 to
 2047 that writes every row of every predictor RAM clean. The status register shows ``walk_busy`` =
@@ -766,16 +770,16 @@ CNT_CTRL
 Bit    Field       Meaning
 =====  ==========  ============================================================================
 0      ``freeze``  While 1, no counter changes (reset 0)
-1      ``clear``   Writing 1 clears every counter of both threads. Reads 0
+1      ``clear``   Writing 1 clears every counter of both threads, also while frozen. Reads 0
 =====  ==========  ============================================================================
 
 Counters
 ~~~~~~~~
 
-Each counter is 32 bits and wraps. In every cycle it adds the number of times its event occurred
-in that cycle, unless frozen. An event that occurs more than three times in one cycle adds 3. An
-event in cycle c is visible to a read whose first access cycle is c+1 or later. Counters 40 to 63
-read 0.
+Each counter is 32 bits, resets to 0 and wraps. In every cycle it adds the number of times its
+event occurred in that cycle, unless frozen. An event that occurs more than three times in one
+cycle adds 3. An event in cycle c is visible to a read whose first access cycle is c+1 or later.
+Counters 40 to 63 read 0.
 
 Counters 13 to 20, 26 and 28 to 31 belong to the pre-computation units. Each is counted on the thread
 of the snoop, chain or block named in the table, in the cycle named there.
@@ -812,7 +816,7 @@ i    Event                       Counted per thread
 19   ``pce_correct``             Retired jalr and indirect calls that trained, with a used result equal to the retired target
 20   ``snoops_dropped``          Snoops not in flight at the start of their cycle, except those of a thread whose selective walk is pending or running
 21   ``updates_dropped``         Training updates dropped at a full queue
-22   ``ftq_full``                Cycles in which the thread could not predict only because its queue share was reserved
+22   ``ftq_full``                Cycles in which the thread could not predict only because its queue share was reserved, also in the other thread's cycles in partitioned mode
 23   ``write_stolen``            Cycles of write slots granted to the thread's training writes (a two-cycle write counts 2)
 24   ``inputs_dropped``          Inputs of thread 1 dropped in single-thread mode
 25   ``errors``                  Inputs dropped with an error flag
@@ -878,9 +882,9 @@ to eight ASIDs. In shared mode these are isolated, so one context never uses ano
   another context makes no return-stack prediction.
 * Each thread has its own return stack, histories, FTQ share and update queue. A thread's global
   and path histories return to their reset state at every context change (a start, or an execute
-  redirect whose privilege or context ID differs) and at a mispredict redirect at a block that was
-  predicted in another context than the thread's current one, so the first predictions of a
-  context never depend on what another context executed.
+  mispredict whose privilege or context ID differs or whose ASID takes a new context ID) and at a
+  mispredict redirect at a block that was predicted before the last such return, so the
+  predictions of a context never depend on what another context executed.
 * Selective flushes cover every tagged table, the bimodal rows, the return stacks and the
   pre-computation tables.
 
