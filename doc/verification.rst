@@ -75,10 +75,12 @@ record or snoop, the test presents it one cycle earlier:
   restores the head return-stack checkpoint and clears the histories, and return-stack overflow
   and underflow,
 * history clears: an execute mispredict with another ASID (the return stack still takes the
-  checkpoint and the call at k) or another privilege, a predecode and an execute mispredict at a
-  block of the context before a younger context change, a replay with another ASID (the return
-  stack unchanged), and a start after more than 512 history bits, which leaves every buffer bit
-  at 0. A mispredict and a replay in the thread's own context do not clear,
+  checkpoint and the call at k) or another privilege, the clear marks that the blocks in flight
+  take in the cycle after a clear and later blocks lack, a predecode and an execute mispredict at
+  a marked block, also one of the thread's own context, an ASID that misses the map and reuses
+  the current context ID, and a start after more than 512 history bits, which leaves every
+  buffer bit at 0. A mispredict at an unmarked block in the thread's own context and a replay
+  with another privilege and ASID do not clear,
 * a mispredict below a pending replay,
 * the APB wait state,
 * two-cycle write slots held near the guarantee of one thread and of both threads,
@@ -122,8 +124,9 @@ After every repair the model also compares its repaired history and return stack
 of what the surviving blocks contributed since the restored checkpoint
 (``dv/model/chj_repair_check.h``), so every top-level and program test checks that each redirect
 restores them exactly. The check decides on its own which redirects clear the histories, from the
-redirect and the contexts of the thread and of the redirected block, and after each clear it
-requires the whole buffer, the pointer, the path history and the folds to be 0.
+redirect, the thread's context and marks of its own on the blocks in flight at each clear, and
+after each clear it requires the whole buffer, the pointer, the path history and the folds to be
+0.
 
 Top-level harness
 -----------------
@@ -1213,30 +1216,29 @@ Top-level tests
        are predicted. Then, five times, a start switches to a tenant A (user or supervisor, ASID
        1 or 9, never B's context) and a start returns to B at K. The first A runs no branch, and
        each of the other four runs jals whose path bits equal those that B's loop has after one
-       of the four methods. B retires nothing after its loop, so its tables stay the same, and
-       its first prediction at K must be the same after every A. The run confirms from the
+       of the four methods. B's loop retires nothing after its training, so the entries that
+       predict K stay the same, and B's first prediction at K must be the same after every A. The run confirms from the
        model's ITTAGE that each of the four A histories would have steered B to a different
        method, namely the one after its own, and that the model cleared at each switch. With the
        model's clears removed, the run fails on a steering A
      - 551, 552, 553
    * - ``hist_tenant_change_single``, ``hist_tenant_change_shared``
-     - As ``hist_tenant_start_single``, with two other switches from A to B, each over five As.
-       An execute mispredict at an A block to K carries B's context, and the As differ from B in
-       privilege, in the ASID or in both. An execute replay of the oldest A block carries B's
-       context while A's queue share is full, and B then predicts on from A's next window and
-       meets a jal to K whose mispredict, in B's own context, restores the checkpoint of a block
-       predicted after the replay. The A jals leave three path bits, and the redirect to K adds
-       the fourth. With the model's replay clear removed, the run fails on the replay switches
+     - As ``hist_tenant_start_single``, with an execute mispredict at a block of A to K that
+       carries B's context as the switch. The As differ from B in privilege, in the ASID or in
+       both. The A jals leave three path bits, and the redirect to K adds the fourth
      - 561, 562
    * - ``hist_tenant_older_single``, ``hist_tenant_older_shared``
-     - As ``hist_tenant_change_single``, with a mispredict at a block of A still in flight after
-       a younger execute mispredict into B's context. With retire held, the younger mispredict
-       at A's youngest block switches to B, and 6 to 11 cycles later a mispredict at an A block
-       two blocks older goes to K, on the execute port with B's context (so it is not a context
-       change) or on the predecode port. Both clear, because the older block was predicted in
-       A's context. The run checks in the model that the thread was in B's context and the
-       block in A's. With the model's clear at a block of another context removed, the run
-       fails
+     - As ``hist_tenant_change_single``, with a mispredict at a block still in flight after a
+       younger execute mispredict that cleared, over three switches of five runs each. With
+       retire held, the younger mispredict at A's youngest block switches to B, and 6 to 11
+       cycles later a mispredict at an A block two blocks older goes to K, on the execute port
+       with B's context (so it is not a context change) or on the predecode port. In the third
+       switch the jals run in B's own context, a mispredict at the youngest block switches to an
+       A, one at the next older block switches back to B, and a mispredict at a block older
+       still goes to K. That block is of B's context and marked, and the scenario checks both in
+       the model. Every mispredict to K clears, because its block was in flight at a clear. With
+       the model's clear mark removed, the run fails on the first switch, and with the mark
+       replaced by a compare of the block's context with the thread's, on the third
      - 571, 572
    * - ``hist_fold_leak_single``, ``hist_fold_leak_shared``
      - A context change after the global history buffer has wrapped. Tenant B's loop head holds

@@ -21,9 +21,10 @@ constexpr std::array<Tenant, 3> kTenantsA{{{kUser, 1}, {kSupervisor, 1}, {kUser,
 enum class Switch {
   kStart,           // start redirect
   kMispredict,      // execute mispredict at a block of A that carries B's context
-  kReplay,          // execute replay that carries B's context, then a mispredict of B
   kOlderExecute,    // execute mispredict into B at a young block, then one at an older A block
   kOlderPredecode,  // the same with the older redirect on the predecode port
+  kOlderMarked,     // B's own blocks: into A at a young block, back to B at an older one, then
+                    // a mispredict at a still older B block, marked by both clears
 };
 
 const char* SwitchName(Switch kind) {
@@ -32,12 +33,12 @@ const char* SwitchName(Switch kind) {
       return "start";
     case Switch::kMispredict:
       return "mispredict";
-    case Switch::kReplay:
-      return "replay";
     case Switch::kOlderExecute:
       return "older execute";
     case Switch::kOlderPredecode:
       return "older predecode";
+    case Switch::kOlderMarked:
+      return "older marked";
   }
   return "?";
 }
@@ -47,8 +48,8 @@ const char* SwitchName(Switch kind) {
 // next. Tenant A then runs jals that leave the path history B's loop has after method m, and
 // thread 0 switches back to B at K in one of the ways above. B's first prediction at K must be
 // the same whatever A ran. Each variant steers towards a different method if the histories
-// crossed the switch, which the scenario confirms from the model's ITTAGE. B retires no block
-// after its training, so that its tables stay the same over the variants.
+// crossed the switch, which the scenario confirms from the model's ITTAGE. B's loop retires
+// nothing after its training, so that the entries of K stay the same over the variants.
 class TenantHistoryScenario : public SequenceScenario {
  public:
   TenantHistoryScenario(const std::string& name, uint8_t mode, std::vector<Switch> kinds, uint64_t seed,
@@ -57,7 +58,6 @@ class TenantHistoryScenario : public SequenceScenario {
     core_.retire_latency = 10;
     core_.redirect_latency = 4 + rng_() % 3;
     PlaceLoop();
-    share_ = mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
 
     if (mode != kModeSingle) Mode(mode);
     Then("start B at K", [this]() {
@@ -85,6 +85,7 @@ class TenantHistoryScenario : public SequenceScenario {
 
  protected:
   static constexpr uint64_t kRegionWindows = 96;
+  static constexpr uint64_t kRegionsPerSets = 10;
   static constexpr int kMethods = 4;
 
   struct Variant {
@@ -134,9 +135,10 @@ class TenantHistoryScenario : public SequenceScenario {
   // Chain of jals whose path bits are the given ones, from a region of its own, then straight
   // code at even slots
   Variant PlaceChain(const std::vector<uint8_t>& bits) {
+    // Keep every region out of the BTB sets of B's loop
     Variant v;
-    if (16 + kRegionWindows * (regions_ + 1) > kBtbSets) Fail("too many regions for BTB sets apart from B's");
-    v.region = loop_ + 16 + kRegionWindows * regions_++;
+    v.region = loop_ + 16 + kRegionWindows * (regions_ % kRegionsPerSets) + kBtbSets * (regions_ / kRegionsPerSets);
+    ++regions_;
     uint8_t parity = 0;
     for (uint8_t b : bits) parity ^= b;
     uint8_t slot = static_cast<uint8_t>(parity & 1);
@@ -170,17 +172,17 @@ class TenantHistoryScenario : public SequenceScenario {
     v.tenant = tenant;
     const size_t index = variants_.size();
     variants_.push_back(v);
-    const Tenant a = kTenantsA[tenant];
+    const Tenant a = kind == Switch::kOlderMarked ? kTenantB : kTenantsA[tenant];
     const std::string label = std::string(SwitchName(kind)) + " variant " + std::to_string(index);
 
-    Then("start A for " + label, [this, index, a]() {
+    Then("start the jals for " + label, [this, index, a]() {
       current_ = index;
       straight_seen_ = 0;
       core_.thread(0).hold_retire = false;
       core_.Start(0, variants_[index].entry, a.priv, a.asid);
       return true;
     });
-    Then("A runs its jals", [this]() { return straight_seen_ >= 4; }, 4000);
+    Then("the jals run", [this]() { return straight_seen_ >= 4; }, 4000);
 
     switch (kind) {
       case Switch::kStart:
@@ -199,30 +201,6 @@ class TenantHistoryScenario : public SequenceScenario {
           Arm();
         });
         break;
-      case Switch::kReplay:
-        Do("hold retire", [this]() { core_.thread(0).hold_retire = true; });
-        Then("queue full", [this]() {
-          return static_cast<uint16_t>(model_.tail(0) - model_.head(0)) == share_ &&
-                 now_ > core_.thread(0).last_transfer_cycle + 8;
-        });
-        Do("replay into B", [this, index]() {
-          Core::Thread& t = core_.thread(0);
-          Steer(index, (model_.hist(0).state.phr << 2) | kJalBits);
-          const FetchOut f = t.blocks.begin()->second;
-          t.priv = kTenantB.priv;
-          t.asid = kTenantB.asid;
-          core_.Replay(0, f.fsn, PcSlot(f.pc));
-
-          // B predicts on at A's next window and meets a jal to K two windows later
-          const uint64_t jal = Pc(PcWindow(model_.pc(0)) + 2, RedirectSlot());
-          Check(PcWindow(jal) < variants_[index].region + kRegionWindows, "replay region overrun");
-          t.program.Add(jal, kBrJal, K());
-          calls_ = 0;
-          Arm();
-        });
-        Wait(4);
-        Do("release retire", [this]() { core_.thread(0).hold_retire = false; });
-        break;
       case Switch::kOlderExecute:
       case Switch::kOlderPredecode:
         Do("hold retire", [this]() { core_.thread(0).hold_retire = true; });
@@ -240,6 +218,32 @@ class TenantHistoryScenario : public SequenceScenario {
           Check(model_.ftq_entry(0, older_.fsn).meta.ctx != now,
                 "the older block FSN " + std::to_string(older_.fsn) + " is not of A's context");
           Inject(kind == Switch::kOlderExecute, older_.fsn, RedirectSlot(), K(), kTenantB);
+          calls_ = 0;
+          Arm();
+        });
+        break;
+      case Switch::kOlderMarked:
+        Do("hold retire", [this]() { core_.thread(0).hold_retire = true; });
+        Then("three B blocks held", [this]() { return HeldCount() >= 3; });
+        Do("younger mispredict into A", [this, index, tenant]() {
+          older_ = Held(2);
+          middle_ = Held(1);
+          const uint64_t elsewhere = Pc(variants_[index].region + 60, 0);
+          Inject(true, Held(0).fsn, static_cast<uint8_t>(2 * (rng_() % 8)), elsewhere, kTenantsA[tenant]);
+        });
+        Wait(6 + rng_() % 6);
+        Do("older mispredict back into B", [this, index]() {
+          const uint64_t elsewhere = Pc(variants_[index].region + 78, 0);
+          Inject(true, middle_.fsn, static_cast<uint8_t>(2 * (rng_() % 8)), elsewhere, kTenantB);
+        });
+        Wait(6 + rng_() % 6);
+        Do("mispredict at the marked block into K", [this, index]() {
+          const Context now = model_.context(0);
+          const Ftq::Entry& entry = model_.ftq_entry(0, older_.fsn);
+          Check(now == b_ctx_ && entry.meta.ctx == now && entry.clear_mark,
+                "the oldest block FSN " + std::to_string(older_.fsn) + " is not a marked block of B's context");
+          Steer(index, (entry.ckpt.hist.phr << 2) | kJalBits);
+          Inject(index % 2 == 0, older_.fsn, RedirectSlot(), K(), kTenantB);
           calls_ = 0;
           Arm();
         });
@@ -339,15 +343,13 @@ class TenantHistoryScenario : public SequenceScenario {
       case Switch::kStart:
         expected = !repair.apply;
         break;
-      case Switch::kReplay:
-        expected = !repair.restore && !repair.apply;
-        break;
       case Switch::kMispredict:
         expected = mispredict;
         break;
       case Switch::kOlderExecute:
       case Switch::kOlderPredecode:
-        // The younger redirect clears first, the older one is the one under test
+      case Switch::kOlderMarked:
+        // The younger redirects clear first, the oldest one is the one under test
         expected = mispredict && armed_;
         break;
     }
@@ -371,8 +373,9 @@ class TenantHistoryScenario : public SequenceScenario {
     FetchOut seen = v.first;
     seen.fsn = base.fsn;
     Check(SamePayload(seen, base), std::string("B's first block at K after the ") + SwitchName(kinds_[v.kind]) +
-                                       " depends on A: after A's history of method " + std::to_string(v.method + 1) +
-                                       " it is " + Describe(v.first) + ", after A without jals " + Describe(base));
+                                       " depends on the jals before it: after the path history of method " +
+                                       std::to_string(v.method + 1) + " it is " + Describe(v.first) +
+                                       ", after no jals " + Describe(base));
   }
 
   // Each steering variant would have chosen the method after its own, four targets in all
@@ -383,7 +386,7 @@ class TenantHistoryScenario : public SequenceScenario {
         if (v.kind != k || v.method < 0) continue;
         const uint64_t next = Method((v.method + 1) % kMethods);
         Check(v.steer_valid && v.steer_target == next,
-              std::string("A's path history ") + Hex(v.steer_phr & 0xFF) + " at the " + SwitchName(kinds_[k]) +
+              std::string("The path history ") + Hex(v.steer_phr & 0xFF) + " at the " + SwitchName(kinds_[k]) +
                   " would not steer B to " + Hex(next) + " (provider " + std::to_string(v.steer_valid) + ", target " +
                   Hex(v.steer_target) + ")");
         targets.push_back(v.steer_target);
@@ -417,7 +420,6 @@ class TenantHistoryScenario : public SequenceScenario {
  private:
   uint8_t mode_;
   std::vector<Switch> kinds_;
-  uint16_t share_ = kFtqDepth;
   uint64_t loop_ = 0;
   uint8_t kslot_ = 0;
   std::array<uint8_t, kMethods> mslot_{};
@@ -435,6 +437,7 @@ class TenantHistoryScenario : public SequenceScenario {
   size_t current_ = 0;
   uint64_t straight_seen_ = 0;
   FetchOut older_;
+  FetchOut middle_;
   bool armed_ = false;
   uint64_t armed_transfers_ = 0;
   bool watching_clear_ = false;

@@ -4721,12 +4721,14 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "hist_tenant_change_single" || test == "hist_tenant_change_shared") {
     const uint8_t mode = test == "hist_tenant_change_single" ? kModeSingle : kModeShared;
     return std::unique_ptr<Scenario>(
-        new TenantHistoryScenario(test, mode, {Switch::kMispredict, Switch::kReplay}, seed, model));
+        new TenantHistoryScenario(test, mode, {Switch::kMispredict}, seed, model));
   }
   if (test == "hist_tenant_older_single" || test == "hist_tenant_older_shared") {
     const uint8_t mode = test == "hist_tenant_older_single" ? kModeSingle : kModeShared;
     return std::unique_ptr<Scenario>(
-        new TenantHistoryScenario(test, mode, {Switch::kOlderExecute, Switch::kOlderPredecode}, seed, model));
+        new TenantHistoryScenario(test, mode,
+                                  {Switch::kOlderExecute, Switch::kOlderPredecode, Switch::kOlderMarked}, seed,
+                                  model));
   }
   if (test == "hist_fold_leak_single") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeSingle, seed, model));
   if (test == "hist_fold_leak_shared") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeShared, seed, model));

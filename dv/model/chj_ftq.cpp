@@ -19,6 +19,7 @@ void Ftq::Reset() {
   entries_.fill(Entry{});
   stale_.fill(false);
   stale_set_.fill(false);
+  mark_set_.fill(false);
   threads_.fill(ThreadState{});
   threads_next_ = threads_;
   stages_.fill(FetchOut{});
@@ -212,7 +213,9 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     if (redirect.kind == kRedirMispredict) {
       const Entry& entry = entries_[Index(t, redirect.fsn, wires.mode)];
       repair.valid = true;
-      repair.clear = redirect.ctx_change || entry.meta.ctx != current;
+      // A clear presented in this cycle marks the blocks in flight for this cycle's redirect too
+      const bool marking = repair_[t].valid && repair_[t].clear;
+      repair.clear = redirect.ctx_change || entry.clear_mark || marking;
       repair.restore = true;
       repair.apply = true;
       repair.ckpt = entry.ckpt;
@@ -226,10 +229,6 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
       repair.clear = true;
       repair.restore = head != threads_[t].tail;
       if (repair.restore) repair.ckpt = entries_[Index(t, head, wires.mode)].ckpt;
-    } else if (redirect.ctx_change) {
-      // A replay into another context clears the histories and leaves the return stack
-      repair.valid = true;
-      repair.clear = true;
     }
 
     if (redirect.source == kSourcePredecode) {
@@ -337,6 +336,15 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     const int base = wires.mode == kModeSingle ? 0 : t * kFtqShareSmt;
     const int size = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
     for (int i = base; i < base + size; ++i) stale_set_[i] = true;
+  }
+
+  // Mark every block of a thread in flight in the cycle of its history clear
+  mark_set_.fill(false);
+  for (int t = 0; t < kThreads; ++t) {
+    if (!repair_[t].valid || !repair_[t].clear) continue;
+    for (uint16_t fsn = threads_[t].head; fsn != threads_[t].tail; ++fsn) {
+      mark_set_[Index(t, fsn, wires.mode)] = true;
+    }
   }
 
   // Keep issue at or after head when the core retires a block it was never sent
@@ -472,8 +480,10 @@ void Ftq::Commit() {
   }
   for (int i = 0; i < kFtqDepth; ++i) {
     if (stale_set_[i]) stale_[i] = true;
+    if (mark_set_[i]) entries_[i].clear_mark = true;
   }
   stale_set_.fill(false);
+  mark_set_.fill(false);
   for (const Truncation& truncation : truncations_) {
     if (!truncation.valid) continue;
     Entry& entry = entries_[truncation.index];

@@ -83,33 +83,27 @@ TageFold History::FoldFromBuffer(const Thread& thread, int table) {
 void History::Evaluate(CycleWires& wires, const Ftq& ftq) {
   next_ = threads_;
   std::array<int, kThreads> writers{};
-  std::array<bool, kThreads> cleared{};
 
   // Repair from the checkpoint read in the previous cycle
   for (int t = 0; t < kThreads; ++t) {
     const Repair& repair = ftq.repair(t);
     if (!repair.valid) continue;
-    cleared[t] = repair.clear;
     ++writers[t];
     ApplyRepair(next_[t], repair);
   }
 
-  // Reload an overriding block's checkpoint with its s2 prediction. A clear leaves the reset
-  // value at the end of its cycle, so it wins over an override or s0 block of its thread, which
-  // only a replay lets through.
-  const int override_tid = wires.hist_override.tid & 1;
-  if (wires.hist_override.valid && !cleared[override_tid]) {
-    Thread& thread = next_[override_tid];
-    ++writers[override_tid];
+  // Reload an overriding block's checkpoint with its s2 prediction
+  if (wires.hist_override.valid) {
+    Thread& thread = next_[wires.hist_override.tid & 1];
+    ++writers[wires.hist_override.tid & 1];
     thread.state = wires.hist_override.ckpt;
     ApplyPrediction(thread, wires.hist_override.pred);
   }
 
   // Update with the s0 prediction
-  const int s0_tid = wires.hist_s0.tid & 1;
-  if (wires.hist_s0.valid && !cleared[s0_tid]) {
-    ++writers[s0_tid];
-    ApplyPrediction(next_[s0_tid], wires.hist_s0.pred);
+  if (wires.hist_s0.valid) {
+    ++writers[wires.hist_s0.tid & 1];
+    ApplyPrediction(next_[wires.hist_s0.tid & 1], wires.hist_s0.pred);
   }
 
   for (int t = 0; t < kThreads; ++t) {

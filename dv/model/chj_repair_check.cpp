@@ -59,17 +59,15 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
     const uint16_t tail = ftq.thread(t).tail;
     while (!blocks.empty() && !FsnInFlight(blocks.front().fsn, head, tail)) blocks.pop_front();
 
-    // Decide the clear from the thread's context before the redirect
+    // Decide the clear from the thread's context before the redirect, the map's miss taken from
+    // the redirect
     const Redirect& redirect = wires.redirect[t];
-    if (!redirect.valid) continue;
+    if (!redirect.valid || redirect.kind == kRedirReplay) continue;
     const Context& current = pipe.thread(t).ctx;
-    const bool change = redirect.source == kSourceExecute &&
-                        (redirect.ctx != current || redirect.kind == kRedirStart);
-    if (redirect.kind == kRedirReplay && !change) continue;
     Pending& pending = pending_next_[t];
     pending.valid = true;
-    pending.clear = change;
-    if (redirect.kind == kRedirReplay) continue;
+    pending.clear = redirect.source == kSourceExecute &&
+                    (redirect.kind == kRedirStart || redirect.ctx != current || redirect.ctx_change);
 
     // A start restores the head block's return stack and applies nothing
     if (redirect.kind == kRedirStart) {
@@ -92,7 +90,8 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
                                " has no record of the block");
     }
     Block& block = blocks.back();
-    pending.clear = pending.clear || block.ctx != current;
+    // A clear due in this cycle marks the blocks for this cycle's redirect too
+    pending.clear = pending.clear || block.marked || (pending_[t].valid && pending_[t].clear);
     block.bit_count = 0;
     for (int i = 0; i < block.cond_cnt && i < kBranchSlots; ++i) {
       if (block.cond_slot[i] < redirect.slot) block.bits[block.bit_count++] = block.cond_dir[i];
@@ -117,7 +116,6 @@ void RepairCheck::Observe(const CycleWires& wires, const Ftq& ftq, const History
   Block block;
   block.fsn = write.fsn;
   block.window = PcWindow(write.start_pc);
-  block.ctx = write.meta.ctx;
   block.hist = write.ckpt.hist;
   block.ras = write.ckpt.ras;
   block.cond_cnt = write.ckpt.cond_cnt;
@@ -195,6 +193,7 @@ void RepairCheck::Verify(uint64_t cycle, const History& history, const ReturnSta
     if (pending.clear) {
       ++clears_;
       cleared_[t] = true;
+      for (Block& block : blocks_[t]) block.marked = true;
       if (actual.state != HistCkpt{}) Fail(cycle, t, "history state survives a clear");
       for (int i = 0; i < kGhrLength; ++i) {
         if (actual.buffer[i]) {

@@ -18,9 +18,10 @@ class RepairCheck {
   struct Block {
     uint16_t fsn = 0;
     uint64_t window = 0;
-    Context ctx;
     // The history checkpoint starts a new chain, after a start or a clear
     bool fresh = false;
+    // In flight at a clear, so a mispredict at the block clears again
+    bool marked = false;
     HistCkpt hist;
     RasCkpt ras;
     uint8_t cond_cnt = 0;

@@ -324,6 +324,7 @@ class Ftq {
     bool redirected = false;
     uint8_t redirect_slot = 0;
     Ckpt ckpt;
+    bool clear_mark = false;  // predicted before a history clear of its thread
   };
   struct ThreadState {
     uint16_t head = 0;
@@ -376,6 +377,7 @@ class Ftq {
   std::array<Entry, kFtqDepth> entries_{};
   std::array<bool, kFtqDepth> stale_{};
   std::array<bool, kFtqDepth> stale_set_{};
+  std::array<bool, kFtqDepth> mark_set_{};
   std::array<ThreadState, kThreads> threads_{};
   std::array<ThreadState, kThreads> threads_next_{};
   std::array<FetchOut, kThreads> stages_{};

@@ -1698,7 +1698,7 @@ void Repair(Bench& bench, const PortsIn& in) {
   bench.Step();
 }
 
-// Context changes clear the histories; a mispredict at a block of an older context too
+// Context changes clear the histories, and so does a mispredict at a block in flight at a clear
 void TestHistoryClears() {
   std::printf("history clears on context changes\n");
   Bench bench;
@@ -1747,13 +1747,22 @@ void TestHistoryClears() {
   bench.RunTo(bench.model_.cycle() + 100);
   CHECK(bench.model_.tail(0) - bench.model_.head(0) == 64, "queue full again");
 
-  // Younger execute mispredict into ASID 5, then a predecode mispredict at an older block of
-  // ASID 0: the block's context differs from the thread's, so it clears
+  // Younger execute mispredict into ASID 5: the blocks in flight take the clear mark in c + 1
   const uint16_t oldest = bench.model_.head(0);
   change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 40), 5, chj::kBrJal, true, 0x5000);
   change.ex_redirect.asid = 5;
-  Repair(bench, change);
+  bench.Act(change);
+  CHECK(!bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).clear_mark, "no mark in c");
+  bench.Step();
+  CHECK(bench.model_.ftq_entry(0, oldest).clear_mark &&
+            bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 40)).clear_mark,
+        "blocks in flight marked at the end of c + 1");
+
+  // A predecode mispredict at an older, marked block clears
   bench.RunTo(bench.model_.cycle() + 6);
+  const uint16_t young_after = static_cast<uint16_t>(bench.model_.tail(0) - 1);
+  CHECK(young_after != static_cast<uint16_t>(oldest + 40) && !bench.model_.ftq_entry(0, young_after).clear_mark,
+        "a block written after the clear has no mark");
   before = clears();
   ckpt = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).ckpt;
   PortsIn predecode = bench.idle_;
@@ -1761,21 +1770,35 @@ void TestHistoryClears() {
                                            0x2000).ex_redirect;
   Repair(bench, predecode);
   CHECK(bench.model_.context(0) == other, "predecode redirect keeps the context");
-  CHECK(HistoryCleared(hist) && clears() == before + 1, "predecode mispredict at an older context clears");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "predecode mispredict at a marked block clears");
   CHECK(ras.ptr.alloc == ckpt.ras.alloc && ras.ptr.depth == ckpt.ras.depth, "return stack restored");
 
-  // Execute mispredict at an older block with the thread's own context also clears
+  // Execute mispredict at a marked block with the thread's own context also clears
   bench.RunTo(bench.model_.cycle() + 6);
   before = clears();
   change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 10), 5, chj::kBrJal, true, 0x2000);
   change.ex_redirect.asid = 5;
   Repair(bench, change);
-  CHECK(HistoryCleared(hist) && clears() == before + 1, "execute mispredict at an older context clears");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "execute mispredict at a marked block clears");
 
-  // A block of the new context mispredicts by restoring its checkpoint
+  // Back to ASID 0 at an older block, then a mispredict at a marked block of ASID 0 itself:
+  // the contexts are equal, and the mark alone clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 5), 5, chj::kBrJal, true, 0x2000);
+  Repair(bench, change);
+  CHECK(bench.model_.context(0).cid == 0, "back in context ID 0");
+  bench.RunTo(bench.model_.cycle() + 6);
+  const chj::Ftq::Entry& marked = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 2));
+  CHECK(marked.clear_mark && marked.meta.ctx == bench.model_.context(0), "marked block of the thread's context");
+  before = clears();
+  predecode.pd_redirect.fsn = static_cast<uint16_t>(oldest + 2);
+  Repair(bench, predecode);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "mispredict at a marked block of the same context clears");
+
+  // A block predicted after the last clear mispredicts by restoring its checkpoint
   bench.RunTo(bench.model_.cycle() + 12);
   const uint16_t young = static_cast<uint16_t>(bench.model_.tail(0) - 1);
-  CHECK(bench.model_.ftq_entry(0, young).meta.ctx == other, "block predicted in ASID 5");
+  CHECK(!bench.model_.ftq_entry(0, young).clear_mark, "block predicted after the clear");
   ckpt = bench.model_.ftq_entry(0, young).ckpt;
   before = clears();
   predecode.pd_redirect.fsn = young;
@@ -1783,26 +1806,60 @@ void TestHistoryClears() {
   Repair(bench, predecode);
   CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | ((predecode.pd_redirect.slot ^ 0x2000) & 3)) &&
             clears() == before,
-        "mispredict in the thread's context restores, path %#llx",
-        static_cast<unsigned long long>(hist.state.phr));
+        "mispredict at an unmarked block restores, path %#llx", static_cast<unsigned long long>(hist.state.phr));
 
-  // Replay into ASID 7 clears and leaves the return stack; a replay in the same context does not
+  // A mispredict accepted in the cycle of a clear finds the blocks in flight marked already
   bench.RunTo(bench.model_.cycle() + 12);
-  CHECK(hist.state.phr != 0, "path history before the replay");
-  const chj::RasCkpt ras_before = ras.ptr;
+  const uint16_t unmarked = static_cast<uint16_t>(bench.model_.tail(0) - 6);
+  CHECK(!bench.model_.ftq_entry(0, unmarked).clear_mark, "block without a mark");
+  change = bench.Mispredict(0, static_cast<uint16_t>(unmarked + 3), 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 9;
+  bench.Step(change);
   before = clears();
+  predecode.pd_redirect.fsn = unmarked;
+  predecode.pd_redirect.slot = bench.model_.ftq_entry(0, unmarked).end_slot;
+  bench.Step(predecode);
+  bench.Step();
+  bench.Step();
+  CHECK(HistoryCleared(hist) && clears() == before + 2, "a mispredict in the clear cycle clears, %llu clears",
+        static_cast<unsigned long long>(clears() - before));
+
+  // A replay with another ASID keeps the context and the histories
+  bench.RunTo(bench.model_.cycle() + 12);
+  before = clears();
+  const chj::Context context = bench.model_.context(0);
   const uint16_t replay_fsn = bench.model_.head(0);
   PortsIn replay = bench.Replay(0, replay_fsn, bench.model_.ftq_entry(0, replay_fsn).start_slot);
   replay.ex_redirect.asid = 7;
+  replay.ex_redirect.priv = 1;
   Repair(bench, replay);
-  CHECK(HistoryCleared(hist) && clears() == before + 1, "context-change replay clears");
-  CHECK(ras.ptr == ras_before, "replay leaves the return stack");
-  bench.RunTo(bench.model_.cycle() + 12);
-  before = clears();
-  replay.ex_redirect.fsn = bench.model_.head(0);
-  replay.ex_redirect.slot = bench.model_.ftq_entry(0, replay.ex_redirect.fsn).start_slot;
-  Repair(bench, replay);
-  CHECK(clears() == before, "same-context replay keeps the histories");
+  CHECK(clears() == before && bench.model_.context(0) == context, "replay with other fields keeps the histories");
+}
+
+// An ASID that misses the map and reuses the current context ID is a context change
+void TestHistoryClearReuse() {
+  std::printf("history clear at a reuse of the current context ID\n");
+  Bench bench;
+  SetUpPathLoop(bench);
+  const auto mispredict = [&bench](uint16_t asid) {
+    PortsIn in = bench.Mispredict(0, bench.model_.head(0), 5, chj::kBrJal, true, 0x2000);
+    in.ex_redirect.asid = asid;
+    Repair(bench, in);
+  };
+
+  // Fill the map with ASIDs 1 to 7, then return to ASID 0 in context ID 0
+  for (uint16_t asid = 1; asid < 8; ++asid) mispredict(asid);
+  mispredict(0);
+  bench.RunTo(bench.model_.cycle() + 20);
+  const chj::Context before = bench.model_.context(0);
+  CHECK(before.cid == 0 && bench.model_.hist(0).state.phr != 0, "context ID 0 with a path history");
+
+  // ASID 8 misses the full map and takes context ID 0 again
+  const uint64_t clears = bench.model_.repair_check().clears();
+  mispredict(8);
+  CHECK(bench.model_.context(0) == before, "reused context ID %u", bench.model_.context(0).cid);
+  CHECK(HistoryCleared(bench.model_.hist(0)) && bench.model_.repair_check().clears() == clears + 1,
+        "the reuse clears the histories");
 }
 
 // A start after more than 512 history bits leaves every buffer bit at 0
@@ -2590,6 +2647,7 @@ int main() {
   TestMutualTwoCycleHold();
   TestRepairPushContext();
   TestHistoryClears();
+  TestHistoryClearReuse();
   TestHistoryClearWrapped();
   TestFlushAll();
   TestFlushThread();
