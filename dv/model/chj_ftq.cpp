@@ -19,6 +19,7 @@ void Ftq::Reset() {
   entries_.fill(Entry{});
   stale_.fill(false);
   stale_set_.fill(false);
+  mark_set_.fill(false);
   threads_.fill(ThreadState{});
   threads_next_ = threads_;
   stages_.fill(FetchOut{});
@@ -191,14 +192,16 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     }
     Redirect redirect = use_execute ? execute : predecode;
 
-    // Resolve the context
+    // Resolve the context. A replay keeps it and leaves the ASID map alone, and an ASID that
+    // misses the map changes the context even when its new context ID equals the current one.
     const Context current = pipe.thread(t).ctx;
-    if (redirect.source == kSourceExecute) {
+    if (redirect.source == kSourceExecute && redirect.kind != kRedirReplay) {
+      const bool mapped = iso.AsidMapped(t, in.ex_redirect.asid);
       redirect.ctx.tid = static_cast<uint8_t>(t);
       redirect.ctx.priv = in.ex_redirect.priv & 3;
       redirect.ctx.cid = iso.LookupCid(t, in.ex_redirect.asid);
       iso.AcceptAsid(wires, t, in.ex_redirect.asid);
-      redirect.ctx_change = redirect.ctx != current || redirect.kind == kRedirStart;
+      redirect.ctx_change = redirect.ctx != current || redirect.kind == kRedirStart || !mapped;
     } else {
       redirect.ctx = current;
     }
@@ -208,10 +211,14 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     // Read the checkpoint for the repair in the next cycle
     Repair& repair = repair_next_[t];
     if (redirect.kind == kRedirMispredict) {
+      const Entry& entry = entries_[Index(t, redirect.fsn, wires.mode)];
       repair.valid = true;
+      // A clear presented in this cycle marks the blocks in flight for this cycle's redirect too
+      const bool marking = repair_[t].valid && repair_[t].clear;
+      repair.clear = redirect.ctx_change || entry.clear_mark || marking;
       repair.restore = true;
       repair.apply = true;
-      repair.ckpt = entries_[Index(t, redirect.fsn, wires.mode)].ckpt;
+      repair.ckpt = entry.ckpt;
       repair.slot = redirect.slot;
       repair.type = redirect.type;
       repair.rvc = redirect.rvc;
@@ -219,6 +226,7 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
       repair.new_pc = redirect.new_pc;
     } else if (redirect.kind == kRedirStart) {
       repair.valid = true;
+      repair.clear = true;
       repair.restore = head != threads_[t].tail;
       if (repair.restore) repair.ckpt = entries_[Index(t, head, wires.mode)].ckpt;
     }
@@ -328,6 +336,15 @@ void Ftq::EvaluateIssue(const PortsIn& in, CycleWires& wires, SmtArb& arb) {
     const int base = wires.mode == kModeSingle ? 0 : t * kFtqShareSmt;
     const int size = wires.mode == kModeSingle ? kFtqDepth : kFtqShareSmt;
     for (int i = base; i < base + size; ++i) stale_set_[i] = true;
+  }
+
+  // Mark every block of a thread in flight in the cycle of its history clear
+  mark_set_.fill(false);
+  for (int t = 0; t < kThreads; ++t) {
+    if (!repair_[t].valid || !repair_[t].clear) continue;
+    for (uint16_t fsn = threads_[t].head; fsn != threads_[t].tail; ++fsn) {
+      mark_set_[Index(t, fsn, wires.mode)] = true;
+    }
   }
 
   // Keep issue at or after head when the core retires a block it was never sent
@@ -463,8 +480,10 @@ void Ftq::Commit() {
   }
   for (int i = 0; i < kFtqDepth; ++i) {
     if (stale_set_[i]) stale_[i] = true;
+    if (mark_set_[i]) entries_[i].clear_mark = true;
   }
   stale_set_.fill(false);
+  mark_set_.fill(false);
   for (const Truncation& truncation : truncations_) {
     if (!truncation.valid) continue;
     Entry& entry = entries_[truncation.index];

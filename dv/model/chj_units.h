@@ -324,6 +324,7 @@ class Ftq {
     bool redirected = false;
     uint8_t redirect_slot = 0;
     Ckpt ckpt;
+    bool clear_mark = false;  // predicted before a history clear of its thread
   };
   struct ThreadState {
     uint16_t head = 0;
@@ -376,6 +377,7 @@ class Ftq {
   std::array<Entry, kFtqDepth> entries_{};
   std::array<bool, kFtqDepth> stale_{};
   std::array<bool, kFtqDepth> stale_set_{};
+  std::array<bool, kFtqDepth> mark_set_{};
   std::array<ThreadState, kThreads> threads_{};
   std::array<ThreadState, kThreads> threads_next_{};
   std::array<FetchOut, kThreads> stages_{};
@@ -523,6 +525,7 @@ class IsoCtrl {
     FlushSel sel;
     bool command = false;  // started by a FLUSH command
     uint16_t step = 0;     // next step to read
+    bool epoch_stepped = false;  // epoch taken at a queue clear since the walker was idle
     Step in_flight;
   };
   enum class FlushOutcome { kRefused, kClean, kNothing, kWalk };
@@ -545,6 +548,7 @@ class IsoCtrl {
 
   void Reset();
   void Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, const Train& train);
+  bool AsidMapped(int tid, uint16_t asid) const;
   uint8_t LookupCid(int tid, uint16_t asid) const;
   void AcceptAsid(CycleWires& wires, int tid, uint16_t asid);
   void RequestMode(uint8_t mode);

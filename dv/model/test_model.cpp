@@ -1196,14 +1196,17 @@ void TestCallReturn() {
   CHECK(ras.cdepth == 0 && ras.cvalid == 0, "committed return");
   bench.RunTo(bench.model_.cycle() + 8);
 
-  // Start with blocks in flight: history and pointers take the head block's checkpoint
+  // Start with blocks in flight: the pointers take the head block's checkpoint in c + 1 and the
+  // histories are cleared
   const uint16_t head = bench.model_.head(0);
   CHECK(head != bench.model_.tail(0), "blocks in flight before the start");
   const chj::Ckpt restored = bench.model_.ftq_entry(0, head).ckpt;
+  CHECK(restored.hist.phr != 0, "head checkpoint with a path history");
   bench.Step(bench.Start(0, caller));
   const uint64_t start = bench.model_.cycle();
   bench.Step();
-  CHECK(bench.model_.hist(0).state == restored.hist, "history restored from the head checkpoint");
+  bench.Step();
+  CHECK(bench.model_.hist(0).state == chj::HistCkpt{}, "history cleared by the start");
   CHECK(ras.ptr.alloc == restored.ras.alloc && ras.ptr.depth == restored.ras.depth, "pointers");
 
   // The caller pushes in s2 and the callee's return takes the pushed address
@@ -1638,7 +1641,8 @@ void TestMutualTwoCycleHold() {
         bench.model_.counter(1, chj::kCntWriteStolen));
 }
 
-// A replay in c + 1 changes the context only from c + 2, so the repair push keeps the old one
+// A replay in c + 1 with another ASID keeps the context and the map, so the repair push keeps
+// the mispredict's context
 void TestRepairPushContext() {
   std::printf("context of a repair push\n");
   Bench bench;
@@ -1656,11 +1660,242 @@ void TestRepairPushContext() {
   CHECK(bench.model_.context(0).cid == 1, "context ID 1 after the mispredict");
   bench.Step();
   const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
-  CHECK(bench.model_.context(0).cid == 2, "context ID 2 after the replay");
+  CHECK(bench.model_.context(0).cid == 1 && !bench.model_.iso().state().cid_valid[0][2],
+        "context ID 1 and no map entry for the replay's ASID");
   CHECK(ras.ptr.top_valid && ras.ptr.top == 0 && ras.queue[0].valid &&
             ras.queue[0].addr == 0x1007 && ras.queue[0].ctx.tid == 0 &&
             ras.queue[0].ctx.priv == chj::kPrivUser && ras.queue[0].ctx.cid == 1,
         "pushed entry context ID %u", ras.queue[0].ctx.cid);
+}
+
+// Jal loop at 0x2000 whose jal at slot 5 adds path bits 01 on every block; the queue fills
+void SetUpPathLoop(Bench& bench) {
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x2000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 5, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 0, 5, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 5, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 1, 5, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 80);
+  CHECK(bench.model_.head(0) == 2 && bench.model_.tail(0) == 66, "loop fills the queue");
+  CHECK((bench.model_.hist(0).state.phr & 0xFFFF) == 0x5555, "path history %#llx",
+        static_cast<unsigned long long>(bench.model_.hist(0).state.phr));
+}
+
+bool HistoryCleared(const chj::History::Thread& hist) {
+  if (hist.state != chj::HistCkpt{}) return false;
+  for (bool bit : hist.buffer) {
+    if (bit) return false;
+  }
+  return true;
+}
+
+// Present a redirect, let it act in c and check the state at the end of c + 1
+void Repair(Bench& bench, const PortsIn& in) {
+  bench.Act(in);
+  bench.Step();
+}
+
+// Context changes clear the histories, and so does a mispredict at a block in flight at a clear
+void TestHistoryClears() {
+  std::printf("history clears on context changes\n");
+  Bench bench;
+  SetUpPathLoop(bench);
+  const chj::History::Thread& hist = bench.model_.hist(0);
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  const auto clears = [&bench]() { return bench.model_.repair_check().clears(); };
+
+  // Mispredict in the same context: restore and apply, no clear
+  uint64_t before = clears();
+  chj::Ckpt ckpt = bench.model_.ftq_entry(0, 40).ckpt;
+  Repair(bench, bench.Mispredict(0, 40, 5, chj::kBrJal, true, 0x2000));
+  CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | 1) && clears() == before,
+        "same-context mispredict restores, path %#llx", static_cast<unsigned long long>(hist.state.phr));
+
+  // Execute mispredict at a call with another ASID: clear, return stack repaired with the push
+  bench.RunTo(bench.model_.cycle() + 80);
+  before = clears();
+  ckpt = bench.model_.ftq_entry(0, 30).ckpt;
+  PortsIn change = bench.Mispredict(0, 30, 5, chj::kBrCall, true, 0x3000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  const chj::Context other = bench.model_.context(0);
+  CHECK(other.cid == 1, "ASID 5 takes context ID 1");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "context-change mispredict clears");
+  CHECK(ras.ptr.alloc == ((ckpt.ras.alloc + 1) & 63) && ras.ptr.top_valid &&
+            ras.queue[ckpt.ras.alloc % chj::kRasDepth].addr == 0x2007 &&
+            ras.queue[ckpt.ras.alloc % chj::kRasDepth].ctx == other,
+        "return stack takes the checkpoint and the call, alloc %u", ras.ptr.alloc);
+
+  // Privilege alone is a context change
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  const uint16_t head = bench.model_.head(0);
+  change = bench.Mispredict(0, head, 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 5;
+  change.ex_redirect.priv = 1;
+  Repair(bench, change);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "privilege change clears");
+
+  // Back to ASID 0 and the loop, which fills the queue again
+  change.ex_redirect.asid = 0;
+  change.ex_redirect.priv = 0;
+  change.ex_redirect.fsn = bench.model_.head(0);
+  Repair(bench, change);
+  bench.RunTo(bench.model_.cycle() + 100);
+  CHECK(bench.model_.tail(0) - bench.model_.head(0) == 64, "queue full again");
+
+  // Younger execute mispredict into ASID 5: the blocks in flight take the clear mark in c + 1
+  const uint16_t oldest = bench.model_.head(0);
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 40), 5, chj::kBrJal, true, 0x5000);
+  change.ex_redirect.asid = 5;
+  bench.Act(change);
+  CHECK(!bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).clear_mark, "no mark in c");
+  bench.Step();
+  CHECK(bench.model_.ftq_entry(0, oldest).clear_mark &&
+            bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 40)).clear_mark,
+        "blocks in flight marked at the end of c + 1");
+
+  // A predecode mispredict at an older, marked block clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  const uint16_t young_after = static_cast<uint16_t>(bench.model_.tail(0) - 1);
+  CHECK(young_after != static_cast<uint16_t>(oldest + 40) && !bench.model_.ftq_entry(0, young_after).clear_mark,
+        "a block written after the clear has no mark");
+  before = clears();
+  ckpt = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).ckpt;
+  PortsIn predecode = bench.idle_;
+  predecode.pd_redirect = bench.Mispredict(0, static_cast<uint16_t>(oldest + 20), 5, chj::kBrJal, true,
+                                           0x2000).ex_redirect;
+  Repair(bench, predecode);
+  CHECK(bench.model_.context(0) == other, "predecode redirect keeps the context");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "predecode mispredict at a marked block clears");
+  CHECK(ras.ptr.alloc == ckpt.ras.alloc && ras.ptr.depth == ckpt.ras.depth, "return stack restored");
+
+  // Execute mispredict at a marked block with the thread's own context also clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 10), 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "execute mispredict at a marked block clears");
+
+  // Back to ASID 0 at an older block, then a mispredict at a marked block of ASID 0 itself:
+  // the contexts are equal, and the mark alone clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 5), 5, chj::kBrJal, true, 0x2000);
+  Repair(bench, change);
+  CHECK(bench.model_.context(0).cid == 0, "back in context ID 0");
+  bench.RunTo(bench.model_.cycle() + 6);
+  const chj::Ftq::Entry& marked = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 2));
+  CHECK(marked.clear_mark && marked.meta.ctx == bench.model_.context(0), "marked block of the thread's context");
+  before = clears();
+  predecode.pd_redirect.fsn = static_cast<uint16_t>(oldest + 2);
+  Repair(bench, predecode);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "mispredict at a marked block of the same context clears");
+
+  // A block predicted after the last clear mispredicts by restoring its checkpoint
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t young = static_cast<uint16_t>(bench.model_.tail(0) - 1);
+  CHECK(!bench.model_.ftq_entry(0, young).clear_mark, "block predicted after the clear");
+  ckpt = bench.model_.ftq_entry(0, young).ckpt;
+  before = clears();
+  predecode.pd_redirect.fsn = young;
+  predecode.pd_redirect.slot = bench.model_.ftq_entry(0, young).end_slot;
+  Repair(bench, predecode);
+  CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | ((predecode.pd_redirect.slot ^ 0x2000) & 3)) &&
+            clears() == before,
+        "mispredict at an unmarked block restores, path %#llx", static_cast<unsigned long long>(hist.state.phr));
+
+  // A mispredict accepted in the cycle of a clear finds the blocks in flight marked already
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t unmarked = static_cast<uint16_t>(bench.model_.tail(0) - 6);
+  CHECK(!bench.model_.ftq_entry(0, unmarked).clear_mark, "block without a mark");
+  change = bench.Mispredict(0, static_cast<uint16_t>(unmarked + 3), 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 9;
+  bench.Step(change);
+  before = clears();
+  predecode.pd_redirect.fsn = unmarked;
+  predecode.pd_redirect.slot = bench.model_.ftq_entry(0, unmarked).end_slot;
+  bench.Step(predecode);
+  bench.Step();
+  bench.Step();
+  CHECK(HistoryCleared(hist) && clears() == before + 2, "a mispredict in the clear cycle clears, %llu clears",
+        static_cast<unsigned long long>(clears() - before));
+
+  // A replay with another ASID keeps the context and the histories
+  bench.RunTo(bench.model_.cycle() + 12);
+  before = clears();
+  const chj::Context context = bench.model_.context(0);
+  const uint16_t replay_fsn = bench.model_.head(0);
+  PortsIn replay = bench.Replay(0, replay_fsn, bench.model_.ftq_entry(0, replay_fsn).start_slot);
+  replay.ex_redirect.asid = 7;
+  replay.ex_redirect.priv = 1;
+  Repair(bench, replay);
+  CHECK(clears() == before && bench.model_.context(0) == context, "replay with other fields keeps the histories");
+}
+
+// An ASID that misses the map and reuses the current context ID is a context change
+void TestHistoryClearReuse() {
+  std::printf("history clear at a reuse of the current context ID\n");
+  Bench bench;
+  SetUpPathLoop(bench);
+  const auto mispredict = [&bench](uint16_t asid) {
+    PortsIn in = bench.Mispredict(0, bench.model_.head(0), 5, chj::kBrJal, true, 0x2000);
+    in.ex_redirect.asid = asid;
+    Repair(bench, in);
+  };
+
+  // Fill the map with ASIDs 1 to 7, then return to ASID 0 in context ID 0
+  for (uint16_t asid = 1; asid < 8; ++asid) mispredict(asid);
+  mispredict(0);
+  bench.RunTo(bench.model_.cycle() + 20);
+  const chj::Context before = bench.model_.context(0);
+  CHECK(before.cid == 0 && bench.model_.hist(0).state.phr != 0, "context ID 0 with a path history");
+
+  // ASID 8 misses the full map and takes context ID 0 again
+  const uint64_t clears = bench.model_.repair_check().clears();
+  mispredict(8);
+  CHECK(bench.model_.context(0) == before, "reused context ID %u", bench.model_.context(0).cid);
+  CHECK(HistoryCleared(bench.model_.hist(0)) && bench.model_.repair_check().clears() == clears + 1,
+        "the reuse clears the histories");
+}
+
+// A start after more than 512 history bits leaves every buffer bit at 0
+void TestHistoryClearWrapped() {
+  std::printf("history clear with a wrapped buffer\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x4000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 3, chj::kBrCond, true, 0x4000));
+  bench.Step(bench.Retire(0, 0, 3, chj::kBrCond, true, 0x4000, true));
+
+  // Retire each block as a taken conditional at slot 3 until the buffer has wrapped
+  uint64_t pushes = 0;
+  const uint64_t from = bench.model_.cycle();
+  while (bench.model_.cycle() < from + 3000 && pushes < 700) {
+    const uint16_t head = bench.model_.head(0);
+    if (head != bench.model_.tail(0) && bench.model_.ftq_entry(0, head).end_slot == 3) {
+      bench.Step(bench.Retire(0, head, 3, chj::kBrCond, true, 0x4000, true));
+    } else if (head != bench.model_.tail(0)) {
+      bench.Step(bench.Mispredict(0, head, 3, chj::kBrCond, true, 0x4000));
+      bench.Step(bench.Retire(0, head, 3, chj::kBrCond, true, 0x4000, true));
+    } else {
+      bench.Step();
+    }
+    for (const auto& logged : bench.Events(EventKind::kBlockPredicted, bench.model_.cycle() - 1)) {
+      pushes += logged.event.pred.hist_cnt;
+    }
+  }
+  int ones = 0;
+  for (bool bit : bench.model_.hist(0).buffer) ones += bit ? 1 : 0;
+  CHECK(pushes >= 600 && ones >= 500, "pushes %llu, ones %d", static_cast<unsigned long long>(pushes), ones);
+  bench.Step(bench.Start(0, 0x4000, 3));
+  bench.Step();
+  bench.Step();
+  CHECK(HistoryCleared(bench.model_.hist(0)), "start clears the wrapped buffer");
 }
 
 // One wait state: outputs from flops in a + 1, the next access cycle starts a new access
@@ -1875,6 +2110,16 @@ void TestAsidReuse() {
     bench.RunTo(bench.model_.cycle() + 6);
   }
   CHECK(bench.model_.context(0).cid == 7 && !bench.model_.thread_walk(0), "eight ASIDs mapped");
+
+  // A replay with an unmapped ASID neither looks it up nor changes the context
+  const uint64_t r = bench.model_.cycle() + 1;
+  PortsIn replay = bench.Replay(0, bench.model_.head(0), 0);
+  replay.ex_redirect.asid = 99;
+  bench.Act(replay);
+  CHECK(bench.Events(EventKind::kRedirectAccepted, r).size() == 1 &&
+            bench.Events(EventKind::kSelectiveWalkRequested, r).empty() &&
+            bench.model_.iso().state().victim[0] == 0 && bench.model_.context(0).cid == 7,
+        "replay with an unmapped ASID takes no context ID");
   bench.Step(bench.Start(0, 0x2000, 8));
   const uint64_t a = bench.model_.cycle();
   const uint64_t w = a + 3;
@@ -2159,10 +2404,10 @@ void TestReuseRestart() {
             requests[1].event.sel.kind == chj::kFlushThread,
         "restart in a + 2 as a walk of the whole thread");
 
-  // The first queue clear in a + 2 stays, the restarted one follows in a + 4
-  CHECK(bench.model_.epoch(0) == epoch + 1, "first epoch step at the end of a + 2");
+  // The restart in a + 2 replaces that cycle's queue clear, so the epoch steps in a + 4 only
+  CHECK(bench.model_.epoch(0) == epoch, "no epoch step at the end of a + 2");
   bench.RunTo(a + 5);
-  CHECK(bench.model_.epoch(0) == epoch + 2, "second epoch step at the end of a + 4");
+  CHECK(bench.model_.epoch(0) == epoch + 1, "one epoch step at the end of a + 4");
   const uint64_t z = a + 5 + 4095;
   bench.RunTo(z + 6);
   const auto reads = EventCycles(bench, EventKind::kSelectiveWalkRead, 0, a, z);
@@ -2172,6 +2417,119 @@ void TestReuseRestart() {
   const auto blocks = bench.Events(EventKind::kBlockPredicted, a + 1);
   CHECK(!blocks.empty() && blocks[0].cycle == z + 3 && blocks[0].event.pc == 0x3000,
         "first block after the restarted walk");
+}
+
+// A reuse under quiesce before the drain walks, and the drain waits for that walk
+void TestReuseUnderQuiesce() {
+  std::printf("reuse under quiesce before the drain\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+  for (uint16_t asid = 1; asid <= 7; ++asid) {
+    bench.Step(bench.Start(0, 0x8000, asid));
+    bench.RunTo(bench.model_.cycle() + 6);
+  }
+  bench.RunTo(bench.model_.cycle() + 20);
+  const uint16_t head = bench.model_.head(0);
+  const uint16_t tail = bench.model_.tail(0);
+  CHECK(tail - head >= 4, "blocks in flight before the mode request");
+
+  // Request shared mode, then mispredict at the second block in flight with a ninth ASID
+  bool error = true;
+  const uint64_t k = WriteAt(bench, kAddrCtrl, 0x42D, &error);
+  CHECK(!error && bench.model_.quiesce(), "mode request accepted");
+  const uint8_t epoch = bench.model_.epoch(0);
+  PortsIn reuse = bench.Mispredict(0, static_cast<uint16_t>(head + 1), 15, chj::kBrJal, true, 0x3000);
+  reuse.ex_redirect.asid = 8;
+  bench.Step(reuse);
+  const uint64_t a = bench.model_.cycle();
+  bench.Step();
+  CHECK(bench.model_.context(0).cid == 0 && bench.model_.iso().state().cid_asid[0][0] == 8,
+        "ASID 8 takes context ID 0 under quiesce");
+  const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, k);
+  CHECK(requests.size() == 1 && requests[0].cycle == a &&
+            requests[0].event.sel.kind == chj::kFlushThreadAsid && requests[0].event.sel.cid == 0,
+        "walk of context ID 0 requested in a under quiesce");
+  CHECK(bench.model_.thread_walk(0) && !bench.model_.flush_busy(), "reuse walk without flush_busy");
+  bench.RunTo(a + 3);
+  CHECK(bench.model_.epoch(0) == epoch + 1, "epoch step at the end of a + 2");
+
+  // Retire the two surviving blocks; the drain still waits for the walk
+  bench.Step(bench.Retire(0, head, 15, chj::kBrNone, false, 0, true));
+  bench.Step(bench.Retire(0, static_cast<uint16_t>(head + 1), 15, chj::kBrJal, true, 0x3000, true));
+  const uint64_t z = a + 3 + 4095;
+  bench.RunTo(z + 4);
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "reuse walk done in a + 4098");
+  const auto walks = bench.Events(EventKind::kWalkStarted, k);
+  CHECK(walks.size() == 1 && walks[0].cycle == z + 1, "drain in the cycle after the reuse walk");
+  CHECK(bench.model_.epoch(0) == epoch + 2, "epoch step of the clean walk");
+  bench.RunTo(z + 1 + 2049);
+  CHECK(bench.model_.mode() == chj::kModeShared && !bench.model_.quiesce(), "shared mode after the drain");
+}
+
+// In the drain cycle and in the clean walk a reuse walks nothing
+void TestReuseInDrain() {
+  std::printf("reuse in the drain cycle and the clean walk of a flush\n");
+  Bench bench;
+  bench.Reset();
+  bench.RunTo(100);
+  bool error = true;
+  WriteAt(bench, kAddrFlush, 0x1, &error);
+  CHECK(!error && bench.model_.quiesce(), "kind 1 accepted in the reset walk");
+  for (uint16_t asid = 1; asid <= 8; ++asid) bench.Step(bench.Start(0, 0x4000, asid));
+
+  // The drain check passes in 2048; reuses accepted in 2048 and 2053 request no walk
+  const uint64_t q = kWalkEnd;
+  bench.RunTo(q - 1);
+  bench.Step(bench.Start(0, 0x5000, 9));
+  bench.RunTo(q + 4);
+  bench.Step(bench.Start(0, 0x6000, 10));
+  bench.Step();
+  const auto walks = bench.Events(EventKind::kWalkStarted);
+  CHECK(walks.size() == 1 && walks[0].cycle == q, "clean walk from the drain in %llu",
+        walks.empty() ? 0ull : static_cast<unsigned long long>(walks[0].cycle));
+  CHECK(bench.model_.iso().state().cid_asid[0][0] == 9 && bench.model_.iso().state().cid_asid[0][1] == 10 &&
+            bench.model_.iso().state().victim[0] == 2 && bench.model_.context(0).cid == 1,
+        "ASIDs 9 and 10 take context IDs 0 and 1");
+  CHECK(bench.Events(EventKind::kSelectiveWalkRequested).empty() && !bench.model_.thread_walk(0),
+        "no reuse walk in the drain cycle or the clean walk");
+  bench.RunTo(q + 2060);
+  CHECK(bench.model_.epoch(0) == 1 && !bench.model_.quiesce(), "one epoch step, flush done");
+  const auto blocks = bench.Events(EventKind::kBlockPredicted);
+  CHECK(!blocks.empty() && blocks[0].cycle == q + 2049 + 2 && blocks[0].event.pc == 0x6000,
+        "first block after the clean walk");
+}
+
+// Restarts of a reuse walk step the epoch once, so 256 of them cannot wrap it
+void TestRestartEpoch() {
+  std::printf("256 restarts of a reuse walk step the epoch once\n");
+  Bench bench;
+  SetUpJalLoop(bench);
+  for (uint16_t asid = 1; asid <= 7; ++asid) bench.Step(bench.Start(0, 0x8000, asid));
+  bench.RunTo(bench.model_.cycle() + 6);
+  const uint8_t epoch = bench.model_.epoch(0);
+  const uint64_t a = bench.model_.cycle();
+  for (uint16_t asid = 8; asid < 8 + 256; ++asid) {
+    bench.Step(bench.Start(0, 0x2000, asid));
+    bench.Step();
+    bench.Step();
+  }
+  const uint64_t last = a + 3 * 255;
+  const auto requests = bench.Events(EventKind::kSelectiveWalkRequested, a);
+  CHECK(requests.size() == 256 && requests.back().cycle == last + 1, "256 reuse walk requests");
+  bench.RunTo(last + 10);
+  CHECK(bench.model_.epoch(0) == static_cast<uint8_t>(epoch + 1), "epoch %u after 256 restarts, %u before",
+        bench.model_.epoch(0), epoch);
+  const uint64_t z = last + 1 + 3 + 4095;
+  bench.RunTo(z + 2);
+  const auto done = bench.Events(EventKind::kSelectiveWalkDone, a);
+  CHECK(done.size() == 1 && done[0].cycle == z, "one walk done after the last restart");
+
+  // The next walk after the walker was idle steps the epoch again
+  bool error = true;
+  WriteAt(bench, kAddrFlush, 0x2, &error);
+  bench.RunTo(bench.model_.cycle() + 2);
+  CHECK(!error && bench.model_.epoch(0) == static_cast<uint8_t>(epoch + 2), "epoch step of the next walk");
 }
 
 // FLUSH kind 3 removes only the entries of its privilege level
@@ -2288,6 +2646,9 @@ int main() {
   TestTwoCycleHold();
   TestMutualTwoCycleHold();
   TestRepairPushContext();
+  TestHistoryClears();
+  TestHistoryClearReuse();
+  TestHistoryClearWrapped();
   TestFlushAll();
   TestFlushThread();
   TestFlushRefused();
@@ -2296,6 +2657,9 @@ int main() {
   TestSharedWalks();
   TestPartitionedIsolation();
   TestReuseRestart();
+  TestReuseUnderQuiesce();
+  TestReuseInDrain();
+  TestRestartEpoch();
   TestFlushPrivilege();
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures == 0 ? 0 : 1;
