@@ -72,7 +72,15 @@ record or snoop, the test presents it one cycle earlier:
 * TAGE allocation, the use-alternate counter and a provider hit, and ITTAGE allocation and a hit,
 * the s2 target priority and the table hashes,
 * a call and its return, a repair with a call at k and the context of its push, a start that
-  restores the head checkpoint, and return-stack overflow and underflow,
+  restores the head return-stack checkpoint and clears the histories, and return-stack overflow
+  and underflow,
+* history clears: an execute mispredict with another ASID (the return stack still takes the
+  checkpoint and the call at k) or another privilege, the clear marks that the blocks in flight
+  take in the cycle after a clear and later blocks lack, a predecode and an execute mispredict at
+  a marked block, also one of the thread's own context, an ASID that misses the map and reuses
+  the current context ID, and a start after more than 512 history bits, which leaves every
+  buffer bit at 0. A mispredict at an unmarked block in the thread's own context and a replay
+  with another privilege and ASID do not clear,
 * a mispredict below a pending replay,
 * the APB wait state,
 * two-cycle write slots held near the guarantee of one thread and of both threads,
@@ -120,7 +128,10 @@ scrubs that repeat while the tail stays must count no second abort.
 After every repair the model also compares its repaired history and return stack with a replay
 of what the surviving blocks contributed since the restored checkpoint
 (``dv/model/chj_repair_check.h``), so every top-level and program test checks that each redirect
-restores them exactly.
+restores them exactly. The check decides on its own which redirects clear the histories, from the
+redirect, the thread's context and marks of its own on the blocks in flight at each clear, and
+after each clear it requires the whole buffer, the pointer, the path history and the folds to be
+0.
 
 Top-level harness
 -----------------
@@ -266,7 +277,10 @@ Directed scenarios (``chj_directed_stim``)
   PSLVERR the interface document fixes, STATUS reads with the expected ``quiesce``,
   ``mode_pending``, ``flush_busy`` and ``thread_walk`` bits, starts, and expected fetch payloads.
   They also count the model's valid entries of a context over the L0, BTB, bimodal, TAGE and
-  ITTAGE tables and both return stacks.
+  ITTAGE tables and both return stacks. The history isolation scenarios
+  (``chj_directed_history.h``, compiled with the others) switch thread 0 between two tenants and
+  compare the second tenant's first predictions over runs in which the first tenant left
+  different histories.
 
 Closure tests (``chj_directed_cov``)
   Tests written for coverage points and bins that the other tests miss. ``chain_scrub`` runs
@@ -487,8 +501,10 @@ FTQ testbench
 
 ``dv/unit/ftq`` drives ``chj_ftq`` alone from C++ (``tb_ftq.sv``, ``tb_ftq.cpp``) against its own
 scoreboard model of the FTQ rules (``ftq_model.h``). The testbench writes blocks as s2 would, and
-drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both threads
-and the ``ras_push`` flag of every training record, and compares them in every cycle. Each test also
+drives issue, redirects, retire and modes. The scoreboard also predicts ``o_repair`` of both threads,
+with the clear bit from its own clear mark of every block, and the ``ras_push`` flag of every
+training record, and compares them in every cycle. Like the pipeline, the testbench writes no block
+of a thread in the cycle of its mispredict or start and in the next. Each test also
 fails when one of its cover points is not reached. ``make test-ftq`` runs every test on its seed
 (``dv/unit/ftq/run_tests.sh``). The testbench drives retire records into the FTQ without the port
 register of the top, in the cycle after their block's transfer at the earliest, and its ``corners``
@@ -554,7 +570,10 @@ handles. It therefore builds ``chj_ftq`` with ``CHJ_FTQ_FREE_RETIRE`` defined, w
        the block that is head after them, or nothing when they free every block, also with the
        restored block past a multiple of 32), mispredicts that truncate a call block to another
        end type and another block to a call (repair, then the push flag of its block end), and
-       redirects of both threads in one cycle with and without block ends
+       redirects of both threads in one cycle with and without block ends. History clears: an
+       execute context change, then mispredicts at the blocks that it marked in the cycle that
+       presents its clear and in the next, beside an unmarked mispredict of the other thread, a
+       block written after the clear that restores, and a marked block that clears again
      - 15
    * - ``soak``
      - 800,000 cycles of changing traffic, mode changes and resets, until both threads have
@@ -571,7 +590,9 @@ stages around the unit: one s0 update per cycle, overrides in s2 with the block'
 s0 block of an overriding thread sent beside its override (the override must win, and the block does
 not enter s1), an FTQ list of written blocks with their checkpoints, retire from its head, and
 mispredict and start repairs in the cycle after their redirect, with the recovering thread kept out
-of s0. Predictions and checkpoints take only the shapes that the s2 walk can form (two conditionals
+of s0. Every start clears, a share of the mispredicts clears as a context change would, and a
+mispredict at a block written before the thread's last clear always clears, as its clear mark
+requires. Predictions and checkpoints take only the shapes that the s2 walk can form (two conditionals
 end the block at the second). Every input that is not valid carries random bits. In every cycle
 ``o_hist`` of both threads is compared with the scoreboard, and the three folds (index and two tags)
 of each of the six tables are compared with folds computed from scratch over the scoreboard's
@@ -599,8 +620,7 @@ broke the buffer bound would fail too. Each test fails when one of its cover poi
        override of one thread beside a repair of the other
      - 3
    * - ``start``
-     - Starts with a block in flight (head checkpoint restored) and with nothing in flight (state
-       kept)
+     - Starts with a block in flight and with nothing in flight, each clearing the histories
      - 4
    * - ``path_repair``
      - Design-review row 5: taken redirects at k with a jalr, a jal, an indirect call, a return, a
@@ -617,8 +637,15 @@ broke the buffer bound would fail too. Each test fails when one of its cover poi
      - Verilator random initial state, then reset and traffic
      - 8, 9
    * - ``soak``
-     - 300,000 cycles in six phases of changing rates with a reset in between
+     - 300,000 cycles in six phases of changing rates with a reset in between, the first three
+       without context changes
      - 10
+   * - ``clear``
+     - Clears by starts and by mispredicts of both threads after the buffer has filled, the state
+       all zero after each, then traffic until every window has been refilled, with the folds
+       compared with folds from scratch over the cleared buffer, and a mispredict at a block from
+       before the clear
+     - 11
 
 Return-stack testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1240,6 +1267,50 @@ Top-level tests
      - As ``reset_write_slot``, with ``rst_n`` low for the first rising edge only, from Verilator
        random initial state, and no reset later
      - 621 to 626
+   * - ``hist_tenant_start_single``, ``hist_tenant_start_shared``
+     - Context isolation of the histories at a start redirect, in single-thread and in shared
+       mode. Thread 0 runs tenant B (supervisor, ASID 9), whose loop calls four methods in turn
+       from an indirect call at K, each returning to a jal back to K, until 150 calls in a row
+       are predicted. Then, five times, a start switches to a tenant A (user or supervisor, ASID
+       1 or 9, never B's context) and a start returns to B at K. The first A runs no branch, and
+       each of the other four runs jals whose path bits equal those that B's loop has after one
+       of the four methods. B's loop retires nothing after its training, so the entries that
+       predict K stay the same, and B's first prediction at K must be the same after every A. The run confirms from the
+       model's ITTAGE that each of the four A histories would have steered B to a different
+       method, namely the one after its own, and that the model cleared at each switch. With the
+       model's clears removed, the run fails on a steering A
+     - 551, 552, 553
+   * - ``hist_tenant_change_single``, ``hist_tenant_change_shared``
+     - As ``hist_tenant_start_single``, with an execute mispredict at a block of A to K that
+       carries B's context as the switch. The As differ from B in privilege, in the ASID or in
+       both. The A jals leave three path bits, and the redirect to K adds the fourth
+     - 561, 562
+   * - ``hist_tenant_older_single``, ``hist_tenant_older_shared``
+     - As ``hist_tenant_change_single``, with a mispredict at a block still in flight after a
+       younger execute mispredict that cleared, over three switches of five runs each. With
+       retire held, the younger mispredict at A's youngest block switches to B, and 6 to 11
+       cycles later a mispredict at an A block two blocks older goes to K, on the execute port
+       with B's context (so it is not a context change) or on the predecode port. In the third
+       switch the jals run in B's own context, a mispredict at the youngest block switches to an
+       A, one at the next older block switches back to B, and a mispredict at a block older
+       still goes to K. That block is of B's context and marked, and the scenario checks both in
+       the model. Every mispredict to K clears, because its block was in flight at a clear. With
+       the model's clear mark removed, the run fails on the first switch, and with the mark
+       replaced by a compare of the block's context with the thread's, on the third
+     - 571, 572
+   * - ``hist_fold_leak_single``, ``hist_fold_leak_shared``
+     - A context change after the global history buffer has wrapped. Tenant B's loop head holds
+       a conditional that is taken three times in four, counted from each switch to B, and B is
+       started again until TAGE predicts its first eight conditionals after a switch. Tenant A
+       runs a loop that pushes 560 zeros, ones, or alternating bits over the whole buffer, and
+       thread 0 then switches to B with a start (single-thread mode) or an execute mispredict
+       with B's context (shared mode), with retire held. B's first 12 blocks must be the same
+       after every A, and the first not-taken prediction must come from a TAGE provider. The run
+       confirms from the model's buffer before each clear that the ones and alternating bits
+       would have reached B's folds through the bits leaving each window, had the clear kept
+       the buffer. With the model's clear keeping the buffer, the run fails on B's first
+       not-taken block
+     - 581, 582
 
 Program tests
 ~~~~~~~~~~~~~
@@ -1537,10 +1608,11 @@ Input                  Bits  How the checker reads it
      - None
      - Widths 8 and 5. Proved (abc pdr), under 1 s each
    * - ``hist.sby``
-     - ``chj_hist``: after a repair, the thread's pointer, path history and folds are the
-       checkpoint's (start), or the checkpoint's with the conditionals below k, the redirect's
-       bit and its path bits applied (mispredict, folds compared where no bit is added), and a
-       start with nothing in flight leaves them as they were
+     - ``chj_hist``: after a repair, the thread's pointer, path history and folds are 0 (clear),
+       the checkpoint's (restore), or the checkpoint's with the conditionals below k, the
+       redirect's bit and its path bits applied (mispredict, folds compared where no bit is
+       added). The first s0 update after a clear leaves exactly its own bits, so every buffer bit
+       that leaves a window then is 0
      - The repaired thread has no s0 or s2 block in the repair cycle, only a mispredict applies
        its slot, a checkpoint holds at most two conditionals in slot order and a repair is never
        past the second
@@ -1599,12 +1671,15 @@ Input                  Bits  How the checker reads it
        holds a block of its own thread that lies before the issue pointer, at its entry, with a
        held request of the same FSN. While the tracked block is in flight, and in the cycle of
        its block-end training record, its entry flops, held truncation and the rows of its
-       entry in the three arrays hold its start slot, end and payload. A stage that holds it
+       entry in the three arrays hold its start slot, end and payload. A mispredict at it clears
+       the histories exactly when a clear of its thread was presented since its write (also in
+       the cycle of the mispredict) or it is an execute context change, its clear mark says
+       whether such a clear came, and a clear follows a mispredict or start of its thread. A stage that holds it
        presents it as first shown, a pending replay of it is at or after its start slot, and
        the thread's issue pointer and presented block agree with the checker's sent, rewound,
        replayed and redirected flags
      - The mode is held, a block is written only below the share and never in the cycle of its
-       thread's mispredict or start, its end slot is not below its start slot, only thread 0
+       thread's mispredict or start or the next, its end slot is not below its start slot, only thread 0
        predicts in single-thread mode, the kind is one of three, the cycle owner toggles, and
        the cache-slot choice follows "Issue to the instruction cache". A block-end record of an
        in-flight block arrives only when the block has nothing more to send (the interface
@@ -1612,15 +1687,17 @@ Input                  Bits  How the checker reads it
        pointer, no stage holds it, and no replay of it is pending unless a mispredict below the
        replay slot dropped the rest of it. The rule is stated on these registers of the FTQ,
        which follow the transfers and replays at the ports
-     - FTQ of 8, FSN of 5 bits. Proved by induction (smtbmc bitwuzla) in ten step tasks,
-       ``step_fetch`` to ``step_issue``, ``make formal``. Each task checks one of the ten
-       properties and lemmas in a cycle whose previous cycle satisfied all ten, so the ten
+     - FTQ of 8, FSN of 5 bits. Proved by induction (smtbmc bitwuzla) in eleven step tasks,
+       ``step_fetch`` to ``step_marks``, ``make formal``. Each task checks one of the eleven
+       properties and lemmas in a cycle whose previous cycle satisfied all eleven, so they
        together are the induction step of their conjunction at depth 1, and the first cycle is
        in reset, where every property holds. The checker states them as immediate assertions
-       under ``FORMAL`` for this. The ten take 4 s to 10 s each. On an earlier form of the lemmas they took 687 s with yices, and the whole
+       under ``FORMAL`` for this. The ten took 4 s to 10 s each in the release run. With the
+       eleventh, each took 3 s to 13 s in one run on a shared machine, two proof files at a time. On an earlier form of the lemmas they took 687 s with yices, and the whole
        conjunction in one run gave no answer within 10 minutes at depth 1 or 2. ``cover`` (smtbmc yices, 5 s, ``make
        formal``): the tracked block's transfer, its transfer after a truncation and after a
-       replay, and its block-end record are reached under the assumptions by depth 5.
+       replay, its block-end record, and a mispredict at it that clears only for its mark are
+       reached under the assumptions by depth 5.
        ``bmc``: full size (abc bmc3), ``make formal-long``. On the release commit ``97955b0``
        the target cut it off undecided at its cut-off of that commit (1,800 s), after depth 6
        (frames 0 to 5 in 1,020 s). Run again alone through ``dv/formal/run_formal.sh`` with

@@ -5346,6 +5346,7 @@ class ResetWriteSlotScenario : public Scenario {
   std::array<uint64_t, kThreads> slots_{};
   std::array<std::array<uint64_t, 3>, kThreads> placed_{};
 };
+#include "chj_directed_history.h"
 
 std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, const BpuModel& model) {
   if (test == "stall_hint_register") return std::unique_ptr<Scenario>(new StallHintScenario(seed, model));
@@ -5386,6 +5387,24 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
   if (test == "wrap_edge_part") return std::unique_ptr<Scenario>(new WrapEdgeScenario(test, kModePart, seed, model));
   if (test == "reset_write_slot") return std::unique_ptr<Scenario>(new ResetWriteSlotScenario(test, false, seed, model));
   if (test == "reset_power_up") return std::unique_ptr<Scenario>(new ResetWriteSlotScenario(test, true, seed, model));
+  if (test == "hist_tenant_start_single" || test == "hist_tenant_start_shared") {
+    const uint8_t mode = test == "hist_tenant_start_single" ? kModeSingle : kModeShared;
+    return std::unique_ptr<Scenario>(new TenantHistoryScenario(test, mode, {Switch::kStart}, seed, model));
+  }
+  if (test == "hist_tenant_change_single" || test == "hist_tenant_change_shared") {
+    const uint8_t mode = test == "hist_tenant_change_single" ? kModeSingle : kModeShared;
+    return std::unique_ptr<Scenario>(
+        new TenantHistoryScenario(test, mode, {Switch::kMispredict}, seed, model));
+  }
+  if (test == "hist_tenant_older_single" || test == "hist_tenant_older_shared") {
+    const uint8_t mode = test == "hist_tenant_older_single" ? kModeSingle : kModeShared;
+    return std::unique_ptr<Scenario>(
+        new TenantHistoryScenario(test, mode,
+                                  {Switch::kOlderExecute, Switch::kOlderPredecode, Switch::kOlderMarked}, seed,
+                                  model));
+  }
+  if (test == "hist_fold_leak_single") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeSingle, seed, model));
+  if (test == "hist_fold_leak_shared") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeShared, seed, model));
   return nullptr;
 }
 
@@ -5399,7 +5418,10 @@ std::vector<std::string> DirectedTestNames() {
           "selflink_list", "walk_rows", "hist_squash_mix", "wrap_edge_single", "wrap_edge_shared",
           "wrap_edge_part", "use_alt_two_lanes", "jalr_two_calls", "learn_same_set", "pot_fill",
           "reset_write_slot", "reset_power_up", "reuse_quiesce_chains", "reuse_flush_chains",
-          "reuse_restart_epoch"};
+          "reuse_restart_epoch",
+          "hist_tenant_start_single", "hist_tenant_start_shared", "hist_tenant_change_single",
+          "hist_tenant_change_shared", "hist_tenant_older_single", "hist_tenant_older_shared",
+          "hist_fold_leak_single", "hist_fold_leak_shared"};
 }
 
 bool IsDirectedTest(const std::string& test) {

@@ -50,6 +50,10 @@ void History::ApplyPrediction(Thread& thread, const BlockPred& pred) {
 }
 
 void History::ApplyRepair(Thread& thread, const Repair& repair) {
+  if (repair.clear) {
+    thread = Thread{};
+    return;
+  }
   if (repair.restore) thread.state = repair.ckpt.hist;
   if (!repair.apply) return;
 

@@ -1196,14 +1196,17 @@ void TestCallReturn() {
   CHECK(ras.cdepth == 0 && ras.cvalid == 0, "committed return");
   bench.RunTo(bench.model_.cycle() + 8);
 
-  // Start with blocks in flight: history and pointers take the head block's checkpoint
+  // Start with blocks in flight: the pointers take the head block's checkpoint in c + 1 and the
+  // histories are cleared
   const uint16_t head = bench.model_.head(0);
   CHECK(head != bench.model_.tail(0), "blocks in flight before the start");
   const chj::Ckpt restored = bench.model_.ftq_entry(0, head).ckpt;
+  CHECK(restored.hist.phr != 0, "head checkpoint with a path history");
   bench.Step(bench.Start(0, caller));
   const uint64_t start = bench.model_.cycle();
   bench.Step();
-  CHECK(bench.model_.hist(0).state == restored.hist, "history restored from the head checkpoint");
+  bench.Step();
+  CHECK(bench.model_.hist(0).state == chj::HistCkpt{}, "history cleared by the start");
   CHECK(ras.ptr.alloc == restored.ras.alloc && ras.ptr.depth == restored.ras.depth, "pointers");
 
   // The caller pushes in s2 and the callee's return takes the pushed address
@@ -1663,6 +1666,236 @@ void TestRepairPushContext() {
             ras.queue[0].addr == 0x1007 && ras.queue[0].ctx.tid == 0 &&
             ras.queue[0].ctx.priv == chj::kPrivUser && ras.queue[0].ctx.cid == 1,
         "pushed entry context ID %u", ras.queue[0].ctx.cid);
+}
+
+// Jal loop at 0x2000 whose jal at slot 5 adds path bits 01 on every block; the queue fills
+void SetUpPathLoop(Bench& bench) {
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x2000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 5, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 0, 5, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 4);
+  bench.Step(bench.Mispredict(0, 1, 5, chj::kBrJal, true, 0x2000));
+  bench.Step(bench.Retire(0, 1, 5, chj::kBrJal, true, 0x2000, true));
+  bench.RunTo(bench.model_.cycle() + 80);
+  CHECK(bench.model_.head(0) == 2 && bench.model_.tail(0) == 66, "loop fills the queue");
+  CHECK((bench.model_.hist(0).state.phr & 0xFFFF) == 0x5555, "path history %#llx",
+        static_cast<unsigned long long>(bench.model_.hist(0).state.phr));
+}
+
+bool HistoryCleared(const chj::History::Thread& hist) {
+  if (hist.state != chj::HistCkpt{}) return false;
+  for (bool bit : hist.buffer) {
+    if (bit) return false;
+  }
+  return true;
+}
+
+// Present a redirect, let it act in c and check the state at the end of c + 1
+void Repair(Bench& bench, const PortsIn& in) {
+  bench.Act(in);
+  bench.Step();
+}
+
+// Context changes clear the histories, and so does a mispredict at a block in flight at a clear
+void TestHistoryClears() {
+  std::printf("history clears on context changes\n");
+  Bench bench;
+  SetUpPathLoop(bench);
+  const chj::History::Thread& hist = bench.model_.hist(0);
+  const chj::ReturnStack::Thread& ras = bench.model_.ras(0);
+  const auto clears = [&bench]() { return bench.model_.repair_check().clears(); };
+
+  // Mispredict in the same context: restore and apply, no clear
+  uint64_t before = clears();
+  chj::Ckpt ckpt = bench.model_.ftq_entry(0, 40).ckpt;
+  Repair(bench, bench.Mispredict(0, 40, 5, chj::kBrJal, true, 0x2000));
+  CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | 1) && clears() == before,
+        "same-context mispredict restores, path %#llx", static_cast<unsigned long long>(hist.state.phr));
+
+  // Execute mispredict at a call with another ASID: clear, return stack repaired with the push
+  bench.RunTo(bench.model_.cycle() + 80);
+  before = clears();
+  ckpt = bench.model_.ftq_entry(0, 30).ckpt;
+  PortsIn change = bench.Mispredict(0, 30, 5, chj::kBrCall, true, 0x3000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  const chj::Context other = bench.model_.context(0);
+  CHECK(other.cid == 1, "ASID 5 takes context ID 1");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "context-change mispredict clears");
+  CHECK(ras.ptr.alloc == ((ckpt.ras.alloc + 1) & 63) && ras.ptr.top_valid &&
+            ras.queue[ckpt.ras.alloc % chj::kRasDepth].addr == 0x2007 &&
+            ras.queue[ckpt.ras.alloc % chj::kRasDepth].ctx == other,
+        "return stack takes the checkpoint and the call, alloc %u", ras.ptr.alloc);
+
+  // Privilege alone is a context change
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  const uint16_t head = bench.model_.head(0);
+  change = bench.Mispredict(0, head, 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 5;
+  change.ex_redirect.priv = 1;
+  Repair(bench, change);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "privilege change clears");
+
+  // Back to ASID 0 and the loop, which fills the queue again
+  change.ex_redirect.asid = 0;
+  change.ex_redirect.priv = 0;
+  change.ex_redirect.fsn = bench.model_.head(0);
+  Repair(bench, change);
+  bench.RunTo(bench.model_.cycle() + 100);
+  CHECK(bench.model_.tail(0) - bench.model_.head(0) == 64, "queue full again");
+
+  // Younger execute mispredict into ASID 5: the blocks in flight take the clear mark in c + 1
+  const uint16_t oldest = bench.model_.head(0);
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 40), 5, chj::kBrJal, true, 0x5000);
+  change.ex_redirect.asid = 5;
+  bench.Act(change);
+  CHECK(!bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).clear_mark, "no mark in c");
+  bench.Step();
+  CHECK(bench.model_.ftq_entry(0, oldest).clear_mark &&
+            bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 40)).clear_mark,
+        "blocks in flight marked at the end of c + 1");
+
+  // A predecode mispredict at an older, marked block clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  const uint16_t young_after = static_cast<uint16_t>(bench.model_.tail(0) - 1);
+  CHECK(young_after != static_cast<uint16_t>(oldest + 40) && !bench.model_.ftq_entry(0, young_after).clear_mark,
+        "a block written after the clear has no mark");
+  before = clears();
+  ckpt = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 20)).ckpt;
+  PortsIn predecode = bench.idle_;
+  predecode.pd_redirect = bench.Mispredict(0, static_cast<uint16_t>(oldest + 20), 5, chj::kBrJal, true,
+                                           0x2000).ex_redirect;
+  Repair(bench, predecode);
+  CHECK(bench.model_.context(0) == other, "predecode redirect keeps the context");
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "predecode mispredict at a marked block clears");
+  CHECK(ras.ptr.alloc == ckpt.ras.alloc && ras.ptr.depth == ckpt.ras.depth, "return stack restored");
+
+  // Execute mispredict at a marked block with the thread's own context also clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  before = clears();
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 10), 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 5;
+  Repair(bench, change);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "execute mispredict at a marked block clears");
+
+  // Back to ASID 0 at an older block, then a mispredict at a marked block of ASID 0 itself:
+  // the contexts are equal, and the mark alone clears
+  bench.RunTo(bench.model_.cycle() + 6);
+  change = bench.Mispredict(0, static_cast<uint16_t>(oldest + 5), 5, chj::kBrJal, true, 0x2000);
+  Repair(bench, change);
+  CHECK(bench.model_.context(0).cid == 0, "back in context ID 0");
+  bench.RunTo(bench.model_.cycle() + 6);
+  const chj::Ftq::Entry& marked = bench.model_.ftq_entry(0, static_cast<uint16_t>(oldest + 2));
+  CHECK(marked.clear_mark && marked.meta.ctx == bench.model_.context(0), "marked block of the thread's context");
+  before = clears();
+  predecode.pd_redirect.fsn = static_cast<uint16_t>(oldest + 2);
+  Repair(bench, predecode);
+  CHECK(HistoryCleared(hist) && clears() == before + 1, "mispredict at a marked block of the same context clears");
+
+  // A block predicted after the last clear mispredicts by restoring its checkpoint
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t young = static_cast<uint16_t>(bench.model_.tail(0) - 1);
+  CHECK(!bench.model_.ftq_entry(0, young).clear_mark, "block predicted after the clear");
+  ckpt = bench.model_.ftq_entry(0, young).ckpt;
+  before = clears();
+  predecode.pd_redirect.fsn = young;
+  predecode.pd_redirect.slot = bench.model_.ftq_entry(0, young).end_slot;
+  Repair(bench, predecode);
+  CHECK(hist.state.phr == ((ckpt.hist.phr << 2) | ((predecode.pd_redirect.slot ^ 0x2000) & 3)) &&
+            clears() == before,
+        "mispredict at an unmarked block restores, path %#llx", static_cast<unsigned long long>(hist.state.phr));
+
+  // A mispredict accepted in the cycle of a clear finds the blocks in flight marked already
+  bench.RunTo(bench.model_.cycle() + 12);
+  const uint16_t unmarked = static_cast<uint16_t>(bench.model_.tail(0) - 6);
+  CHECK(!bench.model_.ftq_entry(0, unmarked).clear_mark, "block without a mark");
+  change = bench.Mispredict(0, static_cast<uint16_t>(unmarked + 3), 5, chj::kBrJal, true, 0x2000);
+  change.ex_redirect.asid = 9;
+  bench.Step(change);
+  before = clears();
+  predecode.pd_redirect.fsn = unmarked;
+  predecode.pd_redirect.slot = bench.model_.ftq_entry(0, unmarked).end_slot;
+  bench.Step(predecode);
+  bench.Step();
+  bench.Step();
+  CHECK(HistoryCleared(hist) && clears() == before + 2, "a mispredict in the clear cycle clears, %llu clears",
+        static_cast<unsigned long long>(clears() - before));
+
+  // A replay with another ASID keeps the context and the histories
+  bench.RunTo(bench.model_.cycle() + 12);
+  before = clears();
+  const chj::Context context = bench.model_.context(0);
+  const uint16_t replay_fsn = bench.model_.head(0);
+  PortsIn replay = bench.Replay(0, replay_fsn, bench.model_.ftq_entry(0, replay_fsn).start_slot);
+  replay.ex_redirect.asid = 7;
+  replay.ex_redirect.priv = 1;
+  Repair(bench, replay);
+  CHECK(clears() == before && bench.model_.context(0) == context, "replay with other fields keeps the histories");
+}
+
+// An ASID that misses the map and reuses the current context ID is a context change
+void TestHistoryClearReuse() {
+  std::printf("history clear at a reuse of the current context ID\n");
+  Bench bench;
+  SetUpPathLoop(bench);
+  const auto mispredict = [&bench](uint16_t asid) {
+    PortsIn in = bench.Mispredict(0, bench.model_.head(0), 5, chj::kBrJal, true, 0x2000);
+    in.ex_redirect.asid = asid;
+    Repair(bench, in);
+  };
+
+  // Fill the map with ASIDs 1 to 7, then return to ASID 0 in context ID 0
+  for (uint16_t asid = 1; asid < 8; ++asid) mispredict(asid);
+  mispredict(0);
+  bench.RunTo(bench.model_.cycle() + 20);
+  const chj::Context before = bench.model_.context(0);
+  CHECK(before.cid == 0 && bench.model_.hist(0).state.phr != 0, "context ID 0 with a path history");
+
+  // ASID 8 misses the full map and takes context ID 0 again
+  const uint64_t clears = bench.model_.repair_check().clears();
+  mispredict(8);
+  CHECK(bench.model_.context(0) == before, "reused context ID %u", bench.model_.context(0).cid);
+  CHECK(HistoryCleared(bench.model_.hist(0)) && bench.model_.repair_check().clears() == clears + 1,
+        "the reuse clears the histories");
+}
+
+// A start after more than 512 history bits leaves every buffer bit at 0
+void TestHistoryClearWrapped() {
+  std::printf("history clear with a wrapped buffer\n");
+  Bench bench;
+  bench.Reset();
+  bench.Step(bench.Start(0, 0x4000));
+  bench.RunTo(kWalkEnd + 8);
+  bench.Step(bench.Mispredict(0, 0, 3, chj::kBrCond, true, 0x4000));
+  bench.Step(bench.Retire(0, 0, 3, chj::kBrCond, true, 0x4000, true));
+
+  // Retire each block as a taken conditional at slot 3 until the buffer has wrapped
+  uint64_t pushes = 0;
+  const uint64_t from = bench.model_.cycle();
+  while (bench.model_.cycle() < from + 3000 && pushes < 700) {
+    const uint16_t head = bench.model_.head(0);
+    if (head != bench.model_.tail(0) && bench.model_.ftq_entry(0, head).end_slot == 3) {
+      bench.Step(bench.Retire(0, head, 3, chj::kBrCond, true, 0x4000, true));
+    } else if (head != bench.model_.tail(0)) {
+      bench.Step(bench.Mispredict(0, head, 3, chj::kBrCond, true, 0x4000));
+      bench.Step(bench.Retire(0, head, 3, chj::kBrCond, true, 0x4000, true));
+    } else {
+      bench.Step();
+    }
+    for (const auto& logged : bench.Events(EventKind::kBlockPredicted, bench.model_.cycle() - 1)) {
+      pushes += logged.event.pred.hist_cnt;
+    }
+  }
+  int ones = 0;
+  for (bool bit : bench.model_.hist(0).buffer) ones += bit ? 1 : 0;
+  CHECK(pushes >= 600 && ones >= 500, "pushes %llu, ones %d", static_cast<unsigned long long>(pushes), ones);
+  bench.Step(bench.Start(0, 0x4000, 3));
+  bench.Step();
+  bench.Step();
+  CHECK(HistoryCleared(bench.model_.hist(0)), "start clears the wrapped buffer");
 }
 
 // One wait state: outputs from flops in a + 1, the next access cycle starts a new access
@@ -2414,6 +2647,9 @@ int main() {
   TestTwoCycleHold();
   TestMutualTwoCycleHold();
   TestRepairPushContext();
+  TestHistoryClears();
+  TestHistoryClearReuse();
+  TestHistoryClearWrapped();
   TestFlushAll();
   TestFlushThread();
   TestFlushRefused();
