@@ -1217,10 +1217,10 @@ Top-level tests
        1 or 9, never B's context) and a start returns to B at K. The first A runs no branch, and
        each of the other four runs jals whose path bits equal those that B's loop has after one
        of the four methods. B's loop retires nothing after its training, so the entries that
-       predict K stay the same, and B's first prediction at K must be the same after every A. The run confirms from the
-       model's ITTAGE that each of the four A histories would have steered B to a different
-       method, namely the one after its own, and that the model cleared at each switch. With the
-       model's clears removed, the run fails on a steering A
+       predict K stay the same, and B's first prediction at K must be the same after every A.
+       The run confirms from the model's ITTAGE that each of the four A histories would have
+       steered B to a different method, namely the one after its own, and that the model cleared
+       at each switch. With the model's clears removed, the run fails on a steering A
      - 551, 552, 553
    * - ``hist_tenant_change_single``, ``hist_tenant_change_shared``
      - As ``hist_tenant_start_single``, with an execute mispredict at a block of A to K that
