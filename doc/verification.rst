@@ -77,10 +77,11 @@ record or snoop, the test presents it one cycle earlier:
 * history clears: an execute mispredict with another ASID (the return stack still takes the
   checkpoint and the call at k) or another privilege, the clear marks that the blocks in flight
   take in the cycle after a clear and later blocks lack, a predecode and an execute mispredict at
-  a marked block, also one of the thread's own context, an ASID that misses the map and reuses
-  the current context ID, and a start after more than 512 history bits, which leaves every
-  buffer bit at 0. A mispredict at an unmarked block in the thread's own context and a replay
-  with another privilege and ASID do not clear,
+  a marked block, also one of the thread's own context, a mispredict accepted in the cycle of a
+  clear at a block that had no mark before, an ASID that misses the map and reuses the current
+  context ID, and a start after more than 512 history bits, which leaves every buffer bit at 0.
+  A mispredict at an unmarked block in the thread's own context and a replay with another
+  privilege and ASID do not clear,
 * a mispredict below a pending replay,
 * the APB wait state,
 * two-cycle write slots held near the guarantee of one thread and of both threads,
