@@ -77,10 +77,11 @@ record or snoop, the test presents it one cycle earlier:
 * history clears: an execute mispredict with another ASID (the return stack still takes the
   checkpoint and the call at k) or another privilege, the clear marks that the blocks in flight
   take in the cycle after a clear and later blocks lack, a predecode and an execute mispredict at
-  a marked block, also one of the thread's own context, an ASID that misses the map and reuses
-  the current context ID, and a start after more than 512 history bits, which leaves every
-  buffer bit at 0. A mispredict at an unmarked block in the thread's own context and a replay
-  with another privilege and ASID do not clear,
+  a marked block, also one of the thread's own context, a mispredict accepted in the cycle of a
+  clear at a block that had no mark before, an ASID that misses the map and reuses the current
+  context ID, and a start after more than 512 history bits, which leaves every buffer bit at 0.
+  A mispredict at an unmarked block in the thread's own context and a replay with another
+  privilege and ASID do not clear,
 * a mispredict below a pending replay,
 * the APB wait state,
 * two-cycle write slots held near the guarantee of one thread and of both threads,
@@ -1275,10 +1276,10 @@ Top-level tests
        1 or 9, never B's context) and a start returns to B at K. The first A runs no branch, and
        each of the other four runs jals whose path bits equal those that B's loop has after one
        of the four methods. B's loop retires nothing after its training, so the entries that
-       predict K stay the same, and B's first prediction at K must be the same after every A. The run confirms from the
-       model's ITTAGE that each of the four A histories would have steered B to a different
-       method, namely the one after its own, and that the model cleared at each switch. With the
-       model's clears removed, the run fails on a steering A
+       predict K stay the same, and B's first prediction at K must be the same after every A.
+       The run confirms from the model's ITTAGE that each of the four A histories would have
+       steered B to a different method, namely the one after its own, and that the model cleared
+       at each switch. With the model's clears removed, the run fails on a steering A
      - 551, 552, 553
    * - ``hist_tenant_change_single``, ``hist_tenant_change_shared``
      - As ``hist_tenant_start_single``, with an execute mispredict at a block of A to K that
