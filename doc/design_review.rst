@@ -6,7 +6,9 @@ cases through it and reported only faults that they could show. A second review 
 added cases 14 to 18. Cases 19 to 24 were found while the history, return-stack, TAGE, register and
 isolation designs were worked through against the specification, and were reviewed the same way.
 Cases 25 to 33 were found in a read of the feature-complete RTL, its known issues and its measured
-figures, case 34 in the block's timing after them, and case 35 in the first layout of the BTB. Each fix below is part of the
+figures, case 34 in the block's timing after them, and case 35 in the first layout of the BTB.
+Cases 36 to 39 were found at the ports of release 1.0, and cases 40 to 43 in two reviews of their
+fixes. Each fix below is part of the
 specification. The state column says whether the fix is in the RTL that exists today. The last
 column names what covers the fix. A top-level test is named with its seed, as a line of
 ``dv/tests/top_tests.txt`` (``make test-top``), and so is a program test of
@@ -482,3 +484,95 @@ them. Where no test checks a part of a fix, the row says so.
        and the third of ``chj_tage`` (``doc/verification.rst``): every setup and hold slack that
        the flow repairs positive at WC and BC. The far-end hold, which the repairs do not see,
        is -34.4 ps at BC on the BTB and -110.7 ps (WC) and -197.6 ps (BC) on TAGE.
+   * - 36
+     - Single thread, ASIDs 1 to 8 in the map, a CTRL write starts a mode change, and blocks of
+       ASID 1 with confident links are in flight. An execute mispredict brings ASID 9, which
+       reuses context ID 0. Under quiesce no walk was requested, so the snoops of ASID 1's older
+       loads launched chains whose requests carried ASID 9.
+     - high
+     - A reuse under quiesce before the drain cycle requests its selective walk as at any other
+       time, and the drain waits for it. Only a reuse in the drain cycle or during the clean
+       walk requests none, because the thread then has nothing in flight.
+     - built
+     - Top-level ``reuse_quiesce_chains`` (seeds 551, 552) and ``reuse_flush_chains`` (seed
+       561), which also check at the ports that every request carries ASID 1. The assertions
+       ``a_reuse_holds_thread`` and ``a_no_request_in_clean_walk`` of ``chj_iso_ctrl``.
+   * - 37
+     - Context B trains ITTAGE on a loop of four methods, a start switches to context A, whose
+       jals leave the path bits of one point in B's loop, and a start returns to B. B's first
+       indirect prediction follows whatever A chose, because the histories crossed both
+       context changes.
+     - high
+     - A context change clears the thread's histories, the whole buffer included, so that no bit
+       of the old context reaches a fold later. The FTQ presents the clear with the repair.
+     - built
+     - Top-level ``hist_tenant_start_single`` (seeds 551, 552), ``hist_tenant_start_shared``
+       (553), ``hist_tenant_change_single`` (561), ``hist_tenant_change_shared`` (562),
+       ``hist_fold_leak_single`` (581) and ``hist_fold_leak_shared`` (582). ``make test-hist``
+       test ``clear`` and the proof ``hist.sby``.
+   * - 38
+     - A block stays unretired while 256 context-ID reuses, each restarting the thread's walk,
+       step the 8-bit epoch back to the block's value. Its stale update then trains an entry that
+       the new ASID sees.
+     - high
+     - The epoch steps only at the first queue clear after the walker was idle. A restart
+       clears the queue again but keeps the epoch, because the thread has predicted nothing
+       since the first request.
+     - built
+     - Top-level ``reuse_restart_epoch`` (seed 571) and the assertions ``a_epoch_once_per_walk``
+       and ``a_walk_stepped_epoch`` of ``chj_iso_ctrl``.
+   * - 39
+     - Partitioned mode, a thread takes the first cycle of a two-cycle write slot, and ``rst_n``
+       is low for the next cycle only. ``a_part_second_after_two`` still expected the second
+       cycle and fired after the reset.
+     - low
+     - The assertion, and ``a_second_pending_bounded`` of the same form, require ``rst_n`` in
+       every cycle of their window. The design was right.
+     - built
+     - Top-level ``reset_write_slot`` (seeds 611, 618) and ``reset_power_up`` (seeds 621 to 626).
+   * - 40
+     - Review of rows 36 to 38. A thread in context {S, 0} with a full map takes a new ASID
+       whose reuse gives context ID 0 again. The redirect was no context change, so the new
+       ASID predicted from the old one's histories.
+     - high
+     - An execute mispredict or start whose ASID misses the thread's map is a context change.
+     - built
+     - The assertion ``a_map_miss_changes_context`` of ``chj_iso_ctrl`` and the model's
+       self-test of a reuse of the current context ID (``make test-model``). No top-level test
+       shows it at the ports, because the reuse walk removes every entry of the old ASID.
+   * - 41
+     - Review of rows 36 to 38. Blocks e and g of context X are in flight, a mispredict at g
+       switches to Y, and a replay at e must carry X. The replay set the thread's context to X
+       while the thread predicted Y's path, and a replay that changed the context kept blocks
+       of the old context in s0 to s2.
+     - high
+     - A replay never changes the context. It neither looks up nor changes the ASID map, and its
+       privilege and ASID fields are ignored, because its blocks keep the contexts that they were
+       predicted in.
+     - built
+     - The assertions ``a_replay_keeps_context`` and ``a_replay_keeps_ctx_r`` of
+       ``chj_iso_ctrl`` in every top-level test that replays, and the model's self-tests of a
+       replay with another ASID (``make test-model``).
+   * - 42
+     - Review of rows 36 to 38. Blocks of context X are in flight when a mispredict clears the
+       histories for Y, and a later mispredict at an older X block in context X restores a
+       checkpoint whose buffer bits the clear removed. Y's bits then leave the windows into X's
+       folds.
+     - medium
+     - At every clear the FTQ sets a clear mark on the thread's blocks, and a mispredict at a
+       marked block clears instead of restoring. A mispredict accepted in the cycle of the
+       clear already reads the new marks.
+     - built
+     - Top-level ``hist_tenant_older_single`` (seed 571) and ``hist_tenant_older_shared`` (572),
+       ``make test-ftq`` test ``repair``, the proof ``ftq.sby:step_marks`` and the assertion
+       ``a_restore_after_clear`` of ``chj_ftq``.
+   * - 43
+     - Review of rows 36 to 42. After a younger execute mispredict switched the thread from X
+       to Y, a predecode mispredict at an older X block squashes Y's path but leaves the
+       thread's context at Y while it predicts X's code again.
+     - medium
+     - None in the block. The histories are cleared, because the block is marked. The interface
+       requires an execute redirect whenever the privilege or ASID changes, which here returns
+       the thread to X. Until then X's code is predicted and trained in Y's entries.
+     - not fixed
+     - None. The README lists it as a known issue.

@@ -899,7 +899,8 @@ Top-level tests
    * - ``bimodal_tenant``
      - Tenant A trains a bimodal counter to strongly not taken. Tenant B, on the same thread and
        row, predicts from the reset counter and trains its own row, which A then reads as the
-       reset value
+       reset value. A reaches the branch the last time behind a taken conditional, so that its
+       TAGE entry, allocated at the empty history after a start, misses
      - 121
    * - ``replay_keeps_tail``
      - A replay at (1, 2) with the whole 64-block share in flight. Blocks 1 to 63 are sent again
@@ -2682,7 +2683,8 @@ Layout of single units
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr`` was not run on the release RTL, because one layout runs at a time here and takes
-20 minutes to four hours. Each layout below names the commit of its RTL.
+20 minutes to four hours. After the release it was run once, for the history clear of
+``chj_hist``. Each layout below names the commit of its RTL.
 
 ``make pnr`` has placed ``chj_tage`` with its 49 macros on a 232.9 um square die at 40% utilization.
 The macro placer leaves 4 um between neighbouring macros, which is two halos and holds no placement
@@ -2743,6 +2745,33 @@ of 257.8 ps. The register-to-register paths keep 1,095.5 ps and the outputs 926.
 repair of that run read only the WC corner, so hold at the BC corner is left negative on the paths that the
 repair did not buffer. The unit misses the target of no negative slack at either corner by these
 figures, after two layouts that reached routing.
+
+The fourth layout of ``chj_hist`` (``make pnr UNIT=chj_hist`` on commit ``c5038d2``, whose
+``chj_hist.sv`` and package are those of the current RTL) adds the history clear to the unit. It
+ran with the port clock taken from the built tree, the hold margin of ``syn/config.mk`` and three
+flow cores on the otherwise lightly loaded 8-core machine, and routed to the end in 56 min, 41 min
+of it in detailed routing (10.4 GB at its peak, 8,422 routing violations after the first pass and
+none after the last). ``make pnr-report`` gives these figures of the routed design:
+
+=========================  ===========================================================
+Figure                     ``chj_hist``, fourth layout
+=========================  ===========================================================
+Standard cells             37,317 (1,530 flop bits, no macro)
+Area, utilization          3,859.5 um2, 41.7%
+WC setup, worst and total  +42.4 ps, 0 ps
+WC hold, worst and total   +98.4 ps, 0 ps
+BC setup, worst and total  +801.5 ps, 0 ps
+BC hold, worst and total   +25.0 ps, 0 ps
+Far-end hold, WC and BC    +86.4 ps and +15.0 ps
+DRC and antenna            0 and 0
+Wire length                216,692 um
+=========================  ===========================================================
+
+The unit meets the layout target at both corners, also in the far-end hold check that the repairs
+do not see. The least setup slack lies on 70 endpoints from ``i_repair`` into the ``o_hist``
+registers, and the paths from ``i_repair`` into the buffer registers keep 119.3 ps. The
+register-to-register paths keep 1,178.0 ps and the outputs 1,290.5 ps. The routed netlist of this
+layout was not replayed (``make gls``).
 
 The first layout of ``chj_btb`` (``make pnr UNIT=chj_btb`` on the RTL of commit ``657d008``) ran
 with a hold margin of 30 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), so that the hold repairs

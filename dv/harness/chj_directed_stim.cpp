@@ -969,10 +969,20 @@ class BimodalScenario : public Scenario {
       const bool sets_apart = (loop_ & 0x3FF) != (window_ & 0x3FF) && (loop_ & 0x3FF) != ((window_ + 1) & 0x3FF);
       if (sets_apart && loop_idx != idx0 && loop_idx != idx2 && exit_idx != idx0 && exit_idx != idx2) break;
     }
+    // Place a prologue whose taken conditional leads to the window, in a set and row of its own
+    prologue_ = loop_ + 0x233;
+    for (;; ++prologue_) {
+      const uint16_t prologue_idx = BimIndex(Pc(prologue_, 0), a, kModeShared);
+      const uint16_t loop_idx = BimIndex(Pc(loop_, 0), a, kModeShared);
+      const bool sets_apart = (prologue_ & 0x3FF) != (window_ & 0x3FF) &&
+                              (prologue_ & 0x3FF) != ((window_ + 1) & 0x3FF) && (prologue_ & 0x3FF) != (loop_ & 0x3FF);
+      if (sets_apart && prologue_idx != idx0 && prologue_idx != idx2 && prologue_idx != loop_idx) break;
+    }
     Program& p = core_.thread(0).program;
     p.Add(Pc(window_, 4), kBrCond, Pc(loop_, 0), true);
     p.Add(Pc(window_ + 1, 0), kBrJal, Pc(loop_, 0));
     p.Add(Pc(loop_, 0), kBrJal, Pc(loop_, 0));
+    p.Add(Pc(prologue_, 2), kBrCond, Pc(window_, 0), true);
     core_.retire_latency = 8 + rng_() % 6;
   }
 
@@ -983,18 +993,19 @@ class BimodalScenario : public Scenario {
     uint8_t start_slot;
     bool outcome;
     bool expect_taken;
+    bool via_prologue;
   };
 
   static const std::array<Phase, 8>& Phases() {
     static const std::array<Phase, 8> phases{{
-        {"A allocates the branch", kAsidA, 0, true, false},
-        {"A trains the counter down", kAsidA, 0, false, true},
-        {"A trains to strongly not-taken", kAsidA, 0, false, false},
-        {"A predicts not-taken", kAsidA, 0, false, false},
-        {"B allocates its own entry from slot 2", kAsidB, 2, true, false},
-        {"B predicts A's PC with the reset counter", kAsidB, 0, true, true},
-        {"B follows its own row", kAsidB, 0, true, true},
-        {"A reads B's row as the reset value", kAsidA, 0, false, true},
+        {"A allocates the branch", kAsidA, 0, true, false, false},
+        {"A trains the counter down", kAsidA, 0, false, true, false},
+        {"A trains to strongly not-taken", kAsidA, 0, false, false, false},
+        {"A predicts not-taken", kAsidA, 0, false, false, false},
+        {"B allocates its own entry from slot 2", kAsidB, 2, true, false, false},
+        {"B predicts A's PC with the reset counter", kAsidB, 0, true, true, false},
+        {"B follows its own row", kAsidB, 0, true, true, false},
+        {"A reads B's row as the reset value", kAsidA, 0, false, true, true},
     }};
     return phases;
   }
@@ -1039,6 +1050,7 @@ class BimodalScenario : public Scenario {
     if (state_ != State::kFirst) return;
     const Phase& phase = Phases()[phase_];
     const uint64_t pc = Pc(window_, phase.start_slot);
+    if (phase.via_prologue && f.pc != pc) return;
     const FetchOut expected =
         phase.expect_taken ? Request(0, f.fsn, pc, 4, kBrCond, true, Pc(loop_, 0))
                            : Request(0, f.fsn, pc, 15, kBrNone, false, Pc(window_ + 1, 0));
@@ -1059,7 +1071,11 @@ class BimodalScenario : public Scenario {
     phase_ = phase;
     const Phase& p = Phases()[phase];
     core_.thread(0).program.branches[Pc(window_, 4)].taken = p.outcome;
-    core_.Start(0, Pc(window_, p.start_slot), kUser, p.asid);
+
+    // Reach the window behind a taken conditional when the phase must miss A's tagged entry
+    // A start clears the histories, so A's TAGE entry, allocated at the empty history of an earlier
+    // phase, would otherwise hit and hide the bimodal row.
+    core_.Start(0, p.via_prologue ? Pc(prologue_, 0) : Pc(window_, p.start_slot), kUser, p.asid);
     phase_start_ = now_;
     state_ = State::kFirst;
     Next(phase + 1);
@@ -1087,6 +1103,7 @@ class BimodalScenario : public Scenario {
 
   uint64_t window_ = 0;
   uint64_t loop_ = 0;
+  uint64_t prologue_ = 0;
   State state_ = State::kIdle;
   int phase_ = 0;
   uint64_t phase_start_ = 0;
