@@ -35,7 +35,7 @@ bind chj_ftq chj_ftq_check u_ftq_check (
     .i_entry_end_slot   (u_entries.entry_end_slot_r),
     .i_entry_redirected (u_entries.entry_redirected_r),
     .i_entry_hist_mark  (u_entries.entry_mark_r),
-    .i_hist_clear       (repair_clear_r),
+    .i_hist_clear       (repair_clear),
     .i_trunc_pend       (u_entries.trunc_pend_r),
     .i_trunc_pend_entry (u_entries.trunc_pend_entry_r),
     .i_trunc_pend_slot  (u_entries.trunc_pend_slot_r),

@@ -113,8 +113,6 @@ module chj_ftq
   slot_t                                             pd_end_slot;
   slot_t                                             ex_start_slot;
   slot_t                                             ex_end_slot;
-  logic                                              pd_hist_mark;
-  logic                                              ex_hist_mark;
   ftq_idx_t                                          pres_entry;
   logic                                              pres_redirected;
   slot_t                                             pres_end_slot;
@@ -165,7 +163,11 @@ module chj_ftq
   logic         [ NUM_THREADS-1:0]                   repair_valid_r;
   logic         [ NUM_THREADS-1:0]                   repair_restore_r;
   logic         [ NUM_THREADS-1:0]                   repair_apply_r;
-  logic         [ NUM_THREADS-1:0]                   repair_clear_r;
+  logic         [ NUM_THREADS-1:0]                   repair_ctx_clear_r;
+  logic         [ NUM_THREADS-1:0]                   repair_mark_check_r;
+  ftq_idx_t     [ NUM_THREADS-1:0]                   repair_mark_entry_r;
+  logic         [ NUM_THREADS-1:0]                   repair_mark;
+  logic         [ NUM_THREADS-1:0]                   repair_clear;
   logic         [ NUM_THREADS-1:0]                   repair_half_r;
   slot_t        [ NUM_THREADS-1:0]                   repair_slot_r;
   br_type_e     [ NUM_THREADS-1:0]                   repair_type_r;
@@ -349,15 +351,15 @@ module chj_ftq
       .i_trunc_entry    (trunc_entry),
       .i_trunc_src      (trunc_src),
       .i_queue_clear    (i_queue_clear),
-      .i_hist_clear     (repair_clear_r),
+      .i_hist_clear     (repair_clear),
       .i_pd_entry       (pd_entry),
       .o_pd_start_slot  (pd_start_slot),
       .o_pd_end_slot    (pd_end_slot),
-      .o_pd_hist_mark   (pd_hist_mark),
       .i_ex_entry       (ex_entry),
       .o_ex_start_slot  (ex_start_slot),
       .o_ex_end_slot    (ex_end_slot),
-      .o_ex_hist_mark   (ex_hist_mark),
+      .i_mark_entry     (repair_mark_entry_r),
+      .o_mark           (repair_mark),
       .i_lane_entry     (lane_entry),
       .o_lane_start_slot(lane_start_slot),
       .o_lane_redirected(lane_redirected),
@@ -493,27 +495,38 @@ module chj_ftq
 
   // Register each thread's repair, the checkpoint follows from the array one cycle later
   // A start, an execute mispredict that changes the context and a mispredict at a block marked
-  // by an earlier clear clear the histories. The marks and the context change are known before
-  // the range checks, so only the final select waits for them.
+  // by an earlier clear clear the histories.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      repair_valid_r   <= '0;
-      repair_restore_r <= '0;
-      repair_apply_r   <= '0;
-      repair_clear_r   <= '0;
+      repair_valid_r      <= '0;
+      repair_restore_r    <= '0;
+      repair_apply_r      <= '0;
+      repair_ctx_clear_r  <= '0;
+      repair_mark_check_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        repair_valid_r[t] <= mispredict[t] || start[t];
-        repair_restore_r[t] <= mispredict[t] || (start[t] && start_restore[t]);
-        repair_apply_r[t] <= mispredict[t];
-        repair_clear_r[t]   <= start[t] || (mispredict[t]
-            && (pd_wins[t] ? pd_hist_mark : (ex_hist_mark || i_ex_ctx_change)));
+        repair_valid_r[t]      <= mispredict[t] || start[t];
+        repair_restore_r[t]    <= mispredict[t] || (start[t] && start_restore[t]);
+        repair_apply_r[t]      <= mispredict[t];
+        repair_ctx_clear_r[t]  <= start[t] || (mispredict[t] && !pd_wins[t] && i_ex_ctx_change);
+        repair_mark_check_r[t] <= mispredict[t];
       end
+    end
+  end
+
+  // Read the mark of a mispredicted block in the repair cycle
+  // The mark is read from the registered entry, so that the redirect's entry decode, which the
+  // range checks wait for, drives no mark mux. The marks then also hold a clear presented in the
+  // acceptance cycle, and the block itself is in flight, so no write has removed its mark.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      repair_clear[t] = repair_ctx_clear_r[t] || (repair_mark_check_r[t] && repair_mark[t]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
+      repair_mark_entry_r[t] <= trunc_entry[t];
       repair_half_r[t]  <= repair_entry[t][FTQ_IDX_W-1];
       repair_slot_r[t]  <= trunc_src[t].slot;
       repair_type_r[t]  <= trunc_src[t].br_type;
@@ -528,7 +541,7 @@ module chj_ftq
       o_repair[t].valid   = repair_valid_r[t];
       o_repair[t].restore = repair_restore_r[t];
       o_repair[t].apply   = repair_apply_r[t];
-      o_repair[t].clear   = repair_clear_r[t];
+      o_repair[t].clear   = repair_clear[t];
       o_repair[t].ckpt    = ckpt_rdata[repair_half_r[t]];
       o_repair[t].slot    = repair_slot_r[t];
       o_repair[t].br_type = repair_type_r[t];
@@ -720,18 +733,18 @@ module chj_ftq
         !repair_apply_r[t] || (repair_valid_r[t] && repair_restore_r[t]));
 
     a_clear_with_repair :
-    assert property (@(posedge clk) disable iff (!rst_n) !repair_clear_r[t] || repair_valid_r[t]);
+    assert property (@(posedge clk) disable iff (!rst_n) !repair_clear[t] || repair_valid_r[t]);
 
     a_start_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(repair_valid_r[t] && !repair_apply_r[t]) || repair_clear_r[t]);
+        !(repair_valid_r[t] && !repair_apply_r[t]) || repair_clear[t]);
 
     c_clear_at_mark :
     cover property (@(posedge clk) disable iff (!rst_n)
-        mispredict[t] && (pd_wins[t] ? pd_hist_mark : ex_hist_mark && !i_ex_ctx_change));
+        repair_mark_check_r[t] && repair_mark[t] && !repair_ctx_clear_r[t]);
 
     c_mispredict_beside_clear :
-    cover property (@(posedge clk) disable iff (!rst_n) mispredict[t] && repair_clear_r[t]);
+    cover property (@(posedge clk) disable iff (!rst_n) mispredict[t] && repair_clear[t]);
 
     // The top registers the retire port, so a record that acts here was presented at the top in the
     // cycle before. A block-end record frees only a block that was chosen since the last rewind, or
@@ -784,7 +797,7 @@ module chj_ftq
       clear_count_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (repair_clear_r[t]) begin
+        if (repair_clear[t]) begin
           clear_count_r[t] <= clear_count_r[t] + CLEAR_COUNT_W'(1);
         end
       end
@@ -801,7 +814,7 @@ module chj_ftq
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_clear_assert
     a_restore_after_clear :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(repair_valid_r[t] && repair_restore_r[t] && !repair_clear_r[t])
+        !(repair_valid_r[t] && repair_restore_r[t] && !repair_clear[t])
         || entry_clears_r[repair_entry_r[t]] == clear_count_r[t]);
   end
 

@@ -24,15 +24,17 @@ module chj_ftq_entries
     input logic         [NUM_THREADS-1:0] i_queue_clear,
     input logic         [NUM_THREADS-1:0] i_hist_clear,
 
-    // Redirect range checks and history clear marks
+    // Redirect range checks
     input  ftq_idx_t i_pd_entry,
     output slot_t    o_pd_start_slot,
     output slot_t    o_pd_end_slot,
-    output logic     o_pd_hist_mark,
     input  ftq_idx_t i_ex_entry,
     output slot_t    o_ex_start_slot,
     output slot_t    o_ex_end_slot,
-    output logic     o_ex_hist_mark,
+
+    // History clear marks of the repaired blocks
+    input  ftq_idx_t [NUM_THREADS-1:0] i_mark_entry,
+    output logic     [NUM_THREADS-1:0] o_mark,
 
     // Retire lanes
     input  ftq_idx_t [RETIRE_LANES-1:0] i_lane_entry,
@@ -319,9 +321,12 @@ module chj_ftq_entries
     end
   end
 
-  // Read the marks for the redirects, with the clear of this cycle already applied
-  assign o_pd_hist_mark = entry_mark_r[i_pd_entry] || mark_set[i_pd_entry];
-  assign o_ex_hist_mark = entry_mark_r[i_ex_entry] || mark_set[i_ex_entry];
+  // Read the marks of the repaired blocks
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      o_mark[t] = entry_mark_r[i_mark_entry[t]];
+    end
+  end
 
   // Read the block ends for the redirect range checks
   always_comb begin

@@ -167,9 +167,10 @@ check that was not made.
 
 | kind | issue | reason |
 |---|---|---|
-| Design limit | The FTQ's other per-entry fields (64 x 18 flop bits: start and end slots, redirected and push flags, context, stale bit, history clear mark) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
+| Design limit | The FTQ's other per-entry fields (64 x 18 flop bits: start and end slots, redirected and push flags, context, stale bit, history clear mark) stay in flops beside the truncated-end arrays | the range checks read the slots and the clear mark, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
+| Design limit | After an execute mispredict has moved a thread from context X to Y, a predecode mispredict at an older block of X squashes Y's path but leaves the thread in context Y, so X's code is predicted and trained in Y's entries until the core presents the execute redirect that returns the thread to X (design review case 43). The histories are cleared at that predecode redirect | a predecode redirect never changes the context, and the interface requires an execute redirect whenever the privilege or ASID changes |
 | Design limit | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout) meet it only in the checks that the flow repairs. These three were laid out on the RTL of commit `5ddf3bc`, whose files of the three units are those of release 1.0 (the package has since gained functions and ID fields that they do not use), and no layout was run again on `97955b0`. `chj_btb` and `chj_tage` meet the repaired checks with the port clock pins that the flow picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. The routed `chj_hist` (`make pnr UNIT=chj_hist`, RTL of `c9f75b2`) misses by -41.0 ps setup at WC (72 endpoints from `i_repair` into `o_hist`) and -25.4 ps hold at BC, after two layouts that reached routing, both before the port clock moved onto the tree. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%, on the FTQ RTL of release 1.0) passed global routing with -745.3 ps of WC setup on 151 endpoints and was ended in detailed routing by a restart of the machine, and it was not run again. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. The repair path of the histories takes its checkpoint from an input with a 1,000 ps budget. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
+| Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout) meet it only in the checks that the flow repairs. These three were laid out on the RTL of commit `5ddf3bc`, whose files of the three units are those of release 1.0 (the package has since gained functions and ID fields that they do not use), and no layout was run again on `97955b0`. `chj_btb` and `chj_tage` meet the repaired checks with the port clock pins that the flow picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. `chj_hist` meets the target in every check on the current RTL (fourth layout, Measured results), after two earlier layouts that reached routing missed it. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%, on the FTQ RTL of release 1.0) passed global routing with -745.3 ps of WC setup on 151 endpoints and was ended in detailed routing by a restart of the machine. No layout of `chj_ftq` was run on the current RTL, which adds the history clear marks to the unit. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
 | Design limit | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the shares that `make perf` measures stay above the 45% target |
 | Design limit | `launch_dropped` is large under the dispatch programs (3,031 to 21,387 a run with pre-computation on, `make perf` on commit `97955b0`) | two launches a lane and eight chains; the launch width and the chain count were not changed |
 | Design limit | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
