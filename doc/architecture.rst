@@ -225,10 +225,10 @@ in one cycle. The arrays of 32 rows or more are held as follows.
        every context
    * - FTQ per-entry fields (``chj_ftq_entries``)
      - 64 x 18
-     - Flops. The range checks read the slots and the clear mark, and the snoop checks the
-       context, in the cycle in which the FSN arrives. Both retire lanes and the presented block
-       read the end slot and the flags in one cycle, and a selective walk sets every stale bit,
-       and a history clear every clear mark, of its thread in one cycle
+     - Flops. The range checks read the slots, and the snoop checks the context, in the cycle
+       in which the FSN arrives. Both retire lanes and the presented block read the end slot and
+       the flags in one cycle, and a selective walk sets every stale bit, and a history clear
+       every clear mark, of its thread in one cycle
    * - Use-alternate counters (``chj_tage``)
      - 64 x 4
      - Flops. A flop clear resets the counters of every covered context
@@ -873,12 +873,14 @@ choice, from the same index as the request array, and the block is presented in 
 A truncation written in the choice cycle was accepted in the cycle before, so the presented block
 must carry it. It is forwarded from a register, because the array returns the old row.
 
-The other per-entry fields stay in flops. The range checks read the start and end slots and the
-clear mark, and the snoop checks the context, in the cycle in which the redirect's or the load's
-FSN arrives, so an array read would come one cycle too late. The end slot, the redirected flag and
-the push flag are also read by both retire lanes and the presented block in one cycle, and a
-selective walk sets the stale bits, and a history clear the clear marks, of every entry of its
-thread in one cycle.
+The other per-entry fields stay in flops. The range checks read the start and end slots, and the
+snoop checks the context, in the cycle in which the redirect's or the load's FSN arrives, so an
+array read would come one cycle too late. The end slot, the redirected flag and the push flag are
+also read by both retire lanes and the presented block in one cycle, and a selective walk sets
+the stale bits, and a history clear the clear marks, of every entry of its thread in one cycle.
+The clear mark of a mispredicted block is read in the repair cycle c+1 from the registered entry,
+which keeps it off the range checks, and by then it also holds the marks of a clear presented in
+c.
 
 The metadata is 410 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need

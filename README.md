@@ -48,10 +48,40 @@ These runs were made on that commit:
 Release 1.0 is not laid out as a block, and no layout was run again on its RTL. Of the units laid
 out on earlier commits, `chj_ittage` meets the layout target in every check, `chj_btb` and
 `chj_tage` meet it only in the checks that the flow repairs, and `chj_hist` and `chj_ftq` miss it.
+On the RTL after the release, `chj_hist` meets it (below).
 The whole design has not been synthesized in one run on this RTL. The arbiter, FTQ and
 correspondence proofs are proved by induction only at reduced sizes and are bounded at the
 shipped sizes. The known issues at the end list every such limit and every check that was not
 run.
+
+## Isolation fixes after release 1.0
+
+The RTL on main differs from release 1.0 by four fixes of tenant isolation and one of an
+assertion. Each has top-level tests against the reference model that fail on the release RTL
+(design review cases 36 to 43 in `doc/design_review.rst`):
+
+- A context-ID reuse under quiesce, before the drain of a mode change or FLUSH, walks its context
+  ID as at any other time, so no pre-computation load of the old ASID is sent with the new ASID.
+- A thread's global and path histories, buffer included, are cleared at every context change and
+  at a mispredict at a block predicted before such a clear, so the predictions of one context do
+  not depend on what another executed. An ASID that misses the thread's map is a context change,
+  and a replay never changes the context.
+- The walk epoch steps once per selective walk, however often reuses restart it, so restarts
+  cannot wrap it and let a stale update train an entry that a new ASID sees.
+- Two assertions of the training write unit no longer fire after a legal one-cycle reset.
+
+These runs were made on the current RTL:
+
+| run | result |
+|---|---|
+| `.ci/run` (lint, unit testbenches, top-level and program tests, elaboration, proofs, mutant rows) | @@CI@@ |
+| `make synth-units`, then `make sta-top` | every unit with registers keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, the least 291.6 ps in `chj_ras`. The whole block, timed from the unit netlists, keeps 246.5 ps on its worst path, 3.5 ps under the 250 ps margin on 30 endpoints (Measured results) |
+| `make pnr UNIT=chj_hist`, then `make pnr-report` | the routed history unit meets the layout target in every check (Measured results) |
+| `make perf`, which runs `make isolation` too | every figure of Measured results the same as on the release RTL: the four performance targets met, and thread 0's stream bit-identical in all 8 partitioned runs (189,234 requests) |
+
+Not run on the current RTL: `make coverage`, `make gls`, `make formal-long`, `make mutants-all`
+and `make synth`, and no layout of `chj_ftq`, whose history clear marks are new. Their figures
+below are those of release 1.0 and name its commit.
 
 ## What works today
 
@@ -60,7 +90,7 @@ run.
 | Prediction pipeline s0 to s2, 64-entry zero-bubble L0 BTB, 2-bubble override | built, tested at the top level |
 | 4,096-entry 4-way main BTB in RAM wrappers, hit sorting, straddling branches | built, own testbench and top level |
 | TAGE: context-tagged bimodal base and six tagged tables on 8 to 256 history bits, use-alternate per context | built, tested at the top level |
-| Global and path histories with folded registers, checkpoint and exact repair on every redirect | built, own testbench, top level and proof |
+| Global and path histories with folded registers, checkpoint and exact repair on every redirect, cleared at every context change | built, own testbench, top level and proof |
 | ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
 | Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench, top level and proof |
 | Dependence predictor with its link table in 1R1W arrays and filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench, top level and FSN proof (by induction at a reduced size) |
@@ -142,11 +172,12 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units were routed on earlier commits, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_ittage` (RTL of `5ddf3bc`) has no negative slack in any check (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` (second layout) and `chj_tage` (third layout, both RTL of `5ddf3bc`) have none in the checks that the flow repairs, but with each far-side register at the other end of the tree hold is -34.4 ps at BC on `chj_btb` and -197.6 ps at BC on `chj_tage`. `chj_hist` (RTL of `c9f75b2`) misses by -41.0 ps setup at WC and -25.4 ps hold at BC. `chj_ftq` has no routed figures. The figures of every layout are in `doc/verification.rst` | `make pnr UNIT=<unit>` then `make pnr-report`, layouts of commit `ecdd5cc` (RTL of `5ddf3bc`) and of the RTL of `c9f75b2`, far-end hold from the final timing of `f22daac` on the same routed designs |
-| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement, and the release meets it at the top: timed whole from its unit netlists (586,264 cells), no endpoint and no through-unit pin group lies below 250 ps. The worst path has 309.4 ps, from the walk register of `chj_iso_ctrl` through the training unit's write request and the arbiter's grant into the correspondence s2 register. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`, 925.4 ps at the top), are parts of paths between units, which the top-level timing judges. Of the routed units only `chj_ittage` meets the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `97955b0` |
+| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units were routed, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_hist` (fourth layout, on the current RTL of the unit, commit `c5038d2`) has no negative slack in any check: worst setup +42.4 ps at WC, worst hold +25.0 ps at BC and far-end hold +15.0 ps at BC. `chj_ittage` (RTL of `5ddf3bc`) has none either (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` (second layout) and `chj_tage` (third layout, both RTL of `5ddf3bc`) have none in the checks that the flow repairs, but with each far-side register at the other end of the tree hold is -34.4 ps at BC on `chj_btb` and -197.6 ps at BC on `chj_tage`. `chj_ftq` has no routed figures. The figures of every layout are in `doc/verification.rst` | `make pnr UNIT=<unit>` then `make pnr-report`: the `chj_hist` layout of commit `c5038d2`, the others of commit `ecdd5cc` (RTL of `5ddf3bc`), far-end hold of those from the final timing of `f22daac` on the same routed designs |
+| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement. Release 1.0 met it at the top (worst path 309.4 ps, commit `97955b0`). The current RTL misses it by 3.5 ps: timed whole from its unit netlists (587,901 cells), it keeps 246.5 ps on 30 endpoints, all on paths from the mode register of `chj_iso_ctrl` through the FTQ's execute redirect output and the engine's completion into the correspondence s2 register, and at least 277.2 ps on every other path. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges. Of the routed units `chj_hist` and `chj_ittage` meet the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `b622090` (release figure: commit `97955b0`) |
 
 The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
-which also ran `make isolation`.
+which also ran `make isolation`. A run on the RTL of commit `b622090`, with the isolation fixes,
+gave every figure of this section again.
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
@@ -167,7 +198,8 @@ check that was not made.
 
 | kind | issue | reason |
 |---|---|---|
-| Design limit | The FTQ's other per-entry fields (64 x 18 flop bits: start and end slots, redirected and push flags, context, stale bit, history clear mark) stay in flops beside the truncated-end arrays | the range checks read the slots and the clear mark, and the snoop checks the context, in the cycle in which the FSN arrives, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
+| Design limit | The FTQ's other per-entry fields (64 x 18 flop bits: start and end slots, redirected and push flags, context, stale bit, history clear mark) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, and a history clear sets every clear mark of its thread in one cycle, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
+| Design limit | The block misses the specification's 250 ps timing margin at 2.5 ns WC before placement by 3.5 ps: `make sta-top` on commit `b622090` gives 246.5 ps on 30 endpoints, from the mode register of `chj_iso_ctrl` through the FTQ's `o_redirect_ex` and the engine's `o_complete` into the correspondence s2 register. The first run on the isolation fixes gave 225.4 ps on 52 endpoints through the FTQ's predecode output, which the second moved to 343.7 ps by reading the history clear mark in the repair cycle | the same section kept 339.4 ps on release 1.0. The FTQ's unit netlist is slower on its redirect outputs since the history clear marks were added (`i_ex_redirect` to `o_snoop_chk` -524.4 ps alone against -420.1 ps), and the clock itself keeps positive slack. Two attempts were made, and the miss is listed instead of a third |
 | Design limit | After an execute mispredict has moved a thread from context X to Y, a predecode mispredict at an older block of X squashes Y's path but leaves the thread in context Y, so X's code is predicted and trained in Y's entries until the core presents the execute redirect that returns the thread to X (design review case 43). The histories are cleared at that predecode redirect | a predecode redirect never changes the context, and the interface requires an execute redirect whenever the privilege or ASID changes |
 | Design limit | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
 | Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout) meet it only in the checks that the flow repairs. These three were laid out on the RTL of commit `5ddf3bc`, whose files of the three units are those of release 1.0 (the package has since gained functions and ID fields that they do not use), and no layout was run again on `97955b0`. `chj_btb` and `chj_tage` meet the repaired checks with the port clock pins that the flow picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. `chj_hist` meets the target in every check on the current RTL (fourth layout, Measured results), after two earlier layouts that reached routing missed it. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%, on the FTQ RTL of release 1.0) passed global routing with -745.3 ps of WC setup on 151 endpoints and was ended in detailed routing by a restart of the machine. No layout of `chj_ftq` was run on the current RTL, which adds the history clear marks to the unit. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
@@ -180,8 +212,9 @@ check that was not made.
 | Design limit | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | Design limit | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
 | Not run | `make synth` of the whole design was not run on the release RTL (commit `97955b0`). Its last complete run, on the RTL of commit `766371c`, before this release's port registers, FTQ arrays, learning stage and slot-path changes, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the release RTL the 15 units of the top, each synthesized alone, have 584,637 cells, 52,160 flop bits and 135 macros in 122,462.8 µm² without the top glue (`make synth-units` on commit `97955b0`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side (32 units in 26 min 40 s, four at a time), and `make sta-top` times the block from their netlists |
-| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together. `chj_hist` (34,569 cells on the release RTL) has been laid out only on the RTL of commit `c9f75b2` | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
-| Not run | Eight RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_iso_ctrl`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and the formatter breaks these expressions less readably |
+| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input and which is laid out on the current RTL. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
+| Not run | Seven RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and the formatter breaks these expressions less readably |
+| Not run | `make coverage`, `make gls`, `make formal-long` and `make mutants-all` were not run on the RTL after release 1.0, so the history clear, the clear marks of the FTQ and the epoch step of `chj_iso_ctrl` have no coverage figures, no gate-level replay and no bounded proof at the shipped sizes, and the routed `chj_hist` of commit `c5038d2` was not replayed. The tests, proofs and mutant rows of CI ran on it | each takes from half an hour to several hours here, and the layout, the unit synthesis, the top-level timing and `make perf` were run on the new RTL first |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1. The 75 replays of the release (commit `97955b0`, one to eleven tests a unit, all passing) never checked these fields, because their qualifier was never 1: in `chj_btb` the fourth sorted hit, in `chj_tage` the provider of slot 1 and the training reads of slot 1 and of table 6 of slot 0, in `chj_train` the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in `chj_apb_regs` the flush command fields and in `chj_iso_ctrl` the flop clear of thread 0. Twelve of the 75 replays cover only the first 8,000 to 20,000 cycles of their trace. The routed netlists of the `chj_btb`, `chj_ittage`, `chj_tage` and `chj_hist` layouts were replayed on earlier commits only, because no layout was run on the release RTL, and the whole block has not been replayed | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at under 20 cycles a second on the shared machine (`chj_corr` and `chj_dep_pred` took 555 s and 592 s for the 9,813 cycles of `readahead_contention`, recording included), so long traces are cut with `GLS_REPLAY_CYCLES` |
 | Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes (runs outside the make targets, described in commit `60ce802`); the reduced sizes keep the same rules, as the verification document explains |
