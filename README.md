@@ -173,7 +173,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units were routed, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_hist` (fourth layout, on the current RTL of the unit, commit `c5038d2`) has no negative slack in any check: worst setup +42.4 ps at WC, worst hold +25.0 ps at BC and far-end hold +15.0 ps at BC. `chj_ittage` (RTL of `5ddf3bc`) has none either (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` (second layout) and `chj_tage` (third layout, both RTL of `5ddf3bc`) have none in the checks that the flow repairs, but with each far-side register at the other end of the tree hold is -34.4 ps at BC on `chj_btb` and -197.6 ps at BC on `chj_tage`. `chj_ftq` has no routed figures. The figures of every layout are in `doc/verification.rst` | `make pnr UNIT=<unit>` then `make pnr-report`: the `chj_hist` layout of commit `c5038d2`, the others of commit `ecdd5cc` (RTL of `5ddf3bc`), far-end hold of those from the final timing of `f22daac` on the same routed designs |
-| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement. Release 1.0 met it at the top (worst path 309.4 ps, commit `97955b0`). The current RTL misses it by 3.5 ps: timed whole from its unit netlists (587,901 cells), it keeps 246.5 ps on 30 endpoints, all on paths from the mode register of `chj_iso_ctrl` through the FTQ's execute redirect output and the engine's completion into the correspondence s2 register, and at least 277.2 ps on every other path. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges. Of the routed units `chj_hist` and `chj_ittage` meet the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `b622090` (release figure: commit `97955b0`) |
+| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement. Release 1.0 met it at the top (worst path 309.4 ps, commit `97955b0`). The current RTL misses it by 3.5 ps: timed whole from its unit netlists (587,901 cells), it keeps 246.5 ps on 30 endpoints, all on paths from the mode register of `chj_iso_ctrl` through the FTQ's execute redirect output and the engine's completion into the correspondence s2 register, and no other endpoint lies below 250 ps. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges. Of the routed units `chj_hist` and `chj_ittage` meet the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `b622090` (release figure: commit `97955b0`) |
 
 The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
 which also ran `make isolation`. A run on the RTL of commit `b622090`, with the isolation fixes,
