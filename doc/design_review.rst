@@ -560,8 +560,8 @@ them. Where no test checks a part of a fix, the row says so.
        folds.
      - medium
      - At every clear the FTQ sets a clear mark on the thread's blocks, and a mispredict at a
-       marked block clears instead of restoring. A mispredict accepted in the cycle of the
-       clear already reads the new marks.
+       marked block clears instead of restoring. The mark is read in the repair cycle, so a
+       mispredict accepted in the cycle of a clear finds the marks that the clear set.
      - built
      - Top-level ``hist_tenant_older_single`` (seed 571) and ``hist_tenant_older_shared`` (572),
        ``make test-ftq`` test ``repair``, the proof ``ftq.sby:step_marks`` and the assertion

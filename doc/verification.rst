@@ -2365,6 +2365,25 @@ drop, ``i_redirect_pd`` to ``o_launch``, at -180.6 ps. At the BC corner only ``c
 negative setup slack before placement (-16.6 ps, total -33.2 ps). The timing script reports no BC
 path, so those endpoints are not named.
 
+After the isolation fixes, ``make synth-units SYNTH_UNITS_JOBS=4`` on the RTL of commit
+``b622090`` took 10 minutes 59 seconds on the 8-core machine while ``make perf`` shared it. Four
+units changed, and every other unit gave the figures of the table above again:
+
+===================  =======  =========  ======  =========  =============  ===============
+Unit                 Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
+===================  =======  =========  ======  =========  =============  ===============
+``chj_ftq``           29,613      2,000      54    8,022.2          339.6           -524.4
+``chj_ftq_entries``   13,668      1,371       2    1,835.8        1,082.3            174.1
+``chj_hist``          35,674      1,530       0    3,712.6          737.9             none
+``chj_iso_ctrl``       4,789        417       0      559.7          835.3            -66.5
+===================  =======  =========  ======  =========  =============  ===============
+
+The 15 units of ``CHJ_TOP_UNITS`` then have 586,274 cells, 52,228 flop bits and 135 macros in
+122,642.2 um2. The FTQ's 66 new flop bits are the clear marks of its entries and the clear of each
+thread's repair. Its worst input-output path runs from ``i_ex_redirect`` to ``o_snoop_chk``, and
+that of ``chj_iso_ctrl`` from ``i_ex_redirect`` to ``o_ex_ctx_change``, which now also says whether
+the ASID missed the map. Every registered path of every unit still keeps at least 250 ps.
+
 Top-level timing
 ~~~~~~~~~~~~~~~~
 
@@ -2509,7 +2528,27 @@ paths that the units show alone keep more at the top: ``chj_train``'s ``i_rec`` 
 ``i_walk_hold`` to ``o_events`` 1452.0 ps and ``i_redirect_pd`` to ``o_launch`` 1406.5 ps. The
 repair into the histories keeps 1481.7 ps at the top before placement, because the checkpoint
 leaves FTQ registers, whereas the routed ``chj_hist`` alone (RTL of ``c9f75b2``) missed by 41.0 ps
-under the 1,000 ps budget of its input.
+under the 1,000 ps budget of its input. Its fourth layout meets that budget.
+
+Figures after the isolation fixes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make sta-top`` on the unit run above, in one checkout of commit ``b622090``, took 17 minutes 8
+seconds with the unit run and linked 587,901 cells. The block misses the 250 ps margin by 3.5 ps.
+30 endpoints keep 246.5 ps, all on paths from the mode register of ``chj_iso_ctrl`` through the
+FTQ's ``i_mode`` to ``o_redirect_ex`` group and the engine's ``i_redirect_ex`` to ``o_complete``
+group into the correspondence s2 register, and no other endpoint lies below 250 ps. The named
+rows are ``repair`` 1509.7 ps, ``redirect`` 277.2 ps and ``snoop`` 1507.2 ps, and the walk path
+of the release keeps 338.6 ps.
+
+A first run, on the units of commit ``27af0ac``, read the clear mark of a redirected block beside
+the range checks, from the redirect's entry decode. It gave 225.4 ps on 52 endpoints through the
+FTQ's ``i_mode`` to ``o_redirect_pd`` group (314.5 ps on the release). Commit ``b622090`` reads
+the mark in the repair cycle from the registered entry instead, and that group now keeps 343.7 ps,
+but the execute output of the same section keeps 246.5 ps, against 339.4 ps on the release. The
+FTQ's own input-output paths to its redirect and snoop outputs are slower in its netlist since the
+marks were added (``i_ex_redirect`` to ``o_snoop_chk`` -524.4 ps against -420.1 ps), and no third
+attempt was made. The miss is listed in the README's known issues.
 
 Changes to top-level paths
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2562,6 +2601,16 @@ repair.
        learning update
      - 315.0 ps on the same path
      - 0
+   * - ``27af0ac``
+     - The isolation fixes: history clears, clear marks read beside the FTQ's range checks, and
+       the map-miss context change
+     - 225.4 ps, mode register through the FTQ's predecode output, the engine and the
+       correspondence check
+     - 52
+   * - ``b622090``
+     - The clear mark read in the repair cycle from the registered entry
+     - 246.5 ps, the same path through the FTQ's execute output
+     - 30
 
 On ``a241631`` a second chain ran from the FTQ tail pointers through the arbiter, s0 and the L0
 lookup into the s1 registers of the pipeline and the histories (-224.6 ps). After ``5a0fe46`` the
