@@ -56,9 +56,9 @@ run.
 
 ## Isolation fixes after release 1.0
 
-The RTL on main differs from release 1.0 by four fixes of tenant isolation and one of an
-assertion. Each has top-level tests against the reference model that fail on the release RTL
-(design review cases 36 to 43 in `doc/design_review.rst`):
+The RTL on main differs from release 1.0 by three fixes of tenant isolation and one of two
+assertions. They come with top-level tests against the reference model that fail on the release
+RTL, and design review cases 36 to 43 in `doc/design_review.rst` name what covers each part:
 
 - A context-ID reuse under quiesce, before the drain of a mode change or FLUSH, walks its context
   ID as at any other time, so no pre-computation load of the old ASID is sent with the new ASID.
@@ -74,7 +74,7 @@ These runs were made on the current RTL:
 
 | run | result |
 |---|---|
-| `.ci/run` (lint, unit testbenches, top-level and program tests, elaboration, proofs, mutant rows) | @@CI@@ |
+| `.ci/run` on a clean clone of commit `5e445ae` (the RTL of `b622090`) with an empty HOME, tools already installed | passed in 12 min 55 s: lint, elaboration, every unit testbench, 93 top-level and 42 program tests against the model, 24 proofs in 59 s and 30 of 30 mutant rows killed |
 | `make synth-units`, then `make sta-top` | every unit with registers keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, the least 291.6 ps in `chj_ras`. The whole block, timed from the unit netlists, keeps 246.5 ps on its worst path, 3.5 ps under the 250 ps margin on 30 endpoints (Measured results) |
 | `make pnr UNIT=chj_hist`, then `make pnr-report` | the routed history unit meets the layout target in every check (Measured results) |
 | `make perf`, which runs `make isolation` too | every figure of Measured results the same as on the release RTL: the four performance targets met, and thread 0's stream bit-identical in all 8 partitioned runs (189,234 requests) |
