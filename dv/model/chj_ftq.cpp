@@ -196,7 +196,7 @@ void Ftq::EvaluateRedirects(const PortsIn& in, CycleWires& wires, IsoCtrl& iso,
     // misses the map changes the context even when its new context ID equals the current one.
     const Context current = pipe.thread(t).ctx;
     if (redirect.source == kSourceExecute && redirect.kind != kRedirReplay) {
-      const bool mapped = iso.AsidMapped(t, in.ex_redirect.asid);
+      const bool mapped = iso.MappedCid(t, in.ex_redirect.asid) >= 0;
       redirect.ctx.tid = static_cast<uint8_t>(t);
       redirect.ctx.priv = in.ex_redirect.priv & 3;
       redirect.ctx.cid = iso.LookupCid(t, in.ex_redirect.asid);

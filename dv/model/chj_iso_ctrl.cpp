@@ -77,17 +77,16 @@ void IsoCtrl::Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, con
   }
 }
 
-bool IsoCtrl::AsidMapped(int tid, uint16_t asid) const {
+int IsoCtrl::MappedCid(int tid, uint16_t asid) const {
   for (int i = 0; i < kCidsPerThread; ++i) {
-    if (state_.cid_valid[tid][i] && state_.cid_asid[tid][i] == asid) return true;
+    if (state_.cid_valid[tid][i] && state_.cid_asid[tid][i] == asid) return i;
   }
-  return false;
+  return -1;
 }
 
 uint8_t IsoCtrl::LookupCid(int tid, uint16_t asid) const {
-  for (int i = 0; i < kCidsPerThread; ++i) {
-    if (state_.cid_valid[tid][i] && state_.cid_asid[tid][i] == asid) return static_cast<uint8_t>(i);
-  }
+  const int mapped = MappedCid(tid, asid);
+  if (mapped >= 0) return static_cast<uint8_t>(mapped);
   for (int i = 0; i < kCidsPerThread; ++i) {
     if (!state_.cid_valid[tid][i]) return static_cast<uint8_t>(i);
   }
@@ -95,9 +94,7 @@ uint8_t IsoCtrl::LookupCid(int tid, uint16_t asid) const {
 }
 
 void IsoCtrl::AcceptAsid(CycleWires& wires, int tid, uint16_t asid) {
-  for (int i = 0; i < kCidsPerThread; ++i) {
-    if (state_.cid_valid[tid][i] && state_.cid_asid[tid][i] == asid) return;
-  }
+  if (MappedCid(tid, asid) >= 0) return;
   for (int i = 0; i < kCidsPerThread; ++i) {
     if (!state_.cid_valid[tid][i]) {
       next_.cid_valid[tid][i] = true;
@@ -138,13 +135,7 @@ IsoCtrl::FlushOutcome IsoCtrl::JudgeFlush(uint32_t value) const {
   if (state_.mode == kModeSingle && tid == 1) return FlushOutcome::kRefused;
   if (state_.walker[tid].active) return FlushOutcome::kRefused;
   if (kind == kFlushThreadPriv && priv == 2) return FlushOutcome::kRefused;
-  if (kind == kFlushThreadAsid) {
-    bool mapped = false;
-    for (int i = 0; i < kCidsPerThread; ++i) {
-      mapped = mapped || (state_.cid_valid[tid][i] && state_.cid_asid[tid][i] == asid);
-    }
-    if (!mapped) return FlushOutcome::kNothing;
-  }
+  if (kind == kFlushThreadAsid && MappedCid(tid, asid) < 0) return FlushOutcome::kNothing;
   return FlushOutcome::kWalk;
 }
 
@@ -170,12 +161,7 @@ void IsoCtrl::ApplyFlush(CycleWires& wires, uint32_t value) {
   sel.tid = (value >> 3) & 1u;
   sel.priv = (value >> 4) & 3u;
   if (sel.kind == kFlushThreadAsid) {
-    const uint16_t asid = static_cast<uint16_t>(value >> 16);
-    for (int i = 0; i < kCidsPerThread; ++i) {
-      if (state_.cid_valid[sel.tid][i] && state_.cid_asid[sel.tid][i] == asid) {
-        sel.cid = static_cast<uint8_t>(i);
-      }
-    }
+    sel.cid = static_cast<uint8_t>(MappedCid(sel.tid, static_cast<uint16_t>(value >> 16)));
   }
   RequestWalk(wires, sel.tid, sel, true);
 }
@@ -183,7 +169,6 @@ void IsoCtrl::ApplyFlush(CycleWires& wires, uint32_t value) {
 void IsoCtrl::RequestWalk(CycleWires& wires, int tid, const FlushSel& sel, bool command) {
   Walker& walker = next_.walker[tid];
   const bool restart = state_.walker[tid].active || requested_[tid];
-
   walker.active = true;
   walker.age = 1;
   walker.step = 0;

@@ -548,7 +548,7 @@ class IsoCtrl {
 
   void Reset();
   void Begin(CycleWires& wires, const Ftq& ftq, const PredPipe& pipe, const Train& train);
-  bool AsidMapped(int tid, uint16_t asid) const;
+  int MappedCid(int tid, uint16_t asid) const;  // context ID that holds the ASID, or -1
   uint8_t LookupCid(int tid, uint16_t asid) const;
   void AcceptAsid(CycleWires& wires, int tid, uint16_t asid);
   void RequestMode(uint8_t mode);
