@@ -163,9 +163,8 @@ module chj_ftq
   logic         [ NUM_THREADS-1:0]                   repair_valid_r;
   logic         [ NUM_THREADS-1:0]                   repair_restore_r;
   logic         [ NUM_THREADS-1:0]                   repair_apply_r;
-  logic         [ NUM_THREADS-1:0]                   repair_ctx_clear_r;
-  logic         [ NUM_THREADS-1:0]                   repair_mark_check_r;
-  ftq_idx_t     [ NUM_THREADS-1:0]                   repair_mark_entry_r;
+  logic         [ NUM_THREADS-1:0]                   repair_ctx_change_r;
+  logic         [ NUM_THREADS-1:0]                   repair_start;
   logic         [ NUM_THREADS-1:0]                   repair_mark;
   logic         [ NUM_THREADS-1:0]                   repair_clear;
   logic         [ NUM_THREADS-1:0]                   repair_half_r;
@@ -358,8 +357,7 @@ module chj_ftq
       .i_ex_entry       (ex_entry),
       .o_ex_start_slot  (ex_start_slot),
       .o_ex_end_slot    (ex_end_slot),
-      .i_mark_entry     (repair_mark_entry_r),
-      .o_mark           (repair_mark),
+      .o_trunc_mark     (repair_mark),
       .i_lane_entry     (lane_entry),
       .o_lane_start_slot(lane_start_slot),
       .o_lane_redirected(lane_redirected),
@@ -494,39 +492,38 @@ module chj_ftq
   end
 
   // Register each thread's repair, the checkpoint follows from the array one cycle later
-  // A start, an execute mispredict that changes the context and a mispredict at a block marked
-  // by an earlier clear clear the histories.
+  // The context change is taken beside the winner select of the other repair fields, so that no
+  // new gate loads the acceptance of either redirect.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       repair_valid_r      <= '0;
       repair_restore_r    <= '0;
       repair_apply_r      <= '0;
-      repair_ctx_clear_r  <= '0;
-      repair_mark_check_r <= '0;
+      repair_ctx_change_r <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         repair_valid_r[t]      <= mispredict[t] || start[t];
         repair_restore_r[t]    <= mispredict[t] || (start[t] && start_restore[t]);
         repair_apply_r[t]      <= mispredict[t];
-        repair_ctx_clear_r[t]  <= start[t] || (mispredict[t] && !pd_wins[t] && i_ex_ctx_change);
-        repair_mark_check_r[t] <= mispredict[t];
+        repair_ctx_change_r[t] <= !pd_wins[t] && i_ex_ctx_change;
       end
     end
   end
 
-  // Read the mark of a mispredicted block in the repair cycle
-  // The mark is read from the registered entry, so that the redirect's entry decode, which the
-  // range checks wait for, drives no mark mux. The marks then also hold a clear presented in the
-  // acceptance cycle, and the block itself is in flight, so no write has removed its mark.
+  // Clear the histories in the repair cycle
+  // A start, an execute mispredict that changes the context and a mispredict at a block marked
+  // by an earlier clear clear the histories. The mark is read at the held truncation of the
+  // same mispredict.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      repair_clear[t] = repair_ctx_clear_r[t] || (repair_mark_check_r[t] && repair_mark[t]);
+      repair_start[t] = repair_valid_r[t] && !repair_apply_r[t];
+      repair_clear[t] = repair_start[t] || repair_mark[t]
+          || (repair_apply_r[t] && repair_ctx_change_r[t]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      repair_mark_entry_r[t] <= trunc_entry[t];
       repair_half_r[t]  <= repair_entry[t][FTQ_IDX_W-1];
       repair_slot_r[t]  <= trunc_src[t].slot;
       repair_type_r[t]  <= trunc_src[t].br_type;
@@ -739,9 +736,11 @@ module chj_ftq
     assert property (@(posedge clk) disable iff (!rst_n)
         !(repair_valid_r[t] && !repair_apply_r[t]) || repair_clear[t]);
 
+    a_mark_with_apply :
+    assert property (@(posedge clk) disable iff (!rst_n) !repair_mark[t] || repair_apply_r[t]);
+
     c_clear_at_mark :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        repair_mark_check_r[t] && repair_mark[t] && !repair_ctx_clear_r[t]);
+    cover property (@(posedge clk) disable iff (!rst_n) repair_mark[t] && !repair_ctx_change_r[t]);
 
     c_mispredict_beside_clear :
     cover property (@(posedge clk) disable iff (!rst_n) mispredict[t] && repair_clear[t]);

@@ -32,9 +32,8 @@ module chj_ftq_entries
     output slot_t    o_ex_start_slot,
     output slot_t    o_ex_end_slot,
 
-    // History clear marks of the repaired blocks
-    input  ftq_idx_t [NUM_THREADS-1:0] i_mark_entry,
-    output logic     [NUM_THREADS-1:0] o_mark,
+    // History clear mark of each thread's held truncation
+    output logic [NUM_THREADS-1:0] o_trunc_mark,
 
     // Retire lanes
     input  ftq_idx_t [RETIRE_LANES-1:0] i_lane_entry,
@@ -87,6 +86,7 @@ module chj_ftq_entries
   logic       [  FTQ_DEPTH-1:0]                entry_stale_r;
   logic       [  FTQ_DEPTH-1:0]                stale_set;
   logic       [  FTQ_DEPTH-1:0]                entry_mark_r;
+  logic       [     HALVES-1:0]                mark_half;
   logic       [  FTQ_DEPTH-1:0]                mark_set;
   logic       [NUM_THREADS-1:0][HALF_ROWS-1:0] tail_row_r;
   logic       [NUM_THREADS-1:0]                tail_high_r;
@@ -296,13 +296,18 @@ module chj_ftq_entries
   // Mark the blocks of a thread predicted before its history clear
   // The mark goes on every entry of the thread's half, because an entry out of flight is
   // written before it is read again. No block of the thread is written in the clear cycle.
+  // The mode picks the clear of each half once, so that the mode input drives two selects and
+  // not one per entry.
   always_comb begin
-    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+    for (int half = 0; half < HALVES; half++) begin
       if (i_mode == MODE_SINGLE) begin
-        mark_set[entry] = i_hist_clear[0];
+        mark_half[half] = i_hist_clear[0];
       end else begin
-        mark_set[entry] = i_hist_clear[entry/HALF_ROWS];
+        mark_half[half] = i_hist_clear[half];
       end
+    end
+    for (int entry = 0; entry < FTQ_DEPTH; entry++) begin
+      mark_set[entry] = mark_half[entry/HALF_ROWS];
     end
   end
 
@@ -321,10 +326,13 @@ module chj_ftq_entries
     end
   end
 
-  // Read the marks of the repaired blocks
+  // Read the mark of each held truncation's block
+  // The held entry is the registered mispredict, so the mark read waits for no redirect decode.
+  // The marks already hold a clear presented in the acceptance cycle, and the block is in flight,
+  // so no write has removed its mark.
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
-      o_mark[t] = entry_mark_r[i_mark_entry[t]];
+      o_trunc_mark[t] = trunc_pend_r[t] && entry_mark_r[trunc_pend_entry_r[t]];
     end
   end
 
