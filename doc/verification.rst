@@ -455,6 +455,9 @@ also compares the design with the model in every cycle, so a run that fails that
 the target too. ``make isolation-model`` runs the same sets against the model alone. ``make perf``
 runs ``make isolation`` after the other measured targets.
 
+``make perf`` was run on the release commit ``97955b0`` and on commit ``b622090``. Both runs met
+every target and printed the same figures, which the README gives under measured results.
+
 Tests
 -----
 
@@ -1499,6 +1502,9 @@ files are those of ``97955b0``. Those of ``make formal-long`` come from one run 
 target on the release commit ``97955b0``, its four proofs side by side on a machine that also ran
 synthesis, coverage and the performance runs. That run failed, because ``ftq.sby:bmc`` was cut off
 undecided, and the FTQ figure comes from a second run of that proof alone (below).
+``make formal-long`` has not been run on the current RTL (commit ``b622090``). The ``make formal``
+proofs, ``ftq.sby:step_marks`` among them, passed in the ``.ci/run`` of commit ``5e445ae``, whose
+RTL is that of ``b622090`` (make targets, below).
 
 Every assumption is a port contract of the interface document or an input contract of the
 architecture document, and the checker names it in a comment. Reset is asserted in the first
@@ -2279,6 +2285,20 @@ CI (``.ci/run``) runs ``make lint test elab formal mutants MUTANT_FLAGS=--no-bas
 ``dv/scripts/setup_tools.sh`` has installed the RISC-V compiler and Spike. ``test-trace`` and
 ``test-programs`` need both, and they fail when either is missing.
 
+Two runs of ``.ci/run`` are recorded, each on a clean clone with an empty HOME and the tools
+already in ``$CHJ_TOOLS``, on the 8-core machine:
+
+================================  ===========  ===============  =============  ======  ===============
+Commit                            Wall time    Top-level tests  Program tests  Proofs  Mutant rows
+================================  ===========  ===============  =============  ======  ===============
+``e78bd6d`` (RTL of ``97955b0``)  13 min 50 s  71               42             23      30 of 30 killed
+``5e445ae`` (RTL of ``b622090``)  12 min 55 s  93               42             24      30 of 30 killed
+================================  ===========  ===============  =============  ======  ===============
+
+Both runs passed. The run on ``e78bd6d`` had the machine to itself, and its make command took
+829 s, of which ``make formal`` took 60 s and the mutant rows 312 s. On ``5e445ae`` the 24 proofs
+took 59 s.
+
 Synthesis and layout
 --------------------
 
@@ -2547,8 +2567,8 @@ FTQ's ``i_mode`` to ``o_redirect_pd`` group (314.5 ps on the release). Commit ``
 the mark in the repair cycle from the registered entry instead, and that group now keeps 343.7 ps,
 but the execute output of the same section keeps 246.5 ps, against 339.4 ps on the release. The
 FTQ's own input-output paths to its redirect and snoop outputs are slower in its netlist since the
-marks were added (``i_ex_redirect`` to ``o_snoop_chk`` -524.4 ps against -420.1 ps), and no third
-attempt was made. The miss is listed in the README's known issues.
+marks were added (``i_ex_redirect`` to ``o_snoop_chk`` -524.4 ps against -420.1 ps). The miss is
+listed in the README's known issues.
 
 Changes to top-level paths
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3357,11 +3377,12 @@ were each confirmed on their own by ``make mutants``, which runs one test per ro
 
 In the ``.ci/run`` of the release, on commit ``e78bd6d``, whose RTL is that of ``97955b0``,
 ``make mutants MUTANT_FLAGS=--no-baseline`` killed all 30 rows, each by the test that its row
-names, in 312 s with eight rows at a time on an otherwise idle machine.
+names, in 312 s with eight rows at a time on an otherwise idle machine. The ``.ci/run`` on commit
+``5e445ae``, whose RTL is that of ``b622090``, killed all 30 rows as well.
 
 Results
 -------
 
-Apart from the flow runs, the gate-level runs, the proofs, the coverage figures and the mutant run
-above, this document describes the tests and records no results. The README gives the measured
-figures and the known issues.
+Apart from the CI runs, the performance runs, the flow runs, the gate-level runs, the proofs, the
+coverage figures and the mutant runs above, this document describes the tests and records no
+results. The README gives the measured figures and the known issues.
