@@ -27,77 +27,27 @@ ports are registered, so each such input acts in the cycle after the core presen
             └──────── write slot ─────────── chj_train ◄── metadata ──────────┘
 ```
 
-## Release 1.0
+## Features
 
-Release 1.0 is the RTL of commit `97955b0`. Its ID register reads 0x43484A10: design code "CHJ",
-major release 1 and minor release 0 in fields that `doc/interface.rst` and `sw/chj_bpu_regs.h`
-name. Every feature of the table below is built, and the top-level and program tests compare the
-block with the C++ reference model at the ports, cycle by cycle.
-
-These runs were made on that commit:
-
-| run | result |
-|---|---|
-| `.ci/run` on a clean clone with an empty HOME, on the idle 8-core machine | passed in 13 min 50 s on commit `e78bd6d`, whose RTL is that of `97955b0`: lint, elaboration, every unit testbench, 71 top-level and 42 program tests against the model, 23 proofs and 30 of 30 mutant rows killed |
-| `make perf`, which runs `make isolation` too, and `make isolation` alone | the four performance targets of the requirements met (Measured results). Thread 0's stream was bit-identical in all 8 partitioned runs |
-| `make coverage`, every unit, top-level and program test in one run | every RTL file at 100% of its line and branch points after the listed unreachable points. 345 of 349 functional bins were hit, and the other 4 cannot be hit |
-| `make synth-units`, then `make sta-top` | every unit with registers (30 of 32) keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, and the whole block, timed from the unit netlists, keeps at least 309.4 ps on every path |
-| `make gls` | 75 gate-level replays of recorded top-level and program traffic on the synthesized netlists of all 15 units of the block and three of their parts, all passing |
-| `make formal-long` | the arbiter bounded at depth 30 (338 s), the FTQ pointers at 24 (214 s) and the correspondence unit at 4 (290 s), with no counterexample. The full-size FTQ payload run was cut off undecided at the target's 30-minute limit of that commit, and a second run of it alone with a longer limit bounded it at depth 7 (2,151 s). The target now allows each proof an hour, and it has not been run whole with that limit |
-
-Release 1.0 is not laid out as a block, and no layout was run again on its RTL. Of the units laid
-out on earlier commits, `chj_ittage` meets the layout target in every check, `chj_btb` and
-`chj_tage` meet it only in the checks that the flow repairs, and `chj_hist` and `chj_ftq` miss it.
-On the RTL after the release, `chj_hist` meets it (below).
-The whole design has not been synthesized in one run on this RTL. The arbiter, FTQ and
-correspondence proofs are proved by induction only at reduced sizes and are bounded at the
-shipped sizes. The known issues at the end list every such limit and every check that was not
-run.
-
-## Isolation fixes after release 1.0
-
-The RTL on main differs from release 1.0 by three fixes of tenant isolation and one of two
-assertions. They come with top-level tests against the reference model that fail on the release
-RTL, and design review cases 36 to 43 in `doc/design_review.rst` name what covers each part:
-
-- A context-ID reuse under quiesce, before the drain of a mode change or FLUSH, walks its context
-  ID as at any other time, so no pre-computation load of the old ASID is sent with the new ASID.
-- A thread's global and path histories, buffer included, are cleared at every context change and
-  at a mispredict at a block predicted before such a clear, so the predictions of one context do
-  not depend on what another executed. An ASID that misses the thread's map is a context change,
-  and a replay never changes the context.
-- The walk epoch steps once per selective walk, however often reuses restart it, so restarts
-  cannot wrap it and let a stale update train an entry that a new ASID sees.
-- Two assertions of the training write unit no longer fire after a legal one-cycle reset.
-
-These runs were made on the current RTL:
-
-| run | result |
-|---|---|
-| `.ci/run` on a clean clone of commit `5e445ae` (the RTL of `b622090`) with an empty HOME, tools already installed | passed in 12 min 55 s: lint, elaboration, every unit testbench, 93 top-level and 42 program tests against the model, 24 proofs in 59 s and 30 of 30 mutant rows killed |
-| `make synth-units`, then `make sta-top` | every unit with registers keeps at least 250 ps on its registered paths at 2.5 ns WC before placement, the least 291.6 ps in `chj_ras`. The whole block, timed from the unit netlists, keeps 246.5 ps on its worst path, 3.5 ps under the 250 ps margin on 30 endpoints (Measured results) |
-| `make pnr UNIT=chj_hist`, then `make pnr-report` | the routed history unit meets the layout target in every check (Measured results) |
-| `make perf`, which runs `make isolation` too | every figure of Measured results the same as on the release RTL: the four performance targets met, and thread 0's stream bit-identical in all 8 partitioned runs (189,234 requests) |
-
-Not run on the current RTL: `make coverage`, `make gls`, `make formal-long`, `make mutants-all`
-and `make synth`, and no layout of `chj_ftq`, whose history clear marks are new. Their figures
-below are those of release 1.0 and name its commit.
-
-## What works today
+The RTL is release 1.0 (commit `97955b0`) with later fixes to tenant isolation, and the table
+below describes it as it stands. Its ID register reads 0x43484A10, which is design code "CHJ" and
+release 1.0 in fields that `doc/interface.rst` and `sw/chj_bpu_regs.h` name. Every feature of
+the table is built, and the top-level and program tests compare the block with the C++ reference
+model at the ports, cycle by cycle.
 
 | feature | state |
 |---|---|
 | Prediction pipeline s0 to s2, 64-entry zero-bubble L0 BTB, 2-bubble override | built, tested at the top level |
 | 4,096-entry 4-way main BTB in RAM wrappers, hit sorting, straddling branches | built, own testbench and top level |
 | TAGE: context-tagged bimodal base and six tagged tables on 8 to 256 history bits, use-alternate per context | built, tested at the top level |
-| Global and path histories with folded registers, checkpoint and exact repair on every redirect, cleared at every context change | built, own testbench, top level and proof |
+| Global and path histories with folded registers, checkpoint and exact repair on every redirect, cleared at every context change (an ASID that misses the thread's map is one, a replay never is) and at a mispredict at a block predicted before such a clear | built, own testbench, top level and proof |
 | ITTAGE: four tables on path histories of 4 to 32 taken branches, trained on its own prediction | built, tested at the top level |
 | Return stacks: 32-entry committed stack and 32-entry speculative queue per thread, bottom-of-stack repair, context tags | built, own testbench, top level and proof |
 | Dependence predictor with its link table in 1R1W arrays and filtered 8-entry learning queues, pre-computation engine (8 chains, two address generators, stride lookahead) and correspondence unit (POT, PBT, wait rule, FSN wraparound scrub) | built, correspondence testbench, top level and FSN proof (by induction at a reduced size) |
 | 64-entry FTQ: squash, replay, start, two retires a cycle, issue with backpressure, snoop checks | built, own testbench, top level and proofs (by induction at a reduced size) |
 | Retire training with write filtering and two-cycle write slots for TAGE and ITTAGE allocation | built, tested at the top level |
 | SMT arbiter with stall-aware round-robin on registered stall hints and the 15-of-32 credit guarantee | built, top level and credit-floor proof (by induction at a reduced size) |
-| Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, context-ID reuse | built, tested at the top level |
+| Single-thread, shared and partitioned modes, with every index bit that partitioned mode gives up kept in the tag, mode changes under traffic, flush commands, selective walks, and context-ID reuse walked at any time, also under quiesce. A thread's walk epoch steps once per selective walk, however often reuses restart it | built, tested at the top level |
 | APB registers behind one wait state, ID register with the release number, 40 event counters per thread (indirect mispredictions split by cause), C header `sw/chj_bpu_regs.h` | built, tested at the top level through the C header, which the harness takes every register offset and field from |
 
 The specification is in `doc/`: `interface.rst` (ports, contracts, registers), `architecture.rst`
@@ -123,9 +73,6 @@ make gls GLS_UNIT=chj_hist       # gate-level replay of one unit in Icarus (outs
 `.ci/run` installs the tools with `dv/scripts/setup_tools.sh` into `$CHJ_TOOLS` (default
 `/tmp/chj-tools`) and runs the test command above. Each Verilator build runs `VERILATOR_JOBS` jobs,
 the number of cores unless you set it (`make test VERILATOR_JOBS=2` on a shared machine).
-On a clean clone of commit `e78bd6d` (the RTL of release 1.0) with an empty HOME, `.ci/run` took
-13 min 50 s on the otherwise idle 8-core machine used here (its make command 829 s, `make formal`
-60 s for 23 proofs, the 30 mutant rows 312 s), with the tools already in `$CHJ_TOOLS`.
 
 `make lint` runs Verilator `-Wall` and slang on the simulation build and on the synthesis build,
 with the waivers and their reasons in `rtl/lint_waivers.vlt`. `make elab` reads the design into
@@ -172,12 +119,11 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | return mispredictions with pre-computation on within 10 of those with it off, in every dispatch program | equal in eight of nine, one more in `vcall_list_shuffled` (15 off, 16 on) | `make perf` (`dv/scripts/run_pce_perf.sh`) |
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
-| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units were routed, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_hist` (fourth layout, on the current RTL of the unit, commit `c5038d2`) has no negative slack in any check: worst setup +42.4 ps at WC, worst hold +25.0 ps at BC and far-end hold +15.0 ps at BC. `chj_ittage` (RTL of `5ddf3bc`) has none either (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` (second layout) and `chj_tage` (third layout, both RTL of `5ddf3bc`) have none in the checks that the flow repairs, but with each far-side register at the other end of the tree hold is -34.4 ps at BC on `chj_btb` and -197.6 ps at BC on `chj_tage`. `chj_ftq` has no routed figures. The figures of every layout are in `doc/verification.rst` | `make pnr UNIT=<unit>` then `make pnr-report`: the `chj_hist` layout of commit `c5038d2`, the others of commit `ecdd5cc` (RTL of `5ddf3bc`), far-end hold of those from the final timing of `f22daac` on the same routed designs |
-| about 400 MHz on ASAP7 | the specification asks for a 250 ps margin at 2.5 ns WC before placement. Release 1.0 met it at the top (worst path 309.4 ps, commit `97955b0`). The current RTL misses it by 3.5 ps: timed whole from its unit netlists (587,901 cells), it keeps 246.5 ps on 30 endpoints, all on paths from the mode register of `chj_iso_ctrl` through the FTQ's execute redirect output and the engine's completion into the correspondence s2 register, and no other endpoint lies below 250 ps. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges. Of the routed units `chj_hist` and `chj_ittage` meet the layout target (row above) | `make synth-units` then `make sta-top` in one checkout of commit `b622090` (release figure: commit `97955b0`) |
+| every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units are routed, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_hist` has no negative slack in any check (worst setup +42.4 ps at WC, worst hold +25.0 ps at BC, far-end hold +15.0 ps at BC), and neither has `chj_ittage` (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` and `chj_tage` have none in the checks that the flow repairs. With each far-side register at the other end of the clock tree, hold is -34.4 ps at BC on `chj_btb`'s `o_resp` and -110.7 ps at WC and -197.6 ps at BC on `chj_tage`'s ports, and with the port clock pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. `chj_ftq` has no routed layout. Its latest layout (30% utilization, on the FTQ RTL of release 1.0) passed global routing with -745.3 ps of WC setup on 151 endpoints and did not finish detailed routing | `make pnr UNIT=<unit>`, then `make pnr-report`. `chj_hist` on commit `c5038d2`, whose `chj_hist.sv` and package are those of the current RTL. `chj_btb`, `chj_tage` and `chj_ittage` on commit `ecdd5cc` (RTL of `5ddf3bc`, whose files of these units are those of the current RTL), with the far-end hold from the final timing of `f22daac` on the same routed designs. `chj_ftq` on commit `cf3de68`. `doc/verification.rst` gives the figures of every layout |
+| about 400 MHz on ASAP7, which the specification states as a 250 ps margin at 2.5 ns WC before placement | not met. Timed whole from its unit netlists (587,901 cells), the block keeps 246.5 ps on its worst path. The 30 endpoints below 250 ps all lie on paths from the mode register of `chj_iso_ctrl` through the FTQ's execute redirect output and the engine's completion into the correspondence s2 register. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges | `make synth-units`, then `make sta-top`, in one checkout of commit `b622090` |
 
-The `make perf` figures come from one `make perf` run on commit `97955b0`, the release's RTL,
-which also ran `make isolation`. A run on the RTL of commit `b622090`, with the isolation fixes,
-gave every figure of this section again.
+The `make perf` figures of this section come from one `make perf` run on commit `b622090`, which
+also ran `make isolation`. A run on release commit `97955b0` gave the same figures.
 
 `make perf` also prints, for every program, the conditional, indirect and return mispredictions
 from the APB counters (`perf_mispredicts_*`), the indirect mispredictions split by cause and the
@@ -187,22 +133,51 @@ after their call was predicted) and wait-limit misses (29 to 273). The run fails
 more than 1% of its learning requests. The most that any of the nine dropped is 19 of 16,894
 (`vcall_list_sorted` with pre-computation on, 0.1%), and the other eight dropped none.
 `vcall_list_long` is not one of the four. Its pre-computation runs in `make perf` have 300 indirect
-misses with pre-computation on against 431 with it off. These figures come from the same `make perf` run
-on commit `97955b0`.
+misses with pre-computation on against 431 with it off.
+
+### Runs on the current RTL
+
+The current RTL is that of commit `b622090`. These runs were made on it:
+
+| run | commit | result |
+|---|---|---|
+| `.ci/run` on a clean clone with an empty HOME, tools already installed | `5e445ae`, whose RTL is that of `b622090` | passed in 12 min 55 s. Lint, elaboration, every unit testbench, 93 top-level and 42 program tests against the model, 24 proofs in 59 s and 30 of 30 mutant rows killed |
+| `make synth-units`, then `make sta-top` | `b622090` | every unit with registers keeps at least 250 ps on its registered paths, and the block misses the 250 ps margin (target table above) |
+| `make perf`, which runs `make isolation` too | `b622090` | the four performance targets met, and thread 0's stream bit-identical in all 8 partitioned runs |
+| `make pnr UNIT=chj_hist`, then `make pnr-report` | `c5038d2`, whose `chj_hist.sv` and package are those of `b622090` | the routed history unit meets the layout target in every check |
+
+### Runs on release 1.0 only
+
+These runs were made on release commit `97955b0` and have not been repeated on the current RTL:
+
+| run | result |
+|---|---|
+| `make coverage` over every unit testbench and the 71 top-level and 42 program tests of the release | every RTL file at 100% of its line and branch points after the listed unreachable points. 345 of 349 functional bins were hit, and the other 4 cannot be hit |
+| `make gls` | 75 gate-level replays of recorded top-level and program traffic on the synthesized netlists of all 15 units of the block and three of their parts, all passing |
+| `make formal-long` | the arbiter bounded at depth 30 (338 s), the FTQ pointers at 24 (214 s) and the correspondence unit at 4 (290 s), with no counterexample. The full-size FTQ payload proof, run alone with a cut-off above 30 minutes, is bounded at depth 7 (2,151 s). The target, which allows each proof an hour, has not been run whole with that limit |
+
+### Not run on the current RTL
+
+- `make coverage`
+- `make gls`, on the synthesized units and on the routed `chj_hist`
+- `make formal-long`
+- `make mutants-all` (the 30 rows that `make mutants` ran in CI are every row of the table)
+- `make synth` of the whole design, which has not been run on the release RTL either
+- `make pnr` of any unit but `chj_hist`, `chj_ftq` among them
 
 ## Known issues
 
 A design limit is something that the RTL or its testbenches do not do, or a target that the RTL
-misses. A row marked not run names a figure that was not measured on this release's RTL, or a
+misses. A row marked not run names a figure that was not measured on the current RTL, or a
 check that was not made.
 
 | kind | issue | reason |
 |---|---|---|
 | Design limit | The FTQ's other per-entry fields (64 x 18 flop bits: start and end slots, redirected and push flags, context, stale bit, history clear mark) stay in flops beside the truncated-end arrays | the range checks read the slots, and the snoop checks the context, in the cycle in which the FSN arrives, and a history clear sets every clear mark of its thread in one cycle, so an array would move them one cycle later. The two retire lanes and the presented block also read the end slot and flags in one cycle (architecture, FTQ storage) |
-| Design limit | The block misses the specification's 250 ps timing margin at 2.5 ns WC before placement by 3.5 ps: `make sta-top` on commit `b622090` gives 246.5 ps on 30 endpoints, from the mode register of `chj_iso_ctrl` through the FTQ's `o_redirect_ex` and the engine's `o_complete` into the correspondence s2 register. The first run on the isolation fixes gave 225.4 ps on 52 endpoints through the FTQ's predecode output, which the second moved to 343.7 ps by reading the history clear mark in the repair cycle | the same section kept 339.4 ps on release 1.0. The FTQ's unit netlist is slower on its redirect outputs since the history clear marks were added (`i_ex_redirect` to `o_snoop_chk` -524.4 ps alone against -420.1 ps), and the clock itself keeps positive slack. Two attempts were made, and the miss is listed instead of a third |
+| Design limit | The block misses the specification's 250 ps timing margin at 2.5 ns WC before placement on the paths that Measured results names, from the mode register of `chj_iso_ctrl` through the FTQ's `o_redirect_ex` and the engine's `o_complete` into the correspondence s2 register | the history clear marks lengthen the FTQ's redirect outputs. Its `i_ex_redirect` to `o_snoop_chk` path has -524.4 ps in the unit alone against -420.1 ps in release 1.0, where the `i_mode` to `o_redirect_ex` pin group keeps 339.4 ps at the top. Every path of the block keeps positive slack at 2.5 ns, so only the margin is missed |
 | Design limit | After an execute mispredict has moved a thread from context X to Y, a predecode mispredict at an older block of X squashes Y's path but leaves the thread in context Y, so X's code is predicted and trained in Y's entries until the core presents the execute redirect that returns the thread to X (design review case 43). The histories are cleared at that predecode redirect | a predecode redirect never changes the context, and the interface requires an execute redirect whenever the privilege or ASID changes |
 | Design limit | The POT, the PBT keys, the L0, the return stacks, the stride table, the histories and the event counters stay in flops | each is searched, cleared in one cycle, or read or written more than once a cycle (architecture, Storage) |
-| Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, and `chj_btb` (second layout) and `chj_tage` (third layout) meet it only in the checks that the flow repairs. These three were laid out on the RTL of commit `5ddf3bc`, whose files of the three units are those of release 1.0 (the package has since gained functions and ID fields that they do not use), and no layout was run again on `97955b0`. `chj_btb` and `chj_tage` meet the repaired checks with the port clock pins that the flow picked after clock-tree synthesis. With each far-side register at the other end of the tree, hold fails on `chj_btb`'s `o_resp` at BC (-34.4 ps) and on `chj_tage`'s ports at both corners (-110.7 ps at WC, -197.6 ps at BC, across a tree that reaches its registers and macros between 166.1 ps and 527.1 ps). With the pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. `chj_hist` meets the target in every check on the current RTL (fourth layout, Measured results), after two earlier layouts that reached routing missed it. The first `chj_btb` layout (RTL of `657d008`) missed by -24.6 ps setup at WC and -71.7 ps hold at BC with the old port clock. The earlier `chj_tage` layouts, on RTL before its use-alternate change, missed by -163.2 ps setup at WC after placement (`i_use_alt_upd` to `use_alt_r`). `chj_ftq` has no routed figures after two layouts: the first (40% utilization) stopped in global routing with 301 overflows and -584.9 ps of WC setup after clock-tree synthesis, and the second (30%, on the FTQ RTL of release 1.0) passed global routing with -745.3 ps of WC setup on 151 endpoints and was ended in detailed routing by a restart of the machine. No layout of `chj_ftq` was run on the current RTL, which adds the history clear marks to the unit. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis; OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
+| Design limit | Of the units with RAM macros, `chj_ittage` meets the layout target, `chj_btb` and `chj_tage` meet it only in the checks that the flow repairs, and `chj_ftq` has no routed layout (Measured results). No layout of `chj_ftq` has been run on the current RTL, whose FTQ holds the history clear marks. The top is not assembled | the port delays of a unit laid out alone are referenced to the clock pins of its own first and last register (`syn/port_clock.tcl`), picked once after clock-tree synthesis. OpenSTA keeps one reference pin per port, so the repairs see hold only against the setup-side register, and the far-end check of the final timing is not repaired. The BTB's response leaves its macros through the bank select, tag compares and sort with 17.3 ps to spare. The FTQ's worst path runs from `i_mode` through the unit to `o_fetch_req`, which the budget of a unit alone leaves 500 ps less the skew between its reference pins, and which `make sta-top` times whole from the mode register of `chj_iso_ctrl`. One layout is run at a time here, for 20 minutes (`chj_ittage`) to four hours, and `chj_btb`'s detailed routing took 16.2 GB |
 | Design limit | A thread held by the two-cycle hold rule is not covered by the 15-of-32 guarantee in a window that contains a held cycle: `hold_mutual` prints 14 as the lowest charge of a window in which a thread had a request in every cycle | a held thread wants nothing, by the rule; the shares that `make perf` measures stay above the 45% target |
 | Design limit | `launch_dropped` is large under the dispatch programs (3,031 to 21,387 a run with pre-computation on, `make perf` on commit `97955b0`) | two launches a lane and eight chains; the launch width and the chain count were not changed |
 | Design limit | A learning request is also filtered when its link has lost confidence since the producer's launch read, so that learning waits until the producer is snooped again | the filter reads a snapshot taken at the producer's launch read (96 bits a producer-window entry). Reading the table instead would need four more read copies of the link arrays and move the filter and its counts one cycle later, so the snapshot stays |
@@ -211,16 +186,16 @@ check that was not made.
 | Design limit | A start redirect discards the training of a partly retired head block | the block never sends its block-end record |
 | Design limit | The dependence units keep flop-clear checks of their own beside the shared `chj_clear_check` | the table applies clears one cycle late and the window checks only clears under a walk hold, which the shared checker does not take |
 | Design limit | The unit testbenches take no waveform option | a waveform needs dump calls at every clock edge in each testbench |
-| Not run | `make synth` of the whole design was not run on the release RTL (commit `97955b0`). Its last complete run, on the RTL of commit `766371c`, before this release's port registers, FTQ arrays, learning stage and slot-path changes, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the release RTL the 15 units of the top, each synthesized alone, have 584,637 cells, 52,160 flop bits and 135 macros in 122,462.8 µm² without the top glue (`make synth-units` on commit `97955b0`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side (32 units in 26 min 40 s, four at a time), and `make sta-top` times the block from their netlists |
-| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on the release RTL (commit `97955b0`) gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,625 and `chj_smt_arb` 703, and 584,637 for all 15 units together | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,245 on the release RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input and which is laid out on the current RTL. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
+| Not run | `make synth` of the whole design has not been run on the current or the release RTL. Its last complete run, on the RTL of commit `766371c`, before the port registers, FTQ arrays, learning stage and slot-path changes of release 1.0, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the current RTL the 15 units of the top, each synthesized alone, have 586,274 cells, 52,228 flop bits and 135 macros in 122,642.2 µm² without the top glue (`make synth-units` on commit `b622090`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side, and `make sta-top` times the block from their netlists |
+| Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on commit `b622090` gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,789 and `chj_smt_arb` 703, and 586,274 for all 15 units together | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,613 on the current RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
 | Not run | Seven RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and the formatter breaks these expressions less readably |
-| Not run | `make coverage`, `make gls`, `make formal-long` and `make mutants-all` were not run on the RTL after release 1.0, so the history clear, the clear marks of the FTQ and the epoch step of `chj_iso_ctrl` have no coverage figures, no gate-level replay and no bounded proof at the shipped sizes, and the routed `chj_hist` of commit `c5038d2` was not replayed. The tests, proofs and mutant rows of CI ran on it | each takes from half an hour to several hours here, and the layout, the unit synthesis, the top-level timing and `make perf` were run on the new RTL first |
+| Not run | The history clear, the clear marks of the FTQ and the epoch step of `chj_iso_ctrl` have no coverage figures, no gate-level replay and no bounded proof at the shipped sizes, and the routed `chj_hist` of commit `c5038d2` has not been replayed. The tests, proofs and mutant rows of CI cover them | `make coverage`, `make gls` and `make formal-long` each take from half an hour to several hours here and have been run on release 1.0 only |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
-| Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1. The 75 replays of the release (commit `97955b0`, one to eleven tests a unit, all passing) never checked these fields, because their qualifier was never 1: in `chj_btb` the fourth sorted hit, in `chj_tage` the provider of slot 1 and the training reads of slot 1 and of table 6 of slot 0, in `chj_train` the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in `chj_apb_regs` the flush command fields and in `chj_iso_ctrl` the flop clear of thread 0. Twelve of the 75 replays cover only the first 8,000 to 20,000 cycles of their trace. The routed netlists of the `chj_btb`, `chj_ittage`, `chj_tage` and `chj_hist` layouts were replayed on earlier commits only, because no layout was run on the release RTL, and the whole block has not been replayed | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at under 20 cycles a second on the shared machine (`chj_corr` and `chj_dep_pred` took 555 s and 592 s for the 9,813 cycles of `readahead_contention`, recording included), so long traces are cut with `GLS_REPLAY_CYCLES` |
+| Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1. The 75 replays of the release (commit `97955b0`, one to eleven tests a unit, all passing) never checked these fields, because their qualifier was never 1: in `chj_btb` the fourth sorted hit, in `chj_tage` the provider of slot 1 and the training reads of slot 1 and of table 6 of slot 0, in `chj_train` the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in `chj_apb_regs` the flush command fields and in `chj_iso_ctrl` the flop clear of thread 0. Twelve of the 75 replays cover only the first 8,000 to 20,000 cycles of their trace. The routed netlists of `chj_btb`, `chj_ittage` and `chj_tage`, and of the `chj_hist` layout of commit `c9f75b2`, were replayed on the commits of their layouts, and the whole block has not been replayed | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at under 20 cycles a second on the shared machine (`chj_corr` and `chj_dep_pred` took 555 s and 592 s for the 9,813 cycles of `readahead_contention`, recording included), so long traces are cut with `GLS_REPLAY_CYCLES` |
 | Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes (runs outside the make targets, described in commit `60ce802`); the reduced sizes keep the same rules, as the verification document explains |
-| Not run | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it is bounded at depth 7 with its lemmas (abc bmc3, 2,151 s on commit `97955b0`, run alone with a cut-off above the 1,800 s at which the release's `make formal-long` stopped it). The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
+| Not run | The FTQ payload proof (`ftq.sby`) is proved by induction only at a reduced size (FTQ of 8, 5-bit FSNs). At full size it is bounded at depth 7 with its lemmas (abc bmc3, 2,151 s on release commit `97955b0`). The proof assumes that a block-end record of a block arrives only when the block has nothing more to send, and it holds the mode, so mode changes are checked only in simulation | the rule is stated on the FTQ's issue pointers, output stages and pending replays, which follow the transfers and replays at the ports. The SVA form runs in every harness test on the blocks that it picks by start PC |
 | Not run | The correspondence FSN rule (`corr.sby`) is proved by induction only at reduced size (FTQ of 4, 5-bit FSNs, POT and PBT of 4 entries, target arrays cut out). At full size it is bounded at depth 4, the first at which a result can be used. The proofs show that a used result is right, not that a result is used whenever it should be. The target of a used result (`ap_target`) is bounded only, and the tracked list takes the POT entry's key registers, its allocation strobe and the walk clear from the RTL, not from the ports | at full size the same tasks by induction (smtbmc bitwuzla, depth 2, runs outside the make targets described in commit `4adff4f`) proved `ap_use` with the table and stage lemmas assumed in 563 s, but gave no answer in 20 minutes for the stage lemmas, the tracked list and the rule itself, and in 25 minutes for the table lemmas; the reduced sizes keep the same rules, as the verification document explains. A list that loses an instance passes the proofs, so only the testbenches and the harness check that the POT keeps every instance |
 | Not run | The core units are proved with their own assertions ignored | the Yosys front end does not read `$onehot0` and some other SVA that the units use |
-| Not run | The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Against the full-width rule from head, the FTQ checks the function in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the correspondence checker checks that each instance in the POT list of one tracked entry is one that the full-width rule keeps, in its place (`ap_shadow`, in every harness test, and proved at the reduced size of `corr.sby`). The window and the engine have no such check, and the FTQ payload proof reads the unit with its assertions ignored | the head input was removed from the window, the engine and the predictor to shorten their redirect paths, so they cannot check the rule themselves. The correspondence unit keeps the head input for start redirects, and its own assertions check only that a squash spans at most the queue depth (`a_span_in_range`) |
-| Not run | Mutant row 25 now sits in the package's shared bit pick (`set_below`), which the L0 BTB, the dependence window and table and the engine use, and keeps its dependence-predictor label and its test (`window_alias`), which exercises the newest-producer choice of load-to-load links only | the row's statement moved into the package with the shared picks; the random jump targets are code addresses and never equal a window value |
+| Not run | The dependence window, the engine and the correspondence unit take a redirect's squash from the package's low-bit function `fsn_squashed`, which is exact only for a redirect whose FSN is in flight, as every redirect that the FTQ accepts is. Against the full-width rule from head, the FTQ checks the function in simulation (`a_snoop_drop_split`, `a_withdraw_split`, `a_pending_cancel_split`), and the correspondence checker checks that each instance in the POT list of one tracked entry is one that the full-width rule keeps, in its place (`ap_shadow`, in every harness test, and proved at the reduced size of `corr.sby`). The window and the engine have no such check, and the FTQ payload proof reads the unit with its assertions ignored | the window, the engine and the predictor have no head input, which keeps their redirect paths short, so they cannot check the rule themselves. The correspondence unit keeps the head input for start redirects, and its own assertions check only that a squash spans at most the queue depth (`a_span_in_range`) |
+| Not run | Mutant row 25 lies in the package's shared bit pick (`set_below`), which the L0 BTB, the dependence window and table and the engine use, but keeps its dependence-predictor label and its test (`window_alias`), which exercises the newest-producer choice of load-to-load links only | the row was drawn on a dependence-predictor line whose statement the package's shared picks now hold. The random jump targets are code addresses and never equal a window value |
 | Not run | `walk_rows` sees only the BTB rows of a selective walk at the ports; the bimodal, TAGE and ITTAGE rows are checked in the model, which the design is held to by the comparison. In `selflink_list` simple results are never used, because they finish after their call is predicted, so a self-link fault is caught when its result is written. The cache-slot contest bin is inferred without the replay-skip state | the ports show no other table's rows, and the bins are counted from the ports and the model |
