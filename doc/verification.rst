@@ -3268,6 +3268,74 @@ replays, whose analysis found that only the program rows bring it PBT hits. In t
 returns no usable result, no wait and no event, so its match, wait and event logic is checked by
 the three program rows alone, and no row has a waiting block of thread 1.
 
+Replays of the isolation fixes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chj_hist`` and ``chj_iso_ctrl`` were replayed again with ``make gls`` on commit ``3746704``, whose
+RTL is that of ``b622090``. The rows of each unit ran one after another and the two units side by
+side, while other runs shared the machine. Building the recording harness took 4 minutes 42 seconds.
+The first ``make gls`` of each unit synthesized it, and the later rows found that netlist current.
+For ``chj_hist`` this was a replay of the first 2,000 cycles of ``hist_tenant_change_shared``, which
+passed and took 60 seconds, and for ``chj_iso_ctrl`` it was the ``straddle_mode_change`` row. Both
+netlists equal those of a second synthesis in another checkout of ``3746704``, except for the
+checkout path in their source attributes. The wall time is that of one ``make gls``, recording
+included, and no trace was cut. ``chj_ftq`` and ``chj_ftq_entries`` were not replayed, because their
+RTL is not final, and ``chj_train_write`` changed only in its assertions.
+
+==================  ==============================  ====  =======  ========  ======  =======  ===========
+Unit                Test                            Seed  Cycles   Compared  Result  Wall s   Commit
+==================  ==============================  ====  =======  ========  ======  =======  ===========
+``chj_hist``        ``hist_tenant_change_shared``    562    5,980     5,976  Pass         15  ``3746704``
+``chj_hist``        ``hist_tenant_change_single``    561    3,942     3,938  Pass         11  ``3746704``
+``chj_hist``        ``hist_tenant_start_single``     551    3,971     3,967  Pass         13  ``3746704``
+``chj_hist``        ``hist_tenant_start_shared``     553    6,051     6,047  Pass         15  ``3746704``
+``chj_hist``        ``hist_tenant_older_single``     571    4,709     4,705  Pass         14  ``3746704``
+``chj_hist``        ``hist_tenant_older_shared``     572    6,679     6,675  Pass         18  ``3746704``
+``chj_hist``        ``hist_fold_leak_single``        581    8,054     8,050  Pass         39  ``3746704``
+``chj_hist``        ``hist_fold_leak_shared``        582   10,161    10,157  Pass         32  ``3746704``
+``chj_hist``        ``hist_squash_mix``              472  354,056   354,052  Pass      1,377  ``3746704``
+``chj_hist``        ``part_alias_16k``               361    6,139     6,135  Pass         12  ``3746704``
+``chj_hist``        ``path_repair``                  201    4,785     4,781  Pass         18  ``3746704``
+``chj_iso_ctrl``    ``straddle_mode_change``         111    4,336     4,332  Pass         28  ``3746704``
+``chj_iso_ctrl``    ``reuse_quiesce_chains``         551   13,183    13,179  Pass          7  ``3746704``
+``chj_iso_ctrl``    ``reuse_quiesce_chains``         552   13,239    13,235  Pass          6  ``3746704``
+``chj_iso_ctrl``    ``reuse_flush_chains``           561   13,165    13,161  Pass          4  ``3746704``
+``chj_iso_ctrl``    ``reuse_restart_epoch``          571    7,705     7,701  Pass          4  ``3746704``
+``chj_iso_ctrl``    ``hist_tenant_change_single``    561    3,942     3,938  Pass          3  ``3746704``
+``chj_iso_ctrl``    ``asid_flush_tenant``            321    8,032     8,028  Pass          5  ``3746704``
+``chj_iso_ctrl``    ``asid_reuse``                   171  122,673   122,669  Pass         58  ``3746704``
+``chj_iso_ctrl``    ``chains_context``               251   78,872    78,868  Pass         43  ``3746704``
+``chj_iso_ctrl``    ``replay_full``                   21    9,838     9,833  Pass          7  ``3746704``
+``chj_iso_ctrl``    ``mode_transitions``             271   38,876    38,873  Pass         16  ``3746704``
+``chj_iso_ctrl``    ``part_flush_training``          341   16,862    16,858  Pass          6  ``3746704``
+``chj_iso_ctrl``    ``hist_squash_mix``              472  354,056   354,052  Pass         90  ``3746704``
+==================  ==============================  ====  =======  ========  ======  =======  ===========
+
+Every row passed. In every compared cycle, every output bit outside a masked field was known and
+equal to the recorded value. The longest row, ``hist_squash_mix`` on ``chj_hist``, took 22 minutes
+57 seconds for its 354,056 cycles. A copy of the ``reuse_restart_epoch`` trace with one bit of
+``o_epoch`` flipped, and one of the ``hist_tenant_change_shared`` trace with one bit of ``o_hist``
+flipped, each failed its replay in exactly that cycle.
+
+The new behaviour was counted in the recorded traces. In the ``chj_hist`` rows, each
+``hist_tenant_start`` and ``hist_tenant_change`` row clears the histories of thread 0 11 times
+(``i_repair[0].clear``), each ``hist_fold_leak`` row 14 times and each ``hist_tenant_older`` row
+51 times. ``hist_squash_mix`` clears thread 0 1,763 times and thread 1 1,719 times in 11,418
+repairs, ``part_alias_16k`` clears each thread once and ``path_repair`` clears thread 0 once.
+``chj_hist`` has no row in the don't-care table, so every bit of ``o_hist`` is compared in the
+cycles after each clear.
+
+In the ``chj_iso_ctrl`` rows, ``reuse_restart_epoch`` restarts one selective walk until the thread
+has 256 queue clears, and ``o_epoch`` steps once. That row checks the flop clear of thread 0
+(``o_flop_clear[0].sel``), which no release row checked, in 256 cycles, and all the rows together
+check it in 297 cycles and the flop clear of thread 1 in 10. ``hist_tenant_change_single`` has 11
+context changes (``o_ex_ctx_change``) for 6 start redirects, and ``hist_squash_mix`` has 3,482
+context changes for as many start redirects of both threads. Replay redirects reach the unit in
+``mode_transitions`` (74), ``replay_full`` (9), ``asid_reuse`` and ``chains_context`` (one each),
+but each of them carries the privilege of its thread's context and the ASID that the map holds at
+the thread's current context ID. No row therefore has a replay that the rule keeps out of the map
+or the context, so that rule is checked only in RTL simulation.
+
 Routed netlists
 ~~~~~~~~~~~~~~~
 
