@@ -878,9 +878,10 @@ snoop checks the context, in the cycle in which the redirect's or the load's FSN
 array read would come one cycle too late. The end slot, the redirected flag and the push flag are
 also read by both retire lanes and the presented block in one cycle, and a selective walk sets
 the stale bits, and a history clear the clear marks, of every entry of its thread in one cycle.
-The clear mark of a mispredicted block is read in the repair cycle c+1 from the registered entry,
-which keeps it off the range checks, and by then it also holds the marks of a clear presented in
-c.
+The clear mark of a mispredicted block is read in the repair cycle c+1 at the entry of the
+registered copy that truncates the block. A start and an execute context change are taken from
+the repair registers and one registered context-change bit, so the clear adds no logic to the range
+checks. By then the marks also hold a clear presented in c.
 
 The metadata is 410 bits per block. It holds only what training decides on or writes, and the
 allocation reads of TAGE and ITTAGE are done at training time so that no useful-bit vectors need
