@@ -2404,6 +2404,27 @@ thread's repair. Its worst input-output path runs from ``i_ex_redirect`` to ``o_
 that of ``chj_iso_ctrl`` from ``i_ex_redirect`` to ``o_ex_ctx_change``, which now also says whether
 the ASID missed the map. Every registered path of every unit still keeps at least 250 ps.
 
+The FTQ now reads the clear mark of a mispredicted block at the registered entry of its held
+truncation and takes the start and context-change clears from the repair registers (commit
+``5f75ff6``). ``make synth-units SYNTH_UNITS_JOBS=5`` on commit ``d8f4118``, whose RTL is that of
+``5f75ff6``, took 16 minutes 35 seconds on the 8-core machine while tests and proofs shared it.
+Two units changed, and every other unit gave the figures of the tables above again:
+
+===================  =======  =========  ======  =========  =============  ===============
+Unit                 Cells    Flop bits  Macros  Area um2   Registered ps  Input-output ps
+===================  =======  =========  ======  =========  =============  ===============
+``chj_ftq``           29,253      2,000      54    7,980.7          408.2           -449.7
+``chj_ftq_entries``   13,666      1,371       2    1,841.3        1,087.9            168.8
+===================  =======  =========  ======  =========  =============  ===============
+
+The 15 units of ``CHJ_TOP_UNITS`` have 585,914 cells, 52,228 flop bits and 135 macros in
+122,600.7 um2. The FTQ's worst input-output path is again ``i_mode`` to ``o_fetch_req`` (106
+endpoints), and ``i_ex_redirect`` to ``o_snoop_chk`` keeps -375.6 ps. The unit's ports from
+``i_mode``, ``i_ex_redirect``, ``i_pd_redirect`` and ``i_retire`` to ``o_redirect_ex`` keep
+-151.8 ps, -164.1 ps, -150.9 ps and -170.8 ps alone (-226.9 ps to -252.0 ps on ``b622090``,
+-129.8 ps to -151.8 ps on the release), read with ``report_checks`` between the ports of the unit
+netlist outside the make targets.
+
 Top-level timing
 ~~~~~~~~~~~~~~~~
 
@@ -2553,22 +2574,51 @@ under the 1,000 ps budget of its input. Its fourth layout meets that budget.
 Figures after the isolation fixes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``make sta-top`` on the unit run above, in one checkout of commit ``b622090``, took 17 minutes 8
-seconds with the unit run and linked 587,901 cells. The block misses the 250 ps margin by 3.5 ps.
-30 endpoints keep 246.5 ps, all on paths from the mode register of ``chj_iso_ctrl`` through the
-FTQ's ``i_mode`` to ``o_redirect_ex`` group and the engine's ``i_redirect_ex`` to ``o_complete``
-group into the correspondence s2 register, and no other endpoint lies below 250 ps. The named
-rows are ``repair`` 1509.7 ps, ``redirect`` 277.2 ps and ``snoop`` 1507.2 ps, and the walk path
-of the release keeps 338.6 ps.
+``make sta-top`` on the unit run of commit ``d8f4118`` above, in the same checkout, took 12
+minutes 8 seconds and linked 587,541 cells. No endpoint and no pin group lies below 250 ps at the
+WC corner before placement. The worst path of the block has 310.0 ps and runs from the mode
+register of ``chj_iso_ctrl`` through the FTQ's ``i_mode`` to ``o_redirect_pd`` group and the
+engine's ``i_redirect_pd`` to ``o_complete`` group into the correspondence s2 register. The named
+rows are ``repair`` 1509.7 ps, ``redirect`` 343.9 ps and ``snoop`` 1446.4 ps. The sections that
+changed from the release are ``redirect:u_ftq`` 708.0 ps, ``redirect:u_iso_ctrl`` 1260.3 ps,
+``redirect:u_pred_pipe`` 1166.3 ps, ``redirect:u_train`` 1570.4 ps, ``redirect:u_dep_pred``
+1064.9 ps, ``redirect:u_pce`` 828.2 ps, ``redirect:u_corr`` 615.9 ps, ``repair:u_hist`` 1509.7 ps
+and ``snoop:u_dep_pred`` 1446.4 ps, and the others keep their release figures. The pin groups
+below 400 ps:
 
-A first run, on the units of commit ``27af0ac``, read the clear mark of a redirected block beside
-the range checks, from the redirect's entry decode. It gave 225.4 ps on 52 endpoints through the
-FTQ's ``i_mode`` to ``o_redirect_pd`` group (314.5 ps on the release). Commit ``b622090`` reads
-the mark in the repair cycle from the registered entry instead, and that group now keeps 343.7 ps,
-but the execute output of the same section keeps 246.5 ps, against 339.4 ps on the release. The
-FTQ's own input-output paths to its redirect and snoop outputs are slower in its netlist since the
-marks were added (``i_ex_redirect`` to ``o_snoop_chk`` -524.4 ps against -420.1 ps). The miss is
-listed in the README's known issues.
+==================================================================  ========  ====================================================
+Pin group                                                           Slack ps  Units passed
+==================================================================  ========  ====================================================
+``chj_ftq`` ``i_mode`` to ``o_redirect_pd``                            310.0  iso_ctrl > ftq > pce > corr
+``chj_pce`` ``i_redirect_pd`` to ``o_complete``                        310.0  iso_ctrl > ftq > pce > corr
+``chj_ftq`` ``i_mode`` to ``o_redirect_ex``                            319.6  iso_ctrl > ftq > pce > corr
+``chj_pce`` ``i_redirect_ex`` to ``o_complete``                        319.6  iso_ctrl > ftq > pce > corr
+``chj_iso_ctrl`` ``i_grant`` to ``o_walk``                             338.6  iso_ctrl > train > smt_arb > iso_ctrl > corr
+``chj_smt_arb`` ``i_write_request`` to ``o_grant``                     338.6  the same
+``chj_train`` ``i_walk`` to ``o_write_request``                        338.6  the same
+``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_pd``                     343.9  top > ftq > pce > corr
+``chj_smt_arb`` ``i_ras_live`` to ``o_grant``                          344.0  ras > smt_arb > iso_ctrl > corr
+``chj_ftq`` ``i_retire`` to ``o_redirect_ex``                          348.9  top > ftq > pce > corr
+``chj_ftq`` ``i_retire`` to ``o_redirect_pd``                          350.7  top > ftq > pce > corr
+``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_pd``                     362.1  top > ftq > pce > corr
+``chj_ftq`` ``i_pd_redirect`` to ``o_redirect_ex``                     367.2  top > ftq > pce > corr
+``chj_ftq`` ``i_ex_redirect`` to ``o_redirect_ex``                     370.5  top > ftq > pce > corr
+``chj_pred_pipe`` ``i_pce_s2_resp`` to ``o_l0_wr``                     373.2  corr > pred_pipe > l0_btb
+``chj_ftq`` ``i_mode`` to ``o_fetch_req``                              381.6  iso_ctrl > ftq > top
+``chj_pred_pipe`` ``i_pce_s2_resp`` to ``o_hist_override_valid``       383.3  corr > pred_pipe > hist
+==================================================================  ========  ====================================================
+
+Two earlier runs on the isolation fixes missed the margin. On the units of commit ``27af0ac``,
+which read the clear mark of a redirected block beside the range checks from the redirect's entry
+decode, the block kept 225.4 ps on 52 endpoints through the FTQ's ``i_mode`` to ``o_redirect_pd``
+group. On commit ``b622090``, which read the mark in the repair cycle from a register loaded from
+the winner-selected entry and formed the context-change clear from the accept and winner nets, it
+kept 246.5 ps on 30 endpoints through the ``i_mode`` to ``o_redirect_ex`` group (linked 587,901
+cells, 17 minutes 8 seconds with its unit run), and the FTQ alone had -524.4 ps from
+``i_ex_redirect`` to ``o_snoop_chk``. The clear flops loaded the winner and accept nets, which also
+form ``o_redirect_ex``, ``o_redirect_pd`` and the snoop drop, and synthesis then buffered those
+nets and the redirect inputs in longer chains. Commit ``5f75ff6`` removes those loads but one,
+the registered context-change bit on each thread's winner select.
 
 Changes to top-level paths
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2631,6 +2681,13 @@ repair.
      - The clear mark read in the repair cycle from the registered entry
      - 246.5 ps, the same path through the FTQ's execute output
      - 30
+   * - ``5f75ff6``
+     - The clear mark read at the held truncation's registered entry, and the start and
+       context-change clears taken from the repair registers, so no clear flop loads the FTQ's
+       winner and accept nets
+     - 310.0 ps, mode register through the FTQ's predecode output, the engine and the
+       correspondence check
+     - 0
 
 On ``a241631`` a second chain ran from the FTQ tail pointers through the arbiter, s0 and the L0
 lookup into the s1 registers of the pipeline and the histories (-224.6 ps). After ``5a0fe46`` the
