@@ -17,7 +17,7 @@ constexpr Tenant kTenantB{kSupervisor, 9};
 // Three tenants A: both fields, the ASID alone and the privilege alone differ from B's
 constexpr std::array<Tenant, 3> kTenantsA{{{kUser, 1}, {kSupervisor, 1}, {kUser, 9}}};
 
-// The switch of thread 0 from tenant A back to tenant B
+// The switch of the thread under test from tenant A back to tenant B
 enum class Switch {
   kStart,           // start redirect
   kMispredict,      // execute mispredict at a block of A that carries B's context
@@ -25,6 +25,11 @@ enum class Switch {
   kOlderPredecode,  // the same with the older redirect on the predecode port
   kOlderMarked,     // B's own blocks: into A at a young block, back to B at an older one, then
                     // a mispredict at a still older B block, marked by both clears
+  kSameCycle,       // as kOlderExecute, with the older redirect accepted in the cycle of the clear
+  kNextCycle,       // the same one cycle later, the first cycle after the marks are set
+  kRewritten,       // B's own blocks written after a clear into the entries that it marked
+  kOtherClear,      // B's own blocks in flight across a context change of the other thread
+  kReplay,          // replays at a marked block and with A's fields while B's queue is full
 };
 
 const char* SwitchName(Switch kind) {
@@ -39,27 +44,47 @@ const char* SwitchName(Switch kind) {
       return "older predecode";
     case Switch::kOlderMarked:
       return "older marked";
+    case Switch::kSameCycle:
+      return "same cycle";
+    case Switch::kNextCycle:
+      return "next cycle";
+    case Switch::kRewritten:
+      return "rewritten";
+    case Switch::kOtherClear:
+      return "other clear";
+    case Switch::kReplay:
+      return "replay";
   }
   return "?";
+}
+
+// The last three kinds must keep B's path history, so B's first prediction at K follows it
+bool KeepsHistory(Switch kind) {
+  return kind == Switch::kRewritten || kind == Switch::kOtherClear || kind == Switch::kReplay;
 }
 
 // Tenant B runs a loop whose indirect call at K calls M1 to M4 in turn, each method returning to
 // K + 2, where a jal goes back to K, so ITTAGE learns from the path history which method comes
 // next. Tenant A then runs jals that leave the path history B's loop has after method m, and
-// thread 0 switches back to B at K in one of the ways above. B's first prediction at K must be
+// the thread switches back to B at K in one of the ways above. B's first prediction at K must be
 // the same whatever A ran. Each variant steers towards a different method if the histories
 // crossed the switch, which the scenario confirms from the model's ITTAGE. B's loop retires
 // nothing after its training, so that the entries of K stay the same over the variants.
+//
+// In the kinds that keep the history, B runs the jals itself and must reach K with their path
+// history, so its first prediction at K is the method after m. Any clear on the way would give
+// the prediction of an empty history instead.
 class TenantHistoryScenario : public SequenceScenario {
  public:
   TenantHistoryScenario(const std::string& name, uint8_t mode, std::vector<Switch> kinds, uint64_t seed,
-                        const BpuModel& model)
-      : SequenceScenario(name, seed, model), mode_(mode), kinds_(std::move(kinds)) {
+                        const BpuModel& model, int tid = 0)
+      : SequenceScenario(name, seed, model), mode_(mode), kinds_(std::move(kinds)), tid_(tid) {
     core_.retire_latency = 10;
     core_.redirect_latency = 4 + rng_() % 3;
     PlaceLoop();
 
     if (mode != kModeSingle) Mode(mode);
+    if (std::find(kinds_.begin(), kinds_.end(), Switch::kOtherClear) != kinds_.end()) PlaceOther();
     Then("start B at K", [this]() {
       StartB();
       training_ = true;
@@ -67,7 +92,7 @@ class TenantHistoryScenario : public SequenceScenario {
     });
     Then("B learns its calls", [this]() {
       if (k_seen_ < 300 || k_seen_ - k_last_miss_ < 150) return false;
-      b_ctx_ = model_.context(0);
+      b_ctx_ = model_.context(tid_);
       training_ = false;
       return true;
     }, 80000);
@@ -87,6 +112,7 @@ class TenantHistoryScenario : public SequenceScenario {
   static constexpr uint64_t kRegionWindows = 96;
   static constexpr uint64_t kRegionsPerSets = 10;
   static constexpr int kMethods = 4;
+  static constexpr uint16_t kOtherAsid = 5;
 
   struct Variant {
     size_t kind = 0;
@@ -95,10 +121,12 @@ class TenantHistoryScenario : public SequenceScenario {
     uint64_t region = 0;
     uint64_t entry = 0;
     uint64_t straight = 0;  // first window of straight code
+    uint64_t a_region = 0;  // replay kind: A's straight code, away from B's jals
     uint64_t steer_phr = 0;
     bool steer_valid = false;
     uint64_t steer_target = 0;
     bool clear_seen = false;
+    bool restore_seen = false;
     FetchOut first;
   };
 
@@ -121,7 +149,7 @@ class TenantHistoryScenario : public SequenceScenario {
     std::array<uint8_t, kMethods> low{{0, 1, 2, 3}};
     std::shuffle(low.begin(), low.end(), rng_);
     for (int m = 0; m < kMethods; ++m) mslot_[m] = static_cast<uint8_t>(low[m] + 4 * (rng_() % 3));
-    Program& p = core_.thread(0).program;
+    Program& p = core_.thread(tid_).program;
     for (int m = 0; m < kMethods; ++m) p.Add(Method(m), kBrRet, K() + kInstr);
     p.Add(K() + kInstr, kBrJal, K());
     p.rule = [this](uint64_t pc, Branch& b) {
@@ -130,6 +158,18 @@ class TenantHistoryScenario : public SequenceScenario {
       b.target = Method(static_cast<int>(calls_++ % kMethods));
       return true;
     };
+  }
+
+  // Two-block loop of the other thread, in the BTB sets of the last region of the first row, so
+  // that it evicts nothing of B's
+  void PlaceOther() {
+    const int other = 1 - tid_;
+    other_loop_ = loop_ + 16 + kRegionWindows * (kRegionsPerSets - 1) + kBtbSets * 7;
+    AddLoop(core_.thread(other).program, other_loop_);
+    Then("start the other thread", [this, other]() {
+      core_.Start(other, Pc(other_loop_, 0), kUser, other_asid_);
+      return true;
+    });
   }
 
   // Chain of jals whose path bits are the given ones, from a region of its own, then straight
@@ -143,7 +183,7 @@ class TenantHistoryScenario : public SequenceScenario {
     for (uint8_t b : bits) parity ^= b;
     uint8_t slot = static_cast<uint8_t>(parity & 1);
     v.entry = Pc(v.region, slot);
-    Program& p = core_.thread(0).program;
+    Program& p = core_.thread(tid_).program;
     for (size_t j = 0; j < bits.size(); ++j) {
       const uint8_t target = static_cast<uint8_t>(slot ^ bits[j]);
       p.Add(Pc(v.region + j, slot), kBrJal, Pc(v.region + j + 1, target));
@@ -153,8 +193,18 @@ class TenantHistoryScenario : public SequenceScenario {
     return v;
   }
 
+  // Straight code of B in the replay kind, longer than the thread's share of the FTQ, then a
+  // jal to K whose path bits are those of B's jal
+  uint64_t ReplayStraight() const { return mode_ == kModeSingle ? 80 : 40; }
+
+  void PlaceReplay(Variant& v) {
+    v.a_region = PlaceChain({}).region;
+    const uint8_t slot = static_cast<uint8_t>(((kslot_ ^ kJalBits) & 3) + 4 * (1 + rng_() % 3));
+    core_.thread(tid_).program.Add(Pc(v.straight + ReplayStraight(), slot), kBrJal, K());
+  }
+
   void StartB() {
-    core_.Start(0, K(), kTenantB.priv, kTenantB.asid);
+    core_.Start(tid_, K(), kTenantB.priv, kTenantB.asid);
     calls_ = 0;
   }
 
@@ -170,16 +220,25 @@ class TenantHistoryScenario : public SequenceScenario {
     v.kind = kind_index;
     v.method = method;
     v.tenant = tenant;
+    if (kind == Switch::kReplay) PlaceReplay(v);
     const size_t index = variants_.size();
     variants_.push_back(v);
-    const Tenant a = kind == Switch::kOlderMarked ? kTenantB : kTenantsA[tenant];
+    const bool own = kind == Switch::kOlderMarked || kind == Switch::kRewritten || kind == Switch::kOtherClear;
+    const Tenant a = own ? kTenantB : kTenantsA[tenant];
     const std::string label = std::string(SwitchName(kind)) + " variant " + std::to_string(index);
 
-    Then("start the jals for " + label, [this, index, a]() {
+    // The replay kind starts A on straight code of its own and sends it to B's jals later
+    Then("start the jals for " + label, [this, index, a, kind]() {
+      const Variant& v = variants_[index];
       current_ = index;
       straight_seen_ = 0;
-      core_.thread(0).hold_retire = false;
-      core_.Start(0, variants_[index].entry, a.priv, a.asid);
+      if (kind == Switch::kReplay) {
+        Watch(v.a_region, v.a_region + kRegionWindows);
+      } else {
+        Watch(v.straight, v.region + kRegionWindows);
+      }
+      core_.thread(tid_).hold_retire = false;
+      core_.Start(tid_, kind == Switch::kReplay ? Pc(v.a_region, 0) : v.entry, a.priv, a.asid);
       return true;
     });
     Then("the jals run", [this]() { return straight_seen_ >= 4; }, 4000);
@@ -187,7 +246,7 @@ class TenantHistoryScenario : public SequenceScenario {
     switch (kind) {
       case Switch::kStart:
         Do("start B", [this, index]() {
-          Steer(index, model_.hist(0).state.phr);
+          Steer(index, model_.hist(tid_).state.phr);
           StartB();
           Arm();
         });
@@ -195,7 +254,7 @@ class TenantHistoryScenario : public SequenceScenario {
       case Switch::kMispredict:
         Do("mispredict into B", [this, index]() {
           const FetchOut f = Held(0);
-          Steer(index, (model_.ftq_entry(0, f.fsn).ckpt.hist.phr << 2) | kJalBits);
+          Steer(index, (model_.ftq_entry(tid_, f.fsn).ckpt.hist.phr << 2) | kJalBits);
           Inject(true, f.fsn, RedirectSlot(), K(), kTenantB);
           calls_ = 0;
           Arm();
@@ -203,19 +262,19 @@ class TenantHistoryScenario : public SequenceScenario {
         break;
       case Switch::kOlderExecute:
       case Switch::kOlderPredecode:
-        Do("hold retire", [this]() { core_.thread(0).hold_retire = true; });
+        Do("hold retire", [this]() { core_.thread(tid_).hold_retire = true; });
         Then("three A blocks held", [this]() { return HeldCount() >= 3; });
         Do("younger mispredict into B", [this, index]() {
           older_ = Held(2);
-          Steer(index, (model_.ftq_entry(0, older_.fsn).ckpt.hist.phr << 2) | kJalBits);
+          Steer(index, (model_.ftq_entry(tid_, older_.fsn).ckpt.hist.phr << 2) | kJalBits);
           const uint64_t elsewhere = Pc(variants_[index].region + kRegionWindows - 8, 0);
           Inject(true, Held(0).fsn, static_cast<uint8_t>(2 * (rng_() % 8)), elsewhere, kTenantB);
         });
         Wait(6 + rng_() % 6);
         Do("older mispredict into K", [this, kind]() {
-          const Context now = model_.context(0);
-          Check(now == b_ctx_, "thread 0 is not in B's context before the older redirect");
-          Check(model_.ftq_entry(0, older_.fsn).meta.ctx != now,
+          const Context now = model_.context(tid_);
+          Check(now == b_ctx_, "thread " + std::to_string(tid_) + " is not in B's context before the older redirect");
+          Check(model_.ftq_entry(tid_, older_.fsn).meta.ctx != now,
                 "the older block FSN " + std::to_string(older_.fsn) + " is not of A's context");
           Inject(kind == Switch::kOlderExecute, older_.fsn, RedirectSlot(), K(), kTenantB);
           calls_ = 0;
@@ -223,7 +282,7 @@ class TenantHistoryScenario : public SequenceScenario {
         });
         break;
       case Switch::kOlderMarked:
-        Do("hold retire", [this]() { core_.thread(0).hold_retire = true; });
+        Do("hold retire", [this]() { core_.thread(tid_).hold_retire = true; });
         Then("three B blocks held", [this]() { return HeldCount() >= 3; });
         Do("younger mispredict into A", [this, index, tenant]() {
           older_ = Held(2);
@@ -238,8 +297,8 @@ class TenantHistoryScenario : public SequenceScenario {
         });
         Wait(6 + rng_() % 6);
         Do("mispredict at the marked block into K", [this, index]() {
-          const Context now = model_.context(0);
-          const Ftq::Entry& entry = model_.ftq_entry(0, older_.fsn);
+          const Context now = model_.context(tid_);
+          const Ftq::Entry& entry = model_.ftq_entry(tid_, older_.fsn);
           Check(now == b_ctx_ && entry.meta.ctx == now && entry.clear_mark,
                 "the oldest block FSN " + std::to_string(older_.fsn) + " is not a marked block of B's context");
           Steer(index, (entry.ckpt.hist.phr << 2) | kJalBits);
@@ -248,38 +307,234 @@ class TenantHistoryScenario : public SequenceScenario {
           Arm();
         });
         break;
+      case Switch::kSameCycle:
+      case Switch::kNextCycle:
+        RunSoon(index, kind == Switch::kSameCycle ? 1 : 2);
+        break;
+      case Switch::kRewritten:
+        RunRewritten(index, tenant);
+        break;
+      case Switch::kOtherClear:
+        RunOtherClear(index);
+        break;
+      case Switch::kReplay:
+        RunReplay(index, tenant);
+        break;
     }
     Then("B's first block at K after the " + label, [this]() { return !armed_; }, 8000);
     Do("compare with the baseline", [this, index]() { Compare(index); });
   }
 
-  // A block of A held by the core, youngest first, that starts at slot 0
+  // A redirect presented in cycle p acts in p+1 and presents its clear in p+2, so an older
+  // mispredict presented one cycle later meets the clear and one presented two cycles later
+  // finds the marks
+  void RunSoon(size_t index, uint64_t delay) {
+    Do("hold retire", [this]() { core_.thread(tid_).hold_retire = true; });
+    Then("A blocks held", [this]() { return HeldCount() >= (mode_ == kModeSingle ? 36 : 3); });
+    Do("younger mispredict into B", [this, index]() {
+      older_ = OlderBlock(index);
+      Steer(index, (model_.ftq_entry(tid_, older_.fsn).ckpt.hist.phr << 2) | kJalBits);
+      const uint64_t elsewhere = Pc(variants_[index].region + kRegionWindows - 8, 0);
+      Inject(true, Held(0).fsn, static_cast<uint8_t>(2 * (rng_() % 8)), elsewhere, kTenantB);
+      younger_cycle_ = now_;
+    });
+    Then("older mispredict into K " + std::to_string(delay) + " cycles later", [this, index, delay]() {
+      if (now_ < younger_cycle_ + delay) return false;
+      Check(model_.ftq_entry(tid_, older_.fsn).meta.ctx != b_ctx_,
+            "the older block FSN " + std::to_string(older_.fsn) + " is not of A's context");
+      Inject(index % 2 == 0, older_.fsn, RedirectSlot(), K(), kTenantB);
+      calls_ = 0;
+      Arm();
+      return true;
+    });
+  }
+
+  // B's blocks are marked by a switch to A, then squashed by a start of B, whose new blocks take
+  // the same entries and must not inherit the marks
+  void RunRewritten(size_t index, int tenant) {
+    Do("hold retire", [this]() { core_.thread(tid_).hold_retire = true; });
+    Then("twelve B blocks held", [this]() { return HeldCount() >= 12; });
+    Do("mispredict into A", [this, index, tenant]() {
+      const uint64_t elsewhere = Pc(variants_[index].region + kRegionWindows - 8, 0);
+      Inject(true, Held(0).fsn, static_cast<uint8_t>(2 * (rng_() % 8)), elsewhere, kTenantsA[tenant]);
+    });
+    Wait(4);
+    Do("note the marked entries", [this]() {
+      marked_.fill(false);
+      int count = 0;
+      for (uint16_t fsn = model_.head(tid_); fsn != model_.tail(tid_); ++fsn) {
+        if (!model_.ftq_entry(tid_, fsn).clear_mark) continue;
+        marked_[Ftq::Index(tid_, fsn, mode_)] = true;
+        ++count;
+      }
+      Check(count >= 12, "the switch to A marked only " + std::to_string(count) + " blocks");
+    });
+    Then("start B's jals again", [this, index]() {
+      straight_seen_ = 0;
+      core_.Start(tid_, variants_[index].entry, kTenantB.priv, kTenantB.asid);
+      return true;
+    });
+    Then("the jals run again", [this]() { return straight_seen_ >= 4; }, 4000);
+    Then("three B blocks held", [this]() { return HeldCount() >= 3; });
+    Do("mispredict at a rewritten block into K", [this, index]() {
+      older_ = RewrittenBlock();
+      const Ftq::Entry& entry = model_.ftq_entry(tid_, older_.fsn);
+      Check(model_.context(tid_) == b_ctx_ && entry.meta.ctx == b_ctx_ && !entry.clear_mark,
+            "the block FSN " + std::to_string(older_.fsn) + " is not an unmarked block of B's context");
+      Steer(index, (entry.ckpt.hist.phr << 2) | kJalBits);
+      Inject(index % 2 == 0, older_.fsn, RedirectSlot(), K(), kTenantB);
+      calls_ = 0;
+      Arm();
+    });
+  }
+
+  // The other thread changes context while B's blocks are held, and B mispredicts at one of
+  // them from the cycle of the other thread's clear on
+  void RunOtherClear(size_t index) {
+    const uint64_t delay = std::array<uint64_t, 5>{{2, 1, 2, 3, 8}}[variants_[index].method + 1];
+    Do("hold retire", [this]() { core_.thread(tid_).hold_retire = true; });
+    Then("three B blocks held", [this]() { return HeldCount() >= 3; });
+    Then("context change of the other thread", [this, index]() {
+      const int other = 1 - tid_;
+      const Core::Thread& thread = core_.thread(other);
+      if (thread.blocks.empty()) return false;
+
+      // Keep the other thread on its path: the redirect repeats the jal that ends its block
+      const FetchOut f = thread.blocks.rbegin()->second;
+      other_asid_ = other_asid_ == kOtherAsid ? kOtherAsid + 1 : kOtherAsid;
+      InjectFor(other, true, f.fsn, f.end_slot, f.next_pc, Tenant{kUser, other_asid_});
+      older_ = Held(2);
+      Steer(index, (model_.ftq_entry(tid_, older_.fsn).ckpt.hist.phr << 2) | kJalBits);
+      younger_cycle_ = now_;
+      ++other_clears_;
+      return true;
+    });
+    Then("mispredict into K " + std::to_string(delay) + " cycles later", [this, index, delay]() {
+      if (now_ < younger_cycle_ + delay) return false;
+      const Ftq::Entry& entry = model_.ftq_entry(tid_, older_.fsn);
+      Check(model_.context(tid_) == b_ctx_ && entry.meta.ctx == b_ctx_ && !entry.clear_mark,
+            "the block FSN " + std::to_string(older_.fsn) + " is not an unmarked block of B's context");
+      Inject(index % 2 == 0, older_.fsn, RedirectSlot(), K(), kTenantB);
+      calls_ = 0;
+      Arm();
+      return true;
+    });
+  }
+
+  // A switches into B's jals with A's blocks held, which the clear marks. B's straight code then
+  // fills the thread's share before the jal to K, and two replays come while it waits: one at a
+  // marked A block with B's fields and one at a B block with A's fields. Neither may clear B's
+  // history or change its context, so K is reached with the path history of B's jals.
+  void RunReplay(size_t index, int tenant) {
+    Do("hold retire", [this]() { core_.thread(tid_).hold_retire = true; });
+    Then("three A blocks held", [this]() { return HeldCount() >= 3; });
+    Do("mispredict into B's jals", [this, index]() {
+      const Variant& v = variants_[index];
+      older_ = Held(1);
+
+      // Put the jal into A's code, because the replay sends the block again and the core runs it
+      const FetchOut f = Held(0);
+      const uint8_t slot = static_cast<uint8_t>(2 * (rng_() % 8));
+      core_.thread(tid_).program.Add(Pc(PcWindow(f.pc), slot), kBrJal, v.entry);
+      Inject(true, f.fsn, slot, v.entry, kTenantB);
+      Watch(v.straight, v.straight + ReplayStraight());
+      straight_seen_ = 0;
+    });
+    Then("B's share is full", [this]() {
+      return straight_seen_ >= 8 && now_ >= core_.thread(tid_).last_transfer_cycle + 40;
+    }, 4000);
+    Do("replay at a marked block of A", [this, index]() {
+      const Ftq::Entry& entry = model_.ftq_entry(tid_, older_.fsn);
+      Check(model_.context(tid_) == b_ctx_ && entry.meta.ctx != b_ctx_ && entry.clear_mark,
+            "the replayed block FSN " + std::to_string(older_.fsn) + " is not a marked block of A");
+      Steer(index, (model_.hist(tid_).state.phr << 2) | kJalBits);
+      replay_clears_ = 0;
+      core_.Replay(tid_, older_.fsn, static_cast<uint8_t>(2 * (rng_() % 8)));
+      replay_cycle_ = now_;
+    });
+    Then("the blocks are sent again", [this]() {
+      return now_ >= replay_cycle_ + 10 && now_ >= core_.thread(tid_).last_transfer_cycle + 20;
+    });
+    Do("replay at a block of B with A's fields", [this, tenant]() {
+      const FetchOut b = Held(2);
+      const Ftq::Entry& entry = model_.ftq_entry(tid_, b.fsn);
+      Check(entry.meta.ctx == b_ctx_ && !entry.clear_mark,
+            "the replayed block FSN " + std::to_string(b.fsn) + " is not an unmarked block of B");
+      const Tenant& a = kTenantsA[tenant];
+      core_.Replay(tid_, b.fsn, static_cast<uint8_t>(2 * (rng_() % 8)), a.priv, a.asid);
+      replay_cycle_ = now_;
+    });
+    Then("B's blocks are sent again", [this]() {
+      return now_ >= replay_cycle_ + 10 && now_ >= core_.thread(tid_).last_transfer_cycle + 20;
+    });
+    Do("release retire", [this]() {
+      Check(model_.context(tid_) == b_ctx_, "a replay changed the context of thread " + std::to_string(tid_));
+      core_.thread(tid_).hold_retire = false;
+      calls_ = 0;
+      Arm();
+    });
+  }
+
+  // A block of the watched straight code held by the core, youngest first
   FetchOut Held(int from_youngest) const {
-    const Core::Thread& t = core_.thread(0);
+    const Core::Thread& t = core_.thread(tid_);
     int n = 0;
     for (auto it = t.blocks.rbegin(); it != t.blocks.rend(); ++it) {
-      if (PcSlot(it->second.pc) != 0 || PcWindow(it->second.pc) < variants_[current_].straight) continue;
+      if (!Watched(it->second)) continue;
       if (n++ == from_youngest) return it->second;
     }
-    Fail("core holds no block of A " + std::to_string(from_youngest) + " from the youngest");
+    Fail("core holds no watched block " + std::to_string(from_youngest) + " from the youngest");
   }
 
   int HeldCount() const {
     int n = 0;
-    for (const auto& entry : core_.thread(0).blocks) {
-      n += PcSlot(entry.second.pc) == 0 && PcWindow(entry.second.pc) >= variants_[current_].straight ? 1 : 0;
-    }
+    for (const auto& entry : core_.thread(tid_).blocks) n += Watched(entry.second) ? 1 : 0;
     return n;
   }
 
-  // Taken jal redirect at (fsn, slot) of thread 0 with B's context
+  // Straight blocks of the code that the current step watches
+  void Watch(uint64_t first, uint64_t end) {
+    watch_first_ = first;
+    watch_end_ = end;
+  }
+
+  bool Watched(const FetchOut& f) const {
+    return PcSlot(f.pc) == 0 && PcWindow(f.pc) >= watch_first_ && PcWindow(f.pc) < watch_end_;
+  }
+
+  // The older block of the soon kinds, in single-thread mode alternately from both FTQ halves
+  FetchOut OlderBlock(size_t index) const {
+    if (mode_ != kModeSingle) return Held(2);
+    const bool upper = index % 4 >= 2;
+    const int count = HeldCount();
+    for (int k = 2; k < count; ++k) {
+      const FetchOut f = Held(k);
+      if ((Ftq::Index(tid_, f.fsn, mode_) >= kFtqShareSmt) == upper) return f;
+    }
+    Fail(std::string("no held block of A in the ") + (upper ? "upper" : "lower") + " half of the FTQ");
+  }
+
+  FetchOut RewrittenBlock() const {
+    const int count = HeldCount();
+    for (int k = 1; k < count; ++k) {
+      const FetchOut f = Held(k);
+      if (marked_[Ftq::Index(tid_, f.fsn, mode_)]) return f;
+    }
+    Fail("no held block of B sits in an entry that the switch to A marked");
+  }
+
+  // Taken jal redirect at (fsn, slot) of the thread under test, or of another thread
   void Inject(bool execute, uint16_t fsn, uint8_t slot, uint64_t target, const Tenant& tenant) {
+    InjectFor(tid_, execute, fsn, slot, target, tenant);
+  }
+
+  void InjectFor(int tid, bool execute, uint16_t fsn, uint8_t slot, uint64_t target, const Tenant& tenant) {
     Core::Injection injection;
     injection.valid = true;
     RedirectIn r;
     r.valid = true;
     r.kind = kRedirMispredict;
-    r.tid = 0;
+    r.tid = static_cast<uint8_t>(tid);
     r.fsn = fsn;
     r.slot = slot;
     r.type = kBrJal;
@@ -299,7 +554,7 @@ class TenantHistoryScenario : public SequenceScenario {
   void Steer(size_t index, uint64_t phr) {
     Variant& v = variants_[index];
     v.steer_phr = phr;
-    const Ittage::Response response = Ittage::Respond(model_.ittage().Lookup(K(), 0, mode_, phr), b_ctx_);
+    const Ittage::Response response = Ittage::Respond(model_.ittage().Lookup(K(), tid_, mode_, phr), b_ctx_);
     v.steer_valid = response.meta.provider_valid;
     v.steer_target = response.target;
     v.clear_seen = false;
@@ -309,20 +564,18 @@ class TenantHistoryScenario : public SequenceScenario {
   void Arm() {
     armed_ = true;
     armed_transfers_ = 0;
+    arm_cycle_ = now_;
   }
 
   void OnTransfer(const FetchOut& f) override {
     SequenceScenario::OnTransfer(f);
-    if (f.tid != 0) return;
+    if (f.tid != tid_) return;
     if (training_ && f.pc == K()) {
       ++k_seen_;
-      if (core_.thread(0).mispredicts != mispredicts_) k_last_miss_ = k_seen_;
-      mispredicts_ = core_.thread(0).mispredicts;
+      if (core_.thread(tid_).mispredicts != mispredicts_) k_last_miss_ = k_seen_;
+      mispredicts_ = core_.thread(tid_).mispredicts;
     }
-    if (!variants_.empty() && PcWindow(f.pc) >= variants_[current_].straight &&
-        PcWindow(f.pc) < variants_[current_].region + kRegionWindows) {
-      ++straight_seen_;
-    }
+    if (PcWindow(f.pc) >= watch_first_ && PcWindow(f.pc) < watch_end_) ++straight_seen_;
     if (!armed_) return;
     if (++armed_transfers_ > 400) Fail("no block at K in 400 transfers after the switch");
     if (f.pc != K()) return;
@@ -330,14 +583,26 @@ class TenantHistoryScenario : public SequenceScenario {
     variants_[current_].first = f;
   }
 
-  // The switch's clear: the model presents the repair in the cycle after it takes the redirect
+  // The switch's clear: the model presents the repair in the cycle after it takes the redirect.
+  // A redirect presented in the arming cycle shows its repair here one cycle later.
   void OnCycle(const PortsIn& in, const PortsOut& out) override {
     SequenceScenario::OnCycle(in, out);
     if (!watching_clear_ || variants_.empty()) return;
-    const Repair& repair = model_.ftq().repair(0);
-    if (!repair.valid || !repair.clear) return;
+    const Repair& repair = model_.ftq().repair(tid_);
     const Switch kind = kinds_[variants_[current_].kind];
     const bool mispredict = repair.restore && repair.apply;
+    if (kind == Switch::kReplay) {
+      replay_clears_ += repair.valid && repair.clear ? 1 : 0;
+      return;
+    }
+    if (KeepsHistory(kind)) {
+      if (!repair.valid || !mispredict || !armed_ || now_ <= arm_cycle_) return;
+      variants_[current_].clear_seen = repair.clear;
+      variants_[current_].restore_seen = !repair.clear;
+      watching_clear_ = false;
+      return;
+    }
+    if (!repair.valid || !repair.clear) return;
     bool expected = false;
     switch (kind) {
       case Switch::kStart:
@@ -352,6 +617,12 @@ class TenantHistoryScenario : public SequenceScenario {
         // The younger redirects clear first, the oldest one is the one under test
         expected = mispredict && armed_;
         break;
+      case Switch::kSameCycle:
+      case Switch::kNextCycle:
+        expected = mispredict && armed_ && now_ > arm_cycle_;
+        break;
+      default:
+        break;
     }
     if (expected) {
       variants_[current_].clear_seen = true;
@@ -361,18 +632,33 @@ class TenantHistoryScenario : public SequenceScenario {
 
   void Compare(size_t index) {
     Variant& v = variants_[index];
+    const Switch kind = kinds_[v.kind];
+    const std::string name = std::string(SwitchName(kind)) + " of variant " + std::to_string(index);
     ++checks_;
-    Check(v.clear_seen, std::string("the model cleared no history at the ") + SwitchName(kinds_[v.kind]) +
-                            " of variant " + std::to_string(index));
+    if (kind == Switch::kReplay) {
+      watching_clear_ = false;
+      Check(replay_clears_ == 0, "the model cleared the history " + std::to_string(replay_clears_) +
+                                     " times between the replays and K in the " + name);
+    } else if (KeepsHistory(kind)) {
+      Check(v.restore_seen && !v.clear_seen, "the model did not restore the history at the " + name);
+    } else {
+      Check(v.clear_seen, "the model cleared no history at the " + name);
+    }
     Check(v.first.pc == K(), "variant " + std::to_string(index) + " has no block at K");
     if (v.method < 0) {
       baseline_[v.kind] = v.first;
       return;
     }
+    if (KeepsHistory(kind)) {
+      Check(v.first.next_pc == v.steer_target, "B's first block at K after the " + name + " is " +
+                                                   Describe(v.first) + ", its path history after method " +
+                                                   std::to_string(v.method + 1) + " leads to " + Hex(v.steer_target));
+      return;
+    }
     const FetchOut& base = baseline_[v.kind];
     FetchOut seen = v.first;
     seen.fsn = base.fsn;
-    Check(SamePayload(seen, base), std::string("B's first block at K after the ") + SwitchName(kinds_[v.kind]) +
+    Check(SamePayload(seen, base), std::string("B's first block at K after the ") + SwitchName(kind) +
                                        " depends on the jals before it: after the path history of method " +
                                        std::to_string(v.method + 1) + " it is " + Describe(v.first) +
                                        ", after no jals " + Describe(base));
@@ -402,17 +688,22 @@ class TenantHistoryScenario : public SequenceScenario {
     std::ostringstream s;
     s << SequenceScenario::Details() << ", mode " << int(mode_) << ", K " << Hex(K()) << ", B learned after "
       << k_seen_ << " calls";
+    if (tid_ != 0) s << ", thread " << tid_;
     for (size_t k = 0; k < kinds_.size(); ++k) {
       int clears = 0;
+      int restores = 0;
       int runs = 0;
       for (const Variant& v : variants_) {
         if (v.kind != k || !(v.first.pc == K())) continue;
         ++runs;
         clears += v.clear_seen ? 1 : 0;
+        restores += v.restore_seen ? 1 : 0;
       }
-      s << ", " << SwitchName(kinds_[k]) << " runs " << runs << " clears " << clears << " first target "
-        << Hex(baseline_[k].next_pc);
+      s << ", " << SwitchName(kinds_[k]) << " runs " << runs << " clears " << clears;
+      if (KeepsHistory(kinds_[k]) && kinds_[k] != Switch::kReplay) s << " restores " << restores;
+      s << " first target " << Hex(baseline_[k].next_pc);
     }
+    if (other_clears_ > 0) s << ", other thread clears " << other_clears_;
     s << ", steering variants confirmed " << (confirmed_ ? steered_ : 0);
     return s.str();
   }
@@ -420,6 +711,7 @@ class TenantHistoryScenario : public SequenceScenario {
  private:
   uint8_t mode_;
   std::vector<Switch> kinds_;
+  int tid_;
   uint64_t loop_ = 0;
   uint8_t kslot_ = 0;
   std::array<uint8_t, kMethods> mslot_{};
@@ -435,14 +727,25 @@ class TenantHistoryScenario : public SequenceScenario {
   std::vector<Variant> variants_;
   std::array<FetchOut, 8> baseline_{};
   size_t current_ = 0;
+  uint64_t watch_first_ = 0;
+  uint64_t watch_end_ = 0;
   uint64_t straight_seen_ = 0;
   FetchOut older_;
   FetchOut middle_;
   bool armed_ = false;
   uint64_t armed_transfers_ = 0;
+  uint64_t arm_cycle_ = 0;
+  uint64_t younger_cycle_ = 0;
   bool watching_clear_ = false;
   int steered_ = 0;
   bool confirmed_ = false;
+
+  std::array<bool, kFtqDepth> marked_{};
+  uint64_t other_loop_ = 0;
+  uint16_t other_asid_ = kOtherAsid;
+  int other_clears_ = 0;
+  uint64_t replay_cycle_ = 0;
+  int replay_clears_ = 0;
 };
 
 // Tenant A fills the whole 512-bit global history buffer, wrapping it, and thread 0 then switches
@@ -691,4 +994,155 @@ class FoldLeakScenario : public SequenceScenario {
   int leaks_ = 0;
   bool tage_seen_ = false;
   int tage_decided_ = 0;
+};
+
+// The ninth ASID of thread 0 reuses the context ID that the thread runs in, so the execute
+// mispredict that brings it keeps the thread's privilege and context ID and is a context change
+// only because its ASID misses the map. The old tenant's loop pushes ones over the whole buffer
+// before the switch. Tenant C's loop head holds a conditional that is taken three times in four,
+// counted from each switch, and the reuse walk has removed every entry of the context ID, so C
+// trains TAGE from the history that it builds after the switch. C is then started four times,
+// each start clearing, and the first round must take its first not-taken prediction from an
+// entry trained after the switch. A restore at the switch would have trained C's first entries
+// under other indices.
+class MapMissScenario : public SequenceScenario {
+ public:
+  MapMissScenario(const std::string& name, uint64_t seed, const BpuModel& model)
+      : SequenceScenario(name, seed, model) {
+    core_.retire_latency = 10;
+    const uint64_t base = 0x94000 + (rng_() % 0x40) * 0x400 + rng_() % 0x100;
+    old_loop_ = base;
+    new_loop_ = base + 0x40;
+    Program& p = core_.thread(0).program;
+    p.Add(Pc(old_loop_, 2), kBrCond, Pc(old_loop_, 8), true);
+    p.Add(Pc(old_loop_, 10), kBrJal, Pc(old_loop_, 0));
+    p.Add(Pc(new_loop_, 10), kBrJal, Pc(new_loop_, 0));
+    p.rule = [this](uint64_t pc, Branch& b) {
+      if (pc != Pc(new_loop_, 2)) return false;
+      b.type = kBrCond;
+      b.target = Pc(new_loop_, 8);
+      b.taken = c_iterations_++ % 4 != 3;
+      return true;
+    };
+
+    // ASIDs 1 to 8 take context IDs 0 to 7, and the first one runs the old loop again
+    for (int k = 0; k < 8; ++k) {
+      Start(0, Pc(old_loop_, 0), Asid(k));
+      Wait(k == 0 ? 2300 : 150);
+      Do("ASID " + std::to_string(k + 1) + " maps to its own context ID", [this, k]() {
+        Check(model_.context(0).cid == k, "model context ID " + std::to_string(model_.context(0).cid) +
+                                              " for the ASID number " + std::to_string(k + 1));
+      });
+    }
+    Then("the first ASID again", [this]() {
+      core_.Start(0, Pc(old_loop_, 0), kUser, Asid(0));
+      old_iterations_ = 0;
+      return true;
+    });
+    Then("the old loop pushes 300 ones", [this]() { return old_iterations_ >= 300; }, 20000);
+
+    // Switch at the newest held block of the old loop, at its own last slot and type
+    Do("hold retire", [this]() { core_.thread(0).hold_retire = true; });
+    Then("three old blocks held", [this]() { return core_.thread(0).blocks.size() >= 3; });
+    Do("mispredict with the ninth ASID", [this]() {
+      const FetchOut f = core_.thread(0).blocks.rbegin()->second;
+      before_ = model_.context(0);
+      Check(before_.cid == 0, "thread 0 runs in context ID " + std::to_string(before_.cid) + " before the switch");
+      Check(model_.ftq_entry(0, f.fsn).ckpt.hist != HistCkpt{}, "the old loop left no history to restore");
+      Core::Injection injection;
+      injection.valid = true;
+      injection.ex.valid = true;
+      injection.ex.kind = kRedirMispredict;
+      injection.ex.tid = 0;
+      injection.ex.fsn = f.fsn;
+      injection.ex.slot = f.end_slot;
+      injection.ex.type = f.end_type;
+      injection.ex.taken = true;
+      injection.ex.pc = Pc(new_loop_, 0);
+      injection.ex.priv = kUser;
+      injection.ex.asid = Asid(8);
+      core_.Inject(injection);
+      c_iterations_ = 0;
+      watching_ = true;
+    });
+    Then("the switch clears", [this]() { return switch_seen_; }, 20);
+    Do("release retire", [this]() {
+      Check(switch_clear_, "the model did not clear the history at the ninth ASID");
+      Check(model_.context(0) == before_, "the ninth ASID changed the context from " + Hex(before_.Packed()) +
+                                              " to " + Hex(model_.context(0).Packed()));
+      core_.thread(0).hold_retire = false;
+    });
+    Then("C runs 40 iterations after the reuse walk", [this]() { return c_iterations_ >= 40; }, 20000);
+
+    // Start C again until TAGE gives its first not-taken prediction
+    Then("C learns its first branches", [this]() { return Round(); }, 60000);
+    Do("confirm the rounds", [this]() {
+      ++checks_;
+      Check(tage_round_ == 1, "TAGE gave C's first not-taken prediction from round " + std::to_string(tage_round_) +
+                                  ", not from the first round after the switch");
+    });
+  }
+
+ protected:
+  static constexpr int kRounds = 4;
+
+  static uint16_t Asid(int k) { return static_cast<uint16_t>(0x240 + 11 * k); }
+
+  // One round from a start, 12 iterations long
+  bool Round() {
+    if (!round_started_) {
+      core_.Start(0, Pc(new_loop_, 0), kUser, Asid(8));
+      c_iterations_ = 0;
+      round_started_ = true;
+      first_not_taken_seen_ = false;
+      ++rounds_;
+      return false;
+    }
+    if (c_iterations_ < 12) return false;
+    round_started_ = false;
+    return rounds_ >= kRounds;
+  }
+
+  void OnTransfer(const FetchOut& f) override {
+    SequenceScenario::OnTransfer(f);
+    if (f.tid != 0) return;
+    if (f.pc == Pc(old_loop_, 0)) ++old_iterations_;
+
+    // The first not-taken prediction of C's loop head in a round, from the model's TAGE
+    if (!round_started_ || first_not_taken_seen_ || f.pc != Pc(new_loop_, 0) || f.end_slot != 10) return;
+    first_not_taken_seen_ = true;
+    const TageSlotMeta& meta = model_.ftq_entry(0, f.fsn).meta.tage.slot[0];
+    if (tage_round_ == 0 && meta.provider_valid && (meta.provider_ctr >> 2) == 0) tage_round_ = rounds_;
+  }
+
+  // The switch's repair, presented in the cycle after the mispredict is taken
+  void OnCycle(const PortsIn& in, const PortsOut& out) override {
+    SequenceScenario::OnCycle(in, out);
+    const Repair& repair = model_.ftq().repair(0);
+    if (!watching_ || !repair.valid) return;
+    switch_seen_ = true;
+    switch_clear_ = repair.clear;
+    watching_ = false;
+  }
+
+  std::string Details() const override {
+    std::ostringstream s;
+    s << SequenceScenario::Details() << ", switch clear " << switch_clear_ << ", rounds " << rounds_
+      << ", first TAGE not-taken in round " << tage_round_;
+    return s.str();
+  }
+
+ private:
+  uint64_t old_loop_ = 0;
+  uint64_t new_loop_ = 0;
+  uint64_t old_iterations_ = 0;
+  uint64_t c_iterations_ = 0;
+  Context before_;
+  bool watching_ = false;
+  bool switch_seen_ = false;
+  bool switch_clear_ = false;
+  bool round_started_ = false;
+  bool first_not_taken_seen_ = false;
+  int rounds_ = 0;
+  int tage_round_ = 0;
 };

@@ -274,6 +274,15 @@ class Core {
     replay_tid_ = tid;
     replay_fsn_ = fsn;
     replay_slot_ = slot;
+    replay_fields_ = false;
+  }
+
+  // Replay whose privilege and ASID fields differ from the thread's own, which the block ignores
+  void Replay(int tid, uint16_t fsn, uint8_t slot, uint8_t priv, uint16_t asid) {
+    Replay(tid, fsn, slot);
+    replay_fields_ = true;
+    replay_priv_ = priv;
+    replay_asid_ = asid;
   }
 
   void Inject(const Injection& injection) { injection_ = injection; }
@@ -366,8 +375,8 @@ class Core {
       r.tid = static_cast<uint8_t>(replay_tid_);
       r.fsn = replay_fsn_;
       r.slot = replay_slot_;
-      r.priv = t.priv;
-      r.asid = t.asid;
+      r.priv = replay_fields_ ? replay_priv_ : t.priv;
+      r.asid = replay_fields_ ? replay_asid_ : t.asid;
       ApplyReplay(replay_tid_, replay_fsn_, replay_slot_);
       replay_valid_ = false;
       ex_used = true;
@@ -698,6 +707,9 @@ class Core {
   int replay_tid_ = 0;
   uint16_t replay_fsn_ = 0;
   uint8_t replay_slot_ = 0;
+  bool replay_fields_ = false;
+  uint8_t replay_priv_ = 0;
+  uint16_t replay_asid_ = 0;
   int retire_priority_ = 0;
   int redirect_priority_ = 0;
   uint64_t alternation_ = 0;
@@ -5420,6 +5432,39 @@ std::unique_ptr<Scenario> MakeScenario(const std::string& test, uint64_t seed, c
                                   {Switch::kOlderExecute, Switch::kOlderPredecode, Switch::kOlderMarked}, seed,
                                   model));
   }
+  if (test == "hist_mark_cycle_single") {
+    return std::unique_ptr<Scenario>(new TenantHistoryScenario(
+        test, kModeSingle, {Switch::kSameCycle, Switch::kNextCycle, Switch::kNextCycle}, seed, model));
+  }
+  if (test == "hist_mark_cycle_shared") {
+    return std::unique_ptr<Scenario>(new TenantHistoryScenario(
+        test, kModeShared,
+        {Switch::kSameCycle, Switch::kNextCycle, Switch::kOlderExecute, Switch::kOlderPredecode}, seed, model, 1));
+  }
+  if (test == "hist_mark_cycle_part") {
+    return std::unique_ptr<Scenario>(
+        new TenantHistoryScenario(test, kModePart, {Switch::kSameCycle, Switch::kNextCycle}, seed, model));
+  }
+
+  // Histories that must survive: mode, kind and the thread under test
+  struct Keeping {
+    uint8_t mode;
+    Switch kind;
+    int tid;
+  };
+  const std::map<std::string, Keeping> keeping{
+      {"hist_mark_rewrite_single", {kModeSingle, Switch::kRewritten, 0}},
+      {"hist_mark_rewrite_shared", {kModeShared, Switch::kRewritten, 1}},
+      {"hist_mark_other_shared", {kModeShared, Switch::kOtherClear, 0}},
+      {"hist_mark_other_part", {kModePart, Switch::kOtherClear, 1}},
+      {"hist_mark_replay_single", {kModeSingle, Switch::kReplay, 0}},
+      {"hist_mark_replay_shared", {kModeShared, Switch::kReplay, 1}}};
+  const auto keep = keeping.find(test);
+  if (keep != keeping.end()) {
+    const Keeping& k = keep->second;
+    return std::unique_ptr<Scenario>(new TenantHistoryScenario(test, k.mode, {k.kind}, seed, model, k.tid));
+  }
+  if (test == "hist_mark_map_miss") return std::unique_ptr<Scenario>(new MapMissScenario(test, seed, model));
   if (test == "hist_fold_leak_single") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeSingle, seed, model));
   if (test == "hist_fold_leak_shared") return std::unique_ptr<Scenario>(new FoldLeakScenario(test, kModeShared, seed, model));
   return nullptr;
@@ -5438,7 +5483,9 @@ std::vector<std::string> DirectedTestNames() {
           "reuse_restart_epoch",
           "hist_tenant_start_single", "hist_tenant_start_shared", "hist_tenant_change_single",
           "hist_tenant_change_shared", "hist_tenant_older_single", "hist_tenant_older_shared",
-          "hist_fold_leak_single", "hist_fold_leak_shared"};
+          "hist_fold_leak_single", "hist_fold_leak_shared", "hist_mark_cycle_single", "hist_mark_cycle_shared",
+          "hist_mark_cycle_part", "hist_mark_rewrite_single", "hist_mark_rewrite_shared", "hist_mark_other_shared",
+          "hist_mark_other_part", "hist_mark_replay_single", "hist_mark_replay_shared", "hist_mark_map_miss"};
 }
 
 bool IsDirectedTest(const std::string& test) {
