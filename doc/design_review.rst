@@ -537,9 +537,11 @@ them. Where no test checks a part of a fix, the row says so.
      - high
      - An execute mispredict or start whose ASID misses the thread's map is a context change.
      - built
-     - The assertion ``a_map_miss_changes_context`` of ``chj_iso_ctrl`` and the model's
-       self-test of a reuse of the current context ID (``make test-model``). No top-level test
-       shows it at the ports, because the reuse walk removes every entry of the old ASID.
+     - The assertion ``a_map_miss_changes_context`` of ``chj_iso_ctrl``, the model's self-test
+       of a reuse of the current context ID (``make test-model``) and top-level
+       ``hist_mark_map_miss`` (seed 590). The reuse walk removes every entry of the old ASID, so
+       the test shows the history at the ports through what the new ASID trains after the
+       switch.
    * - 41
      - Review of rows 36 to 38. Blocks e and g of context X are in flight, a mispredict at g
        switches to Y, and a replay at e must carry X. The replay set the thread's context to X
@@ -551,8 +553,10 @@ them. Where no test checks a part of a fix, the row says so.
        predicted in.
      - built
      - The assertions ``a_replay_keeps_context`` and ``a_replay_keeps_ctx_r`` of
-       ``chj_iso_ctrl`` in every top-level test that replays, and the model's self-tests of a
-       replay with another ASID (``make test-model``).
+       ``chj_iso_ctrl`` in every top-level test that replays, the model's self-tests of a
+       replay with another ASID (``make test-model``), and top-level
+       ``hist_mark_replay_single`` (seed 598) and ``hist_mark_replay_shared`` (599), which also
+       replay a marked block.
    * - 42
      - Review of rows 36 to 38. Blocks of context X are in flight when a mispredict clears the
        histories for Y, and a later mispredict at an older X block in context X restores a
@@ -563,8 +567,11 @@ them. Where no test checks a part of a fix, the row says so.
        marked block clears instead of restoring. The mark is read in the repair cycle, so a
        mispredict accepted in the cycle of a clear finds the marks that the clear set.
      - built
-     - Top-level ``hist_tenant_older_single`` (seed 571) and ``hist_tenant_older_shared`` (572),
-       ``make test-ftq`` test ``repair``, the proof ``ftq.sby:step_marks`` and the assertion
+     - Top-level ``hist_tenant_older_single`` (seed 571), ``hist_tenant_older_shared`` (572),
+       ``hist_mark_cycle_single``, ``hist_mark_cycle_shared`` and ``hist_mark_cycle_part`` (591
+       to 593), ``hist_mark_rewrite_single`` and ``hist_mark_rewrite_shared`` (594, 595), and
+       ``hist_mark_other_shared`` and ``hist_mark_other_part`` (596, 597), ``make test-ftq``
+       test ``repair``, the proof ``ftq.sby:step_marks`` and the assertion
        ``a_restore_after_clear`` of ``chj_ftq``.
    * - 43
      - Review of rows 36 to 42. After a younger execute mispredict switched the thread from X

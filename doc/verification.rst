@@ -1313,6 +1313,67 @@ Top-level tests
        the buffer. With the model's clear keeping the buffer, the run fails on B's first
        not-taken block
      - 581, 582
+   * - ``hist_mark_cycle_single``, ``hist_mark_cycle_shared``, ``hist_mark_cycle_part``
+     - The cycles of the clear marks. As ``hist_tenant_older_single``, with the older mispredict
+       presented one cycle after the younger one, so that it is accepted in the cycle that
+       presents the younger one's clear, or two cycles after it, so that it is accepted in the
+       first cycle after the marks are set. The older redirect goes on the execute port with B's
+       context and on the predecode port in turn. In single-thread mode 36 A blocks are held,
+       the older block lies in the lower and in the upper half of the FTQ in turn, and the
+       two-cycle switch runs twice. The shared version runs on thread 1 and adds the two
+       switches of ``hist_tenant_older_shared``. The partitioned version runs on thread 0. With
+       the model's mispredict not seeing the marks that the clear of its own cycle sets, all three
+       fail in the first one-cycle run, and with the marks set one cycle late (a mispredict in
+       the cycle of the clear still clearing), in the first two-cycle run. With the predecode
+       port ignoring the marks, all three fail in the first predecode run. With the marks of
+       single-thread mode placed by the index of shared mode, the single version fails in an
+       upper-half run, and with those of the other modes placed by the index of single-thread
+       mode, the shared and the partitioned version fail. With thread 1's marks never set, the
+       shared version fails
+     - 591, 592, 593
+   * - ``hist_mark_rewrite_single``, ``hist_mark_rewrite_shared``
+     - A block written after a clear carries no mark. B's jals run in B's own context with retire
+       held until 12 straight blocks are held, and a mispredict at the youngest switches to an A,
+       which marks them. A start of B then squashes them, so that B's jals and straight blocks
+       are written into the marked entries again. A mispredict at such a block (execute with
+       B's context, or predecode) goes to K and restores the block's checkpoint, so B's first
+       prediction at K must be the method after m. The single version runs on thread 0 and the
+       shared one on thread 1. With the model's s2 write keeping the mark of its entry, both fail
+       in the first run
+     - 594, 595
+   * - ``hist_mark_other_shared``, ``hist_mark_other_part``
+     - A clear never marks the other thread's blocks. The other thread runs a two-block loop in a
+       user context. While B's jals and straight blocks are held, it takes an execute mispredict
+       at its newest block with a new ASID, which clears its own histories, and 1, 2, 3 or 8
+       cycles later a mispredict at a held B block (execute with B's context, or predecode) goes
+       to K and must restore. Thread 0 is under test in shared mode and thread 1 in partitioned
+       mode. With the model's clear marking the blocks of both threads, both fail in the first
+       run
+     - 596, 597
+   * - ``hist_mark_replay_single``, ``hist_mark_replay_shared``
+     - A replay never clears the histories or changes the context. Tenant A runs straight code
+       with retire held, and a mispredict at its newest block switches to B's jals, so the clear
+       marks A's blocks. B's straight code after the jals is longer than the thread's share, so
+       the thread stops predicting before the jal to K. While it waits, a replay at a marked A
+       block with B's privilege and ASID, and then one at a B block with A's, send the blocks
+       again. Retire is released, and B's first prediction at K must be the method after m, from
+       the path history of B's jals. The single version runs on thread 0 and the shared one on
+       thread 1. With the model's replay taking its privilege and ASID as a context change, both
+       fail in the first run, and with the replay clearing at a marked block, in the first run
+       whose jals leave path bits
+     - 598, 599
+   * - ``hist_mark_map_miss``
+     - An execute mispredict whose ASID misses the map is a context change, also when its reuse
+       gives the thread's own context ID. Thread 0 maps eight ASIDs to context IDs 0 to 7, runs
+       the first again in a loop that pushes ones over the whole buffer, and takes an execute
+       mispredict at its newest block with a ninth ASID and the same privilege. The reuse gives
+       context ID 0, so the context stays the same, and its walk removes the entries of context
+       ID 0. Tenant C's loop head holds a conditional that is taken three times in four, counted
+       from each switch. C runs 40 iterations from the cleared history and is then started four
+       times, and the first of these rounds must take its first not-taken prediction from a TAGE
+       entry, trained after the switch. With the model restoring at such a mispredict, the run
+       fails while C runs after the switch
+     - 590
 
 Program tests
 ~~~~~~~~~~~~~
