@@ -120,7 +120,7 @@ package needs Python 3.10 to 3.12 and Debian's `device-tree-compiler`.
 | partitioned mode: thread 0's stream bit-identical with thread 1 idle or hostile | 189,234 requests of thread 0 (fetch and pre-computation, with their transfer cycles) bit-identical in 8 runs against 2 references with thread 1 idle; thread 1 ran `hostile_alias`, dispatch programs, `jump_table` and `loop_kernel`, with flushes, context-ID reuse and chains | `make isolation` (also part of `make perf`) |
 | TAGE against the bimodal base alone (no target in the requirements) | `nested_loops` 372 of 1,706 conditional branches against 431 with the bimodal base alone; `jump_table` 3 of 3,003 against 3 | `make perf` (`perf_mispredicts_*`), the bimodal figures once on an earlier build without the tagged tables |
 | every unit and the assembled top routed with no DRC violation and no negative setup or hold slack at WC and BC | not met. Four units are routed, each with 0 DRC and 0 antenna violations, and the top is not assembled. `chj_hist` has no negative slack in any check (worst setup +42.4 ps at WC, worst hold +25.0 ps at BC, far-end hold +15.0 ps at BC), and neither has `chj_ittage` (worst setup +535.7 ps at WC, worst hold +25.1 ps at BC). `chj_btb` and `chj_tage` have none in the checks that the flow repairs. With each far-side register at the other end of the clock tree, hold is -34.4 ps at BC on `chj_btb`'s `o_resp` and -110.7 ps at WC and -197.6 ps at BC on `chj_tage`'s ports, and with the port clock pins picked again on the routed tree, `chj_btb`'s WC setup is -1.0 ps on one `o_resp` endpoint. `chj_ftq` has no routed layout. Its latest layout (30% utilization, on the FTQ RTL of release 1.0) passed global routing with -745.3 ps of WC setup on 151 endpoints and did not finish detailed routing | `make pnr UNIT=<unit>`, then `make pnr-report`. `chj_hist` on commit `c5038d2`, whose `chj_hist.sv` and package are those of the current RTL. `chj_btb`, `chj_tage` and `chj_ittage` on commit `ecdd5cc` (RTL of `5ddf3bc`, whose files of these units are those of the current RTL), with the far-end hold from the final timing of `f22daac` on the same routed designs. `chj_ftq` on commit `cf3de68`. `doc/verification.rst` gives the figures of every layout |
-| about 400 MHz on ASAP7, which the specification states as a 250 ps margin at 2.5 ns WC before placement | not met. Timed whole from its unit netlists (587,901 cells), the block keeps 246.5 ps on its worst path. The 30 endpoints below 250 ps all lie on paths from the mode register of `chj_iso_ctrl` through the FTQ's execute redirect output and the engine's completion into the correspondence s2 register. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges | `make synth-units`, then `make sta-top`, in one checkout of commit `b622090` |
+| about 400 MHz on ASAP7, which the specification states as a 250 ps margin at 2.5 ns WC before placement | met before placement. Timed whole from its unit netlists (587,541 cells), the block keeps 310.0 ps on its worst path, from the mode register of `chj_iso_ctrl` through the FTQ's predecode redirect output and the engine's completion into the correspondence s2 register, and no endpoint lies below 250 ps. Every unit of `rtl/core` with registers (30 of 32), timed alone with the 40% port budgets, keeps at least 250 ps on its registered paths, the least 291.6 ps in `chj_ras`. Their input-output paths, down to -563.2 ps (`chj_train`, `i_rec` to `o_events`), are parts of paths between units, which the top-level timing judges | `make synth-units`, then `make sta-top`, in one checkout of commit `d8f4118` |
 
 The `make perf` figures of this section come from one `make perf` run on commit `b622090`, which
 also ran `make isolation`. A run on release commit `97955b0` gave the same figures.
