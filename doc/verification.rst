@@ -1793,7 +1793,7 @@ abort causes are inferred from the redirect or walk of the thread in the abort c
 before, and the wait outcomes from the wait's length and the redirects around its end, because
 neither cause is visible at the ports.
 
-Every figure below comes from one whole ``make coverage`` run on commit ``97955b0``, the release.
+The release figures below come from one whole ``make coverage`` run on commit ``97955b0``.
 It ran the 12 primitive and RAM cases, every unit testbench case (15 FTQ, 10 history, 14
 return-stack, 13 correspondence and 9 BTB runs), the 71 lines of ``dv/tests/top_tests.txt`` and
 the 42 lines of ``dv/tests/program_tests.txt``, 186 runs that each wrote one coverage file. Every
@@ -2158,6 +2158,81 @@ the report's list of missed points that the table lists, and the All files row c
      - 985 of 985 (100.0%)
      - 94,742 of 103,094 (91.9%)
      - 166
+
+
+Since the release, five RTL files have changed: the history clear in ``chj_hist.sv``, the clear
+marks in ``chj_ftq.sv`` and ``chj_ftq_entries.sv``, the reuse walk under quiesce, the epoch step,
+the context change on an ASID map miss and the replay rule in ``chj_iso_ctrl.sv``, and two
+assertion guards in ``chj_train_write.sv``. One whole run of
+``make coverage VERILATOR_JOBS=3`` was made on commit ``234cf67``, whose RTL is that of ``5f75ff6``.
+It took 33 minutes 58 seconds of wall time, 21 minutes of which went to building the coverage
+harness, on a machine that a synthesis run and other builds shared. It ran the 12 primitive and RAM
+cases, 15 FTQ, 11 history, 14 return-stack, 13 correspondence and 9 BTB runs, the 93 lines of
+``dv/tests/top_tests.txt`` and the 42 lines of ``dv/tests/program_tests.txt``, 209 runs that each
+wrote one coverage file. Every test passed, and the target ended with status 0.
+
+Every file met the target again. The run reported 0 missed points that the table of unreachable
+points does not list and 0 stale exclusions, and the 17 rows matched 19 points, as in the release
+run. The changed files gave these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 20 10
+
+   * - RTL file
+     - Line points
+     - Branch points
+     - Toggles
+     - Left out
+   * - ``rtl/core/chj_ftq.sv``
+     - 37 of 37 (100.0%)
+     - 30 of 30 (100.0%)
+     - 3,671 of 4,016 (91.4%)
+     - 18
+   * - ``rtl/core/chj_ftq_entries.sv``
+     - 45 of 45 (100.0%)
+     - 48 of 48 (100.0%)
+     - 3,782 of 3,782 (100.0%)
+     - 0
+   * - ``rtl/core/chj_hist.sv``
+     - 37 of 37 (100.0%)
+     - 27 of 27 (100.0%)
+     - 2,203 of 2,206 (99.9%)
+     - 53
+   * - ``rtl/core/chj_iso_ctrl.sv``
+     - 50 of 50 (100.0%)
+     - 56 of 56 (100.0%)
+     - 2,206 of 2,228 (99.0%)
+     - 8
+   * - ``rtl/core/chj_train_write.sv``
+     - 22 of 22 (100.0%)
+     - 18 of 18 (100.0%)
+     - 1,458 of 1,460 (99.9%)
+     - 0
+   * - All files
+     - 1,032 of 1,032 (100.0%)
+     - 997 of 997 (100.0%)
+     - 95,919 of 103,624 (92.6%)
+     - 183
+
+The 17 new line points and 12 new branch points all lie in these files and were all hit. The
+left-out counts of ``chj_ftq.sv``, ``chj_hist.sv`` and ``chj_iso_ctrl.sv`` grew by 9, 1 and 7
+because the clear counters of the FTQ, the shadow clear of the history unit and the epoch step
+counters of the isolation control sit between ```ifndef SYNTHESIS`` and ```endif``, where only
+assertions read them. Every bit of the new clear and mark signals toggled both ways
+(``repair_clear``, ``repair_mark`` and ``repair_ctx_change_r`` in ``chj_ftq.sv``, ``entry_mark_r``
+and ``o_trunc_mark`` in ``chj_ftq_entries.sv``, ``clear`` in ``chj_hist.sv``, and ``epoch_step``
+and ``epoch_stepped_r`` in ``chj_iso_ctrl.sv``). Every other file kept its release line and branch
+points, all hit, and no file's toggle figure fell.
+
+``func_coverage.py`` summed the ``fcov:`` lines of the 135 harness runs (93 top-level and 42
+program lines) to 344 of 348 bins hit, and the four that no run hit are the four rows of the table
+of bins that no test can hit. The harness names 343 bins at the start of every run, and 339 of them
+were hit. It adds a bin ``mode_change.<from>_to_<to>.idle`` the first time a mode change starts with
+no block in flight, and no row of the bin table above counts these. This run hit five of the six,
+because no mode change from shared to single-thread mode started idle. The bin code is the same as
+in the release, so the release's 349 bins were the same 343 and all six idle bins, and the one bin
+fewer is the whole difference between the two runs.
 
 
 The table below lists each point that no test can reach, with its reason. An arm that holds only

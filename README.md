@@ -142,6 +142,7 @@ The current RTL is that of commit `b622090`. These runs were made on it:
 | run | commit | result |
 |---|---|---|
 | `.ci/run` on a clean clone with an empty HOME, tools already installed | `5e445ae`, whose RTL is that of `b622090` | passed in 12 min 55 s. Lint, elaboration, every unit testbench, 93 top-level and 42 program tests against the model, 24 proofs in 59 s and 30 of 30 mutant rows killed |
+| `make coverage` over every unit testbench and the 93 top-level and 42 program tests | `234cf67`, whose RTL is that of `5f75ff6` | passed in 33 min 58 s. Every RTL file at 100% of its line and branch points after the listed unreachable points. 344 of 348 functional bins were hit, and the other 4 cannot be hit |
 | `make synth-units`, then `make sta-top` | `b622090` | every unit with registers keeps at least 250 ps on its registered paths, and the block misses the 250 ps margin (target table above) |
 | `make perf`, which runs `make isolation` too | `b622090` | the four performance targets met, and thread 0's stream bit-identical in all 8 partitioned runs |
 | `make pnr UNIT=chj_hist`, then `make pnr-report` | `c5038d2`, whose `chj_hist.sv` and package are those of `b622090` | the routed history unit meets the layout target in every check |
@@ -152,13 +153,11 @@ These runs were made on release commit `97955b0` and have not been repeated on t
 
 | run | result |
 |---|---|
-| `make coverage` over every unit testbench and the 71 top-level and 42 program tests of the release | every RTL file at 100% of its line and branch points after the listed unreachable points. 345 of 349 functional bins were hit, and the other 4 cannot be hit |
 | `make gls` | 75 gate-level replays of recorded top-level and program traffic on the synthesized netlists of all 15 units of the block and three of their parts, all passing |
 | `make formal-long` | the arbiter bounded at depth 30 (338 s), the FTQ pointers at 24 (214 s) and the correspondence unit at 4 (290 s), with no counterexample. The full-size FTQ payload proof, run alone with a cut-off above 30 minutes, is bounded at depth 7 (2,151 s). The target, which allows each proof an hour, has not been run whole with that limit |
 
 ### Not run on the current RTL
 
-- `make coverage`
 - `make gls`, on the synthesized units and on the routed `chj_hist`
 - `make formal-long`
 - `make mutants-all` (the 30 rows that `make mutants` ran in CI are every row of the table)
@@ -189,7 +188,7 @@ check that was not made.
 | Not run | `make synth` of the whole design has not been run on the current or the release RTL. Its last complete run, on the RTL of commit `766371c`, before the port registers, FTQ arrays, learning stage and slot-path changes of release 1.0, took 1 h 47 min on a machine shared with other runs (42 min of CPU time, 29 of them in ABC) and gave 578,734 cells, 54,277 flip-flops, 133 macros and 122,011 µm² (per unit in `doc/verification.rst`). On the current RTL the 15 units of the top, each synthesized alone, have 586,274 cells, 52,228 flop bits and 135 macros in 122,642.2 µm² without the top glue (`make synth-units` on commit `b622090`) | the hierarchical run maps the kept units one after another in one process, and the machine ran at a load of 13 to 40 throughout, so the wall time is about 2.5 times the CPU time. `make synth-units` maps the units side by side, and `make sta-top` times the block from their netlists |
 | Not run | Most units are not laid out, and the top is not assembled from routed units. `make synth-units` on commit `b622090` gives these standard-cell counts for the units that have not been laid out: `chj_corr` 140,955 (2 macros), `chj_dep_pred` 107,931 (6 macros), `chj_pce` 62,742, `chj_train` 59,274, `chj_ras` 49,879, `chj_l0_btb` 40,763, `chj_apb_regs` 23,361, `chj_pred_pipe` 11,136, `chj_iso_ctrl` 4,789 and `chj_smt_arb` 703, and 586,274 for all 15 units together | a layout of about 60,000 ASAP7 cells takes about 18 GB in this flow, and the machines here have 24 GB, so the four largest units and the whole block cannot be laid out here, and without them the top cannot be assembled from unit blocks. Layout is run on the units with many RAM macros (`chj_btb` 5,445 cells, `chj_ittage` 1,710, `chj_tage` 12,299 and `chj_ftq` 29,613 on the current RTL), where it shows whether the macro paths close at 2.5 ns, and on `chj_hist`, whose repair path takes its checkpoint from an input. The smaller units would fit in memory, but layout was kept to those units, and the block's timing is taken from `make sta-top` |
 | Not run | Seven RTL files (`rtl/chj_bpu_pkg.sv`, `chj_apb_regs`, `chj_dep_window`, `chj_ftq_ptrs`, `chj_pce_pkg`, `chj_train` and `chj_train_write` in `rtl/core`) differ from the output of `verible-verilog-format` in the line breaks of some long expressions | no make target runs the formatter, and the formatter breaks these expressions less readably |
-| Not run | The history clear, the clear marks of the FTQ and the epoch step of `chj_iso_ctrl` have no coverage figures, no gate-level replay and no bounded proof at the shipped sizes, and the routed `chj_hist` of commit `c5038d2` has not been replayed. The tests, proofs and mutant rows of CI cover them | `make coverage`, `make gls` and `make formal-long` each take from half an hour to several hours here and have been run on release 1.0 only |
+| Not run | The history clear, the clear marks of the FTQ and the epoch step of `chj_iso_ctrl` have no gate-level replay and no bounded proof at the shipped sizes, and the routed `chj_hist` of commit `c5038d2` has not been replayed. The tests, proofs and mutant rows of CI cover them | `make gls` and `make formal-long` each take from half an hour to several hours here and have been run on release 1.0 only |
 | Not run | Metal fill is off in the flow | the flow has no ASAP7 fill rules |
 | Not run | Gate-level replay (`make gls`) compares every output bit outside the don't-care table of `doc/interface.rst`, and a listed field is checked only in the cycles in which its qualifier is 1. The 75 replays of the release (commit `97955b0`, one to eleven tests a unit, all passing) never checked these fields, because their qualifier was never 1: in `chj_btb` the fourth sorted hit, in `chj_tage` the provider of slot 1 and the training reads of slot 1 and of table 6 of slot 0, in `chj_train` the BTB write of way 3, the TAGE writes of slot 1 and of tables 4 to 6 of slot 0, lane 0 of the PBT confidence updates and load-to-jalr records and lane 1 of the use-alternate steps, in `chj_apb_regs` the flush command fields and in `chj_iso_ctrl` the flop clear of thread 0. Twelve of the 75 replays cover only the first 8,000 to 20,000 cycles of their trace. The routed netlists of `chj_btb`, `chj_ittage` and `chj_tage`, and of the `chj_hist` layout of commit `c9f75b2`, were replayed on the commits of their layouts, and the whole block has not been replayed | the replays take each unit alone with recorded two-state inputs, so an unknown value in a masked field never reaches another unit, and nothing but the replay reads the table. Icarus replays the larger netlists at under 20 cycles a second on the shared machine (`chj_corr` and `chj_dep_pred` took 555 s and 592 s for the 9,813 cycles of `readahead_contention`, recording included), so long traces are cut with `GLS_REPLAY_CYCLES` |
 | Not run | The arbiter's credit floor and the FTQ pointer check are proved by induction only at reduced sizes (a window of 20 with a floor of 9; an FTQ of 8 with 5-bit FSNs). At the shipped sizes they are bounded, at depths 30 and 24, and depth 30 does not reach the arbiter's floor, which needs 34 | k-induction at the shipped sizes gave no answer in 9 minutes, and abc bmc3 passed depth 32 of the arbiter only after 32 minutes (runs outside the make targets, described in commit `60ce802`); the reduced sizes keep the same rules, as the verification document explains |
