@@ -1705,7 +1705,13 @@ Input                  Bits  How the checker reads it
        (frames 0 to 5 in 1,020 s). Run again alone through ``dv/formal/run_formal.sh`` with
        ``FORMAL_TIMEOUT=9000``, it was bounded at depth 7 with no counterexample in 2,151 s, and
        ``make formal-long`` now allows each proof 3,600 s. Their SVA forms pass in every top-level and
-       program test of the harness (71 and 42 lines on ``97955b0``)
+       program test of the harness (71 and 42 lines on ``97955b0``). On commit ``d8f4118``, whose
+       FTQ sets the history clear in its repairs and whose checker holds the eleventh property
+       (``marks_ok``), the ``bmc`` task was run again alone through ``dv/formal/run_formal.sh``
+       with ``FORMAL_TIMEOUT=3600``, while gate-level replays and other runs shared the machine.
+       It was bounded at depth 7 with no counterexample in 2,156 s (frames 0 to 5 in 835 s, frame
+       6 in a further 1,272 s). The other three proofs of ``make formal-long`` were not run on
+       that commit
    * - ``corr.sby``
      - ``chj_corr``: a result that the s2 check uses has its PBT entry in the block's context and
        thread, and the FSN of the newest fetched instance of its O in that context, or of the
@@ -3267,6 +3273,86 @@ are not compared. The release traces of ``chj_corr_check`` are identical to thos
 replays, whose analysis found that only the program rows bring it PBT hits. In the other tests it
 returns no usable result, no wait and no event, so its match, wait and event logic is checked by
 the three program rows alone, and no row has a waiting block of thread 1.
+
+Replays of the final FTQ
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chj_ftq`` was replayed again with ``make gls`` on commit ``d8f4118``. Its FTQ sets the history
+clear in its repairs, marks the blocks that were in flight at a clear, and reads the mark of a
+mispredicted block from the held truncation. The ``chj_ftq`` rows ran one after another in one
+build folder, while the ``ftq.sby`` bounded proof and other runs shared the machine. The first row
+built the recording harness (4 minutes 46 seconds) and synthesized the unit (29 seconds), so its
+wall time includes both, and the later rows found that netlist current. The wall time is that of
+one ``make gls``, recording included. Because the whole ``dense_redirects`` trace was expected to
+take more than 25 minutes, its first 250,000 cycles were replayed first (``GLS_REPLAY_CYCLES``) and
+passed in 881 s. The whole trace was then replayed, and that row is the one below.
+
+``chj_ftq_entries`` is a clocked module of ``rtl/core`` with its own recorder, so ``make gls``
+accepts it as ``GLS_UNIT`` and synthesizes it alone. It was replayed on six of the same tests, its
+rows one after another beside the ``chj_ftq`` rows, so that at most two replays ran at a time. Its
+first row includes the unit's own synthesis.
+
+===================  ==============================  ====  =======  ========  ======  ======  ===========
+Unit                 Test                            Seed  Cycles   Compared  Result  Wall s  Commit
+===================  ==============================  ====  =======  ========  ======  ======  ===========
+``chj_ftq``          ``hist_tenant_older_shared``     572    6,679     6,675  Pass       351  ``d8f4118``
+``chj_ftq``          ``hist_tenant_older_single``     571    4,709     4,705  Pass        20  ``d8f4118``
+``chj_ftq``          ``hist_fold_leak_shared``        582   10,161    10,157  Pass        45  ``d8f4118``
+``chj_ftq``          ``hist_tenant_change_shared``    562    5,980     5,976  Pass        20  ``d8f4118``
+``chj_ftq``          ``dense_redirects``              181  492,712   492,709  Pass     1,628  ``d8f4118``
+``chj_ftq``          ``redirects``                     11   76,897    76,895  Pass       443  ``d8f4118``
+``chj_ftq``          ``mode_transitions``             272   49,597    49,595  Pass       246  ``d8f4118``
+``chj_ftq_entries``  ``hist_tenant_older_shared``     572    6,679     6,675  Fail        51  ``d8f4118``
+``chj_ftq_entries``  ``hist_tenant_older_single``     571    4,709     4,705  Fail        19  ``d8f4118``
+``chj_ftq_entries``  ``hist_fold_leak_shared``        582   10,161    10,157  Fail        24  ``d8f4118``
+``chj_ftq_entries``  ``hist_tenant_change_shared``    562    5,980     5,976  Fail        13  ``d8f4118``
+``chj_ftq_entries``  ``redirects``                     11   76,897    76,895  Fail       117  ``d8f4118``
+``chj_ftq_entries``  ``mode_transitions``             272   49,597    49,595  Fail        60  ``d8f4118``
+===================  ==============================  ====  =======  ========  ======  ======  ===========
+
+Every ``chj_ftq`` row passed. In every compared cycle, every output bit outside a masked field was
+known and equal to the recorded value. Summed over the seven rows, every field element of the
+don't-care table for ``chj_ftq`` was compared in at least 3,182 cycles (the fields of snoop lane
+1). A copy of the ``hist_tenant_older_single`` trace with ``o_repair[0].clear`` flipped in
+one repair (cycle 3,676) failed its replay in exactly that cycle, on that bit alone.
+
+``redirects`` and ``hist_tenant_older_single`` run in single-thread mode throughout.
+``mode_transitions`` spends 19,800 compared cycles in single-thread mode, 14,682 in shared mode and
+15,113 in partitioned mode, and it is the only row with partitioned traffic. The other rows run in
+single-thread mode for their first 4,097 compared cycles and in shared mode after that. The clear
+bit (``o_repair[*].clear``) has no row in the don't-care table, so it is compared in every compared
+cycle. The traces hold these repairs, counted as cycles
+with ``o_repair[t].valid`` set:
+
+==============================  ====  ================  ================  ================  ================
+Test                            Seed  Thread 0 repairs  Thread 0 clears   Thread 1 repairs  Thread 1 clears
+==============================  ====  ================  ================  ================  ================
+``hist_tenant_older_shared``     572                98                51                 0                 0
+``hist_tenant_older_single``     571                98                51                 0                 0
+``hist_fold_leak_shared``        582                43                14                 0                 0
+``hist_tenant_change_shared``    562                34                11                 0                 0
+``dense_redirects``              181             3,528             1,112             4,608             1,110
+``redirects``                     11             1,214                70                 0                 0
+``mode_transitions``             272               100                 4                45                11
+==============================  ====  ================  ================  ================  ================
+
+Every ``chj_ftq_entries`` row failed, and none of them shows a fault of the design. The don't-care
+table has no row for this unit, because its outputs are internal to the FTQ, so every output bit
+is compared in every cycle. Two outputs hold unknown bits in cycles in which the FTQ does not use
+them: the presented truncation (``o_pres_trunc``), which is the truncation RAM's read data after a
+cycle without a read or at a row not written since reset, and the snoop context
+(``o_snoop_ctx``), whose entry flops have no reset. These two ports account for every failing
+cycle. No known bit differed from the recorded value in any row, and every other output was known
+and equal in every compared cycle. This includes the clear mark of each thread's held truncation
+(``o_trunc_mark``), which is set in 20 cycles of each ``hist_tenant_older`` row and 2 cycles of
+``redirects``, for thread 0 only. The ``chj_ftq`` rows above replay the same logic inside the FTQ
+netlist, where the fetch request is compared in every cycle and the snoop context only while its
+qualifier is set, and no unknown bit reaches those ports. A replay of ``chj_ftq_entries`` alone
+cannot pass until its internal outputs are qualified.
+
+Note that ``make gls`` ended with status 0 when its ``vvp`` replay was stopped with SIGTERM, and
+the log then had no verdict line. A replay counts only when its log ends with the ``gls: PASS``
+line.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
