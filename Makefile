@@ -245,7 +245,11 @@ endif
 	@echo "gls: compiling the netlist with the ASAP7 cell models"
 	@iverilog -g2012 -o $(GLS_UNIT_BUILD)/tb_gls.vvp -s tb_gls \
 	  $(GLS_WRAPPER) $(GLS_MASKS) $(ROOT)/dv/gls/tb_gls.v $(GLS_NETLIST) $(GLS_MACROS) $(GLS_CELLS)
-	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE) +max_cycles=$(GLS_REPLAY_CYCLES)
+	@rm -f $(GLS_UNIT_BUILD)/replay.log
+	@vvp -n $(GLS_UNIT_BUILD)/tb_gls.vvp +trace=$(GLS_TRACE) +max_cycles=$(GLS_REPLAY_CYCLES) \
+	  | tee $(GLS_UNIT_BUILD)/replay.log
+	@grep -q '^gls: PASS' $(GLS_UNIT_BUILD)/replay.log \
+	  || { echo "gls: FAIL, the replay log has no PASS line"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -3631,9 +3631,9 @@ netlist, where the fetch request is compared in every cycle and the snoop contex
 qualifier is set, and no unknown bit reaches those ports. A replay of ``chj_ftq_entries`` alone
 cannot pass until its internal outputs are qualified.
 
-Note that ``make gls`` ended with status 0 when its ``vvp`` replay was stopped with SIGTERM, and
-the log then had no verdict line. A replay counts only when its log ends with the ``gls: PASS``
-line.
+During these runs ``make gls`` ended with status 0 when its ``vvp`` replay was stopped with
+SIGTERM, and the log then had no verdict line. The target now keeps the replay's output in
+``replay.log`` of the unit's build folder and fails unless it holds the ``gls: PASS`` line.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
