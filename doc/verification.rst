@@ -1563,9 +1563,9 @@ files are those of ``97955b0``. Those of ``make formal-long`` come from one run 
 target on the release commit ``97955b0``, its four proofs side by side on a machine that also ran
 synthesis, coverage and the performance runs. That run failed, because ``ftq.sby:bmc`` was cut off
 undecided, and the FTQ figure comes from a second run of that proof alone (below).
-``make formal-long`` has not been run on the current RTL (commit ``b622090``). The ``make formal``
-proofs, ``ftq.sby:step_marks`` among them, passed in the ``.ci/run`` of commit ``5e445ae``, whose
-RTL is that of ``b622090`` (make targets, below).
+Of ``make formal-long``, only ``ftq.sby:bmc`` has been run on the current RTL (commit
+``d8f4118``, below). The ``make formal`` proofs, ``ftq.sby:step_marks`` among them, pass in the
+``.ci/run`` of the current RTL (make targets, below).
 
 Every assumption is a port contract of the interface document or an input contract of the
 architecture document, and the checker names it in a comment. Reset is asserted in the first
@@ -2427,7 +2427,7 @@ CI (``.ci/run``) runs ``make lint test elab formal mutants MUTANT_FLAGS=--no-bas
 ``dv/scripts/setup_tools.sh`` has installed the RISC-V compiler and Spike. ``test-trace`` and
 ``test-programs`` need both, and they fail when either is missing.
 
-Two runs of ``.ci/run`` are recorded, each on a clean clone with an empty HOME and the tools
+Three runs of ``.ci/run`` are recorded, each on a clean clone with an empty HOME and the tools
 already in ``$CHJ_TOOLS``, on the 8-core machine:
 
 ================================  ===========  ===============  =============  ======  ===============
@@ -2435,11 +2435,13 @@ Commit                            Wall time    Top-level tests  Program tests  P
 ================================  ===========  ===============  =============  ======  ===============
 ``e78bd6d`` (RTL of ``97955b0``)  13 min 50 s  71               42             23      30 of 30 killed
 ``5e445ae`` (RTL of ``b622090``)  12 min 55 s  93               42             24      30 of 30 killed
+``f088ef4`` (RTL of ``5f75ff6``)  15 min 42 s  103              42             24      30 of 30 killed
 ================================  ===========  ===============  =============  ======  ===============
 
-Both runs passed. The run on ``e78bd6d`` had the machine to itself, and its make command took
+Every run passed. The run on ``e78bd6d`` had the machine to itself, and its make command took
 829 s, of which ``make formal`` took 60 s and the mutant rows 312 s. On ``5e445ae`` the 24 proofs
-took 59 s.
+took 59 s. On ``f088ef4`` the make command took 940 s, of which the 24 proofs took 79 s and the
+mutant rows 357 s.
 
 Synthesis and layout
 --------------------
@@ -3725,7 +3727,8 @@ were each confirmed on their own by ``make mutants``, which runs one test per ro
 In the ``.ci/run`` of the release, on commit ``e78bd6d``, whose RTL is that of ``97955b0``,
 ``make mutants MUTANT_FLAGS=--no-baseline`` killed all 30 rows, each by the test that its row
 names, in 312 s with eight rows at a time on an otherwise idle machine. The ``.ci/run`` on commit
-``5e445ae``, whose RTL is that of ``b622090``, killed all 30 rows as well.
+``5e445ae``, whose RTL is that of ``b622090``, and on commit ``f088ef4``, whose RTL is that of
+``5f75ff6``, killed all 30 rows as well.
 
 Results
 -------
