@@ -492,8 +492,8 @@ module chj_ftq
   end
 
   // Register each thread's repair, the checkpoint follows from the array one cycle later
-  // The context change is taken beside the winner select of the other repair fields, so that no
-  // new gate loads the acceptance of either redirect.
+  // The context change is registered from the predecode winner bit alone, its one load on the
+  // accept nets, so that the clear adds none to the start and mispredict nets.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       repair_valid_r      <= '0;
@@ -734,7 +734,7 @@ module chj_ftq
 
     a_start_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(repair_valid_r[t] && !repair_apply_r[t]) || repair_clear[t]);
+        !$past(start[t]) || repair_clear[t]);
 
     a_mark_with_apply :
     assert property (@(posedge clk) disable iff (!rst_n) !repair_mark[t] || repair_apply_r[t]);
