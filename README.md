@@ -137,7 +137,8 @@ misses with pre-computation on against 431 with it off.
 
 ### Runs on the current RTL
 
-The current RTL is that of commit `5f75ff6`, which `d8f4118` merged. These runs were made on it:
+The current RTL is that of commit `5f75ff6`, which `d8f4118` merged, apart from one comment and one
+assertion of `chj_ftq` that commit `3030bcd` changed. These runs were made on it:
 
 | run | commit | result |
 |---|---|---|
